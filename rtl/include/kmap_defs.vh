@@ -1,0 +1,170 @@
+// shared dimensions and field positions, included inside module bodies
+
+// pipeline shape
+localparam integer N_STAGE = 8;
+localparam integer N_UNIT = 8;
+localparam integer N_PSTEP = 8;
+localparam integer N_PENT = 32;
+
+// latency budget in cycles
+localparam integer LAT_IN = 2;
+localparam integer LAT_PSTEPS = 16;
+localparam integer LAT_EXTRACT = 4;
+localparam integer LAT_PRS = LAT_IN + LAT_PSTEPS + LAT_EXTRACT;
+localparam integer LAT_STAGE = 12;
+localparam integer LAT_DEP = 10;
+localparam integer LAT_OUT = 2;
+localparam integer LAT_TOTAL = LAT_PRS + N_STAGE * LAT_STAGE + LAT_DEP + LAT_OUT;
+
+// stream widths
+localparam integer AXIS_W = 512;
+localparam integer AXIS_KEEP_W = 64;
+localparam integer AXIS_BYTES = 64;
+localparam integer IN_TUSER_W = 88;
+localparam integer DSC_W = 128;
+localparam integer WIN_BYTES = 128;
+localparam integer WIN_W = 1024;
+localparam integer OUT_MAX_BYTES = 160;
+
+// input tuser fields
+localparam integer TU_PORT_LO = 0;
+localparam integer TU_PORT_W = 8;
+localparam integer TU_FLEN_LO = 8;
+localparam integer TU_FLEN_W = 16;
+localparam integer TU_TS_LO = 24;
+localparam integer TU_TS_W = 64;
+
+// packet header vector: byte b of the vector is phv[8*b+7:8*b]
+localparam integer N_CONT = 96;
+localparam integer N_CONT_CLASS = 32;
+localparam integer PHV_W = 1792;
+localparam integer PHV_BYTES = 224;
+localparam integer PHV_B_LO = 0;
+localparam integer PHV_H_LO = 256;
+localparam integer PHV_W_LO = 768;
+localparam integer PHV_B_BYTE = 0;
+localparam integer PHV_H_BYTE = 32;
+localparam integer PHV_W_BYTE = 96;
+localparam integer CONT_H_BASE = 32;
+localparam integer CONT_W_BASE = 64;
+localparam integer N_HDR = 32;
+
+// intrinsic metadata beside the vector
+localparam integer MD_PORT_LO = 0;
+localparam integer MD_PORT_W = 8;
+localparam integer MD_FLEN_LO = 8;
+localparam integer MD_FLEN_W = 16;
+localparam integer MD_TS_LO = 24;
+localparam integer MD_TS_W = 64;
+localparam integer MD_EPOCH = 88;
+localparam integer MD_NTBL_LO = 89;
+localparam integer MD_NTBL_W = 4;
+localparam integer MD_DROP = 93;
+localparam integer MD_REASON_LO = 94;
+localparam integer MD_REASON_W = 8;
+localparam integer MD_PEND_LO = 102;
+localparam integer MD_PEND_W = 8;
+localparam integer MD_IPSUM_LO = 110;
+localparam integer MD_IPSUM_W = 16;
+localparam integer MD_IPVLD = 126;
+localparam integer MD_IPHDR_LO = 127;
+localparam integer MD_IPHDR_W = 5;
+localparam integer MD_ERR = 132;
+localparam integer MD_W = 133;
+
+// metadata bytes that the field map can copy into containers
+localparam integer MDB_PORT = 0;
+localparam integer MDB_FLEN = 1;
+localparam integer MDB_TS = 3;
+localparam integer MDB_BYTES = 16;
+
+// next-table numbers of 8 and above apply no further stage
+localparam integer NTBL_END = 15;
+
+// output descriptor
+localparam integer DSC_PORTMAP_LO = 0;
+localparam integer DSC_PORTMAP_W = 16;
+localparam integer DSC_MCAST_LO = 16;
+localparam integer DSC_MCAST_W = 16;
+localparam integer DSC_QUEUE_LO = 32;
+localparam integer DSC_QUEUE_W = 4;
+localparam integer DSC_DROP = 36;
+localparam integer DSC_MIRROR = 37;
+localparam integer DSC_ERR = 38;
+localparam integer DSC_EPOCH = 39;
+localparam integer DSC_REASON_LO = 40;
+localparam integer DSC_REASON_W = 8;
+localparam integer DSC_DELTA_LO = 48;
+localparam integer DSC_DELTA_W = 9;
+localparam integer DSC_INPORT_LO = 64;
+localparam integer DSC_INPORT_W = 8;
+localparam integer DSC_OUTLEN_LO = 72;
+localparam integer DSC_OUTLEN_W = 8;
+localparam integer DSC_PEND_LO = 80;
+localparam integer DSC_PEND_W = 8;
+
+// drop reasons set by hardware, program reasons start at RSN_PROGRAM
+localparam [7:0] RSN_NONE = 8'h00;
+localparam [7:0] RSN_RUNT = 8'h01;
+localparam [7:0] RSN_DEPTH = 8'h02;
+localparam [7:0] RSN_NOMATCH = 8'h03;
+localparam [7:0] RSN_GAP = 8'h04;
+localparam [7:0] RSN_OVERSIZE = 8'h05;
+localparam [7:0] RSN_PROGRAM = 8'h10;
+
+// memory unit roles
+localparam integer ROLE_W = 4;
+localparam [3:0] ROLE_NONE = 4'd0;
+localparam [3:0] ROLE_WAY0 = 4'd1;
+localparam [3:0] ROLE_WAY1 = 4'd2;
+localparam [3:0] ROLE_WAY2 = 4'd3;
+localparam [3:0] ROLE_WAY3 = 4'd4;
+localparam [3:0] ROLE_XAD = 4'd5;
+localparam [3:0] ROLE_TAD = 4'd6;
+localparam [3:0] ROLE_REG0 = 4'd7;
+localparam [3:0] ROLE_REG1 = 4'd8;
+localparam [3:0] ROLE_METER = 4'd9;
+localparam [3:0] ROLE_COUNT = 4'd10;
+
+// memory unit word: payload, entry immediates, overhead, check bits
+localparam integer MU_DEPTH = 512;
+localparam integer MU_AW = 9;
+localparam integer MU_PAY_W = 128;
+localparam integer MU_EXT_LO = 128;
+localparam integer MU_EXT_W = 48;
+localparam integer MU_OVH_LO = 176;
+localparam integer MU_OVH_W = 7;
+localparam integer MU_DATA_W = 183;
+localparam integer MU_CHK_W = 9;
+localparam integer MU_W = 192;
+localparam integer MU_VALID = 176;
+localparam integer MU_INSTR_LO = 177;
+
+// entry immediate fields, relative to the start of the immediates
+localparam integer EXT_AD_LO = 0;
+localparam integer EXT_AD_W = 11;
+localparam integer EXT_REG_LO = 11;
+localparam integer EXT_REG_W = 11;
+localparam integer EXT_MTR_LO = 22;
+localparam integer EXT_MTR_W = 9;
+localparam integer EXT_CNT_LO = 31;
+localparam integer EXT_CNT_W = 9;
+
+// crc hash polynomials, selected per hash unit
+localparam integer N_POLY = 4;
+localparam [31:0] POLY_CRC32 = 32'h04C1_1DB7;
+localparam [31:0] POLY_CRC32C = 32'h1EDC_6F41;
+localparam [31:0] POLY_CRC32K = 32'h741B_8CD7;
+localparam [31:0] POLY_CRC32Q = 32'h8141_41AB;
+
+// keys
+localparam integer XKEY_W = 128;
+localparam integer XKEY_LANES = 16;
+localparam integer TKEY_W = 80;
+localparam integer TKEY_LANES = 10;
+localparam [7:0] LANE_ZERO = 8'hFF;
+
+// error locations
+localparam integer ERR_MEM_W = 4;
+localparam [3:0] ERR_MEM_IMEM = 4'd8;
+localparam integer ERR_LOC_W = 13;

@@ -1,0 +1,92 @@
+// action instruction, action controls and parser entry layouts
+
+// instruction word: 16 operation slots, two constants, header valid masks
+localparam integer N_OPSLOT = 16;
+localparam integer OP_W = 24;
+localparam integer INS_CONST0_LO = 384;
+localparam integer INS_CONST1_LO = 416;
+localparam integer INS_HVSET_LO = 448;
+localparam integer INS_HVCLR_LO = 480;
+localparam integer INS_W = 512;
+localparam integer INS_CHK_W = 11;
+localparam integer IMEM_W = 523;
+localparam integer IMEM_DEPTH = 64;
+localparam integer IMEM_AW = 6;
+localparam integer N_INSTR = 32;
+
+// fields of one operation slot
+localparam integer OPF_SRCB_LO = 0;
+localparam integer OPF_SRCB_W = 5;
+localparam integer OPF_KIND_LO = 5;
+localparam integer OPF_KIND_W = 2;
+localparam integer OPF_SRCA_LO = 7;
+localparam integer OPF_SRCA_W = 5;
+localparam integer OPF_OPC_LO = 12;
+localparam integer OPF_OPC_W = 4;
+localparam integer OPF_DST_LO = 16;
+localparam integer OPF_DST_W = 7;
+localparam integer OPF_EN = 23;
+
+// operand b kinds
+localparam [1:0] KIND_CONT = 2'd0;
+localparam [1:0] KIND_AD = 2'd1;
+localparam [1:0] KIND_CONST = 2'd2;
+localparam [1:0] KIND_IMM = 2'd3;
+
+// opcodes
+localparam [3:0] OPC_SET = 4'd0;
+localparam [3:0] OPC_COPY = 4'd1;
+localparam [3:0] OPC_ADD = 4'd2;
+localparam [3:0] OPC_SUB = 4'd3;
+localparam [3:0] OPC_AND = 4'd4;
+localparam [3:0] OPC_OR = 4'd5;
+localparam [3:0] OPC_XOR = 4'd6;
+localparam [3:0] OPC_SHL = 4'd7;
+localparam [3:0] OPC_SHR = 4'd8;
+localparam [3:0] OPC_MIN = 4'd9;
+localparam [3:0] OPC_MAX = 4'd10;
+localparam [3:0] OPC_CSET = 4'd11;
+
+// action controls, one flop word per instruction number and epoch
+localparam integer CTL_NTBL_LO = 0;
+localparam integer CTL_NTBL_W = 4;
+localparam integer CTL_AD_EN = 4;
+localparam integer CTL_SFU0_EN = 5;
+localparam integer CTL_SFU1_EN = 6;
+localparam integer CTL_SFU0_SRC_LO = 7;
+localparam integer CTL_SFU1_SRC_LO = 9;
+localparam integer CTL_MTR_EN = 11;
+localparam integer CTL_MTR_SRC_LO = 12;
+localparam integer CTL_CNT_EN = 14;
+localparam integer CTL_CNT_SRC_LO = 15;
+localparam integer CTL_W = 32;
+
+// gateway comparisons
+localparam [1:0] GW_EQ = 2'd0;
+localparam [1:0] GW_NE = 2'd1;
+localparam [1:0] GW_LT = 2'd2;
+localparam [1:0] GW_GE = 2'd3;
+localparam [1:0] GWM_TRUE = 2'd0;
+localparam [1:0] GWM_C0 = 2'd1;
+localparam [1:0] GWM_AND = 2'd2;
+localparam [1:0] GWM_OR = 2'd3;
+
+// parser entry: key is the parse state and 32 bits of lookahead
+localparam integer PST_W = 8;
+localparam integer PKEY_W = 40;
+localparam integer PRES_NSTATE_LO = 0;
+localparam integer PRES_HDR_LO = 8;
+localparam integer PRES_HDR_EN = 13;
+localparam integer PRES_ACCEPT = 14;
+localparam integer PRES_VALID = 15;
+localparam integer PRES_LAOFF_LO = 16;
+localparam integer PRES_W = 24;
+
+// field map entry, one per container
+localparam integer FM_EN = 0;
+localparam integer FM_META = 1;
+localparam integer FM_HDR_LO = 2;
+localparam integer FM_OFF_LO = 8;
+localparam integer FM_OFF_W = 7;
+localparam integer FM_W = 15;
+localparam integer HLEN_W = 7;
