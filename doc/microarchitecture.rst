@@ -255,3 +255,221 @@ addresses ``32b`` to ``32b+31``. The wrapper has the macro's timing in
 simulation: the read data appears after the clock edge that samples an enabled
 read and stays until the next enabled read. The SECDED code is an extended
 Hamming code, so an all-zero word is a valid codeword.
+
+Unit ports
+----------
+
+Arrays over the stages are flattened, stage ``s`` in the ``s``-th slice. The
+top level connects every port by name.
+
+.. list-table:: ``kmap_top``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+   * - ``s_axis_tvalid``, ``s_axis_tready``, ``s_axis_tdata``,
+       ``s_axis_tkeep``, ``s_axis_tlast``, ``s_axis_tuser``
+     - in, out, in, in, in, in
+     - 1, 1, 512, 64, 1, 88
+   * - ``m_axis_tvalid``, ``m_axis_tready``, ``m_axis_tdata``,
+       ``m_axis_tkeep``, ``m_axis_tlast``, ``m_axis_tuser``
+     - out, in, out, out, out, out
+     - 1, 1, 512, 64, 1, 128
+   * - ``s_axil_awvalid``, ``s_axil_awready``, ``s_axil_awaddr``,
+       ``s_axil_awprot``
+     - in, out, in, in
+     - 1, 1, 16, 3
+   * - ``s_axil_wvalid``, ``s_axil_wready``, ``s_axil_wdata``,
+       ``s_axil_wstrb``
+     - in, out, in, in
+     - 1, 1, 32, 4
+   * - ``s_axil_bvalid``, ``s_axil_bready``, ``s_axil_bresp``
+     - out, in, out
+     - 1, 1, 2
+   * - ``s_axil_arvalid``, ``s_axil_arready``, ``s_axil_araddr``,
+       ``s_axil_arprot``
+     - in, out, in, in
+     - 1, 1, 16, 3
+   * - ``s_axil_rvalid``, ``s_axil_rready``, ``s_axil_rdata``,
+       ``s_axil_rresp``
+     - out, in, out, out
+     - 1, 1, 32, 2
+   * - ``irq``
+     - out
+     - 1
+
+.. list-table:: ``kmap_prs``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+   * - ``clk``, ``rst_n``, ``slot_phase``, ``slot_hold``
+     - in
+     - 1
+   * - ``s_axis_*``
+     - as the top
+     - 
+   * - ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_addr``, ``csr_cfg_wdata``,
+       ``csr_cfg_copy``
+     - in
+     - 1, 1, 14, 32, 1
+   * - ``prs_cfg_rdata``, ``prs_cfg_hit``
+     - out
+     - 32, 1
+   * - ``csr_tbl_req``, ``csr_tbl_tgt``, ``csr_tbl_op``, ``csr_tbl_view``,
+       ``csr_tbl_stage``, ``csr_tbl_unit``, ``csr_tbl_index``,
+       ``csr_tbl_wdata``
+     - in
+     - 1, 3, 2, 1, 3, 3, 12, 768
+   * - ``prs_tbl_ack``, ``prs_tbl_rdata``, ``prs_tbl_sbe``, ``prs_tbl_dbe``
+     - out
+     - 1, 768, 1, 1
+   * - ``csr_sweep_done``, ``csr_flip_req``, ``stg_roles_diff``
+     - in
+     - 1
+   * - ``prs_flip_ack``, ``prs_epoch``, ``prs_pkt_in``
+     - out
+     - 1
+   * - ``prs_fmap_b0``, ``prs_fmap_b1``, ``prs_hlen_b0``, ``prs_hlen_b1``
+     - out
+     - 1440, 1440, 224, 224
+   * - ``prs_vld_o``, ``prs_phv_o``, ``prs_hv_o``, ``prs_md_o``
+     - out
+     - 1, 1792, 32, ``MD_W``
+
+.. list-table:: ``kmap_stage #(.STAGE(s))``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+   * - ``clk``, ``rst_n``, ``slot_phase``, ``slot_hold``, ``prs_epoch``
+     - in
+     - 1
+   * - ``stg_vld_i``, ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``
+     - in
+     - 1, 1792, 32, ``MD_W``
+   * - ``stg_vld_o``, ``stg_phv_o``, ``stg_hv_o``, ``stg_md_o``
+     - out
+     - 1, 1792, 32, ``MD_W``
+   * - ``csr_cfg_*`` as the parser
+     - in
+     - 
+   * - ``stg_cfg_rdata``, ``stg_cfg_hit``
+     - out
+     - 32, 1
+   * - ``csr_tbl_*`` as the parser
+     - in
+     - 
+   * - ``stg_tbl_ack``, ``stg_tbl_rdata``, ``stg_tbl_sbe``, ``stg_tbl_dbe``
+     - out
+     - 1, 768, 1, 1
+   * - ``stg_sweep_done``, ``stg_copy_busy``, ``stg_roles_diff``
+     - out
+     - 1
+   * - ``stg_err_sbe``, ``stg_err_dbe``, ``stg_err_loc``
+     - out
+     - 4, 1, 13
+
+.. list-table:: ``kmap_dep``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+   * - ``clk``, ``rst_n``, ``slot_phase``, ``slot_hold``, ``prs_epoch``
+     - in
+     - 1
+   * - ``dep_vld_i``, ``dep_phv_i``, ``dep_hv_i``, ``dep_md_i``
+     - in
+     - 1, 1792, 32, ``MD_W``
+   * - ``prs_fmap_b0``, ``prs_fmap_b1``, ``prs_hlen_b0``, ``prs_hlen_b1``
+     - in
+     - 1440, 1440, 224, 224
+   * - ``csr_cfg_*`` as the parser
+     - in
+     - 
+   * - ``dep_cfg_rdata``, ``dep_cfg_hit``
+     - out
+     - 32, 1
+   * - ``m_axis_*``
+     - as the top
+     - 
+   * - ``dep_hold``, ``dep_pkt_out``, ``dep_pkt_drop``
+     - out
+     - 1
+
+.. list-table:: ``kmap_csr``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+   * - ``clk``, ``rst_n``, ``slot_hold``, ``prs_epoch``, ``prs_flip_ack``,
+       ``prs_pkt_in``, ``dep_pkt_out``, ``dep_pkt_drop``
+     - in
+     - 1
+   * - ``s_axil_*``, ``irq``
+     - as the top
+     - 
+   * - ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_addr``, ``csr_cfg_wdata``,
+       ``csr_cfg_copy``
+     - out
+     - 1, 1, 14, 32, 1
+   * - ``prs_cfg_rdata``, ``prs_cfg_hit``, ``dep_cfg_rdata``,
+       ``dep_cfg_hit``
+     - in
+     - 32, 1, 32, 1
+   * - ``stg_cfg_rdata``, ``stg_cfg_hit``
+     - in
+     - 256, 8
+   * - ``csr_tbl_*``
+     - out
+     - as the parser's inputs
+   * - ``prs_tbl_ack``, ``prs_tbl_rdata``, ``prs_tbl_sbe``, ``prs_tbl_dbe``
+     - in
+     - 1, 768, 1, 1
+   * - ``stg_tbl_ack``, ``stg_tbl_rdata``, ``stg_tbl_sbe``, ``stg_tbl_dbe``
+     - in
+     - 8, 6144, 8, 8
+   * - ``csr_flip_req``, ``csr_sweep_done``
+     - out
+     - 1
+   * - ``stg_copy_busy``, ``stg_sweep_done``
+     - in
+     - 8, 8
+   * - ``stg_err_sbe``, ``stg_err_dbe``, ``stg_err_loc``
+     - in
+     - 32, 8, 104
+
+``kmap_slot`` has ``clk``, ``rst_n`` and ``slot_hold`` in and ``slot_phase``
+out. ``slot_hold`` is ``dep_hold``.
+
+.. list-table:: Library modules
+   :header-rows: 1
+
+   * - module
+     - parameters
+     - ports
+   * - ``kmap_sram_sp``
+     - ``DEPTH``, ``WIDTH``
+     - ``clk``, ``sram_men``, ``sram_wen``, ``sram_addr``, ``sram_wdata``,
+       ``sram_rdata``
+   * - ``kmap_secded_enc``
+     - ``DATA_W``, ``CHK_W``
+     - ``secded_data``, ``secded_chk`` (combinational)
+   * - ``kmap_secded_dec``
+     - ``DATA_W``, ``CHK_W``
+     - ``secded_data``, ``secded_chk`` in, ``secded_fixed``, ``secded_sbe``,
+       ``secded_dbe`` out (combinational)
+   * - ``kmap_icg``
+     - 
+     - ``clk``, ``icg_en``, ``icg_test_en``, ``icg_gclk``
+   * - ``kmap_rst_sync``
+     - 
+     - ``clk``, ``rst_n``, ``rst_sync_n``
