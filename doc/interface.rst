@@ -618,6 +618,27 @@ write sees the whole old or the whole new word, which one is free.
    * - ``[23:16]``
      - la_next, signed
 
+Check bits
+~~~~~~~~~~
+
+Memory unit words and instruction words are protected by an extended Hamming
+code, and raw commands see its bits. Data bit ``i`` (from 0) takes Hamming
+position ``p(i)``, the ``(i+1)``-th integer from 3 upward that is not a power of
+two. Check bit ``j`` (``j`` from 0 to ``r-1``) is the XOR of the data bits whose
+position has bit ``j`` set. The last check bit is the XOR of every data bit and
+every other check bit. A memory unit word has ``r = 8`` and an instruction word
+``r = 10``. The stored word is the data followed by the check bits, check bit
+``j`` at bit ``N + j`` for ``N`` data bits. A zero word is therefore a valid
+codeword.
+
+On a read, the syndrome is the XOR of the stored and recomputed Hamming check
+bits, and the parity is the XOR of every stored bit. Zero syndrome and parity
+mean no error. A set parity means a single-bit error, which is corrected: the
+last check bit if the syndrome is zero, Hamming check bit ``j`` if the
+syndrome is ``2^j``, and otherwise the data bit whose position equals the
+syndrome. A syndrome that names no bit, or a non-zero syndrome with clear
+parity, is a double-bit error.
+
 Errors and interrupt
 --------------------
 
