@@ -473,3 +473,55 @@ out. ``slot_hold`` is ``dep_hold``.
    * - ``kmap_rst_sync``
      - 
      - ``clk``, ``rst_n``, ``rst_sync_n``
+
+Stage unit ports
+~~~~~~~~~~~~~~~~
+
+Every stage unit has the parameter ``STAGE`` and the ports ``clk``,
+``rst_n``, ``slot_phase``, ``slot_hold`` and ``prs_epoch``. Units with
+registers take ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_addr``,
+``csr_cfg_wdata`` and ``csr_cfg_copy`` and answer with ``<unit>_cfg_rdata``
+and ``<unit>_cfg_hit``. ``kmap_em`` and ``kmap_act`` take the ``csr_tbl_*``
+inputs and answer with ``<unit>_tbl_ack``, ``<unit>_tbl_rdata``,
+``<unit>_tbl_sbe`` and ``<unit>_tbl_dbe``. The other ports are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - inputs
+     - outputs
+   * - ``kmap_kx``
+     - ``stg_vld_i``, ``stg_phv_i``, ``stg_md_i``
+     - ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``
+   * - ``kmap_seq``
+     - ``stg_vld_i``, ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``,
+       ``em_xhit_c5``, ``em_xdbe_c5``, ``em_xinstr_c5``, ``em_xext_c5``,
+       ``act_ctl_c5``
+     - ``seq_xapply_c2``, ``seq_epoch_c2``, ``seq_instr_c5``,
+       ``seq_epoch_c5``, ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``,
+       ``seq_epoch_c6``, ``seq_ins_rd_c6``, ``seq_instr_c6``,
+       ``seq_vld_c8``, ``seq_phv_c8``, ``seq_hv_c8``, ``seq_md_c8``,
+       ``seq_run_c8``, ``seq_hit_c8``, ``seq_ntbl_c8``,
+       ``seq_def_instr_c8``, ``seq_def_ad_c8``, ``seq_def_ntbl_c8``
+   * - ``kmap_em``
+     - ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``, ``seq_xapply_c2``,
+       ``seq_epoch_c2``, ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``,
+       ``seq_epoch_c6``
+     - ``em_xhit_c5``, ``em_xdbe_c5``, ``em_xinstr_c5``, ``em_xext_c5``,
+       ``em_ad_c9``, ``em_ad_dbe_c9``, ``em_sweep_done``,
+       ``em_roles_diff``, ``em_mem_en[7:0]``, ``em_err_sbe[3:0]``,
+       ``em_err_dbe``, ``em_err_loc[12:0]``
+   * - ``kmap_act``
+     - ``seq_instr_c5``, ``seq_epoch_c5``, ``seq_ins_rd_c6``,
+       ``seq_instr_c6``, ``seq_epoch_c6``, the ``seq_*_c8`` group,
+       ``em_ad_c9``, ``em_ad_dbe_c9``
+     - ``act_ctl_c5``, ``act_vld_o``, ``act_phv_o``, ``act_hv_o``,
+       ``act_md_o``, ``act_sweep_done``, ``act_copy_busy``, ``act_mem_en``,
+       ``act_err_sbe``, ``act_err_dbe``, ``act_err_loc[12:0]``
+
+``seq_ad_rd_c6`` is set for a hit whose controls set ``ad_en``. ``kmap_em``
+finds the action data unit from the pointer and its roles, and returns zero
+data without a read when there is none. The memory units are instances
+``g_unit[u].u_sram`` of ``kmap_em`` and the instruction memory is ``u_imem`` of
+``kmap_act``.
