@@ -1,0 +1,59 @@
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+BUILD := build
+TOP := kmap_top
+RTL_F := rtl/kmap.f
+PDK_ROOT ?= /opt/pdk
+SRAM_V := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+STDCELL_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+MACROS := $(SRAM_V)/RM_IHPSG13_1P_512x64_c2_bm_bist.v $(SRAM_V)/RM_IHPSG13_1P_64x64_c2_bm_bist.v
+
+TESTS :=
+
+.PHONY: all lint lint-verilator lint-slang elab test synth model clean
+
+all: lint test elab
+
+# lint: both simulation and synthesis builds
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP)
+
+lint-slang:
+	slang -q -f $(RTL_F) --top $(TOP)
+	slang -q -DSYNTHESIS --ignore-unknown-modules -f $(RTL_F) --top $(TOP)
+
+# elab: yosys reads the synthesis build and checks its structure
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	yosys -l $(BUILD)/synth/synth.log -c syn/synth.tcl
+
+include dv/unit/secded/secded.mk
+include dv/model/model.mk
+include dv/unit.mk
+include dv/tests.mk
+
+RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TESTS)))
+
+# every listed known issue may fail without failing the run
+test: $(RESULTS)
+	@pass=0; fail=0; unexpected=0; \
+	for t in $(TESTS); do \
+	  r=$$(cat $(BUILD)/test/$$t.result 2>/dev/null); \
+	  if [ "$$r" = PASS ]; then pass=$$((pass+1)); echo "  pass  $$t"; \
+	  else fail=$$((fail+1)); \
+	    if grep -qx "$$t" dv/known_failures.txt; then echo "  FAIL  $$t (known issue)"; \
+	    else unexpected=$$((unexpected+1)); echo "  FAIL  $$t"; fi; fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$unexpected -eq 0 ]
+
+clean:
+	rm -rf $(BUILD)
