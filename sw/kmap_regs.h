@@ -49,7 +49,7 @@
 #define KMAP_CMD_OP_WRITE        1u
 #define KMAP_CMD_OP_READ_RAW     2u
 #define KMAP_CMD_OP_WRITE_RAW    3u
-#define KMAP_CMD(tgt, op, view, stage, unit, index)                     \
+#define KMAP_CMD_WORD(tgt, op, view, stage, unit, index)                     \
   (((unsigned)(tgt) & 0x7u) | (((unsigned)(op) & 0x3u) << 3) |          \
    (((unsigned)(view) & 0x1u) << 5) | (((unsigned)(stage) & 0x7u) << 6) | \
    (((unsigned)(unit) & 0x7u) << 9) | (((unsigned)(index) & 0xFFFu) << 12))
