@@ -1,0 +1,568 @@
+#include <string.h>
+
+#include "kmap_model.h"
+#include "km_state.h"
+
+#define KM_OKAY 0
+#define KM_SLVERR 2
+
+km_state km;
+
+/* not-built registers read as zero and keep nothing */
+static uint32_t km_reserved;
+
+void km_reset(void)
+{
+    int bank;
+    int s;
+
+    memset(&km, 0, sizeof(km));
+    for (bank = 0; bank < 2; bank++)
+        for (s = 0; s < KM_STAGES; s++)
+            km.bank[bank].stg[s].seq_ctrl = 1;
+    km.sweep_done = 1;
+}
+
+void km_set_sweep_done(int done)
+{
+    km.sweep_done = done != 0;
+}
+
+int km_status_epoch(void)
+{
+    return km.epoch;
+}
+
+int km_commit_busy(void)
+{
+    return km.commit_busy;
+}
+
+int km_flip_pending(void)
+{
+    return km.flip_pending;
+}
+
+int km_irq(void)
+{
+    return (km.irq_status & km.irq_enable) != 0;
+}
+
+int km_roles_differ(void)
+{
+    int s;
+
+    for (s = 0; s < KM_STAGES; s++)
+        if (km.bank[0].stg[s].roles != km.bank[1].stg[s].roles)
+            return 1;
+    return 0;
+}
+
+int km_pace_slot(int win_len)
+{
+    uint32_t pace = km.bank[km.epoch].prs.pace;
+    int growth = (int)(pace & 0xFF);
+    int parse = (int)((pace >> 8) & 0xFF);
+    int len = win_len < parse ? win_len : parse;
+
+    return len + growth > KM_WIN_BYTES;
+}
+
+int km_last_errors(unsigned int *log_words, int max_words)
+{
+    int i;
+
+    for (i = 0; i < km.last_err_count && i < max_words; i++)
+        log_words[i] = km.last_err[i];
+    return km.last_err_count;
+}
+
+void km_mem_peek(int stage, int unit, int index, unsigned int *word)
+{
+    memcpy(word, km.mem[stage & 7][unit & 7][index & 511], KM_MU_WORDS * sizeof(uint32_t));
+}
+
+void km_instr_peek(int stage, int bank, int index, unsigned int *word)
+{
+    memcpy(word, km.imem[stage & 7][(bank & 1) * KM_INSTRS + (index & 31)], KM_IMEM_WORDS * sizeof(uint32_t));
+}
+
+/* errors */
+
+static uint32_t km_saturate_inc(uint32_t count)
+{
+    return count == 0xFFFFFFFFu ? count : count + 1;
+}
+
+void km_count_error(int kind, int stage, int memory, int address)
+{
+    uint32_t log = 1u | ((uint32_t)stage << 2) | ((uint32_t)memory << 5) | ((uint32_t)address << 9);
+
+    if (kind == 1) {
+        km.err_sbe = km_saturate_inc(km.err_sbe);
+        km.irq_status |= KM_IRQ_SBE;
+        return;
+    }
+    km.err_dbe = km_saturate_inc(km.err_dbe);
+    km.irq_status |= KM_IRQ_DBE;
+    if (!(km.err_log & 1u))
+        km.err_log = log;
+    if (km.collect_errors && km.last_err_count < 64)
+        km.last_err[km.last_err_count++] = log;
+}
+
+static void km_refuse(uint32_t status_bit)
+{
+    km.sticky |= status_bit;
+    km.irq_status |= KM_IRQ_REFUSED;
+}
+
+/* program register decode, returns the register and its writable bits */
+
+static uint32_t *km_prs_reg(km_prs_regs *regs, int offset, uint32_t *mask)
+{
+    if (offset == 0x000) {
+        *mask = 0x000FFFFFu;
+        return &regs->start;
+    }
+    if (offset == 0x004) {
+        *mask = 0x0000FFFFu;
+        return &regs->pace;
+    }
+    if (offset == 0x008) {
+        *mask = 0xFFFFFFFFu;
+        return &regs->ipv4;
+    }
+    if (offset >= 0x040 && offset <= 0x05C) {
+        *mask = 0x7F7F7F7Fu;
+        return &regs->hlen[(offset - 0x040) >> 2];
+    }
+    if (offset >= 0x100 && offset <= 0x27C) {
+        *mask = 0x00007F7Fu;
+        return &regs->fmap[(offset - 0x100) >> 2];
+    }
+    return NULL;
+}
+
+static uint32_t *km_dep_reg(km_dep_regs *regs, int offset, uint32_t *mask)
+{
+    if (offset == 0x000) {
+        *mask = 0x1u;
+        return &regs->ctrl;
+    }
+    if (offset >= 0x040 && offset <= 0x05C) {
+        *mask = 0x9F9F9F9Fu;
+        return &regs->order[(offset - 0x040) >> 2];
+    }
+    if (offset >= 0x080 && offset <= 0x090) {
+        *mask = 0x9Fu;
+        return &regs->dsc[(offset - 0x080) >> 2];
+    }
+    return NULL;
+}
+
+static uint32_t *km_stage_reg(km_stage_regs *regs, int offset, uint32_t *mask)
+{
+    *mask = 0xFFFFFFFFu;
+    if (offset <= 0x00C)
+        return &regs->xlane[offset >> 2];
+    if (offset >= 0x010 && offset <= 0x018) {
+        *mask = 0;
+        km_reserved = 0;
+        return &km_reserved;
+    }
+    switch (offset) {
+    case 0x020:
+        *mask = 0x3u;
+        return &regs->hash[0];
+    case 0x024:
+        return &regs->seed[0];
+    case 0x028:
+        *mask = 0x3u;
+        return &regs->hash[1];
+    case 0x02C:
+        return &regs->seed[1];
+    case 0x100:
+        *mask = 0xFu;
+        return &regs->seq_ctrl;
+    case 0x104:
+        *mask = 0xF7Fu;
+        return &regs->gw_mode;
+    case 0x108:
+        *mask = 0x37Fu;
+        return &regs->gw_sel[0];
+    case 0x10C:
+        return &regs->gw_mask[0];
+    case 0x110:
+        return &regs->gw_const[0];
+    case 0x114:
+        *mask = 0x37Fu;
+        return &regs->gw_sel[1];
+    case 0x118:
+        return &regs->gw_mask[1];
+    case 0x11C:
+        return &regs->gw_const[1];
+    case 0x120:
+        *mask = 0x1Fu;
+        return &regs->def_ctl;
+    case 0x200:
+        return &regs->roles;
+    case 0x204:
+        *mask = 0x1Fu;
+        return &regs->em_ctrl;
+    default:
+        break;
+    }
+    if (offset >= 0x140 && offset <= 0x17C)
+        return &regs->def_instr[(offset - 0x140) >> 2];
+    if (offset >= 0x180 && offset <= 0x18C)
+        return &regs->def_ad[(offset - 0x180) >> 2];
+    if (offset >= 0x300 && offset <= 0x37C) {
+        *mask = 0x1Fu;
+        return &regs->act_ctl[(offset - 0x300) >> 2];
+    }
+    return NULL;
+}
+
+/* program register of a bank at a byte address, NULL when unmapped */
+static uint32_t *km_program_reg(int addr, int bank, uint32_t *mask)
+{
+    int offset = addr & 0x7FF;
+    km_program *prog = &km.bank[bank];
+
+    if (addr >= 0x1000 && addr < 0x2000)
+        return km_prs_reg(&prog->prs, offset, mask);
+    if (addr >= 0x2000 && addr < 0x3000)
+        return km_dep_reg(&prog->dep, offset, mask);
+    if (addr >= 0x4000 && addr < 0xC000)
+        return km_stage_reg(&prog->stg[(addr - 0x4000) >> 12], offset, mask);
+    return NULL;
+}
+
+/* indirect commands */
+
+static void km_staging_bits(uint32_t *dest, int nbits)
+{
+    int words = (nbits + 31) / 32;
+    int i;
+
+    memset(dest, 0, (size_t)words * sizeof(uint32_t));
+    for (i = 0; i < words; i++)
+        dest[i] = km.staging[i];
+    if (nbits & 31)
+        dest[words - 1] &= (1u << (nbits & 31)) - 1;
+}
+
+static void km_cmd_mem(int op, int stage, int unit, int index)
+{
+    uint32_t *stored = km.mem[stage][unit][index];
+    uint32_t data[KM_MU_WORDS];
+    int result;
+
+    switch (op) {
+    case 0:
+        result = km_decode_mem(stored, data);
+        memset(km.rdata, 0, sizeof(km.rdata));
+        memcpy(km.rdata, data, sizeof(data));
+        if (result) {
+            km.sticky |= result == 1 ? KM_ST_CMD_SBE : KM_ST_CMD_DBE;
+            km_count_error(result, stage, unit, index);
+        }
+        break;
+    case 1:
+        km_staging_bits(data, KM_MU_DATA_BITS);
+        km_encode_mem(data, stored);
+        break;
+    case 2:
+        memset(km.rdata, 0, sizeof(km.rdata));
+        memcpy(km.rdata, stored, KM_MU_WORDS * sizeof(uint32_t));
+        break;
+    default:
+        km_staging_bits(stored, KM_MU_BITS);
+        break;
+    }
+}
+
+static void km_cmd_instr(int op, int view, int stage, int index)
+{
+    int bank = view ? km.epoch : !km.epoch;
+    int address = bank * KM_INSTRS + index;
+    uint32_t *stored = km.imem[stage][address];
+    uint32_t data[KM_IMEM_WORDS];
+    int result;
+
+    switch (op) {
+    case 0:
+        result = km_decode_imem(stored, data);
+        memset(km.rdata, 0, sizeof(km.rdata));
+        memcpy(km.rdata, data, 16 * sizeof(uint32_t));
+        if (result) {
+            km.sticky |= result == 1 ? KM_ST_CMD_SBE : KM_ST_CMD_DBE;
+            km_count_error(result, stage, KM_MEM_IMEM, address);
+        }
+        break;
+    case 1:
+        km_staging_bits(data, KM_INS_BITS);
+        km_encode_imem(data, stored);
+        break;
+    case 2:
+        memset(km.rdata, 0, sizeof(km.rdata));
+        memcpy(km.rdata, stored, KM_IMEM_WORDS * sizeof(uint32_t));
+        break;
+    default:
+        km_staging_bits(stored, KM_IMEM_BITS);
+        break;
+    }
+}
+
+static void km_cmd_parser(int op, int view, int step, int index)
+{
+    int bank = view ? km.epoch : !km.epoch;
+    km_pentry *entry = &km.bank[bank].pent[step][index];
+
+    if (op == 1 || op == 3) {
+        entry->vstate = km.staging[0] & 0xFFu;
+        entry->vla = km.staging[1];
+        entry->mstate = km.staging[2] & 0xFFu;
+        entry->mla = km.staging[3];
+        entry->result = km.staging[4] & 0xFFFFFFu;
+        return;
+    }
+    memset(km.rdata, 0, sizeof(km.rdata));
+    km.rdata[0] = entry->vstate;
+    km.rdata[1] = entry->vla;
+    km.rdata[2] = entry->mstate;
+    km.rdata[3] = entry->mla;
+    km.rdata[4] = entry->result;
+}
+
+static int km_command(uint32_t value)
+{
+    int target = (int)(value & 7u);
+    int op = (int)((value >> 3) & 3u);
+    int view = (int)((value >> 5) & 1u);
+    int stage = (int)((value >> 6) & 7u);
+    int unit = (int)((value >> 9) & 7u);
+    int index = (int)((value >> 12) & 0xFFFu);
+    int writes = op == 1 || op == 3;
+    int legal;
+
+    switch (target) {
+    case 0:
+        legal = index < KM_MU_DEPTH;
+        break;
+    case 1:
+        legal = index < KM_INSTRS && !(view && writes);
+        break;
+    case 3:
+        legal = index < KM_PENTS && !(view && writes);
+        break;
+    default:
+        legal = 0;
+        break;
+    }
+    if (km.commit_busy || !km.sweep_done || !legal) {
+        km_refuse(KM_ST_CMD_REFUSED);
+        return KM_SLVERR;
+    }
+
+    km.cmd = value & 0xFFFFFFu;
+    km.sticky &= ~(KM_ST_CMD_SBE | KM_ST_CMD_DBE);
+    if (target == 0)
+        km_cmd_mem(op, stage, unit, index);
+    else if (target == 1)
+        km_cmd_instr(op, view, stage, index);
+    else
+        km_cmd_parser(op, view, unit, index);
+    km.sticky |= KM_ST_CMD_DONE;
+    km.irq_status |= KM_IRQ_CMD;
+    return KM_OKAY;
+}
+
+/* commit */
+
+void km_commit_flip(void)
+{
+    if (!km.flip_pending)
+        return;
+    km.epoch ^= 1;
+    km.flip_pending = 0;
+}
+
+void km_commit_done(void)
+{
+    int s;
+    int i;
+    int active;
+
+    km_commit_flip();
+    if (!km.commit_busy)
+        return;
+    active = km.epoch;
+    km.bank[!active] = km.bank[active];
+
+    /* copied raw, so a planted error survives the copy */
+    for (s = 0; s < KM_STAGES; s++)
+        for (i = 0; i < KM_INSTRS; i++)
+            memcpy(km.imem[s][(!active) * KM_INSTRS + i], km.imem[s][active * KM_INSTRS + i],
+                   KM_IMEM_WORDS * sizeof(uint32_t));
+    km.commit_busy = 0;
+    km.irq_status |= KM_IRQ_COMMIT;
+}
+
+/* bus */
+
+static uint32_t km_status(void)
+{
+    uint32_t status = km.sticky;
+
+    if (km.sweep_done)
+        status |= KM_ST_SWEEP_DONE;
+    if (km.commit_busy)
+        status |= KM_ST_COMMIT_BUSY;
+    if (km.epoch)
+        status |= KM_ST_EPOCH;
+    return status;
+}
+
+static int km_global_write(int addr, uint32_t data)
+{
+    if (addr >= 0x040 && addr <= 0x09C) {
+        km.staging[(addr - 0x040) >> 2] = data;
+        return KM_OKAY;
+    }
+    switch (addr) {
+    case 0x008:
+        km.sticky &= ~(data & KM_ST_STICKY);
+        return KM_OKAY;
+    case 0x00C:
+        if (km.commit_busy) {
+            km_refuse(KM_ST_COMMIT_REFUSED);
+            return KM_SLVERR;
+        }
+        if (data & 1u) {
+            km.commit_busy = 1;
+            km.flip_pending = 1;
+        }
+        return KM_OKAY;
+    case 0x010:
+        return km_command(data);
+    case 0x200:
+        km.err_sbe = 0;
+        return KM_OKAY;
+    case 0x204:
+        km.err_dbe = 0;
+        return KM_OKAY;
+    case 0x208:
+        km.err_log = 0;
+        return KM_OKAY;
+    case 0x210:
+        km.irq_status &= ~(data & KM_IRQ_ALL);
+        return KM_OKAY;
+    case 0x214:
+        km.irq_enable = data & KM_IRQ_ALL;
+        return KM_OKAY;
+    default:
+        break;
+    }
+    return KM_SLVERR;
+}
+
+static int km_global_read(int addr, uint32_t *data)
+{
+    *data = 0;
+    if (addr >= 0x040 && addr <= 0x09C) {
+        *data = km.staging[(addr - 0x040) >> 2];
+        return KM_OKAY;
+    }
+    if (addr >= 0x0C0 && addr <= 0x11C) {
+        *data = km.rdata[(addr - 0x0C0) >> 2];
+        return KM_OKAY;
+    }
+    switch (addr) {
+    case 0x000:
+        *data = 0x4B4D4150u;
+        break;
+    case 0x004:
+        *data = 0x00010000u;
+        break;
+    case 0x008:
+        *data = km_status();
+        break;
+    case 0x00C:
+        break;
+    case 0x010:
+        *data = km.cmd;
+        break;
+    case 0x200:
+        *data = km.err_sbe;
+        break;
+    case 0x204:
+        *data = km.err_dbe;
+        break;
+    case 0x208:
+        *data = km.err_log;
+        break;
+    case 0x210:
+        *data = km.irq_status;
+        break;
+    case 0x214:
+        *data = km.irq_enable;
+        break;
+    case 0x220:
+        *data = km.pkt_in;
+        break;
+    case 0x224:
+        *data = km.pkt_out;
+        break;
+    case 0x228:
+        *data = km.pkt_drop;
+        break;
+    default:
+        return KM_SLVERR;
+    }
+    return KM_OKAY;
+}
+
+int km_axil_write(int addr, int data)
+{
+    uint32_t *reg;
+    uint32_t mask;
+
+    addr &= 0xFFFC;
+    if (addr < 0x1000)
+        return km_global_write(addr, (uint32_t)data);
+
+    reg = km_program_reg(addr, !km.epoch, &mask);
+    if (!reg || (addr & 0x800))
+        return KM_SLVERR;
+    if (km.commit_busy) {
+        km_refuse(KM_ST_WRITE_REFUSED);
+        return KM_SLVERR;
+    }
+    *reg = (uint32_t)data & mask;
+    return KM_OKAY;
+}
+
+int km_axil_read(int addr, int *data)
+{
+    uint32_t *reg;
+    uint32_t mask;
+    uint32_t value = 0;
+    int resp;
+
+    addr &= 0xFFFC;
+    if (addr < 0x1000) {
+        resp = km_global_read(addr, &value);
+        *data = (int)value;
+        return resp;
+    }
+
+    reg = km_program_reg(addr, (addr & 0x800) ? km.epoch : !km.epoch, &mask);
+    if (!reg) {
+        *data = 0;
+        return KM_SLVERR;
+    }
+    *data = (int)*reg;
+    return KM_OKAY;
+}

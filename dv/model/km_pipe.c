@@ -1,0 +1,680 @@
+#include <string.h>
+
+#include "kmap_model.h"
+#include "km_state.h"
+
+typedef struct {
+    const uint8_t *bytes;
+    int len;
+} km_window;
+
+static uint8_t km_win_byte(const km_window *win, int index)
+{
+    if (index < 0 || index >= win->len)
+        return 0;
+    return win->bytes[index];
+}
+
+static int km_hlen(const km_prs_regs *prs, int hdr)
+{
+    return (int)((prs->hlen[hdr >> 2] >> (8 * (hdr & 3))) & 0x7Fu);
+}
+
+/* parser */
+
+static void km_run_parser(const km_program *prog, int epoch, const km_window *win, int port, int frame_len,
+                          uint64_t ts, int gap, km_hdr *hdr)
+{
+    const km_prs_regs *prs = &prog->prs;
+    int start[KM_HDRS];
+    int found[KM_PSTEPS];
+    int found_count = 0;
+    uint32_t valid = 0;
+    int state = (int)(prs->start & 0xFFu);
+    int pos = 0;
+    int la = (int)((prs->start >> 8) & 0xFFu);
+    int done = 0;
+    int reason = 0;
+    int step;
+    uint8_t meta[16];
+    int c;
+    int i;
+
+    memset(hdr, 0, sizeof(*hdr));
+    hdr->port = (uint32_t)port & 0xFFu;
+    hdr->flen = (uint32_t)frame_len & 0xFFFFu;
+    hdr->ts = ts;
+    hdr->epoch = epoch;
+    hdr->ntbl = (int)((prs->start >> 16) & 0xFu);
+
+    /* parse steps */
+    if (gap)
+        reason = KM_RSN_GAP;
+    for (step = 0; step < KM_PSTEPS && !gap && !done && !reason; step++) {
+        uint32_t look = 0;
+        const km_pentry *win_entry = NULL;
+        uint32_t result;
+        int entry;
+
+        for (i = 0; i < 4; i++)
+            look = (look << 8) | km_win_byte(win, pos + la + i);
+        for (entry = 0; entry < KM_PENTS; entry++) {
+            const km_pentry *pe = &prog->pent[step][entry];
+            if (!((pe->result >> 15) & 1u))
+                continue;
+            if (((((uint32_t)state ^ pe->vstate) & pe->mstate) & 0xFFu) == 0 && ((look ^ pe->vla) & pe->mla) == 0) {
+                win_entry = pe;
+                break;
+            }
+        }
+        if (!win_entry) {
+            reason = KM_RSN_NOMATCH;
+            break;
+        }
+        result = win_entry->result;
+
+        if ((result >> 13) & 1u) {
+            int number = (int)((result >> 8) & 0x1Fu);
+            int end = pos + km_hlen(prs, number);
+            if (end > (int)hdr->flen) {
+                reason = KM_RSN_RUNT;
+                break;
+            }
+            if (end > KM_WIN_BYTES) {
+                reason = KM_RSN_DEPTH;
+                break;
+            }
+            start[number] = pos;
+            valid |= 1u << number;
+            found[found_count++] = number;
+            pos = end;
+        }
+
+        state = (int)(result & 0xFFu);
+        la = (int)(int8_t)(uint8_t)((result >> 16) & 0xFFu);
+        if ((result >> 14) & 1u)
+            done = 1;
+    }
+    if (!done && !reason)
+        reason = KM_RSN_DEPTH;
+
+    if (reason) {
+        hdr->drop = 1;
+        hdr->reason = reason;
+        hdr->pend = gap ? 0 : pos;
+        valid = 0;
+    } else {
+        hdr->pend = pos;
+    }
+    hdr->hv = valid;
+
+    /* metadata bytes */
+    memset(meta, 0, sizeof(meta));
+    meta[0] = (uint8_t)hdr->port;
+    meta[1] = (uint8_t)(hdr->flen >> 8);
+    meta[2] = (uint8_t)hdr->flen;
+    for (i = 0; i < 8; i++)
+        meta[3 + i] = (uint8_t)(ts >> (56 - 8 * i));
+
+    /* extraction */
+    for (c = 0; c < KM_CONTS; c++) {
+        uint32_t fm = prs->fmap[c];
+        int width = km_cont_width(c);
+        int number = (int)((fm >> 2) & 0x1Fu);
+        int offset = (int)((fm >> 8) & 0x7Fu);
+        uint32_t value = 0;
+
+        if (!(fm & 1u))
+            continue;
+        if ((fm >> 1) & 1u) {
+            for (i = 0; i < width; i++)
+                value = (value << 8) | (offset + i < 16 ? meta[offset + i] : 0);
+        } else {
+            if (!((valid >> number) & 1u))
+                continue;
+            for (i = 0; i < width; i++)
+                value = (value << 8) | km_win_byte(win, start[number] + offset + i);
+        }
+        km_cont_set(hdr->phv, c, value);
+    }
+
+    /* received ipv4 sum, first ipv4 header in parse order */
+    for (i = 0; i < found_count && valid; i++) {
+        int number = found[i];
+        int later = 0;
+        int j;
+
+        for (j = i + 1; j < found_count; j++)
+            if (found[j] == number)
+                later = 1;
+        if (later || !((prs->ipv4 >> number) & 1u))
+            continue;
+        {
+            int len = km_hlen(prs, number);
+            uint32_t sum = 0;
+            int k;
+            for (k = 0; 2 * k < len; k++) {
+                uint32_t word;
+                if (k == 5)
+                    continue;
+                word = (uint32_t)km_win_byte(win, start[number] + 2 * k) << 8;
+                if (2 * k + 1 < len)
+                    word |= km_win_byte(win, start[number] + 2 * k + 1);
+                sum = km_fold16(sum + word);
+            }
+            hdr->ipvld = 1;
+            hdr->iphdr = number;
+            hdr->ipsum = sum;
+        }
+        break;
+    }
+}
+
+/* stage */
+
+static int km_gw_condition(const km_stage_regs *sr, const uint8_t *phv, int n)
+{
+    int cont = (int)(sr->gw_sel[n] & 0x7Fu);
+    int op = (int)((sr->gw_sel[n] >> 8) & 3u);
+    uint32_t value = (cont < KM_CONTS ? km_cont_get(phv, cont) : 0) & sr->gw_mask[n];
+    uint32_t constant = sr->gw_const[n];
+
+    switch (op) {
+    case 0:
+        return value == constant;
+    case 1:
+        return value != constant;
+    case 2:
+        return value < constant;
+    default:
+        return value >= constant;
+    }
+}
+
+static uint32_t km_operand_b(int kind, int b, int width, const uint8_t *in, int class_base,
+                             const uint32_t *instr, const uint8_t *ad)
+{
+    uint32_t mask = width == 32 ? 0xFFFFFFFFu : ((1u << width) - 1);
+    uint32_t value = 0;
+    int i;
+
+    switch (kind) {
+    case 0:
+        return km_cont_get(in, class_base + b);
+    case 1:
+        for (i = width / 8 - 1; i >= 0; i--)
+            value = (value << 8) | (b + i < 16 ? ad[b + i] : 0);
+        return value;
+    case 2:
+        return instr[(b & 1) ? 13 : 12] & mask;
+    default:
+        return (uint32_t)b & mask;
+    }
+}
+
+static void km_execute(const uint32_t *instr, const uint8_t *ad, km_hdr *hdr)
+{
+    uint8_t in[KM_PHV_BYTES];
+    int claimed[KM_CONTS];
+    int k;
+
+    memcpy(in, hdr->phv, sizeof(in));
+    memset(claimed, 0, sizeof(claimed));
+
+    for (k = 0; k < 16; k++) {
+        uint32_t slot = km_field(instr, 24 * k, 24);
+        int dst = (int)((slot >> 16) & 0x7Fu);
+        int opc = (int)((slot >> 12) & 0xFu);
+        int a = (int)((slot >> 7) & 0x1Fu);
+        int kind = (int)((slot >> 5) & 3u);
+        int b = (int)(slot & 0x1Fu);
+        int width;
+        int class_base;
+        uint32_t mask;
+        uint32_t va;
+        uint32_t vb;
+        uint32_t result;
+
+        if (!((slot >> 23) & 1u) || dst >= KM_CONTS || claimed[dst])
+            continue;
+        claimed[dst] = 1;
+        width = 8 * km_cont_width(dst);
+        class_base = dst & ~31;
+        mask = width == 32 ? 0xFFFFFFFFu : ((1u << width) - 1);
+        va = km_cont_get(in, class_base + a);
+        vb = km_operand_b(kind, b, width, in, class_base, instr, ad);
+        result = km_cont_get(in, dst);
+
+        switch (opc) {
+        case 0:
+            result = vb;
+            break;
+        case 1:
+            result = va;
+            break;
+        case 2:
+            result = va + vb;
+            break;
+        case 3:
+            result = va - vb;
+            break;
+        case 4:
+            result = va & vb;
+            break;
+        case 5:
+            result = va | vb;
+            break;
+        case 6:
+            result = va ^ vb;
+            break;
+        case 7:
+            result = vb >= (uint32_t)width ? 0 : va << vb;
+            break;
+        case 8:
+            result = vb >= (uint32_t)width ? 0 : va >> vb;
+            break;
+        case 9:
+            result = va < vb ? va : vb;
+            break;
+        case 10:
+            result = va > vb ? va : vb;
+            break;
+        case 11:
+            if (va != 0)
+                result = vb;
+            break;
+        default:
+            break;
+        }
+        km_cont_set(hdr->phv, dst, result & mask);
+    }
+
+    hdr->hv = (hdr->hv & ~instr[15]) | instr[14];
+}
+
+static int km_unit_role(const km_stage_regs *sr, int unit)
+{
+    return (int)((sr->roles >> (4 * unit)) & 0xFu);
+}
+
+static void km_run_stage(int s, const km_program *prog, km_hdr *hdr, uint32_t *en_lookup, uint32_t *en_action)
+{
+    const km_stage_regs *sr = &prog->stg[s];
+    int mode = (int)(sr->gw_mode & 3u);
+    int gate;
+    int apply;
+    int xapply;
+    int hit = 0;
+    int way_dbe = 0;
+    uint32_t entry[KM_MU_WORDS];
+    uint32_t instr[16];
+    uint8_t ad[16];
+    int ntbl;
+    int i;
+
+    if (hdr->drop || (sr->seq_ctrl & 1u) || hdr->ntbl > s)
+        return;
+
+    /* gateway */
+    if (mode == 0)
+        gate = 1;
+    else if (mode == 1)
+        gate = km_gw_condition(sr, hdr->phv, 0);
+    else if (mode == 2)
+        gate = km_gw_condition(sr, hdr->phv, 0) && km_gw_condition(sr, hdr->phv, 1);
+    else
+        gate = km_gw_condition(sr, hdr->phv, 0) || km_gw_condition(sr, hdr->phv, 1);
+    if (!gate && ((sr->gw_mode >> 6) & 1u)) {
+        hdr->ntbl = (int)((sr->gw_mode >> 8) & 0xFu);
+        return;
+    }
+    apply = (int)((sr->gw_mode >> (gate ? 2 : 4)) & 3u);
+    xapply = ((sr->seq_ctrl >> 1) & 1u) && (apply & 1);
+
+    /* exact table */
+    if (xapply) {
+        uint8_t key[16];
+        uint32_t hash0;
+        uint32_t hash1;
+        int index[4];
+        int serving[4] = {-1, -1, -1, -1};
+        int way_hit[4] = {0, 0, 0, 0};
+        uint32_t way_word[4][KM_MU_WORDS];
+        int key_bytes = (int)(sr->em_ctrl & 0x1Fu);
+        int unit;
+        int w;
+
+        if (key_bytes == 0 || key_bytes > 16)
+            key_bytes = 16;
+        for (i = 0; i < 16; i++) {
+            int lane = (int)((sr->xlane[i >> 2] >> (8 * (i & 3))) & 0xFFu);
+            key[i] = lane < KM_PHV_BYTES ? hdr->phv[lane] : 0;
+        }
+        hash0 = km_crc128(key, (int)(sr->hash[0] & 3u), sr->seed[0]);
+        hash1 = km_crc128(key, (int)(sr->hash[1] & 3u), sr->seed[1]);
+        index[0] = (int)(hash0 & 0x1FFu);
+        index[1] = (int)(hash1 & 0x1FFu);
+        index[2] = (int)((hash0 >> 16) & 0x1FFu);
+        index[3] = (int)((hash1 >> 16) & 0x1FFu);
+
+        for (unit = KM_UNITS - 1; unit >= 0; unit--) {
+            int role = km_unit_role(sr, unit);
+            if (role >= KM_ROLE_WAY0 && role < KM_ROLE_WAY0 + 4)
+                serving[role - KM_ROLE_WAY0] = unit;
+        }
+
+        for (unit = 0; unit < KM_UNITS; unit++) {
+            int result;
+            for (w = 0; w < 4; w++)
+                if (serving[w] == unit)
+                    break;
+            if (w == 4)
+                continue;
+            *en_lookup |= 1u << unit;
+            result = km_decode_mem(km.mem[s][unit][index[w]], way_word[w]);
+            if (result)
+                km_count_error(result, s, unit, index[w]);
+            if (result == 2) {
+                way_dbe = 1;
+                continue;
+            }
+            if (!km_bit(way_word[w], 176))
+                continue;
+            way_hit[w] = 1;
+            for (i = 0; i < key_bytes; i++)
+                if (((way_word[w][i >> 2] >> (8 * (i & 3))) & 0xFFu) != key[i])
+                    way_hit[w] = 0;
+        }
+        if (way_dbe)
+            hdr->err = 1;
+        for (w = 0; w < 4 && !way_dbe; w++) {
+            if (way_hit[w]) {
+                hit = 1;
+                memcpy(entry, way_word[w], sizeof(entry));
+                break;
+            }
+        }
+    }
+
+    /* action */
+    memcpy(instr, sr->def_instr, sizeof(instr));
+    for (i = 0; i < 16; i++)
+        ad[i] = (uint8_t)(sr->def_ad[i >> 2] >> (8 * (i & 3)));
+    ntbl = (int)(sr->def_ctl & 0xFu);
+
+    if (hit) {
+        int number = (int)km_field(entry, 177, 5);
+        int pointer = (int)km_field(entry, 128, 11);
+        uint32_t ctl = sr->act_ctl[number];
+        uint8_t hit_ad[16];
+        uint32_t hit_instr[KM_IMEM_WORDS];
+        int address = hdr->epoch * KM_INSTRS + number;
+        int bad = 0;
+        int result;
+
+        memset(hit_ad, 0, sizeof(hit_ad));
+        if ((ctl >> 4) & 1u) {
+            int wanted = (pointer >> 9) & 3;
+            int unit;
+            for (unit = 0; unit < KM_UNITS; unit++) {
+                if (km_unit_role(sr, unit) != KM_ROLE_XAD)
+                    continue;
+                if (wanted-- == 0)
+                    break;
+            }
+            if (unit < KM_UNITS) {
+                uint32_t word[KM_MU_WORDS];
+                int row = pointer & 0x1FF;
+                *en_action |= 1u << unit;
+                result = km_decode_mem(km.mem[s][unit][row], word);
+                if (result)
+                    km_count_error(result, s, unit, row);
+                if (result == 2)
+                    bad = 1;
+                for (i = 0; i < 16; i++)
+                    hit_ad[i] = (uint8_t)(word[i >> 2] >> (8 * (i & 3)));
+            }
+        }
+
+        *en_action |= 1u << 8;
+        result = km_decode_imem(km.imem[s][address], hit_instr);
+        if (result)
+            km_count_error(result, s, KM_MEM_IMEM, address);
+        if (result == 2)
+            bad = 1;
+
+        if (bad) {
+            hdr->err = 1;
+        } else {
+            memcpy(instr, hit_instr, sizeof(instr));
+            memcpy(ad, hit_ad, sizeof(ad));
+            ntbl = (int)(ctl & 0xFu);
+        }
+    }
+
+    km_execute(instr, ad, hdr);
+    hdr->ntbl = ntbl;
+}
+
+/* deparser */
+
+static uint8_t km_covered_byte(const km_program *prog, const km_hdr *hdr, int number, int offset)
+{
+    int c;
+
+    for (c = 0; c < KM_CONTS; c++) {
+        uint32_t fm = prog->prs.fmap[c];
+        int width = km_cont_width(c);
+        int start = (int)((fm >> 8) & 0x7Fu);
+
+        if (!(fm & 1u) || ((fm >> 1) & 1u) || (int)((fm >> 2) & 0x1Fu) != number)
+            continue;
+        if (offset < start || offset >= start + width)
+            continue;
+        return (uint8_t)(km_cont_get(hdr->phv, c) >> (8 * (width - 1 - (offset - start))));
+    }
+    return 0;
+}
+
+static int km_dsc_enabled(const km_dep_regs *dep, int which)
+{
+    return (int)((dep->dsc[which] >> 7) & 1u);
+}
+
+static uint32_t km_dsc_cont(const km_dep_regs *dep, const km_hdr *hdr, int which, int cont_base)
+{
+    if (!km_dsc_enabled(dep, which))
+        return 0;
+    return km_cont_get(hdr->phv, cont_base + (int)(dep->dsc[which] & 0x1Fu));
+}
+
+static void km_run_deparser(const km_program *prog, km_hdr *hdr, uint8_t *out, int *out_len, uint32_t *desc)
+{
+    const km_dep_regs *dep = &prog->dep;
+    uint8_t edited[KM_HDRS * 128];
+    int length = 0;
+    int ip_copy = -1;
+    uint32_t portmap = 0;
+    uint32_t mcast = 0;
+    uint32_t queue = 0;
+    uint32_t mirror = 0;
+    uint32_t reason = 0;
+    uint32_t flags;
+    int drop = hdr->drop;
+    int j;
+
+    memset(out, 0, KM_OUT_MAX);
+    *out_len = 0;
+    desc[0] = desc[1] = desc[2] = desc[3] = 0;
+    reason = (uint32_t)hdr->reason;
+
+    if (!drop) {
+        /* emit in deparse order */
+        for (j = 0; j < KM_HDRS; j++) {
+            uint32_t slot = (dep->order[j >> 2] >> (8 * (j & 3))) & 0xFFu;
+            int number = (int)(slot & 0x1Fu);
+            int len = km_hlen(&prog->prs, number);
+            int o;
+
+            if (!((slot >> 7) & 1u) || !((hdr->hv >> number) & 1u))
+                continue;
+            if (hdr->ipvld && number == hdr->iphdr && ip_copy < 0)
+                ip_copy = length;
+            for (o = 0; o < len; o++)
+                edited[length + o] = km_covered_byte(prog, hdr, number, o);
+            length += len;
+        }
+
+        /* incremental ipv4 checksum */
+        if ((dep->ctrl & 1u) && ip_copy >= 0 && km_hlen(&prog->prs, hdr->iphdr) >= 20) {
+            int len = km_hlen(&prog->prs, hdr->iphdr);
+            uint8_t *ip = edited + ip_copy;
+            uint32_t old_check = ((uint32_t)ip[10] << 8) | ip[11];
+            uint32_t sum = 0;
+            uint32_t check;
+            int k;
+
+            for (k = 0; 2 * k < len; k++) {
+                uint32_t word;
+                if (k == 5)
+                    continue;
+                word = (uint32_t)ip[2 * k] << 8;
+                if (2 * k + 1 < len)
+                    word |= ip[2 * k + 1];
+                sum = km_fold16(sum + word);
+            }
+            check = km_fold16((~old_check & 0xFFFFu) + (~hdr->ipsum & 0xFFFFu) + sum);
+            check = ~check & 0xFFFFu;
+            ip[10] = (uint8_t)(check >> 8);
+            ip[11] = (uint8_t)check;
+        }
+
+        /* drops after the stages */
+        flags = km_dsc_cont(dep, hdr, KM_DSC_FLAGS, 0);
+        if (length > KM_OUT_MAX) {
+            drop = 1;
+            reason = KM_RSN_OVERSIZE;
+        } else if (km_dsc_enabled(dep, KM_DSC_FLAGS) && (flags & 1u)) {
+            drop = 1;
+            reason = km_dsc_enabled(dep, KM_DSC_REASON) ? km_dsc_cont(dep, hdr, KM_DSC_REASON, 0) : KM_RSN_PROGRAM;
+        } else {
+            portmap = km_dsc_cont(dep, hdr, KM_DSC_PORT, 32);
+            mcast = km_dsc_cont(dep, hdr, KM_DSC_MCAST, 32);
+            queue = km_dsc_cont(dep, hdr, KM_DSC_QUEUE, 0) & 0xFu;
+            mirror = (flags >> 1) & 1u;
+            reason = km_dsc_cont(dep, hdr, KM_DSC_REASON, 0);
+        }
+    }
+
+    /* descriptor */
+    desc[1] = ((uint32_t)drop << 4) | ((uint32_t)(hdr->err != 0) << 6) | ((uint32_t)hdr->epoch << 7) |
+              ((reason & 0xFFu) << 8);
+    desc[2] = hdr->port | ((uint32_t)hdr->pend << 16);
+    if (!drop) {
+        uint32_t delta = (uint32_t)(length - hdr->pend) & 0x1FFu;
+        desc[0] = (portmap & 0xFFFFu) | ((mcast & 0xFFFFu) << 16);
+        desc[1] |= queue | (mirror << 5) | (delta << 16);
+        desc[2] |= (uint32_t)length << 8;
+        memcpy(out, edited, (size_t)length);
+        *out_len = length;
+    }
+    hdr->drop = drop;
+    hdr->reason = (int)reason;
+}
+
+/* entry points */
+
+static km_hdr km_last;
+
+static void km_pack_md(const km_hdr *hdr, unsigned int *md)
+{
+    uint32_t bits[5];
+    int i;
+
+    memset(bits, 0, sizeof(bits));
+    bits[0] = hdr->port | (hdr->flen << 8) | ((uint32_t)hdr->ts << 24);
+    bits[1] = (uint32_t)(hdr->ts >> 8);
+    bits[2] = (uint32_t)(hdr->ts >> 40);
+    km_set_bit(bits, 88, hdr->epoch);
+    for (i = 0; i < 4; i++)
+        km_set_bit(bits, 89 + i, (hdr->ntbl >> i) & 1);
+    km_set_bit(bits, 93, hdr->drop);
+    for (i = 0; i < 8; i++) {
+        km_set_bit(bits, 94 + i, (hdr->reason >> i) & 1);
+        km_set_bit(bits, 102 + i, (hdr->pend >> i) & 1);
+    }
+    for (i = 0; i < 16; i++)
+        km_set_bit(bits, 110 + i, (int)((hdr->ipsum >> i) & 1u));
+    km_set_bit(bits, 126, hdr->ipvld);
+    for (i = 0; i < 5; i++)
+        km_set_bit(bits, 127 + i, (hdr->iphdr >> i) & 1);
+    km_set_bit(bits, 132, hdr->err);
+    for (i = 0; i < 5; i++)
+        md[i] = bits[i];
+}
+
+static void km_window_of(km_window *win, const unsigned char *in_bytes, int win_len)
+{
+    win->bytes = in_bytes;
+    win->len = win_len < 0 ? 0 : (win_len > KM_WIN_BYTES ? KM_WIN_BYTES : win_len);
+}
+
+static void km_export(const km_hdr *hdr, unsigned int *phv, unsigned int *hv, unsigned int *md)
+{
+    int i;
+
+    for (i = 0; i < KM_PHV_BYTES / 4; i++)
+        phv[i] = (uint32_t)hdr->phv[4 * i] | ((uint32_t)hdr->phv[4 * i + 1] << 8) |
+                 ((uint32_t)hdr->phv[4 * i + 2] << 16) | ((uint32_t)hdr->phv[4 * i + 3] << 24);
+    *hv = hdr->hv;
+    km_pack_md(hdr, md);
+}
+
+void km_last_header(unsigned int *phv, unsigned int *hv, unsigned int *md)
+{
+    km_export(&km_last, phv, hv, md);
+}
+
+void km_parse(const unsigned char *in_bytes, int win_len, int port, int frame_len, long long ts, int gap,
+              unsigned int *phv, unsigned int *hv, unsigned int *md)
+{
+    km_window win;
+    km_hdr hdr;
+
+    km_window_of(&win, in_bytes, win_len);
+    km_run_parser(&km.bank[km.epoch], km.epoch, &win, port, frame_len, (uint64_t)ts, gap, &hdr);
+    km_export(&hdr, phv, hv, md);
+}
+
+void km_packet(const unsigned char *in_bytes, int win_len, int port, int frame_len, long long ts, int gap,
+               unsigned char *out_bytes, int *out_len, unsigned int *desc, unsigned int *mem_en)
+{
+    const km_program *prog = &km.bank[km.epoch];
+    km_window win;
+    km_hdr hdr;
+    uint32_t descriptor[4];
+    int s;
+
+    km_window_of(&win, in_bytes, win_len);
+    km.collect_errors = 1;
+    km.last_err_count = 0;
+    km.pkt_in++;
+
+    km_run_parser(prog, km.epoch, &win, port, frame_len, (uint64_t)ts, gap, &hdr);
+    for (s = 0; s < KM_STAGES; s++) {
+        uint32_t lookup = 0;
+        uint32_t action = 0;
+        km_run_stage(s, prog, &hdr, &lookup, &action);
+        mem_en[2 * s] = lookup;
+        mem_en[2 * s + 1] = action;
+    }
+    km_last = hdr;
+    km_run_deparser(prog, &hdr, out_bytes, out_len, descriptor);
+    for (s = 0; s < 4; s++)
+        desc[s] = descriptor[s];
+
+    km.pkt_out++;
+    if (hdr.drop)
+        km.pkt_drop++;
+    km.collect_errors = 0;
+}

@@ -1,0 +1,13 @@
+KMAP_MODEL_DIR := dv/model
+KMAP_MODEL_BUILD := build/model
+KMAP_MODEL_SRCS := $(KMAP_MODEL_DIR)/km_code.c $(KMAP_MODEL_DIR)/km_csr.c $(KMAP_MODEL_DIR)/km_pipe.c
+KMAP_MODEL_HDRS := $(KMAP_MODEL_DIR)/kmap_model.h $(KMAP_MODEL_DIR)/km_state.h
+KMAP_MODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra -pedantic
+
+$(KMAP_MODEL_BUILD)/test_model: $(KMAP_MODEL_SRCS) $(KMAP_MODEL_HDRS) $(KMAP_MODEL_DIR)/test_model.c
+	mkdir -p $(KMAP_MODEL_BUILD)
+	$(CC) $(KMAP_MODEL_CFLAGS) -o $@ $(KMAP_MODEL_SRCS) $(KMAP_MODEL_DIR)/test_model.c
+
+.PHONY: model-test
+model-test: $(KMAP_MODEL_BUILD)/test_model
+	$(KMAP_MODEL_BUILD)/test_model
