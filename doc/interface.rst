@@ -10,8 +10,9 @@ seen at the ports and in the registers, completely enough to write a reference
 model and tests from. Where two requests can meet on one address or resource,
 the outcome is given, or the order is stated to be free.
 
-Features marked *not built* in the register tables are reserved in this
-version. Their addresses read as zero and their commands are refused.
+Features marked *not built* are reserved in this version. Their registers are
+unmapped, their fields in other registers read as zero, and their commands are
+refused.
 
 Ports
 -----
@@ -242,7 +243,8 @@ dropped as ``NOMATCH``. With a winner:
 3. If ``accept`` is set, parsing ends and the parse end offset is ``pos``.
 
 A header that has not ended after the eighth step is dropped as ``DEPTH``. A
-dropped header applies no table in any stage and has no valid header.
+dropped header applies no table in any stage, has no valid header, all its
+containers are zero and its parse end offset is 0.
 
 Extraction then sets every container ``c`` from its field map entry
 ``PRS_FMAP[c]``. If the entry is not enabled, or names a header that is not
@@ -273,7 +275,7 @@ Gateway
 ~~~~~~~
 
 Condition ``n`` (0 or 1) is ``(zext32(container GWn_SEL.cont) & GWn_MASK) op
-GWn_CONST`` with ``op`` one of equal, not equal, unsigned less than and
+GWn_CONST``, where a container number above 95 reads as zero, with ``op`` one of equal, not equal, unsigned less than and
 unsigned greater or equal. The gateway result ``g`` is true, condition 0,
 their AND, or their OR, as ``SEQ_GW_MODE.mode`` selects. If ``g`` is false and
 ``false_skip`` is set, no table applies, no action runs, no memory is read and
@@ -574,7 +576,8 @@ the command.
      - memory unit, or parser step
    * - ``[23:12]``
      - index
-     - word address, instruction number or entry number
+     - word address, instruction number or entry number, bits above the
+       target's address width ignored
 
 .. list-table:: Command data
    :header-rows: 1
@@ -643,11 +646,15 @@ Errors and interrupt
 --------------------
 
 Every normal read of a memory unit word or instruction word, by a header or a
-command, that finds a single-bit error increments ``ERR_SBE``. One that finds a
-double-bit error increments ``ERR_DBE`` and sets ``IRQ_STATUS.dbe``, and the
-first such error since ``ERR_LOG`` was cleared is logged there. Errors found in
-the same cycle in several stages log the lowest stage and set the overflow
-bit. The counters saturate. A write clears a counter or the log, and errors
+command, that finds a single-bit error increments ``ERR_SBE`` and sets
+``IRQ_STATUS.sbe``. A double-bit error sets ``IRQ_STATUS.dbe``. ``ERR_DBE``
+counts lookups rather than words: it increments once for the way reads of a
+header in a stage, once for the instruction and action data reads of a header
+in a stage, and once for a command read, when at least one of the words read
+has a double-bit error. The first double-bit error since ``ERR_LOG`` was
+cleared is logged there. Of several errors found in one cycle, the lowest
+stage and in it the lowest memory number is logged, and the overflow bit is
+set only when another stage or a later cycle also found one. The counters saturate. A write clears a counter or the log, and errors
 counted in the cycle of the write are kept. ``irq`` is high while
 ``IRQ_STATUS & IRQ_ENABLE`` is not zero. A status bit that hardware sets in the
 cycle of its clearing write stays set.
@@ -698,7 +705,7 @@ valid and every header is dropped as ``NOMATCH``.
    * - 0x00C
      - ``COMMIT``
      - WO
-     - writing 1 to bit 0 starts a commit
+     - writing 1 to bit 0 starts a commit, reads return zero
    * - 0x010
      - ``CMD``
      - RW
@@ -749,7 +756,8 @@ valid and every header is dropped as ``NOMATCH``.
 
 A read of an unmapped address returns zero with ``SLVERR``, and a write to one,
 or to an active view or a read-only register, is answered with ``SLVERR`` and
-changes nothing.
+changes nothing. Register bits outside the listed fields read as zero. Roles 11
+to 15 mean unused.
 
 .. list-table:: Parser program
    :header-rows: 1
