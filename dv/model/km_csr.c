@@ -9,7 +9,6 @@
 km_state km;
 
 /* not-built registers read as zero and keep nothing */
-static uint32_t km_reserved;
 
 void km_reset(void)
 {
@@ -94,6 +93,16 @@ static uint32_t km_saturate_inc(uint32_t count)
     return count == 0xFFFFFFFFu ? count : count + 1;
 }
 
+/* a lookup's double-bit errors count once */
+static int km_group_active;
+static int km_group_counted;
+
+void km_error_group(int begin)
+{
+    km_group_active = begin;
+    km_group_counted = 0;
+}
+
 void km_count_error(int kind, int stage, int memory, int address)
 {
     uint32_t log = 1u | ((uint32_t)stage << 2) | ((uint32_t)memory << 5) | ((uint32_t)address << 9);
@@ -103,7 +112,9 @@ void km_count_error(int kind, int stage, int memory, int address)
         km.irq_status |= KM_IRQ_SBE;
         return;
     }
-    km.err_dbe = km_saturate_inc(km.err_dbe);
+    if (!km_group_active || !km_group_counted)
+        km.err_dbe = km_saturate_inc(km.err_dbe);
+    km_group_counted = 1;
     km.irq_status |= KM_IRQ_DBE;
     if (!(km.err_log & 1u))
         km.err_log = log;
@@ -166,11 +177,8 @@ static uint32_t *km_stage_reg(km_stage_regs *regs, int offset, uint32_t *mask)
     *mask = 0xFFFFFFFFu;
     if (offset <= 0x00C)
         return &regs->xlane[offset >> 2];
-    if (offset >= 0x010 && offset <= 0x018) {
-        *mask = 0;
-        km_reserved = 0;
-        return &km_reserved;
-    }
+    if (offset >= 0x010 && offset <= 0x018)
+        return NULL;
     switch (offset) {
     case 0x020:
         *mask = 0x3u;
@@ -349,13 +357,16 @@ static int km_command(uint32_t value)
 
     switch (target) {
     case 0:
-        legal = index < KM_MU_DEPTH;
+        index &= KM_MU_DEPTH - 1;
+        legal = 1;
         break;
     case 1:
-        legal = index < KM_INSTRS && !(view && writes);
+        index &= KM_INSTRS - 1;
+        legal = !(view && writes);
         break;
     case 3:
-        legal = index < KM_PENTS && !(view && writes);
+        index &= KM_PENTS - 1;
+        legal = !(view && writes);
         break;
     default:
         legal = 0;

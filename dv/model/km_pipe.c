@@ -101,7 +101,7 @@ static void km_run_parser(const km_program *prog, int epoch, const km_window *wi
     if (reason) {
         hdr->drop = 1;
         hdr->reason = reason;
-        hdr->pend = gap ? 0 : pos;
+        hdr->pend = 0;
         valid = 0;
     } else {
         hdr->pend = pos;
@@ -137,6 +137,8 @@ static void km_run_parser(const km_program *prog, int epoch, const km_window *wi
         }
         km_cont_set(hdr->phv, c, value);
     }
+    if (hdr->drop)
+        memset(hdr->phv, 0, sizeof(hdr->phv));
 
     /* received ipv4 sum, first ipv4 header in parse order */
     for (i = 0; i < found_count && valid; i++) {
@@ -363,6 +365,7 @@ static void km_run_stage(int s, const km_program *prog, km_hdr *hdr, uint32_t *e
                 serving[role - KM_ROLE_WAY0] = unit;
         }
 
+        km_error_group(1);
         for (unit = 0; unit < KM_UNITS; unit++) {
             int result;
             for (w = 0; w < 4; w++)
@@ -385,6 +388,7 @@ static void km_run_stage(int s, const km_program *prog, km_hdr *hdr, uint32_t *e
                 if (((way_word[w][i >> 2] >> (8 * (i & 3))) & 0xFFu) != key[i])
                     way_hit[w] = 0;
         }
+        km_error_group(0);
         if (way_dbe)
             hdr->err = 1;
         for (w = 0; w < 4 && !way_dbe; w++) {
@@ -413,6 +417,7 @@ static void km_run_stage(int s, const km_program *prog, km_hdr *hdr, uint32_t *e
         int result;
 
         memset(hit_ad, 0, sizeof(hit_ad));
+        km_error_group(1);
         if ((ctl >> 4) & 1u) {
             int wanted = (pointer >> 9) & 3;
             int unit;
@@ -442,6 +447,7 @@ static void km_run_stage(int s, const km_program *prog, km_hdr *hdr, uint32_t *e
             km_count_error(result, s, KM_MEM_IMEM, address);
         if (result == 2)
             bad = 1;
+        km_error_group(0);
 
         if (bad) {
             hdr->err = 1;

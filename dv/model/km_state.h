@@ -199,6 +199,7 @@ void km_encode_imem(const uint32_t *data, uint32_t *stored);
 
 /* error accounting, kind 1 corrected and 2 uncorrectable */
 void km_count_error(int kind, int stage, int memory, int address);
+void km_error_group(int begin);
 
 /* containers */
 int km_cont_width(int cont);

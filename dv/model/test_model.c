@@ -493,9 +493,9 @@ static void test_commit_and_parse(void)
     km_parse(frame, 64, 9, 20, 0, 0, phv, &hv, md);
     check_value(((md[2] >> 29) & 1u) | (((md[2] >> 30) | (md[3] << 2)) & 0xFFu) << 1, 1u | (1u << 1),
                 "runt drop and reason");
-    check_value((md[3] >> 6) & 0xFFu, 14u, "runt parse end at the dropped header");
+    check_value((md[3] >> 6) & 0xFFu, 0u, "runt parse end at the dropped header");
     check_value(hv, 0, "runt has no valid header");
-    check_value(cont(phv, 34), 20u, "metadata container filled on a drop");
+    check_value(cont(phv, 34), 0u, "containers zero on a drop");
     check_value(cont(phv, 0), 0, "header container empty on a drop");
 }
 
@@ -772,7 +772,7 @@ static void test_limits(void)
     in[13] = 0x99;
     km_packet(in, 128, 1, 300, 0, 0, out, &out_len, desc, mem_en);
     check_value(desc[1], (1u << 4) | (1u << 7) | (0x02u << 8), "depth after eight steps");
-    check_value(desc[2] >> 16, 14u, "depth parse end");
+    check_value(desc[2] >> 16, 0u, "depth parse end");
 
     /* header 2 twice reaches past the window, or past the frame */
     in[12] = 0x77;
@@ -781,7 +781,7 @@ static void test_limits(void)
     check_value(desc[1], (1u << 4) | (1u << 7) | (0x02u << 8), "depth past byte 128");
     km_packet(in, 128, 1, 100, 0, 0, out, &out_len, desc, mem_en);
     check_value(desc[1], (1u << 4) | (1u << 7) | (0x01u << 8), "runt before depth");
-    check_value(desc[2] >> 16, 78u, "runt parse end");
+    check_value(desc[2] >> 16, 0u, "runt parse end");
 
     /* a short window reads zero past its end */
     in[12] = 0x12;
