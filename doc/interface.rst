@@ -705,7 +705,8 @@ valid and every header is dropped as ``NOMATCH``.
    * - 0x00C
      - ``COMMIT``
      - WO
-     - writing 1 to bit 0 starts a commit, reads return zero
+     - writing 1 to bit 0 starts a commit, writing 0 does nothing, reads
+       return zero
    * - 0x010
      - ``CMD``
      - RW
@@ -869,8 +870,10 @@ Reset and initialization
 ------------------------
 
 While ``rst_n`` is low no port accepts a transfer, ``m_axis_tvalid`` and
-``irq`` are low, and every header in flight is lost. The control port accepts
-register accesses from the first cycle after reset. The memories are then
+``irq`` are low, and every header in flight is lost. The deassertion of
+``rst_n`` passes a two-flop synchronizer, so the reset ends inside the block on
+the second rising edge of ``clk`` at which ``rst_n`` is high. The control port
+accepts register accesses from the cycle after that edge. The memories are then
 swept with zero words, which are invalid entries with correct check bits.
 ``STATUS.sweep_done`` sets when the sweep ends, and only then does
 ``s_axis_tready`` rise and are indirect commands accepted.

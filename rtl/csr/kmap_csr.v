@@ -1,0 +1,722 @@
+module kmap_csr (
+    clk,
+    rst_n,
+    slot_hold,
+    prs_epoch,
+    prs_flip_ack,
+    prs_pkt_in,
+    dep_pkt_out,
+    dep_pkt_drop,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    irq,
+    csr_cfg_wr,
+    csr_cfg_rd,
+    csr_cfg_addr,
+    csr_cfg_wdata,
+    csr_cfg_copy,
+    prs_cfg_rdata,
+    prs_cfg_hit,
+    dep_cfg_rdata,
+    dep_cfg_hit,
+    stg_cfg_rdata,
+    stg_cfg_hit,
+    csr_tbl_req,
+    csr_tbl_tgt,
+    csr_tbl_op,
+    csr_tbl_view,
+    csr_tbl_stage,
+    csr_tbl_unit,
+    csr_tbl_index,
+    csr_tbl_wdata,
+    prs_tbl_ack,
+    prs_tbl_rdata,
+    prs_tbl_sbe,
+    prs_tbl_dbe,
+    stg_tbl_ack,
+    stg_tbl_rdata,
+    stg_tbl_sbe,
+    stg_tbl_dbe,
+    csr_flip_req,
+    csr_sweep_done,
+    stg_copy_busy,
+    stg_sweep_done,
+    stg_err_sbe,
+    stg_err_dbe,
+    stg_err_loc
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // shared definitions, not every one is used here
+  `include "kmap_defs.vh"
+  `include "kmap_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  // control port
+  localparam integer AXIL_AW = 16;
+  localparam integer AXIL_DW = 32;
+  localparam integer CFG_AW = AXIL_AW - 2;
+  localparam integer WORD_W = 10;
+  localparam integer RGN_W = 4;
+  localparam integer SBE_W = 4;
+
+  // command register
+  localparam integer CMD_STAGE_W = 3;
+  localparam integer CMD_UNIT_W = 3;
+  localparam integer CMD_W = CMD_INDEX_LO + CMD_INDEX_W;
+  localparam integer STG_IDX_W = 5;
+  localparam integer WORDS_PAD_W = (1 << STG_IDX_W) * AXIL_DW;
+  localparam integer LOG_W = LOG_MEM_LO + ERR_LOC_W;
+  localparam integer STATUS_W = ST_WRITE_REFUSED + 1;
+  localparam integer IRQ_W = IRQ_REFUSED + 1;
+
+  // region numbers, one region per 4 KiB
+  localparam [RGN_W-1:0] RNUM_GLOBAL = RGN_GLOBAL[AXIL_AW-1:AXIL_AW-RGN_W];
+  localparam [RGN_W-1:0] RNUM_PRS = RGN_PRS[AXIL_AW-1:AXIL_AW-RGN_W];
+  localparam [RGN_W-1:0] RNUM_DEP = RGN_DEP[AXIL_AW-1:AXIL_AW-RGN_W];
+  localparam [RGN_W:0] RNUM_STAGE_LO = {1'b0, RGN_STAGE0[AXIL_AW-1:AXIL_AW-RGN_W]};
+  localparam [RGN_W:0] RNUM_STAGE_HI = RNUM_STAGE_LO + N_STAGE[RGN_W:0];
+
+  // global register word offsets
+  localparam [WORD_W-1:0] W_ID = REG_ID[11:2];
+  localparam [WORD_W-1:0] W_VERSION = REG_VERSION[11:2];
+  localparam [WORD_W-1:0] W_STATUS = REG_STATUS[11:2];
+  localparam [WORD_W-1:0] W_COMMIT = REG_COMMIT[11:2];
+  localparam [WORD_W-1:0] W_CMD = REG_CMD[11:2];
+  localparam [WORD_W-1:0] W_STAGING = REG_STAGING[11:2];
+  localparam [WORD_W-1:0] W_RDATA = REG_RDATA[11:2];
+  localparam [WORD_W-1:0] W_ERR_SBE = REG_ERR_SBE[11:2];
+  localparam [WORD_W-1:0] W_ERR_DBE = REG_ERR_DBE[11:2];
+  localparam [WORD_W-1:0] W_ERR_LOG = REG_ERR_LOG[11:2];
+  localparam [WORD_W-1:0] W_IRQ_STATUS = REG_IRQ_STATUS[11:2];
+  localparam [WORD_W-1:0] W_IRQ_ENABLE = REG_IRQ_ENABLE[11:2];
+  localparam [WORD_W-1:0] W_PKT_IN = REG_PKT_IN[11:2];
+  localparam [WORD_W-1:0] W_PKT_OUT = REG_PKT_OUT[11:2];
+  localparam [WORD_W-1:0] W_PKT_DROP = REG_PKT_DROP[11:2];
+  localparam [WORD_W-1:0] W_STAGING_END = W_STAGING + N_STAGING[WORD_W-1:0];
+  localparam [WORD_W-1:0] W_RDATA_END = W_RDATA + N_STAGING[WORD_W-1:0];
+
+  // commit sequence
+  localparam integer CM_W = 3;
+  localparam [CM_W-1:0] CM_IDLE = 3'd0;
+  localparam [CM_W-1:0] CM_WAIT_CMD = 3'd1;
+  localparam [CM_W-1:0] CM_FLIP = 3'd2;
+  localparam [CM_W-1:0] CM_DRAIN = 3'd3;
+  localparam [CM_W-1:0] CM_SETTLE = 3'd4;
+  localparam [CM_W-1:0] CM_WAIT_COPY = 3'd5;
+  localparam integer CM_CNT_W = 8;
+  localparam integer DRAIN_CYCLES = LAT_TOTAL + 8;
+  localparam [CM_CNT_W-1:0] DRAIN_LOAD = DRAIN_CYCLES[CM_CNT_W-1:0];
+  localparam [CM_CNT_W-1:0] SETTLE_LOAD = 8'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire slot_hold;
+  input wire prs_epoch;
+  input wire prs_flip_ack;
+  input wire prs_pkt_in;
+  input wire dep_pkt_out;
+  input wire dep_pkt_drop;
+
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [AXIL_AW-1:0] s_axil_awaddr;
+  input wire [2:0] s_axil_awprot;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  input wire [AXIL_DW-1:0] s_axil_wdata;
+  input wire [AXIL_DW/8-1:0] s_axil_wstrb;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  output wire [1:0] s_axil_bresp;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  input wire [AXIL_AW-1:0] s_axil_araddr;
+  input wire [2:0] s_axil_arprot;
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  output wire [AXIL_DW-1:0] s_axil_rdata;
+  output wire [1:0] s_axil_rresp;
+  output reg irq;
+
+  output reg csr_cfg_wr;
+  output reg csr_cfg_rd;
+  output reg [CFG_AW-1:0] csr_cfg_addr;
+  output reg [AXIL_DW-1:0] csr_cfg_wdata;
+  output reg csr_cfg_copy;
+  input wire [AXIL_DW-1:0] prs_cfg_rdata;
+  input wire prs_cfg_hit;
+  input wire [AXIL_DW-1:0] dep_cfg_rdata;
+  input wire dep_cfg_hit;
+  input wire [N_STAGE*AXIL_DW-1:0] stg_cfg_rdata;
+  input wire [N_STAGE-1:0] stg_cfg_hit;
+
+  output reg csr_tbl_req;
+  output wire [CMD_TGT_W-1:0] csr_tbl_tgt;
+  output wire [CMD_OP_W-1:0] csr_tbl_op;
+  output wire csr_tbl_view;
+  output wire [CMD_STAGE_W-1:0] csr_tbl_stage;
+  output wire [CMD_UNIT_W-1:0] csr_tbl_unit;
+  output wire [CMD_INDEX_W-1:0] csr_tbl_index;
+  output reg [STAGING_W-1:0] csr_tbl_wdata;
+  input wire prs_tbl_ack;
+  input wire [STAGING_W-1:0] prs_tbl_rdata;
+  input wire prs_tbl_sbe;
+  input wire prs_tbl_dbe;
+  input wire [N_STAGE-1:0] stg_tbl_ack;
+  input wire [N_STAGE*STAGING_W-1:0] stg_tbl_rdata;
+  input wire [N_STAGE-1:0] stg_tbl_sbe;
+  input wire [N_STAGE-1:0] stg_tbl_dbe;
+
+  output reg csr_flip_req;
+  output reg csr_sweep_done;
+  input wire [N_STAGE-1:0] stg_copy_busy;
+  input wire [N_STAGE-1:0] stg_sweep_done;
+  input wire [N_STAGE*SBE_W-1:0] stg_err_sbe;
+  input wire [N_STAGE-1:0] stg_err_dbe;
+  input wire [N_STAGE*ERR_LOC_W-1:0] stg_err_loc;
+
+  wire csr_acc_vld_c1;
+  wire csr_acc_wr_c1;
+  wire [AXIL_AW-1:0] csr_acc_addr_c1;
+  wire [AXIL_DW-1:0] csr_acc_wdata_c1;
+
+  // access decode
+  wire [RGN_W-1:0] csr_rgn_c1;
+  wire [WORD_W-1:0] csr_word_c1;
+  wire csr_active_c1;
+  wire csr_global_c1;
+  wire csr_prog_c1;
+  wire csr_wr_c1;
+  wire csr_rd_c1;
+  wire csr_in_staging_c1;
+  wire csr_in_rdata_c1;
+  wire [STG_IDX_W-1:0] csr_staging_idx_c1;
+  wire [STG_IDX_W-1:0] csr_rdata_idx_c1;
+  wire [WORDS_PAD_W-1:0] csr_staging_pad;
+  wire [WORDS_PAD_W-1:0] csr_rdata_pad;
+  wire [AXIL_DW-1:0] csr_staging_rd_c1;
+  wire [AXIL_DW-1:0] csr_rdata_rd_c1;
+  reg [AXIL_DW-1:0] csr_grd_data_c1;
+  reg csr_grd_hit_c1;
+  reg csr_gwr_hit_c1;
+
+  // global writes
+  wire csr_gwr_c1;
+  wire csr_wr_status_c1;
+  wire csr_wr_commit_c1;
+  wire csr_wr_cmd_c1;
+  wire csr_wr_staging_c1;
+  wire csr_wr_sbe_c1;
+  wire csr_wr_dbe_c1;
+  wire csr_wr_log_c1;
+  wire csr_wr_irq_status_c1;
+  wire csr_wr_irq_enable_c1;
+
+  // command and commit decisions
+  wire [CMD_TGT_W-1:0] csr_new_tgt_c1;
+  wire [CMD_OP_W-1:0] csr_new_op_c1;
+  wire csr_new_view_c1;
+  wire csr_new_tgt_ok_c1;
+  wire csr_new_active_wr_c1;
+  wire csr_cmd_accept_c1;
+  wire csr_cmd_refuse_c1;
+  wire csr_commit_start_c1;
+  wire csr_commit_refuse_c1;
+  wire csr_shadow_refuse_c1;
+  wire csr_shadow_wr_c1;
+  wire csr_cfg_go_c1;
+  wire csr_gwr_err_c1;
+  wire csr_grd_err_c1;
+  wire csr_rsp_err_c1;
+
+  // response pipeline
+  reg csr_rsp_vld_c2;
+  reg csr_rsp_wr_c2;
+  reg csr_rsp_cfg_c2;
+  reg csr_rsp_err_c2;
+  reg [AXIL_DW-1:0] csr_rsp_data_c2;
+  reg csr_rsp_vld_c3;
+  reg csr_rsp_wr_c3;
+  reg csr_rsp_cfg_c3;
+  reg csr_rsp_err_c3;
+  reg [AXIL_DW-1:0] csr_rsp_data_c3;
+  reg csr_cfg_hit_c3;
+  reg [AXIL_DW-1:0] csr_cfg_rdata_c3;
+  wire csr_rsp_fail_c3;
+  wire [AXIL_DW-1:0] csr_rsp_rdata_c3;
+
+  // registers
+  reg [AXIL_DW-1:0] csr_staging_word[0:N_STAGING-1];
+  wire [STAGING_W-1:0] csr_staging;
+  reg [STAGING_W-1:0] csr_rdata;
+  reg [CMD_W-1:0] csr_cmd;
+  reg csr_cmd_busy;
+  reg csr_cmd_done;
+  reg csr_cmd_refused;
+  reg csr_cmd_sbe;
+  reg csr_cmd_dbe;
+  reg csr_commit_refused;
+  reg csr_write_refused;
+  reg [IRQ_W-1:0] csr_irq_status;
+  reg [IRQ_W-1:0] csr_irq_enable;
+  reg [AXIL_DW-1:0] csr_pkt_in;
+  reg [AXIL_DW-1:0] csr_pkt_out;
+  reg [AXIL_DW-1:0] csr_pkt_drop;
+  wire [STATUS_W-1:0] csr_status;
+  wire [STATUS_W-1:0] csr_status_clr_c1;
+  wire [IRQ_W-1:0] csr_irq_set;
+  wire [IRQ_W-1:0] csr_irq_clr_c1;
+
+  // command completion
+  wire csr_tbl_ack_sel;
+  wire [STAGING_W-1:0] csr_tbl_rdata_sel;
+  wire csr_tbl_sbe_sel;
+  wire csr_tbl_dbe_sel;
+  wire csr_cmd_ack;
+  wire csr_cmd_is_read;
+
+  // commit sequence
+  reg [CM_W-1:0] csr_cm_state;
+  reg [CM_CNT_W-1:0] csr_cm_count;
+  wire csr_commit_busy;
+  wire csr_commit_done;
+
+  // error counters
+  wire [AXIL_DW-1:0] csr_err_sbe;
+  wire [AXIL_DW-1:0] csr_err_dbe;
+  wire [LOG_W-1:0] csr_err_log;
+  wire csr_sbe_evt;
+  wire csr_dbe_evt;
+
+  integer stage;
+
+  kmap_csr_axil u_axil (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .csr_acc_vld_c1  (csr_acc_vld_c1),
+      .csr_acc_wr_c1   (csr_acc_wr_c1),
+      .csr_acc_addr_c1 (csr_acc_addr_c1),
+      .csr_acc_wdata_c1(csr_acc_wdata_c1),
+      .csr_rsp_vld_c3  (csr_rsp_vld_c3),
+      .csr_rsp_wr_c3   (csr_rsp_wr_c3),
+      .csr_rsp_err_c3  (csr_rsp_fail_c3),
+      .csr_rsp_rdata_c3(csr_rsp_rdata_c3)
+  );
+
+  // region and word decode
+  assign csr_rgn_c1 = csr_acc_addr_c1[AXIL_AW-1:AXIL_AW-RGN_W];
+  assign csr_word_c1 = csr_acc_addr_c1[WORD_W+1:2];
+  assign csr_active_c1 = csr_acc_addr_c1[VIEW_BIT];
+  assign csr_global_c1 = (csr_rgn_c1 == RNUM_GLOBAL);
+  assign csr_prog_c1 = (csr_rgn_c1 == RNUM_PRS) || (csr_rgn_c1 == RNUM_DEP) ||
+      (({1'b0, csr_rgn_c1} >= RNUM_STAGE_LO) && ({1'b0, csr_rgn_c1} < RNUM_STAGE_HI));
+  assign csr_wr_c1 = csr_acc_vld_c1 & csr_acc_wr_c1;
+  assign csr_rd_c1 = csr_acc_vld_c1 & ~csr_acc_wr_c1;
+
+  assign csr_in_staging_c1 = (csr_word_c1 >= W_STAGING) && (csr_word_c1 < W_STAGING_END);
+  assign csr_in_rdata_c1 = (csr_word_c1 >= W_RDATA) && (csr_word_c1 < W_RDATA_END);
+  assign csr_staging_idx_c1 = csr_word_c1[STG_IDX_W-1:0] - W_STAGING[STG_IDX_W-1:0];
+  assign csr_rdata_idx_c1 = csr_word_c1[STG_IDX_W-1:0] - W_RDATA[STG_IDX_W-1:0];
+
+  // staging and read data words, padded to a power of two so the select stays in range
+  assign csr_staging_pad = {{(WORDS_PAD_W - STAGING_W) {1'b0}}, csr_staging};
+  assign csr_rdata_pad = {{(WORDS_PAD_W - STAGING_W) {1'b0}}, csr_rdata};
+  assign csr_staging_rd_c1 = csr_staging_pad[csr_staging_idx_c1*AXIL_DW+:AXIL_DW];
+  assign csr_rdata_rd_c1 = csr_rdata_pad[csr_rdata_idx_c1*AXIL_DW+:AXIL_DW];
+
+  // global read data
+  always @* begin
+    csr_grd_hit_c1  = 1'b1;
+    csr_grd_data_c1 = {AXIL_DW{1'b0}};
+    case (csr_word_c1)
+      W_ID: csr_grd_data_c1 = KMAP_ID;
+      W_VERSION: csr_grd_data_c1 = KMAP_VERSION;
+      W_STATUS: csr_grd_data_c1[STATUS_W-1:0] = csr_status;
+      W_COMMIT: csr_grd_data_c1 = {AXIL_DW{1'b0}};
+      W_CMD: csr_grd_data_c1[CMD_W-1:0] = csr_cmd;
+      W_ERR_SBE: csr_grd_data_c1 = csr_err_sbe;
+      W_ERR_DBE: csr_grd_data_c1 = csr_err_dbe;
+      W_ERR_LOG: csr_grd_data_c1[LOG_W-1:0] = csr_err_log;
+      W_IRQ_STATUS: csr_grd_data_c1[IRQ_W-1:0] = csr_irq_status;
+      W_IRQ_ENABLE: csr_grd_data_c1[IRQ_W-1:0] = csr_irq_enable;
+      W_PKT_IN: csr_grd_data_c1 = csr_pkt_in;
+      W_PKT_OUT: csr_grd_data_c1 = csr_pkt_out;
+      W_PKT_DROP: csr_grd_data_c1 = csr_pkt_drop;
+      default: begin
+        csr_grd_hit_c1 = csr_in_staging_c1 | csr_in_rdata_c1;
+        if (csr_in_staging_c1) begin
+          csr_grd_data_c1 = csr_staging_rd_c1;
+        end else if (csr_in_rdata_c1) begin
+          csr_grd_data_c1 = csr_rdata_rd_c1;
+        end
+      end
+    endcase
+  end
+
+  // writable global registers
+  always @* begin
+    case (csr_word_c1)
+      W_STATUS, W_COMMIT, W_CMD, W_ERR_SBE, W_ERR_DBE, W_ERR_LOG, W_IRQ_STATUS, W_IRQ_ENABLE:
+      csr_gwr_hit_c1 = 1'b1;
+      default: csr_gwr_hit_c1 = csr_in_staging_c1;
+    endcase
+  end
+
+  assign csr_gwr_c1 = csr_wr_c1 & csr_global_c1;
+  assign csr_wr_status_c1 = csr_gwr_c1 & (csr_word_c1 == W_STATUS);
+  assign csr_wr_commit_c1 = csr_gwr_c1 & (csr_word_c1 == W_COMMIT);
+  assign csr_wr_cmd_c1 = csr_gwr_c1 & (csr_word_c1 == W_CMD);
+  assign csr_wr_staging_c1 = csr_gwr_c1 & csr_in_staging_c1;
+  assign csr_wr_sbe_c1 = csr_gwr_c1 & (csr_word_c1 == W_ERR_SBE);
+  assign csr_wr_dbe_c1 = csr_gwr_c1 & (csr_word_c1 == W_ERR_DBE);
+  assign csr_wr_log_c1 = csr_gwr_c1 & (csr_word_c1 == W_ERR_LOG);
+  assign csr_wr_irq_status_c1 = csr_gwr_c1 & (csr_word_c1 == W_IRQ_STATUS);
+  assign csr_wr_irq_enable_c1 = csr_gwr_c1 & (csr_word_c1 == W_IRQ_ENABLE);
+
+  // command acceptance
+  assign csr_new_tgt_c1 = csr_acc_wdata_c1[CMD_TGT_LO+:CMD_TGT_W];
+  assign csr_new_op_c1 = csr_acc_wdata_c1[CMD_OP_LO+:CMD_OP_W];
+  assign csr_new_view_c1 = csr_acc_wdata_c1[CMD_VIEW];
+  assign csr_new_tgt_ok_c1 = (csr_new_tgt_c1 == TGT_MEM) || (csr_new_tgt_c1 == TGT_INSTR) ||
+      (csr_new_tgt_c1 == TGT_PARSER);
+  assign csr_new_active_wr_c1 = csr_new_view_c1 && (csr_new_tgt_c1 != TGT_MEM) &&
+      ((csr_new_op_c1 == OP_WRITE) || (csr_new_op_c1 == OP_WRITE_RAW));
+  assign csr_cmd_accept_c1 = csr_wr_cmd_c1 & ~csr_cmd_busy & ~csr_commit_busy & csr_sweep_done &
+      csr_new_tgt_ok_c1 & ~csr_new_active_wr_c1;
+  assign csr_cmd_refuse_c1 = csr_wr_cmd_c1 & ~csr_cmd_accept_c1;
+
+  // commit start, shadow write refusal
+  assign csr_commit_start_c1 = csr_wr_commit_c1 & csr_acc_wdata_c1[0] & ~csr_commit_busy;
+  assign csr_commit_refuse_c1 = csr_wr_commit_c1 & csr_acc_wdata_c1[0] & csr_commit_busy;
+  assign csr_shadow_refuse_c1 = csr_wr_c1 & csr_prog_c1 & ~csr_active_c1 & csr_commit_busy;
+
+  // program accesses go out on the configuration bus
+  assign csr_shadow_wr_c1 = csr_wr_c1 & ~csr_active_c1 & ~csr_commit_busy;
+  assign csr_cfg_go_c1 = csr_prog_c1 & (csr_rd_c1 | csr_shadow_wr_c1);
+
+  assign csr_gwr_err_c1 = ~csr_gwr_hit_c1 | csr_cmd_refuse_c1 | csr_commit_refuse_c1;
+  assign csr_grd_err_c1 = ~csr_grd_hit_c1;
+  assign csr_rsp_err_c1 = csr_global_c1 ? (csr_acc_wr_c1 ? csr_gwr_err_c1 : csr_grd_err_c1) :
+      ~csr_cfg_go_c1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_cfg_wr    <= 1'b0;
+      csr_cfg_rd    <= 1'b0;
+      csr_cfg_addr  <= {CFG_AW{1'b0}};
+      csr_cfg_wdata <= {AXIL_DW{1'b0}};
+    end else begin
+      csr_cfg_wr <= csr_cfg_go_c1 & csr_acc_wr_c1;
+      csr_cfg_rd <= csr_cfg_go_c1 & ~csr_acc_wr_c1;
+      if (csr_cfg_go_c1) begin
+        csr_cfg_addr  <= csr_acc_addr_c1[AXIL_AW-1:2];
+        csr_cfg_wdata <= csr_acc_wdata_c1;
+      end
+    end
+  end
+
+  // response pipeline, the program units answer in cycle 3
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_rsp_vld_c2  <= 1'b0;
+      csr_rsp_wr_c2   <= 1'b0;
+      csr_rsp_cfg_c2  <= 1'b0;
+      csr_rsp_err_c2  <= 1'b0;
+      csr_rsp_data_c2 <= {AXIL_DW{1'b0}};
+      csr_rsp_vld_c3  <= 1'b0;
+      csr_rsp_wr_c3   <= 1'b0;
+      csr_rsp_cfg_c3  <= 1'b0;
+      csr_rsp_err_c3  <= 1'b0;
+      csr_rsp_data_c3 <= {AXIL_DW{1'b0}};
+    end else begin
+      csr_rsp_vld_c2  <= csr_acc_vld_c1;
+      csr_rsp_wr_c2   <= csr_acc_wr_c1;
+      csr_rsp_cfg_c2  <= csr_cfg_go_c1;
+      csr_rsp_err_c2  <= csr_rsp_err_c1;
+      csr_rsp_data_c2 <= (csr_global_c1 && !csr_acc_wr_c1) ? csr_grd_data_c1 : {AXIL_DW{1'b0}};
+      csr_rsp_vld_c3  <= csr_rsp_vld_c2;
+      csr_rsp_wr_c3   <= csr_rsp_wr_c2;
+      csr_rsp_cfg_c3  <= csr_rsp_cfg_c2;
+      csr_rsp_err_c3  <= csr_rsp_err_c2;
+      csr_rsp_data_c3 <= csr_rsp_data_c2;
+    end
+  end
+
+  always @* begin
+    csr_cfg_hit_c3   = prs_cfg_hit | dep_cfg_hit;
+    csr_cfg_rdata_c3 = prs_cfg_rdata | dep_cfg_rdata;
+    for (stage = 0; stage < N_STAGE; stage = stage + 1) begin
+      csr_cfg_hit_c3   = csr_cfg_hit_c3 | stg_cfg_hit[stage];
+      csr_cfg_rdata_c3 = csr_cfg_rdata_c3 | stg_cfg_rdata[stage*AXIL_DW+:AXIL_DW];
+    end
+  end
+
+  assign csr_rsp_fail_c3 = csr_rsp_cfg_c3 ? ~csr_cfg_hit_c3 : csr_rsp_err_c3;
+  assign csr_rsp_rdata_c3 = csr_rsp_cfg_c3 ?
+      (csr_cfg_hit_c3 ? csr_cfg_rdata_c3 : {AXIL_DW{1'b0}}) : csr_rsp_data_c3;
+
+  // staging words
+  genvar slot;
+  generate
+    for (slot = 0; slot < N_STAGING; slot = slot + 1) begin : g_staging
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          csr_staging_word[slot] <= {AXIL_DW{1'b0}};
+        end else if (csr_wr_staging_c1 && (csr_staging_idx_c1 == slot)) begin
+          csr_staging_word[slot] <= csr_acc_wdata_c1;
+        end
+      end
+
+      assign csr_staging[slot*AXIL_DW+:AXIL_DW] = csr_staging_word[slot];
+    end
+  endgenerate
+
+  // command register and its copy of the staging vector
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_cmd       <= {CMD_W{1'b0}};
+      csr_tbl_wdata <= {STAGING_W{1'b0}};
+      csr_tbl_req   <= 1'b0;
+    end else begin
+      csr_tbl_req <= csr_cmd_accept_c1;
+      if (csr_cmd_accept_c1) begin
+        csr_cmd       <= csr_acc_wdata_c1[CMD_W-1:0];
+        csr_tbl_wdata <= csr_staging;
+      end
+    end
+  end
+
+  assign csr_tbl_tgt = csr_cmd[CMD_TGT_LO+:CMD_TGT_W];
+  assign csr_tbl_op = csr_cmd[CMD_OP_LO+:CMD_OP_W];
+  assign csr_tbl_view = csr_cmd[CMD_VIEW];
+  assign csr_tbl_stage = csr_cmd[CMD_STAGE_LO+:CMD_STAGE_W];
+  assign csr_tbl_unit = csr_cmd[CMD_UNIT_LO+:CMD_UNIT_W];
+  assign csr_tbl_index = csr_cmd[CMD_INDEX_LO+:CMD_INDEX_W];
+
+  // answer of the addressed target
+  assign csr_tbl_ack_sel = (csr_tbl_tgt == TGT_PARSER) ? prs_tbl_ack : stg_tbl_ack[csr_tbl_stage];
+  assign csr_tbl_rdata_sel = (csr_tbl_tgt == TGT_PARSER) ?
+      prs_tbl_rdata : stg_tbl_rdata[csr_tbl_stage*STAGING_W+:STAGING_W];
+  assign csr_tbl_sbe_sel = (csr_tbl_tgt == TGT_PARSER) ? prs_tbl_sbe : stg_tbl_sbe[csr_tbl_stage];
+  assign csr_tbl_dbe_sel = (csr_tbl_tgt == TGT_PARSER) ? prs_tbl_dbe : stg_tbl_dbe[csr_tbl_stage];
+
+  assign csr_cmd_ack = csr_cmd_busy & csr_tbl_ack_sel;
+  assign csr_cmd_is_read = (csr_tbl_op == OP_READ) || (csr_tbl_op == OP_READ_RAW);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_cmd_busy <= 1'b0;
+    end else if (csr_cmd_accept_c1) begin
+      csr_cmd_busy <= 1'b1;
+    end else if (csr_cmd_ack) begin
+      csr_cmd_busy <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_rdata <= {STAGING_W{1'b0}};
+    end else if (csr_cmd_ack && csr_cmd_is_read) begin
+      csr_rdata <= csr_tbl_rdata_sel;
+    end
+  end
+
+  // status, sticky bits are write-one-to-clear and a set in the same cycle wins
+  assign csr_status = {
+    csr_write_refused,
+    csr_commit_refused,
+    csr_cmd_dbe,
+    csr_cmd_sbe,
+    csr_cmd_refused,
+    csr_cmd_done,
+    csr_cmd_busy,
+    prs_epoch,
+    csr_commit_busy,
+    csr_sweep_done
+  };
+  assign csr_status_clr_c1 = csr_wr_status_c1 ? csr_acc_wdata_c1[STATUS_W-1:0] : {STATUS_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_cmd_done       <= 1'b0;
+      csr_cmd_refused    <= 1'b0;
+      csr_cmd_sbe        <= 1'b0;
+      csr_cmd_dbe        <= 1'b0;
+      csr_commit_refused <= 1'b0;
+      csr_write_refused  <= 1'b0;
+    end else begin
+      csr_cmd_done <= (csr_cmd_done & ~csr_status_clr_c1[ST_CMD_DONE]) | csr_cmd_ack;
+      csr_cmd_refused <= (csr_cmd_refused & ~csr_status_clr_c1[ST_CMD_REFUSED]) | csr_cmd_refuse_c1;
+      csr_cmd_sbe <= (csr_cmd_sbe & ~csr_status_clr_c1[ST_CMD_SBE] & ~csr_cmd_accept_c1) |
+          (csr_cmd_ack & csr_tbl_sbe_sel);
+      csr_cmd_dbe <= (csr_cmd_dbe & ~csr_status_clr_c1[ST_CMD_DBE] & ~csr_cmd_accept_c1) |
+          (csr_cmd_ack & csr_tbl_dbe_sel);
+      csr_commit_refused <= (csr_commit_refused & ~csr_status_clr_c1[ST_COMMIT_REFUSED]) |
+          csr_commit_refuse_c1;
+      csr_write_refused <= (csr_write_refused & ~csr_status_clr_c1[ST_WRITE_REFUSED]) |
+          csr_shadow_refuse_c1;
+    end
+  end
+
+  // commit sequence
+  assign csr_commit_busy = (csr_cm_state != CM_IDLE);
+  assign csr_commit_done = (csr_cm_state == CM_WAIT_COPY) && (stg_copy_busy == {N_STAGE{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_cm_state <= CM_IDLE;
+      csr_cm_count <= {CM_CNT_W{1'b0}};
+      csr_flip_req <= 1'b0;
+      csr_cfg_copy <= 1'b0;
+    end else begin
+      csr_cfg_copy <= 1'b0;
+      case (csr_cm_state)
+        CM_IDLE: begin
+          if (csr_commit_start_c1) begin
+            csr_cm_state <= CM_WAIT_CMD;
+          end
+        end
+        CM_WAIT_CMD: begin
+          if (!csr_cmd_busy) begin
+            csr_cm_state <= CM_FLIP;
+            csr_flip_req <= 1'b1;
+          end
+        end
+        CM_FLIP: begin
+          if (prs_flip_ack) begin
+            csr_cm_state <= CM_DRAIN;
+            csr_cm_count <= DRAIN_LOAD;
+            csr_flip_req <= 1'b0;
+          end
+        end
+        CM_DRAIN: begin
+          if (!slot_hold) begin
+            if (csr_cm_count == 8'd1) begin
+              csr_cm_state <= CM_SETTLE;
+              csr_cm_count <= SETTLE_LOAD;
+              csr_cfg_copy <= 1'b1;
+            end else begin
+              csr_cm_count <= csr_cm_count - 1'b1;
+            end
+          end
+        end
+        CM_SETTLE: begin
+          if (csr_cm_count == 8'd1) begin
+            csr_cm_state <= CM_WAIT_COPY;
+          end
+          csr_cm_count <= csr_cm_count - 1'b1;
+        end
+        CM_WAIT_COPY: begin
+          if (csr_commit_done) begin
+            csr_cm_state <= CM_IDLE;
+          end
+        end
+        default: csr_cm_state <= CM_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_sweep_done <= 1'b0;
+    end else begin
+      csr_sweep_done <= &stg_sweep_done;
+    end
+  end
+
+  // error counters and log
+  kmap_csr_err u_err (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .stg_err_sbe(stg_err_sbe),
+      .stg_err_dbe(stg_err_dbe),
+      .stg_err_loc(stg_err_loc),
+      .csr_sbe_clr(csr_wr_sbe_c1),
+      .csr_dbe_clr(csr_wr_dbe_c1),
+      .csr_log_clr(csr_wr_log_c1),
+      .csr_err_sbe(csr_err_sbe),
+      .csr_err_dbe(csr_err_dbe),
+      .csr_err_log(csr_err_log),
+      .csr_sbe_evt(csr_sbe_evt),
+      .csr_dbe_evt(csr_dbe_evt)
+  );
+
+  // interrupt
+  assign csr_irq_set[IRQ_DBE] = csr_dbe_evt;
+  assign csr_irq_set[IRQ_SBE] = csr_sbe_evt;
+  assign csr_irq_set[IRQ_COMMIT] = csr_commit_done;
+  assign csr_irq_set[IRQ_CMD] = csr_cmd_ack;
+  assign csr_irq_set[IRQ_REFUSED] = csr_cmd_refuse_c1 | csr_commit_refuse_c1 | csr_shadow_refuse_c1;
+  assign csr_irq_clr_c1 = csr_wr_irq_status_c1 ? csr_acc_wdata_c1[IRQ_W-1:0] : {IRQ_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_irq_status <= {IRQ_W{1'b0}};
+      csr_irq_enable <= {IRQ_W{1'b0}};
+      irq            <= 1'b0;
+    end else begin
+      csr_irq_status <= (csr_irq_status & ~csr_irq_clr_c1) | csr_irq_set;
+      if (csr_wr_irq_enable_c1) begin
+        csr_irq_enable <= csr_acc_wdata_c1[IRQ_W-1:0];
+      end
+      irq <= |(csr_irq_status & csr_irq_enable);
+    end
+  end
+
+  // packet counters
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_pkt_in   <= {AXIL_DW{1'b0}};
+      csr_pkt_out  <= {AXIL_DW{1'b0}};
+      csr_pkt_drop <= {AXIL_DW{1'b0}};
+    end else begin
+      if (prs_pkt_in) begin
+        csr_pkt_in <= csr_pkt_in + 1'b1;
+      end
+      if (dep_pkt_out) begin
+        csr_pkt_out <= csr_pkt_out + 1'b1;
+      end
+      if (dep_pkt_drop) begin
+        csr_pkt_drop <= csr_pkt_drop + 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,181 @@
+module kmap_csr_err (
+    clk,
+    rst_n,
+    stg_err_sbe,
+    stg_err_dbe,
+    stg_err_loc,
+    csr_sbe_clr,
+    csr_dbe_clr,
+    csr_log_clr,
+    csr_err_sbe,
+    csr_err_dbe,
+    csr_err_log,
+    csr_sbe_evt,
+    csr_dbe_evt
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // shared definitions, not every one is used here
+  `include "kmap_defs.vh"
+  `include "kmap_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer SBE_W = 4;
+  localparam integer STAGE_W = 3;
+  localparam integer CNT_W = 32;
+  localparam integer SUM1_W = SBE_W + 1;
+  localparam integer SUM2_W = SBE_W + 2;
+  localparam integer SUM_W = SBE_W + 3;
+  localparam integer DBE_NUM_W = 4;
+  localparam integer ERR_ADDR_W = ERR_LOC_W - ERR_MEM_W;
+  localparam integer LOG_W = LOG_MEM_LO + ERR_LOC_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [N_STAGE*SBE_W-1:0] stg_err_sbe;
+  input wire [N_STAGE-1:0] stg_err_dbe;
+  input wire [N_STAGE*ERR_LOC_W-1:0] stg_err_loc;
+  input wire csr_sbe_clr;
+  input wire csr_dbe_clr;
+  input wire csr_log_clr;
+  output reg [CNT_W-1:0] csr_err_sbe;
+  output reg [CNT_W-1:0] csr_err_dbe;
+  output reg [LOG_W-1:0] csr_err_log;
+  output reg csr_sbe_evt;
+  output reg csr_dbe_evt;
+
+  reg [N_STAGE*SBE_W-1:0] csr_sbe_in;
+  reg [N_STAGE-1:0] csr_dbe_in;
+  reg [N_STAGE*ERR_LOC_W-1:0] csr_loc_in;
+
+  reg [SUM1_W-1:0] csr_sbe_sum1[0:3];
+  reg [SUM2_W-1:0] csr_sbe_sum2[0:1];
+  reg [SUM_W-1:0] csr_sbe_sum;
+  reg [DBE_NUM_W-1:0] csr_dbe_num;
+  reg [STAGE_W-1:0] csr_dbe_first;
+  reg [ERR_LOC_W-1:0] csr_dbe_loc;
+  wire csr_dbe_multi;
+
+  reg [SUM_W-1:0] csr_sbe_add;
+  reg [DBE_NUM_W-1:0] csr_dbe_add;
+  reg csr_evt_multi;
+  reg [STAGE_W-1:0] csr_evt_stage;
+  reg [ERR_LOC_W-1:0] csr_evt_loc;
+
+  wire [CNT_W:0] csr_sbe_total;
+  wire [CNT_W:0] csr_dbe_total;
+  wire [LOG_W-1:0] csr_evt_log;
+
+  integer pair;
+  integer stage;
+
+  // stage reports, registered at the boundary
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_sbe_in <= {(N_STAGE * SBE_W) {1'b0}};
+      csr_dbe_in <= {N_STAGE{1'b0}};
+      csr_loc_in <= {(N_STAGE * ERR_LOC_W) {1'b0}};
+    end else begin
+      csr_sbe_in <= stg_err_sbe;
+      csr_dbe_in <= stg_err_dbe;
+      csr_loc_in <= stg_err_loc;
+    end
+  end
+
+  // corrected error sum, balanced tree
+  always @* begin
+    for (pair = 0; pair < 4; pair = pair + 1) begin
+      csr_sbe_sum1[pair] = {1'b0, csr_sbe_in[(2*pair)*SBE_W+:SBE_W]} +
+          {1'b0, csr_sbe_in[(2*pair+1)*SBE_W+:SBE_W]};
+    end
+    for (pair = 0; pair < 2; pair = pair + 1) begin
+      csr_sbe_sum2[pair] = {1'b0, csr_sbe_sum1[2*pair]} + {1'b0, csr_sbe_sum1[2*pair+1]};
+    end
+    csr_sbe_sum = {1'b0, csr_sbe_sum2[0]} + {1'b0, csr_sbe_sum2[1]};
+  end
+
+  // uncorrectable errors, count and lowest stage
+  always @* begin
+    csr_dbe_num   = {DBE_NUM_W{1'b0}};
+    csr_dbe_first = {STAGE_W{1'b0}};
+    csr_dbe_loc   = {ERR_LOC_W{1'b0}};
+    for (stage = 0; stage < N_STAGE; stage = stage + 1) begin
+      csr_dbe_num = csr_dbe_num + {{(DBE_NUM_W - 1) {1'b0}}, csr_dbe_in[stage]};
+    end
+    for (stage = N_STAGE - 1; stage >= 0; stage = stage - 1) begin
+      if (csr_dbe_in[stage]) begin
+        csr_dbe_first = stage[STAGE_W-1:0];
+        csr_dbe_loc   = csr_loc_in[stage*ERR_LOC_W+:ERR_LOC_W];
+      end
+    end
+  end
+
+  assign csr_dbe_multi = |(csr_dbe_in & (csr_dbe_in - 1'b1));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_sbe_add   <= {SUM_W{1'b0}};
+      csr_dbe_add   <= {DBE_NUM_W{1'b0}};
+      csr_sbe_evt   <= 1'b0;
+      csr_dbe_evt   <= 1'b0;
+      csr_evt_multi <= 1'b0;
+      csr_evt_stage <= {STAGE_W{1'b0}};
+      csr_evt_loc   <= {ERR_LOC_W{1'b0}};
+    end else begin
+      csr_sbe_add   <= csr_sbe_sum;
+      csr_dbe_add   <= csr_dbe_num;
+      csr_sbe_evt   <= |csr_sbe_in;
+      csr_dbe_evt   <= |csr_dbe_in;
+      csr_evt_multi <= csr_dbe_multi;
+      csr_evt_stage <= csr_dbe_first;
+      csr_evt_loc   <= csr_dbe_loc;
+    end
+  end
+
+  // saturating counters, a clear keeps the errors of its own cycle
+  assign csr_sbe_total = {1'b0, csr_err_sbe} + {{(CNT_W + 1 - SUM_W) {1'b0}}, csr_sbe_add};
+  assign csr_dbe_total = {1'b0, csr_err_dbe} + {{(CNT_W + 1 - DBE_NUM_W) {1'b0}}, csr_dbe_add};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_err_sbe <= {CNT_W{1'b0}};
+      csr_err_dbe <= {CNT_W{1'b0}};
+    end else begin
+      if (csr_sbe_clr) begin
+        csr_err_sbe <= {{(CNT_W - SUM_W) {1'b0}}, csr_sbe_add};
+      end else if (csr_sbe_total[CNT_W]) begin
+        csr_err_sbe <= {CNT_W{1'b1}};
+      end else begin
+        csr_err_sbe <= csr_sbe_total[CNT_W-1:0];
+      end
+      if (csr_dbe_clr) begin
+        csr_err_dbe <= {{(CNT_W - DBE_NUM_W) {1'b0}}, csr_dbe_add};
+      end else if (csr_dbe_total[CNT_W]) begin
+        csr_err_dbe <= {CNT_W{1'b1}};
+      end else begin
+        csr_err_dbe <= csr_dbe_total[CNT_W-1:0];
+      end
+    end
+  end
+
+  // first uncorrectable error since the last clear
+  // the log holds the memory number below the word address, the reverse of the stage report
+  assign csr_evt_log = {
+    csr_evt_loc[ERR_ADDR_W-1:0],
+    csr_evt_loc[ERR_LOC_W-1:ERR_ADDR_W],
+    csr_evt_stage,
+    csr_evt_multi,
+    csr_dbe_evt
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_err_log <= {LOG_W{1'b0}};
+    end else if (csr_log_clr || !csr_err_log[LOG_VALID]) begin
+      csr_err_log <= csr_dbe_evt ? csr_evt_log : {LOG_W{1'b0}};
+    end else if (csr_dbe_evt) begin
+      csr_err_log[LOG_OVERFLOW] <= 1'b1;
+    end
+  end
+
+endmodule

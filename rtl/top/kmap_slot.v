@@ -1,0 +1,16 @@
+module kmap_slot (
+    input  wire clk,
+    input  wire rst_n,
+    input  wire slot_hold,
+    output reg  slot_phase
+);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_phase <= 1'b0;
+    end else if (!slot_hold) begin
+      slot_phase <= ~slot_phase;
+    end
+  end
+
+endmodule

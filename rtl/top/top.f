@@ -1,0 +1,2 @@
+rtl/top/kmap_slot.v
+rtl/top/kmap_top.v
