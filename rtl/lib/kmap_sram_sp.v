@@ -15,7 +15,10 @@ module kmap_sram_sp #(
   localparam integer PAD_W = N_SLICE * MACRO_W;
 
   wire [PAD_W-1:0] sram_wdata_pad;
+  // the padding above WIDTH is never read
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PAD_W-1:0] sram_rdata_pad;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign sram_wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, sram_wdata};
   assign sram_rdata = sram_rdata_pad[WIDTH-1:0];
