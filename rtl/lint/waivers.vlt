@@ -1,5 +1,5 @@
 `verilator_config
 // the shared include files declare every figure, each module uses a few
-lint_off -rule UNUSEDPARAM -file "*rtl/include/*"
+lint_off -rule UNUSEDPARAM -file "rtl/include/*.vh"
 // the reset synchronizer is the one place where reset is sampled as data
-lint_off -rule SYNCASYNCNET -file "*rtl/lib/kmap_rst_sync.v"
+lint_off -rule SYNCASYNCNET -file "rtl/lib/kmap_rst_sync.v"

@@ -1,0 +1,65 @@
+# Kitchener-MAP
+
+Kitchener-MAP is an eight-stage programmable match-action pipeline for an
+automotive zonal gateway switch. It takes the first 128 bytes of each frame on
+a 512-bit AXI4-Stream, parses them into a 1,792-bit packet header vector, runs
+the vector through eight stages of exact-match tables and VLIW actions, and
+emits the edited header with a 128-bit descriptor, at one header every two
+cycles and a fixed latency of 130 cycles. A 32-bit AXI4-Lite port programs it.
+The RTL is Verilog-2005 for IHP SG13G2 at 96 MHz.
+
+```
+              +------------------------------ kmap_csr <--- s_axil (AXI4-Lite)
+              |  program, table access,           |
+              |  commit, errors, irq              +---> irq
+              v
+ s_axis --> kmap_prs --> stage 0 --> ... --> stage 7 --> kmap_dep --> m_axis
+ (512-bit)  8 parse      kmap_kx  key crossbar, CRC      emit, checksum,
+            steps,       kmap_em  8 x 512-word units     descriptor,
+            extraction   kmap_seq gateway, resolution    output buffer
+                         kmap_act VLIW, instruction mem  and hold
+```
+
+## Features
+
+- Parser with eight ternary parse steps of 32 entries, a field map into 96
+  containers, drop reasons for runt, over-depth, no-match and input gaps.
+- Eight identical stages, each with a 128-bit exact key, two run-time CRC
+  hashes, eight 512-word memory units assigned to four cuckoo ways or action
+  data, hitless entry moves, a gateway, table priority, a default action held
+  in flops and a 16-slot VLIW engine with one ALU per container.
+- Deparser with program-ordered emission of up to 160 bytes, incremental IPv4
+  checksum, length delta and descriptor.
+- Two program epochs with commit between two headers, SECDED on every SRAM word
+  with error counters, log and interrupt.
+
+The ternary blocks, stateful ALUs, meters and counters, and the clock gating
+unit are not built yet. The known issues are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
+
+## Layout
+
+| folder | contents |
+| --- | --- |
+| `rtl/` | RTL, one module per file, `.f` file lists (`rtl/kmap.f` is the whole design) |
+| `rtl/include/` | shared localparam include files |
+| `dv/` | SystemVerilog testbench, bound checkers, C reference model, unit testbenches, test inputs (`dv/tests/cases/`) |
+| `doc/` | interface specification, microarchitecture, design review, known issues |
+| `syn/` | Yosys elaboration and synthesis scripts |
+| `sw/` | C register header |
+
+## Use
+
+The test command is `make lint test elab`, which `.ci/run` calls after
+installing tshark and scapy.
+
+| target | what it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build |
+| `make test` | unit and top-level tests, ending with a line of passed and failed counts |
+| `make elab` | Yosys reads the synthesis build and checks for latches, loops, undriven and multiply driven nets |
+| `make synth` | full-size synthesis with the IHP SG13G2 cells (not in CI) |
+
+## Measured results
+
+Results are filled in from the named make target.
