@@ -1,0 +1,374 @@
+module kmap_prs (
+    clk,
+    rst_n,
+    slot_phase,
+    slot_hold,
+    s_axis_tvalid,
+    s_axis_tready,
+    s_axis_tdata,
+    s_axis_tkeep,
+    s_axis_tlast,
+    s_axis_tuser,
+    csr_cfg_wr,
+    csr_cfg_rd,
+    csr_cfg_addr,
+    csr_cfg_wdata,
+    csr_cfg_copy,
+    prs_cfg_rdata,
+    prs_cfg_hit,
+    csr_tbl_req,
+    csr_tbl_tgt,
+    csr_tbl_op,
+    csr_tbl_view,
+    csr_tbl_stage,
+    csr_tbl_unit,
+    csr_tbl_index,
+    csr_tbl_wdata,
+    prs_tbl_ack,
+    prs_tbl_rdata,
+    prs_tbl_sbe,
+    prs_tbl_dbe,
+    csr_sweep_done,
+    csr_flip_req,
+    stg_roles_diff,
+    prs_flip_ack,
+    prs_epoch,
+    prs_pkt_in,
+    prs_fmap_b0,
+    prs_fmap_b1,
+    prs_hlen_b0,
+    prs_hlen_b1,
+    prs_vld_o,
+    prs_phv_o,
+    prs_hv_o,
+    prs_md_o
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // shared definitions, not every one is used here
+  `include "kmap_defs.vh"
+  `include "kmap_isa.vh"
+  `include "kmap_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer CFG_AW = 14;
+  localparam integer DW = 32;
+  localparam integer START_W = 20;
+  localparam integer PACE_W = 16;
+  localparam integer ENT_W = 2 * PKEY_W + PRES_W;
+  localparam integer IDX_W = 5;
+  localparam integer HDR_W = 5;
+  localparam integer POS_W = 8;
+  localparam integer LA_W = 8;
+  localparam integer HS_W = N_HDR * POS_W;
+  localparam integer N_LINK = N_PSTEP + 1;
+  localparam integer UNIT_W = 3;
+  localparam integer LOOK_W = 32;
+
+  // parser entry in the staging vector
+  localparam integer SG_STATE_VAL = 0;
+  localparam integer SG_LOOK_VAL = 32;
+  localparam integer SG_STATE_MSK = 64;
+  localparam integer SG_LOOK_MSK = 96;
+  localparam integer SG_RES = 128;
+
+  input wire clk;
+  input wire rst_n;
+  input wire slot_phase;
+  input wire slot_hold;
+
+  input wire s_axis_tvalid;
+  output wire s_axis_tready;
+  input wire [AXIS_W-1:0] s_axis_tdata;
+  input wire [AXIS_KEEP_W-1:0] s_axis_tkeep;
+  input wire s_axis_tlast;
+  input wire [IN_TUSER_W-1:0] s_axis_tuser;
+
+  input wire csr_cfg_wr;
+  input wire csr_cfg_rd;
+  input wire [CFG_AW-1:0] csr_cfg_addr;
+  input wire [DW-1:0] csr_cfg_wdata;
+  input wire csr_cfg_copy;
+  output wire [DW-1:0] prs_cfg_rdata;
+  output wire prs_cfg_hit;
+
+  input wire csr_tbl_req;
+  input wire [CMD_TGT_W-1:0] csr_tbl_tgt;
+  input wire csr_tbl_view;
+  // verilator lint_off UNUSEDSIGNAL
+  // the parser is one target for every stage number, raw and normal
+  // accesses are the same, and an entry uses part of the staging vector
+  input wire [CMD_OP_W-1:0] csr_tbl_op;
+  input wire [2:0] csr_tbl_stage;
+  input wire [UNIT_W-1:0] csr_tbl_unit;
+  input wire [CMD_INDEX_W-1:0] csr_tbl_index;
+  input wire [STAGING_W-1:0] csr_tbl_wdata;
+  // verilator lint_on UNUSEDSIGNAL
+  output reg prs_tbl_ack;
+  output reg [STAGING_W-1:0] prs_tbl_rdata;
+  output wire prs_tbl_sbe;
+  output wire prs_tbl_dbe;
+
+  input wire csr_sweep_done;
+  input wire csr_flip_req;
+  input wire stg_roles_diff;
+  output wire prs_flip_ack;
+  output wire prs_epoch;
+  output wire prs_pkt_in;
+
+  output wire [N_CONT*FM_W-1:0] prs_fmap_b0;
+  output wire [N_CONT*FM_W-1:0] prs_fmap_b1;
+  output wire [N_HDR*HLEN_W-1:0] prs_hlen_b0;
+  output wire [N_HDR*HLEN_W-1:0] prs_hlen_b1;
+
+  output wire prs_vld_o;
+  output wire [PHV_W-1:0] prs_phv_o;
+  output wire [N_HDR-1:0] prs_hv_o;
+  output wire [MD_W-1:0] prs_md_o;
+
+  wire [START_W-1:0] cfg_start_b0;
+  wire [START_W-1:0] cfg_start_b1;
+  wire [PACE_W-1:0] cfg_pace_b0;
+  wire [PACE_W-1:0] cfg_pace_b1;
+  wire [N_HDR-1:0] cfg_ipv4_b0;
+  wire [N_HDR-1:0] cfg_ipv4_b1;
+
+  // packet context between the steps, link k feeds step k
+  wire [N_LINK-1:0] link_vld;
+  wire [N_LINK-1:0] link_ep;
+  wire [N_LINK*WIN_W-1:0] link_win;
+  wire [N_LINK*IN_TUSER_W-1:0] link_tu;
+  wire [N_LINK*POS_W-1:0] link_pos;
+  wire [N_LINK-1:0] link_adv;
+  wire [N_LINK*HLEN_W-1:0] link_alen;
+  // verilator lint_off UNUSEDSIGNAL
+  // state and lookahead after the last step have no reader
+  wire [N_LINK*PST_W-1:0] link_state;
+  wire [N_LINK*LA_W-1:0] link_la;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [N_LINK-1:0] link_done;
+  wire [N_LINK-1:0] link_drop;
+  wire [N_LINK*8-1:0] link_rsn;
+  wire [N_LINK*HS_W-1:0] link_hstart;
+  wire [N_LINK*N_HDR-1:0] link_hvld;
+  wire [N_LINK-1:0] link_ipf;
+  wire [N_LINK*HDR_W-1:0] link_iphdr;
+
+  wire [MD_IPSUM_W-1:0] csum_sum_c21;
+
+  // table access
+  wire tbl_mine;
+  wire tbl_index_ok;
+  wire tbl_wr;
+  wire [ENT_W-1:0] tbl_wr_entry;
+  wire tbl_rd_bank;
+  wire [N_PSTEP*ENT_W-1:0] tbl_rd_entry;
+  wire [ENT_W-1:0] tbl_rd_sel;
+  wire [STAGING_W-1:0] tbl_rd_data;
+  reg tbl_busy_q;
+
+  kmap_prs_cfg u_cfg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .prs_epoch    (prs_epoch),
+      .csr_cfg_wr   (csr_cfg_wr),
+      .csr_cfg_rd   (csr_cfg_rd),
+      .csr_cfg_addr (csr_cfg_addr),
+      .csr_cfg_wdata(csr_cfg_wdata),
+      .csr_cfg_copy (csr_cfg_copy),
+      .prs_cfg_rdata(prs_cfg_rdata),
+      .prs_cfg_hit  (prs_cfg_hit),
+      .cfg_start_b0 (cfg_start_b0),
+      .cfg_start_b1 (cfg_start_b1),
+      .cfg_pace_b0  (cfg_pace_b0),
+      .cfg_pace_b1  (cfg_pace_b1),
+      .cfg_ipv4_b0  (cfg_ipv4_b0),
+      .cfg_ipv4_b1  (cfg_ipv4_b1),
+      .prs_hlen_b0  (prs_hlen_b0),
+      .prs_hlen_b1  (prs_hlen_b1),
+      .prs_fmap_b0  (prs_fmap_b0),
+      .prs_fmap_b1  (prs_fmap_b1)
+  );
+
+  kmap_prs_in u_in (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_phase    (slot_phase),
+      .slot_hold     (slot_hold),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tkeep  (s_axis_tkeep),
+      .s_axis_tlast  (s_axis_tlast),
+      .s_axis_tuser  (s_axis_tuser),
+      .csr_sweep_done(csr_sweep_done),
+      .csr_flip_req  (csr_flip_req),
+      .stg_roles_diff(stg_roles_diff),
+      .prs_flip_ack  (prs_flip_ack),
+      .prs_epoch     (prs_epoch),
+      .prs_pkt_in    (prs_pkt_in),
+      .cfg_start_b0  (cfg_start_b0),
+      .cfg_start_b1  (cfg_start_b1),
+      .cfg_pace_b0   (cfg_pace_b0),
+      .cfg_pace_b1   (cfg_pace_b1),
+      .in_vld_c2     (link_vld[0]),
+      .in_ep_c2      (link_ep[0]),
+      .in_win_c2     (link_win[0+:WIN_W]),
+      .in_tu_c2      (link_tu[0+:IN_TUSER_W]),
+      .in_state_c2   (link_state[0+:PST_W]),
+      .in_la_c2      (link_la[0+:LA_W]),
+      .in_drop_c2    (link_drop[0]),
+      .in_rsn_c2     (link_rsn[0+:8])
+  );
+
+  // step 0 starts at position 0 with nothing found
+  assign link_pos[0+:POS_W] = {POS_W{1'b0}};
+  assign link_adv[0] = 1'b0;
+  assign link_alen[0+:HLEN_W] = {HLEN_W{1'b0}};
+  assign link_done[0] = 1'b0;
+  assign link_hstart[0+:HS_W] = {HS_W{1'b0}};
+  assign link_hvld[0+:N_HDR] = {N_HDR{1'b0}};
+  assign link_ipf[0] = 1'b0;
+  assign link_iphdr[0+:HDR_W] = {HDR_W{1'b0}};
+
+  // entries are written in the request cycle, and read data and the
+  // acknowledge come from flops two cycles later
+  assign tbl_mine = csr_tbl_req & (csr_tbl_tgt == TGT_PARSER);
+  assign tbl_index_ok = (csr_tbl_index[CMD_INDEX_W-1:IDX_W] == {(CMD_INDEX_W - IDX_W) {1'b0}});
+  assign tbl_wr = tbl_mine & csr_tbl_op[0] & ~csr_tbl_view & tbl_index_ok;
+  assign tbl_wr_entry = {
+    csr_tbl_wdata[SG_RES+:PRES_W],
+    csr_tbl_wdata[SG_STATE_MSK+:PST_W],
+    csr_tbl_wdata[SG_LOOK_MSK+:LOOK_W],
+    csr_tbl_wdata[SG_STATE_VAL+:PST_W],
+    csr_tbl_wdata[SG_LOOK_VAL+:LOOK_W]
+  };
+  assign tbl_rd_bank = csr_tbl_view ? prs_epoch : ~prs_epoch;
+  assign tbl_rd_sel = tbl_rd_entry[csr_tbl_unit*ENT_W+:ENT_W];
+
+  assign tbl_rd_data[SG_STATE_VAL+:32] = {{(32 - PST_W) {1'b0}}, tbl_rd_sel[LOOK_W+:PST_W]};
+  assign tbl_rd_data[SG_LOOK_VAL+:32] = tbl_rd_sel[0+:LOOK_W];
+  assign tbl_rd_data[SG_STATE_MSK+:32] = {{(32 - PST_W) {1'b0}}, tbl_rd_sel[PKEY_W+LOOK_W+:PST_W]};
+  assign tbl_rd_data[SG_LOOK_MSK+:32] = tbl_rd_sel[PKEY_W+:LOOK_W];
+  assign tbl_rd_data[SG_RES+:32] = {{(32 - PRES_W) {1'b0}}, tbl_rd_sel[2*PKEY_W+:PRES_W]};
+  assign tbl_rd_data[STAGING_W-1:SG_RES+32] = {(STAGING_W - SG_RES - 32) {1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_busy_q <= 1'b0;
+      prs_tbl_ack <= 1'b0;
+      prs_tbl_rdata <= {STAGING_W{1'b0}};
+    end else begin
+      tbl_busy_q <= tbl_mine;
+      prs_tbl_ack <= tbl_busy_q;
+      prs_tbl_rdata <= (tbl_busy_q && !csr_tbl_op[0] && tbl_index_ok) ? tbl_rd_data : {STAGING_W{1'b0}};
+    end
+  end
+
+  assign prs_tbl_sbe = 1'b0;
+  assign prs_tbl_dbe = 1'b0;
+
+  // parse steps
+  genvar k;
+  generate
+    for (k = 0; k < N_PSTEP; k = k + 1) begin : g_step
+      localparam [UNIT_W-1:0] STEP = k;
+      kmap_prs_step u_step (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .slot_phase  (slot_phase),
+          .slot_hold   (slot_hold),
+          .prs_epoch   (prs_epoch),
+          .csr_cfg_copy(csr_cfg_copy),
+          .stp_wr      (tbl_wr & (csr_tbl_unit == STEP)),
+          .stp_wr_index(csr_tbl_index[IDX_W-1:0]),
+          .stp_wr_entry(tbl_wr_entry),
+          .stp_rd_index(csr_tbl_index[IDX_W-1:0]),
+          .stp_rd_bank (tbl_rd_bank),
+          .stp_rd_entry(tbl_rd_entry[k*ENT_W+:ENT_W]),
+          .cfg_hlen_b0 (prs_hlen_b0),
+          .cfg_hlen_b1 (prs_hlen_b1),
+          .cfg_ipv4_b0 (cfg_ipv4_b0),
+          .cfg_ipv4_b1 (cfg_ipv4_b1),
+          .stp_vld_i   (link_vld[k]),
+          .stp_ep_i    (link_ep[k]),
+          .stp_win_i   (link_win[k*WIN_W+:WIN_W]),
+          .stp_tu_i    (link_tu[k*IN_TUSER_W+:IN_TUSER_W]),
+          .stp_state_i (link_state[k*PST_W+:PST_W]),
+          .stp_pos_i   (link_pos[k*POS_W+:POS_W]),
+          .stp_adv_i   (link_adv[k]),
+          .stp_alen_i  (link_alen[k*HLEN_W+:HLEN_W]),
+          .stp_la_i    (link_la[k*LA_W+:LA_W]),
+          .stp_done_i  (link_done[k]),
+          .stp_drop_i  (link_drop[k]),
+          .stp_rsn_i   (link_rsn[k*8+:8]),
+          .stp_hstart_i(link_hstart[k*HS_W+:HS_W]),
+          .stp_hvld_i  (link_hvld[k*N_HDR+:N_HDR]),
+          .stp_ipf_i   (link_ipf[k]),
+          .stp_iphdr_i (link_iphdr[k*HDR_W+:HDR_W]),
+          .stp_vld_o   (link_vld[k+1]),
+          .stp_ep_o    (link_ep[k+1]),
+          .stp_win_o   (link_win[(k+1)*WIN_W+:WIN_W]),
+          .stp_tu_o    (link_tu[(k+1)*IN_TUSER_W+:IN_TUSER_W]),
+          .stp_state_o (link_state[(k+1)*PST_W+:PST_W]),
+          .stp_pos_o   (link_pos[(k+1)*POS_W+:POS_W]),
+          .stp_adv_o   (link_adv[k+1]),
+          .stp_alen_o  (link_alen[(k+1)*HLEN_W+:HLEN_W]),
+          .stp_la_o    (link_la[(k+1)*LA_W+:LA_W]),
+          .stp_done_o  (link_done[k+1]),
+          .stp_drop_o  (link_drop[k+1]),
+          .stp_rsn_o   (link_rsn[(k+1)*8+:8]),
+          .stp_hstart_o(link_hstart[(k+1)*HS_W+:HS_W]),
+          .stp_hvld_o  (link_hvld[(k+1)*N_HDR+:N_HDR]),
+          .stp_ipf_o   (link_ipf[k+1]),
+          .stp_iphdr_o (link_iphdr[(k+1)*HDR_W+:HDR_W])
+      );
+    end
+  endgenerate
+
+  // extraction, cycles 18 to 21
+  kmap_prs_ext u_ext (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_phase    (slot_phase),
+      .slot_hold     (slot_hold),
+      .cfg_start_b0  (cfg_start_b0),
+      .cfg_start_b1  (cfg_start_b1),
+      .prs_fmap_b0   (prs_fmap_b0),
+      .prs_fmap_b1   (prs_fmap_b1),
+      .ext_vld_c18   (link_vld[N_PSTEP]),
+      .ext_ep_c18    (link_ep[N_PSTEP]),
+      .ext_win_c18   (link_win[N_PSTEP*WIN_W+:WIN_W]),
+      .ext_tu_c18    (link_tu[N_PSTEP*IN_TUSER_W+:IN_TUSER_W]),
+      .ext_pos_c18   (link_pos[N_PSTEP*POS_W+:POS_W]),
+      .ext_adv_c18   (link_adv[N_PSTEP]),
+      .ext_alen_c18  (link_alen[N_PSTEP*HLEN_W+:HLEN_W]),
+      .ext_done_c18  (link_done[N_PSTEP]),
+      .ext_drop_c18  (link_drop[N_PSTEP]),
+      .ext_rsn_c18   (link_rsn[N_PSTEP*8+:8]),
+      .ext_hstart_c18(link_hstart[N_PSTEP*HS_W+:HS_W]),
+      .ext_hvld_c18  (link_hvld[N_PSTEP*N_HDR+:N_HDR]),
+      .ext_ipf_c18   (link_ipf[N_PSTEP]),
+      .ext_iphdr_c18 (link_iphdr[N_PSTEP*HDR_W+:HDR_W]),
+      .csum_sum_c21  (csum_sum_c21),
+      .prs_vld_o     (prs_vld_o),
+      .prs_phv_o     (prs_phv_o),
+      .prs_hv_o      (prs_hv_o),
+      .prs_md_o      (prs_md_o)
+  );
+
+  kmap_prs_csum u_csum (
+      .clk            (clk),
+      .slot_phase     (slot_phase),
+      .slot_hold      (slot_hold),
+      .prs_hlen_b0    (prs_hlen_b0),
+      .prs_hlen_b1    (prs_hlen_b1),
+      .csum_vld_c18   (link_vld[N_PSTEP]),
+      .csum_ep_c18    (link_ep[N_PSTEP]),
+      .csum_win_c18   (link_win[N_PSTEP*WIN_W+:WIN_W]),
+      .csum_hstart_c18(link_hstart[N_PSTEP*HS_W+:HS_W]),
+      .csum_iphdr_c18 (link_iphdr[N_PSTEP*HDR_W+:HDR_W]),
+      .csum_sum_c21   (csum_sum_c21)
+  );
+
+endmodule
