@@ -67,6 +67,7 @@ module kmap_prs_csum (
   genvar h;
   genvar b;
   integer g;
+  integer part;
   integer k;
 
   // header position and length
@@ -137,8 +138,8 @@ module kmap_prs_csum (
 
   always @(*) begin
     csum_total_c20 = {TOTAL_W{1'b0}};
-    for (g = 0; g < N_GROUP; g = g + 1) begin
-      csum_total_c20 = csum_total_c20 + {{(TOTAL_W - PART_W) {1'b0}}, csum_part_c20[g*PART_W+:PART_W]};
+    for (part = 0; part < N_GROUP; part = part + 1) begin
+      csum_total_c20 = csum_total_c20 + {{(TOTAL_W - PART_W) {1'b0}}, csum_part_c20[part*PART_W+:PART_W]};
     end
   end
 
