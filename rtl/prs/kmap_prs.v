@@ -234,7 +234,8 @@ module kmap_prs (
   // entries are written in the request cycle, and read data and the
   // acknowledge come from flops two cycles later
   assign tbl_mine = csr_tbl_req & (csr_tbl_tgt == TGT_PARSER);
-  assign tbl_index_ok = (csr_tbl_index[CMD_INDEX_W-1:IDX_W] == {(CMD_INDEX_W - IDX_W) {1'b0}});
+  // index bits above the entry number are ignored
+  assign tbl_index_ok = 1'b1;
   assign tbl_wr = tbl_mine & csr_tbl_op[0] & ~csr_tbl_view & tbl_index_ok;
   assign tbl_wr_entry = {
     csr_tbl_wdata[SG_RES+:PRES_W],

@@ -275,7 +275,7 @@ module kmap_prs_ext (
   assign ext_md_c21[MD_NTBL_LO+:MD_NTBL_W] = ext_first_c21;
   assign ext_md_c21[MD_DROP] = ext_drop_c20;
   assign ext_md_c21[MD_REASON_LO+:MD_REASON_W] = ext_rsn_c20;
-  assign ext_md_c21[MD_PEND_LO+:MD_PEND_W] = ext_pend_c20;
+  assign ext_md_c21[MD_PEND_LO+:MD_PEND_W] = ext_drop_c20 ? {MD_PEND_W{1'b0}} : ext_pend_c20;
   assign ext_md_c21[MD_IPSUM_LO+:MD_IPSUM_W] = ext_ipvld_c21 ? csum_sum_c21 : {MD_IPSUM_W{1'b0}};
   assign ext_md_c21[MD_IPVLD] = ext_ipvld_c21;
   assign ext_md_c21[MD_IPHDR_LO+:MD_IPHDR_W] = ext_ipvld_c21 ? ext_iphdr_c20 : {MD_IPHDR_W{1'b0}};
