@@ -1,0 +1,6 @@
+rtl/stage/kmap_seq.v
+rtl/stage/kmap_act.v
+rtl/stage/kmap_act_imem.v
+rtl/stage/kmap_act_vliw.v
+rtl/stage/kmap_act_opsel.v
+rtl/stage/kmap_act_alu.v

@@ -1,0 +1,279 @@
+module kmap_act #(
+    parameter integer STAGE = 0
+) (
+    clk,
+    rst_n,
+    slot_phase,
+    slot_hold,
+    prs_epoch,
+    csr_cfg_wr,
+    csr_cfg_rd,
+    csr_cfg_addr,
+    csr_cfg_wdata,
+    csr_cfg_copy,
+    act_cfg_rdata,
+    act_cfg_hit,
+    csr_tbl_req,
+    csr_tbl_tgt,
+    csr_tbl_op,
+    csr_tbl_view,
+    csr_tbl_stage,
+    csr_tbl_unit,
+    csr_tbl_index,
+    csr_tbl_wdata,
+    act_tbl_ack,
+    act_tbl_rdata,
+    act_tbl_sbe,
+    act_tbl_dbe,
+    act_sweep_done,
+    act_copy_busy,
+    seq_instr_c5,
+    seq_epoch_c5,
+    act_ctl_c5,
+    seq_ins_rd_c6,
+    seq_instr_c6,
+    seq_epoch_c6,
+    seq_vld_c8,
+    seq_phv_c8,
+    seq_hv_c8,
+    seq_md_c8,
+    seq_run_c8,
+    seq_hit_c8,
+    seq_ntbl_c8,
+    seq_def_instr_c8,
+    seq_def_ad_c8,
+    seq_def_ntbl_c8,
+    em_ad_c9,
+    em_ad_dbe_c9,
+    act_vld_o,
+    act_phv_o,
+    act_hv_o,
+    act_md_o,
+    act_mem_en,
+    act_err_sbe,
+    act_err_dbe,
+    act_err_loc
+);
+
+  // the shared figures are included whole, each module uses a few
+  // verilator lint_off UNUSEDPARAM
+  `include "kmap_defs.vh"
+  `include "kmap_isa.vh"
+  `include "kmap_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer AD_W = MU_PAY_W;
+  localparam integer INS_AW = IMEM_AW - 1;
+
+  // built action control bits: ntbl and ad_en
+  localparam integer ACTL_W = CTL_AD_EN + 1;
+  localparam integer ACC_W = N_INSTR * ACTL_W;
+
+  localparam [3:0] CFG_REGION = RGN_STAGE0[15:12] + STAGE[3:0];
+  localparam [8:0] WORD_ACT_CTL = ACT_CTL[10:2];
+
+  input wire clk;
+  input wire rst_n;
+  input wire slot_phase;
+  input wire slot_hold;
+  input wire prs_epoch;
+  input wire csr_cfg_wr;
+  input wire csr_cfg_rd;
+  input wire [13:0] csr_cfg_addr;
+  // verilator lint_off UNUSEDSIGNAL
+  // ACT_CTL keeps only its built fields
+  input wire [31:0] csr_cfg_wdata;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire csr_cfg_copy;
+  output reg [31:0] act_cfg_rdata;
+  output reg act_cfg_hit;
+  input wire csr_tbl_req;
+  input wire [CMD_TGT_W-1:0] csr_tbl_tgt;
+  input wire [CMD_OP_W-1:0] csr_tbl_op;
+  input wire csr_tbl_view;
+  input wire [2:0] csr_tbl_stage;
+  // verilator lint_off UNUSEDSIGNAL
+  // the instruction memory has no unit number
+  input wire [2:0] csr_tbl_unit;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [CMD_INDEX_W-1:0] csr_tbl_index;
+  input wire [STAGING_W-1:0] csr_tbl_wdata;
+  output wire act_tbl_ack;
+  output wire [STAGING_W-1:0] act_tbl_rdata;
+  output wire act_tbl_sbe;
+  output wire act_tbl_dbe;
+  output wire act_sweep_done;
+  output wire act_copy_busy;
+  input wire [INS_AW-1:0] seq_instr_c5;
+  input wire seq_epoch_c5;
+  output wire [CTL_W-1:0] act_ctl_c5;
+  input wire seq_ins_rd_c6;
+  input wire [INS_AW-1:0] seq_instr_c6;
+  input wire seq_epoch_c6;
+  input wire seq_vld_c8;
+  input wire [PHV_W-1:0] seq_phv_c8;
+  input wire [N_HDR-1:0] seq_hv_c8;
+  input wire [MD_W-1:0] seq_md_c8;
+  input wire seq_run_c8;
+  input wire seq_hit_c8;
+  input wire [CTL_NTBL_W-1:0] seq_ntbl_c8;
+  input wire [INS_W-1:0] seq_def_instr_c8;
+  input wire [AD_W-1:0] seq_def_ad_c8;
+  input wire [CTL_NTBL_W-1:0] seq_def_ntbl_c8;
+  input wire [AD_W-1:0] em_ad_c9;
+  input wire em_ad_dbe_c9;
+  output wire act_vld_o;
+  output wire [PHV_W-1:0] act_phv_o;
+  output wire [N_HDR-1:0] act_hv_o;
+  output wire [MD_W-1:0] act_md_o;
+  output wire act_mem_en;
+  output wire act_err_sbe;
+  output wire act_err_dbe;
+  output wire [ERR_LOC_W-1:0] act_err_loc;
+
+  // action controls, one bank per epoch
+  reg [ACC_W-1:0] act_bank0_q;
+  reg [ACC_W-1:0] act_bank1_q;
+  wire [ACC_W-1:0] act_active;
+  wire [ACC_W-1:0] act_shadow;
+  wire [ACC_W-1:0] act_cfg_bank;
+  wire [ACC_W-1:0] act_prog_c5;
+  reg [ACC_W-1:0] act_shadow_next;
+  wire [ACC_W-1:0] act_shadow_load;
+  wire act_shadow_en;
+  wire act_cfg_match;
+  wire act_cfg_view;
+  wire act_cfg_known;
+  wire [INS_AW-1:0] act_cfg_entry;
+
+  assign act_cfg_match = csr_cfg_addr[13:10] == CFG_REGION;
+  assign act_cfg_view = csr_cfg_addr[VIEW_BIT-2];
+  assign act_cfg_known = csr_cfg_addr[8:INS_AW] == WORD_ACT_CTL[8:INS_AW];
+  assign act_cfg_entry = csr_cfg_addr[INS_AW-1:0];
+  assign act_active = prs_epoch ? act_bank1_q : act_bank0_q;
+  assign act_shadow = prs_epoch ? act_bank0_q : act_bank1_q;
+  assign act_cfg_bank = act_cfg_view ? act_active : act_shadow;
+
+  always @* begin
+    act_shadow_next = act_shadow;
+    act_shadow_next[ACTL_W*act_cfg_entry+:ACTL_W] = csr_cfg_wdata[ACTL_W-1:0];
+  end
+
+  assign act_shadow_en = csr_cfg_copy |
+      (csr_cfg_wr & act_cfg_match & ~act_cfg_view & act_cfg_known);
+  assign act_shadow_load = csr_cfg_copy ? act_active : act_shadow_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_bank0_q <= {ACC_W{1'b0}};
+      act_bank1_q <= {ACC_W{1'b0}};
+    end else if (act_shadow_en) begin
+      if (prs_epoch) begin
+        act_bank0_q <= act_shadow_load;
+      end else begin
+        act_bank1_q <= act_shadow_load;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_cfg_hit   <= 1'b0;
+      act_cfg_rdata <= 32'd0;
+    end else begin
+      act_cfg_hit <= (csr_cfg_wr | csr_cfg_rd) & act_cfg_match & act_cfg_known;
+      act_cfg_rdata <= (csr_cfg_rd & act_cfg_match & act_cfg_known) ?
+          {{(32 - ACTL_W) {1'b0}}, act_cfg_bank[ACTL_W*act_cfg_entry+:ACTL_W]} : 32'd0;
+    end
+  end
+
+  // cycle 5: controls of the resolved instruction
+  assign act_prog_c5 = seq_epoch_c5 ? act_bank1_q : act_bank0_q;
+  assign act_ctl_c5  = {{(CTL_W - ACTL_W) {1'b0}}, act_prog_c5[ACTL_W*seq_instr_c5+:ACTL_W]};
+
+  // instruction memory
+  wire imem_men;
+  wire imem_wen;
+  wire [IMEM_AW-1:0] imem_addr;
+  wire [IMEM_W-1:0] imem_wdata;
+  wire [IMEM_W-1:0] imem_rdata;
+  wire [INS_W-1:0] imem_word_c9;
+  wire imem_dbe_c9;
+
+  assign act_mem_en = imem_men;
+
+  kmap_sram_sp #(
+      .DEPTH(IMEM_DEPTH),
+      .WIDTH(IMEM_W)
+  ) u_imem (
+      .clk       (clk),
+      .sram_men  (imem_men),
+      .sram_wen  (imem_wen),
+      .sram_addr (imem_addr),
+      .sram_wdata(imem_wdata),
+      .sram_rdata(imem_rdata)
+  );
+
+  kmap_act_imem #(
+      .STAGE(STAGE)
+  ) u_imem_port (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_phase    (slot_phase),
+      .slot_hold     (slot_hold),
+      .prs_epoch     (prs_epoch),
+      .csr_cfg_copy  (csr_cfg_copy),
+      .csr_tbl_req   (csr_tbl_req),
+      .csr_tbl_tgt   (csr_tbl_tgt),
+      .csr_tbl_op    (csr_tbl_op),
+      .csr_tbl_view  (csr_tbl_view),
+      .csr_tbl_stage (csr_tbl_stage),
+      .csr_tbl_index (csr_tbl_index),
+      .csr_tbl_wdata (csr_tbl_wdata),
+      .act_tbl_ack   (act_tbl_ack),
+      .act_tbl_rdata (act_tbl_rdata),
+      .act_tbl_sbe   (act_tbl_sbe),
+      .act_tbl_dbe   (act_tbl_dbe),
+      .act_sweep_done(act_sweep_done),
+      .act_copy_busy (act_copy_busy),
+      .seq_ins_rd_c6 (seq_ins_rd_c6),
+      .seq_instr_c6  (seq_instr_c6),
+      .seq_epoch_c6  (seq_epoch_c6),
+      .imem_men      (imem_men),
+      .imem_wen      (imem_wen),
+      .imem_addr     (imem_addr),
+      .imem_wdata    (imem_wdata),
+      .imem_rdata    (imem_rdata),
+      .imem_word_c9  (imem_word_c9),
+      .imem_dbe_c9   (imem_dbe_c9),
+      .act_err_sbe   (act_err_sbe),
+      .act_err_dbe   (act_err_dbe),
+      .act_err_loc   (act_err_loc)
+  );
+
+  kmap_act_vliw u_vliw (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .slot_phase      (slot_phase),
+      .slot_hold       (slot_hold),
+      .seq_vld_c8      (seq_vld_c8),
+      .seq_phv_c8      (seq_phv_c8),
+      .seq_hv_c8       (seq_hv_c8),
+      .seq_md_c8       (seq_md_c8),
+      .seq_run_c8      (seq_run_c8),
+      .seq_hit_c8      (seq_hit_c8),
+      .seq_ntbl_c8     (seq_ntbl_c8),
+      .seq_def_instr_c8(seq_def_instr_c8),
+      .seq_def_ad_c8   (seq_def_ad_c8),
+      .seq_def_ntbl_c8 (seq_def_ntbl_c8),
+      .em_ad_c9        (em_ad_c9),
+      .em_ad_dbe_c9    (em_ad_dbe_c9),
+      .imem_word_c9    (imem_word_c9),
+      .imem_dbe_c9     (imem_dbe_c9),
+      .act_vld_o       (act_vld_o),
+      .act_phv_o       (act_phv_o),
+      .act_hv_o        (act_hv_o),
+      .act_md_o        (act_md_o)
+  );
+
+endmodule

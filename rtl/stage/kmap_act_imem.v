@@ -1,0 +1,292 @@
+module kmap_act_imem #(
+    parameter integer STAGE = 0
+) (
+    clk,
+    rst_n,
+    slot_phase,
+    slot_hold,
+    prs_epoch,
+    csr_cfg_copy,
+    csr_tbl_req,
+    csr_tbl_tgt,
+    csr_tbl_op,
+    csr_tbl_view,
+    csr_tbl_stage,
+    csr_tbl_index,
+    csr_tbl_wdata,
+    act_tbl_ack,
+    act_tbl_rdata,
+    act_tbl_sbe,
+    act_tbl_dbe,
+    act_sweep_done,
+    act_copy_busy,
+    seq_ins_rd_c6,
+    seq_instr_c6,
+    seq_epoch_c6,
+    imem_men,
+    imem_wen,
+    imem_addr,
+    imem_wdata,
+    imem_rdata,
+    imem_word_c9,
+    imem_dbe_c9,
+    act_err_sbe,
+    act_err_dbe,
+    act_err_loc
+);
+
+  // the shared figures are included whole, each module uses a few
+  // verilator lint_off UNUSEDPARAM
+  `include "kmap_defs.vh"
+  `include "kmap_isa.vh"
+  `include "kmap_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer INS_AW = IMEM_AW - 1;
+
+  // source of a read, carried to its decode
+  localparam [1:0] RD_PKT = 2'd0;
+  localparam [1:0] RD_CMD = 2'd1;
+  localparam [1:0] RD_RAW = 2'd2;
+  localparam [1:0] RD_COPY = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire slot_phase;
+  input wire slot_hold;
+  input wire prs_epoch;
+  input wire csr_cfg_copy;
+  input wire csr_tbl_req;
+  input wire [CMD_TGT_W-1:0] csr_tbl_tgt;
+  input wire [CMD_OP_W-1:0] csr_tbl_op;
+  input wire csr_tbl_view;
+  input wire [2:0] csr_tbl_stage;
+  // verilator lint_off UNUSEDSIGNAL
+  // a bank holds 32 instructions, so only the low index bits and the low
+  // 523 staging bits are used
+  input wire [CMD_INDEX_W-1:0] csr_tbl_index;
+  input wire [STAGING_W-1:0] csr_tbl_wdata;
+  // verilator lint_on UNUSEDSIGNAL
+  output reg act_tbl_ack;
+  output wire [STAGING_W-1:0] act_tbl_rdata;
+  output wire act_tbl_sbe;
+  output wire act_tbl_dbe;
+  output reg act_sweep_done;
+  output reg act_copy_busy;
+  input wire seq_ins_rd_c6;
+  input wire [INS_AW-1:0] seq_instr_c6;
+  input wire seq_epoch_c6;
+  output wire imem_men;
+  output wire imem_wen;
+  output reg [IMEM_AW-1:0] imem_addr;
+  output reg [IMEM_W-1:0] imem_wdata;
+  input wire [IMEM_W-1:0] imem_rdata;
+  output wire [INS_W-1:0] imem_word_c9;
+  output wire imem_dbe_c9;
+  output reg act_err_sbe;
+  output reg act_err_dbe;
+  output reg [ERR_LOC_W-1:0] act_err_loc;
+
+  // command capture
+  reg  imem_cmd_pend;
+  reg  imem_ack_rd;
+  wire imem_cmd_mine;
+  wire imem_cmd_wr;
+  wire imem_cmd_bank;
+
+  assign imem_cmd_mine = csr_tbl_req & (csr_tbl_tgt == TGT_INSTR) & (csr_tbl_stage == STAGE[2:0]);
+  assign imem_cmd_wr   = (csr_tbl_op == OP_WRITE) | (csr_tbl_op == OP_WRITE_RAW);
+  assign imem_cmd_bank = csr_tbl_view ? prs_epoch : ~prs_epoch;
+
+  // port arbitration
+  reg [IMEM_AW-1:0] imem_sweep_addr;
+  reg [INS_AW-1:0] imem_copy_index;
+  reg imem_copy_write;
+  wire imem_sweep_go;
+  wire imem_pkt_go;
+  wire imem_copy_go;
+  wire imem_cmd_go;
+  reg [1:0] imem_rd_src;
+
+  assign imem_sweep_go = ~act_sweep_done & ~slot_hold;
+  assign imem_pkt_go = act_sweep_done & seq_ins_rd_c6 & ~slot_phase & ~slot_hold;
+  assign imem_copy_go = act_sweep_done & act_copy_busy & slot_phase & ~slot_hold;
+  assign imem_cmd_go = act_sweep_done & imem_cmd_pend & ~act_copy_busy & slot_phase & ~slot_hold;
+
+  assign imem_men = imem_sweep_go | imem_pkt_go | imem_copy_go | imem_cmd_go;
+  assign imem_wen = imem_sweep_go | (imem_copy_go & imem_copy_write) | (imem_cmd_go & imem_cmd_wr);
+
+  // write data encode
+  wire [INS_CHK_W-1:0] imem_wr_chk;
+  reg [IMEM_W-1:0] imem_raw_q;
+
+  kmap_secded_enc #(
+      .DATA_W(INS_W),
+      .CHK_W (INS_CHK_W)
+  ) u_enc (
+      .secded_data(csr_tbl_wdata[INS_W-1:0]),
+      .secded_chk (imem_wr_chk)
+  );
+
+  always @* begin
+    imem_addr   = {imem_cmd_bank, csr_tbl_index[INS_AW-1:0]};
+    imem_wdata  = csr_tbl_wdata[IMEM_W-1:0];
+    imem_rd_src = (csr_tbl_op == OP_READ_RAW) ? RD_RAW : RD_CMD;
+    if (imem_sweep_go) begin
+      imem_addr  = imem_sweep_addr;
+      imem_wdata = {IMEM_W{1'b0}};
+    end else if (imem_pkt_go) begin
+      imem_addr   = {seq_epoch_c6, seq_instr_c6};
+      imem_rd_src = RD_PKT;
+    end else if (imem_copy_go) begin
+      // the copy moves stored bits, so a double-bit error stays one
+      imem_addr   = {prs_epoch ^ imem_copy_write, imem_copy_index};
+      imem_wdata  = imem_raw_q;
+      imem_rd_src = RD_COPY;
+    end else if (csr_tbl_op == OP_WRITE) begin
+      imem_wdata = {imem_wr_chk, csr_tbl_wdata[INS_W-1:0]};
+    end
+  end
+
+  // sweep, copy and command state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_sweep_done  <= 1'b0;
+      imem_sweep_addr <= {IMEM_AW{1'b0}};
+      act_copy_busy   <= 1'b0;
+      imem_copy_index <= {INS_AW{1'b0}};
+      imem_copy_write <= 1'b0;
+      imem_cmd_pend   <= 1'b0;
+    end else begin
+      if (imem_sweep_go) begin
+        imem_sweep_addr <= imem_sweep_addr + 1'b1;
+        if (&imem_sweep_addr) begin
+          act_sweep_done <= 1'b1;
+        end
+      end
+
+      if (csr_cfg_copy) begin
+        act_copy_busy   <= 1'b1;
+        imem_copy_index <= {INS_AW{1'b0}};
+        imem_copy_write <= 1'b0;
+      end else if (imem_copy_go) begin
+        imem_copy_write <= ~imem_copy_write;
+        if (imem_copy_write) begin
+          imem_copy_index <= imem_copy_index + 1'b1;
+          if (&imem_copy_index) begin
+            act_copy_busy <= 1'b0;
+          end
+        end
+      end
+
+      if (imem_cmd_mine) begin
+        imem_cmd_pend <= 1'b1;
+      end else if (imem_cmd_go) begin
+        imem_cmd_pend <= 1'b0;
+      end
+    end
+  end
+
+  // read pipeline: issue, raw register, decode
+  reg imem_rd_q;
+  reg [1:0] imem_rd_src_q;
+  reg [IMEM_AW-1:0] imem_rd_addr_q;
+  reg imem_raw_vld;
+  reg [1:0] imem_raw_src;
+  reg [IMEM_AW-1:0] imem_raw_addr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      imem_rd_q <= 1'b0;
+      imem_rd_src_q <= RD_PKT;
+      imem_rd_addr_q <= {IMEM_AW{1'b0}};
+      imem_raw_vld <= 1'b0;
+      imem_raw_src <= RD_PKT;
+      imem_raw_addr <= {IMEM_AW{1'b0}};
+    end else if (!slot_hold) begin
+      imem_rd_q <= imem_men & ~imem_wen;
+      if (imem_men && !imem_wen) begin
+        imem_rd_src_q  <= imem_rd_src;
+        imem_rd_addr_q <= imem_addr;
+      end
+      imem_raw_vld <= imem_rd_q;
+      if (imem_rd_q) begin
+        imem_raw_src  <= imem_rd_src_q;
+        imem_raw_addr <= imem_rd_addr_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!slot_hold && imem_rd_q) begin
+      imem_raw_q <= imem_rdata;
+    end
+  end
+
+  wire [INS_W-1:0] imem_fixed;
+  wire imem_sbe;
+  wire imem_dbe;
+  wire imem_counted;
+  wire imem_to_word;
+
+  kmap_secded_dec #(
+      .DATA_W(INS_W),
+      .CHK_W (INS_CHK_W)
+  ) u_dec (
+      .secded_data (imem_raw_q[INS_W-1:0]),
+      .secded_chk  (imem_raw_q[IMEM_W-1:INS_W]),
+      .secded_fixed(imem_fixed),
+      .secded_sbe  (imem_sbe),
+      .secded_dbe  (imem_dbe)
+  );
+
+  assign imem_counted = imem_raw_vld & ((imem_raw_src == RD_PKT) | (imem_raw_src == RD_CMD));
+  assign imem_to_word = imem_raw_vld & (imem_raw_src != RD_COPY);
+
+  // Packet words are decoded in even cycles and command words in odd ones,
+  // so one word register serves both: a packet's word is used in cycle 9
+  // before a command can replace it.
+  reg [IMEM_W-1:0] imem_word_q;
+  reg imem_sbe_q;
+  reg imem_dbe_q;
+
+  always @(posedge clk) begin
+    if (!slot_hold && imem_to_word) begin
+      imem_word_q <= (imem_raw_src == RD_RAW) ? imem_raw_q : {{INS_CHK_W{1'b0}}, imem_fixed};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      imem_sbe_q  <= 1'b0;
+      imem_dbe_q  <= 1'b0;
+      imem_ack_rd <= 1'b0;
+      act_tbl_ack <= 1'b0;
+      act_err_sbe <= 1'b0;
+      act_err_dbe <= 1'b0;
+      act_err_loc <= {ERR_LOC_W{1'b0}};
+    end else begin
+      if (!slot_hold && imem_to_word) begin
+        imem_sbe_q <= imem_counted & imem_sbe;
+        imem_dbe_q <= imem_counted & imem_dbe;
+      end
+      imem_ack_rd <= ~slot_hold & imem_to_word & (imem_raw_src != RD_PKT);
+      act_tbl_ack <= ~slot_hold & ((imem_to_word & (imem_raw_src != RD_PKT)) |
+          (imem_cmd_go & imem_cmd_wr));
+      act_err_sbe <= ~slot_hold & imem_counted & imem_sbe;
+      act_err_dbe <= ~slot_hold & imem_counted & imem_dbe;
+      if (!slot_hold && imem_counted) begin
+        act_err_loc <= {ERR_MEM_IMEM, {(ERR_LOC_W - ERR_MEM_W - IMEM_AW) {1'b0}}, imem_raw_addr};
+      end
+    end
+  end
+
+  assign act_tbl_rdata = imem_ack_rd ? {{(STAGING_W - IMEM_W) {1'b0}}, imem_word_q} :
+      {STAGING_W{1'b0}};
+  assign act_tbl_sbe = imem_ack_rd & imem_sbe_q;
+  assign act_tbl_dbe = imem_ack_rd & imem_dbe_q;
+
+  assign imem_word_c9 = imem_word_q[INS_W-1:0];
+  assign imem_dbe_c9 = imem_dbe_q;
+
+endmodule

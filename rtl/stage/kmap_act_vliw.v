@@ -1,0 +1,288 @@
+module kmap_act_vliw (
+    clk,
+    rst_n,
+    slot_phase,
+    slot_hold,
+    seq_vld_c8,
+    seq_phv_c8,
+    seq_hv_c8,
+    seq_md_c8,
+    seq_run_c8,
+    seq_hit_c8,
+    seq_ntbl_c8,
+    seq_def_instr_c8,
+    seq_def_ad_c8,
+    seq_def_ntbl_c8,
+    em_ad_c9,
+    em_ad_dbe_c9,
+    imem_word_c9,
+    imem_dbe_c9,
+    act_vld_o,
+    act_phv_o,
+    act_hv_o,
+    act_md_o
+);
+
+  // the shared figures are included whole, each module uses a few
+  // verilator lint_off UNUSEDPARAM
+  `include "kmap_defs.vh"
+  `include "kmap_isa.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer AD_W = MU_PAY_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire slot_phase;
+  input wire slot_hold;
+  input wire seq_vld_c8;
+  input wire [PHV_W-1:0] seq_phv_c8;
+  input wire [N_HDR-1:0] seq_hv_c8;
+  input wire [MD_W-1:0] seq_md_c8;
+  input wire seq_run_c8;
+  input wire seq_hit_c8;
+  input wire [CTL_NTBL_W-1:0] seq_ntbl_c8;
+  input wire [INS_W-1:0] seq_def_instr_c8;
+  input wire [AD_W-1:0] seq_def_ad_c8;
+  input wire [CTL_NTBL_W-1:0] seq_def_ntbl_c8;
+  input wire [AD_W-1:0] em_ad_c9;
+  input wire em_ad_dbe_c9;
+  input wire [INS_W-1:0] imem_word_c9;
+  input wire imem_dbe_c9;
+  output reg act_vld_o;
+  output reg [PHV_W-1:0] act_phv_o;
+  output reg [N_HDR-1:0] act_hv_o;
+  output reg [MD_W-1:0] act_md_o;
+
+  // cycle 9: hit or default action
+  wire vliw_run_c9;
+  wire vliw_subst_c9;
+  wire vliw_use_hit_c9;
+  wire [INS_W-1:0] vliw_ins_c9;
+  wire [AD_W-1:0] vliw_ad_c9;
+  wire [CTL_NTBL_W-1:0] vliw_ntbl_c9;
+
+  assign vliw_run_c9 = seq_vld_c8 & seq_run_c8;
+  assign vliw_subst_c9 = seq_hit_c8 & (imem_dbe_c9 | em_ad_dbe_c9);
+  assign vliw_use_hit_c9 = seq_hit_c8 & ~imem_dbe_c9 & ~em_ad_dbe_c9;
+  assign vliw_ins_c9 = vliw_use_hit_c9 ? imem_word_c9 : seq_def_instr_c8;
+  assign vliw_ad_c9 = vliw_use_hit_c9 ? em_ad_c9 : seq_def_ad_c8;
+  assign vliw_ntbl_c9 = vliw_use_hit_c9 ? seq_ntbl_c8 : seq_def_ntbl_c8;
+
+  // header valid bits and metadata
+  reg [N_HDR-1:0] vliw_hv_c9;
+  reg [ MD_W-1:0] vliw_md_c9;
+
+  always @* begin
+    vliw_hv_c9 = seq_hv_c8;
+    vliw_md_c9 = seq_md_c8;
+    if (vliw_run_c9) begin
+      vliw_hv_c9 = (seq_hv_c8 & ~vliw_ins_c9[INS_HVCLR_LO+:N_HDR]) |
+          vliw_ins_c9[INS_HVSET_LO+:N_HDR];
+      vliw_md_c9[MD_NTBL_LO+:MD_NTBL_W] = vliw_ntbl_c9;
+      vliw_md_c9[MD_ERR] = seq_md_c8[MD_ERR] | vliw_subst_c9;
+    end
+  end
+
+  // operation slots: a slot wins its destination unless a lower slot names it
+  wire [N_OPSLOT-1:0] vliw_en_c9;
+  wire [N_OPSLOT*OPF_DST_W-1:0] vliw_dst_c9;
+  wire [N_OPSLOT*OPF_OPC_W-1:0] vliw_opc_c9;
+  wire [N_OPSLOT-1:0] vliw_win_c9;
+  wire [N_OPSLOT*N_CONT-1:0] vliw_hot_c9;
+  wire [N_OPSLOT*8-1:0] vliw_opa8_c9;
+  wire [N_OPSLOT*8-1:0] vliw_opb8_c9;
+  wire [N_OPSLOT*16-1:0] vliw_opa16_c9;
+  wire [N_OPSLOT*16-1:0] vliw_opb16_c9;
+  wire [N_OPSLOT*32-1:0] vliw_opa32_c9;
+  wire [N_OPSLOT*32-1:0] vliw_opb32_c9;
+  wire [31:0] vliw_const0_c9;
+  wire [31:0] vliw_const1_c9;
+
+  assign vliw_const0_c9 = vliw_ins_c9[INS_CONST0_LO+:32];
+  assign vliw_const1_c9 = vliw_ins_c9[INS_CONST1_LO+:32];
+
+  genvar slot;
+  genvar cont;
+  generate
+    for (slot = 0; slot < N_OPSLOT; slot = slot + 1) begin : g_slot
+      wire [OP_W-1:0] op;
+      reg shadowed;
+      integer lower;
+
+      assign op = vliw_ins_c9[OP_W*slot+:OP_W];
+      assign vliw_en_c9[slot] = op[OPF_EN];
+      assign vliw_dst_c9[OPF_DST_W*slot+:OPF_DST_W] = op[OPF_DST_LO+:OPF_DST_W];
+      assign vliw_opc_c9[OPF_OPC_W*slot+:OPF_OPC_W] = op[OPF_OPC_LO+:OPF_OPC_W];
+
+      always @* begin
+        shadowed = 1'b0;
+        for (lower = 0; lower < slot; lower = lower + 1) begin
+          shadowed = shadowed | (vliw_en_c9[lower] &
+              (vliw_dst_c9[OPF_DST_W*lower+:OPF_DST_W] == op[OPF_DST_LO+:OPF_DST_W]));
+        end
+      end
+
+      assign vliw_win_c9[slot] = vliw_run_c9 & op[OPF_EN] & ~shadowed;
+
+      // destination decode, values 96 to 127 name no container
+      for (cont = 0; cont < N_CONT; cont = cont + 1) begin : g_hot
+        assign vliw_hot_c9[N_CONT*slot+cont] = op[OPF_DST_LO+:OPF_DST_W] == cont;
+      end
+
+      kmap_act_opsel #(
+          .WIDTH(8)
+      ) u_op8 (
+          .opsel_cont  (seq_phv_c8[PHV_B_LO+:N_CONT_CLASS*8]),
+          .opsel_ad    (vliw_ad_c9),
+          .opsel_const0(vliw_const0_c9[7:0]),
+          .opsel_const1(vliw_const1_c9[7:0]),
+          .opsel_a     (op[OPF_SRCA_LO+:OPF_SRCA_W]),
+          .opsel_kind  (op[OPF_KIND_LO+:OPF_KIND_W]),
+          .opsel_b     (op[OPF_SRCB_LO+:OPF_SRCB_W]),
+          .opsel_opa   (vliw_opa8_c9[8*slot+:8]),
+          .opsel_opb   (vliw_opb8_c9[8*slot+:8])
+      );
+
+      kmap_act_opsel #(
+          .WIDTH(16)
+      ) u_op16 (
+          .opsel_cont  (seq_phv_c8[PHV_H_LO+:N_CONT_CLASS*16]),
+          .opsel_ad    (vliw_ad_c9),
+          .opsel_const0(vliw_const0_c9[15:0]),
+          .opsel_const1(vliw_const1_c9[15:0]),
+          .opsel_a     (op[OPF_SRCA_LO+:OPF_SRCA_W]),
+          .opsel_kind  (op[OPF_KIND_LO+:OPF_KIND_W]),
+          .opsel_b     (op[OPF_SRCB_LO+:OPF_SRCB_W]),
+          .opsel_opa   (vliw_opa16_c9[16*slot+:16]),
+          .opsel_opb   (vliw_opb16_c9[16*slot+:16])
+      );
+
+      kmap_act_opsel #(
+          .WIDTH(32)
+      ) u_op32 (
+          .opsel_cont  (seq_phv_c8[PHV_W_LO+:N_CONT_CLASS*32]),
+          .opsel_ad    (vliw_ad_c9),
+          .opsel_const0(vliw_const0_c9),
+          .opsel_const1(vliw_const1_c9),
+          .opsel_a     (op[OPF_SRCA_LO+:OPF_SRCA_W]),
+          .opsel_kind  (op[OPF_KIND_LO+:OPF_KIND_W]),
+          .opsel_b     (op[OPF_SRCB_LO+:OPF_SRCB_W]),
+          .opsel_opa   (vliw_opa32_c9[32*slot+:32]),
+          .opsel_opb   (vliw_opb32_c9[32*slot+:32])
+      );
+    end
+  endgenerate
+
+  // one alu per container, merged into the vector in cycle 11
+  wire [ PHV_W-1:0] vliw_res_c11;
+  wire [N_CONT-1:0] vliw_wr_c11;
+  wire [ PHV_W-1:0] vliw_phv_c11;
+  reg  [ PHV_W-1:0] vliw_phv_c10;
+
+  generate
+    for (cont = 0; cont < N_CONT; cont = cont + 1) begin : g_alu
+      wire [N_OPSLOT-1:0] sel;
+      genvar pick;
+
+      for (pick = 0; pick < N_OPSLOT; pick = pick + 1) begin : g_sel
+        assign sel[pick] = vliw_win_c9[pick] & vliw_hot_c9[N_CONT*pick+cont];
+      end
+
+      if (cont < CONT_H_BASE) begin : g_byte
+        kmap_act_alu #(
+            .WIDTH(8)
+        ) u_alu (
+            .clk        (clk),
+            .rst_n      (rst_n),
+            .slot_phase (slot_phase),
+            .slot_hold  (slot_hold),
+            .alu_sel_c9 (sel),
+            .alu_opc_c9 (vliw_opc_c9),
+            .alu_opa_c9 (vliw_opa8_c9),
+            .alu_opb_c9 (vliw_opb8_c9),
+            .alu_res_c11(vliw_res_c11[PHV_B_LO+8*cont+:8]),
+            .alu_wr_c11 (vliw_wr_c11[cont])
+        );
+
+        assign vliw_phv_c11[PHV_B_LO+8*cont+:8] = vliw_wr_c11[cont] ?
+            vliw_res_c11[PHV_B_LO+8*cont+:8] : vliw_phv_c10[PHV_B_LO+8*cont+:8];
+      end else if (cont < CONT_W_BASE) begin : g_half
+        kmap_act_alu #(
+            .WIDTH(16)
+        ) u_alu (
+            .clk        (clk),
+            .rst_n      (rst_n),
+            .slot_phase (slot_phase),
+            .slot_hold  (slot_hold),
+            .alu_sel_c9 (sel),
+            .alu_opc_c9 (vliw_opc_c9),
+            .alu_opa_c9 (vliw_opa16_c9),
+            .alu_opb_c9 (vliw_opb16_c9),
+            .alu_res_c11(vliw_res_c11[PHV_H_LO+16*(cont-CONT_H_BASE)+:16]),
+            .alu_wr_c11 (vliw_wr_c11[cont])
+        );
+
+        assign vliw_phv_c11[PHV_H_LO+16*(cont-CONT_H_BASE)+:16] = vliw_wr_c11[cont] ?
+            vliw_res_c11[PHV_H_LO+16*(cont-CONT_H_BASE)+:16] : vliw_phv_c10[PHV_H_LO+16*(cont-CONT_H_BASE)+:16];
+      end else begin : g_word
+        kmap_act_alu #(
+            .WIDTH(32)
+        ) u_alu (
+            .clk        (clk),
+            .rst_n      (rst_n),
+            .slot_phase (slot_phase),
+            .slot_hold  (slot_hold),
+            .alu_sel_c9 (sel),
+            .alu_opc_c9 (vliw_opc_c9),
+            .alu_opa_c9 (vliw_opa32_c9),
+            .alu_opb_c9 (vliw_opb32_c9),
+            .alu_res_c11(vliw_res_c11[PHV_W_LO+32*(cont-CONT_W_BASE)+:32]),
+            .alu_wr_c11 (vliw_wr_c11[cont])
+        );
+
+        assign vliw_phv_c11[PHV_W_LO+32*(cont-CONT_W_BASE)+:32] = vliw_wr_c11[cont] ?
+            vliw_res_c11[PHV_W_LO+32*(cont-CONT_W_BASE)+:32] : vliw_phv_c10[PHV_W_LO+32*(cont-CONT_W_BASE)+:32];
+      end
+    end
+  endgenerate
+
+  // slot register, cycles 10 and 11
+  reg vliw_vld_c10;
+  reg [N_HDR-1:0] vliw_hv_c10;
+  reg [MD_W-1:0] vliw_md_c10;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vliw_vld_c10 <= 1'b0;
+    end else if (slot_phase && !slot_hold) begin
+      vliw_vld_c10 <= seq_vld_c8;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_phase && !slot_hold && seq_vld_c8) begin
+      vliw_phv_c10 <= seq_phv_c8;
+      vliw_hv_c10  <= vliw_hv_c9;
+      vliw_md_c10  <= vliw_md_c9;
+    end
+  end
+
+  // stage output register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_vld_o <= 1'b0;
+    end else if (slot_phase && !slot_hold) begin
+      act_vld_o <= vliw_vld_c10;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_phase && !slot_hold && vliw_vld_c10) begin
+      act_phv_o <= vliw_phv_c11;
+      act_hv_o  <= vliw_hv_c10;
+      act_md_o  <= vliw_md_c10;
+    end
+  end
+
+endmodule

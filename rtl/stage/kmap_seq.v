@@ -1,0 +1,471 @@
+module kmap_seq #(
+    parameter integer STAGE = 0
+) (
+    clk,
+    rst_n,
+    slot_phase,
+    slot_hold,
+    prs_epoch,
+    csr_cfg_wr,
+    csr_cfg_rd,
+    csr_cfg_addr,
+    csr_cfg_wdata,
+    csr_cfg_copy,
+    seq_cfg_rdata,
+    seq_cfg_hit,
+    stg_vld_i,
+    stg_phv_i,
+    stg_hv_i,
+    stg_md_i,
+    seq_xapply_c2,
+    seq_epoch_c2,
+    em_xhit_c5,
+    em_xdbe_c5,
+    em_xinstr_c5,
+    em_xext_c5,
+    seq_instr_c5,
+    seq_epoch_c5,
+    act_ctl_c5,
+    seq_ad_rd_c6,
+    seq_ad_ptr_c6,
+    seq_epoch_c6,
+    seq_ins_rd_c6,
+    seq_instr_c6,
+    seq_vld_c8,
+    seq_phv_c8,
+    seq_hv_c8,
+    seq_md_c8,
+    seq_run_c8,
+    seq_hit_c8,
+    seq_ntbl_c8,
+    seq_def_instr_c8,
+    seq_def_ad_c8,
+    seq_def_ntbl_c8
+);
+
+  // the shared figures are included whole, each module uses a few
+  // verilator lint_off UNUSEDPARAM
+  `include "kmap_defs.vh"
+  `include "kmap_isa.vh"
+  `include "kmap_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer GW_W = 32;
+  localparam integer N_GW = 2;
+  localparam integer AD_W = MU_PAY_W;
+  localparam integer ACTL_W = CTL_AD_EN + 1;
+
+  // program word of one bank
+  localparam integer SQC_CTRL_LO = 0;
+  localparam integer SQC_CTRL_W = SEQC_TFIRST + 1;
+  localparam integer SQC_MODE_LO = 4;
+  localparam integer SQC_APT_LO = 6;
+  localparam integer SQC_APF_LO = 8;
+  localparam integer SQC_SKIP = 10;
+  localparam integer SQC_FNEXT_LO = 11;
+  localparam integer SQC_GW_LO = 15;
+  localparam integer SQC_GW_CONT = 0;
+  localparam integer SQC_GW_OP = 7;
+  localparam integer SQC_GW_MASK = 9;
+  localparam integer SQC_GW_CONST = 41;
+  localparam integer SQC_GW_W = 73;
+  localparam integer SQC_DEFCTL_LO = SQC_GW_LO + N_GW * SQC_GW_W;
+  localparam integer SQC_DEFINS_LO = SQC_DEFCTL_LO + ACTL_W;
+  localparam integer SQC_DEFAD_LO = SQC_DEFINS_LO + INS_W;
+  localparam integer SQC_W = SQC_DEFAD_LO + AD_W;
+
+  localparam [3:0] CFG_REGION = RGN_STAGE0[15:12] + STAGE[3:0];
+  localparam [8:0] WORD_CTRL = SEQ_CTRL[10:2];
+  localparam [8:0] WORD_MODE = SEQ_GW_MODE[10:2];
+  localparam [8:0] WORD_GW0_SEL = SEQ_GW0_SEL[10:2];
+  localparam [8:0] WORD_GW0_MASK = SEQ_GW0_MASK[10:2];
+  localparam [8:0] WORD_GW0_CONST = SEQ_GW0_CONST[10:2];
+  localparam [8:0] WORD_GW1_SEL = SEQ_GW1_SEL[10:2];
+  localparam [8:0] WORD_GW1_MASK = SEQ_GW1_MASK[10:2];
+  localparam [8:0] WORD_GW1_CONST = SEQ_GW1_CONST[10:2];
+  localparam [8:0] WORD_DEF_CTL = SEQ_DEF_CTL[10:2];
+  localparam [8:0] WORD_DEF_INSTR = SEQ_DEF_INSTR[10:2];
+  localparam [8:0] WORD_DEF_AD = SEQ_DEF_AD[10:2];
+  localparam [3:0] STAGE_NTBL = STAGE[3:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire slot_phase;
+  input wire slot_hold;
+  input wire prs_epoch;
+  input wire csr_cfg_wr;
+  input wire csr_cfg_rd;
+  input wire [13:0] csr_cfg_addr;
+  input wire [31:0] csr_cfg_wdata;
+  input wire csr_cfg_copy;
+  output reg [31:0] seq_cfg_rdata;
+  output reg seq_cfg_hit;
+  input wire stg_vld_i;
+  input wire [PHV_W-1:0] stg_phv_i;
+  input wire [N_HDR-1:0] stg_hv_i;
+  input wire [MD_W-1:0] stg_md_i;
+  output reg seq_xapply_c2;
+  output wire seq_epoch_c2;
+  input wire em_xhit_c5;
+  input wire em_xdbe_c5;
+  input wire [4:0] em_xinstr_c5;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the action data pointer is built, the other immediates are reserved
+  input wire [MU_EXT_W-1:0] em_xext_c5;
+  // verilator lint_on UNUSEDSIGNAL
+  output wire [4:0] seq_instr_c5;
+  output wire seq_epoch_c5;
+  // verilator lint_off UNUSEDSIGNAL
+  // stateful, meter and counter controls are not built
+  input wire [CTL_W-1:0] act_ctl_c5;
+  // verilator lint_on UNUSEDSIGNAL
+  output reg seq_ad_rd_c6;
+  output reg [EXT_AD_W-1:0] seq_ad_ptr_c6;
+  output reg seq_epoch_c6;
+  output reg seq_ins_rd_c6;
+  output reg [4:0] seq_instr_c6;
+  output reg seq_vld_c8;
+  output reg [PHV_W-1:0] seq_phv_c8;
+  output reg [N_HDR-1:0] seq_hv_c8;
+  output reg [MD_W-1:0] seq_md_c8;
+  output reg seq_run_c8;
+  output reg seq_hit_c8;
+  output reg [CTL_NTBL_W-1:0] seq_ntbl_c8;
+  output wire [INS_W-1:0] seq_def_instr_c8;
+  output wire [AD_W-1:0] seq_def_ad_c8;
+  output wire [CTL_NTBL_W-1:0] seq_def_ntbl_c8;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // ternary enables, tfirst and the default ad_en are kept for readback only
+  reg [SQC_W-1:0] seq_bank0_q;
+  reg [SQC_W-1:0] seq_bank1_q;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [SQC_W-1:0] seq_active;
+  wire [SQC_W-1:0] seq_shadow;
+  reg [SQC_W-1:0] seq_shadow_next;
+  wire [SQC_W-1:0] seq_shadow_load;
+  wire seq_shadow_en;
+
+  wire seq_cfg_match;
+  wire seq_cfg_view;
+  wire [8:0] seq_cfg_word;
+  wire [SQC_W-1:0] seq_cfg_bank;
+  wire seq_cfg_gw;
+  reg seq_cfg_known;
+  reg [31:0] seq_cfg_value;
+
+  // program access
+  assign seq_cfg_match = csr_cfg_addr[13:10] == CFG_REGION;
+  assign seq_cfg_view = csr_cfg_addr[VIEW_BIT-2];
+  assign seq_cfg_word = csr_cfg_addr[8:0];
+  assign seq_active = prs_epoch ? seq_bank1_q : seq_bank0_q;
+  assign seq_shadow = prs_epoch ? seq_bank0_q : seq_bank1_q;
+  assign seq_cfg_bank = seq_cfg_view ? seq_active : seq_shadow;
+  assign seq_cfg_gw = seq_cfg_word == WORD_GW1_SEL || seq_cfg_word == WORD_GW1_MASK ||
+      seq_cfg_word == WORD_GW1_CONST;
+
+  always @* begin
+    seq_cfg_known   = 1'b1;
+    seq_cfg_value   = 32'd0;
+    seq_shadow_next = seq_shadow;
+    if (seq_cfg_word == WORD_CTRL) begin
+      seq_cfg_value[SQC_CTRL_W-1:0] = seq_cfg_bank[SQC_CTRL_LO+:SQC_CTRL_W];
+      seq_shadow_next[SQC_CTRL_LO+:SQC_CTRL_W] = csr_cfg_wdata[SQC_CTRL_W-1:0];
+    end else if (seq_cfg_word == WORD_MODE) begin
+      seq_cfg_value[6:0] = seq_cfg_bank[SQC_MODE_LO+:7];
+      seq_cfg_value[11:8] = seq_cfg_bank[SQC_FNEXT_LO+:4];
+      seq_shadow_next[SQC_MODE_LO+:7] = csr_cfg_wdata[6:0];
+      seq_shadow_next[SQC_FNEXT_LO+:4] = csr_cfg_wdata[11:8];
+    end else if (seq_cfg_word == WORD_GW0_SEL || seq_cfg_word == WORD_GW1_SEL) begin
+      seq_cfg_value[6:0] = seq_cfg_bank[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_CONT+:7];
+      seq_cfg_value[9:8] = seq_cfg_bank[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_OP+:2];
+      seq_shadow_next[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_CONT+:7] = csr_cfg_wdata[6:0];
+      seq_shadow_next[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_OP+:2] = csr_cfg_wdata[9:8];
+    end else if (seq_cfg_word == WORD_GW0_MASK || seq_cfg_word == WORD_GW1_MASK) begin
+      seq_cfg_value = seq_cfg_bank[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_MASK+:GW_W];
+      seq_shadow_next[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_MASK+:GW_W] = csr_cfg_wdata;
+    end else if (seq_cfg_word == WORD_GW0_CONST || seq_cfg_word == WORD_GW1_CONST) begin
+      seq_cfg_value = seq_cfg_bank[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_CONST+:GW_W];
+      seq_shadow_next[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_CONST+:GW_W] = csr_cfg_wdata;
+    end else if (seq_cfg_word == WORD_DEF_CTL) begin
+      seq_cfg_value[ACTL_W-1:0] = seq_cfg_bank[SQC_DEFCTL_LO+:ACTL_W];
+      seq_shadow_next[SQC_DEFCTL_LO+:ACTL_W] = csr_cfg_wdata[ACTL_W-1:0];
+    end else if (seq_cfg_word[8:4] == WORD_DEF_INSTR[8:4]) begin
+      seq_cfg_value = seq_cfg_bank[SQC_DEFINS_LO+32*seq_cfg_word[3:0]+:32];
+      seq_shadow_next[SQC_DEFINS_LO+32*seq_cfg_word[3:0]+:32] = csr_cfg_wdata;
+    end else if (seq_cfg_word[8:2] == WORD_DEF_AD[8:2]) begin
+      seq_cfg_value = seq_cfg_bank[SQC_DEFAD_LO+32*seq_cfg_word[1:0]+:32];
+      seq_shadow_next[SQC_DEFAD_LO+32*seq_cfg_word[1:0]+:32] = csr_cfg_wdata;
+    end else begin
+      seq_cfg_known = 1'b0;
+    end
+  end
+
+  assign seq_shadow_en = csr_cfg_copy |
+      (csr_cfg_wr & seq_cfg_match & ~seq_cfg_view & seq_cfg_known);
+  assign seq_shadow_load = csr_cfg_copy ? seq_active : seq_shadow_next;
+
+  // SEQ_CTRL resets to bypass in both banks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_bank0_q <= {{(SQC_W - 1) {1'b0}}, 1'b1} << (SQC_CTRL_LO + SEQC_BYPASS);
+      seq_bank1_q <= {{(SQC_W - 1) {1'b0}}, 1'b1} << (SQC_CTRL_LO + SEQC_BYPASS);
+    end else if (seq_shadow_en) begin
+      if (prs_epoch) begin
+        seq_bank0_q <= seq_shadow_load;
+      end else begin
+        seq_bank1_q <= seq_shadow_load;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_cfg_hit   <= 1'b0;
+      seq_cfg_rdata <= 32'd0;
+    end else begin
+      seq_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & seq_cfg_match & seq_cfg_known;
+      seq_cfg_rdata <= (csr_cfg_rd & seq_cfg_match & seq_cfg_known) ? seq_cfg_value : 32'd0;
+    end
+  end
+
+  // cycle 0: gateway conditions
+  // verilator lint_off UNUSEDSIGNAL
+  // only the gateway and control fields are used in cycles 0 and 1
+  wire [SQC_W-1:0] seq_prog_c0;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [ GW_W-1:0] seq_cont_c0 [0:N_CONT-1];
+  reg  [ N_GW-1:0] seq_cond_c0;
+  reg  [ N_GW-1:0] seq_cond_c1;
+
+  assign seq_prog_c0 = stg_md_i[MD_EPOCH] ? seq_bank1_q : seq_bank0_q;
+
+  genvar cont;
+  generate
+    for (cont = 0; cont < N_CONT; cont = cont + 1) begin : g_cont
+      if (cont < CONT_H_BASE) begin : g_byte
+        assign seq_cont_c0[cont] = {{(GW_W - 8) {1'b0}}, stg_phv_i[PHV_B_LO+8*cont+:8]};
+      end else if (cont < CONT_W_BASE) begin : g_half
+        assign seq_cont_c0[cont] = {
+          {(GW_W - 16) {1'b0}}, stg_phv_i[PHV_H_LO+16*(cont-CONT_H_BASE)+:16]
+        };
+      end else begin : g_word
+        assign seq_cont_c0[cont] = stg_phv_i[PHV_W_LO+32*(cont-CONT_W_BASE)+:32];
+      end
+    end
+  endgenerate
+
+  genvar gw;
+  generate
+    for (gw = 0; gw < N_GW; gw = gw + 1) begin : g_gw
+      wire [6:0] cont_sel;
+      wire [1:0] op;
+      wire [GW_W-1:0] field;
+      wire [GW_W-1:0] value;
+      wire [GW_W-1:0] limit;
+
+      assign cont_sel = seq_prog_c0[SQC_GW_LO+SQC_GW_W*gw+SQC_GW_CONT+:7];
+      assign op = seq_prog_c0[SQC_GW_LO+SQC_GW_W*gw+SQC_GW_OP+:2];
+      assign limit = seq_prog_c0[SQC_GW_LO+SQC_GW_W*gw+SQC_GW_CONST+:GW_W];
+
+      // container numbers 96 to 127 read as zero
+      assign field = (cont_sel < N_CONT[6:0]) ? seq_cont_c0[cont_sel] : {GW_W{1'b0}};
+      assign value = field & seq_prog_c0[SQC_GW_LO+SQC_GW_W*gw+SQC_GW_MASK+:GW_W];
+
+      always @* begin
+        case (op)
+          GW_EQ:   seq_cond_c0[gw] = value == limit;
+          GW_NE:   seq_cond_c0[gw] = value != limit;
+          GW_LT:   seq_cond_c0[gw] = value < limit;
+          default: seq_cond_c0[gw] = value >= limit;
+        endcase
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_cond_c1 <= {N_GW{1'b0}};
+    end else if (!slot_hold && !slot_phase) begin
+      seq_cond_c1 <= seq_cond_c0;
+    end
+  end
+
+  // cycle 1: what applies
+  wire [1:0] seq_mode_c1;
+  // bit 1 applies the ternary table, which is not built
+  // verilator lint_off UNUSEDSIGNAL
+  wire [1:0] seq_apply_c1;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [3:0] seq_ntbl_in_c1;
+  reg seq_gate_c1;
+  wire seq_active_c1;
+  wire seq_skip_c1;
+  wire seq_run_c1;
+  wire seq_xapply_c1;
+  reg [MD_W-1:0] seq_md_c1;
+
+  assign seq_mode_c1 = seq_prog_c0[SQC_MODE_LO+:2];
+  assign seq_ntbl_in_c1 = stg_md_i[MD_NTBL_LO+:MD_NTBL_W];
+
+  always @* begin
+    case (seq_mode_c1)
+      GWM_TRUE: seq_gate_c1 = 1'b1;
+      GWM_C0:   seq_gate_c1 = seq_cond_c1[0];
+      GWM_AND:  seq_gate_c1 = seq_cond_c1[0] & seq_cond_c1[1];
+      default:  seq_gate_c1 = seq_cond_c1[0] | seq_cond_c1[1];
+    endcase
+  end
+
+  assign seq_active_c1 = stg_vld_i & ~stg_md_i[MD_DROP] &
+      ~seq_prog_c0[SQC_CTRL_LO+SEQC_BYPASS] & (seq_ntbl_in_c1 <= STAGE_NTBL);
+  assign seq_skip_c1 = ~seq_gate_c1 & seq_prog_c0[SQC_SKIP];
+  assign seq_run_c1 = seq_active_c1 & ~seq_skip_c1;
+  assign seq_apply_c1 = seq_gate_c1 ? seq_prog_c0[SQC_APT_LO+:2] : seq_prog_c0[SQC_APF_LO+:2];
+  assign seq_xapply_c1 = seq_run_c1 & seq_prog_c0[SQC_CTRL_LO+SEQC_XEN] & seq_apply_c1[0];
+
+  always @* begin
+    seq_md_c1 = stg_md_i;
+    if (seq_active_c1 && seq_skip_c1) begin
+      seq_md_c1[MD_NTBL_LO+:MD_NTBL_W] = seq_prog_c0[SQC_FNEXT_LO+:4];
+    end
+  end
+
+  // slot registers, cycles 2 to 5
+  wire seq_slot_end;
+  reg seq_vld_c2;
+  reg seq_run_c2;
+  reg [PHV_W-1:0] seq_phv_c2;
+  reg [N_HDR-1:0] seq_hv_c2;
+  reg [MD_W-1:0] seq_md_c2;
+  reg seq_vld_c4;
+  reg seq_run_c4;
+  reg seq_xapply_c4;
+  reg [PHV_W-1:0] seq_phv_c4;
+  reg [N_HDR-1:0] seq_hv_c4;
+  reg [MD_W-1:0] seq_md_c4;
+
+  assign seq_slot_end = slot_phase & ~slot_hold;
+  assign seq_epoch_c2 = seq_md_c2[MD_EPOCH];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_vld_c2 <= 1'b0;
+      seq_run_c2 <= 1'b0;
+      seq_xapply_c2 <= 1'b0;
+      seq_vld_c4 <= 1'b0;
+      seq_run_c4 <= 1'b0;
+      seq_xapply_c4 <= 1'b0;
+    end else if (seq_slot_end) begin
+      seq_vld_c2 <= stg_vld_i;
+      seq_run_c2 <= seq_run_c1;
+      seq_xapply_c2 <= seq_xapply_c1;
+      seq_vld_c4 <= seq_vld_c2;
+      seq_run_c4 <= seq_run_c2;
+      seq_xapply_c4 <= seq_xapply_c2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seq_slot_end && stg_vld_i) begin
+      seq_phv_c2 <= stg_phv_i;
+      seq_hv_c2  <= stg_hv_i;
+      seq_md_c2  <= seq_md_c1;
+    end
+    if (seq_slot_end && seq_vld_c2) begin
+      seq_phv_c4 <= seq_phv_c2;
+      seq_hv_c4  <= seq_hv_c2;
+      seq_md_c4  <= seq_md_c2;
+    end
+  end
+
+  // cycle 5: resolution
+  // The ternary table is not built and never hits, so tfirst cannot change
+  // the winner and the exact result alone decides.
+  wire [CTL_NTBL_W-1:0] seq_def_ntbl_c5;
+  wire seq_hit_c5;
+  wire [CTL_NTBL_W-1:0] seq_ntbl_c5;
+  reg [MD_W-1:0] seq_md_c5;
+
+  assign seq_epoch_c5 = seq_md_c4[MD_EPOCH];
+  assign seq_def_ntbl_c5 = seq_epoch_c5 ?
+      seq_bank1_q[SQC_DEFCTL_LO+CTL_NTBL_LO+:CTL_NTBL_W] :
+      seq_bank0_q[SQC_DEFCTL_LO+CTL_NTBL_LO+:CTL_NTBL_W];
+  assign seq_hit_c5 = seq_run_c4 & seq_xapply_c4 & em_xhit_c5 & ~em_xdbe_c5;
+  assign seq_instr_c5 = em_xinstr_c5;
+  assign seq_ntbl_c5 = seq_hit_c5 ? act_ctl_c5[CTL_NTBL_LO+:CTL_NTBL_W] : seq_def_ntbl_c5;
+
+  always @* begin
+    seq_md_c5 = seq_md_c4;
+    seq_md_c5[MD_ERR] = seq_md_c4[MD_ERR] | (seq_xapply_c4 & em_xdbe_c5);
+  end
+
+  // slot registers, cycles 6 to 9
+  reg seq_vld_c6;
+  reg seq_run_c6;
+  reg seq_hit_c6;
+  reg [CTL_NTBL_W-1:0] seq_ntbl_c6;
+  reg [PHV_W-1:0] seq_phv_c6;
+  reg [N_HDR-1:0] seq_hv_c6;
+  reg [MD_W-1:0] seq_md_c6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_ad_rd_c6 <= 1'b0;
+      seq_ad_ptr_c6 <= {EXT_AD_W{1'b0}};
+      seq_epoch_c6 <= 1'b0;
+      seq_ins_rd_c6 <= 1'b0;
+      seq_instr_c6 <= 5'd0;
+      seq_vld_c6 <= 1'b0;
+      seq_run_c6 <= 1'b0;
+      seq_hit_c6 <= 1'b0;
+      seq_ntbl_c6 <= {CTL_NTBL_W{1'b0}};
+      seq_vld_c8 <= 1'b0;
+      seq_run_c8 <= 1'b0;
+      seq_hit_c8 <= 1'b0;
+      seq_ntbl_c8 <= {CTL_NTBL_W{1'b0}};
+    end else if (seq_slot_end) begin
+      seq_ad_rd_c6  <= seq_hit_c5 & act_ctl_c5[CTL_AD_EN];
+      seq_ins_rd_c6 <= seq_hit_c5;
+      if (seq_hit_c5) begin
+        seq_ad_ptr_c6 <= em_xext_c5[EXT_AD_LO+:EXT_AD_W];
+        seq_epoch_c6  <= seq_epoch_c5;
+        seq_instr_c6  <= em_xinstr_c5;
+      end
+      seq_vld_c6  <= seq_vld_c4;
+      seq_run_c6  <= seq_run_c4;
+      seq_hit_c6  <= seq_hit_c5;
+      seq_ntbl_c6 <= seq_ntbl_c5;
+      seq_vld_c8  <= seq_vld_c6;
+      seq_run_c8  <= seq_run_c6;
+      seq_hit_c8  <= seq_hit_c6;
+      seq_ntbl_c8 <= seq_ntbl_c6;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seq_slot_end && seq_vld_c4) begin
+      seq_phv_c6 <= seq_phv_c4;
+      seq_hv_c6  <= seq_hv_c4;
+      seq_md_c6  <= seq_md_c5;
+    end
+    if (seq_slot_end && seq_vld_c6) begin
+      seq_phv_c8 <= seq_phv_c6;
+      seq_hv_c8  <= seq_hv_c6;
+      seq_md_c8  <= seq_md_c6;
+    end
+  end
+
+  // default action of the packet epoch
+  wire seq_epoch_c8;
+
+  assign seq_epoch_c8 = seq_md_c8[MD_EPOCH];
+  assign seq_def_instr_c8 = seq_epoch_c8 ? seq_bank1_q[SQC_DEFINS_LO+:INS_W] :
+      seq_bank0_q[SQC_DEFINS_LO+:INS_W];
+  assign seq_def_ad_c8 = seq_epoch_c8 ? seq_bank1_q[SQC_DEFAD_LO+:AD_W] :
+      seq_bank0_q[SQC_DEFAD_LO+:AD_W];
+  assign seq_def_ntbl_c8 = seq_epoch_c8 ?
+      seq_bank1_q[SQC_DEFCTL_LO+CTL_NTBL_LO+:CTL_NTBL_W] :
+      seq_bank0_q[SQC_DEFCTL_LO+CTL_NTBL_LO+:CTL_NTBL_W];
+
+endmodule
