@@ -236,8 +236,11 @@ Error and count signals
 -----------------------
 
 Each stage reports ``stg_err_sbe[3:0]``, the number of corrected errors found
-in the cycle, ``stg_err_dbe`` and ``stg_err_loc[12:0]`` (memory number in
-``[12:9]``, word address in ``[8:0]``). The parser pulses ``prs_pkt_in`` per
+in the cycle, ``stg_err_dbe[1:0]``, the number of lookups that found a
+double-bit error in the cycle (way reads, and action data with instruction
+reads or a command read), and ``stg_err_loc[12:0]`` (memory number in
+``[12:9]``, word address in ``[8:0]``) of the lowest memory with a double-bit
+error. The parser pulses ``prs_pkt_in`` per
 accepted header and the deparser pulses ``dep_pkt_out`` and ``dep_pkt_drop``
 per emitted header.
 
@@ -374,7 +377,7 @@ top level connects every port by name.
      - 1
    * - ``stg_err_sbe``, ``stg_err_dbe``, ``stg_err_loc``
      - out
-     - 4, 1, 13
+     - 4, 2, 13
 
 .. list-table:: ``kmap_dep``
    :header-rows: 1
@@ -445,7 +448,7 @@ top level connects every port by name.
      - 8, 8
    * - ``stg_err_sbe``, ``stg_err_dbe``, ``stg_err_loc``
      - in
-     - 32, 8, 104
+     - 32, 16, 104
 
 ``kmap_slot`` has ``clk``, ``rst_n`` and ``slot_hold`` in and ``slot_phase``
 out. ``slot_hold`` is ``dep_hold``.
@@ -511,7 +514,7 @@ inputs and answer with ``<unit>_tbl_ack``, ``<unit>_tbl_rdata``,
      - ``em_xhit_c5``, ``em_xdbe_c5``, ``em_xinstr_c5``, ``em_xext_c5``,
        ``em_ad_c9``, ``em_ad_dbe_c9``, ``em_sweep_done``,
        ``em_roles_diff``, ``em_mem_en[7:0]``, ``em_err_sbe[3:0]``,
-       ``em_err_dbe``, ``em_err_loc[12:0]``
+       ``em_err_dbe[1:0]``, ``em_err_loc[12:0]``
    * - ``kmap_act``
      - ``seq_instr_c5``, ``seq_epoch_c5``, ``seq_ins_rd_c6``,
        ``seq_instr_c6``, ``seq_epoch_c6``, the ``seq_*_c8`` group,

@@ -190,7 +190,7 @@ module kmap_csr (
   input wire [N_STAGE-1:0] stg_copy_busy;
   input wire [N_STAGE-1:0] stg_sweep_done;
   input wire [N_STAGE*SBE_W-1:0] stg_err_sbe;
-  input wire [N_STAGE-1:0] stg_err_dbe;
+  input wire [N_STAGE*ERR_DBE_W-1:0] stg_err_dbe;
   input wire [N_STAGE*ERR_LOC_W-1:0] stg_err_loc;
 
   wire csr_acc_vld_c1;

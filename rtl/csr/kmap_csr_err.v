@@ -26,14 +26,14 @@ module kmap_csr_err (
   localparam integer SUM1_W = SBE_W + 1;
   localparam integer SUM2_W = SBE_W + 2;
   localparam integer SUM_W = SBE_W + 3;
-  localparam integer DBE_NUM_W = 4;
+  localparam integer DBE_NUM_W = 5;
   localparam integer ERR_ADDR_W = ERR_LOC_W - ERR_MEM_W;
   localparam integer LOG_W = LOG_MEM_LO + ERR_LOC_W;
 
   input wire clk;
   input wire rst_n;
   input wire [N_STAGE*SBE_W-1:0] stg_err_sbe;
-  input wire [N_STAGE-1:0] stg_err_dbe;
+  input wire [N_STAGE*ERR_DBE_W-1:0] stg_err_dbe;
   input wire [N_STAGE*ERR_LOC_W-1:0] stg_err_loc;
   input wire csr_sbe_clr;
   input wire csr_dbe_clr;
@@ -45,7 +45,8 @@ module kmap_csr_err (
   output reg csr_dbe_evt;
 
   reg [N_STAGE*SBE_W-1:0] csr_sbe_in;
-  reg [N_STAGE-1:0] csr_dbe_in;
+  reg [N_STAGE*ERR_DBE_W-1:0] csr_dbe_in;
+  reg [N_STAGE-1:0] csr_dbe_any;
   reg [N_STAGE*ERR_LOC_W-1:0] csr_loc_in;
 
   reg [SUM1_W-1:0] csr_sbe_sum1[0:3];
@@ -73,7 +74,7 @@ module kmap_csr_err (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_sbe_in <= {(N_STAGE * SBE_W) {1'b0}};
-      csr_dbe_in <= {N_STAGE{1'b0}};
+      csr_dbe_in <= {(N_STAGE * ERR_DBE_W) {1'b0}};
       csr_loc_in <= {(N_STAGE * ERR_LOC_W) {1'b0}};
     end else begin
       csr_sbe_in <= stg_err_sbe;
@@ -100,17 +101,19 @@ module kmap_csr_err (
     csr_dbe_first = {STAGE_W{1'b0}};
     csr_dbe_loc   = {ERR_LOC_W{1'b0}};
     for (stage = 0; stage < N_STAGE; stage = stage + 1) begin
-      csr_dbe_num = csr_dbe_num + {{(DBE_NUM_W - 1) {1'b0}}, csr_dbe_in[stage]};
+      csr_dbe_any[stage] = |csr_dbe_in[stage*ERR_DBE_W+:ERR_DBE_W];
+      csr_dbe_num = csr_dbe_num +
+          {{(DBE_NUM_W - ERR_DBE_W) {1'b0}}, csr_dbe_in[stage*ERR_DBE_W+:ERR_DBE_W]};
     end
     for (stage = N_STAGE - 1; stage >= 0; stage = stage - 1) begin
-      if (csr_dbe_in[stage]) begin
+      if (csr_dbe_any[stage]) begin
         csr_dbe_first = stage[STAGE_W-1:0];
         csr_dbe_loc   = csr_loc_in[stage*ERR_LOC_W+:ERR_LOC_W];
       end
     end
   end
 
-  assign csr_dbe_multi = |(csr_dbe_in & (csr_dbe_in - 1'b1));
+  assign csr_dbe_multi = |(csr_dbe_any & (csr_dbe_any - 1'b1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -141,7 +141,7 @@ module kmap_top (
   wire [N_STAGE-1:0] stg_roles_diff_stage;
   wire stg_roles_diff;
   wire [N_STAGE*SBE_W-1:0] stg_err_sbe;
-  wire [N_STAGE-1:0] stg_err_dbe;
+  wire [N_STAGE*ERR_DBE_W-1:0] stg_err_dbe;
   wire [N_STAGE*ERR_LOC_W-1:0] stg_err_loc;
 
   // parser tables used by the deparser
@@ -326,7 +326,7 @@ module kmap_top (
           .stg_copy_busy (stg_copy_busy[s]),
           .stg_roles_diff(stg_roles_diff_stage[s]),
           .stg_err_sbe   (stg_err_sbe[s*SBE_W+:SBE_W]),
-          .stg_err_dbe   (stg_err_dbe[s]),
+          .stg_err_dbe   (stg_err_dbe[s*ERR_DBE_W+:ERR_DBE_W]),
           .stg_err_loc   (stg_err_loc[s*ERR_LOC_W+:ERR_LOC_W])
       );
     end

@@ -1,0 +1,725 @@
+module kmap_em #(
+    parameter integer STAGE = 0
+) (
+    clk,
+    rst_n,
+    slot_phase,
+    slot_hold,
+    prs_epoch,
+    csr_cfg_wr,
+    csr_cfg_rd,
+    csr_cfg_addr,
+    csr_cfg_wdata,
+    csr_cfg_copy,
+    em_cfg_rdata,
+    em_cfg_hit,
+    csr_tbl_req,
+    csr_tbl_tgt,
+    csr_tbl_op,
+    csr_tbl_view,
+    csr_tbl_stage,
+    csr_tbl_unit,
+    csr_tbl_index,
+    csr_tbl_wdata,
+    em_tbl_ack,
+    em_tbl_rdata,
+    em_tbl_sbe,
+    em_tbl_dbe,
+    kx_xkey_c2,
+    kx_hash0_c2,
+    kx_hash1_c2,
+    seq_xapply_c2,
+    seq_epoch_c2,
+    seq_ad_rd_c6,
+    seq_ad_ptr_c6,
+    seq_epoch_c6,
+    em_xhit_c5,
+    em_xdbe_c5,
+    em_xinstr_c5,
+    em_xext_c5,
+    em_ad_c9,
+    em_ad_dbe_c9,
+    em_sweep_done,
+    em_roles_diff,
+    em_mem_en,
+    em_err_sbe,
+    em_err_dbe,
+    em_err_loc
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // shared definitions, not every one is used here
+  `include "kmap_defs.vh"
+  `include "kmap_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer N_WAY = 4;
+  localparam integer CRC_W = 32;
+  localparam integer WAY_HI_LO = 16;
+  localparam integer AD_PTR_W = EXT_AD_W;
+  localparam integer AD_RANK_W = AD_PTR_W - MU_AW;
+  localparam integer INSTR_W = 5;
+  localparam integer ERR_CNT_W = 4;
+  localparam integer UNIT_W = 3;
+
+  // program word of one bank
+  localparam integer ROLES_W = N_UNIT * ROLE_W;
+  localparam integer EMC_ROLES_LO = 0;
+  localparam integer EMC_KB_LO = 32;
+  localparam integer EMC_KB_W = 5;
+  localparam integer EMC_W = 37;
+  localparam [EMC_KB_W-1:0] KEY_BYTES_MAX = XKEY_LANES[EMC_KB_W-1:0];
+
+  localparam [3:0] CFG_REGION = RGN_STAGE0[15:12] + STAGE[3:0];
+  localparam [8:0] WORD_ROLES = EM_ROLES[10:2];
+  localparam [8:0] WORD_CTRL = EM_CTRL[10:2];
+
+  input wire clk;
+  input wire rst_n;
+  input wire slot_phase;
+  input wire slot_hold;
+  input wire prs_epoch;
+  input wire csr_cfg_wr;
+  input wire csr_cfg_rd;
+  input wire [13:0] csr_cfg_addr;
+  input wire [31:0] csr_cfg_wdata;
+  input wire csr_cfg_copy;
+  output reg [31:0] em_cfg_rdata;
+  output reg em_cfg_hit;
+  input wire csr_tbl_req;
+  input wire [2:0] csr_tbl_tgt;
+  input wire [1:0] csr_tbl_op;
+  // verilator lint_off UNUSEDSIGNAL
+  // memory words have no view, take a 9-bit index and at most 192 data bits
+  input wire csr_tbl_view;
+  input wire [2:0] csr_tbl_stage;
+  input wire [UNIT_W-1:0] csr_tbl_unit;
+  input wire [CMD_INDEX_W-1:0] csr_tbl_index;
+  input wire [STAGING_W-1:0] csr_tbl_wdata;
+  // verilator lint_on UNUSEDSIGNAL
+  output reg em_tbl_ack;
+  output wire [STAGING_W-1:0] em_tbl_rdata;
+  output reg em_tbl_sbe;
+  output reg em_tbl_dbe;
+  input wire [XKEY_W-1:0] kx_xkey_c2;
+  // verilator lint_off UNUSEDSIGNAL
+  // way indexes use bits 8:0 and 24:16 of each hash
+  input wire [CRC_W-1:0] kx_hash0_c2;
+  input wire [CRC_W-1:0] kx_hash1_c2;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire seq_xapply_c2;
+  input wire seq_epoch_c2;
+  input wire seq_ad_rd_c6;
+  input wire [AD_PTR_W-1:0] seq_ad_ptr_c6;
+  input wire seq_epoch_c6;
+  output reg em_xhit_c5;
+  output reg em_xdbe_c5;
+  output reg [INSTR_W-1:0] em_xinstr_c5;
+  output reg [MU_EXT_W-1:0] em_xext_c5;
+  output reg [MU_PAY_W-1:0] em_ad_c9;
+  output reg em_ad_dbe_c9;
+  output reg em_sweep_done;
+  output wire em_roles_diff;
+  output wire [N_UNIT-1:0] em_mem_en;
+  output reg [ERR_CNT_W-1:0] em_err_sbe;
+  output reg [ERR_DBE_W-1:0] em_err_dbe;
+  output reg [ERR_LOC_W-1:0] em_err_loc;
+
+  // lowest unit holding a role
+  function [N_UNIT-1:0] em_first_of;
+    input [ROLES_W-1:0] roles;
+    input [ROLE_W-1:0] role;
+    integer unit;
+    reg found;
+    begin
+      em_first_of = {N_UNIT{1'b0}};
+      found = 1'b0;
+      for (unit = 0; unit < N_UNIT; unit = unit + 1) begin
+        if (!found && roles[ROLE_W*unit+:ROLE_W] == role) begin
+          em_first_of[unit] = 1'b1;
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // unit holding a role for the rank-th time, in ascending unit order
+  function [N_UNIT-1:0] em_nth_of;
+    input [ROLES_W-1:0] roles;
+    input [ROLE_W-1:0] role;
+    input [AD_RANK_W-1:0] rank;
+    integer unit;
+    reg [UNIT_W:0] seen;
+    begin
+      em_nth_of = {N_UNIT{1'b0}};
+      seen = {(UNIT_W + 1) {1'b0}};
+      for (unit = 0; unit < N_UNIT; unit = unit + 1) begin
+        if (roles[ROLE_W*unit+:ROLE_W] == role) begin
+          em_nth_of[unit] = seen == {{(UNIT_W + 1 - AD_RANK_W) {1'b0}}, rank};
+          seen = seen + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // compared key bytes, 0 and values over 16 mean all
+  function [XKEY_W-1:0] em_key_mask;
+    input [EMC_KB_W-1:0] key_bytes;
+    integer lane;
+    begin
+      for (lane = 0; lane < XKEY_LANES; lane = lane + 1) begin
+        em_key_mask[8*lane+:8] = {8{(key_bytes == 0) || (key_bytes > KEY_BYTES_MAX) ||
+            (lane[EMC_KB_W-1:0] < key_bytes)}};
+      end
+    end
+  endfunction
+
+  reg [EMC_W-1:0] em_bank0_q;
+  reg [EMC_W-1:0] em_bank1_q;
+  wire [EMC_W-1:0] em_active;
+  wire [EMC_W-1:0] em_shadow;
+  reg [EMC_W-1:0] em_shadow_next;
+  wire [EMC_W-1:0] em_shadow_load;
+  wire em_shadow_en;
+
+  wire em_cfg_match;
+  wire em_cfg_view;
+  wire [8:0] em_cfg_word;
+  wire [EMC_W-1:0] em_cfg_bank;
+  reg em_cfg_known;
+  reg [31:0] em_cfg_value;
+
+  // program access
+  assign em_cfg_match = csr_cfg_addr[13:10] == CFG_REGION;
+  assign em_cfg_view = csr_cfg_addr[VIEW_BIT-2];
+  assign em_cfg_word = csr_cfg_addr[8:0];
+  assign em_active = prs_epoch ? em_bank1_q : em_bank0_q;
+  assign em_shadow = prs_epoch ? em_bank0_q : em_bank1_q;
+  assign em_cfg_bank = em_cfg_view ? em_active : em_shadow;
+
+  always @* begin
+    em_cfg_known   = 1'b1;
+    em_cfg_value   = 32'd0;
+    em_shadow_next = em_shadow;
+    if (em_cfg_word == WORD_ROLES) begin
+      em_cfg_value = em_cfg_bank[EMC_ROLES_LO+:ROLES_W];
+      em_shadow_next[EMC_ROLES_LO+:ROLES_W] = csr_cfg_wdata;
+    end else if (em_cfg_word == WORD_CTRL) begin
+      em_cfg_value[EMC_KB_W-1:0] = em_cfg_bank[EMC_KB_LO+:EMC_KB_W];
+      em_shadow_next[EMC_KB_LO+:EMC_KB_W] = csr_cfg_wdata[EMC_KB_W-1:0];
+    end else begin
+      em_cfg_known = 1'b0;
+    end
+  end
+
+  assign em_shadow_en   = csr_cfg_copy | (csr_cfg_wr & em_cfg_match & ~em_cfg_view & em_cfg_known);
+  assign em_shadow_load = csr_cfg_copy ? em_active : em_shadow_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_bank0_q <= {EMC_W{1'b0}};
+      em_bank1_q <= {EMC_W{1'b0}};
+    end else if (em_shadow_en) begin
+      if (prs_epoch) begin
+        em_bank0_q <= em_shadow_load;
+      end else begin
+        em_bank1_q <= em_shadow_load;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_cfg_hit   <= 1'b0;
+      em_cfg_rdata <= 32'd0;
+    end else begin
+      em_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & em_cfg_match & em_cfg_known;
+      em_cfg_rdata <= (csr_cfg_rd & em_cfg_match & em_cfg_known) ? em_cfg_value : 32'd0;
+    end
+  end
+
+  assign em_roles_diff = em_bank0_q[EMC_ROLES_LO+:ROLES_W] != em_bank1_q[EMC_ROLES_LO+:ROLES_W];
+
+  // role decode per bank
+  wire [N_WAY*N_UNIT-1:0] em_ways_b0;
+  wire [N_WAY*N_UNIT-1:0] em_ways_b1;
+  wire [XKEY_W-1:0] em_kmask_b0;
+  wire [XKEY_W-1:0] em_kmask_b1;
+
+  genvar way;
+  generate
+    for (way = 0; way < N_WAY; way = way + 1) begin : g_role
+      localparam [ROLE_W-1:0] WAY_ROLE = ROLE_WAY0 + way;
+      assign em_ways_b0[N_UNIT*way+:N_UNIT] = em_first_of(
+          em_bank0_q[EMC_ROLES_LO+:ROLES_W], WAY_ROLE
+      );
+      assign em_ways_b1[N_UNIT*way+:N_UNIT] = em_first_of(
+          em_bank1_q[EMC_ROLES_LO+:ROLES_W], WAY_ROLE
+      );
+    end
+  endgenerate
+
+  assign em_kmask_b0 = em_key_mask(em_bank0_q[EMC_KB_LO+:EMC_KB_W]);
+  assign em_kmask_b1 = em_key_mask(em_bank1_q[EMC_KB_LO+:EMC_KB_W]);
+
+  // initialization sweep
+  reg [MU_AW-1:0] em_sweep_addr;
+  wire em_sweep_on;
+
+  assign em_sweep_on = ~em_sweep_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_sweep_addr <= {MU_AW{1'b0}};
+      em_sweep_done <= 1'b0;
+    end else if (em_sweep_on && !slot_hold) begin
+      em_sweep_addr <= em_sweep_addr + 1'b1;
+      em_sweep_done <= &em_sweep_addr;
+    end
+  end
+
+  // command acceptance
+  reg em_cmd_pend;
+  wire em_cmd_mine;
+  wire em_cmd_go;
+  wire em_cmd_wr;
+  wire em_cmd_raw;
+  wire [N_UNIT-1:0] em_cmd_unit;
+  wire [MU_CHK_W-1:0] em_cmd_chk;
+  wire [MU_W-1:0] em_cmd_word;
+
+  assign em_cmd_mine = csr_tbl_req && csr_tbl_tgt == TGT_MEM && csr_tbl_stage == STAGE[2:0];
+  assign em_cmd_go   = em_cmd_pend & slot_phase & ~slot_hold & em_sweep_done;
+  assign em_cmd_wr   = csr_tbl_op == OP_WRITE || csr_tbl_op == OP_WRITE_RAW;
+  assign em_cmd_raw  = csr_tbl_op == OP_READ_RAW || csr_tbl_op == OP_WRITE_RAW;
+  assign em_cmd_unit = {{(N_UNIT - 1) {1'b0}}, 1'b1} << csr_tbl_unit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_cmd_pend <= 1'b0;
+    end else if (em_cmd_mine) begin
+      em_cmd_pend <= 1'b1;
+    end else if (em_cmd_go) begin
+      em_cmd_pend <= 1'b0;
+    end
+  end
+
+  kmap_secded_enc #(
+      .DATA_W(MU_DATA_W),
+      .CHK_W (MU_CHK_W)
+  ) u_enc (
+      .secded_data(csr_tbl_wdata[MU_DATA_W-1:0]),
+      .secded_chk (em_cmd_chk)
+  );
+
+  assign em_cmd_word = em_cmd_raw ? csr_tbl_wdata[MU_W-1:0] :
+      {em_cmd_chk, csr_tbl_wdata[MU_DATA_W-1:0]};
+
+  // cycle 2 and 6: packet read selection
+  wire [N_WAY*N_UNIT-1:0] em_ways_c2;
+  wire [N_UNIT-1:0] em_way_units_c2;
+  wire [N_WAY*MU_AW-1:0] em_way_addr_c2;
+  wire [ROLES_W-1:0] em_roles_c6;
+  wire [N_UNIT-1:0] em_ad_unit_c6;
+  wire em_pkt_way;
+  wire em_pkt_ad;
+
+  assign em_ways_c2 = seq_epoch_c2 ? em_ways_b1 : em_ways_b0;
+  assign em_way_units_c2 = em_ways_c2[0+:N_UNIT] | em_ways_c2[N_UNIT+:N_UNIT] |
+      em_ways_c2[2*N_UNIT+:N_UNIT] | em_ways_c2[3*N_UNIT+:N_UNIT];
+  assign em_way_addr_c2 = {
+    kx_hash1_c2[WAY_HI_LO+:MU_AW],
+    kx_hash0_c2[WAY_HI_LO+:MU_AW],
+    kx_hash1_c2[0+:MU_AW],
+    kx_hash0_c2[0+:MU_AW]
+  };
+
+  assign em_roles_c6 = seq_epoch_c6 ? em_bank1_q[EMC_ROLES_LO+:ROLES_W] :
+      em_bank0_q[EMC_ROLES_LO+:ROLES_W];
+  assign em_ad_unit_c6 = em_nth_of(
+      em_roles_c6, ROLE_XAD, seq_ad_ptr_c6[MU_AW+:AD_RANK_W]
+  ) & {N_UNIT{seq_ad_rd_c6}};
+
+  assign em_pkt_way = ~slot_phase & seq_xapply_c2;
+  assign em_pkt_ad = ~slot_phase & seq_ad_rd_c6;
+
+  // memory unit ports
+  reg [N_UNIT-1:0] em_men;
+  reg [N_UNIT-1:0] em_wen;
+  reg [N_UNIT*MU_AW-1:0] em_addr;
+  wire [MU_W-1:0] em_wdata;
+  wire [N_UNIT*MU_W-1:0] em_rdata;
+  reg [MU_AW-1:0] em_port_way_addr;
+  integer unit_port;
+  integer way_port;
+
+  always @* begin
+    for (unit_port = 0; unit_port < N_UNIT; unit_port = unit_port + 1) begin
+      em_port_way_addr = {MU_AW{1'b0}};
+      for (way_port = 0; way_port < N_WAY; way_port = way_port + 1) begin
+        if (em_ways_c2[N_UNIT*way_port+unit_port]) begin
+          em_port_way_addr = em_way_addr_c2[MU_AW*way_port+:MU_AW];
+        end
+      end
+
+      em_men[unit_port] = ~slot_hold & (em_sweep_on | (em_cmd_go & em_cmd_unit[unit_port]) |
+          (em_pkt_way & em_way_units_c2[unit_port]) | (em_pkt_ad & em_ad_unit_c6[unit_port]));
+      em_wen[unit_port] = em_sweep_on | (em_cmd_go & em_cmd_wr & em_cmd_unit[unit_port]);
+      if (em_sweep_on) begin
+        em_addr[MU_AW*unit_port+:MU_AW] = em_sweep_addr;
+      end else if (slot_phase) begin
+        em_addr[MU_AW*unit_port+:MU_AW] = csr_tbl_index[MU_AW-1:0];
+      end else if (em_ad_unit_c6[unit_port]) begin
+        em_addr[MU_AW*unit_port+:MU_AW] = seq_ad_ptr_c6[MU_AW-1:0];
+      end else begin
+        em_addr[MU_AW*unit_port+:MU_AW] = em_port_way_addr;
+      end
+    end
+  end
+
+  assign em_wdata  = em_sweep_on ? {MU_W{1'b0}} : em_cmd_word;
+  assign em_mem_en = em_men;
+
+  genvar unit_index;
+  generate
+    for (unit_index = 0; unit_index < N_UNIT; unit_index = unit_index + 1) begin : g_unit
+      kmap_sram_sp #(
+          .DEPTH(MU_DEPTH),
+          .WIDTH(MU_W)
+      ) u_sram (
+          .clk       (clk),
+          .sram_men  (em_men[unit_index]),
+          .sram_wen  (em_wen[unit_index]),
+          .sram_addr (em_addr[MU_AW*unit_index+:MU_AW]),
+          .sram_wdata(em_wdata),
+          .sram_rdata(em_rdata[MU_W*unit_index+:MU_W])
+      );
+    end
+  endgenerate
+
+  // read data registered before any logic. packet words sit here in even
+  // cycles and command words in odd ones
+  reg [N_UNIT-1:0] em_rd_q;
+  reg [N_UNIT*MU_W-1:0] em_word_q;
+  integer unit_load;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_rd_q <= {N_UNIT{1'b0}};
+    end else if (!slot_hold) begin
+      em_rd_q <= em_men & ~em_wen;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (unit_load = 0; unit_load < N_UNIT; unit_load = unit_load + 1) begin
+      if (em_rd_q[unit_load] && !slot_hold) begin
+        em_word_q[MU_W*unit_load+:MU_W] <= em_rdata[MU_W*unit_load+:MU_W];
+      end
+    end
+  end
+
+  // way pipeline, cycles 2 to 4
+  reg em_look_c3;
+  reg em_epoch_c3;
+  reg em_look_c4;
+  reg [XKEY_W-1:0] em_key_c4;
+  reg [XKEY_W-1:0] em_kmask_c4;
+  reg [N_WAY*N_UNIT-1:0] em_ways_c4;
+  reg [N_WAY*MU_AW-1:0] em_way_addr_c4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_look_c3  <= 1'b0;
+      em_epoch_c3 <= 1'b0;
+      em_look_c4  <= 1'b0;
+    end else if (!slot_hold) begin
+      if (!slot_phase) begin
+        em_look_c3  <= seq_xapply_c2;
+        em_epoch_c3 <= seq_epoch_c2;
+      end else begin
+        em_look_c4 <= em_look_c3;
+      end
+    end
+  end
+
+  // key and hashes are still held by kx in cycle 3
+  always @(posedge clk) begin
+    if (em_look_c3 && slot_phase && !slot_hold) begin
+      em_key_c4      <= kx_xkey_c2;
+      em_kmask_c4    <= em_epoch_c3 ? em_kmask_b1 : em_kmask_b0;
+      em_ways_c4     <= em_epoch_c3 ? em_ways_b1 : em_ways_b0;
+      em_way_addr_c4 <= em_way_addr_c2;
+    end
+  end
+
+  // cycle 4: correct and compare
+  wire [N_WAY-1:0] em_way_on_c4;
+  wire [N_WAY-1:0] em_way_hit_c4;
+  wire [N_WAY-1:0] em_way_sbe_c4;
+  wire [N_WAY-1:0] em_way_dbe_c4;
+  wire [N_WAY*MU_DATA_W-1:0] em_way_fixed_c4;
+
+  generate
+    for (way = 0; way < N_WAY; way = way + 1) begin : g_way
+      reg [MU_W-1:0] word;
+      wire [MU_DATA_W-1:0] fixed;
+      wire sbe;
+      wire dbe;
+      integer source;
+
+      always @* begin
+        word = {MU_W{1'b0}};
+        for (source = 0; source < N_UNIT; source = source + 1) begin
+          word = word | ({MU_W{em_ways_c4[N_UNIT*way+source]}} & em_word_q[MU_W*source+:MU_W]);
+        end
+      end
+
+      kmap_secded_dec #(
+          .DATA_W(MU_DATA_W),
+          .CHK_W (MU_CHK_W)
+      ) u_dec (
+          .secded_data (word[MU_DATA_W-1:0]),
+          .secded_chk  (word[MU_W-1:MU_DATA_W]),
+          .secded_fixed(fixed),
+          .secded_sbe  (sbe),
+          .secded_dbe  (dbe)
+      );
+
+      assign em_way_on_c4[way] = em_look_c4 & ~slot_phase & (|em_ways_c4[N_UNIT*way+:N_UNIT]);
+      assign em_way_sbe_c4[way] = em_way_on_c4[way] & sbe;
+      assign em_way_dbe_c4[way] = em_way_on_c4[way] & dbe;
+      assign em_way_hit_c4[way] = em_way_on_c4[way] & fixed[MU_VALID] &
+          ~|((fixed[XKEY_W-1:0] ^ em_key_c4) & em_kmask_c4);
+      assign em_way_fixed_c4[MU_DATA_W*way+:MU_DATA_W] = fixed;
+    end
+  endgenerate
+
+  // lowest hitting way
+  reg [INSTR_W-1:0] em_win_instr_c4;
+  reg [MU_EXT_W-1:0] em_win_ext_c4;
+  integer way_rank;
+
+  always @* begin
+    em_win_instr_c4 = {INSTR_W{1'b0}};
+    em_win_ext_c4   = {MU_EXT_W{1'b0}};
+    for (way_rank = N_WAY - 1; way_rank >= 0; way_rank = way_rank - 1) begin
+      if (em_way_hit_c4[way_rank]) begin
+        em_win_instr_c4 = em_way_fixed_c4[MU_DATA_W*way_rank+MU_INSTR_LO+:INSTR_W];
+        em_win_ext_c4   = em_way_fixed_c4[MU_DATA_W*way_rank+MU_EXT_LO+:MU_EXT_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_xhit_c5 <= 1'b0;
+      em_xdbe_c5 <= 1'b0;
+    end else if (!slot_phase && !slot_hold) begin
+      em_xhit_c5 <= (|em_way_hit_c4) & ~(|em_way_dbe_c4);
+      em_xdbe_c5 <= |em_way_dbe_c4;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (em_look_c4 && !slot_phase && !slot_hold) begin
+      em_xinstr_c5 <= em_win_instr_c4;
+      em_xext_c5   <= em_win_ext_c4;
+    end
+  end
+
+  // action data pipeline, cycles 6 to 8
+  reg [N_UNIT-1:0] em_ad_unit_c7;
+  reg [N_UNIT-1:0] em_ad_unit_c8;
+  reg [ MU_AW-1:0] em_ad_addr_c8;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_ad_unit_c7 <= {N_UNIT{1'b0}};
+      em_ad_unit_c8 <= {N_UNIT{1'b0}};
+    end else if (!slot_hold) begin
+      if (!slot_phase) begin
+        em_ad_unit_c7 <= em_ad_unit_c6;
+      end else begin
+        em_ad_unit_c8 <= em_ad_unit_c7;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((|em_ad_unit_c7) && slot_phase && !slot_hold) begin
+      em_ad_addr_c8 <= seq_ad_ptr_c6[MU_AW-1:0];
+    end
+  end
+
+  // one decoder serves action data in even cycles and commands in odd ones
+  reg em_cmd_rd_c1;
+  reg em_cmd_rd_c2;
+  wire [N_UNIT-1:0] em_word_sel;
+  reg [MU_W-1:0] em_word;
+  wire [MU_DATA_W-1:0] em_word_fixed;
+  wire em_word_sbe;
+  wire em_word_dbe;
+  wire em_word_ad;
+  wire em_word_cmd;
+  integer unit_pick;
+
+  assign em_word_sel = slot_phase ? em_cmd_unit : em_ad_unit_c8;
+
+  always @* begin
+    em_word = {MU_W{1'b0}};
+    for (unit_pick = 0; unit_pick < N_UNIT; unit_pick = unit_pick + 1) begin
+      em_word = em_word | ({MU_W{em_word_sel[unit_pick]}} & em_word_q[MU_W*unit_pick+:MU_W]);
+    end
+  end
+
+  kmap_secded_dec #(
+      .DATA_W(MU_DATA_W),
+      .CHK_W (MU_CHK_W)
+  ) u_word_dec (
+      .secded_data (em_word[MU_DATA_W-1:0]),
+      .secded_chk  (em_word[MU_W-1:MU_DATA_W]),
+      .secded_fixed(em_word_fixed),
+      .secded_sbe  (em_word_sbe),
+      .secded_dbe  (em_word_dbe)
+  );
+
+  assign em_word_ad  = ~slot_phase & (|em_ad_unit_c8);
+  assign em_word_cmd = slot_phase & em_cmd_rd_c2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_ad_c9     <= {MU_PAY_W{1'b0}};
+      em_ad_dbe_c9 <= 1'b0;
+    end else if (!slot_phase && !slot_hold) begin
+      em_ad_c9     <= em_word_ad ? em_word_fixed[MU_PAY_W-1:0] : {MU_PAY_W{1'b0}};
+      em_ad_dbe_c9 <= em_word_ad & em_word_dbe;
+    end
+  end
+
+  // command read and answer
+  reg [MU_W-1:0] em_tbl_word;
+  wire em_cmd_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_cmd_rd_c1 <= 1'b0;
+      em_cmd_rd_c2 <= 1'b0;
+    end else if (!slot_hold) begin
+      em_cmd_rd_c1 <= em_cmd_go & ~em_cmd_wr;
+      em_cmd_rd_c2 <= em_cmd_rd_c1;
+    end
+  end
+
+  assign em_cmd_done = em_word_cmd & ~slot_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_tbl_ack  <= 1'b0;
+      em_tbl_sbe  <= 1'b0;
+      em_tbl_dbe  <= 1'b0;
+      em_tbl_word <= {MU_W{1'b0}};
+    end else begin
+      em_tbl_ack <= (em_cmd_go & em_cmd_wr) | em_cmd_done;
+      em_tbl_sbe <= em_cmd_done & ~em_cmd_raw & em_word_sbe;
+      em_tbl_dbe <= em_cmd_done & ~em_cmd_raw & em_word_dbe;
+      if (!em_cmd_done) begin
+        em_tbl_word <= {MU_W{1'b0}};
+      end else if (em_cmd_raw) begin
+        em_tbl_word <= em_word;
+      end else begin
+        em_tbl_word <= {{MU_CHK_W{1'b0}}, em_word_fixed};
+      end
+    end
+  end
+
+  assign em_tbl_rdata = {{(STAGING_W - MU_W) {1'b0}}, em_tbl_word};
+
+  // error reports, registered once more to keep the location encode out of
+  // the decode cycle
+  reg [N_UNIT-1:0] em_dbe_units;
+  reg [N_UNIT*MU_AW-1:0] em_unit_addr;
+  reg [N_WAY:0] em_rep_sbe_q;
+  reg [N_UNIT-1:0] em_rep_dbe_q;
+  reg [ERR_DBE_W-1:0] em_rep_group_q;
+  reg [N_UNIT*MU_AW-1:0] em_rep_addr_q;
+  reg [ERR_CNT_W-1:0] em_sbe_count;
+  reg [ERR_LOC_W-1:0] em_loc;
+  wire em_word_counted;
+  integer unit_report;
+  integer way_report;
+  integer sbe_source;
+  integer dbe_unit;
+
+  assign em_word_counted = em_word_ad | (em_word_cmd & ~em_cmd_raw);
+
+  always @* begin
+    em_dbe_units = em_word_sel & {N_UNIT{em_word_counted & em_word_dbe}};
+    for (unit_report = 0; unit_report < N_UNIT; unit_report = unit_report + 1) begin
+      if (slot_phase) begin
+        em_unit_addr[MU_AW*unit_report+:MU_AW] = csr_tbl_index[MU_AW-1:0];
+      end else if (em_ad_unit_c8[unit_report]) begin
+        em_unit_addr[MU_AW*unit_report+:MU_AW] = em_ad_addr_c8;
+      end else begin
+        em_unit_addr[MU_AW*unit_report+:MU_AW] = {MU_AW{1'b0}};
+      end
+      for (way_report = 0; way_report < N_WAY; way_report = way_report + 1) begin
+        if (em_ways_c4[N_UNIT*way_report+unit_report]) begin
+          em_dbe_units[unit_report] = em_dbe_units[unit_report] | em_way_dbe_c4[way_report];
+          if (!slot_phase) begin
+            em_unit_addr[MU_AW*unit_report+:MU_AW] = em_way_addr_c4[MU_AW*way_report+:MU_AW];
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_rep_sbe_q   <= {(N_WAY + 1) {1'b0}};
+      em_rep_dbe_q   <= {N_UNIT{1'b0}};
+      em_rep_group_q <= {ERR_DBE_W{1'b0}};
+    end else if (slot_hold) begin
+      em_rep_sbe_q   <= {(N_WAY + 1) {1'b0}};
+      em_rep_dbe_q   <= {N_UNIT{1'b0}};
+      em_rep_group_q <= {ERR_DBE_W{1'b0}};
+    end else begin
+      em_rep_sbe_q   <= {em_word_counted & em_word_sbe, em_way_sbe_c4};
+      em_rep_dbe_q   <= em_dbe_units;
+      em_rep_group_q <= {em_word_counted & em_word_dbe, |em_way_dbe_c4};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!slot_hold) begin
+      em_rep_addr_q <= em_unit_addr;
+    end
+  end
+
+  always @* begin
+    em_sbe_count = {ERR_CNT_W{1'b0}};
+    for (sbe_source = 0; sbe_source <= N_WAY; sbe_source = sbe_source + 1) begin
+      em_sbe_count = em_sbe_count + {{(ERR_CNT_W - 1) {1'b0}}, em_rep_sbe_q[sbe_source]};
+    end
+
+    em_loc = {ERR_LOC_W{1'b0}};
+    for (dbe_unit = N_UNIT - 1; dbe_unit >= 0; dbe_unit = dbe_unit - 1) begin
+      if (em_rep_dbe_q[dbe_unit]) begin
+        em_loc = {dbe_unit[ERR_MEM_W-1:0], em_rep_addr_q[MU_AW*dbe_unit+:MU_AW]};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_err_sbe <= {ERR_CNT_W{1'b0}};
+      em_err_dbe <= {ERR_DBE_W{1'b0}};
+      em_err_loc <= {ERR_LOC_W{1'b0}};
+    end else begin
+      em_err_sbe <= em_sbe_count;
+      em_err_dbe <= em_rep_group_q;
+      em_err_loc <= em_loc;
+    end
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/stage/kmap_stage.v
+rtl/stage/kmap_kx.v
+rtl/stage/kmap_em.v
