@@ -1,0 +1,281 @@
+module kmap_dep (
+    clk,
+    rst_n,
+    slot_phase,
+    slot_hold,
+    prs_epoch,
+    dep_vld_i,
+    dep_phv_i,
+    dep_hv_i,
+    dep_md_i,
+    prs_fmap_b0,
+    prs_fmap_b1,
+    prs_hlen_b0,
+    prs_hlen_b1,
+    csr_cfg_wr,
+    csr_cfg_rd,
+    csr_cfg_addr,
+    csr_cfg_wdata,
+    csr_cfg_copy,
+    dep_cfg_rdata,
+    dep_cfg_hit,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    m_axis_tkeep,
+    m_axis_tlast,
+    m_axis_tuser,
+    dep_hold,
+    dep_pkt_out,
+    dep_pkt_drop
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // shared definitions, not every one is used here
+  `include "kmap_defs.vh"
+  `include "kmap_isa.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer CFG_AW = 14;
+  localparam integer DW = 32;
+  localparam integer N_ORDER = 32;
+  localparam integer SEL_W = 6;
+  localparam integer N_DSC_SEL = 5;
+  localparam integer HDR_W = 5;
+  localparam integer LEN_W = 12;
+  localparam integer POS_W = 8;
+  localparam integer SUM_W = 16;
+  localparam integer BEAT_W = 2;
+  localparam integer N_POS = OUT_MAX_BYTES;
+  localparam integer HALF_W = N_POS * 4;
+  localparam integer DATA_W = N_POS * 8;
+  localparam integer N_VLD = LAT_DEP + 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire slot_phase;
+  input wire slot_hold;
+  input wire prs_epoch;
+  input wire dep_vld_i;
+  input wire [PHV_W-1:0] dep_phv_i;
+  input wire [N_HDR-1:0] dep_hv_i;
+  input wire [MD_W-1:0] dep_md_i;
+  input wire [N_CONT*FM_W-1:0] prs_fmap_b0;
+  input wire [N_CONT*FM_W-1:0] prs_fmap_b1;
+  input wire [N_HDR*HLEN_W-1:0] prs_hlen_b0;
+  input wire [N_HDR*HLEN_W-1:0] prs_hlen_b1;
+  input wire csr_cfg_wr;
+  input wire csr_cfg_rd;
+  input wire [CFG_AW-1:0] csr_cfg_addr;
+  input wire [DW-1:0] csr_cfg_wdata;
+  input wire csr_cfg_copy;
+  output wire [DW-1:0] dep_cfg_rdata;
+  output wire dep_cfg_hit;
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire [AXIS_W-1:0] m_axis_tdata;
+  output wire [AXIS_KEEP_W-1:0] m_axis_tkeep;
+  output wire m_axis_tlast;
+  output wire [DSC_W-1:0] m_axis_tuser;
+  output wire dep_hold;
+  output wire dep_pkt_out;
+  output wire dep_pkt_drop;
+
+  wire load_even = ~slot_hold & ~slot_phase;
+  wire load_odd = ~slot_hold & slot_phase;
+
+  // program registers
+  wire dep_csum_b0;
+  wire dep_csum_b1;
+  wire [N_ORDER*SEL_W-1:0] dep_order_b0;
+  wire [N_ORDER*SEL_W-1:0] dep_order_b1;
+  wire [N_DSC_SEL*SEL_W-1:0] dep_dsc_b0;
+  wire [N_DSC_SEL*SEL_W-1:0] dep_dsc_b1;
+
+  kmap_dep_cfg u_cfg (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .prs_epoch    (prs_epoch),
+      .csr_cfg_wr   (csr_cfg_wr),
+      .csr_cfg_rd   (csr_cfg_rd),
+      .csr_cfg_addr (csr_cfg_addr),
+      .csr_cfg_wdata(csr_cfg_wdata),
+      .csr_cfg_copy (csr_cfg_copy),
+      .dep_cfg_rdata(dep_cfg_rdata),
+      .dep_cfg_hit  (dep_cfg_hit),
+      .dep_csum_b0  (dep_csum_b0),
+      .dep_csum_b1  (dep_csum_b1),
+      .dep_order_b0 (dep_order_b0),
+      .dep_order_b1 (dep_order_b1),
+      .dep_dsc_b0   (dep_dsc_b0),
+      .dep_dsc_b1   (dep_dsc_b1)
+  );
+
+  // packet valid per cycle, every register holds its packet for one slot
+  reg [N_VLD-1:1] dep_vld_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dep_vld_q <= {N_VLD - 1{1'b0}};
+    end else begin
+      if (load_even) begin
+        dep_vld_q[1]  <= dep_vld_i;
+        dep_vld_q[3]  <= dep_vld_q[2];
+        dep_vld_q[5]  <= dep_vld_q[4];
+        dep_vld_q[7]  <= dep_vld_q[6];
+        dep_vld_q[9]  <= dep_vld_q[8];
+        dep_vld_q[11] <= dep_vld_q[10];
+      end
+      if (load_odd) begin
+        dep_vld_q[2]  <= dep_vld_q[1];
+        dep_vld_q[4]  <= dep_vld_q[3];
+        dep_vld_q[6]  <= dep_vld_q[5];
+        dep_vld_q[8]  <= dep_vld_q[7];
+        dep_vld_q[10] <= dep_vld_q[9];
+      end
+    end
+  end
+
+  // vector carriage to the crossbar
+  reg [PHV_W-1:0] dep_phv_c2;
+  reg [PHV_W-1:0] dep_phv_c4;
+  reg [PHV_W-1:0] dep_phv_c6;
+
+  always @(posedge clk) begin
+    if (load_odd && dep_vld_q[1]) dep_phv_c2 <= dep_phv_i;
+    if (load_odd && dep_vld_q[3]) dep_phv_c4 <= dep_phv_c2;
+    if (load_odd && dep_vld_q[5]) dep_phv_c6 <= dep_phv_c4;
+  end
+
+  // c0 to c4: emission plan
+  wire [LEN_W-1:0] dep_total_c4;
+  wire dep_epoch_c5;
+  wire [N_POS*HDR_W-1:0] dep_byte_hdr_c5;
+  wire [N_POS*HLEN_W-1:0] dep_byte_off_c5;
+  wire [N_POS-1:0] dep_byte_vld_c5;
+  wire [PHV_BYTES-1:0] dep_live_c5;
+  wire dep_csum_en_c5;
+  wire [POS_W-1:0] dep_ip_first_c5;
+  wire [HLEN_W-1:0] dep_ip_len_c5;
+  wire [SUM_W-1:0] dep_ip_sum_c5;
+
+  kmap_dep_plan u_plan (
+      .clk            (clk),
+      .slot_phase     (slot_phase),
+      .slot_hold      (slot_hold),
+      .dep_vld_i      (dep_vld_i),
+      .dep_hv_i       (dep_hv_i),
+      .dep_md_i       (dep_md_i),
+      .dep_vld_c1     (dep_vld_q[1]),
+      .dep_vld_c2     (dep_vld_q[2]),
+      .dep_vld_c3     (dep_vld_q[3]),
+      .dep_vld_c4     (dep_vld_q[4]),
+      .prs_fmap_b0    (prs_fmap_b0),
+      .prs_fmap_b1    (prs_fmap_b1),
+      .prs_hlen_b0    (prs_hlen_b0),
+      .prs_hlen_b1    (prs_hlen_b1),
+      .dep_order_b0   (dep_order_b0),
+      .dep_order_b1   (dep_order_b1),
+      .dep_csum_b0    (dep_csum_b0),
+      .dep_csum_b1    (dep_csum_b1),
+      .dep_total_c4   (dep_total_c4),
+      .dep_epoch_c5   (dep_epoch_c5),
+      .dep_byte_hdr_c5(dep_byte_hdr_c5),
+      .dep_byte_off_c5(dep_byte_off_c5),
+      .dep_byte_vld_c5(dep_byte_vld_c5),
+      .dep_live_c5    (dep_live_c5),
+      .dep_csum_en_c5 (dep_csum_en_c5),
+      .dep_ip_first_c5(dep_ip_first_c5),
+      .dep_ip_len_c5  (dep_ip_len_c5),
+      .dep_ip_sum_c5  (dep_ip_sum_c5)
+  );
+
+  // c0 to c10: descriptor
+  wire [ DSC_W-1:0] dep_dsc_c11;
+  wire [BEAT_W-1:0] dep_last_c11;
+
+  kmap_dep_dsc u_dsc (
+      .clk         (clk),
+      .slot_phase  (slot_phase),
+      .slot_hold   (slot_hold),
+      .dep_vld_i   (dep_vld_i),
+      .dep_phv_i   (dep_phv_i),
+      .dep_md_i    (dep_md_i),
+      .dep_vld_c2  (dep_vld_q[2]),
+      .dep_vld_c4  (dep_vld_q[4]),
+      .dep_vld_c6  (dep_vld_q[6]),
+      .dep_vld_c8  (dep_vld_q[8]),
+      .dep_vld_c10 (dep_vld_q[10]),
+      .dep_total_c4(dep_total_c4),
+      .dep_dsc_b0  (dep_dsc_b0),
+      .dep_dsc_b1  (dep_dsc_b1),
+      .dep_dsc_c11 (dep_dsc_c11),
+      .dep_last_c11(dep_last_c11)
+  );
+
+  // c5 to c7: byte crossbar
+  wire [HALF_W-1:0] dep_xbar_lo_c7;
+  wire [HALF_W-1:0] dep_xbar_hi_c8;
+
+  kmap_dep_xbar u_xbar (
+      .clk            (clk),
+      .slot_phase     (slot_phase),
+      .slot_hold      (slot_hold),
+      .dep_vld_c5     (dep_vld_q[5]),
+      .dep_vld_c6     (dep_vld_q[6]),
+      .dep_epoch_c5   (dep_epoch_c5),
+      .dep_byte_hdr_c5(dep_byte_hdr_c5),
+      .dep_byte_off_c5(dep_byte_off_c5),
+      .dep_byte_vld_c5(dep_byte_vld_c5),
+      .dep_live_c5    (dep_live_c5),
+      .prs_fmap_b0    (prs_fmap_b0),
+      .prs_fmap_b1    (prs_fmap_b1),
+      .dep_phv_c6     (dep_phv_c6),
+      .dep_xbar_lo_c7 (dep_xbar_lo_c7),
+      .dep_xbar_hi_c8 (dep_xbar_hi_c8)
+  );
+
+  // c6 to c10: IPv4 checksum
+  wire [DATA_W-1:0] dep_data_c11;
+
+  kmap_dep_csum u_csum (
+      .clk            (clk),
+      .slot_phase     (slot_phase),
+      .slot_hold      (slot_hold),
+      .dep_vld_c6     (dep_vld_q[6]),
+      .dep_vld_c7     (dep_vld_q[7]),
+      .dep_vld_c8     (dep_vld_q[8]),
+      .dep_vld_c9     (dep_vld_q[9]),
+      .dep_vld_c10    (dep_vld_q[10]),
+      .dep_csum_en_c5 (dep_csum_en_c5),
+      .dep_ip_first_c5(dep_ip_first_c5),
+      .dep_ip_len_c5  (dep_ip_len_c5),
+      .dep_ip_sum_c5  (dep_ip_sum_c5),
+      .dep_xbar_lo_c7 (dep_xbar_lo_c7),
+      .dep_xbar_hi_c8 (dep_xbar_hi_c8),
+      .dep_data_c11   (dep_data_c11)
+  );
+
+  // c11: output buffer
+  kmap_dep_obuf u_obuf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slot_phase   (slot_phase),
+      .slot_hold    (slot_hold),
+      .dep_vld_c10  (dep_vld_q[10]),
+      .dep_vld_c11  (dep_vld_q[11]),
+      .dep_data_c11 (dep_data_c11),
+      .dep_dsc_c11  (dep_dsc_c11),
+      .dep_last_c11 (dep_last_c11),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tkeep (m_axis_tkeep),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .dep_hold     (dep_hold),
+      .dep_pkt_out  (dep_pkt_out),
+      .dep_pkt_drop (dep_pkt_drop)
+  );
+
+endmodule
