@@ -123,7 +123,8 @@ of ``n`` bytes leaves in ``max(1, ceil(n/64))`` beats, the last one with
 The latency from the cycle in which the first input beat is accepted to the
 cycle in which ``m_axis_tvalid`` first presents that header's first beat is
 130 cycles for every header and every program, when ``m_axis_tready`` has not
-held the pipeline in between. Each held cycle adds one cycle.
+held the pipeline in between. Under backpressure a header also waits for the
+beats buffered ahead of it.
 
 Descriptor
 ~~~~~~~~~~
@@ -509,8 +510,8 @@ Flow control
 The pipeline never stalls inside. When its output buffer cannot take another
 header, the whole pipeline from the input to the deparser is held for that
 cycle. A held cycle changes no pipeline state, accesses no memory and accepts
-no input beat. The output buffer holds at least three beats, so headers are
-never lost to backpressure.
+no input beat. The output buffer holds two headers of up to three beats each,
+so headers are never lost to backpressure. Bytes outside ``tkeep`` are zero.
 
 Program and commit
 ------------------

@@ -1,13 +1,49 @@
 set pdk [expr {[info exists ::env(PDK_ROOT)] ? $::env(PDK_ROOT) : "/opt/pdk"}]
-set sram "$pdk/ihp-sg13g2/libs.ref/sg13g2_sram/verilog"
-set lib "$pdk/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib"
+set cells $pdk/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+set macros {}
+set area_libs [list -liberty $cells]
+foreach macro {RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist} {
+  lappend macros $pdk/ihp-sg13g2/libs.ref/sg13g2_sram/lib/${macro}_slow_1p08V_125C.lib
+  lappend area_libs -liberty [lindex $macros end]
+}
+set out build/syn
+file mkdir $out
 
-yosys read_liberty -lib $lib
-yosys read_slang --blackboxed-module RM_IHPSG13_1P_512x64_c2_bm_bist --blackboxed-module RM_IHPSG13_1P_64x64_c2_bm_bist -f rtl/kmap.f \
-  $sram/RM_IHPSG13_1P_512x64_c2_bm_bist.v $sram/RM_IHPSG13_1P_64x64_c2_bm_bist.v \
-  $sram/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
-  --top kmap_top
-yosys synth -top kmap_top -flatten
-yosys dfflibmap -liberty $lib
-yosys abc -liberty $lib
-yosys stat -liberty $lib
+# abc buffers and sizes against this drive and load
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell sg13g2_buf_4"
+puts $constr "set_load 6.0"
+close $constr
+
+# A flat kmap_top does not fit in memory here, so every unit is synthesized
+# and timed alone. The eight stages differ only in their register addresses,
+# so stage 0 stands for all of them.
+set units {kmap_csr kmap_prs kmap_dep kmap_kx kmap_em kmap_seq kmap_act}
+if {[info exists ::env(SYN_UNITS)]} {
+  set units $::env(SYN_UNITS)
+}
+
+foreach unit $units {
+  yosys design -reset
+  yosys read_liberty -lib $cells
+  foreach lib $macros {
+    yosys read_liberty -lib $lib
+  }
+  yosys read_slang -f rtl/kmap.f --top $unit
+
+  # generic synthesis, then the slow corner cells
+  yosys synth -top $unit -flatten
+  yosys dfflibmap -liberty $cells
+  yosys abc -D 10417 -liberty $cells -constr $out/abc.constr
+  yosys opt_clean -purge
+  yosys hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
+  yosys setundef -zero
+  yosys splitnets -ports
+  yosys rename -wire -suffix _reg t:sg13g2_df*
+  yosys tee -o $out/$unit.stat stat {*}$area_libs
+  yosys write_verilog -noattr -noexpr $out/$unit.v
+
+  set ::env(SYN_UNIT) $unit
+  set ::env(SYN_OUT) $out
+  exec sta -no_init -no_splash -exit syn/sta.tcl > $out/$unit.sta.rpt 2>@1
+}
