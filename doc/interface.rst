@@ -259,7 +259,8 @@ timestamp (bytes 3 to 10, most significant first), zero (bytes 11 to 15).
 The first valid header in parse order whose bit is set in ``PRS_IPV4`` is the
 IPv4 header. The parser records its number and the one's complement sum of its
 16-bit words (first byte most significant) over its length, leaving out word 5,
-the checksum.
+the checksum. The last byte of an odd length forms a word with a zero low byte,
+here and in the deparser's sum.
 
 Every header leaves the parser with the next-table number
 ``PRS_START.first``.

@@ -1,0 +1,449 @@
+#!/usr/bin/env python3
+import os
+import random
+import struct
+import sys
+
+from scapy.layers.inet import IP, TCP, UDP, ICMP
+from scapy.layers.inet import IPOption_NOP, IPOption_Router_Alert
+from scapy.layers.l2 import ARP, Dot1Q, Ether
+from scapy.packet import Raw
+
+SEED = 20261220
+HERE = os.path.dirname(os.path.abspath(__file__))
+WINDOW = 128
+ACL_REASON = 0x20
+RUNT_REASON = 0x01
+MISS_PORTMAP = 0x03FF
+N_PORTS = 10
+
+# zonal tables
+L2 = [
+    ("02:00:00:00:01:01", 0, 0x0004, 1),
+    ("02:00:00:00:01:02", 0, 0x0008, 2),
+    ("02:00:00:00:01:03", 0, 0x0010, 0),
+    ("02:00:00:00:01:04", 0, 0x0300, 3),
+    ("02:00:00:00:02:01", 100, 0x0001, 4),
+    ("02:00:00:00:02:02", 100, 0x0020, 5),
+    ("02:00:00:00:02:03", 200, 0x0040, 6),
+    ("02:00:00:00:02:04", 200, 0x0080, 7),
+    ("02:00:00:00:03:01", 300, 0x0100, 1),
+    ("02:00:00:00:03:02", 300, 0x0200, 2),
+    ("02:00:00:00:01:01", 100, 0x0002, 3),
+    ("ff:ff:ff:ff:ff:ff", 0, 0x03FE, 0),
+]
+PUSH = [(0, 100), (1, 200), (2, 300)]
+POP = [8, 9]
+L3 = [
+    ("10.1.0.1", "02:00:00:00:0a:01", "02:00:00:00:ff:01", 0x0001),
+    ("10.1.0.2", "02:00:00:00:0a:02", "02:00:00:00:ff:01", 0x0002),
+    ("10.2.0.1", "02:00:00:00:0b:01", "02:00:00:00:ff:02", 0x0100),
+    ("10.2.0.2", "02:00:00:00:0b:02", "02:00:00:00:ff:02", 0x0200),
+    ("192.168.7.9", "02:00:00:00:0c:01", "02:00:00:00:ff:03", 0x0030),
+    ("172.16.0.5", "02:00:00:00:0d:01", "02:00:00:00:ff:04", 0x0300),
+]
+ACL = [
+    ("10.9.0.1", "10.1.0.1", 6, 40000, 22),
+    ("10.9.0.2", "10.2.0.1", 17, 5353, 5353),
+    ("10.9.0.3", "192.168.7.9", 6, 1234, 80),
+    ("10.9.0.4", "10.20.30.40", 17, 9999, 53),
+    ("10.9.0.5", "172.16.0.5", 6, 443, 50000),
+]
+
+L2_MAP = {(mac, vid): (pm, q) for mac, vid, pm, q in reversed(L2)}
+PUSH_MAP = dict(PUSH)
+L3_MAP = {dip: (dmac, smac, pm) for dip, dmac, smac, pm in reversed(L3)}
+ACL_SET = set(ACL)
+
+
+def csum_add(a, b):
+    s = a + b
+    return (s & 0xFFFF) + (s >> 16)
+
+
+def ip_sum(hdr20):
+    s = 0
+    for w in range(10):
+        if w != 5:
+            s = csum_add(s, (hdr20[2 * w] << 8) | hdr20[2 * w + 1])
+    return s
+
+
+def ip_csum_ok(hdr):
+    s = 0
+    for w in range(len(hdr) // 2):
+        s = csum_add(s, (hdr[2 * w] << 8) | hdr[2 * w + 1])
+    return s == 0xFFFF
+
+
+def incremental_csum(old_csum, old_sum, new_sum):
+    s = csum_add(~old_csum & 0xFFFF, ~old_sum & 0xFFFF)
+    s = csum_add(s, new_sum)
+    return ~s & 0xFFFF
+
+
+# parse graph of the zonal program
+def zonal_parse(raw, flen):
+    hdrs = {}
+    pos = 0
+
+    def take(name, length):
+        nonlocal pos
+        if pos + length > flen:
+            return RUNT_REASON
+        if pos + length > WINDOW:
+            return 0x02
+        hdrs[name] = pos
+        pos += length
+        return 0
+
+    def byte(offset):
+        return raw[offset] if offset < min(len(raw), WINDOW) else 0
+
+    def short(offset):
+        return (byte(offset) << 8) | byte(offset + 1)
+
+    reason = take("eth", 14)
+    if reason:
+        return reason, hdrs, pos
+    etype = short(12)
+    for name in ("vlan0", "vlan1"):
+        if etype != 0x8100:
+            break
+        reason = take(name, 4)
+        if reason:
+            return reason, hdrs, pos
+        etype = short(pos - 2)
+    if etype != 0x0800:
+        return 0, hdrs, pos
+    first = byte(pos)
+    assert first >> 4 == 4 and first & 0xF >= 5, "frame outside the zonal parse graph"
+    reason = take("ipv4", 20)
+    if reason or first != 0x45:
+        return reason, hdrs, pos
+    proto = byte(pos - 11)
+    if proto == 6:
+        reason = take("tcp", 20)
+    elif proto == 17:
+        reason = take("udp", 8)
+    return reason, hdrs, pos
+
+
+def expected(raw, port):
+    flen = len(raw)
+    reason, hdrs, pend = zonal_parse(raw, flen)
+    if reason:
+        return reason, 0, 0, None
+
+    eth = Ether(raw[0:14])
+    tags = []
+    for name in ("vlan0", "vlan1"):
+        if name in hdrs:
+            tags.append(Dot1Q(raw[hdrs[name]:hdrs[name] + 4]))
+    vid = tags[0].vlan if tags else 0
+
+    # stage 0, l2
+    portmap, queue = L2_MAP.get((eth.dst.lower(), vid), (MISS_PORTMAP, 0))
+
+    # stage 1, vlan push and pop
+    if not tags and port in PUSH_MAP:
+        tags = [Dot1Q(prio=0, dei=0, vlan=PUSH_MAP[port], type=eth.type)]
+        eth.type = 0x8100
+    elif tags and port in POP:
+        eth.type = tags[0].type
+        tags = tags[1:]
+
+    # stage 2, l3
+    ip_bytes = b""
+    ip_full = None
+    if "ipv4" in hdrs:
+        ip_at = hdrs["ipv4"]
+        ihl = raw[ip_at] & 0xF
+        ip_full = IP(raw[ip_at:ip_at + 4 * ihl])
+        ip_full.remove_payload()
+        old20 = raw[ip_at:ip_at + 20]
+        if ip_full.dst in L3_MAP:
+            dmac, smac, portmap = L3_MAP[ip_full.dst]
+            eth.dst = dmac
+            eth.src = smac
+            ip_full.ttl = (ip_full.ttl - 1) & 0xFF
+        new20 = bytes(ip_full)[:20]
+        arrived_ok = ip_csum_ok(raw[ip_at:ip_at + 4 * ihl])
+        incr = incremental_csum(ip_full.chksum, ip_sum(old20), ip_sum(new20))
+        if arrived_ok:
+            fresh = ip_full.copy()
+            del fresh.chksum
+            fresh = IP(bytes(fresh))
+            assert fresh.chksum == incr, "incremental checksum disagrees with scapy"
+            ip_full.chksum = fresh.chksum
+        else:
+            ip_full.chksum = incr
+        ip_bytes = bytes(ip_full)[:20]
+
+        # stage 3, acl
+        l4 = hdrs.get("tcp", hdrs.get("udp"))
+        if l4 is not None:
+            sport, dport = struct.unpack("!HH", raw[l4:l4 + 4])
+            tuple5 = (ip_full.src, ip_full.dst, ip_full.proto, sport, dport)
+            if tuple5 in ACL_SET:
+                return ACL_REASON, 0, 0, None
+
+    header = bytes(eth) + b"".join(bytes(t) for t in tags) + ip_bytes
+    l4 = hdrs.get("tcp", hdrs.get("udp"))
+    if l4 is not None:
+        header += raw[l4:pend]
+    return 0, portmap, queue, header + raw[pend:]
+
+
+def pick_dst(rng, hit, tagged):
+    if hit:
+        entries = [e for e in L2 if (e[1] != 0) == tagged]
+        dst, vid, _, _ = rng.choice(entries)
+        return dst, vid
+    dst = "02:00:00:%02x:%02x:%02x" % (rng.randrange(0x10, 0x100), rng.randrange(256), rng.randrange(256))
+    return dst, rng.choice([100, 200, 300, 55])
+
+
+def ipaddr(rng, pool):
+    if pool and rng.random() < 0.5:
+        return rng.choice(pool)
+    return "10.%d.%d.%d" % (rng.randrange(30, 250), rng.randrange(256), rng.randrange(1, 255))
+
+
+def l4_layer(rng, proto, sport=None, dport=None):
+    sport = sport if sport is not None else rng.randrange(1024, 65536)
+    dport = dport if dport is not None else rng.choice([22, 53, 80, 443, 1883, rng.randrange(1, 65536)])
+    if proto == 6:
+        return TCP(sport=sport, dport=dport, seq=rng.getrandbits(32), flags="PA", window=rng.randrange(1, 65536))
+    if proto == 17:
+        return UDP(sport=sport, dport=dport)
+    return ICMP(id=rng.randrange(65536), seq=rng.randrange(65536))
+
+
+def ipv4(rng, proto, options=False, acl=None, dst=None):
+    opts = []
+    if options:
+        opts = rng.choice([[IPOption_Router_Alert()], [IPOption_NOP()] * 4,
+                           [IPOption_Router_Alert(), IPOption_NOP()] + [IPOption_NOP()] * 3])
+    if acl:
+        src, dst, proto, sport, dport = acl
+        layer = IP(src=src, dst=dst, ttl=rng.randrange(2, 256), id=rng.randrange(65536), options=opts)
+        return layer / l4_layer(rng, proto, sport, dport)
+    dst = dst or ipaddr(rng, [d for d, _, _, _ in L3])
+    layer = IP(src=ipaddr(rng, []), dst=dst, ttl=rng.randrange(2, 256), id=rng.randrange(65536),
+               flags=rng.choice([0, 2]), tos=rng.choice([0, 0, 0xB8]), options=opts)
+    return layer / l4_layer(rng, proto)
+
+
+def frame(rng, tags, inner, payload_len, hit=None):
+    hit = rng.random() < 0.6 if hit is None else hit
+    dst, vid = pick_dst(rng, hit, tags >= 1)
+    pkt = Ether(dst=dst, src="02:00:00:%02x:%02x:%02x" % (rng.randrange(0x20, 0x100), rng.randrange(256),
+                                                      rng.randrange(256)))
+    if tags >= 1:
+        pkt = pkt / Dot1Q(prio=rng.randrange(8), dei=rng.randrange(2), vlan=vid)
+    if tags >= 2:
+        pkt = pkt / Dot1Q(prio=rng.randrange(8), vlan=rng.randrange(1, 4095))
+    pkt = pkt / inner / Raw(bytes(rng.getrandbits(8) for _ in range(payload_len)))
+    raw = bytes(pkt)
+    if len(raw) < 60:
+        raw += bytes(60 - len(raw))
+    return raw
+
+
+def other_inner(rng):
+    kind = rng.randrange(3)
+    if kind == 0:
+        return ARP(op=1, hwsrc="02:00:00:00:77:01", psrc="10.1.0.9", pdst=ipaddr(rng, []))
+    if kind == 1:
+        return Raw(struct.pack("!H", 0x86DD) + bytes([0x60, 0, 0, 0]))
+    return Raw(struct.pack("!H", 0x88F7) + bytes(rng.getrandbits(8) for _ in range(34)))
+
+
+def build_frames(rng):
+    frames = []
+
+    def add(raw, port=None):
+        port = rng.randrange(N_PORTS) if port is None else port
+        frames.append((raw, port))
+
+    def other_frame(tags):
+        inner = other_inner(rng)
+        if isinstance(inner, Raw):
+            etype = struct.unpack("!H", inner.load[:2])[0]
+            body = Raw(inner.load[2:])
+            raw = frame(rng, tags, body, rng.randrange(0, 40))
+            at = 12 + 4 * tags
+            return raw[:at] + struct.pack("!H", etype) + raw[at + 2:]
+        return frame(rng, tags, inner, rng.randrange(0, 20))
+
+    # untagged other ethertypes
+    for _ in range(24):
+        add(other_frame(0))
+
+    # ipv4, tcp, udp and others, untagged and tagged
+    for tags in (0, 1, 2):
+        count = {0: 30, 1: 22, 2: 14}[tags]
+        for proto in (6, 17):
+            for _ in range(count):
+                add(frame(rng, tags, ipv4(rng, proto), rng.randrange(0, 80)))
+        for _ in range(count // 3):
+            add(frame(rng, tags, ipv4(rng, 1), rng.randrange(0, 40)))
+        for _ in range(count // 3):
+            add(frame(rng, tags, ipv4(rng, rng.choice([6, 17, 1]), options=True), rng.randrange(0, 60)))
+    for tags in (1, 2):
+        for _ in range(8):
+            add(other_frame(tags))
+
+    # push and pop ports
+    for port, _ in PUSH:
+        for tags in (0, 0, 0, 1):
+            add(frame(rng, tags, ipv4(rng, rng.choice([6, 17])), rng.randrange(0, 60)), port)
+        add(other_frame(0), port)
+    for port in POP:
+        for tags in (1, 1, 2, 2, 0):
+            add(frame(rng, tags, ipv4(rng, rng.choice([6, 17])), rng.randrange(0, 60)), port)
+        add(other_frame(1), port)
+
+    # checksum that arrived wrong
+    for _ in range(12):
+        tags = rng.randrange(3)
+        pkt = Ether(frame(rng, tags, ipv4(rng, rng.choice([6, 17]), options=rng.random() < 0.3),
+                          rng.randrange(0, 60)))
+        ip = pkt[IP]
+        good = ip.chksum
+        bad = good
+        while bad in (good, 0xFFFF):
+            bad = rng.randrange(0x10000)
+        ip.chksum = bad
+        add(bytes(pkt))
+
+    # acl hits, and the same tuples where the acl cannot see them
+    for entry in ACL:
+        for tags in (0, 1):
+            add(frame(rng, tags, ipv4(rng, 0, acl=entry), rng.randrange(0, 60)))
+        add(frame(rng, 0, ipv4(rng, 0, acl=entry, options=True), rng.randrange(0, 30)))
+    near = list(ACL[0])
+    near[4] += 1
+    add(frame(rng, 0, ipv4(rng, 0, acl=tuple(near)), 10))
+
+    # longer than the window
+    for _ in range(28):
+        tags = rng.randrange(3)
+        proto = rng.choice([6, 17, 1, 0])
+        if proto:
+            inner = ipv4(rng, proto, options=rng.random() < 0.2)
+            add(frame(rng, tags, inner, rng.randrange(100, 400)))
+        else:
+            raw = other_frame(tags) + bytes(rng.getrandbits(8) for _ in range(rng.randrange(80, 300)))
+            add(raw)
+
+    # runts cut inside each header
+    for _ in range(3):
+        add(frame(rng, 0, ipv4(rng, 6), 0)[:rng.randrange(8, 14)])
+    for tags in (1, 2):
+        for _ in range(2):
+            raw = frame(rng, tags, ipv4(rng, 17), 0)
+            add(raw[:14 + 4 * tags - rng.randrange(1, 3)])
+    for tags in (0, 1, 2):
+        base = 14 + 4 * tags
+        raw = frame(rng, tags, ipv4(rng, 6), 20)
+        add(raw[:base + rng.randrange(1, 20)])
+        raw = frame(rng, tags, ipv4(rng, 6), 20)
+        add(raw[:base + 20 + rng.randrange(1, 20)])
+        raw = frame(rng, tags, ipv4(rng, 17), 20)
+        add(raw[:base + 20 + rng.randrange(1, 8)])
+    raw = frame(rng, 0, ipv4(rng, 6, options=True), 20)
+    add(raw[:14 + 12])
+
+    rng.shuffle(frames)
+    return frames
+
+
+def write_pcap(path, records):
+    with open(path, "wb") as out:
+        out.write(struct.pack("<IHHiIII", 0xA1B23C4D, 2, 4, 0, 0, 65535, 1))
+        for raw, ts in records:
+            out.write(struct.pack("<IIII", ts // 1000000000, ts % 1000000000, len(raw), len(raw)))
+            out.write(raw)
+
+
+def sv_array(kind, name, count_name, width, values):
+    body = ", ".join("%d'h%0*x" % (width, (width + 3) // 4, v) for v in values)
+    return "localparam %s %s[%s] = '{%s};\n" % (kind, name, count_name, body)
+
+
+def mac_int(text):
+    return int(text.replace(":", ""), 16)
+
+
+def ip_int(text):
+    return struct.unpack("!I", bytes(int(p) for p in text.split(".")))[0]
+
+
+def write_tables(path):
+    lines = ["// generated by dv/tests/cases/gen_frames.py, do not edit\n"]
+
+    # l2
+    lines.append("localparam int ZN_L2_N = %d;\n" % len(L2))
+    lines.append(sv_array("logic [47:0]", "ZN_L2_MAC", "ZN_L2_N", 48, [mac_int(e[0]) for e in L2]))
+    lines.append(sv_array("logic [11:0]", "ZN_L2_VID", "ZN_L2_N", 12, [e[1] for e in L2]))
+    lines.append(sv_array("logic [15:0]", "ZN_L2_PORTMAP", "ZN_L2_N", 16, [e[2] for e in L2]))
+    lines.append(sv_array("logic [3:0]", "ZN_L2_QUEUE", "ZN_L2_N", 4, [e[3] for e in L2]))
+
+    # vlan
+    lines.append("localparam int ZN_PUSH_N = %d;\n" % len(PUSH))
+    lines.append(sv_array("logic [7:0]", "ZN_PUSH_PORT", "ZN_PUSH_N", 8, [p for p, _ in PUSH]))
+    lines.append(sv_array("logic [11:0]", "ZN_PUSH_VID", "ZN_PUSH_N", 12, [v for _, v in PUSH]))
+    lines.append("localparam int ZN_POP_N = %d;\n" % len(POP))
+    lines.append(sv_array("logic [7:0]", "ZN_POP_PORT", "ZN_POP_N", 8, POP))
+
+    # l3
+    lines.append("localparam int ZN_L3_N = %d;\n" % len(L3))
+    lines.append(sv_array("logic [31:0]", "ZN_L3_DIP", "ZN_L3_N", 32, [ip_int(e[0]) for e in L3]))
+    lines.append(sv_array("logic [47:0]", "ZN_L3_DMAC", "ZN_L3_N", 48, [mac_int(e[1]) for e in L3]))
+    lines.append(sv_array("logic [47:0]", "ZN_L3_SMAC", "ZN_L3_N", 48, [mac_int(e[2]) for e in L3]))
+    lines.append(sv_array("logic [15:0]", "ZN_L3_PORTMAP", "ZN_L3_N", 16, [e[3] for e in L3]))
+
+    # acl
+    lines.append("localparam int ZN_ACL_N = %d;\n" % len(ACL))
+    lines.append(sv_array("logic [31:0]", "ZN_ACL_SIP", "ZN_ACL_N", 32, [ip_int(e[0]) for e in ACL]))
+    lines.append(sv_array("logic [31:0]", "ZN_ACL_DIP", "ZN_ACL_N", 32, [ip_int(e[1]) for e in ACL]))
+    lines.append(sv_array("logic [7:0]", "ZN_ACL_PROTO", "ZN_ACL_N", 8, [e[2] for e in ACL]))
+    lines.append(sv_array("logic [15:0]", "ZN_ACL_SPORT", "ZN_ACL_N", 16, [e[3] for e in ACL]))
+    lines.append(sv_array("logic [15:0]", "ZN_ACL_DPORT", "ZN_ACL_N", 16, [e[4] for e in ACL]))
+
+    with open(path, "w") as out:
+        out.writelines(lines)
+
+
+def main():
+    outdir = sys.argv[1] if len(sys.argv) > 1 else HERE
+    rng = random.Random(SEED)
+    frames = build_frames(rng)
+
+    ts = 1_000_000_000
+    inputs, outputs, side_in, side_out = [], [], [], []
+    for raw, port in frames:
+        ts += rng.randrange(600, 20000)
+        reason, portmap, queue, out = expected(raw, port)
+        inputs.append((raw, ts))
+        side_in.append("%d %d\n" % (port, ts))
+        side_out.append("%d 0x%02x 0x%04x %d\n" % (1 if reason else 0, reason, portmap, queue))
+        if out is not None:
+            outputs.append((out, ts))
+
+    write_pcap(os.path.join(outdir, "zonal_in.pcap"), inputs)
+    write_pcap(os.path.join(outdir, "zonal_expected.pcap"), outputs)
+    with open(os.path.join(outdir, "zonal_in.txt"), "w") as out:
+        out.writelines(side_in)
+    with open(os.path.join(outdir, "zonal_expected.txt"), "w") as out:
+        out.writelines(side_out)
+    write_tables(os.path.join(outdir, "zonal_tables.svh"))
+
+    drops = sum(1 for line in side_out if line[0] == "1")
+    print("%d frames, %d forwarded, %d dropped" % (len(inputs), len(outputs), drops))
+
+
+if __name__ == "__main__":
+    main()
