@@ -65,19 +65,16 @@ module kmap_dep_csum (
     end
   endfunction
 
-  integer o;
-  integer t;
-  integer n;
-  integer lvl;
-
   // c6: bytes of the first IPv4 copy that enter the sum, checksum excluded
-  reg [POS_W:0] offset_c6;
+  reg [  POS_W:0] offset_c6;
   reg [N_POS-1:0] mask_c6;
 
-  always @(*) begin
-    for (o = 0; o < N_POS; o = o + 1) begin
-      offset_c6 = o[POS_W:0] - {1'b0, dep_ip_first_c5};
-      mask_c6[o] = dep_csum_en_c5 & ~offset_c6[POS_W] & (offset_c6[POS_W-1:0] < {1'b0, dep_ip_len_c5}) &
+  always @(*) begin : sum_mask
+    integer pos;
+
+    for (pos = 0; pos < N_POS; pos = pos + 1) begin
+      offset_c6 = pos[POS_W:0] - {1'b0, dep_ip_first_c5};
+      mask_c6[pos] = dep_csum_en_c5 & ~offset_c6[POS_W] & (offset_c6[POS_W-1:0] < {1'b0, dep_ip_len_c5}) &
           (offset_c6 != CSUM_HI) & (offset_c6 != CSUM_LO);
     end
   end
@@ -102,26 +99,33 @@ module kmap_dep_csum (
   reg [N_ROW*SUM_W-1:0] row_c7;
   reg [2*SUM_W-1:0] pair_c7;
 
-  always @(*) begin
+  always @(*) begin : sum_rows
+    integer word;
+    integer group;
+    integer level;
+
     half_bytes_c7 = slot_phase ? dep_xbar_lo_c7 : dep_xbar_hi_c8;
     half_mask_c7 = slot_phase ? mask_c7[HALF-1:0] : mask_c7[N_POS-1:HALF];
     row_c7 = {N_ROW * SUM_W{1'b0}};
-    for (t = 0; t < N_WORD; t = t + 1) begin
-      row_c7[t*SUM_W+:SUM_W] = {
-        half_bytes_c7[2*t*8+:8] & {8{half_mask_c7[2*t]}},
-        half_bytes_c7[(2*t+1)*8+:8] & {8{half_mask_c7[2*t+1]}}
+    for (word = 0; word < N_WORD; word = word + 1) begin
+      row_c7[word*SUM_W+:SUM_W] = {
+        half_bytes_c7[2*word*8+:8] & {8{half_mask_c7[2*word]}},
+        half_bytes_c7[(2*word+1)*8+:8] & {8{half_mask_c7[2*word+1]}}
       };
     end
 
     // four rows into two per group, in place
-    for (lvl = 0; lvl < CSA_LVLS; lvl = lvl + 1) begin
-      for (n = 0; n < N_ROW / 4; n = n + 1) begin
-        if (n < ((N_ROW / 4) >> lvl)) begin
-          pair_c7 = csa3(row_c7[4*n*SUM_W+:SUM_W], row_c7[(4*n+1)*SUM_W+:SUM_W],
-                         row_c7[(4*n+2)*SUM_W+:SUM_W]);
+    for (level = 0; level < CSA_LVLS; level = level + 1) begin
+      for (group = 0; group < N_ROW / 4; group = group + 1) begin
+        if (group < ((N_ROW / 4) >> level)) begin
+          pair_c7 = csa3(
+            row_c7[4*group*SUM_W+:SUM_W],
+            row_c7[(4*group+1)*SUM_W+:SUM_W],
+            row_c7[(4*group+2)*SUM_W+:SUM_W]
+          );
           pair_c7 =
-              csa3(pair_c7[SUM_W-1:0], pair_c7[2*SUM_W-1:SUM_W], row_c7[(4*n+3)*SUM_W+:SUM_W]);
-          row_c7[2*n*SUM_W+:2*SUM_W] = pair_c7;
+              csa3(pair_c7[SUM_W-1:0], pair_c7[2*SUM_W-1:SUM_W], row_c7[(4*group+3)*SUM_W+:SUM_W]);
+          row_c7[2*group*SUM_W+:2*SUM_W] = pair_c7;
         end
       end
     end
@@ -140,11 +144,13 @@ module kmap_dep_csum (
   wire [POS_W:0] csum_pos_c8 = {1'b0, ip_first_c7} + CSUM_HI;
   reg [SUM_W-1:0] csum_old_c8;
 
-  always @(*) begin
+  always @(*) begin : old_csum
+    integer pos;
+
     csum_old_c8 = {SUM_W{1'b0}};
-    for (o = 0; o < N_POS; o = o + 1) begin
-      if (csum_pos_c8 == o[POS_W:0]) csum_old_c8[15:8] = data_c8[o*8+:8];
-      if (csum_pos_c8 + 1'b1 == o[POS_W:0]) csum_old_c8[7:0] = data_c8[o*8+:8];
+    for (pos = 0; pos < N_POS; pos = pos + 1) begin
+      if (csum_pos_c8 == pos[POS_W:0]) csum_old_c8[15:8] = data_c8[pos*8+:8];
+      if (csum_pos_c8 + 1'b1 == pos[POS_W:0]) csum_old_c8[7:0] = data_c8[pos*8+:8];
     end
   end
 
@@ -209,11 +215,13 @@ module kmap_dep_csum (
   wire [POS_W:0] csum_pos_c10 = {1'b0, ip_first_c9} + CSUM_HI;
   reg [DATA_W-1:0] data_c10;
 
-  always @(*) begin
+  always @(*) begin : new_csum
+    integer pos;
+
     data_c10 = data_c9;
-    for (o = 0; o < N_POS; o = o + 1) begin
-      if (csum_en_c9 && csum_pos_c10 == o[POS_W:0]) data_c10[o*8+:8] = csum_new_c10[15:8];
-      if (csum_en_c9 && csum_pos_c10 + 1'b1 == o[POS_W:0]) data_c10[o*8+:8] = csum_new_c10[7:0];
+    for (pos = 0; pos < N_POS; pos = pos + 1) begin
+      if (csum_en_c9 && csum_pos_c10 == pos[POS_W:0]) data_c10[pos*8+:8] = csum_new_c10[15:8];
+      if (csum_en_c9 && csum_pos_c10 + 1'b1 == pos[POS_W:0]) data_c10[pos*8+:8] = csum_new_c10[7:0];
     end
   end
 

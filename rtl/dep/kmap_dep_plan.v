@@ -85,13 +85,6 @@ module kmap_dep_plan (
   wire load_even = ~slot_hold & ~slot_phase;
   wire load_odd = ~slot_hold & slot_phase;
 
-  integer j;
-  integer p;
-  integer c;
-  integer s;
-  integer d;
-  integer n;
-
   // c0: emitted slot lengths, first prefix level
   reg [N_ORDER*SEL_W-1:0] order_c0;
   reg [N_HDR*HLEN_W-1:0] hlen_c0;
@@ -105,24 +98,26 @@ module kmap_dep_plan (
   wire epoch_c0 = dep_md_i[MD_EPOCH];
   wire [HDR_W-1:0] ip_hdr_c0 = dep_md_i[MD_IPHDR_LO+:MD_IPHDR_W];
 
-  always @(*) begin
+  always @(*) begin : slot_lengths
+    integer slot;
+
     order_c0 = epoch_c0 ? dep_order_b1 : dep_order_b0;
     hlen_c0  = epoch_c0 ? prs_hlen_b1 : prs_hlen_b0;
-    for (j = 0; j < N_ORDER; j = j + 1) begin
-      hdr_c0 = order_c0[j*SEL_W+:HDR_W];
-      if (order_c0[j*SEL_W+SEL_EN] && dep_hv_i[hdr_c0]) begin
-        len_c0[j*HLEN_W+:HLEN_W] = hlen_c0[hdr_c0*HLEN_W+:HLEN_W];
+    for (slot = 0; slot < N_ORDER; slot = slot + 1) begin
+      hdr_c0 = order_c0[slot*SEL_W+:HDR_W];
+      if (order_c0[slot*SEL_W+SEL_EN] && dep_hv_i[hdr_c0]) begin
+        len_c0[slot*HLEN_W+:HLEN_W] = hlen_c0[hdr_c0*HLEN_W+:HLEN_W];
       end else begin
-        len_c0[j*HLEN_W+:HLEN_W] = {HLEN_W{1'b0}};
+        len_c0[slot*HLEN_W+:HLEN_W] = {HLEN_W{1'b0}};
       end
-      nonzero_c0[j] = |len_c0[j*HLEN_W+:HLEN_W];
+      nonzero_c0[slot] = |len_c0[slot*HLEN_W+:HLEN_W];
     end
-    for (j = 0; j < N_ORDER; j = j + 1) begin
-      if (j == 0) begin
-        sum1_c0[j*SUM1_W+:SUM1_W] = {1'b0, len_c0[j*HLEN_W+:HLEN_W]};
+    for (slot = 0; slot < N_ORDER; slot = slot + 1) begin
+      if (slot == 0) begin
+        sum1_c0[slot*SUM1_W+:SUM1_W] = {1'b0, len_c0[slot*HLEN_W+:HLEN_W]};
       end else begin
-        sum1_c0[j*SUM1_W+:SUM1_W] = {1'b0, len_c0[j*HLEN_W+:HLEN_W]} +
-            {1'b0, len_c0[(j-1)*HLEN_W+:HLEN_W]};
+        sum1_c0[slot*SUM1_W+:SUM1_W] = {1'b0, len_c0[slot*HLEN_W+:HLEN_W]} +
+            {1'b0, len_c0[(slot-1)*HLEN_W+:HLEN_W]};
       end
     end
     ip_len_c0 = hlen_c0[ip_hdr_c0*HLEN_W+:HLEN_W];
@@ -153,21 +148,23 @@ module kmap_dep_plan (
   reg [N_ORDER*(SUM1_W+1)-1:0] sum2_c1;
   reg [N_ORDER*SUM3_W-1:0] sum3_c1;
 
-  always @(*) begin
-    for (j = 0; j < N_ORDER; j = j + 1) begin
-      if (j < 2) begin
-        sum2_c1[j*(SUM1_W+1)+:SUM1_W+1] = {1'b0, sum1_c1[j*SUM1_W+:SUM1_W]};
+  always @(*) begin : prefix_2_4
+    integer slot;
+
+    for (slot = 0; slot < N_ORDER; slot = slot + 1) begin
+      if (slot < 2) begin
+        sum2_c1[slot*(SUM1_W+1)+:SUM1_W+1] = {1'b0, sum1_c1[slot*SUM1_W+:SUM1_W]};
       end else begin
-        sum2_c1[j*(SUM1_W+1)+:SUM1_W+1] = {1'b0, sum1_c1[j*SUM1_W+:SUM1_W]} +
-            {1'b0, sum1_c1[(j-2)*SUM1_W+:SUM1_W]};
+        sum2_c1[slot*(SUM1_W+1)+:SUM1_W+1] = {1'b0, sum1_c1[slot*SUM1_W+:SUM1_W]} +
+            {1'b0, sum1_c1[(slot-2)*SUM1_W+:SUM1_W]};
       end
     end
-    for (j = 0; j < N_ORDER; j = j + 1) begin
-      if (j < 4) begin
-        sum3_c1[j*SUM3_W+:SUM3_W] = {1'b0, sum2_c1[j*(SUM1_W+1)+:SUM1_W+1]};
+    for (slot = 0; slot < N_ORDER; slot = slot + 1) begin
+      if (slot < 4) begin
+        sum3_c1[slot*SUM3_W+:SUM3_W] = {1'b0, sum2_c1[slot*(SUM1_W+1)+:SUM1_W+1]};
       end else begin
-        sum3_c1[j*SUM3_W+:SUM3_W] = {1'b0, sum2_c1[j*(SUM1_W+1)+:SUM1_W+1]} +
-            {1'b0, sum2_c1[(j-4)*(SUM1_W+1)+:SUM1_W+1]};
+        sum3_c1[slot*SUM3_W+:SUM3_W] = {1'b0, sum2_c1[slot*(SUM1_W+1)+:SUM1_W+1]} +
+            {1'b0, sum2_c1[(slot-4)*(SUM1_W+1)+:SUM1_W+1]};
       end
     end
   end
@@ -188,21 +185,23 @@ module kmap_dep_plan (
   reg [N_ORDER*(SUM3_W+1)-1:0] sum4_c2;
   reg [N_ORDER*LEN_W-1:0] sum5_c2;
 
-  always @(*) begin
-    for (j = 0; j < N_ORDER; j = j + 1) begin
-      if (j < 8) begin
-        sum4_c2[j*(SUM3_W+1)+:SUM3_W+1] = {1'b0, sum3_c2[j*SUM3_W+:SUM3_W]};
+  always @(*) begin : prefix_8_16
+    integer slot;
+
+    for (slot = 0; slot < N_ORDER; slot = slot + 1) begin
+      if (slot < 8) begin
+        sum4_c2[slot*(SUM3_W+1)+:SUM3_W+1] = {1'b0, sum3_c2[slot*SUM3_W+:SUM3_W]};
       end else begin
-        sum4_c2[j*(SUM3_W+1)+:SUM3_W+1] = {1'b0, sum3_c2[j*SUM3_W+:SUM3_W]} +
-            {1'b0, sum3_c2[(j-8)*SUM3_W+:SUM3_W]};
+        sum4_c2[slot*(SUM3_W+1)+:SUM3_W+1] = {1'b0, sum3_c2[slot*SUM3_W+:SUM3_W]} +
+            {1'b0, sum3_c2[(slot-8)*SUM3_W+:SUM3_W]};
       end
     end
-    for (j = 0; j < N_ORDER; j = j + 1) begin
-      if (j < 16) begin
-        sum5_c2[j*LEN_W+:LEN_W] = {1'b0, sum4_c2[j*(SUM3_W+1)+:SUM3_W+1]};
+    for (slot = 0; slot < N_ORDER; slot = slot + 1) begin
+      if (slot < 16) begin
+        sum5_c2[slot*LEN_W+:LEN_W] = {1'b0, sum4_c2[slot*(SUM3_W+1)+:SUM3_W+1]};
       end else begin
-        sum5_c2[j*LEN_W+:LEN_W] = {1'b0, sum4_c2[j*(SUM3_W+1)+:SUM3_W+1]} +
-            {1'b0, sum4_c2[(j-16)*(SUM3_W+1)+:SUM3_W+1]};
+        sum5_c2[slot*LEN_W+:LEN_W] = {1'b0, sum4_c2[slot*(SUM3_W+1)+:SUM3_W+1]} +
+            {1'b0, sum4_c2[(slot-16)*(SUM3_W+1)+:SUM3_W+1]};
       end
     end
   end
@@ -240,31 +239,34 @@ module kmap_dep_plan (
   reg ip_found_c3;
   reg [POS_W-1:0] ip_first_c3;
 
-  always @(*) begin
+  always @(*) begin : slot_starts
+    integer slot;
+    integer level;
+
     order_c3 = epoch_c3 ? dep_order_b1 : dep_order_b0;
-    for (j = 0; j < N_ORDER; j = j + 1) begin
-      if (j == 0) begin
-        base_c3[j*LEN_W+:LEN_W] = {LEN_W{1'b0}};
+    for (slot = 0; slot < N_ORDER; slot = slot + 1) begin
+      if (slot == 0) begin
+        base_c3[slot*LEN_W+:LEN_W] = {LEN_W{1'b0}};
       end else begin
-        base_c3[j*LEN_W+:LEN_W] = sum5_c3[(j-1)*LEN_W+:LEN_W];
+        base_c3[slot*LEN_W+:LEN_W] = sum5_c3[(slot-1)*LEN_W+:LEN_W];
       end
-      start_c3[j] = nonzero_c3[j] & ~|base_c3[j*LEN_W+POS_W+:LEN_W-POS_W];
-      base_hi_c3[j*NIB+:NIB] = {{NIB - 1{1'b0}}, 1'b1} << base_c3[j*LEN_W+4+:4];
-      base_lo_c3[j*NIB+:NIB] = {{NIB - 1{1'b0}}, 1'b1} << base_c3[j*LEN_W+:4];
-      ip_hit_c3[j] = nonzero_c3[j] & (order_c3[j*SEL_W+:HDR_W] == ip_hdr_c3);
-      ip_base_c3[j*POS_W+:POS_W] = base_c3[j*LEN_W+:POS_W];
+      start_c3[slot] = nonzero_c3[slot] & ~|base_c3[slot*LEN_W+POS_W+:LEN_W-POS_W];
+      base_hi_c3[slot*NIB+:NIB] = {{NIB - 1{1'b0}}, 1'b1} << base_c3[slot*LEN_W+4+:4];
+      base_lo_c3[slot*NIB+:NIB] = {{NIB - 1{1'b0}}, 1'b1} << base_c3[slot*LEN_W+:4];
+      ip_hit_c3[slot] = nonzero_c3[slot] & (order_c3[slot*SEL_W+:HDR_W] == ip_hdr_c3);
+      ip_base_c3[slot*POS_W+:POS_W] = base_c3[slot*LEN_W+:POS_W];
     end
 
     // lowest hitting slot, as a tree
-    for (n = 0; n < ORDER_LVLS; n = n + 1) begin
-      for (j = 0; j < N_ORDER / 2; j = j + 1) begin
-        if (j < (N_ORDER >> (n + 1))) begin
-          if (!ip_hit_c3[2*j]) begin
-            ip_base_c3[j*POS_W+:POS_W] = ip_base_c3[(2*j+1)*POS_W+:POS_W];
+    for (level = 0; level < ORDER_LVLS; level = level + 1) begin
+      for (slot = 0; slot < N_ORDER / 2; slot = slot + 1) begin
+        if (slot < (N_ORDER >> (level + 1))) begin
+          if (!ip_hit_c3[2*slot]) begin
+            ip_base_c3[slot*POS_W+:POS_W] = ip_base_c3[(2*slot+1)*POS_W+:POS_W];
           end else begin
-            ip_base_c3[j*POS_W+:POS_W] = ip_base_c3[2*j*POS_W+:POS_W];
+            ip_base_c3[slot*POS_W+:POS_W] = ip_base_c3[2*slot*POS_W+:POS_W];
           end
-          ip_hit_c3[j] = ip_hit_c3[2*j] | ip_hit_c3[2*j+1];
+          ip_hit_c3[slot] = ip_hit_c3[2*slot] | ip_hit_c3[2*slot+1];
         end
       end
     end
@@ -327,29 +329,32 @@ module kmap_dep_plan (
   reg [N_POS*HLEN_W-1:0] byte_off_c4;
   reg [N_POS-1:0] byte_vld_c4;
 
-  always @(*) begin
-    for (p = 0; p < N_POS; p = p + 1) begin
-      pos_c4 = p[POS_W-1:0];
-      scan_found_c4[p] = mark_c4[p];
-      scan_key_c4[p*KEY_W+:KEY_W] = {mark_hdr_c4[p*HDR_W+:HDR_W], pos_c4};
+  always @(*) begin : byte_scan
+    integer pos;
+    integer step;
+
+    for (pos = 0; pos < N_POS; pos = pos + 1) begin
+      pos_c4 = pos[POS_W-1:0];
+      scan_found_c4[pos] = mark_c4[pos];
+      scan_key_c4[pos*KEY_W+:KEY_W] = {mark_hdr_c4[pos*HDR_W+:HDR_W], pos_c4};
     end
 
     // descending order keeps every level reading the previous one
-    for (d = 1; d < N_POS; d = d << 1) begin
-      for (p = N_POS - 1; p >= d; p = p - 1) begin
-        if (!scan_found_c4[p]) begin
-          scan_found_c4[p] = scan_found_c4[p-d];
-          scan_key_c4[p*KEY_W+:KEY_W] = scan_key_c4[(p-d)*KEY_W+:KEY_W];
+    for (step = 1; step < N_POS; step = step << 1) begin
+      for (pos = N_POS - 1; pos >= step; pos = pos - 1) begin
+        if (!scan_found_c4[pos]) begin
+          scan_found_c4[pos] = scan_found_c4[pos-step];
+          scan_key_c4[pos*KEY_W+:KEY_W] = scan_key_c4[(pos-step)*KEY_W+:KEY_W];
         end
       end
     end
 
-    for (p = 0; p < N_POS; p = p + 1) begin
-      pos_c4 = p[POS_W-1:0];
-      offset_c4 = pos_c4[HLEN_W-1:0] - scan_key_c4[p*KEY_W+:HLEN_W];
-      byte_hdr_c4[p*HDR_W+:HDR_W] = scan_key_c4[p*KEY_W+POS_W+:HDR_W];
-      byte_off_c4[p*HLEN_W+:HLEN_W] = offset_c4;
-      byte_vld_c4[p] = {{LEN_W - POS_W{1'b0}}, pos_c4} < dep_total_c4;
+    for (pos = 0; pos < N_POS; pos = pos + 1) begin
+      pos_c4 = pos[POS_W-1:0];
+      offset_c4 = pos_c4[HLEN_W-1:0] - scan_key_c4[pos*KEY_W+:HLEN_W];
+      byte_hdr_c4[pos*HDR_W+:HDR_W] = scan_key_c4[pos*KEY_W+POS_W+:HDR_W];
+      byte_off_c4[pos*HLEN_W+:HLEN_W] = offset_c4;
+      byte_vld_c4[pos] = {{LEN_W - POS_W{1'b0}}, pos_c4} < dep_total_c4;
     end
   end
 
@@ -361,27 +366,34 @@ module kmap_dep_plan (
   reg [HLEN_W:0] byte_end_c4;
   reg [PHV_BYTES-1:0] live_c4;
 
-  always @(*) begin
+  always @(*) begin : live_bytes
+    integer cont;
+    integer src;
+    // verilator lint_off UNUSEDSIGNAL
+    // the lane is below four, its low bits reach the sum
+    integer lane;
+    // verilator lint_on UNUSEDSIGNAL
+
     fmap_c4 = epoch_c4 ? prs_fmap_b1 : prs_fmap_b0;
     hlen_c4 = epoch_c4 ? prs_hlen_b1 : prs_hlen_b0;
-    for (c = 0; c < N_CONT; c = c + 1) begin
-      entry_c4 = fmap_c4[c*FM_W+:FM_W];
-      cont_hlen_c4[c*HLEN_W+:HLEN_W] = hlen_c4[entry_c4[FM_HDR_LO+:HDR_W]*HLEN_W+:HLEN_W];
+    for (cont = 0; cont < N_CONT; cont = cont + 1) begin
+      entry_c4 = fmap_c4[cont*FM_W+:FM_W];
+      cont_hlen_c4[cont*HLEN_W+:HLEN_W] = hlen_c4[entry_c4[FM_HDR_LO+:HDR_W]*HLEN_W+:HLEN_W];
     end
-    for (s = 0; s < PHV_BYTES; s = s + 1) begin
-      if (s < PHV_H_BYTE) begin
-        c = s;
-        n = 0;
-      end else if (s < PHV_W_BYTE) begin
-        c = CONT_H_BASE + ((s - PHV_H_BYTE) >> 1);
-        n = 1 - ((s - PHV_H_BYTE) & 1);
+    for (src = 0; src < PHV_BYTES; src = src + 1) begin
+      if (src < PHV_H_BYTE) begin
+        cont = src;
+        lane = 0;
+      end else if (src < PHV_W_BYTE) begin
+        cont = CONT_H_BASE + ((src - PHV_H_BYTE) >> 1);
+        lane = 1 - ((src - PHV_H_BYTE) & 1);
       end else begin
-        c = CONT_W_BASE + ((s - PHV_W_BYTE) >> 2);
-        n = 3 - ((s - PHV_W_BYTE) & 3);
+        cont = CONT_W_BASE + ((src - PHV_W_BYTE) >> 2);
+        lane = 3 - ((src - PHV_W_BYTE) & 3);
       end
-      entry_c4 = fmap_c4[c*FM_W+:FM_W];
-      byte_end_c4 = {1'b0, entry_c4[FM_OFF_LO+:FM_OFF_W]} + n[HLEN_W:0];
-      live_c4[s] = entry_c4[FM_EN] & ~entry_c4[FM_META] & (byte_end_c4 < {1'b0, cont_hlen_c4[c*HLEN_W+:HLEN_W]});
+      entry_c4 = fmap_c4[cont*FM_W+:FM_W];
+      byte_end_c4 = {1'b0, entry_c4[FM_OFF_LO+:FM_OFF_W]} + lane[HLEN_W:0];
+      live_c4[src] = entry_c4[FM_EN] & ~entry_c4[FM_META] & (byte_end_c4 < {1'b0, cont_hlen_c4[cont*HLEN_W+:HLEN_W]});
     end
   end
 

@@ -100,6 +100,7 @@ module kmap_act_imem #(
 
   // port arbitration
   reg [IMEM_AW-1:0] imem_sweep_addr;
+  reg imem_sweep_armed;
   reg [INS_AW-1:0] imem_copy_index;
   reg imem_copy_write;
   wire imem_sweep_go;
@@ -108,7 +109,8 @@ module kmap_act_imem #(
   wire imem_cmd_go;
   reg [1:0] imem_rd_src;
 
-  assign imem_sweep_go = ~act_sweep_done & ~slot_hold;
+  // the sweep starts in the first cycle after reset, so no macro is enabled in reset
+  assign imem_sweep_go = imem_sweep_armed & ~act_sweep_done & ~slot_hold;
   assign imem_pkt_go = act_sweep_done & seq_ins_rd_c6 & ~slot_phase & ~slot_hold;
   assign imem_copy_go = act_sweep_done & act_copy_busy & slot_phase & ~slot_hold;
   assign imem_cmd_go = act_sweep_done & imem_cmd_pend & ~act_copy_busy & slot_phase & ~slot_hold;
@@ -151,13 +153,15 @@ module kmap_act_imem #(
   // sweep, copy and command state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_sweep_done  <= 1'b0;
+      act_sweep_done <= 1'b0;
+      imem_sweep_armed <= 1'b0;
       imem_sweep_addr <= {IMEM_AW{1'b0}};
-      act_copy_busy   <= 1'b0;
+      act_copy_busy <= 1'b0;
       imem_copy_index <= {INS_AW{1'b0}};
       imem_copy_write <= 1'b0;
-      imem_cmd_pend   <= 1'b0;
+      imem_cmd_pend <= 1'b0;
     end else begin
+      imem_sweep_armed <= 1'b1;
       if (imem_sweep_go) begin
         imem_sweep_addr <= imem_sweep_addr + 1'b1;
         if (&imem_sweep_addr) begin

@@ -264,17 +264,23 @@ module kmap_em #(
 
   // initialization sweep
   reg [MU_AW-1:0] em_sweep_addr;
+  reg em_sweep_armed;
   wire em_sweep_on;
 
-  assign em_sweep_on = ~em_sweep_done;
+  // the sweep starts in the first cycle after reset, so no macro is enabled in reset
+  assign em_sweep_on = em_sweep_armed & ~em_sweep_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      em_sweep_addr <= {MU_AW{1'b0}};
-      em_sweep_done <= 1'b0;
-    end else if (em_sweep_on && !slot_hold) begin
-      em_sweep_addr <= em_sweep_addr + 1'b1;
-      em_sweep_done <= &em_sweep_addr;
+      em_sweep_armed <= 1'b0;
+      em_sweep_addr  <= {MU_AW{1'b0}};
+      em_sweep_done  <= 1'b0;
+    end else begin
+      em_sweep_armed <= 1'b1;
+      if (em_sweep_on && !slot_hold) begin
+        em_sweep_addr <= em_sweep_addr + 1'b1;
+        em_sweep_done <= &em_sweep_addr;
+      end
     end
   end
 
