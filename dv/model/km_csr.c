@@ -112,8 +112,11 @@ void km_count_error(int kind, int stage, int memory, int address)
         km.irq_status |= KM_IRQ_SBE;
         return;
     }
-    if (!km_group_active || !km_group_counted)
+    if (!km_group_active || !km_group_counted) {
         km.err_dbe = km_saturate_inc(km.err_dbe);
+        if (km.err_log & 1u)
+            km.err_log |= 2u;
+    }
     km_group_counted = 1;
     km.irq_status |= KM_IRQ_DBE;
     if (!(km.err_log & 1u))

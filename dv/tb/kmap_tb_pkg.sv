@@ -1,0 +1,1255 @@
+package kmap_tb_pkg;
+
+  `include "kmap_defs.vh"
+  `include "kmap_isa.vh"
+  `include "kmap_regs.vh"
+
+  // reference model
+  import "DPI-C" function void km_reset();
+  import "DPI-C" function int km_axil_write(input int addr, input int data);
+  import "DPI-C" function int km_axil_read(input int addr, output int data);
+  import "DPI-C" function void km_commit_flip();
+  import "DPI-C" function void km_commit_done();
+  import "DPI-C" function int km_status_epoch();
+  import "DPI-C" function void km_set_sweep_done(input int done);
+  import "DPI-C" function void km_packet(
+    input byte unsigned in_bytes[128], input int win_len, input int port, input int frame_len,
+    input longint ts, input int gap, output byte unsigned out_bytes[160], output int out_len,
+    output int unsigned desc[4], output int unsigned mem_en[16]);
+
+  localparam int RESP_OKAY = 0;
+  localparam int RESP_SLVERR = 2;
+  localparam int LATENCY = 130;
+
+  class kmap_log;
+    static int n_err = 0;
+    static int n_note = 0;
+
+    static function void error(string msg);
+      n_err++;
+      if (n_err <= 40) $display("ERROR %0t: %s", $time, msg);
+      if (n_err == 40) $display("ERROR further errors are counted only");
+    endfunction
+
+    static function void note(string msg);
+      n_note++;
+      if (n_note <= 200) $display("NOTE %0t: %s", $time, msg);
+    endfunction
+  endclass
+
+  // container numbers and their bytes in the key crossbar numbering
+  function automatic int cont_b(int k);
+    return k;
+  endfunction
+
+  function automatic int cont_h(int k);
+    return CONT_H_BASE + k;
+  endfunction
+
+  function automatic int cont_w(int k);
+    return CONT_W_BASE + k;
+  endfunction
+
+  function automatic int cont_bytes(int c);
+    return (c < CONT_H_BASE) ? 1 : (c < CONT_W_BASE) ? 2 : 4;
+  endfunction
+
+  // PHV byte holding byte i of container c, i = 0 being the most significant
+  function automatic int phv_byte(int c, int i);
+    int n = cont_bytes(c);
+    if (c < CONT_H_BASE) return c;
+    if (c < CONT_W_BASE) return PHV_H_BYTE + 2 * (c - CONT_H_BASE) + (n - 1 - i);
+    return PHV_W_BYTE + 4 * (c - CONT_W_BASE) + (n - 1 - i);
+  endfunction
+
+  function automatic void set_cont(ref bit [7:0] phv[PHV_BYTES], input int c, input bit [31:0] v);
+    int n = cont_bytes(c);
+    for (int i = 0; i < n; i++) phv[phv_byte(c, i)] = v[8*(n-1-i)+:8];
+  endfunction
+
+  function automatic bit [127:0] key_of(bit [7:0] lanes[16], bit [7:0] phv[PHV_BYTES]);
+    bit [127:0] k = '0;
+    for (int j = 0; j < 16; j++) if (lanes[j] < PHV_BYTES) k[8*j+:8] = phv[lanes[j]];
+    return k;
+  endfunction
+
+  function automatic bit [31:0] poly_of(int sel);
+    case (sel & 3)
+      0: return POLY_CRC32;
+      1: return POLY_CRC32C;
+      2: return POLY_CRC32K;
+      default: return POLY_CRC32Q;
+    endcase
+  endfunction
+
+  function automatic bit [31:0] crc128(bit [127:0] k, bit [31:0] poly, bit [31:0] seed);
+    bit [31:0] crc = seed;
+    bit f;
+    for (int i = 127; i >= 0; i--) begin
+      f = crc[31] ^ k[i];
+      crc = {crc[30:0], 1'b0} ^ (f ? poly : 32'h0);
+    end
+    return crc;
+  endfunction
+
+  function automatic bit [23:0] op(int dst, int opc, int a, int kind, int b);
+    bit [23:0] o;
+    o[OPF_EN] = 1'b1;
+    o[OPF_DST_LO+:OPF_DST_W] = dst[6:0];
+    o[OPF_OPC_LO+:OPF_OPC_W] = opc[3:0];
+    o[OPF_SRCA_LO+:OPF_SRCA_W] = a[4:0];
+    o[OPF_KIND_LO+:OPF_KIND_W] = kind[1:0];
+    o[OPF_SRCB_LO+:OPF_SRCB_W] = b[4:0];
+    return o;
+  endfunction
+
+  function automatic bit [23:0] parser_result(int next, int hdr, bit hdr_en, bit accept, int la_next);
+    bit [23:0] r = '0;
+    r[PRES_NSTATE_LO+:8] = next[7:0];
+    r[PRES_HDR_LO+:5] = hdr[4:0];
+    r[PRES_HDR_EN] = hdr_en;
+    r[PRES_ACCEPT] = accept;
+    r[PRES_VALID] = 1'b1;
+    r[PRES_LAOFF_LO+:8] = la_next[7:0];
+    return r;
+  endfunction
+
+  function automatic bit [14:0] fmap_entry(int hdr, int off, bit meta = 1'b0);
+    bit [14:0] f = '0;
+    f[FM_EN] = 1'b1;
+    f[FM_META] = meta;
+    f[FM_HDR_LO+:5] = hdr[4:0];
+    f[FM_OFF_LO+:FM_OFF_W] = off[6:0];
+    return f;
+  endfunction
+
+  function automatic bit [182:0] entry_word(bit [127:0] key, int kb, int ad_ptr, int instr);
+    bit [182:0] w = '0;
+    if (kb <= 0 || kb > 16) kb = 16;
+    for (int j = 0; j < kb; j++) w[8*j+:8] = key[8*j+:8];
+    w[MU_EXT_LO+EXT_AD_LO+:EXT_AD_W] = ad_ptr[10:0];
+    w[MU_VALID] = 1'b1;
+    w[MU_INSTR_LO+:5] = instr[4:0];
+    return w;
+  endfunction
+
+  class kmap_frame;
+    byte unsigned data[$];
+    int port = 0;
+    longint ts = 0;
+    int flen = -1;
+    int win = -1;
+    int idle = 0;
+    int beat_gap = 0;
+    int tag = 0;
+
+    function int frame_len();
+      return (flen < 0) ? data.size() : flen;
+    endfunction
+
+    // bytes presented on the input, up to three beats
+    function int window();
+      int w = (win < 0) ? ((data.size() < WIN_BYTES) ? data.size() : WIN_BYTES) : win;
+      if (w > data.size()) w = data.size();
+      return w;
+    endfunction
+  endclass
+
+  class kmap_hdr;
+    int unsigned acc;
+    int index;
+    byte unsigned win[128];
+    int win_len;
+    int port;
+    int flen;
+    longint ts;
+    int gap;
+  endclass
+
+  class kmap_out;
+    int index;
+    int unsigned acc;
+    int latency;
+    bit [127:0] desc;
+    byte unsigned bytes[160];
+    int len;
+  endclass
+
+  class kmap_axis_source;
+    virtual kmap_axis_if vif;
+    kmap_frame q[$];
+    int idle_pct = 0;
+    int idle_max = 4;
+    int sent = 0;
+    bit busy = 0;
+
+    function new(virtual kmap_axis_if v);
+      vif = v;
+    endfunction
+
+    function void idle_bus();
+      vif.tvalid = 1'b0;
+      vif.tlast = 1'b0;
+      vif.tkeep = '0;
+      vif.tdata = '0;
+    endfunction
+
+    function void flush();
+      q.delete();
+    endfunction
+
+    task run();
+      kmap_frame f;
+      int n_idle;
+      idle_bus();
+      @(negedge vif.clk);
+      forever begin
+        if (q.size() == 0 || !vif.rst_n) begin
+          busy = 0;
+          idle_bus();
+          @(negedge vif.clk);
+          continue;
+        end
+        busy = 1;
+        f = q.pop_front();
+        n_idle = f.idle;
+        if (idle_pct > 0 && $urandom_range(99) < idle_pct) n_idle += $urandom_range(idle_max, 1);
+        if (n_idle > 0) begin
+          idle_bus();
+          repeat (n_idle) @(negedge vif.clk);
+        end
+        send(f);
+        sent++;
+      end
+    endtask
+
+    task send(kmap_frame f);
+      int w = f.window();
+      int n_beat = (w + 63) / 64;
+      int cnt;
+      if (n_beat == 0) n_beat = 1;
+      for (int b = 0; b < n_beat; b++) begin
+        if (b == 1 && f.beat_gap > 0) begin
+          idle_bus();
+          repeat (f.beat_gap) @(negedge vif.clk);
+        end
+        cnt = w - 64 * b;
+        if (cnt > 64) cnt = 64;
+        vif.tdata = '0;
+        vif.tkeep = '0;
+        for (int i = 0; i < cnt; i++) begin
+          vif.tdata[8*i+:8] = f.data[64*b+i];
+          vif.tkeep[i] = 1'b1;
+        end
+        vif.tlast = (b == n_beat - 1);
+        vif.tuser = '0;
+        vif.tuser[TU_PORT_LO+:TU_PORT_W] = f.port[7:0];
+        vif.tuser[TU_FLEN_LO+:TU_FLEN_W] = f.frame_len();
+        vif.tuser[TU_TS_LO+:TU_TS_W] = f.ts;
+        vif.tvalid = 1'b1;
+        do @(negedge vif.clk); while (!vif.fire_q && vif.rst_n);
+        if (!vif.rst_n) begin
+          idle_bus();
+          return;
+        end
+      end
+      idle_bus();
+    endtask
+  endclass
+
+  class kmap_axis_sink;
+    virtual kmap_axis_if vif;
+    int ready_pct = 100;
+    int unsigned low_from = 0;
+    int unsigned low_to = 0;
+
+    function new(virtual kmap_axis_if v);
+      vif = v;
+    endfunction
+
+    task run();
+      int unsigned next;
+      vif.tready = 1'b0;
+      forever begin
+        @(negedge vif.clk);
+        next = vif.cycle + 1;
+        if (next >= low_from && next < low_to) vif.tready = 1'b0;
+        else if (ready_pct >= 100) vif.tready = 1'b1;
+        else vif.tready = ($urandom_range(99) < ready_pct);
+      end
+    endtask
+  endclass
+
+  class kmap_axil_master;
+    virtual kmap_axil_if vif;
+    realtime last_neg = -1.0;
+    int unsigned last_aw_cycle = 0;
+    int unsigned last_start = 0;
+    int unsigned last_b_cycle = 0;
+
+    function new(virtual kmap_axil_if v);
+      vif = v;
+    endfunction
+
+    function void idle_bus();
+      vif.awvalid = 1'b0;
+      vif.wvalid = 1'b0;
+      vif.arvalid = 1'b0;
+      vif.bready = 1'b1;
+      vif.rready = 1'b1;
+      vif.wstrb = 4'hF;
+    endfunction
+
+    // callers may sit anywhere in a cycle, while the bus is driven at falling edges
+    task sync();
+      if ($realtime != last_neg) @(negedge vif.clk);
+    endtask
+
+    function void at_negedge();
+      last_neg = $realtime;
+    endfunction
+
+    // posted writes: the responses are checked in order by collect()
+    typedef struct {
+      int addr;
+      int data;
+      int model;
+      int want;
+    } posted_t;
+    posted_t posted[$];
+
+    task write_post(input int addr, input int data, input int model, input int want);
+      bit aw_done = 0;
+      bit w_done = 0;
+      posted_t entry;
+      sync();
+      last_start = vif.cycle;
+      vif.awvalid = 1'b1;
+      vif.awaddr = addr[15:0];
+      vif.wvalid = 1'b1;
+      vif.wdata = data;
+      vif.wstrb = 4'hF;
+      while (!(aw_done && w_done)) begin
+        @(negedge vif.clk);
+        if (vif.aw_fire_q) begin
+          aw_done = 1;
+          last_aw_cycle = vif.cycle;
+          vif.awvalid = 1'b0;
+        end
+        if (vif.w_fire_q) begin
+          w_done = 1;
+          vif.wvalid = 1'b0;
+        end
+      end
+      entry.addr = addr;
+      entry.data = data;
+      entry.model = model;
+      entry.want = want;
+      posted.push_back(entry);
+      last_neg = $realtime;
+    endtask
+
+    task collect();
+      posted_t entry;
+      forever begin
+        @(negedge vif.clk);
+        if (vif.b_fire_q && posted.size() > 0) begin
+          entry = posted.pop_front();
+          last_b_cycle = vif.cycle;
+          if (entry.model >= 0 && vif.bresp_q != entry.model)
+            kmap_log::error($sformatf("write %04h <= %08h response %0d, model %0d", entry.addr, entry.data,
+                                      vif.bresp_q, entry.model));
+          if (entry.want >= 0 && vif.bresp_q != entry.want)
+            kmap_log::error($sformatf("write %04h <= %08h response %0d, expected %0d", entry.addr, entry.data,
+                                      vif.bresp_q, entry.want));
+        end
+      end
+    endtask
+
+    task drain_posted();
+      while (posted.size() > 0) @(negedge vif.clk);
+      last_neg = $realtime;
+    endtask
+
+    task write_bus(input int addr, input int data, output int resp);
+      bit aw_done = 0;
+      bit w_done = 0;
+      drain_posted();
+      sync();
+      last_start = vif.cycle;
+      vif.awvalid = 1'b1;
+      vif.awaddr = addr[15:0];
+      vif.wvalid = 1'b1;
+      vif.wdata = data;
+      vif.wstrb = 4'hF;
+      while (!(aw_done && w_done)) begin
+        @(negedge vif.clk);
+        if (vif.aw_fire_q) begin
+          aw_done = 1;
+          last_aw_cycle = vif.cycle;
+          vif.awvalid = 1'b0;
+        end
+        if (vif.w_fire_q) begin
+          w_done = 1;
+          vif.wvalid = 1'b0;
+        end
+      end
+      do @(negedge vif.clk); while (!vif.b_fire_q);
+      last_b_cycle = vif.cycle;
+      resp = vif.bresp_q;
+      last_neg = $realtime;
+    endtask
+
+    task read_bus(input int addr, output int data, output int resp);
+      drain_posted();
+      sync();
+      vif.arvalid = 1'b1;
+      vif.araddr = addr[15:0];
+      do @(negedge vif.clk); while (!vif.ar_fire_q);
+      vif.arvalid = 1'b0;
+      do @(negedge vif.clk); while (!vif.r_fire_q);
+      data = vif.rdata_q;
+      resp = vif.rresp_q;
+      last_neg = $realtime;
+    endtask
+  endclass
+
+  class kmap_prog;
+    bit [31:0] prs_start;
+    bit [31:0] prs_pace;
+    bit [31:0] prs_ipv4;
+    bit [6:0] hlen[32];
+    bit [14:0] fmap[96];
+    bit [7:0] pe_state[8][32];
+    bit [7:0] pe_smask[8][32];
+    bit [31:0] pe_la[8][32];
+    bit [31:0] pe_lmask[8][32];
+    bit [23:0] pe_res[8][32];
+    bit [31:0] dep_ctrl;
+    bit [7:0] dep_order[32];
+    bit [31:0] dsc[5];
+    bit [7:0] xlane[8][16];
+    bit [31:0] hash_sel[8][2];
+    bit [31:0] seed[8][2];
+    bit [31:0] seq_ctrl[8];
+    bit [31:0] gw_mode[8];
+    bit [31:0] gw_sel[8][2];
+    bit [31:0] gw_mask[8][2];
+    bit [31:0] gw_const[8][2];
+    bit [31:0] def_ctl[8];
+    bit [511:0] def_instr[8];
+    bit [127:0] def_ad[8];
+    bit [31:0] roles[8];
+    bit [31:0] em_ctrl[8];
+    bit [31:0] act_ctl[8][32];
+    bit [511:0] instr[8][32];
+
+    function new();
+      prs_start = 0;
+      prs_pace = 0;
+      prs_ipv4 = 0;
+      dep_ctrl = 0;
+      foreach (hlen[h]) hlen[h] = 0;
+      foreach (fmap[c]) fmap[c] = 0;
+      foreach (dep_order[j]) dep_order[j] = 0;
+      foreach (dsc[j]) dsc[j] = 0;
+      for (int p = 0; p < 8; p++)
+        for (int e = 0; e < 32; e++) begin
+          pe_state[p][e] = 0;
+          pe_smask[p][e] = 0;
+          pe_la[p][e] = 0;
+          pe_lmask[p][e] = 0;
+          pe_res[p][e] = 0;
+        end
+      for (int s = 0; s < 8; s++) begin
+        for (int j = 0; j < 16; j++) xlane[s][j] = 0;
+        for (int n = 0; n < 2; n++) begin
+          hash_sel[s][n] = 0;
+          seed[s][n] = 0;
+          gw_sel[s][n] = 0;
+          gw_mask[s][n] = 0;
+          gw_const[s][n] = 0;
+        end
+        seq_ctrl[s] = 32'h1;
+        gw_mode[s] = 0;
+        def_ctl[s] = 0;
+        def_instr[s] = '0;
+        def_ad[s] = '0;
+        roles[s] = 0;
+        em_ctrl[s] = 0;
+        for (int i = 0; i < 32; i++) begin
+          act_ctl[s][i] = 0;
+          instr[s][i] = '0;
+        end
+      end
+    endfunction
+
+    function kmap_prog clone();
+      kmap_prog p = new();
+      p.prs_start = prs_start;
+      p.prs_pace = prs_pace;
+      p.prs_ipv4 = prs_ipv4;
+      p.hlen = hlen;
+      p.fmap = fmap;
+      p.pe_state = pe_state;
+      p.pe_smask = pe_smask;
+      p.pe_la = pe_la;
+      p.pe_lmask = pe_lmask;
+      p.pe_res = pe_res;
+      p.dep_ctrl = dep_ctrl;
+      p.dep_order = dep_order;
+      p.dsc = dsc;
+      p.xlane = xlane;
+      p.hash_sel = hash_sel;
+      p.seed = seed;
+      p.seq_ctrl = seq_ctrl;
+      p.gw_mode = gw_mode;
+      p.gw_sel = gw_sel;
+      p.gw_mask = gw_mask;
+      p.gw_const = gw_const;
+      p.def_ctl = def_ctl;
+      p.def_instr = def_instr;
+      p.def_ad = def_ad;
+      p.roles = roles;
+      p.em_ctrl = em_ctrl;
+      p.act_ctl = act_ctl;
+      p.instr = instr;
+      return p;
+    endfunction
+
+    // same entries in every parser step
+    function void parser_entry(int e, int state, bit [31:0] la, bit [31:0] la_mask, bit [23:0] res);
+      for (int p = 0; p < N_PSTEP; p++) begin
+        pe_state[p][e] = state[7:0];
+        pe_smask[p][e] = 8'hFF;
+        pe_la[p][e] = la;
+        pe_lmask[p][e] = la_mask;
+        pe_res[p][e] = res;
+      end
+    endfunction
+
+    function int unsigned stage_base(int s);
+      return RGN_STAGE0 + RGN_STAGE_STRIDE * s;
+    endfunction
+
+    function void regs(ref int unsigned addr[$], ref int unsigned data[$]);
+      int unsigned b;
+      addr.delete();
+      data.delete();
+      addr.push_back(RGN_PRS + PRS_START);
+      data.push_back(prs_start);
+      addr.push_back(RGN_PRS + PRS_PACE);
+      data.push_back(prs_pace);
+      addr.push_back(RGN_PRS + PRS_IPV4);
+      data.push_back(prs_ipv4);
+      for (int w = 0; w < 8; w++) begin
+        addr.push_back(RGN_PRS + PRS_HLEN + 4 * w);
+        data.push_back({1'b0, hlen[4*w+3], 1'b0, hlen[4*w+2], 1'b0, hlen[4*w+1], 1'b0, hlen[4*w]});
+      end
+      for (int c = 0; c < N_CONT; c++) begin
+        addr.push_back(RGN_PRS + PRS_FMAP + 4 * c);
+        data.push_back({17'h0, fmap[c]});
+      end
+      addr.push_back(RGN_DEP + DEP_CTRL);
+      data.push_back(dep_ctrl);
+      for (int w = 0; w < 8; w++) begin
+        addr.push_back(RGN_DEP + DEP_ORDER + 4 * w);
+        data.push_back({dep_order[4*w+3], dep_order[4*w+2], dep_order[4*w+1], dep_order[4*w]});
+      end
+      for (int j = 0; j < 5; j++) begin
+        addr.push_back(RGN_DEP + DEP_DSC_PORT + 4 * j);
+        data.push_back(dsc[j]);
+      end
+      for (int s = 0; s < N_STAGE; s++) begin
+        b = stage_base(s);
+        for (int w = 0; w < 4; w++) begin
+          addr.push_back(b + KX_XLANE + 4 * w);
+          data.push_back({xlane[s][4*w+3], xlane[s][4*w+2], xlane[s][4*w+1], xlane[s][4*w]});
+        end
+        addr.push_back(b + KX_HASH0);
+        data.push_back(hash_sel[s][0]);
+        addr.push_back(b + KX_SEED0);
+        data.push_back(seed[s][0]);
+        addr.push_back(b + KX_HASH1);
+        data.push_back(hash_sel[s][1]);
+        addr.push_back(b + KX_SEED1);
+        data.push_back(seed[s][1]);
+        addr.push_back(b + SEQ_CTRL);
+        data.push_back(seq_ctrl[s]);
+        addr.push_back(b + SEQ_GW_MODE);
+        data.push_back(gw_mode[s]);
+        for (int n = 0; n < 2; n++) begin
+          addr.push_back(b + SEQ_GW0_SEL + 12 * n);
+          data.push_back(gw_sel[s][n]);
+          addr.push_back(b + SEQ_GW0_MASK + 12 * n);
+          data.push_back(gw_mask[s][n]);
+          addr.push_back(b + SEQ_GW0_CONST + 12 * n);
+          data.push_back(gw_const[s][n]);
+        end
+        addr.push_back(b + SEQ_DEF_CTL);
+        data.push_back(def_ctl[s]);
+        for (int w = 0; w < 16; w++) begin
+          addr.push_back(b + SEQ_DEF_INSTR + 4 * w);
+          data.push_back(def_instr[s][32*w+:32]);
+        end
+        for (int w = 0; w < 4; w++) begin
+          addr.push_back(b + SEQ_DEF_AD + 4 * w);
+          data.push_back(def_ad[s][32*w+:32]);
+        end
+        addr.push_back(b + EM_ROLES);
+        data.push_back(roles[s]);
+        addr.push_back(b + EM_CTRL);
+        data.push_back(em_ctrl[s]);
+        for (int i = 0; i < N_INSTR; i++) begin
+          addr.push_back(b + ACT_CTL + 4 * i);
+          data.push_back(act_ctl[s][i]);
+        end
+      end
+    endfunction
+
+    function bit [767:0] parser_staging(int p, int e);
+      bit [767:0] v = '0;
+      v[7:0] = pe_state[p][e];
+      v[63:32] = pe_la[p][e];
+      v[71:64] = pe_smask[p][e];
+      v[127:96] = pe_lmask[p][e];
+      v[151:128] = pe_res[p][e];
+      return v;
+    endfunction
+
+    function int key_bytes(int s);
+      int kb = em_ctrl[s][4:0];
+      return (kb == 0 || kb > 16) ? 16 : kb;
+    endfunction
+
+    // lowest unit serving way w of stage s, or -1
+    function int way_unit(int s, int w);
+      for (int u = 0; u < N_UNIT; u++) if (roles[s][4*u+:4] == ROLE_WAY0 + w) return u;
+      return -1;
+    endfunction
+
+    function int ad_unit(int s, int k);
+      int n = 0;
+      for (int u = 0; u < N_UNIT; u++)
+        if (roles[s][4*u+:4] == ROLE_XAD) begin
+          if (n == k) return u;
+          n++;
+        end
+      return -1;
+    endfunction
+
+    function void way_index(int s, bit [127:0] key, output int idx[4]);
+      bit [31:0] h0 = crc128(key, poly_of(hash_sel[s][0]), seed[s][0]);
+      bit [31:0] h1 = crc128(key, poly_of(hash_sel[s][1]), seed[s][1]);
+      idx[0] = h0[8:0];
+      idx[1] = h1[8:0];
+      idx[2] = h0[24:16];
+      idx[3] = h1[24:16];
+    endfunction
+  endclass
+
+  class kmap_scoreboard;
+    virtual kmap_axis_if iv;
+    virtual kmap_axis_if ov;
+    virtual kmap_obs_if obs;
+
+    kmap_hdr pend[$];
+    int n_in = 0;
+    int n_out = 0;
+    int n_gap = 0;
+    int n_lost = 0;
+    int unsigned first_acc = 0;
+    int unsigned last_acc = 0;
+    int unsigned prev_first = 0;
+    bit any_first = 0;
+
+    // commit bookkeeping shared with the driver
+    bit flip_pending = 0;
+    int unsigned commit_cycle = 0;
+    bit commit_open = 0;
+    int unsigned commit_lo = 0;
+    int unsigned commit_hi = 0;
+    int flip_index = -1;
+    int unsigned flip_gap = 0;
+    int unsigned pend_prev_acc = 0;
+    bit pend_prev_acc_valid = 0;
+
+    // output backpressure history
+    bit ever_low = 0;
+    int unsigned last_low = 0;
+    int n_lat_exact = 0;
+    int lat_max = 0;
+
+    bit keep_records = 0;
+    kmap_out outs[$];
+
+    // memory enables, in rings indexed by cycle
+    bit memcheck = 1;
+    bit [8:0] exp_en[8][1024];
+    bit [8:0] obs_en[8][1024];
+    bit phase_known = 0;
+    int unsigned phase_ref = 0;
+    int unsigned check_from = 0;
+    int n_memchk = 0;
+    int n_mem_err = 0;
+
+    // input state: 0 idle, 1 second beat due, 2 discarding
+    int in_state = 0;
+    kmap_hdr cur;
+    int unsigned second_due = 0;
+    bit skip_step = 0;
+
+    // output state
+    bit o_started = 0;
+    int unsigned o_start = 0;
+    byte unsigned o_bytes[$];
+    bit [63:0] o_keep[$];
+    bit [127:0] o_user[$];
+
+    function new(virtual kmap_axis_if i, virtual kmap_axis_if o, virtual kmap_obs_if b);
+      iv = i;
+      ov = o;
+      obs = b;
+      clear_rings();
+    endfunction
+
+    function void clear_rings();
+      for (int s = 0; s < 8; s++)
+        for (int k = 0; k < 1024; k++) begin
+          exp_en[s][k] = '0;
+          obs_en[s][k] = '0;
+        end
+    endfunction
+
+    // everything in flight is lost in a reset
+    function void flush();
+      skip_step = 1;
+      n_lost += pend.size();
+      pend.delete();
+      in_state = 0;
+      o_started = 0;
+      o_bytes.delete();
+      o_keep.delete();
+      o_user.delete();
+      phase_known = 0;
+      flip_pending = 0;
+      commit_open = 0;
+      any_first = 0;
+      pend_prev_acc_valid = 0;
+      clear_rings();
+    endfunction
+
+    task run();
+      forever begin
+        @(negedge iv.clk);
+        step();
+      end
+    endtask
+
+    function void step();
+      int unsigned c = iv.cycle;
+      if (!ov.ready_q) begin
+        ever_low = 1;
+        last_low = c;
+      end
+      for (int s = 0; s < 8; s++) obs_en[s][c%1024] = obs.mem_en_q[s];
+      if (obs.rst_n_q && !skip_step) begin
+        in_monitor(c);
+        out_monitor(c);
+      end
+      skip_step = 0;
+      if (c >= 200) mem_check(c - 200);
+    endfunction
+
+    function void in_monitor(int unsigned c);
+      int cnt;
+      if (iv.fire_q) begin
+        cnt = $countones(iv.keep_q);
+        case (in_state)
+          0: begin
+            cur = new();
+            cur.acc = c;
+            cur.index = n_in;
+            foreach (cur.win[i]) cur.win[i] = 0;
+            for (int i = 0; i < cnt; i++) cur.win[i] = iv.data_q[8*i+:8];
+            cur.win_len = cnt;
+            cur.port = iv.user_q[TU_PORT_LO+:TU_PORT_W];
+            cur.flen = iv.user_q[TU_FLEN_LO+:TU_FLEN_W];
+            cur.ts = iv.user_q[TU_TS_LO+:TU_TS_W];
+            cur.gap = 0;
+            if (any_first && c - prev_first < 2)
+              kmap_log::error($sformatf("first beats accepted in cycles %0d and %0d", prev_first, c));
+            prev_first = c;
+            any_first = 1;
+            if (iv.last_q) finish_hdr();
+            else begin
+              in_state = 1;
+              second_due = c + 1;
+            end
+          end
+          1: begin
+            for (int i = 0; i < cnt; i++) cur.win[64+i] = iv.data_q[8*i+:8];
+            cur.win_len += cnt;
+            finish_hdr();
+            in_state = iv.last_q ? 0 : 2;
+          end
+          default: if (iv.last_q) in_state = 0;
+        endcase
+      end else if (in_state == 1 && c >= second_due && iv.ready_q) begin
+        cur.gap = 1;
+        n_gap++;
+        finish_hdr();
+        in_state = 2;
+      end
+    endfunction
+
+    function void finish_hdr();
+      pend.push_back(cur);
+      if (n_in == 0) first_acc = cur.acc;
+      last_acc = cur.acc;
+      n_in++;
+      if (!phase_known || ((cur.acc - phase_ref) % 2) != 0) begin
+        phase_known = 1;
+        phase_ref = cur.acc;
+        check_from = cur.acc;
+      end
+    endfunction
+
+    function void out_monitor(int unsigned c);
+      if (ov.valid_q && !o_started) begin
+        o_started = 1;
+        o_start = c;
+      end
+      if (ov.fire_q) begin
+        for (int i = 0; i < 64; i++) o_bytes.push_back(ov.data_q[8*i+:8]);
+        o_keep.push_back(ov.keep_q);
+        o_user.push_back(ov.user_q);
+        if (ov.last_q) begin
+          out_done();
+          o_started = 0;
+          o_bytes.delete();
+          o_keep.delete();
+          o_user.delete();
+        end
+      end
+    endfunction
+
+    function void out_done();
+      kmap_hdr h;
+      kmap_out r;
+      byte unsigned ob[160];
+      int olen;
+      int unsigned d[4];
+      int unsigned me[16];
+      bit [127:0] exp_desc;
+      bit [127:0] desc = o_user[0];
+      int n_beat;
+      int cnt;
+      bit [63:0] keep;
+      int lat;
+
+      n_out++;
+      if (pend.size() == 0) begin
+        kmap_log::error($sformatf("output header %0d with no accepted header left", n_out));
+        return;
+      end
+      h = pend.pop_front();
+
+      // the first new-epoch header out marks the flip for the model
+      if (flip_pending && desc[DSC_EPOCH] != km_status_epoch()) begin
+        if (h.acc <= commit_cycle)
+          kmap_log::error($sformatf("header %0d accepted in cycle %0d carries the new epoch before the commit write in %0d",
+                                    h.index, h.acc, commit_cycle));
+        km_commit_flip();
+        flip_pending = 0;
+        flip_index = h.index;
+        flip_gap = (pend_prev_acc_valid ? h.acc - pend_prev_acc : 0);
+      end
+      pend_prev_acc = h.acc;
+      pend_prev_acc_valid = 1;
+
+      foreach (ob[i]) ob[i] = 0;
+      km_packet(h.win, h.win_len, h.port, h.flen, h.ts, h.gap, ob, olen, d, me);
+      exp_desc = {d[3], d[2], d[1], d[0]};
+
+      if (desc !== exp_desc)
+        kmap_log::error($sformatf("header %0d descriptor %032h, model %032h", h.index, desc, exp_desc));
+      foreach (o_user[k])
+        if (o_user[k] !== desc) kmap_log::error($sformatf("header %0d descriptor changes in beat %0d", h.index, k));
+      n_beat = (olen + 63) / 64;
+      if (n_beat == 0) n_beat = 1;
+      if (o_keep.size() != n_beat)
+        kmap_log::error($sformatf("header %0d left in %0d beats, model %0d bytes", h.index, o_keep.size(), olen));
+      else begin
+        for (int b = 0; b < n_beat; b++) begin
+          cnt = olen - 64 * b;
+          if (cnt > 64) cnt = 64;
+          keep = (cnt >= 64) ? {64{1'b1}} : ((64'h1 << cnt) - 1);
+          if (o_keep[b] !== keep)
+            kmap_log::error($sformatf("header %0d beat %0d tkeep %016h, expected %016h", h.index, b, o_keep[b], keep));
+          for (int i = 0; i < cnt; i++)
+            if (o_bytes[64*b+i] !== ob[64*b+i]) begin
+              kmap_log::error($sformatf("header %0d byte %0d is %02h, model %02h", h.index, 64 * b + i,
+                                        o_bytes[64*b+i], ob[64*b+i]));
+              break;
+            end
+        end
+      end
+
+      // latency is exact unless the output was held around this header
+      lat = o_start - h.acc;
+      if (lat > lat_max) lat_max = lat;
+      if (!ever_low || last_low + 200 < h.acc) begin
+        n_lat_exact++;
+        if (lat != LATENCY) kmap_log::error($sformatf("header %0d latency %0d", h.index, lat));
+      end else if (lat < LATENCY) kmap_log::error($sformatf("header %0d latency %0d under backpressure", h.index, lat));
+
+      // a header held for long has had its cycles checked already, and its ring slots now belong to later cycles
+      for (int s = 0; s < 8; s++) begin
+        if (h.acc + LAT_PRS + LAT_STAGE * s + 2 + 200 >= iv.cycle)
+          exp_en[s][(h.acc+LAT_PRS+LAT_STAGE*s+2)%1024] |= {1'b0, me[2*s][7:0]};
+        if (h.acc + LAT_PRS + LAT_STAGE * s + 6 + 200 >= iv.cycle)
+          exp_en[s][(h.acc+LAT_PRS+LAT_STAGE*s+6)%1024] |= me[2*s+1][8:0];
+      end
+
+      if (keep_records) begin
+        r = new();
+        r.index = h.index;
+        r.acc = h.acc;
+        r.latency = lat;
+        r.desc = desc;
+        r.bytes = ob;
+        for (int i = 0; i < 160 && i < o_bytes.size(); i++) r.bytes[i] = (i < olen) ? o_bytes[i] : 8'h0;
+        r.len = olen;
+        outs.push_back(r);
+      end
+    endfunction
+
+    // even slot cycles only, since commands use the odd ones
+    function void mem_check(int unsigned x);
+      int k = x % 1024;
+      bit [8:0] e;
+      bit [8:0] o;
+      bit in_commit;
+      if (memcheck && phase_known && x >= check_from && ((x - phase_ref) % 2) == 0 &&
+          (!ever_low || last_low + 300 < x)) begin
+        in_commit = commit_open ? (x >= commit_lo) : (x >= commit_lo && x <= commit_hi);
+        n_memchk++;
+        for (int s = 0; s < 8; s++) begin
+          e = exp_en[s][k];
+          o = obs_en[s][k];
+          if (in_commit && o[8] && !e[8]) o[8] = 1'b0;
+          if (o !== e) begin
+            n_mem_err++;
+            kmap_log::error($sformatf("stage %0d cycle %0d memory enables %03h, model %03h", s, x, obs_en[s][k], e));
+          end
+        end
+      end
+      for (int s = 0; s < 8; s++) exp_en[s][k] = '0;
+    endfunction
+  endclass
+
+  class kmap_driver;
+    kmap_axil_master bus;
+    kmap_scoreboard sb;
+    virtual kmap_axil_if vif;
+    kmap_prog shadow;
+    kmap_prog active;
+
+    // exact table contents as placed by this driver
+    bit tocc[8][4][512];
+    bit [127:0] tkey[8][4][512];
+    bit [182:0] tword[8][4][512];
+    int n_moves = 0;
+    int n_insert_fail = 0;
+
+    function new(kmap_axil_master b, kmap_scoreboard s);
+      bus = b;
+      sb = s;
+      vif = b.vif;
+      reset_state();
+    endfunction
+
+    function void reset_state();
+      shadow = new();
+      active = new();
+      for (int s = 0; s < 8; s++)
+        for (int w = 0; w < 4; w++)
+          for (int i = 0; i < 512; i++) tocc[s][w][i] = 0;
+    endfunction
+
+    function bit volatile_addr(int addr);
+      int a = addr & 16'hFFFF;
+      if (a == REG_STATUS || a == REG_ERR_SBE || a == REG_ERR_DBE || a == REG_ERR_LOG) return 1;
+      if (a == REG_IRQ_STATUS || a == REG_PKT_IN || a == REG_PKT_OUT || a == REG_PKT_DROP) return 1;
+      if (a >= RGN_PRS && a[11] && sb.flip_pending) return 1;
+      return 0;
+    endfunction
+
+    task wr(input int addr, input int data, input int expect_resp = -1);
+      int exp = km_axil_write(addr, data);
+      int resp;
+      bus.write_bus(addr, data, resp);
+      if (resp != exp)
+        kmap_log::error($sformatf("write %04h <= %08h response %0d, model %0d", addr, data, resp, exp));
+      if (expect_resp >= 0 && resp != expect_resp)
+        kmap_log::error($sformatf("write %04h <= %08h response %0d, expected %0d", addr, data, resp, expect_resp));
+    endtask
+
+    // a write whose response is checked later, so that writes can follow each other
+    task wr_post(input int addr, input int data, input int expect_resp = -1);
+      bus.write_post(addr, data, km_axil_write(addr, data), expect_resp);
+    endtask
+
+    // a write that the model cannot judge, because it depends on timing
+    task wr_nomodel(input int addr, input int data, input int expect_resp);
+      int resp;
+      bus.write_bus(addr, data, resp);
+      if (expect_resp >= 0 && resp != expect_resp)
+        kmap_log::error($sformatf("write %04h <= %08h response %0d, expected %0d", addr, data, resp, expect_resp));
+    endtask
+
+    task rd(input int addr, output int data, input bit full = 0);
+      int exp_data;
+      int exp = km_axil_read(addr, exp_data);
+      int resp;
+      bus.read_bus(addr, data, resp);
+      if (resp != exp) kmap_log::error($sformatf("read %04h response %0d, model %0d", addr, resp, exp));
+      if ((addr & 16'hFFFF) == REG_STATUS && sb.flip_pending) begin
+        data[ST_EPOCH] = 1'b0;
+        exp_data[ST_EPOCH] = 1'b0;
+      end
+      if ((full || !volatile_addr(addr)) && data != exp_data)
+        kmap_log::error($sformatf("read %04h = %08h, model %08h", addr, data, exp_data));
+    endtask
+
+    task status(output int st);
+      rd(REG_STATUS, st);
+    endtask
+
+    task wait_sweep();
+      int st;
+      do status(st); while (!st[ST_SWEEP_DONE]);
+      km_set_sweep_done(1);
+    endtask
+
+    task wait_cmd(output int st);
+      do status(st); while (st[ST_CMD_BUSY]);
+    endtask
+
+    task cmd(input int tgt, input int op, input int view, input int stage, input int unit, input int index,
+             input bit [767:0] data, input int n_words, output bit [767:0] rdata, output int st);
+      int word;
+      int v;
+      rdata = '0;
+      if (op == OP_WRITE || op == OP_WRITE_RAW)
+        for (int w = 0; w < n_words; w++) wr(REG_STAGING + 4 * w, data[32*w+:32]);
+      word = tgt | (op << CMD_OP_LO) | (view << CMD_VIEW) | (stage << CMD_STAGE_LO) | (unit << CMD_UNIT_LO) |
+             (index << CMD_INDEX_LO);
+      wr(REG_CMD, word, RESP_OKAY);
+      wait_cmd(st);
+      if (!st[ST_CMD_DONE] || st[ST_CMD_REFUSED])
+        kmap_log::error($sformatf("command %08h ended with status %08h", word, st));
+      if (op == OP_READ || op == OP_READ_RAW)
+        for (int w = 0; w < n_words; w++) begin
+          rd(REG_RDATA + 4 * w, v);
+          rdata[32*w+:32] = v;
+        end
+      wr(REG_STATUS, (1 << ST_CMD_DONE) | (1 << ST_CMD_SBE) | (1 << ST_CMD_DBE));
+    endtask
+
+    // a command without waiting for it, one write every two cycles
+    task cmd_fast(input int tgt, input int op, input int stage, input int unit, input int index,
+                  input bit [767:0] data, input int n_words);
+      for (int w = 0; w < n_words; w++) wr_post(REG_STAGING + 4 * w, data[32*w+:32]);
+      wr_post(REG_CMD, tgt | (op << CMD_OP_LO) | (stage << CMD_STAGE_LO) | (unit << CMD_UNIT_LO) |
+              (index << CMD_INDEX_LO), RESP_OKAY);
+    endtask
+
+    task mem_write(int s, int u, int index, bit [182:0] word);
+      bit [767:0] r;
+      int st;
+      cmd(TGT_MEM, OP_WRITE, 0, s, u, index, {585'h0, word}, 6, r, st);
+    endtask
+
+    task mem_read(int s, int u, int index, bit raw, output bit [191:0] word, output int st);
+      bit [767:0] r;
+      cmd(TGT_MEM, raw ? OP_READ_RAW : OP_READ, 0, s, u, index, '0, 6, r, st);
+      word = r[191:0];
+    endtask
+
+    task mem_write_raw(int s, int u, int index, bit [191:0] word);
+      bit [767:0] r;
+      int st;
+      cmd(TGT_MEM, OP_WRITE_RAW, 0, s, u, index, {576'h0, word}, 6, r, st);
+    endtask
+
+    task instr_read(int s, int index, bit view, bit raw, output bit [522:0] word, output int st);
+      bit [767:0] r;
+      cmd(TGT_INSTR, raw ? OP_READ_RAW : OP_READ, view, s, 0, index, '0, 17, r, st);
+      word = r[522:0];
+    endtask
+
+    task instr_write_raw(int s, int index, bit [522:0] word);
+      bit [767:0] r;
+      int st;
+      cmd(TGT_INSTR, OP_WRITE_RAW, 0, s, 0, index, {245'h0, word}, 17, r, st);
+    endtask
+
+    // write into the shadow whatever differs from it
+    task load(kmap_prog p);
+      int unsigned a0[$];
+      int unsigned d0[$];
+      int unsigned a1[$];
+      int unsigned d1[$];
+      bit [767:0] r;
+      int st;
+      p.regs(a1, d1);
+      shadow.regs(a0, d0);
+      foreach (a1[i]) if (d1[i] != d0[i]) wr(a1[i], d1[i], RESP_OKAY);
+      for (int s = 0; s < N_PSTEP; s++)
+        for (int e = 0; e < N_PENT; e++)
+          if (p.parser_staging(s, e) != shadow.parser_staging(s, e))
+            cmd(TGT_PARSER, OP_WRITE, 0, 0, s, e, p.parser_staging(s, e), 5, r, st);
+      for (int s = 0; s < N_STAGE; s++)
+        for (int i = 0; i < N_INSTR; i++)
+          if (p.instr[s][i] != shadow.instr[s][i])
+            cmd(TGT_INSTR, OP_WRITE, 0, s, 0, i, {256'h0, p.instr[s][i]}, 16, r, st);
+      shadow = p.clone();
+    endtask
+
+    task commit_start();
+      wr(REG_COMMIT, 1, RESP_OKAY);
+      sb.flip_pending = 1;
+      sb.commit_cycle = bus.last_aw_cycle;
+      sb.commit_lo = bus.last_aw_cycle;
+      sb.commit_open = 1;
+    endtask
+
+    task commit_wait();
+      int st;
+      do status(st); while (st[ST_COMMIT_BUSY]);
+      if (sb.flip_pending) begin
+        km_commit_flip();
+        sb.flip_pending = 0;
+      end
+      km_commit_done();
+      sb.commit_open = 0;
+      sb.commit_hi = vif.cycle;
+      active = shadow.clone();
+    endtask
+
+    task commit();
+      commit_start();
+      commit_wait();
+    endtask
+
+    task install_program(kmap_prog p);
+      load(p);
+      commit();
+    endtask
+
+    function void entry_slots(int s, bit [127:0] key, output int idx[4]);
+      active.way_index(s, key, idx);
+    endfunction
+
+    // place one exact entry, moving one resident entry if every way is taken
+    task insert(input int s, input bit [127:0] key, input int instr, input int ad_ptr, output bit ok,
+                input bit fast = 0);
+      int idx[4];
+      int vidx[4];
+      int unit[4];
+      int n_way = 0;
+      bit [182:0] word = entry_word(key, active.key_bytes(s), ad_ptr, instr);
+      ok = 0;
+      for (int w = 0; w < 4; w++) begin
+        unit[w] = active.way_unit(s, w);
+        if (unit[w] >= 0) n_way = w + 1;
+      end
+      entry_slots(s, key, idx);
+      for (int w = 0; w < n_way; w++)
+        if (tocc[s][w][idx[w]] && tkey[s][w][idx[w]] == key) begin
+          place(s, w, unit[w], idx[w], key, word, fast);
+          ok = 1;
+          return;
+        end
+      for (int w = 0; w < n_way; w++)
+        if (!tocc[s][w][idx[w]]) begin
+          place(s, w, unit[w], idx[w], key, word, fast);
+          ok = 1;
+          return;
+        end
+      if (fast) return;
+      for (int w = 0; w < n_way; w++) begin
+        entry_slots(s, tkey[s][w][idx[w]], vidx);
+        for (int w2 = 0; w2 < n_way; w2++)
+          if (w2 != w && !tocc[s][w2][vidx[w2]]) begin
+            // new copy first, so the resident entry always hits somewhere
+            place(s, w2, unit[w2], vidx[w2], tkey[s][w][idx[w]], tword[s][w][idx[w]], 0);
+            place(s, w, unit[w], idx[w], key, word, 0);
+            n_moves++;
+            ok = 1;
+            return;
+          end
+      end
+      n_insert_fail++;
+    endtask
+
+    task place(int s, int w, int u, int index, bit [127:0] key, bit [182:0] word, bit fast);
+      if (fast) cmd_fast(TGT_MEM, OP_WRITE, s, u, index, {585'h0, word}, 6);
+      else mem_write(s, u, index, word);
+      tocc[s][w][index] = 1;
+      tkey[s][w][index] = key;
+      tword[s][w][index] = word;
+    endtask
+
+    // move a resident entry to another of its ways, copy first, then clear the old slot
+    task move(input int s, input bit [127:0] key, output bit ok);
+      int idx[4];
+      int from = -1;
+      int w2;
+      entry_slots(s, key, idx);
+      ok = 0;
+      for (int w = 0; w < 4; w++) if (active.way_unit(s, w) >= 0 && tocc[s][w][idx[w]] && tkey[s][w][idx[w]] == key) from = w;
+      if (from < 0) return;
+      for (int k = 1; k < 4; k++) begin
+        w2 = (from + k) % 4;
+        if (active.way_unit(s, w2) >= 0 && !tocc[s][w2][idx[w2]]) begin
+          place(s, w2, active.way_unit(s, w2), idx[w2], key, tword[s][from][idx[from]], 0);
+          mem_write(s, active.way_unit(s, from), idx[from], '0);
+          tocc[s][from][idx[from]] = 0;
+          n_moves++;
+          ok = 1;
+          return;
+        end
+      end
+    endtask
+
+    function bit find(int s, bit [127:0] key, output int way, output int unit, output int index);
+      int idx[4];
+      entry_slots(s, key, idx);
+      for (int w = 0; w < 4; w++)
+        if (active.way_unit(s, w) >= 0 && tocc[s][w][idx[w]] && tkey[s][w][idx[w]] == key) begin
+          way = w;
+          unit = active.way_unit(s, w);
+          index = idx[w];
+          return 1;
+        end
+      return 0;
+    endfunction
+
+    // compare the volatile registers with the model once the block is quiet
+    task sync_check();
+      int v;
+      rd(REG_STATUS, v, 1);
+      rd(REG_ERR_SBE, v, 1);
+      rd(REG_ERR_DBE, v, 1);
+      rd(REG_ERR_LOG, v, 1);
+      rd(REG_IRQ_STATUS, v, 1);
+      rd(REG_PKT_IN, v, 1);
+      rd(REG_PKT_OUT, v, 1);
+      rd(REG_PKT_DROP, v, 1);
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,894 @@
+kmap_frame sent[$];
+
+task automatic send_tracked(kmap_frame f);
+  sent.push_back(f);
+  send(f);
+endtask
+
+function automatic kmap_frame flow_frame(bit [47:0] mac, int id);
+  kmap_frame f = make_frame(mac, 48'h0200_0000_ee01, 0, 0, 0, 16'h0806, 0, 0, 0, 0, 0, 5, 28);
+  f.port = 5;
+  f.tag = id + 1;
+  ts_now += 1000;
+  f.ts = ts_now;
+  return f;
+endfunction
+
+function automatic bit [127:0] mac_key(kmap_prog p, int s, bit [47:0] mac);
+  bit [7:0] phv[PHV_BYTES];
+  foreach (phv[i]) phv[i] = 0;
+  set_cont(phv, cont_w(0), mac[47:16]);
+  set_cont(phv, cont_h(0), mac[15:0]);
+  return key_of(p.xlane[s], phv);
+endfunction
+
+task automatic t_smoke();
+  int v;
+  start();
+  drv.rd(REG_ID, v);
+  check(v == KMAP_ID, $sformatf("ID %08h", v));
+  drv.rd(REG_VERSION, v);
+  check(v == KMAP_VERSION, $sformatf("VERSION %08h", v));
+  drv.rd(REG_STATUS, v, 1);
+  check(v[ST_SWEEP_DONE] && !v[ST_COMMIT_BUSY] && !v[ST_CMD_BUSY], $sformatf("STATUS %08h after the sweep", v));
+  sb.keep_records = 1;
+  for (int i = 0; i < 40; i++) send(zonal_random());
+  drain();
+  check(sb.outs.size() == 40, $sformatf("%0d of 40 headers out", sb.outs.size()));
+  foreach (sb.outs[i])
+    check(sb.outs[i].desc[DSC_DROP] && sb.outs[i].desc[DSC_REASON_LO+:8] == RSN_NOMATCH && sb.outs[i].len == 0,
+          $sformatf("header %0d descriptor %032h under the reset program", i, sb.outs[i].desc));
+endtask
+
+task automatic t_regs();
+  int unsigned addr[$];
+  int unsigned data[$];
+  int v;
+  int unsigned t0;
+  int unsigned b;
+  int unmapped[10] = '{16'h0014, 16'h0024, 16'h00A0, 16'h0120, 16'h020C, 16'h0230, 16'h3000, 16'h3804, 16'hC000,
+                       16'hF000};
+  start();
+
+  // one write every two cycles
+  for (int c = 0; c < N_CONT; c++) begin
+    addr.push_back(RGN_PRS + PRS_FMAP + 4 * c);
+    data.push_back($urandom());
+  end
+  for (int s = 0; s < N_STAGE; s++) begin
+    b = RGN_STAGE0 + RGN_STAGE_STRIDE * s;
+    addr.push_back(b + SEQ_GW0_MASK);
+    data.push_back($urandom());
+    addr.push_back(b + SEQ_GW1_CONST);
+    data.push_back($urandom());
+    addr.push_back(b + KX_SEED0);
+    data.push_back($urandom());
+    for (int w = 0; w < 4; w++) begin
+      addr.push_back(b + SEQ_DEF_AD + 4 * w);
+      data.push_back($urandom());
+    end
+    for (int i = 0; i < N_INSTR; i += 5) begin
+      addr.push_back(b + ACT_CTL + 4 * i);
+      data.push_back($urandom());
+    end
+  end
+  for (int w = 0; w < N_STAGING; w++) begin
+    addr.push_back(REG_STAGING + 4 * w);
+    data.push_back($urandom());
+  end
+  t0 = axil_if.cycle;
+  foreach (addr[i]) drv.wr_post(addr[i], data[i], RESP_OKAY);
+  bus.drain_posted();
+  check(axil_if.cycle - t0 <= 2 * addr.size() + 8,
+        $sformatf("%0d writes took %0d cycles, the last one accepted %0d cycles and answered %0d cycles after valid",
+                  addr.size(), axil_if.cycle - t0, bus.last_aw_cycle - bus.last_start, bus.last_b_cycle - bus.last_start));
+
+  // read back both views, the model judges masked fields
+  foreach (addr[i]) begin
+    drv.rd(addr[i], v);
+    if (addr[i] < RGN_PRS || addr[i] >= RGN_STAGE0 && ((addr[i] & 12'hFFF) == SEQ_GW0_MASK || (addr[i] & 12'hFFF) == SEQ_GW1_CONST ||
+        (addr[i] & 12'hFFF) == KX_SEED0 || ((addr[i] & 12'hFFF) >= SEQ_DEF_AD && (addr[i] & 12'hFFF) < SEQ_DEF_AD + 16)))
+      check(v == data[i], $sformatf("read %04h = %08h, written %08h", addr[i], v, data[i]));
+    if (addr[i] >= RGN_PRS) begin
+      drv.rd(addr[i] | VIEW_ACTIVE, v);
+      check(v == 0, $sformatf("active view %04h = %08h before any commit", addr[i] | VIEW_ACTIVE, v));
+    end
+  end
+  for (int s = 0; s < N_STAGE; s++) begin
+    drv.rd(RGN_STAGE0 + RGN_STAGE_STRIDE * s + VIEW_ACTIVE + SEQ_CTRL, v);
+    check(v == 1, $sformatf("stage %0d SEQ_CTRL %08h after reset", s, v));
+  end
+
+  // unmapped, read-only and active view addresses
+  foreach (unmapped[i]) begin
+    int resp;
+    int exp_data;
+    void'(km_axil_read(unmapped[i], exp_data));
+    bus.read_bus(unmapped[i], v, resp);
+    check(resp == RESP_SLVERR && v == 0, $sformatf("unmapped read %04h = %08h response %0d", unmapped[i], v, resp));
+    drv.wr(unmapped[i], 32'h5A5A_5A5A, RESP_SLVERR);
+  end
+  drv.wr(REG_ID, 0, RESP_SLVERR);
+  drv.wr(REG_VERSION, 0, RESP_SLVERR);
+  drv.wr(REG_RDATA, 0, RESP_SLVERR);
+  drv.wr(REG_PKT_IN, 0, RESP_SLVERR);
+  drv.wr(RGN_PRS + VIEW_ACTIVE + PRS_START, 1, RESP_SLVERR);
+  drv.wr(RGN_DEP + VIEW_ACTIVE + DEP_CTRL, 1, RESP_SLVERR);
+  drv.wr(RGN_STAGE0 + 3 * RGN_STAGE_STRIDE + VIEW_ACTIVE + SEQ_CTRL, 0, RESP_SLVERR);
+  drv.rd(REG_ID, v);
+  check(v == KMAP_ID, "ID changed by a write");
+
+  // registers of units that are not built read as zero
+  drv.rd(RGN_STAGE0 + KX_TLANE, v);
+  check(v == 0, $sformatf("KX_TLANE reads %08h", v));
+
+  // refusals while a commit is busy
+  drv.wr(REG_IRQ_ENABLE, 32'h1F, RESP_OKAY);
+  drv.rd(REG_IRQ_ENABLE, v);
+  check(v == 32'h1F, $sformatf("IRQ_ENABLE %08h", v));
+  drv.commit_start();
+  drv.wr(REG_COMMIT, 1, RESP_SLVERR);
+  drv.wr(RGN_PRS + PRS_PACE, 32'h0101, RESP_SLVERR);
+  drv.wr(REG_CMD, TGT_MEM | (OP_READ << CMD_OP_LO), RESP_SLVERR);
+  drv.rd(REG_STATUS, v, 1);
+  check(v[ST_COMMIT_BUSY] && v[ST_COMMIT_REFUSED] && v[ST_WRITE_REFUSED] && v[ST_CMD_REFUSED],
+        $sformatf("STATUS %08h after three refusals", v));
+  drv.commit_wait();
+  drv.shadow = drv.active;
+  drv.rd(REG_IRQ_STATUS, v, 1);
+  check(v[IRQ_COMMIT] && v[IRQ_REFUSED], $sformatf("IRQ_STATUS %08h after a commit with refusals", v));
+  @(negedge clk);
+  check(axil_if.irq == 1'b1, "irq low with enabled status bits");
+  drv.wr(REG_STATUS, (1 << ST_COMMIT_REFUSED) | (1 << ST_WRITE_REFUSED) | (1 << ST_CMD_REFUSED), RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
+  drv.rd(REG_STATUS, v, 1);
+  check(v[9:4] == 0, $sformatf("STATUS %08h after clearing", v));
+  drv.rd(REG_IRQ_STATUS, v, 1);
+  check(v == 0, $sformatf("IRQ_STATUS %08h after clearing", v));
+  @(negedge clk);
+  check(axil_if.irq == 1'b0, "irq high with no status bit");
+
+  // the committed values now read through the active view
+  foreach (addr[i])
+    if (addr[i] >= RGN_PRS) begin
+      drv.rd(addr[i] | VIEW_ACTIVE, v);
+      drv.rd(addr[i], v);
+    end
+endtask
+
+// zonal frames from the generated pcap, or built here without it
+task automatic t_zonal();
+  string in_pcap;
+  string in_side;
+  string exp_side;
+  string exp_pcap;
+  int h;
+  int hs;
+  int n;
+  int len;
+  longint ts;
+  longint v0;
+  longint v1;
+  longint v2;
+  longint v3;
+  byte unsigned frame_buf[KP_MAX_FRAME];
+  kmap_frame f;
+  kmap_out r;
+  int n_drop = 0;
+  int n_push = 0;
+  int n_route = 0;
+  int n_acl = 0;
+
+  start();
+  drv.install_program(zonal_prog());
+  zonal_install();
+  sb.keep_records = 1;
+
+  if (!$value$plusargs("pcap=%s", in_pcap)) in_pcap = "";
+  h = (in_pcap != "") ? kp_open_read(in_pcap) : -1;
+  if (h >= 0) begin
+    in_side = {in_pcap.substr(0, in_pcap.len() - 6), ".txt"};
+    hs = kp_side_open(in_side);
+    check(hs >= 0, {"no sidecar ", in_side});
+    while (kp_read(h, frame_buf, KP_MAX_FRAME, len, ts) == 1) begin
+      f = new();
+      for (int i = 0; i < len && i < KP_MAX_FRAME; i++) f.data.push_back(frame_buf[i]);
+      if (hs >= 0 && kp_side_read(hs, v0, v1, v2, v3) >= 2) begin
+        f.port = v0;
+        f.ts = v1;
+      end else f.ts = ts;
+      send_tracked(f);
+    end
+    kp_close(h);
+    if (hs >= 0) kp_close(hs);
+    $display("zonal: %0d frames from %s", sent.size(), in_pcap);
+  end else begin
+    for (int i = 0; i < 300; i++) send_tracked(zonal_random());
+    $display("zonal: %0d frames built in the testbench", sent.size());
+  end
+  drain();
+
+  // descriptors against the generator's own expectation
+  if ($value$plusargs("expect=%s", exp_side)) begin
+    hs = kp_side_open(exp_side);
+    check(hs >= 0, {"no expectation file ", exp_side});
+    foreach (sb.outs[i]) begin
+      if (hs < 0 || kp_side_read(hs, v0, v1, v2, v3) < 4) break;
+      r = sb.outs[i];
+      check(r.desc[DSC_DROP] == v0[0] && r.desc[DSC_REASON_LO+:8] == v1[7:0] &&
+            r.desc[DSC_PORTMAP_LO+:16] == v2[15:0] && r.desc[DSC_QUEUE_LO+:4] == v3[3:0],
+            $sformatf("frame %0d descriptor %032h, generator expects drop %0d reason %02h portmap %04h queue %0d",
+                      i, r.desc, v0, v1, v2, v3));
+    end
+    if (hs >= 0) kp_close(hs);
+  end
+
+  // rebuilt frames, edited header and the payload from the parse end on
+  h = kp_open_write("build/test/zonal_out.pcap");
+  check(h >= 0, "cannot write build/test/zonal_out.pcap");
+  if ($value$plusargs("expect_pcap=%s", exp_pcap)) hs = kp_open_read(exp_pcap);
+  else hs = -1;
+  foreach (sb.outs[i]) begin
+    r = sb.outs[i];
+    f = sent[r.index];
+    if (r.desc[DSC_DROP]) begin
+      n_drop++;
+      if (r.desc[DSC_REASON_LO+:8] == ACL_REASON) n_acl++;
+      continue;
+    end
+    if (r.desc[DSC_DELTA_LO+:9] == 9'd4) n_push++;
+    if (r.desc[DSC_PORTMAP_LO+:16] != 16'h03FF) n_route++;
+    n = 0;
+    for (int k = 0; k < r.len; k++) frame_buf[n++] = r.bytes[k];
+    for (int k = r.desc[DSC_PEND_LO+:8]; k < f.data.size() && n < KP_MAX_FRAME; k++) frame_buf[n++] = f.data[k];
+    if (h >= 0) kp_write(h, frame_buf, n, f.ts);
+    if (hs >= 0) begin
+      byte unsigned want[KP_MAX_FRAME];
+      if (kp_read(hs, want, KP_MAX_FRAME, len, ts) != 1) check(0, $sformatf("expected pcap ends before frame %0d", i));
+      else begin
+        bit same = (len == n);
+        for (int k = 0; k < n && same; k++) if (want[k] != frame_buf[k]) same = 0;
+        check(same, $sformatf("frame %0d differs from the generator's expected frame", r.index));
+      end
+    end
+  end
+  if (h >= 0) kp_close(h);
+  if (hs >= 0) kp_close(hs);
+  $display("zonal: %0d dropped (%0d by ACL), %0d grew by a tag, %0d with a portmap", n_drop, n_acl, n_push, n_route);
+  check(n_acl > 0 && n_push > 0 && n_route > 0, "zonal traffic did not reach every table");
+endtask
+
+// arithmetic program: random slots covering every opcode, width and operand kind
+function automatic bit [23:0] alu_slot(int n);
+  int opc = n % 16;
+  int width = (n / 16) % 3;
+  int kind = (n / 48) % 4;
+  int dst;
+  int b;
+  case (width)
+    0: dst = cont_b($urandom_range(31));
+    1: dst = cont_h($urandom_range(31));
+    default: dst = cont_w($urandom_range(20));
+  endcase
+  b = (kind == KIND_AD) ? $urandom_range(17) : $urandom_range(31);
+  if ($urandom_range(19) == 0) return {1'b0, alu_any(opc, dst, kind, b)};
+  if ($urandom_range(29) == 0) dst = 96 + $urandom_range(31);
+  return op(dst, opc, $urandom_range(31), kind, b);
+endfunction
+
+function automatic bit [22:0] alu_any(int opc, int dst, int kind, int b);
+  bit [23:0] o = op(dst, opc, $urandom_range(31), kind, b);
+  return o[22:0];
+endfunction
+
+function automatic bit [511:0] alu_instr(int base);
+  bit [511:0] w = '0;
+  bit [31:0] c;
+  for (int k = 0; k < N_OPSLOT; k++) w[24*k+:24] = alu_slot(base + k);
+  for (int n = 0; n < 2; n++) begin
+    case ($urandom_range(3))
+      0: c = $urandom_range(40);
+      1: c = 32'hFFFF_FFFF - $urandom_range(3);
+      default: c = $urandom();
+    endcase
+    w[INS_CONST0_LO+32*n+:32] = c;
+  end
+  if ($urandom_range(2) == 0) w[INS_HVSET_LO+:32] = $urandom_range(31) & 32'h1C;
+  if ($urandom_range(3) == 0) w[INS_HVCLR_LO+:32] = $urandom_range(31);
+  return w;
+endfunction
+
+function automatic kmap_prog alu_prog(int round);
+  kmap_prog p = new();
+  int n = round * 4096;
+  p.prs_start = 1;
+  p.prs_pace = 84 | (96 << 8);
+  p.hlen[0] = 64;
+  p.hlen[1] = 32;
+  p.hlen[2] = 16;
+  p.hlen[3] = 60;
+  p.hlen[4] = 8;
+  p.parser_entry(0, 1, 0, 0, parser_result(2, 0, 1, 0, 0));
+  p.parser_entry(1, 2, 0, 0, parser_result(0, 1, 1, 1, 0));
+  for (int k = 0; k < 32; k++) p.fmap[cont_b(k)] = fmap_entry(0, k);
+  for (int k = 0; k < 16; k++) p.fmap[cont_h(k)] = fmap_entry(0, 32 + 2 * k);
+  for (int k = 16; k < 24; k++) p.fmap[cont_h(k)] = fmap_entry(2, 2 * (k - 16));
+  for (int k = 24; k < 32; k++) p.fmap[cont_h(k)] = fmap_entry(3, 2 * (k - 24));
+  for (int k = 0; k < 8; k++) p.fmap[cont_w(k)] = fmap_entry(1, 4 * k);
+  for (int k = 8; k < 19; k++) p.fmap[cont_w(k)] = fmap_entry(3, 16 + 4 * (k - 8));
+  p.fmap[cont_w(19)] = fmap_entry(4, 0);
+  p.fmap[cont_w(20)] = fmap_entry(4, 4);
+  p.fmap[cont_w(21)] = fmap_entry(0, MDB_TS, 1);
+  p.fmap[cont_w(22)] = fmap_entry(0, MDB_TS + 4, 1);
+  p.fmap[cont_w(23)] = fmap_entry(0, MDB_PORT, 1);
+  p.dep_order[0] = 8'h80;
+  p.dep_order[1] = 8'h82;
+  p.dep_order[2] = 8'h81;
+  p.dep_order[3] = 8'h84;
+  p.dep_order[4] = 8'h83;
+  p.dsc[0] = 32'h80 | 5;
+  p.dsc[1] = 32'h80 | 6;
+  p.dsc[2] = 32'h80 | 7;
+  p.dsc[3] = 32'h80 | 30;
+  p.dsc[4] = 32'h80 | 9;
+  for (int s = 0; s < N_STAGE; s++) begin
+    p.seq_ctrl[s] = (s % 2) ? (1 << SEQC_XEN) : 0;
+    p.gw_mode[s] = 1 << 2;
+    p.hash_sel[s][0] = s % 4;
+    p.hash_sel[s][1] = (s + 1) % 4;
+    p.seed[s][0] = $urandom();
+    p.seed[s][1] = $urandom();
+    for (int j = 0; j < 16; j++) p.xlane[s][j] = (j == 0) ? 8'd0 : LANE_ZERO;
+    p.em_ctrl[s] = 1;
+    p.roles[s] = 32'h0055_4321;
+    p.def_instr[s] = alu_instr(n + 16 * s);
+    p.def_ad[s] = {$urandom(), $urandom(), $urandom(), $urandom()};
+    for (int i = 0; i < N_INSTR; i++) begin
+      p.instr[s][i] = alu_instr(n + 16 * (8 + 32 * s + i));
+      p.act_ctl[s][i] = ((i % 4) != 3) ? (1 << CTL_AD_EN) : 0;
+      if (i % 8 == 5) p.act_ctl[s][i] |= (s + 2) & 15;
+    end
+  end
+
+  // gateways that skip or choose a table
+  p.gw_mode[3] = GWM_C0 | (1 << 2) | (1 << 6) | (4 << 8);
+  p.gw_sel[3][0] = cont_b(1) | (GW_LT << 8);
+  p.gw_mask[3][0] = 32'hFF;
+  p.gw_const[3][0] = 200;
+  p.gw_mode[5] = GWM_AND | (1 << 2) | (0 << 4);
+  p.gw_sel[5][0] = cont_h(2) | (GW_NE << 8);
+  p.gw_mask[5][0] = 32'h0F;
+  p.gw_const[5][0] = 32'h3;
+  p.gw_sel[5][1] = cont_w(1) | (GW_GE << 8);
+  p.gw_mask[5][1] = 32'hFFFF_FFFF;
+  p.gw_const[5][1] = 32'h1000_0000;
+  return p;
+endfunction
+
+task automatic t_alu();
+  kmap_prog p;
+  kmap_frame f;
+  start();
+  for (int round = 0; round < 2; round++) begin
+    p = alu_prog(round);
+    drv.install_program(p);
+    for (int s = 1; s < N_STAGE; s += 2) begin
+      if (round == 0)
+        for (int k = 0; k < 64; k++) begin
+          drv.mem_write(s, 4, k, {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
+          drv.mem_write(s, 5, k, {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
+        end
+      for (int v = 0; v < 128; v++) add_entry(s, {120'h0, v[7:0]}, (v + round) % 32, (v % 2) * 512 + (v % 64));
+    end
+    for (int i = 0; i < 250; i++) begin
+      f = new();
+      repeat ($urandom_range(140, 96)) f.data.push_back($urandom_range(255));
+      if ($urandom_range(9) != 0) f.data[30] = 0;
+      f.port = $urandom_range(15);
+      f.ts = {$urandom(), $urandom()};
+      send(f);
+    end
+    drain();
+  end
+endtask
+
+task automatic t_random();
+  kmap_frame f;
+  bit ok;
+  start();
+  drv.install_program(zonal_prog());
+  zonal_install();
+  src.idle_pct = 30;
+  sink.ready_pct = 70;
+  fork
+    begin
+      for (int i = 0; i < 1500; i++) begin
+        f = zonal_random(150);
+        if (f.window() > 64 && $urandom_range(19) == 0) f.beat_gap = $urandom_range(3, 1);
+        if ($urandom_range(19) == 0) f.win = 192;
+        send(f);
+        if (i % 300 == 150) begin
+          sink.low_from = axil_if.cycle + 20;
+          sink.low_to = axil_if.cycle + 20 + $urandom_range(400, 50);
+        end
+        if (src.q.size() > 20) wait_cycles(20);
+      end
+    end
+    begin
+      for (int i = 0; i < 40; i++) begin
+        drv.mem_write(1, 4, 100 + i, {167'h0, 16'h0040 | i[15:0]});
+        drv.insert(1, l2_key(drv.active, {16'h0600, $urandom()}, 0), 0, 100 + i, ok);
+        wait_cycles($urandom_range(200));
+      end
+    end
+  join
+endtask
+
+function automatic kmap_prog latency_prog();
+  kmap_prog p = new();
+  p.prs_start = 1;
+  p.prs_pace = 40 | (120 << 8);
+  p.hlen[0] = 20;
+  p.hlen[1] = 60;
+  p.hlen[2] = 100;
+  p.hlen[3] = 120;
+  p.hlen[5] = 40;
+  for (int h = 0; h < 4; h++) p.parser_entry(h, 1, h << 24, 32'hFF00_0000, parser_result(0, h, 1, 1, 0));
+  p.parser_entry(4, 1, 0, 0, parser_result(0, 0, 1, 1, 0));
+  for (int k = 0; k < 32; k++) p.fmap[cont_w(k)] = fmap_entry(k % 4, 4 * (k / 4));
+  p.fmap[cont_b(0)] = fmap_entry(0, MDB_PORT, 1);
+  for (int j = 0; j < 4; j++) p.dep_order[j] = 8'h80 | j[7:0];
+  p.dep_order[4] = 8'h85;
+  p.seq_ctrl[0] = 0;
+  p.gw_mode[0] = GWM_C0 | (1 << 6) | (15 << 8);
+  p.gw_sel[0][0] = cont_b(0) | (GW_LT << 8);
+  p.gw_mask[0][0] = 32'hFF;
+  p.gw_const[0][0] = 4;
+  p.def_instr[0][INS_HVSET_LO+:32] = 1 << 5;
+  return p;
+endfunction
+
+task automatic t_latency();
+  kmap_frame f;
+  int beats[4] = '{0, 0, 0, 0};
+  int nb;
+  start();
+  drv.install_program(latency_prog());
+  sb.keep_records = 1;
+  for (int i = 0; i < 400; i++) begin
+    f = new();
+    repeat ($urandom_range(2) ? $urandom_range(200, 128) : $urandom_range(88, 60)) f.data.push_back($urandom_range(255));
+    f.data[0] = $urandom_range(4);
+    f.port = $urandom_range(7);
+    f.ts = i;
+    send(f);
+  end
+  drain();
+  foreach (sb.outs[i]) begin
+    nb = (sb.outs[i].len + 63) / 64;
+    beats[nb]++;
+  end
+  $display("latency: outputs of 1, 2 and 3 beats: %0d %0d %0d", beats[1], beats[2], beats[3]);
+  check(beats[1] > 0 && beats[2] > 0 && beats[3] > 0, "latency test missed an output size");
+  check(sb.n_lat_exact == sb.n_out && sb.n_out == 400, $sformatf("%0d of %0d latencies checked", sb.n_lat_exact,
+                                                                  sb.n_out));
+endtask
+
+task automatic t_gap();
+  kmap_frame f;
+  int n_gap = 0;
+  start();
+  drv.install_program(zonal_prog());
+  zonal_install();
+  sb.keep_records = 1;
+  for (int i = 0; i < 600; i++) begin
+    f = zonal_random(150);
+    if (f.window() > 64 && $urandom_range(3) == 0) begin
+      f.beat_gap = $urandom_range(3, 1);
+      f.tag = 1;
+      n_gap++;
+    end else if (f.data.size() > 128 && $urandom_range(4) == 0) f.win = 192;
+    send_tracked(f);
+  end
+  drain();
+  check(sb.n_gap == n_gap, $sformatf("%0d headers with a gap seen, %0d sent", sb.n_gap, n_gap));
+  foreach (sb.outs[i])
+    if (sent[sb.outs[i].index].tag == 1)
+      check(sb.outs[i].desc[DSC_DROP] && sb.outs[i].desc[DSC_REASON_LO+:8] == RSN_GAP,
+            $sformatf("header %0d with a gap left with %032h", sb.outs[i].index, sb.outs[i].desc));
+endtask
+
+task automatic t_reset();
+  int v;
+  int resp;
+  int unsigned released;
+  int unsigned first_acc;
+  kmap_frame f;
+  start();
+  for (int r = 0; r < 3; r++) begin
+    drv.install_program(zonal_prog());
+    zonal_install();
+    for (int i = 0; i < 300; i++) send(zonal_random(150));
+    wait_cycles($urandom_range(600, 150));
+
+    // asynchronous assertion in the middle of a cycle
+    #($urandom_range(9, 1));
+    rst_n = 1'b0;
+    src.flush();
+    sb.flush();
+    km_reset();
+    km_set_sweep_done(0);
+    drv.reset_state();
+    wait_cycles(4);
+    check(in_if.tready == 1'b0 && out_if.tvalid == 1'b0 && axil_if.irq == 1'b0, "outputs active in reset");
+
+    // a control access and a header in the first cycle after reset
+    f = zonal_random();
+    send(f);
+    rst_n = 1'b1;
+    released = axil_if.cycle;
+    bus.at_negedge();
+    first_acc = sb.n_in;
+    drv.rd(REG_ID, v);
+    check(v == KMAP_ID, $sformatf("ID %08h right after reset", v));
+    // no header may be taken while STATUS still reports the sweep
+    do begin
+      int unsigned asked = axil_if.cycle;
+      drv.rd(REG_STATUS, v, 0);
+      if (!v[ST_SWEEP_DONE])
+        check(sb.n_in == first_acc || sb.last_acc > asked, $sformatf("header taken in cycle %0d during the sweep",
+                                                                     sb.last_acc));
+    end while (!v[ST_SWEEP_DONE]);
+    km_set_sweep_done(1);
+    wait_cycles(10);
+    check(sb.n_in == first_acc + 1, "header not taken after the sweep");
+    drain();
+    drv.sync_check();
+  end
+  drv.install_program(zonal_prog());
+  zonal_install();
+  for (int i = 0; i < 200; i++) send(zonal_random(150));
+endtask
+
+task automatic t_commit();
+  kmap_prog p0;
+  kmap_prog p1;
+  kmap_prog p2;
+  kmap_prog p3;
+  int v;
+  int unsigned t_end;
+  hw_reset();
+
+  // commands are refused during the sweep
+  drv.wr(REG_CMD, TGT_MEM | (OP_READ << CMD_OP_LO), RESP_SLVERR);
+  drv.rd(REG_STATUS, v, 1);
+  check(v[ST_CMD_REFUSED] && !v[ST_SWEEP_DONE], $sformatf("STATUS %08h after a command during the sweep", v));
+  drv.wr(REG_STATUS, 1 << ST_CMD_REFUSED, RESP_OKAY);
+  drv.wait_sweep();
+
+  p0 = zonal_prog();
+  drv.install_program(p0);
+  zonal_install();
+  src.q.delete();
+  fork
+    while (!test_done && sb.n_in < 6000) begin
+      if (src.q.size() < 8) send(zonal_random());
+      @(negedge clk);
+    end
+  join_none
+  wait_cycles(300);
+
+  // a second commit, a shadow write and a command during the drain
+  drv.commit_start();
+  drv.wr(REG_COMMIT, 1, RESP_SLVERR);
+  drv.wr(RGN_STAGE0 + SEQ_DEF_AD, 32'h1234, RESP_SLVERR);
+  drv.wr(REG_CMD, TGT_MEM | (OP_READ << CMD_OP_LO), RESP_SLVERR);
+  drv.rd(REG_STATUS, v, 1);
+  check(v[ST_COMMIT_REFUSED] && v[ST_WRITE_REFUSED] && v[ST_CMD_REFUSED],
+        $sformatf("STATUS %08h after refusals in the drain", v));
+  drv.commit_wait();
+  drv.wr(REG_STATUS, 32'h3E0, RESP_OKAY);
+  check(sb.flip_index < 0 || sb.flip_gap == 2, $sformatf("flip without a role change left a gap of %0d cycles",
+                                                         sb.flip_gap));
+
+  // full traffic, stage 3 goes to bypass
+  p1 = p0.clone();
+  p1.seq_ctrl[3] = 1;
+  sb.flip_index = -1;
+  drv.install_program(p1);
+  check(sb.flip_index >= 0, "no header carried the new epoch");
+  check(sb.flip_gap == 2, $sformatf("bypass commit left a gap of %0d cycles at the flip", sb.flip_gap));
+
+  // way and action data swap units in stage 1
+  p2 = p1.clone();
+  p2.roles[1] = 32'h0001_4325;
+  sb.flip_index = -1;
+  drv.install_program(p2);
+  check(sb.flip_gap == 12, $sformatf("role change left a gap of %0d cycles at the flip", sb.flip_gap));
+
+  // two commits in a row, the first changes the parse graph, the second a stage register only
+  p3 = p2.clone();
+  p3.parser_entry(0, ST_ETH, 32'h8100_0000, 32'hFFFF_0000, parser_result(0, H_ETH, 1, 1, 0));
+  p3.roles[1] = p0.roles[1];
+  drv.install_program(p3);
+  p3 = p3.clone();
+  p3.def_ad[4] = 128'h5;
+  drv.install_program(p3);
+
+  // an indirect command under a long output hold
+  wait_cycles(50);
+  sink.low_from = axil_if.cycle + 4;
+  sink.low_to = axil_if.cycle + 704;
+  wait_cycles(80);
+  for (int w = 0; w < 6; w++) drv.wr(REG_STAGING + 4 * w, 32'h0101_0000 * w);
+  drv.wr(REG_CMD, TGT_MEM | (OP_WRITE << CMD_OP_LO) | (6 << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (9 << CMD_INDEX_LO),
+         RESP_OKAY);
+  t_end = axil_if.cycle + 400;
+  while (axil_if.cycle < t_end) begin
+    drv.rd(REG_STATUS, v, 0);
+    check(v[ST_CMD_BUSY], $sformatf("command finished in cycle %0d while the output was held", axil_if.cycle));
+    if (!v[ST_CMD_BUSY]) break;
+  end
+  drv.wait_cmd(v);
+  check(v[ST_CMD_DONE] && !v[ST_CMD_REFUSED], $sformatf("STATUS %08h after the held command", v));
+  drv.wr(REG_STATUS, 32'h3F0, RESP_OKAY);
+  while (sb.n_in < 6000) @(negedge clk);
+endtask
+
+task automatic t_cuckoo();
+  kmap_prog p;
+  bit [47:0] mac[$];
+  int installed[$];
+  bit ok;
+  int id;
+  int n_flow = 1300;
+  int n_check = 0;
+  kmap_out r;
+  start();
+  p = zonal_prog();
+  drv.install_program(p);
+  zonal_install();
+  sb.keep_records = 1;
+  for (int k = 0; k < 64; k++)
+    drv.mem_write(1, p.ad_unit(1, 0), ZN_AD_FLOW + k, {159'h0, 4'h0, k[3:0], 16'h1000 | k[15:0]});
+
+  // fill three fifths of the table while installed flows keep arriving
+  for (int i = 0; i < n_flow; i++) begin
+    mac.push_back({16'h0a00, $urandom()});
+    drv.insert(1, l2_key(p, mac[i], 0), 0, ZN_AD_FLOW + (i % 64), ok);
+    if (ok) installed.push_back(i);
+    if (i % 4 == 0 && installed.size() > 0)
+      for (int k = 0; k < 3; k++) begin
+        id = installed[$urandom_range(installed.size() - 1)];
+        send_tracked(flow_frame(mac[id], id));
+      end
+  end
+  $display("cuckoo: %0d of %0d flows placed, %0d moves, %0d failures", installed.size(), n_flow, drv.n_moves,
+           drv.n_insert_fail);
+  check(drv.n_moves > 0, "no entry was moved while filling the table");
+
+  // explicit moves while the moved flow arrives back to back
+  for (int j = 0; j < 40; j++) begin
+    id = installed[$urandom_range(installed.size() - 1)];
+    for (int k = 0; k < 40; k++) send_tracked(flow_frame(mac[id], id));
+    wait_cycles($urandom_range(20));
+    drv.move(1, l2_key(p, mac[id], 0), ok);
+    if (ok) drv.move(1, l2_key(p, mac[id], 0), ok);
+  end
+  drain();
+
+  foreach (sb.outs[i]) begin
+    r = sb.outs[i];
+    id = sent[r.index].tag - 1;
+    if (id < 0) continue;
+    n_check++;
+    check(r.desc[DSC_PORTMAP_LO+:16] == (16'h1000 | (id % 64)),
+          $sformatf("flow %0d frame %0d missed, portmap %04h", id, r.index, r.desc[DSC_PORTMAP_LO+:16]));
+  end
+  $display("cuckoo: %0d flow frames checked, %0d moves", n_check, drv.n_moves);
+endtask
+
+task automatic flow_burst(bit [47:0] mac, int n, int id);
+  for (int k = 0; k < n; k++) send_tracked(flow_frame(mac, id));
+endtask
+
+task automatic t_errors();
+  kmap_prog p;
+  bit [127:0] key_a;
+  bit [127:0] key_b;
+  int way;
+  int unit;
+  int index;
+  bit [191:0] raw;
+  bit [191:0] word;
+  bit [522:0] iraw;
+  int st;
+  int v;
+  int n0;
+  int ad_unit;
+  kmap_out r;
+  start();
+  p = zonal_prog();
+  drv.install_program(p);
+  zonal_install();
+  sb.keep_records = 1;
+  drv.wr(REG_IRQ_ENABLE, 1 << IRQ_DBE, RESP_OKAY);
+  key_a = l2_key(p, ZN_L2_MAC[0], ZN_L2_VID[0]);
+  key_b = l2_key(p, ZN_L2_MAC[1], ZN_L2_VID[1]);
+  check(ZN_L2_VID[0] == 0 && ZN_L2_VID[1] == 0, "error flows must be untagged");
+  void'(drv.find(1, key_a, way, unit, index));
+
+  // single-bit error in a way word
+  drv.mem_read(1, unit, index, 1, raw, st);
+  raw[7] ^= 1'b1;
+  drv.mem_write_raw(1, unit, index, raw);
+  n0 = sb.outs.size();
+  flow_burst(ZN_L2_MAC[0], 8, 0);
+  drain();
+  for (int i = n0; i < sb.outs.size(); i++)
+    check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == ZN_L2_PORTMAP[0] && !sb.outs[i].desc[DSC_ERR],
+          $sformatf("frame %0d with a corrected way word left with %032h", i, sb.outs[i].desc));
+  drv.rd(REG_ERR_SBE, v, 1);
+  check(v == 8, $sformatf("ERR_SBE %0d after 8 headers", v));
+  drv.mem_read(1, unit, index, 0, word, st);
+  check(st[ST_CMD_SBE] && !st[ST_CMD_DBE], $sformatf("STATUS %08h after reading a word with one bad bit", st));
+  check(word[182:0] == drv.tword[1][way][index], "corrected read returned other data");
+  drv.mem_write(1, unit, index, drv.tword[1][way][index]);
+  drv.wr(REG_ERR_SBE, 0, RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
+  drv.sync_check();
+
+  // double-bit error in a way word
+  drv.mem_read(1, unit, index, 1, raw, st);
+  raw[3] ^= 1'b1;
+  raw[100] ^= 1'b1;
+  drv.mem_write_raw(1, unit, index, raw);
+  n0 = sb.outs.size();
+  flow_burst(ZN_L2_MAC[0], 8, 0);
+  drain();
+  for (int i = n0; i < sb.outs.size(); i++)
+    check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_ERR] && !sb.outs[i].desc[DSC_DROP],
+          $sformatf("frame %0d with a bad way word left with %032h", i, sb.outs[i].desc));
+  drv.rd(REG_ERR_DBE, v, 1);
+  check(v == 8, $sformatf("ERR_DBE %0d after 8 headers", v));
+  drv.rd(REG_ERR_LOG, v, 1);
+  check(v == (1 | (1 << LOG_STAGE_LO) | (unit << LOG_MEM_LO) | (index << LOG_ADDR_LO)), $sformatf("ERR_LOG %08h", v));
+  drv.rd(REG_IRQ_STATUS, v, 1);
+  check(v[IRQ_DBE], $sformatf("IRQ_STATUS %08h", v));
+  @(negedge clk);
+  check(axil_if.irq, "irq low after a double-bit error");
+  drv.mem_write(1, unit, index, drv.tword[1][way][index]);
+  drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
+  drv.wr(REG_ERR_DBE, 0, RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
+  @(negedge clk);
+  check(!axil_if.irq, "irq high after clearing");
+  drv.sync_check();
+
+  // double-bit error in action data
+  ad_unit = p.ad_unit(1, 0);
+  drv.mem_read(1, ad_unit, 1, 1, raw, st);
+  raw[0] ^= 1'b1;
+  raw[150] ^= 1'b1;
+  drv.mem_write_raw(1, ad_unit, 1, raw);
+  n0 = sb.outs.size();
+  flow_burst(ZN_L2_MAC[1], 8, 1);
+  drain();
+  for (int i = n0; i < sb.outs.size(); i++)
+    check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_QUEUE_LO+:4] == 0 &&
+          sb.outs[i].desc[DSC_ERR], $sformatf("frame %0d with bad action data left with %032h", i, sb.outs[i].desc));
+  drv.rd(REG_ERR_LOG, v, 1);
+  check(v == (1 | (1 << LOG_STAGE_LO) | (ad_unit << LOG_MEM_LO) | (1 << LOG_ADDR_LO)), $sformatf("ERR_LOG %08h", v));
+  drv.mem_write(1, ad_unit, 1, {159'h0, 4'h0, ZN_L2_QUEUE[1], ZN_L2_PORTMAP[1]});
+  drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
+  drv.sync_check();
+
+  // double-bit error in an instruction word, through two commits
+  drv.instr_read(1, 0, 0, 1, iraw, st);
+  iraw[17] ^= 1'b1;
+  iraw[300] ^= 1'b1;
+  drv.instr_write_raw(1, 0, iraw);
+  n0 = sb.outs.size();
+  fork
+    flow_burst(ZN_L2_MAC[0], 300, 0);
+  join_none
+  wait_cycles(100);
+  drv.commit();
+  drv.instr_read(1, 0, 0, 0, iraw, st);
+  check(st[ST_CMD_DBE], $sformatf("STATUS %08h reading the copied instruction", st));
+  drv.commit();
+  drain();
+  r = sb.outs[sb.outs.size()-1];
+  check(r.desc[DSC_ERR] && r.desc[DSC_PORTMAP_LO+:16] == 16'h03FF, $sformatf("last frame after two commits %032h",
+                                                                            r.desc));
+  drv.rd(REG_IRQ_STATUS, v, 1);
+  check(v[IRQ_DBE], $sformatf("IRQ_STATUS %08h after the instruction error", v));
+  drv.rd(REG_ERR_LOG, v, 1);
+  check(v[LOG_VALID] && v[LOG_STAGE_LO+:3] == 1 && v[LOG_MEM_LO+:4] == ERR_MEM_IMEM && v[LOG_ADDR_LO+:5] == 0,
+        $sformatf("ERR_LOG %08h after the instruction error", v));
+  drv.sync_check();
+endtask
+
+function automatic kmap_prog throughput_prog();
+  kmap_prog p = new();
+  p.prs_start = ST_ETH | (12 << 8);
+  p.hlen[0] = 14;
+  p.parser_entry(0, ST_ETH, 0, 0, parser_result(0, 0, 1, 1, 0));
+  p.fmap[cont_w(0)] = fmap_entry(0, 0);
+  p.fmap[cont_h(0)] = fmap_entry(0, 4);
+  p.fmap[cont_w(1)] = fmap_entry(0, 6);
+  p.fmap[cont_h(1)] = fmap_entry(0, 10);
+  p.fmap[cont_h(2)] = fmap_entry(0, 12);
+  p.dep_order[0] = 8'h80;
+  p.dsc[0] = 32'h80 | 12;
+  p.dsc[2] = 32'h80 | 3;
+  for (int s = 0; s < N_STAGE; s++) begin
+    p.seq_ctrl[s] = 1 << SEQC_XEN;
+    p.gw_mode[s] = 1 << 2;
+    p.hash_sel[s][0] = s % 4;
+    p.hash_sel[s][1] = (s + 2) % 4;
+    p.seed[s][0] = 32'h0101_0101 * s;
+    p.seed[s][1] = ~(32'h0101_0101 * s);
+    for (int j = 0; j < 16; j++) p.xlane[s][j] = LANE_ZERO;
+    for (int i = 0; i < 4; i++) p.xlane[s][i] = phv_byte(cont_w(0), i);
+    for (int i = 0; i < 2; i++) p.xlane[s][4+i] = phv_byte(cont_h(0), i);
+    p.em_ctrl[s] = 6;
+    p.roles[s] = 32'h0005_4321;
+    p.instr[s][0][0+:24] = op(cont_h(12), OPC_ADD, 12, KIND_AD, 0);
+    p.instr[s][0][24+:24] = op(cont_b(3), OPC_XOR, 3, KIND_AD, 2);
+    p.act_ctl[s][0] = 1 << CTL_AD_EN;
+    p.def_instr[s][0+:24] = op(cont_h(12), OPC_ADD, 12, KIND_IMM, 1);
+  end
+  return p;
+endfunction
+
+task automatic t_throughput();
+  kmap_prog p;
+  bit [47:0] mac[64];
+  kmap_frame f;
+  int n_frame = 20000;
+  int n_entry = 0;
+  bit ok;
+  int unsigned t0;
+  int st_last;
+  int n_slow = 0;
+  start();
+  p = throughput_prog();
+  drv.install_program(p);
+  for (int k = 0; k < 64; k++) mac[k] = {16'h0a00, $urandom()};
+  for (int s = 0; s < N_STAGE; s++)
+    for (int k = 0; k < 64; k++) begin
+      drv.mem_write(s, 4, k, {55'h0, 96'h0, 8'h0, 8'($urandom()), 16'($urandom())});
+      add_entry(s, mac_key(p, s, mac[k]), 0, k);
+    end
+
+  // 64-byte frames, one beat each
+  for (int i = 0; i < n_frame; i++) begin
+    f = make_frame(($urandom_range(9) == 0) ? {16'h0b00, $urandom()} : mac[$urandom_range(63)],
+                   48'h0200_0000_ee02, 0, 0, 0, 16'h88B5, 0, 0, 0, 0, 0, 5, 50);
+    f.port = i % 10;
+    f.ts = i;
+    send(f);
+  end
+  while (sb.n_in == 0) @(negedge clk);
+
+  // one exact entry every 16 cycles in a rotating stage
+  while (sb.n_in < n_frame) begin
+    t0 = axil_if.cycle;
+    drv.insert(n_entry % 8, mac_key(p, n_entry % 8, {16'h0c00, $urandom()}), 0, 100, ok, 1);
+    n_entry++;
+    if (axil_if.cycle > t0 + 16) n_slow++;
+    while (axil_if.cycle < t0 + 16) @(negedge clk);
+  end
+  drain();
+  drv.rd(REG_STATUS, st_last, 1);
+  check(!st_last[ST_CMD_REFUSED], "an entry write was refused");
+  $display("throughput: %0d headers accepted in %0d cycles, %0d entries written", sb.n_in,
+           sb.last_acc - sb.first_acc + 2, n_entry);
+  check(sb.n_in == n_frame && sb.last_acc - sb.first_acc == 2 * (n_frame - 1),
+        $sformatf("%0d headers took %0d cycles", sb.n_in, sb.last_acc - sb.first_acc + 2));
+  check(sb.n_lat_exact == n_frame, $sformatf("%0d of %0d latencies exact", sb.n_lat_exact, n_frame));
+  check(n_slow == 0, $sformatf("%0d of %0d entry writes took more than 16 cycles", n_slow, n_entry));
+endtask
+

@@ -1,0 +1,571 @@
+`timescale 1ns / 1ps
+
+module tb_top;
+  import kmap_tb_pkg::*;
+  import kmap_pcap_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  // 96 MHz
+  always #5.208 clk = ~clk;
+
+  kmap_axis_if in_if (clk);
+  kmap_axis_if out_if (clk);
+  kmap_axil_if axil_if (clk);
+  kmap_obs_if obs_if (clk);
+
+  assign in_if.rst_n   = rst_n;
+  assign out_if.rst_n  = rst_n;
+  assign axil_if.rst_n = rst_n;
+  assign obs_if.rst_n  = rst_n;
+
+  kmap_top u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (in_if.tvalid),
+      .s_axis_tready (in_if.tready),
+      .s_axis_tdata  (in_if.tdata),
+      .s_axis_tkeep  (in_if.tkeep),
+      .s_axis_tlast  (in_if.tlast),
+      .s_axis_tuser  (in_if.tuser[87:0]),
+      .m_axis_tvalid (out_if.tvalid),
+      .m_axis_tready (out_if.tready),
+      .m_axis_tdata  (out_if.tdata),
+      .m_axis_tkeep  (out_if.tkeep),
+      .m_axis_tlast  (out_if.tlast),
+      .m_axis_tuser  (out_if.tuser),
+      .s_axil_awvalid(axil_if.awvalid),
+      .s_axil_awready(axil_if.awready),
+      .s_axil_awaddr (axil_if.awaddr),
+      .s_axil_awprot (3'b000),
+      .s_axil_wvalid (axil_if.wvalid),
+      .s_axil_wready (axil_if.wready),
+      .s_axil_wdata  (axil_if.wdata),
+      .s_axil_wstrb  (axil_if.wstrb),
+      .s_axil_bvalid (axil_if.bvalid),
+      .s_axil_bready (axil_if.bready),
+      .s_axil_bresp  (axil_if.bresp),
+      .s_axil_arvalid(axil_if.arvalid),
+      .s_axil_arready(axil_if.arready),
+      .s_axil_araddr (axil_if.araddr),
+      .s_axil_arprot (3'b000),
+      .s_axil_rvalid (axil_if.rvalid),
+      .s_axil_rready (axil_if.rready),
+      .s_axil_rdata  (axil_if.rdata),
+      .s_axil_rresp  (axil_if.rresp),
+      .irq           (axil_if.irq)
+  );
+
+  // memory enable observation point
+  for (genvar s = 0; s < 8; s++) begin : g_obs
+    assign obs_if.mem_en[s] = u_dut.g_stage[s].u_stage.stg_mem_en;
+  end
+
+`ifdef KMAP_ZONAL_TABLES
+  `include "zonal_tables.svh"
+`else
+  localparam int ZN_L2_N = 4;
+  localparam logic [47:0] ZN_L2_MAC[ZN_L2_N] = '{48'h020000000101, 48'h020000000102, 48'h020000000201, 48'hffffffffffff};
+  localparam logic [11:0] ZN_L2_VID[ZN_L2_N] = '{12'h000, 12'h000, 12'h064, 12'h000};
+  localparam logic [15:0] ZN_L2_PORTMAP[ZN_L2_N] = '{16'h0004, 16'h0008, 16'h0001, 16'h03fe};
+  localparam logic [3:0] ZN_L2_QUEUE[ZN_L2_N] = '{4'h1, 4'h2, 4'h4, 4'h0};
+  localparam int ZN_PUSH_N = 2;
+  localparam logic [7:0] ZN_PUSH_PORT[ZN_PUSH_N] = '{8'h00, 8'h01};
+  localparam logic [11:0] ZN_PUSH_VID[ZN_PUSH_N] = '{12'h064, 12'h0c8};
+  localparam int ZN_POP_N = 1;
+  localparam logic [7:0] ZN_POP_PORT[ZN_POP_N] = '{8'h08};
+  localparam int ZN_L3_N = 2;
+  localparam logic [31:0] ZN_L3_DIP[ZN_L3_N] = '{32'h0a010001, 32'h0a020001};
+  localparam logic [47:0] ZN_L3_DMAC[ZN_L3_N] = '{48'h020000000a01, 48'h020000000b01};
+  localparam logic [47:0] ZN_L3_SMAC[ZN_L3_N] = '{48'h02000000ff01, 48'h02000000ff02};
+  localparam logic [15:0] ZN_L3_PORTMAP[ZN_L3_N] = '{16'h0001, 16'h0100};
+  localparam int ZN_ACL_N = 2;
+  localparam logic [31:0] ZN_ACL_SIP[ZN_ACL_N] = '{32'h0a090001, 32'h0a090002};
+  localparam logic [31:0] ZN_ACL_DIP[ZN_ACL_N] = '{32'h0a010001, 32'h0a020001};
+  localparam logic [7:0] ZN_ACL_PROTO[ZN_ACL_N] = '{8'h06, 8'h11};
+  localparam logic [15:0] ZN_ACL_SPORT[ZN_ACL_N] = '{16'h9c40, 16'h14e9};
+  localparam logic [15:0] ZN_ACL_DPORT[ZN_ACL_N] = '{16'h0016, 16'h14e9};
+`endif
+
+  string test_name;
+  int unsigned max_cycles;
+  int unsigned cyc = 0;
+  bit test_done = 0;
+
+  kmap_axis_source src;
+  kmap_axis_sink sink;
+  kmap_axil_master bus;
+  kmap_scoreboard sb;
+  kmap_driver drv;
+
+  // watchdog
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc == max_cycles && !test_done) begin
+      $display("TEST %s FAIL watchdog after %0d cycles, %0d in, %0d out", test_name, cyc, sb.n_in, sb.n_out);
+      $finish;
+    end
+  end
+
+  // zonal program
+  localparam int ST_ETH = 1;
+  localparam int ST_VLAN1 = 2;
+  localparam int ST_VLAN2 = 3;
+  localparam int ST_IP = 4;
+  localparam int ST_L4 = 5;
+  localparam int H_ETH = 0;
+  localparam int H_VLAN1 = 1;
+  localparam int H_VLAN2 = 2;
+  localparam int H_IPV4 = 3;
+  localparam int H_TCP = 4;
+  localparam int H_UDP = 5;
+  localparam int ZN_AD_FLOW = 64;
+  localparam bit [7:0] ACL_REASON = 8'h20;
+
+  // Container assignment of the zonal program. Every header byte is covered,
+  // because the deparser writes zero into a byte that no container covers.
+  //   ETH    W0 dst[0:3], H0 dst[4:5], W1 src[0:3], H1 src[4:5], H2 ethertype
+  //   VLAN   H3 TCI and H4 ethertype (outer), H5 and H6 (inner)
+  //   IPv4   W2, W3, B0 ttl, B1 protocol, H7 checksum, W4 src, W5 dst
+  //   TCP    H8 sport, H9 dport, W6 to W9
+  //   UDP    H10 sport, H11 dport, W10
+  //   meta   B2 ingress port
+  //   work   H12 portmap, B3 queue, B4 flags, B5 reason, H13 outer VID,
+  //          H14 tagged, H15 and H16 the L4 ports of either protocol
+  //
+  // A VID cannot be cut out of the TCI by the byte crossbar, so stage 0 runs
+  // a default action that prepares H13 to H16, and the forwarding tables sit
+  // one stage later than in the reference description: L2 in stage 1, VLAN
+  // in stage 2, L3 in stage 3 and ACL in stage 4. Five stages are active.
+  function automatic kmap_prog zonal_prog();
+    kmap_prog p = new();
+    bit [7:0] lz[16];
+
+    p.prs_start = ST_ETH | (12 << 8);
+    p.prs_pace = 4 | (62 << 8);
+    p.prs_ipv4 = 1 << H_IPV4;
+    p.hlen[H_ETH] = 14;
+    p.hlen[H_VLAN1] = 4;
+    p.hlen[H_VLAN2] = 4;
+    p.hlen[H_IPV4] = 20;
+    p.hlen[H_TCP] = 20;
+    p.hlen[H_UDP] = 8;
+
+    // parse graph
+    p.parser_entry(0, ST_ETH, 32'h8100_0000, 32'hFFFF_0000, parser_result(ST_VLAN1, H_ETH, 1, 0, 2));
+    p.parser_entry(1, ST_ETH, 32'h0800_0000, 32'hFFFF_0000, parser_result(ST_IP, H_ETH, 1, 0, 0));
+    p.parser_entry(2, ST_ETH, 32'h0, 32'h0, parser_result(0, H_ETH, 1, 1, 0));
+    p.parser_entry(3, ST_VLAN1, 32'h8100_0000, 32'hFFFF_0000, parser_result(ST_VLAN2, H_VLAN1, 1, 0, 2));
+    p.parser_entry(4, ST_VLAN1, 32'h0800_0000, 32'hFFFF_0000, parser_result(ST_IP, H_VLAN1, 1, 0, 0));
+    p.parser_entry(5, ST_VLAN1, 32'h0, 32'h0, parser_result(0, H_VLAN1, 1, 1, 0));
+    p.parser_entry(6, ST_VLAN2, 32'h0800_0000, 32'hFFFF_0000, parser_result(ST_IP, H_VLAN2, 1, 0, 0));
+    p.parser_entry(7, ST_VLAN2, 32'h0, 32'h0, parser_result(0, H_VLAN2, 1, 1, 0));
+    p.parser_entry(8, ST_IP, 32'h4500_0000, 32'hFF00_0000, parser_result(ST_L4, H_IPV4, 1, 0, -11));
+    p.parser_entry(9, ST_IP, 32'h0, 32'h0, parser_result(0, H_IPV4, 1, 1, 0));
+    p.parser_entry(10, ST_L4, 32'h0600_0000, 32'hFF00_0000, parser_result(0, H_TCP, 1, 1, 0));
+    p.parser_entry(11, ST_L4, 32'h1100_0000, 32'hFF00_0000, parser_result(0, H_UDP, 1, 1, 0));
+    p.parser_entry(12, ST_L4, 32'h0, 32'h0, parser_result(0, 0, 0, 1, 0));
+
+    // field map
+    p.fmap[cont_w(0)] = fmap_entry(H_ETH, 0);
+    p.fmap[cont_h(0)] = fmap_entry(H_ETH, 4);
+    p.fmap[cont_w(1)] = fmap_entry(H_ETH, 6);
+    p.fmap[cont_h(1)] = fmap_entry(H_ETH, 10);
+    p.fmap[cont_h(2)] = fmap_entry(H_ETH, 12);
+    p.fmap[cont_h(3)] = fmap_entry(H_VLAN1, 0);
+    p.fmap[cont_h(4)] = fmap_entry(H_VLAN1, 2);
+    p.fmap[cont_h(5)] = fmap_entry(H_VLAN2, 0);
+    p.fmap[cont_h(6)] = fmap_entry(H_VLAN2, 2);
+    p.fmap[cont_w(2)] = fmap_entry(H_IPV4, 0);
+    p.fmap[cont_w(3)] = fmap_entry(H_IPV4, 4);
+    p.fmap[cont_b(0)] = fmap_entry(H_IPV4, 8);
+    p.fmap[cont_b(1)] = fmap_entry(H_IPV4, 9);
+    p.fmap[cont_h(7)] = fmap_entry(H_IPV4, 10);
+    p.fmap[cont_w(4)] = fmap_entry(H_IPV4, 12);
+    p.fmap[cont_w(5)] = fmap_entry(H_IPV4, 16);
+    p.fmap[cont_h(8)] = fmap_entry(H_TCP, 0);
+    p.fmap[cont_h(9)] = fmap_entry(H_TCP, 2);
+    p.fmap[cont_w(6)] = fmap_entry(H_TCP, 4);
+    p.fmap[cont_w(7)] = fmap_entry(H_TCP, 8);
+    p.fmap[cont_w(8)] = fmap_entry(H_TCP, 12);
+    p.fmap[cont_w(9)] = fmap_entry(H_TCP, 16);
+    p.fmap[cont_h(10)] = fmap_entry(H_UDP, 0);
+    p.fmap[cont_h(11)] = fmap_entry(H_UDP, 2);
+    p.fmap[cont_w(10)] = fmap_entry(H_UDP, 4);
+    p.fmap[cont_b(2)] = fmap_entry(0, MDB_PORT, 1);
+
+    // deparser
+    p.dep_ctrl = 1;
+    for (int j = 0; j <= H_UDP; j++) p.dep_order[j] = 8'h80 | j[7:0];
+    p.dsc[0] = 32'h80 | 12;
+    p.dsc[2] = 32'h80 | 3;
+    p.dsc[3] = 32'h80 | 4;
+    p.dsc[4] = 32'h80 | 5;
+
+    for (int j = 0; j < 16; j++) lz[j] = LANE_ZERO;
+    for (int s = 0; s < 5; s++) begin
+      p.seq_ctrl[s] = 0;
+      p.hash_sel[s][0] = 0;
+      p.seed[s][0] = 32'h1234_0000 | s;
+      p.hash_sel[s][1] = 1;
+      p.seed[s][1] = 32'h5678_0000 | (s << 4);
+      p.xlane[s] = lz;
+    end
+
+    // stage 0, VID, tagged flag and L4 ports
+    p.def_instr[0][0+:24] = op(cont_h(13), OPC_AND, 3, KIND_CONST, 0);
+    p.def_instr[0][24+:24] = op(cont_h(14), OPC_CSET, 4, KIND_IMM, 1);
+    p.def_instr[0][48+:24] = op(cont_h(15), OPC_OR, 8, KIND_CONT, 10);
+    p.def_instr[0][72+:24] = op(cont_h(16), OPC_OR, 9, KIND_CONT, 11);
+    p.def_instr[0][INS_CONST0_LO+:32] = 32'h0FFF;
+
+    // stage 1, L2 on destination MAC and VID
+    p.seq_ctrl[1] = 1 << SEQC_XEN;
+    p.gw_mode[1] = 1 << 2;
+    for (int i = 0; i < 4; i++) p.xlane[1][i] = phv_byte(cont_w(0), i);
+    for (int i = 0; i < 2; i++) p.xlane[1][4+i] = phv_byte(cont_h(0), i);
+    for (int i = 0; i < 2; i++) p.xlane[1][6+i] = phv_byte(cont_h(13), i);
+    p.em_ctrl[1] = 8;
+    p.roles[1] = 32'h0005_4321;
+    p.instr[1][0][0+:24] = op(cont_h(12), OPC_SET, 0, KIND_AD, 0);
+    p.instr[1][0][24+:24] = op(cont_b(3), OPC_SET, 0, KIND_AD, 2);
+    p.act_ctl[1][0] = 1 << CTL_AD_EN;
+    p.def_instr[1][0+:24] = op(cont_h(12), OPC_SET, 0, KIND_CONST, 0);
+    p.def_instr[1][INS_CONST0_LO+:32] = 32'h03FF;
+
+    // stage 2, VLAN push and pop by ingress port and tag
+    p.seq_ctrl[2] = 1 << SEQC_XEN;
+    p.gw_mode[2] = 1 << 2;
+    p.xlane[2][0] = phv_byte(cont_b(2), 0);
+    p.xlane[2][1] = phv_byte(cont_h(14), 1);
+    p.em_ctrl[2] = 2;
+    p.roles[2] = 32'h0000_0521;
+    p.instr[2][0][0+:24] = op(cont_h(3), OPC_SET, 0, KIND_AD, 0);
+    p.instr[2][0][24+:24] = op(cont_h(4), OPC_COPY, 2, KIND_IMM, 0);
+    p.instr[2][0][48+:24] = op(cont_h(2), OPC_SET, 0, KIND_CONST, 0);
+    p.instr[2][0][INS_CONST0_LO+:32] = 32'h8100;
+    p.instr[2][0][INS_HVSET_LO+:32] = 1 << H_VLAN1;
+    p.act_ctl[2][0] = 1 << CTL_AD_EN;
+    p.instr[2][1][0+:24] = op(cont_h(2), OPC_COPY, 4, KIND_IMM, 0);
+    p.instr[2][1][INS_HVCLR_LO+:32] = 1 << H_VLAN1;
+
+    // stage 3, L3 gateway on IPv4
+    p.seq_ctrl[3] = 1 << SEQC_XEN;
+    p.gw_mode[3] = GWM_C0 | (1 << 2) | (1 << 6);
+    p.gw_sel[3][0] = cont_w(2) | (GW_EQ << 8);
+    p.gw_mask[3][0] = 32'hF000_0000;
+    p.gw_const[3][0] = 32'h4000_0000;
+    for (int i = 0; i < 4; i++) p.xlane[3][i] = phv_byte(cont_w(5), i);
+    p.em_ctrl[3] = 4;
+    p.roles[3] = 32'h0005_4321;
+    p.instr[3][0][0+:24] = op(cont_w(0), OPC_SET, 0, KIND_AD, 0);
+    p.instr[3][0][24+:24] = op(cont_h(0), OPC_SET, 0, KIND_AD, 4);
+    p.instr[3][0][48+:24] = op(cont_w(1), OPC_SET, 0, KIND_AD, 6);
+    p.instr[3][0][72+:24] = op(cont_h(1), OPC_SET, 0, KIND_AD, 10);
+    p.instr[3][0][96+:24] = op(cont_h(12), OPC_SET, 0, KIND_AD, 12);
+    p.instr[3][0][120+:24] = op(cont_b(0), OPC_SUB, 0, KIND_IMM, 1);
+    p.act_ctl[3][0] = 1 << CTL_AD_EN;
+
+    // stage 4, ACL on the 5-tuple of TCP and UDP
+    p.seq_ctrl[4] = 1 << SEQC_XEN;
+    p.gw_mode[4] = GWM_OR | (1 << 2) | (1 << 6);
+    p.gw_sel[4][0] = cont_b(1) | (GW_EQ << 8);
+    p.gw_mask[4][0] = 32'hFF;
+    p.gw_const[4][0] = 6;
+    p.gw_sel[4][1] = cont_b(1) | (GW_EQ << 8);
+    p.gw_mask[4][1] = 32'hFF;
+    p.gw_const[4][1] = 17;
+    for (int i = 0; i < 4; i++) p.xlane[4][i] = phv_byte(cont_w(4), i);
+    for (int i = 0; i < 4; i++) p.xlane[4][4+i] = phv_byte(cont_w(5), i);
+    p.xlane[4][8] = phv_byte(cont_b(1), 0);
+    for (int i = 0; i < 2; i++) p.xlane[4][9+i] = phv_byte(cont_h(15), i);
+    for (int i = 0; i < 2; i++) p.xlane[4][11+i] = phv_byte(cont_h(16), i);
+    p.em_ctrl[4] = 13;
+    p.roles[4] = 32'h0000_4321;
+    p.instr[4][0][0+:24] = op(cont_b(4), OPC_SET, 0, KIND_IMM, 1);
+    p.instr[4][0][24+:24] = op(cont_b(5), OPC_SET, 0, KIND_CONST, 0);
+    p.instr[4][0][INS_CONST0_LO+:32] = ACL_REASON;
+    return p;
+  endfunction
+
+  // keys as the crossbar of the zonal program builds them
+  function automatic bit [127:0] zn_key(kmap_prog p, int s, bit [7:0] phv[PHV_BYTES]);
+    return key_of(p.xlane[s], phv);
+  endfunction
+
+  function automatic bit [127:0] l2_key(kmap_prog p, bit [47:0] mac, bit [11:0] vid);
+    bit [7:0] phv[PHV_BYTES];
+    foreach (phv[i]) phv[i] = 0;
+    set_cont(phv, cont_w(0), mac[47:16]);
+    set_cont(phv, cont_h(0), mac[15:0]);
+    set_cont(phv, cont_h(13), {4'h0, vid});
+    return zn_key(p, 1, phv);
+  endfunction
+
+  function automatic bit [127:0] vlan_key(kmap_prog p, bit [7:0] port, bit is_tagged);
+    bit [7:0] phv[PHV_BYTES];
+    foreach (phv[i]) phv[i] = 0;
+    set_cont(phv, cont_b(2), port);
+    set_cont(phv, cont_h(14), is_tagged);
+    return zn_key(p, 2, phv);
+  endfunction
+
+  function automatic bit [127:0] l3_key(kmap_prog p, bit [31:0] dip);
+    bit [7:0] phv[PHV_BYTES];
+    foreach (phv[i]) phv[i] = 0;
+    set_cont(phv, cont_w(5), dip);
+    return zn_key(p, 3, phv);
+  endfunction
+
+  function automatic bit [127:0] acl_key(kmap_prog p, bit [31:0] sip, bit [31:0] dip, bit [7:0] proto,
+                                         bit [15:0] sport, bit [15:0] dport);
+    bit [7:0] phv[PHV_BYTES];
+    foreach (phv[i]) phv[i] = 0;
+    set_cont(phv, cont_w(4), sip);
+    set_cont(phv, cont_w(5), dip);
+    set_cont(phv, cont_b(1), proto);
+    set_cont(phv, cont_h(15), sport);
+    set_cont(phv, cont_h(16), dport);
+    return zn_key(p, 4, phv);
+  endfunction
+
+  task automatic add_entry(int s, bit [127:0] key, int instr, int ad_ptr);
+    bit ok;
+    drv.insert(s, key, instr, ad_ptr, ok);
+    if (!ok) kmap_log::error($sformatf("no room for an entry in stage %0d", s));
+  endtask
+
+  task automatic zonal_install();
+    kmap_prog p = drv.active;
+    for (int i = 0; i < ZN_L2_N; i++) begin
+      drv.mem_write(1, p.ad_unit(1, 0), i, {159'h0, 4'h0, ZN_L2_QUEUE[i], ZN_L2_PORTMAP[i]});
+      add_entry(1, l2_key(p, ZN_L2_MAC[i], ZN_L2_VID[i]), 0, i);
+    end
+    for (int i = 0; i < ZN_PUSH_N; i++) begin
+      drv.mem_write(2, p.ad_unit(2, 0), i, {167'h0, 4'h0, ZN_PUSH_VID[i]});
+      add_entry(2, vlan_key(p, ZN_PUSH_PORT[i], 0), 0, i);
+    end
+    for (int i = 0; i < ZN_POP_N; i++) add_entry(2, vlan_key(p, ZN_POP_PORT[i], 1), 1, 0);
+    for (int i = 0; i < ZN_L3_N; i++) begin
+      drv.mem_write(3, p.ad_unit(3, 0), i, {71'h0, ZN_L3_PORTMAP[i], ZN_L3_SMAC[i][15:0], ZN_L3_SMAC[i][47:16],
+                                            ZN_L3_DMAC[i][15:0], ZN_L3_DMAC[i][47:16]});
+      add_entry(3, l3_key(p, ZN_L3_DIP[i]), 0, i);
+    end
+    for (int i = 0; i < ZN_ACL_N; i++)
+      add_entry(4, acl_key(p, ZN_ACL_SIP[i], ZN_ACL_DIP[i], ZN_ACL_PROTO[i], ZN_ACL_SPORT[i], ZN_ACL_DPORT[i]), 0, 0);
+  endtask
+
+  // frame construction
+  function automatic void put8(ref byte unsigned q[$], input bit [7:0] v);
+    q.push_back(v);
+  endfunction
+
+  function automatic void put16(ref byte unsigned q[$], input bit [15:0] v);
+    q.push_back(v[15:8]);
+    q.push_back(v[7:0]);
+  endfunction
+
+  function automatic void put32(ref byte unsigned q[$], input bit [31:0] v);
+    put16(q, v[31:16]);
+    put16(q, v[15:0]);
+  endfunction
+
+  function automatic void put48(ref byte unsigned q[$], input bit [47:0] v);
+    put16(q, v[47:32]);
+    put32(q, v[31:0]);
+  endfunction
+
+  // ethertype 0x0800 builds IPv4 with ihl words, protocol 6 and 17 add TCP and UDP
+  function automatic kmap_frame make_frame(bit [47:0] dmac, bit [47:0] smac, int n_tag, bit [15:0] tci0,
+                                           bit [15:0] tci1, bit [15:0] etype, bit [7:0] proto, bit [31:0] sip,
+                                           bit [31:0] dip, bit [15:0] sport, bit [15:0] dport, int ihl,
+                                           int pay_len, bit [7:0] ttl = 64);
+    kmap_frame f = new();
+    int ip_at;
+    int l4_len;
+    int sum;
+    put48(f.data, dmac);
+    put48(f.data, smac);
+    if (n_tag > 0) begin
+      put16(f.data, 16'h8100);
+      put16(f.data, tci0);
+    end
+    if (n_tag > 1) begin
+      put16(f.data, 16'h8100);
+      put16(f.data, tci1);
+    end
+    put16(f.data, etype);
+    if (etype == 16'h0800) begin
+      ip_at = f.data.size();
+      l4_len = (proto == 6) ? 20 : (proto == 17) ? 8 : 0;
+      put8(f.data, 8'h40 | ihl[7:0]);
+      put8(f.data, 8'h00);
+      put16(f.data, 4 * ihl + l4_len + pay_len);
+      put16(f.data, $urandom_range(16'hFFFF));
+      put16(f.data, 16'h4000);
+      put8(f.data, ttl);
+      put8(f.data, proto);
+      put16(f.data, 16'h0);
+      put32(f.data, sip);
+      put32(f.data, dip);
+      for (int i = 5; i < ihl; i++) put32(f.data, 32'h0101_0100);
+      sum = 0;
+      for (int i = 0; i < 4 * ihl; i += 2) sum += {f.data[ip_at+i], f.data[ip_at+i+1]};
+      while (sum > 16'hFFFF) sum = (sum & 16'hFFFF) + (sum >> 16);
+      f.data[ip_at+10] = ~sum[15:8];
+      f.data[ip_at+11] = ~sum[7:0];
+      if (proto == 6) begin
+        put16(f.data, sport);
+        put16(f.data, dport);
+        put32(f.data, $urandom());
+        put32(f.data, $urandom());
+        put16(f.data, 16'h5018);
+        put16(f.data, 16'hFFFF);
+        put32(f.data, 32'h0);
+      end else if (proto == 17) begin
+        put16(f.data, sport);
+        put16(f.data, dport);
+        put16(f.data, 8 + pay_len);
+        put16(f.data, 16'h0);
+      end
+    end
+    for (int i = 0; i < pay_len; i++) put8(f.data, $urandom_range(255));
+    while (f.data.size() < 60) put8(f.data, 8'h00);
+    return f;
+  endfunction
+
+  longint ts_now = 64'd1_000_000_000;
+
+  function automatic kmap_frame zonal_random(int max_pay = 90);
+    kmap_frame f;
+    int pick = $urandom_range(99);
+    int k;
+    bit [47:0] dmac = {8'h02, 8'h00, $urandom()};
+    bit [11:0] vid = 0;
+    int n_tag = 0;
+    bit [15:0] etype = 16'h0800;
+    bit [7:0] proto;
+    bit [31:0] sip = {8'd10, 8'd9, 8'd0, 8'($urandom_range(1, 9))};
+    bit [31:0] dip = {8'd10, 24'($urandom_range(24'hFFFFFF))};
+    bit [15:0] sport = $urandom_range(16'hFFFF);
+    bit [15:0] dport = $urandom_range(16'hFFFF);
+    int ihl = ($urandom_range(19) == 0) ? 6 : 5;
+
+    if (pick < 60) begin
+      k = $urandom_range(ZN_L2_N - 1);
+      dmac = ZN_L2_MAC[k];
+      vid = ZN_L2_VID[k];
+      n_tag = (vid != 0);
+    end else if (pick < 70) n_tag = $urandom_range(2);
+    if (n_tag == 0 && $urandom_range(9) == 0) n_tag = 2;
+    if (n_tag > 0 && vid == 0 && pick >= 60) vid = $urandom_range(12'hFFF);
+    pick = $urandom_range(99);
+    proto = (pick < 45) ? 8'd6 : (pick < 90) ? 8'd17 : 8'd1;
+    if ($urandom_range(1)) dip = ZN_L3_DIP[$urandom_range(ZN_L3_N-1)];
+    if ($urandom_range(5) == 0) begin
+      k = $urandom_range(ZN_ACL_N - 1);
+      sip = ZN_ACL_SIP[k];
+      dip = ZN_ACL_DIP[k];
+      proto = ZN_ACL_PROTO[k];
+      sport = ZN_ACL_SPORT[k];
+      dport = ZN_ACL_DPORT[k];
+      ihl = 5;
+    end
+    if ($urandom_range(9) == 0) etype = ($urandom_range(1)) ? 16'h0806 : 16'h86DD;
+    f = make_frame(dmac, 48'h02000000_ee00 | $urandom_range(255), n_tag,
+                   {$urandom_range(7) == 0 ? 3'd5 : 3'd0, 1'b0, vid}, 16'h0_00A, etype, proto, sip, dip, sport,
+                   dport, ihl, $urandom_range(max_pay));
+    f.port = $urandom_range(9);
+    ts_now += $urandom_range(20000, 600);
+    f.ts = ts_now;
+    return f;
+  endfunction
+
+  // harness steps
+  task automatic hw_reset(int n = 8);
+    @(negedge clk);
+    rst_n = 1'b0;
+    src.flush();
+    sb.flush();
+    km_reset();
+    km_set_sweep_done(0);
+    drv.reset_state();
+    repeat (n) @(negedge clk);
+    rst_n = 1'b1;
+    bus.at_negedge();
+  endtask
+
+  task automatic start();
+    hw_reset();
+    drv.wait_sweep();
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic drain();
+    do @(negedge clk); while (src.q.size() != 0 || src.busy || sb.pend.size() != 0 || sb.in_state != 0);
+    wait_cycles(20);
+  endtask
+
+  task automatic send(kmap_frame f);
+    src.q.push_back(f);
+  endtask
+
+  function automatic void check(bit cond, string msg);
+    if (!cond) kmap_log::error(msg);
+  endfunction
+
+  task automatic finish_test();
+    drain();
+    drv.sync_check();
+    check(sb.n_in == sb.n_out + sb.n_lost, $sformatf("%0d headers accepted, %0d emitted, %0d lost in a reset",
+                                                     sb.n_in, sb.n_out, sb.n_lost));
+    test_done = 1;
+    $display("stats: %0d in, %0d out, %0d gaps, %0d exact latencies, max latency %0d, %0d enable checks, %0d moves",
+             sb.n_in, sb.n_out, sb.n_gap, sb.n_lat_exact, sb.lat_max, sb.n_memchk, drv.n_moves);
+    if (kmap_log::n_err == 0) $display("TEST %s PASS", test_name);
+    else $display("TEST %s FAIL with %0d errors", test_name, kmap_log::n_err);
+    $finish;
+  endtask
+
+  `include "kmap_tests.svh"
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    src = new(in_if);
+    sink = new(out_if);
+    bus = new(axil_if);
+    sb = new(in_if, out_if, obs_if);
+    drv = new(bus, sb);
+    bus.idle_bus();
+    src.idle_bus();
+    out_if.tready = 1'b0;
+    fork
+      bus.collect();
+      src.run();
+      sink.run();
+      sb.run();
+    join_none
+    case (test_name)
+      "smoke": t_smoke();
+      "regs": t_regs();
+      "zonal": t_zonal();
+      "alu": t_alu();
+      "random": t_random();
+      "latency": t_latency();
+      "gap": t_gap();
+      "reset": t_reset();
+      "commit": t_commit();
+      "cuckoo": t_cuckoo();
+      "errors": t_errors();
+      "throughput": t_throughput();
+      default: kmap_log::error($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule

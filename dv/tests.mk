@@ -1,0 +1,40 @@
+TESTS += smoke regs zonal alu random latency gap reset commit cuckoo errors throughput
+
+TB_BUILD := build/tb
+TB_JOBS ?= $(shell nproc)
+TB_BIN := $(TB_BUILD)/Vtb_top
+TB_RTL_F ?= rtl/kmap.f
+TB_SV := dv/pcap/kmap_pcap_pkg.sv dv/tb/kmap_tb_pkg.sv dv/tb/kmap_axis_if.sv dv/tb/kmap_axil_if.sv \
+	dv/tb/kmap_obs_if.sv dv/sva/kmap_top_sva.sv dv/sva/kmap_top_bind.sv dv/tb/tb_top.sv
+TB_C := $(abspath $(wildcard dv/model/km_*.c) $(wildcard dv/pcap/kp_*.c dv/pcap/kmap_pcap.c))
+TB_DEPS := $(TB_SV) dv/tb/kmap_tests.svh $(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v \
+	rtl/*/*.f dv/tests/cases/zonal_tables.svh) $(TB_RTL_F)
+TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONAL_TABLES)
+TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique -j $(TB_JOBS) --output-groups 0 \
+	--timescale 1ns/1ps --top-module tb_top --Mdir $(TB_BUILD) -o Vtb_top +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests/cases \
+	$(TB_DEFINES) -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/pcap"
+
+TEST_SEED ?= 1
+CASES := dv/tests/cases
+TEST_ARGS_zonal := +pcap=$(CASES)/zonal_in.pcap +expect=$(CASES)/zonal_expected.txt \
+	$(if $(wildcard $(CASES)/zonal_expected.pcap),+expect_pcap=$(CASES)/zonal_expected.pcap)
+TEST_ARGS_random := +verilator+rand+reset+2
+TEST_ARGS_reset := +verilator+rand+reset+2
+TEST_ARGS_throughput := +max_cycles=600000
+
+$(TB_BIN): $(TB_DEPS)
+	@mkdir -p $(TB_BUILD)
+	verilator $(TB_VFLAGS) -f $(TB_RTL_F) $(TB_SV) $(TB_C) > $(TB_BUILD)/build.log 2>&1 || \
+	  (tail -40 $(TB_BUILD)/build.log; exit 1)
+
+testbench: $(TB_BIN)
+
+# a failing test writes FAIL and leaves make running
+build/test/%.result: $(TB_BIN)
+	@mkdir -p build/test
+	@if $(TB_BIN) +test=$* +verilator+seed+$(TEST_SEED) +verilator+error+limit+1000 $(TEST_ARGS_$*) \
+	  > build/test/$*.log 2>&1 && grep -q "^TEST $* PASS" build/test/$*.log && \
+	  ! grep -q "^\[[0-9]*\] %Error" build/test/$*.log; then echo PASS > $@; else echo FAIL > $@; fi
+	@echo "$*: $$(cat $@)"
+
+.PHONY: testbench
