@@ -11,3 +11,10 @@ $(KMAP_MODEL_BUILD)/test_model: $(KMAP_MODEL_SRCS) $(KMAP_MODEL_HDRS) $(KMAP_MOD
 .PHONY: model-test
 model-test: $(KMAP_MODEL_BUILD)/test_model
 	$(KMAP_MODEL_BUILD)/test_model
+
+TESTS += model
+
+$(BUILD)/test/model.result: $(KMAP_MODEL_BUILD)/test_model
+	@mkdir -p $(BUILD)/test
+	@if $< > $(BUILD)/test/model.log 2>&1; then echo PASS; else echo FAIL; fi > $@
+	@echo "model: $$(cat $@)"

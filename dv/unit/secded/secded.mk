@@ -8,4 +8,4 @@ $(BUILD)/unit/secded/Vtb_secded: dv/unit/secded/tb_secded.sv rtl/lib/kmap_secded
 $(BUILD)/test/secded.result: $(BUILD)/unit/secded/Vtb_secded
 	@mkdir -p $(BUILD)/test
 	@$< > $(BUILD)/test/secded.log 2>&1; \
-	if grep -q "TEST secded PASS" $(BUILD)/test/secded.log; then echo PASS; else echo FAIL; fi > $@
+	if grep -q "TEST secded PASS" $(BUILD)/test/secded.log; then echo PASS; else echo FAIL; fi > $@; echo "secded: $$(cat $@)"
