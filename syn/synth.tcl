@@ -15,14 +15,16 @@ puts $constr "set_driving_cell sg13g2_buf_4"
 puts $constr "set_load 6.0"
 close $constr
 
-# A flat kmap_top does not fit in memory here, so every unit is synthesized
-# and timed alone. The eight stages differ only in their register addresses,
-# so stage 0 stands for all of them.
-set units {kmap_csr kmap_prs kmap_dep kmap_kx kmap_em kmap_seq kmap_act}
+# A flat kmap_top needs about 25 GB and several hours, so every unit is
+# synthesized and timed alone. The eight stages differ only in constants
+# (register region and table number), so stage 0 stands for all of them.
+set units {kmap_csr kmap_prs kmap_dep kmap_stage}
+# SYN_UNITS picks a subset
 if {[info exists ::env(SYN_UNITS)]} {
   set units $::env(SYN_UNITS)
 }
 
+set failed {}
 foreach unit $units {
   yosys design -reset
   yosys read_liberty -lib $cells
@@ -34,10 +36,14 @@ foreach unit $units {
   # generic synthesis, then the slow corner cells
   yosys synth -top $unit -flatten
   yosys dfflibmap -liberty $cells
+
+  # abc starts every input at zero and never sees the input delay in kmap.sdc,
+  # so paths from unit ports are the first to fail in sta.tcl.
   yosys abc -D 10417 -liberty $cells -constr $out/abc.constr
+
   yosys opt_clean -purge
-  yosys hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
   yosys setundef -zero
+  yosys hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
   yosys splitnets -ports
   yosys rename -wire -suffix _reg t:sg13g2_df*
   yosys tee -o $out/$unit.stat stat {*}$area_libs
@@ -45,5 +51,11 @@ foreach unit $units {
 
   set ::env(SYN_UNIT) $unit
   set ::env(SYN_OUT) $out
-  exec sta -no_init -no_splash -exit syn/sta.tcl > $out/$unit.sta.rpt 2>@1
+  if {[catch {exec sta -no_init -no_splash -exit syn/sta.tcl > $out/$unit.sta.rpt 2>@1}]} {
+    lappend failed $unit
+  }
+}
+
+if {[llength $failed]} {
+  error "negative setup slack or no timing in: $failed"
 }
