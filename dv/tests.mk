@@ -8,7 +8,7 @@ TB_SV := dv/pcap/kmap_pcap_pkg.sv dv/tb/kmap_tb_pkg.sv dv/tb/kmap_axis_if.sv dv/
 	dv/tb/kmap_obs_if.sv dv/sva/kmap_top_sva.sv dv/sva/kmap_top_bind.sv dv/tb/tb_top.sv
 TB_C := $(abspath $(wildcard dv/model/km_*.c) $(wildcard dv/pcap/kp_*.c dv/pcap/kmap_pcap.c))
 TB_DEPS := $(TB_SV) dv/tb/kmap_tests.svh $(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v \
-	rtl/*/*.f dv/tests/cases/zonal_tables.svh) $(TB_RTL_F)
+	rtl/*/*.f dv/tests/cases/zonal_tables.svh dv/sva/units/*) $(TB_RTL_F)
 TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONAL_TABLES)
 TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique -j $(TB_JOBS) --output-groups 0 \
 	--timescale 1ns/1ps --top-module tb_top --Mdir $(TB_BUILD) -o Vtb_top +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests/cases \
@@ -24,7 +24,7 @@ TEST_ARGS_throughput := +max_cycles=600000
 
 $(TB_BIN): $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)
-	verilator $(TB_VFLAGS) -f $(TB_RTL_F) $(TB_SV) $(TB_C) > $(TB_BUILD)/build.log 2>&1 || \
+	verilator $(TB_VFLAGS) -f $(TB_RTL_F) -f dv/sva/units/units.f $(TB_SV) $(TB_C) > $(TB_BUILD)/build.log 2>&1 || \
 	  (tail -40 $(TB_BUILD)/build.log; exit 1)
 
 testbench: $(TB_BIN)

@@ -38,8 +38,9 @@ module kmap_top_sva (
   logic s_in_hdr;
   logic s_first;
   logic m_in_hdr;
-  logic [1:0] w_open;
-  logic [1:0] r_open;
+  // outstanding transfers, deeper than any slave's queue
+  logic [4:0] w_open;
+  logic [4:0] r_open;
   logic aw_seen;
   logic w_seen;
   logic [1:0] warm = 2'd0;
@@ -73,10 +74,10 @@ module kmap_top_sva (
         w_seen  <= 1'b0;
       end
       w_open <= w_open
-          + (((aw_seen || (s_axil_awvalid && s_axil_awready)) && (w_seen || (s_axil_wvalid && s_axil_wready))) ? 2'd1 : 2'd0)
-          - ((s_axil_bvalid && s_axil_bready) ? 2'd1 : 2'd0);
-      r_open <= r_open + ((s_axil_arvalid && s_axil_arready) ? 2'd1 : 2'd0)
-          - ((s_axil_rvalid && s_axil_rready) ? 2'd1 : 2'd0);
+          + (((aw_seen || (s_axil_awvalid && s_axil_awready)) && (w_seen || (s_axil_wvalid && s_axil_wready))) ? 5'd1 : 5'd0)
+          - ((s_axil_bvalid && s_axil_bready) ? 5'd1 : 5'd0);
+      r_open <= r_open + ((s_axil_arvalid && s_axil_arready) ? 5'd1 : 5'd0)
+          - ((s_axil_rvalid && s_axil_rready) ? 5'd1 : 5'd0);
     end
   end
 
@@ -136,7 +137,7 @@ module kmap_top_sva (
                    s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp));
   a_b_resp : assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !s_axil_bresp[0]);
   a_r_resp : assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_rresp[0]);
-  a_b_after_w : assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> w_open != 2'd0);
-  a_r_after_ar : assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> r_open != 2'd0);
+  a_b_after_w : assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> w_open != 5'd0);
+  a_r_after_ar : assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> r_open != 5'd0);
 
 endmodule

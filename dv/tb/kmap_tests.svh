@@ -752,7 +752,9 @@ task automatic t_errors();
   drv.rd(REG_ERR_DBE, v, 1);
   check(v == 8, $sformatf("ERR_DBE %0d after 8 headers", v));
   drv.rd(REG_ERR_LOG, v, 1);
-  check(v == (1 | (1 << LOG_STAGE_LO) | (unit << LOG_MEM_LO) | (index << LOG_ADDR_LO)), $sformatf("ERR_LOG %08h", v));
+  // the first header is logged, the seven after it set the overflow bit
+  check(v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (unit << LOG_MEM_LO) | (index << LOG_ADDR_LO)),
+        $sformatf("ERR_LOG %08h", v));
   drv.rd(REG_IRQ_STATUS, v, 1);
   check(v[IRQ_DBE], $sformatf("IRQ_STATUS %08h", v));
   @(negedge clk);
@@ -778,7 +780,8 @@ task automatic t_errors();
     check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_QUEUE_LO+:4] == 0 &&
           sb.outs[i].desc[DSC_ERR], $sformatf("frame %0d with bad action data left with %032h", i, sb.outs[i].desc));
   drv.rd(REG_ERR_LOG, v, 1);
-  check(v == (1 | (1 << LOG_STAGE_LO) | (ad_unit << LOG_MEM_LO) | (1 << LOG_ADDR_LO)), $sformatf("ERR_LOG %08h", v));
+  check(v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (ad_unit << LOG_MEM_LO) | (1 << LOG_ADDR_LO)),
+        $sformatf("ERR_LOG %08h", v));
   drv.mem_write(1, ad_unit, 1, {159'h0, 4'h0, ZN_L2_QUEUE[1], ZN_L2_PORTMAP[1]});
   drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
   drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);

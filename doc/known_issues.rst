@@ -1,0 +1,95 @@
+Known issues
+============
+
+This list holds every feature not yet built, every target not yet met or
+measured, and every failing or missing test, with its reason.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - feature
+     - reason and effect
+   * - ternary blocks (``kmap_tcam``)
+     - Not written yet. ``SEQ_CTRL.ten`` has no effect, the ternary table
+       never hits, ``KX_TLANE`` is unmapped and ``TGT_TERN`` commands are
+       refused.
+   * - stateful ALUs (``kmap_sfu``)
+     - Not written yet. The register roles 7 and 8, the stateful fields of
+       ``ACT_CTL`` and ``TGT_REG`` commands have no effect or are refused.
+   * - meters and counters (``kmap_mtr``)
+     - Not written yet. Roles 9 and 10, the meter and counter fields of
+       ``ACT_CTL`` and their commands have no effect or are refused.
+   * - clock gating and activity counters (``kmap_pwr``)
+     - Not written yet. ``kmap_icg`` exists but no register bank is gated,
+       so power does not yet scale with traffic.
+   * - ordered control-plane operations and the 64-slot bubble
+     - They belong to the stateful, meter and counter units.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - state
+   * - 20,000 back-to-back 64-byte frames at one header every two cycles with
+       an exact entry written every 16 cycles
+     - Met with an exact table applied in every stage (``throughput`` test).
+       The ternary and stateful tables of the requirement are not built, so
+       they are not applied.
+   * - fixed latency of at most 160 cycles
+     - 130 cycles for every header (``latency`` and every other test with
+       ``m_axis_tready`` high).
+   * - dynamic power at 10% load at most 30% of full load
+     - Not measured. It needs the clock gating unit, a gate-level test and
+       OpenSTA power analysis.
+   * - 96 MHz at the slow corner
+     - Not closed. ``make synth`` times the units separately, see the README
+       for its figures. No layout has been run.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - state
+   * - coverage, formal and mutant runs in CI
+     - Not in CI. The requirements add them once every unit runs at the top
+       level. The mutant table is drawn (``dv/mutants``) and ``make mutants``
+       runs it outside CI. No SymbiYosys proof is written, because both
+       required proofs concern units not built (the stateful forwarding loop
+       and the ternary entry write).
+   * - corner cases of the requirements
+     - The register index hit by consecutive packets and the meter buckets
+       across a timestamp wrap are not tested, because their units are not
+       built. The cuckoo move, the bypass commit under traffic and the
+       double-bit error in action data are tested.
+   * - header in the first cycle after reset
+     - The ``reset`` test checks that no header is taken while ``STATUS``
+       still reports the sweep and that one is taken after it, not the exact
+       first cycle.
+   * - command memory enables
+     - The scoreboard checks the enables of headers, not those of commands
+       in odd cycles.
+   * - ``ERR_LOG`` overflow
+     - The reference model has no cycles. It sets the overflow bit for every
+       later lookup with an error, while the hardware leaves it clear for two
+       lookups of one stage in one cycle, so tests keep planted errors apart.
+   * - CI time
+     - The top-level testbench takes several minutes to compile, because the
+       generated C++ of the eight stages is large, so ``make test`` exceeds
+       the ten-minute aim.
+
+Area
+----
+
+A generic synthesis gives about 350,000 gates for the action engine of one
+stage and about 900,000 cells for the deparser, mostly byte and operand
+crossbars. The requirement of one ALU per container fixes most of the action
+engine. The deparser crossbar may be reduced in a later revision.

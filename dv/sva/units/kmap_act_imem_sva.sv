@@ -1,0 +1,56 @@
+module kmap_act_imem_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       slot_phase,
+    input logic       slot_hold,
+    input logic       csr_cfg_copy,
+    input logic       seq_ins_rd_c6,
+    input logic       act_sweep_done,
+    input logic       act_copy_busy,
+    input logic       imem_sweep_go,
+    input logic       imem_pkt_go,
+    input logic       imem_copy_go,
+    input logic       imem_cmd_go,
+    input logic       imem_cmd_mine,
+    input logic       imem_cmd_pend,
+    input logic       imem_cmd_wr,
+    input logic       imem_men,
+    input logic       imem_wen,
+    input logic       imem_to_word,
+    input logic [1:0] imem_raw_src,
+    input logic       act_tbl_ack,
+    input logic       imem_dbe_c9
+);
+
+  localparam [1:0] RD_PKT = 2'd0;
+
+  // one port user per cycle, never in a held cycle
+  a_men_hold : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> !imem_men);
+  a_one_src :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({imem_sweep_go, imem_pkt_go, imem_copy_go, imem_cmd_go}));
+  a_men_src :
+  assert property (@(posedge clk) disable iff (!rst_n) imem_men |->
+                   imem_sweep_go || imem_pkt_go || imem_copy_go || imem_cmd_go);
+
+  // packets read in even cycles, copy and commands use odd ones
+  a_pkt_even : assert property (@(posedge clk) disable iff (!rst_n) imem_pkt_go |-> !slot_phase && !imem_wen);
+  a_spare_odd : assert property (@(posedge clk) disable iff (!rst_n) imem_copy_go || imem_cmd_go |-> slot_phase);
+  a_pkt_served :
+  assert property (@(posedge clk) disable iff (!rst_n) act_sweep_done && seq_ins_rd_c6 && !slot_phase && !slot_hold |->
+                   imem_pkt_go);
+  a_even_no_wr :
+  assert property (@(posedge clk) disable iff (!rst_n) act_sweep_done && !slot_phase |-> !imem_wen);
+
+  // the shared word register relies on packet words landing in even cycles
+  a_word_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) imem_to_word |-> slot_phase == (imem_raw_src != RD_PKT));
+
+  // copy and commands
+  a_copy_start : assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |-> !act_copy_busy);
+  a_cmd_single : assert property (@(posedge clk) disable iff (!rst_n) imem_cmd_mine |-> !imem_cmd_pend);
+  a_cmd_no_copy : assert property (@(posedge clk) disable iff (!rst_n) imem_cmd_mine |-> !act_copy_busy);
+  a_cmd_wr_ack : assert property (@(posedge clk) disable iff (!rst_n) imem_cmd_go && imem_cmd_wr |=> act_tbl_ack);
+  a_ack_pulse : assert property (@(posedge clk) disable iff (!rst_n) act_tbl_ack |=> !act_tbl_ack);
+  a_sweep_final : assert property (@(posedge clk) disable iff (!rst_n) act_sweep_done |=> act_sweep_done);
+
+endmodule

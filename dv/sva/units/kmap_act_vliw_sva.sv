@@ -1,0 +1,45 @@
+module kmap_act_vliw_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         slot_phase,
+    input logic         slot_hold,
+    input logic         seq_vld_c8,
+    input logic         seq_hit_c8,
+    input logic [511:0] seq_def_instr_c8,
+    input logic [127:0] seq_def_ad_c8,
+    input logic [127:0] em_ad_c9,
+    input logic         em_ad_dbe_c9,
+    input logic [511:0] imem_word_c9,
+    input logic         imem_dbe_c9,
+    input logic         vliw_run_c9,
+    input logic [511:0] vliw_ins_c9,
+    input logic [127:0] vliw_ad_c9,
+    input logic [132:0] vliw_md_c9,
+    input logic         act_vld_o
+);
+
+  `include "kmap_defs.vh"
+
+  logic hit_c9;
+  logic dbe_c9;
+
+  assign hit_c9 = slot_phase && vliw_run_c9 && seq_hit_c8;
+  assign dbe_c9 = imem_dbe_c9 || em_ad_dbe_c9;
+
+  // the default action replaces a hit only after a double-bit error
+  a_hit_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_c9 && !dbe_c9 |->
+                   vliw_ins_c9 == imem_word_c9 && vliw_ad_c9 == em_ad_c9);
+  a_default_on_dbe :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_c9 && dbe_c9 |->
+                   vliw_ins_c9 == seq_def_instr_c8 && vliw_ad_c9 == seq_def_ad_c8 && vliw_md_c9[MD_ERR]);
+  a_miss_default :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_phase && vliw_run_c9 && !seq_hit_c8 |->
+                   vliw_ins_c9 == seq_def_instr_c8 && vliw_ad_c9 == seq_def_ad_c8);
+
+  // stage output register loads at slot ends only
+  a_vld_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !(slot_phase && !slot_hold) |=> $stable(act_vld_o));
+  a_run_vld : assert property (@(posedge clk) disable iff (!rst_n) vliw_run_c9 |-> seq_vld_c8);
+
+endmodule

@@ -1,0 +1,40 @@
+module kmap_dep_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         slot_phase,
+    input logic         slot_hold,
+    input logic         dep_vld_i,
+    input logic [ 11:1] dep_vld_q,
+    input logic         m_axis_tvalid,
+    input logic         m_axis_tready,
+    input logic [511:0] m_axis_tdata,
+    input logic [ 63:0] m_axis_tkeep,
+    input logic         m_axis_tlast,
+    input logic [127:0] m_axis_tuser,
+    input logic         dep_pkt_out,
+    input logic         dep_pkt_drop
+);
+
+  `include "kmap_defs.vh"
+
+  // packet valid pipeline moves only when not held
+  a_vld_held : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |=> $stable(dep_vld_q));
+
+  // output stream
+  a_m_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=>
+                   m_axis_tvalid && $stable(m_axis_tdata) && $stable(m_axis_tkeep) &&
+                   $stable(m_axis_tlast) && $stable(m_axis_tuser));
+  a_m_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axis_tvalid |->
+                   m_axis_tkeep == '0 && !m_axis_tlast && m_axis_tuser == '0);
+  a_m_drop_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && m_axis_tuser[DSC_DROP] |->
+                   m_axis_tkeep == '0 && m_axis_tlast);
+
+  // one count per emitted header
+  a_pkt_out :
+  assert property (@(posedge clk) disable iff (!rst_n) dep_pkt_out == (m_axis_tvalid && m_axis_tready && m_axis_tlast));
+  a_pkt_drop : assert property (@(posedge clk) disable iff (!rst_n) dep_pkt_drop |-> dep_pkt_out);
+
+endmodule

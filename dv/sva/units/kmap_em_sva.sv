@@ -1,0 +1,79 @@
+module kmap_em_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         slot_phase,
+    input logic         slot_hold,
+    input logic         seq_xapply_c2,
+    input logic         seq_ad_rd_c6,
+    input logic         em_sweep_on,
+    input logic         em_sweep_done,
+    input logic [  7:0] em_men,
+    input logic [  7:0] em_wen,
+    input logic         em_pkt_way,
+    input logic         em_pkt_ad,
+    input logic [  7:0] em_way_units_c2,
+    input logic [  7:0] em_ad_unit_c6,
+    input logic         em_cmd_mine,
+    input logic         em_cmd_pend,
+    input logic         em_cmd_go,
+    input logic         em_cmd_wr,
+    input logic [  7:0] em_cmd_unit,
+    input logic         em_tbl_ack,
+    input logic         em_xhit_c5,
+    input logic         em_xdbe_c5
+);
+
+  logic [7:0] way_req;
+  logic [7:0] ad_req;
+  logic [7:0] cmd_req;
+
+  assign way_req = {8{em_pkt_way}} & em_way_units_c2;
+  assign ad_req  = {8{em_pkt_ad}} & em_ad_unit_c6;
+  assign cmd_req = {8{em_cmd_go}} & em_cmd_unit;
+
+  // enables only for the sweep, a packet or a command, never in a held cycle
+  a_men_hold : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> em_men == '0);
+  a_men_source :
+  assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done |->
+                   (em_men & ~(way_req | ad_req | cmd_req)) == '0);
+  a_wen_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done |->
+                   (em_men & em_wen) == (cmd_req & {8{em_cmd_wr}}));
+
+  // packet reads in even cycles, commands in odd ones
+  a_way_even :
+  assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done && slot_phase |-> (em_men & ~cmd_req) == '0);
+  a_cmd_odd :
+  assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done && !slot_phase |-> (em_men & cmd_req) == '0);
+  a_way_all :
+  assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done && !slot_hold && !slot_phase && seq_xapply_c2 |->
+                   (em_men & em_way_units_c2) == em_way_units_c2);
+
+  // one access per memory unit and cycle
+  genvar unit;
+  generate
+    for (unit = 0; unit < 8; unit = unit + 1) begin : g_unit
+      a_unit_one :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0({way_req[unit], ad_req[unit], cmd_req[unit]}));
+    end
+  endgenerate
+
+  // action data from one unit
+  a_ad_unit : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(em_ad_unit_c6));
+  a_ad_unit_rd : assert property (@(posedge clk) disable iff (!rst_n) em_ad_unit_c6 != '0 |-> seq_ad_rd_c6);
+
+  // sweep runs alone
+  a_sweep_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) em_sweep_on |-> !seq_xapply_c2 && !seq_ad_rd_c6 && !em_cmd_pend);
+  a_sweep_final : assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done |=> em_sweep_done);
+
+  // commands
+  a_cmd_single : assert property (@(posedge clk) disable iff (!rst_n) em_cmd_mine |-> !em_cmd_pend);
+  a_cmd_go_once : assert property (@(posedge clk) disable iff (!rst_n) em_cmd_go |=> !em_cmd_pend);
+  a_cmd_wr_ack : assert property (@(posedge clk) disable iff (!rst_n) em_cmd_go && em_cmd_wr |=> em_tbl_ack);
+  a_ack_pulse : assert property (@(posedge clk) disable iff (!rst_n) em_tbl_ack |=> !em_tbl_ack);
+
+  // a double-bit error in a way word never hits
+  a_dbe_no_hit : assert property (@(posedge clk) disable iff (!rst_n) em_xdbe_c5 |-> !em_xhit_c5);
+
+endmodule

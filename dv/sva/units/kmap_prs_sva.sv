@@ -1,0 +1,93 @@
+module kmap_prs_sva (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          slot_phase,
+    input logic          slot_hold,
+    input logic          s_axis_tvalid,
+    input logic          s_axis_tready,
+    input logic          s_axis_tlast,
+    input logic          csr_sweep_done,
+    input logic          csr_flip_req,
+    input logic          stg_roles_diff,
+    input logic          prs_flip_ack,
+    input logic          prs_epoch,
+    input logic          prs_pkt_in,
+    input logic          csr_tbl_req,
+    input logic [   2:0] csr_tbl_tgt,
+    input logic          prs_tbl_ack,
+    input logic [ 767:0] prs_tbl_rdata,
+    input logic          prs_vld_o,
+    input logic [ 132:0] prs_md_o
+);
+
+  `include "kmap_defs.vh"
+  `include "kmap_regs.vh"
+
+  // the flip slot is the first of the five empty slots, the counter covers the other four
+  localparam [2:0] FLIP_BLANK_MORE = 3'd4;
+
+  logic beat;
+  logic first;
+  logic in_hdr;
+  logic [2:0] blank_left;
+
+  assign beat  = s_axis_tvalid && s_axis_tready;
+  assign first = beat && !in_hdr;
+
+  // header framing and the empty slots after a role-changing flip
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_hdr     <= 1'b0;
+      blank_left <= '0;
+    end else begin
+      if (beat) in_hdr <= !s_axis_tlast;
+      if (prs_flip_ack) begin
+        blank_left <= stg_roles_diff ? FLIP_BLANK_MORE : 3'd0;
+      end else if (blank_left != '0 && !slot_phase && !slot_hold) begin
+        blank_left <= blank_left - 3'd1;
+      end
+    end
+  end
+
+  // input handshake
+  a_ready_hold : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> !s_axis_tready);
+  a_ready_sweep : assert property (@(posedge clk) disable iff (!rst_n) !csr_sweep_done |-> !s_axis_tready);
+  a_ready_odd : assert property (@(posedge clk) disable iff (!rst_n) slot_phase && s_axis_tready |-> in_hdr);
+  a_first_even : assert property (@(posedge clk) disable iff (!rst_n) first |-> !slot_phase);
+  a_ready_open : assert property (@(posedge clk) disable iff (!rst_n) in_hdr && !slot_hold |-> s_axis_tready);
+  a_blank :
+  assert property (@(posedge clk) disable iff (!rst_n) (prs_flip_ack && stg_roles_diff) || blank_left != '0 |->
+                   !first);
+
+  // one count per accepted header
+  a_pkt_in : assert property (@(posedge clk) disable iff (!rst_n) first |=> prs_pkt_in);
+  a_pkt_in_only : assert property (@(posedge clk) disable iff (!rst_n) !first |=> !prs_pkt_in);
+
+  // epoch flip
+  a_flip_req : assert property (@(posedge clk) disable iff (!rst_n) prs_flip_ack |-> csr_flip_req);
+  a_flip_pulse : assert property (@(posedge clk) disable iff (!rst_n) prs_flip_ack |=> !prs_flip_ack);
+  a_flip_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (prs_epoch != $past(prs_epoch)) == prs_flip_ack);
+  a_flip_slot : assert property (@(posedge clk) disable iff (!rst_n) prs_flip_ack |-> !slot_phase && !in_hdr);
+
+  // stage 0 boundary loads at the end of odd cycles that are not held
+  a_vld_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !(slot_phase && !slot_hold) |=>
+                   $stable(prs_vld_o) && $stable(prs_md_o));
+  a_drop_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_vld_o && prs_md_o[MD_DROP] |->
+                   prs_md_o[MD_REASON_LO+:MD_REASON_W] != RSN_NONE);
+  a_drop_pend :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_vld_o && prs_md_o[MD_DROP] |->
+                   prs_md_o[MD_PEND_LO+:MD_PEND_W] == '0);
+
+  // parser entries answer two cycles after the request
+  a_tbl_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req && csr_tbl_tgt == TGT_PARSER |->
+                   ##2 prs_tbl_ack);
+  a_tbl_ack_req :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_ack |->
+                   $past(csr_tbl_req, 2) && $past(csr_tbl_tgt, 2) == TGT_PARSER);
+  a_tbl_rdata_idle : assert property (@(posedge clk) disable iff (!rst_n) !prs_tbl_ack |-> prs_tbl_rdata == '0);
+
+endmodule
