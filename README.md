@@ -62,4 +62,25 @@ installing tshark and scapy.
 
 ## Measured results
 
-Results are filled in from the named make target.
+| result | figure | measured by |
+| --- | --- | --- |
+| latency, first input beat to first output beat | 130 cycles for every header, against a limit of 160 | `make test` (`latency`, and every test with `m_axis_tready` high) |
+| throughput, 64-byte frames with an exact entry written every 16 cycles | 20,000 headers accepted in 40,000 cycles, exact table applied in every stage | `make test` (`throughput`) |
+| zonal program on scapy-built frames | 314 frames agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make test` (`zonal`, `frames_check`) |
+
+Synthesis and timing at the slow corner (1.08 V, 125 C) with the IHP SG13G2
+cells, before layout and with an ideal clock, at 96 MHz. A flat synthesis of
+the whole design does not fit in the memory of the build machine, so each unit
+was synthesized alone, one `make synth SYN_UNITS=<unit>` run each.
+
+| unit | cells | area (um2) | worst setup slack (ns) |
+| --- | --- | --- | --- |
+| `kmap_stage` (one of eight) | 342,203 | 8.79 M | +1.074 |
+| `kmap_prs` | 759,861 | 10.99 M | +0.579 |
+| `kmap_dep` | 532,238 | 6.13 M | -0.287 |
+| `kmap_csr` | 15,606 | 0.33 M | +3.265 |
+
+The deparser's failing paths are buffer chains on the `slot_phase` input that
+the mapper built without seeing the input delay. It is listed as a known issue
+until a run with a tighter mapping target or a layout shows it met. No layout
+(`make pnr`) has been run.
