@@ -48,8 +48,14 @@ Targets
      - Not measured. It needs the clock gating unit, a gate-level test and
        OpenSTA power analysis.
    * - 96 MHz at the slow corner
-     - Not closed. ``make synth`` times the units separately, see the README
-       for its figures. No layout has been run.
+     - Not closed. ``make synth`` synthesizes and times each unit alone,
+       because a flat synthesis does not fit in memory. The stage, parser and
+       control unit meet the clock, the deparser misses it by 0.287 ns on
+       buffer chains that the mapper built on the ``slot_phase`` input, so
+       ``make synth`` ends with a failure. One full run takes about 105
+       minutes.
+   * - layout (``make pnr``) and the gate-level test
+     - Not run. The flow configuration is not written yet.
 
 Verification
 ------------
