@@ -95,7 +95,8 @@ does not exist yet.
      - high
      - The staging vector and the command are copied when the command is
        accepted, and execution uses the copy.
-     - ``regs`` top-level test (staging rewritten at once after a command).
+     - ``commit`` top-level test (staging rewritten while an accepted write
+       waits under an output hold).
    * - C2
      - An entry write pending under a hold was overtaken by a commit that
        changed its unit's role, and then wrote key bits over live register
@@ -103,7 +104,8 @@ does not exist yet.
      - high
      - The epoch flip waits until every command accepted before the commit
        has completed.
-     - ``commit`` top-level test (command then commit under a hold).
+     - ``commit`` top-level test (commit written while an accepted command
+       waits under an output hold).
    * - C3
      - A 128-bit key filled the whole payload, so its entries had no room for
        an action data pointer or stateful, meter and counter indexes.

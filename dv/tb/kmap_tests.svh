@@ -556,6 +556,9 @@ task automatic t_commit();
   kmap_prog p2;
   kmap_prog p3;
   int v;
+  int resp;
+  int epoch0;
+  bit [191:0] word;
   int unsigned t_end;
   hw_reset();
 
@@ -632,6 +635,39 @@ task automatic t_commit();
   drv.wait_cmd(v);
   check(v[ST_CMD_DONE] && !v[ST_CMD_REFUSED], $sformatf("STATUS %08h after the held command", v));
   drv.wr(REG_STATUS, 32'h3F0, RESP_OKAY);
+
+  // staging rewritten while an accepted write waits for the held output
+  sink.low_from = axil_if.cycle + 4;
+  sink.low_to = axil_if.cycle + 604;
+  wait_cycles(80);
+  for (int w = 0; w < 6; w++) drv.wr(REG_STAGING + 4 * w, 32'h0A0A_0000 + w);
+  drv.wr(REG_CMD, TGT_MEM | (OP_WRITE << CMD_OP_LO) | (6 << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (10 << CMD_INDEX_LO),
+         RESP_OKAY);
+  drv.wr(REG_STAGING, 32'h0B0B_0000);
+  drv.wr(REG_STAGING + 4, 32'h0B0B_0001);
+  drv.wait_cmd(v);
+  drv.wr(REG_STATUS, 32'h3F0, RESP_OKAY);
+  drv.mem_read(6, 7, 10, 0, word, v);
+  check(word[63:0] == 64'h0A0A_0001_0A0A_0000, $sformatf("entry written under a hold holds %016h", word[63:0]));
+
+  // a commit written while an accepted command waits for the held output
+  sink.low_from = axil_if.cycle + 4;
+  sink.low_to = axil_if.cycle + 604;
+  wait_cycles(80);
+  for (int w = 0; w < 6; w++) drv.wr(REG_STAGING + 4 * w, 32'h0C0C_0000 + w);
+  drv.wr(REG_CMD, TGT_MEM | (OP_WRITE << CMD_OP_LO) | (6 << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (11 << CMD_INDEX_LO),
+         RESP_OKAY);
+  epoch0 = km_status_epoch();
+  drv.commit_start();
+  do begin
+    bus.read_bus(REG_STATUS, v, resp);
+    if (v[ST_EPOCH] != epoch0[0])
+      check(!v[ST_CMD_BUSY], $sformatf("epoch flipped with the earlier command still busy, STATUS %08h", v));
+  end while (v[ST_COMMIT_BUSY]);
+  drv.commit_wait();
+  drv.wr(REG_STATUS, 32'h3F0, RESP_OKAY);
+  drv.mem_read(6, 7, 11, 0, word, v);
+  check(word[63:0] == 64'h0C0C_0001_0C0C_0000, $sformatf("entry written before the commit holds %016h", word[63:0]));
   while (sb.n_in < 6000) @(negedge clk);
 endtask
 
