@@ -39,6 +39,7 @@ include dv/unit/secded/secded.mk
 include dv/model/model.mk
 include dv/unit.mk
 include dv/tests.mk
+include dv/mutants/mutants.mk
 
 RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TESTS)))
 

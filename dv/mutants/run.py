@@ -1,0 +1,205 @@
+#!/usr/bin/env python3
+import argparse
+import fcntl
+import glob
+import hashlib
+import os
+import shlex
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+WORK = "build/mutants"
+CACHE = "build/mutants/objcache"
+COPIED = ["rtl", "dv", "Makefile"]
+BINARY = {"secded": "build/unit/secded/Vtb_secded", "prs_unit": "build/unit/prs/Vtb_prs"}
+TOP_BINARY = "build/tb/Vtb_top"
+
+
+def compile_cached(command):
+    # verilated.mk calls this through OBJCACHE, so every mutant copy reuses the objects whose C++ did not change
+    root = os.environ["MUTANT_ROOT"]
+    digest = hashlib.sha256(" ".join(command).replace(root, "@").encode())
+    folders = ["."] + [arg[2:] for arg in command if arg.startswith("-I") and arg[2:].startswith(root)]
+    inputs = [arg for arg in command if os.path.isfile(arg)]
+    for path in inputs + sorted(set(sum((glob.glob(os.path.join(folder, "*.h")) for folder in folders), []))):
+        digest.update(path.replace(root, "@").encode() + open(path, "rb").read())
+    output = command[command.index("-o") + 1] if "-o" in command else \
+        os.path.splitext(os.path.basename(inputs[-1]))[0] + ".o"
+    products = [output, os.path.splitext(output)[0] + ".d"]
+    cache = os.path.join(os.environ["MUTANT_OBJCACHE"], digest.hexdigest())
+    if os.path.exists(cache + ".done"):
+        for index, product in enumerate(products):
+            if os.path.exists("%s.%d" % (cache, index)):
+                shutil.copy("%s.%d" % (cache, index), product)
+        return 0
+    if os.environ.get("MUTANT_SEED"):
+        if not os.path.exists(output):
+            return 1
+    else:
+        code = subprocess.call(command)
+        if code:
+            return code
+    os.makedirs(os.path.dirname(cache), exist_ok=True)
+    for index, product in enumerate(products):
+        if os.path.exists(product):
+            shutil.copy(product, "%s.%d" % (cache, index))
+    open(cache + ".done", "w").close()
+    return 0
+
+
+def seed_cache(copy):
+    # objects of a build made without the cache, replayed from its log
+    folder = os.path.join(copy, "build/tb")
+    log = os.path.join(folder, "build.log")
+    stamp = os.path.join(CACHE, "seeded")
+    if not os.path.exists(log) or (os.path.exists(stamp) and os.path.getmtime(stamp) > os.path.getmtime(log)):
+        return
+    env = dict(os.environ, MUTANT_ROOT=os.path.abspath(copy), MUTANT_OBJCACHE=os.path.abspath(CACHE),
+               MUTANT_SEED="1")
+    for line in open(log):
+        if line.startswith("c++ ") and " -c " in line:
+            subprocess.run([os.path.abspath(__file__)] + shlex.split(line), cwd=folder, env=env, check=False)
+    open(stamp, "w").close()
+
+
+def read_table():
+    rows = []
+    with open(TABLE) as table:
+        for line in table:
+            if line.startswith(("#", "id\t")) or not line.strip():
+                continue
+            row = dict(zip(["id", "file", "line", "class", "old", "new", "test"], line.rstrip("\n").split("\t")))
+            row["line"] = int(row["line"])
+            rows.append(row)
+    return rows
+
+
+def same(source, destination):
+    return os.path.exists(destination) and open(source, "rb").read() == open(destination, "rb").read()
+
+
+def copy_tree(target):
+    # rewrite only the files whose content changed, so make sees the rest of a reused copy as up to date
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc", "build")
+    for name in COPIED:
+        destination = os.path.join(target, name)
+        if os.path.isdir(name):
+            shutil.copytree(name, destination + ".new", ignore=ignore, copy_function=shutil.copy)
+            for folder, _, files in os.walk(destination + ".new"):
+                for file in files:
+                    fresh = os.path.join(folder, file)
+                    old = destination + fresh[len(destination) + 4:]
+                    if same(fresh, old):
+                        shutil.copy2(old, fresh)
+            shutil.rmtree(destination, ignore_errors=True)
+            os.rename(destination + ".new", destination)
+        elif not same(name, destination):
+            shutil.copy(name, destination)
+
+
+def run_test(copy, test, timeout):
+    result = os.path.join(copy, "build/test/%s.result" % test)
+    env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    env.update(OBJCACHE=os.path.abspath(__file__), MUTANT_ROOT=os.path.abspath(copy),
+               MUTANT_OBJCACHE=os.path.abspath(CACHE))
+    with open(os.path.join(copy, "make.log"), "a") as log:
+        try:
+            subprocess.run(["make", "-C", copy, "build/test/%s.result" % test], stdout=log, stderr=subprocess.STDOUT,
+                           env=env, timeout=timeout, check=False)
+        except subprocess.TimeoutExpired:
+            return "not run"
+    if not os.path.exists(os.path.join(copy, BINARY.get(test, TOP_BINARY))):
+        return "not built"
+    if not os.path.exists(result):
+        return "not run"
+    verdict = open(result).read().strip()
+    return {"FAIL": "killed", "PASS": "survived"}.get(verdict, "not run")
+
+
+def baseline(test, timeout, known):
+    # the unmutated copy must pass, or a FAIL says nothing about the mutant
+    if test not in known:
+        base = os.path.join(WORK, "base")
+        os.makedirs(base, exist_ok=True)
+        with open(os.path.join(WORK, "base.lock"), "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            copy_tree(base)
+            known[test] = run_test(base, test, timeout) == "survived"
+            seed_cache(base)
+    return known[test]
+
+
+def apply(row, copy):
+    path = os.path.join(copy, row["file"])
+    if not os.path.exists(path):
+        return False
+    with open(path) as source:
+        lines = source.read().split("\n")
+    if row["line"] > len(lines):
+        return False
+    text = lines[row["line"] - 1]
+    start = text.find(row["old"])
+    if start < 0:
+        return False
+    tail = text[start + len(row["old"]):].strip()
+    if text[:start].strip() or (tail and not tail.startswith("//")):
+        return False
+    lines[row["line"] - 1] = text[:start] + row["new"] + text[start + len(row["old"]):]
+    with open(path, "w") as source:
+        source.write("\n".join(lines))
+    return True
+
+
+def write_summary(rows):
+    with open(os.path.join(WORK, "summary.tsv"), "w") as summary:
+        summary.write("id\tfile\tline\tclass\ttest\tstatus\n")
+        for row in rows:
+            status_file = os.path.join(WORK, row["id"], "status")
+            status = open(status_file).read().strip() if os.path.exists(status_file) else "not run"
+            summary.write("%s\t%s\t%d\t%s\t%s\t%s\n" % (row["id"], row["file"], row["line"], row["class"],
+                                                      row["test"], status))
+
+
+def main():
+    if os.environ.get("MUTANT_OBJCACHE"):
+        sys.exit(compile_cached(sys.argv[1:]))
+
+    parser = argparse.ArgumentParser()
+    parser.add_argument("select", nargs="*", help="mutant ids or test names, every row if none")
+    parser.add_argument("--timeout", type=int, default=2400, help="seconds per build and test")
+    args = parser.parse_args()
+
+    rows = read_table()
+    chosen = rows
+    if args.select:
+        chosen = [row for name in args.select for row in rows if name in (row["id"], row["test"])]
+    known = {}
+    counts = {"killed": 0, "survived": 0, "not built": 0, "not run": 0}
+    for row in chosen:
+        copy = os.path.join(WORK, row["id"])
+        shutil.rmtree(copy, ignore_errors=True)
+        os.makedirs(copy)
+        copy_tree(copy)
+        if not apply(row, copy):
+            status = "line gone"
+        elif not baseline(row["test"], args.timeout, known):
+            status = "not run"
+        else:
+            status = run_test(copy, row["test"], args.timeout)
+        with open(os.path.join(copy, "status"), "w") as out:
+            out.write(status + "\n")
+        counts["not run" if status == "line gone" else status] += 1
+        print("%s  %-9s %-10s %s:%d" % (row["id"], row["test"], status, row["file"], row["line"]), flush=True)
+        write_summary(rows)
+    write_summary(rows)
+
+    if counts["not run"]:
+        print("%d not run (line gone, timeout, or the test fails or is missing without the mutant)" % counts["not run"])
+    print("%d killed, %d survived, %d not built" % (counts["killed"], counts["survived"], counts["not built"]))
+    sys.exit(0 if counts["killed"] == len(chosen) else 1)
+
+
+if __name__ == "__main__":
+    main()
