@@ -50,15 +50,18 @@ unit are not built yet. The known issues are listed in
 
 ## Use
 
-The test command is `make lint test elab`, which `.ci/run` calls after
-installing tshark and scapy.
+The test command is `bash .ci/run`. It installs tshark and scapy when they
+are missing, then runs `make lint`, `make elab`, the mutant rows of the units
+that have their own tests (`make mutants MUTANTS="prs_unit secded"`) and
+`make -j test`.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build |
 | `make test` | unit and top-level tests, ending with a line of passed and failed counts |
 | `make elab` | Yosys reads the synthesis build and checks for latches, loops, undriven and multiply driven nets |
-| `make synth` | full-size synthesis with the IHP SG13G2 cells (not in CI) |
+| `make synth` | synthesis with the IHP SG13G2 cells and OpenSTA timing, unit by unit (`SYN_UNITS`), not in CI |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test |
 
 ## Measured results
 
