@@ -67,8 +67,10 @@ Verification
      - state
    * - coverage, formal and mutant runs in CI
      - Not in CI. The requirements add them once every unit runs at the top
-       level. The mutant table is drawn (``dv/mutants``) and ``make mutants``
-       runs it outside CI. No SymbiYosys proof is written, because both
+       level. The 30-row mutant table is drawn (``dv/mutants``). The rows of
+       the parser and the SECDED coder, whose own tests pass, run in CI. The
+       other rows run with ``make mutants`` outside CI, and only one of them
+       had been run (killed). No SymbiYosys proof is written, because both
        required proofs concern units not built (the stateful forwarding loop
        and the ternary entry write).
    * - corner cases of the requirements
@@ -80,6 +82,9 @@ Verification
      - The ``reset`` test checks that no header is taken while ``STATUS``
        still reports the sweep and that one is taken after it, not the exact
        first cycle.
+   * - exact key of 128 bits
+     - No test yet fills the whole payload with the key while the entry
+       selects its own action data through the immediate field.
    * - command memory enables
      - The scoreboard checks the enables of headers, not those of commands
        in odd cycles.
@@ -88,9 +93,9 @@ Verification
        later lookup with an error, while the hardware leaves it clear for two
        lookups of one stage in one cycle, so tests keep planted errors apart.
    * - CI time
-     - The top-level testbench takes several minutes to compile, because the
-       generated C++ of the eight stages is large, so ``make test`` exceeds
-       the ten-minute aim.
+     - The top-level testbench takes about 15 minutes to compile on eight
+       cores, because the generated C++ of the eight stages is large, so
+       ``.ci/run`` takes about 25 minutes and exceeds the ten-minute aim.
 
 Area
 ----
