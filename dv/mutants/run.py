@@ -1,67 +1,16 @@
 #!/usr/bin/env python3
 import argparse
 import fcntl
-import glob
-import hashlib
 import os
-import shlex
 import shutil
 import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
 WORK = "build/mutants"
-CACHE = "build/mutants/objcache"
 COPIED = ["rtl", "dv", "Makefile"]
 BINARY = {"secded": "build/unit/secded/Vtb_secded", "prs_unit": "build/unit/prs/Vtb_prs"}
 TOP_BINARY = "build/tb/Vtb_top"
-
-
-def compile_cached(command):
-    # verilated.mk calls this through OBJCACHE, so every mutant copy reuses the objects whose C++ did not change
-    root = os.environ["MUTANT_ROOT"]
-    digest = hashlib.sha256(" ".join(command).replace(root, "@").encode())
-    folders = ["."] + [arg[2:] for arg in command if arg.startswith("-I") and arg[2:].startswith(root)]
-    inputs = [arg for arg in command if os.path.isfile(arg)]
-    for path in inputs + sorted(set(sum((glob.glob(os.path.join(folder, "*.h")) for folder in folders), []))):
-        digest.update(path.replace(root, "@").encode() + open(path, "rb").read())
-    output = command[command.index("-o") + 1] if "-o" in command else \
-        os.path.splitext(os.path.basename(inputs[-1]))[0] + ".o"
-    products = [output, os.path.splitext(output)[0] + ".d"]
-    cache = os.path.join(os.environ["MUTANT_OBJCACHE"], digest.hexdigest())
-    if os.path.exists(cache + ".done"):
-        for index, product in enumerate(products):
-            if os.path.exists("%s.%d" % (cache, index)):
-                shutil.copy("%s.%d" % (cache, index), product)
-        return 0
-    if os.environ.get("MUTANT_SEED"):
-        if not os.path.exists(output):
-            return 1
-    else:
-        code = subprocess.call(command)
-        if code:
-            return code
-    os.makedirs(os.path.dirname(cache), exist_ok=True)
-    for index, product in enumerate(products):
-        if os.path.exists(product):
-            shutil.copy(product, "%s.%d" % (cache, index))
-    open(cache + ".done", "w").close()
-    return 0
-
-
-def seed_cache(copy):
-    # objects of a build made without the cache, replayed from its log
-    folder = os.path.join(copy, "build/tb")
-    log = os.path.join(folder, "build.log")
-    stamp = os.path.join(CACHE, "seeded")
-    if not os.path.exists(log) or (os.path.exists(stamp) and os.path.getmtime(stamp) > os.path.getmtime(log)):
-        return
-    env = dict(os.environ, MUTANT_ROOT=os.path.abspath(copy), MUTANT_OBJCACHE=os.path.abspath(CACHE),
-               MUTANT_SEED="1")
-    for line in open(log):
-        if line.startswith("c++ ") and " -c " in line:
-            subprocess.run([os.path.abspath(__file__)] + shlex.split(line), cwd=folder, env=env, check=False)
-    open(stamp, "w").close()
 
 
 def read_table():
@@ -102,8 +51,6 @@ def copy_tree(target):
 def run_test(copy, test, timeout):
     result = os.path.join(copy, "build/test/%s.result" % test)
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    env.update(OBJCACHE=os.path.abspath(__file__), MUTANT_ROOT=os.path.abspath(copy),
-               MUTANT_OBJCACHE=os.path.abspath(CACHE))
     with open(os.path.join(copy, "make.log"), "a") as log:
         try:
             subprocess.run(["make", "-C", copy, "build/test/%s.result" % test], stdout=log, stderr=subprocess.STDOUT,
@@ -127,7 +74,6 @@ def baseline(test, timeout, known):
             fcntl.flock(lock, fcntl.LOCK_EX)
             copy_tree(base)
             known[test] = run_test(base, test, timeout) == "survived"
-            seed_cache(base)
     return known[test]
 
 
@@ -163,9 +109,6 @@ def write_summary(rows):
 
 
 def main():
-    if os.environ.get("MUTANT_OBJCACHE"):
-        sys.exit(compile_cached(sys.argv[1:]))
-
     parser = argparse.ArgumentParser()
     parser.add_argument("select", nargs="*", help="mutant ids or test names, every row if none")
     parser.add_argument("--timeout", type=int, default=2400, help="seconds per build and test")
