@@ -10,9 +10,6 @@ seen at the ports and in the registers, completely enough to write a reference
 model and tests from. Where two requests can meet on one address or resource,
 the outcome is given, or the order is stated to be free.
 
-Features marked *not built* are reserved in this version. Their registers are
-unmapped, their fields in other registers read as zero, and their commands are
-refused.
 
 Ports
 -----
@@ -284,7 +281,7 @@ their AND, or their OR, as ``SEQ_GW_MODE.mode`` selects. If ``g`` is false and
 the next-table number becomes ``false_next``. Otherwise the exact table applies
 when ``SEQ_CTRL.xen`` and bit 0 of ``apply_true`` (when ``g``) or
 ``apply_false`` (when not ``g``) are set. Bit 1 does the same for the ternary
-table, which is *not built* and never hits.
+table.
 
 Keys and hashes
 ~~~~~~~~~~~~~~~
@@ -330,13 +327,13 @@ role. A word has 183 data bits, protected by SECDED check bits.
      - action data pointer
      - unused
    * - ``[149:139]``
-     - stateful index (*not built*)
+     - stateful index
      - unused
    * - ``[158:150]``
-     - meter index (*not built*)
+     - meter index
      - unused
    * - ``[167:159]``
-     - counter index (*not built*)
+     - counter index
      - unused
    * - ``[175:168]``
      - reserved
@@ -363,13 +360,13 @@ role. A word has 183 data bits, protected by SECDED check bits.
    * - 5
      - exact action data
    * - 6
-     - ternary action data (*not built*)
+     - ternary action data
    * - 7, 8
-     - register array of stateful ALU 0 or 1 (*not built*)
+     - register array of stateful ALU 0 or 1
    * - 9
-     - meter state (*not built*)
+     - meter state
    * - 10
-     - counters (*not built*)
+     - counters
 
 Only the lowest-numbered unit with a given way role serves that way. When the
 exact table applies, each way unit reads the word at its way index. A word with
@@ -381,17 +378,52 @@ and its bytes 0 to ``kb-1`` equal those of the key, where ``kb`` is
 wins, so an entry can be moved hitlessly by writing its new copy before the old
 one is cleared.
 
+Ternary table
+~~~~~~~~~~~~~
+
+A stage has two ternary blocks of 64 entries of 80 bits. The ternary key has
+10 bytes. Key byte ``j`` (bits ``[8j+7:8j]``) is PHV byte ``KX_TLANE[j]``, or
+zero when the lane value is 224 or more. ``TC_CTRL.chain`` selects the mode of
+the header's epoch:
+
+- With ``chain`` clear the blocks form one table of 128 entries. Entry ``e``
+  is entry ``e % 64`` of block ``e / 64``, and every entry compares the
+  80-bit ternary key.
+- With ``chain`` set the blocks form one table of 64 entries of 160 bits.
+  Entry ``e`` (0 to 63) is entry ``e`` of both blocks. Its low half, in block
+  0, compares the ternary key and its high half, in block 1, compares bits
+  ``[79:0]`` of the exact key. Both halves must match. Index bit 6 is ignored.
+
+An entry matches when it is valid and ``(key ^ value) & mask`` is zero, so a
+mask bit of 1 compares and 0 ignores. The lowest-numbered matching entry wins.
+Its result has the layout of an exact entry: an instruction number and 48 bits
+of immediates (action data pointer, stateful, meter and counter indexes). 
+
+Entries are flops without check bits. They are written and read with the
+``TERN`` target of the indirect command. A write replaces the whole entry (in
+chained mode both halves) between two slots, so a lookup uses the whole old
+entry or the whole new one. Which one a header that meets the write sees is
+free within the window of `Ordered operations`_. Entries are not versioned. The
+mode changes only with a commit, and the entries are read in the new mode at
+once.
+
+Table priority
+~~~~~~~~~~~~~~
+
+The exact table applies when ``SEQ_CTRL.xen`` and bit 0 of the gateway's
+apply field are set, and the ternary table when ``SEQ_CTRL.ten`` and bit 1 are
+set. The applied tables are tried in priority order, exact first unless
+``SEQ_CTRL.tfirst`` is set. The first table that hits supplies the action, a
+miss or an exact lookup with a double-bit error defers to the other table, and
+when no applied table hits, or none applies, the stage's default action runs.
+
 Action resolution
 ~~~~~~~~~~~~~~~~~
 
-The applied tables are tried in priority order, exact first unless
-``SEQ_CTRL.tfirst`` is set, and the first hit supplies the action. If no applied
-table hits, or none applies, the stage's default action runs.
-
 A hit action runs instruction ``i`` (the entry's instruction number) of the
 header's epoch, with the action controls ``ACT_CTL[i]``. If ``ACT_CTL[i].ad_en``
-is set, the action data word is read from the ``k``-th unit with role 5 in
-ascending unit order, ``k`` being bits ``[10:9]`` of the entry's pointer, at
+is set, the action data word is read from the ``k``-th unit with role 5 (role
+6 for a ternary hit) in ascending unit order, ``k`` being bits ``[10:9]`` of the entry's pointer, at
 word ``pointer[8:0]``. Without ``ad_en``, or without such a unit, the action
 data is zero. If the instruction word or the action data word has a double-bit
 error, the default action's instruction, action data and next-table number are
@@ -482,6 +514,267 @@ constant is cut to its low ``w`` bits.
 When several enabled slots name one destination, the lowest slot wins. The
 header valid bits become ``(hv & ~clear) | set``.
 
+Action controls
+~~~~~~~~~~~~~~~
+
+Every action has a control word, ``ACT_CTL[i]`` for instruction ``i`` and
+``SEQ_DEF_CTL`` for the default action, in the program of the header's epoch.
+
+.. list-table:: Action control word
+   :header-rows: 1
+
+   * - bits
+     - field
+     - description
+   * - ``[3:0]``
+     - ntbl
+     - next-table number
+   * - ``[4]``
+     - ad_en
+     - read the action data word (hit actions only)
+   * - ``[5]``, ``[6]``
+     - sfu0_en, sfu1_en
+     - run stateful ALU 0 or 1
+   * - ``[8:7]``, ``[10:9]``
+     - sfu0_src, sfu1_src
+     - index source of ALU 0 or 1
+   * - ``[11]``
+     - mtr_en
+     - run the meter
+   * - ``[13:12]``
+     - mtr_src
+     - meter index source
+   * - ``[14]``
+     - cnt_en
+     - update the counter
+   * - ``[16:15]``
+     - cnt_src
+     - counter index source
+   * - ``[18:17]``, ``[20:19]``
+     - sfu0_prog, sfu1_prog
+     - stateful program of ALU 0 or 1
+
+An index source is 0 for the entry's immediate, 1 for the hash, 2 for a
+container, and 3 for index zero. The default action has no entry, so its
+immediates are zero.
+
+.. list-table:: Indexes
+   :header-rows: 1
+
+   * - user
+     - width
+     - immediate
+     - hash
+     - container
+   * - ALU 0
+     - 11
+     - ``imm[21:11]``
+     - ``h0[31:21]``
+     - ``SEQ_IDX.sfu0``
+   * - ALU 1
+     - 11
+     - ``imm[21:11]``
+     - ``h1[31:21]``
+     - ``SEQ_IDX.sfu1``
+   * - meter
+     - 9
+     - ``imm[30:22]``
+     - ``h0[31:23]``
+     - ``SEQ_IDX.mtr``
+   * - counter
+     - 9
+     - ``imm[39:31]``
+     - ``h1[31:23]``
+     - ``SEQ_IDX.cnt``
+
+``imm`` is the 48-bit immediate field of the winning entry and ``h0``, ``h1``
+are the stage's hashes of the header's exact key. A container source takes the
+low bits of the named container as the stage received it, zero for a number
+above 95.
+
+A hit action runs its controls' stateful, meter and counter operations, and so
+does the default action on a miss. When the default action replaces a hit whose
+instruction or action data word has a double-bit error, no stateful, meter or
+counter operation runs for the header in that stage.
+
+Stateful ALUs
+~~~~~~~~~~~~~
+
+A stage has two stateful ALUs. ALU ``a`` keeps its cells in the lowest unit
+with role ``7 + a``. A unit holds 2,048 cells of 32 bits: cell ``i`` is bits
+``[32c+31:32c]`` of word ``i / 4``, ``c`` being ``i % 4``. Without such a unit
+the operation does nothing and writes no result.
+
+An operation reads cell ``C``, runs program ``p`` of the ALU (the controls'
+``sfu<a>_prog``) of the header's epoch, writes the new cell back and can write
+one result to a container. A program is three registers, ``SFU_PCTL``,
+``SFU_PEXP`` and ``SFU_PK``.
+
+.. list-table:: ``SFU_PCTL``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - description
+   * - ``[0]``
+     - pair
+     - the cell is a pair of 16-bit halves
+   * - ``[7:1]``
+     - bsel
+     - container of operand B
+   * - ``[9:8]``
+     - bkind
+     - operand B: 0 container ``bsel``, 1 action data word ``adw``, 2 the
+       constant ``K``, 3 timestamp bits ``[31:0]``
+   * - ``[11:10]``
+     - adw
+     - action data bits ``[32 adw + 31 : 32 adw]``
+   * - ``[14:12]``, ``[17:15]``
+     - p0op, p1op
+     - predicate comparison
+   * - ``[18]``, ``[20]``
+     - p0lhs, p1lhs
+     - left operand: 0 the cell, 1 B
+   * - ``[19]``, ``[21]``
+     - p0rhs, p1rhs
+     - right operand: 0 B, 1 K
+   * - ``[23:22]``
+     - rsel
+     - result: 0 none, 1 the old cell, 2 the new cell, 3 ``{p1, p0}``
+   * - ``[30:24]``
+     - rdst
+     - result container, none above 95
+
+``SFU_PK`` is the constant ``K``. A container operand is zero-extended to 32
+bits. The comparisons are 0 false, 1 equal, 2 not equal, 3 unsigned less, 4
+unsigned greater or equal, 5 signed less, 6 signed greater or equal, 7 true.
+
+``SFU_PEXP`` holds four update expressions, expression ``e`` in bits
+``[8e+7:8e]``: ``[3:0]`` op and ``[4]`` operand ``X`` (0 B, 1 K).
+
+.. list-table:: Update operations
+   :header-rows: 1
+
+   * - op
+     - name
+     - new value
+   * - 0
+     - KEEP
+     - ``C``
+   * - 1
+     - SET
+     - ``X``
+   * - 2, 3
+     - ADD, SUB
+     - ``C + X``, ``C - X``, modulo the width
+   * - 4
+     - SADD
+     - ``C + X``, saturating at the largest unsigned value
+   * - 5
+     - SSUB
+     - ``C - X``, saturating at zero
+   * - 6, 7, 8
+     - AND, OR, XOR
+     - bitwise
+   * - 9, 10
+     - MIN, MAX
+     - unsigned
+   * - 11 to 15
+     - 
+     - ``C``
+
+With ``pair`` clear, both predicates compare 32-bit values and the new cell is
+expression ``{p1, p0}`` applied to ``C`` and ``X``. With ``pair`` set, ``p0``
+compares the low halves and ``p1`` the high halves of its operands, the low
+half of the cell becomes expression ``p0`` (0 or 1) of the low halves, and the
+high half becomes expression ``2 + p1`` of the high halves. The result is cut
+to the width of its container.
+
+Meters
+~~~~~~
+
+A stage has one meter unit, the lowest unit with role 9, of 512 two-rate
+three-color meters, one per word. Levels are in 1/256 of a token, a token
+being a byte or a packet as the profile says.
+
+.. list-table:: Meter word
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - ``[31:0]``
+     - committed level ``Tc``
+   * - ``[63:32]``
+     - peak level ``Tp``
+   * - ``[95:64]``
+     - time ``T`` of the last update, in ns
+   * - ``[98:96]``
+     - profile
+   * - ``[127:99]``
+     - reserved, kept
+
+A profile (``MTR_PROF`` ``p``, 0 to 7, in the header's epoch) has the
+committed and peak rates as mantissa ``m`` (12 bits) and exponent ``x`` (5
+bits), a rate being ``m / 2^x`` level units per ns, the burst sizes ``CBS`` and
+``PBS`` in tokens (24 bits), byte or packet mode and color awareness. A meter
+operation at the header's timestamp ``ts`` does the following, with unsigned
+arithmetic wide enough that nothing overflows:
+
+1. ``e = (ts[31:0] - T) mod 2^32``.
+2. If ``e`` is ``2^24`` or more, ``Tc = 256 CBS`` and ``Tp = 256 PBS``.
+   Otherwise ``Tc = min(Tc + floor(e m_c / 2^x_c), 256 CBS)`` and ``Tp =
+   min(Tp + floor(e m_p / 2^x_p), 256 PBS)``.
+3. ``B`` is 256 times the frame length in byte mode and 256 in packet mode.
+4. The color is red if the header is pre-colored red or ``Tp < B``. Else it is
+   yellow, and ``Tp`` drops by ``B``, if the header is pre-colored yellow or
+   ``Tc < B``. Else it is green and both levels drop by ``B``.
+5. ``T = ts[31:0]`` and the word is written back.
+
+Pre-coloring applies only to an aware profile, from bits ``[1:0]`` of the
+container ``MTR_CTL.pre`` (0 green, 1 yellow, 2 and 3 red). The color (0
+green, 1 yellow, 2 red) is written to container ``MTR_CTL.dst``, none above
+95. A wrap of the timestamp or of ``T`` therefore gives the right elapsed time,
+and a meter idle for 16.7 ms or more is full.
+
+Counters
+~~~~~~~~
+
+A stage has one counter unit, the lowest unit with role 10, of 512 counters,
+one per word: packets in bits ``[63:0]`` and bytes in ``[127:64]``, both
+wrapping. An update adds one and the header's frame length.
+
+Result merge
+~~~~~~~~~~~~
+
+The PHV that leaves a stage takes the VLIW results first, then the result of
+ALU 0, then that of ALU 1, then the meter color, a later write of a container
+replacing an earlier one.
+
+Read-modify-write memories
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Register, meter and counter units keep the values of applying every operation
+one at a time in arrival order, also when back-to-back headers use the same
+word or cell. A read that finds a single-bit error corrects it, counts it and
+writes the corrected word back. A read that finds a double-bit error takes the
+whole word as zero, runs the operation on it and writes the result back with
+new check bits, and the header's error flag, ``ERR_DBE`` (one lookup),
+``ERR_LOG`` (the unit number and word address) and ``IRQ_STATUS.dbe`` are set.
+An operation that is cancelled by an action error reads its word, checks it as
+above and writes it back unchanged.
+
+Ordered operations
+~~~~~~~~~~~~~~~~~~
+
+Commands to register cells, meters and counters and ternary entries are
+ordered with the headers. Each takes effect between two consecutive headers in
+arrival order, after every header accepted before the write to ``CMD`` and
+before every header accepted after ``STATUS.cmd_done`` has been set. Where in
+that window is free. A register, meter or counter command enters its stage's
+pipeline in a slot whose header does not use that memory. When no such slot
+comes within 64 slots, the input accepts no header in one slot to make one, so
+the command completes within 160 slots that are not held.
+
 Deparser
 --------
 
@@ -560,26 +853,27 @@ the command.
      - description
    * - ``[2:0]``
      - tgt
-     - 0 memory unit word, 1 instruction word, 3 parser entry; 2, 4, 5 and 6
-       (ternary entry, register cell, meter, counter) are *not built* and
-       refused
+     - 0 memory unit word (``MEM``), 1 instruction word (``INSTR``), 2
+       ternary entry (``TERN``), 3 parser entry (``PARSER``), 4 register
+       cell (``REG``), 5 meter (``METER``), 6 counter (``COUNT``), 7 refused
    * - ``[4:3]``
      - op
      - 0 read, 1 write, 2 raw read, 3 raw write
    * - ``[5]``
      - view
-     - instruction and parser entries: 0 shadow, 1 active. Writes to the
-       active view are refused
+     - instruction and parser entries: 0 shadow, 1 active, and writes to the
+       active view are refused. A counter read with ``view`` set clears
+       the counter after reading it. Ignored by the other targets
    * - ``[8:6]``
      - stage
      - stage number
    * - ``[11:9]``
      - unit
-     - memory unit, or parser step
+     - memory unit, parser step, or stateful ALU (bit 9)
    * - ``[23:12]``
      - index
-     - word address, instruction number or entry number, bits above the
-       target's address width ignored
+     - word address, instruction number, entry number, cell, meter or
+       counter number, bits above the target's address width ignored
 
 .. list-table:: Command data
    :header-rows: 1
@@ -598,12 +892,41 @@ the command.
        ``STAGING2[7:0]`` state mask, ``STAGING3`` lookahead mask,
        ``STAGING4[23:0]`` result
      - as the normal data
+   * - ternary entry
+     - ``[79:0]`` value and ``[159:80]`` mask of the low half, ``[239:160]``
+       value and ``[319:240]`` mask of the high half (chained mode only),
+       ``[320]`` valid, ``[325:321]`` instruction number, ``[373:326]``
+       immediates
+     - as the normal data
+   * - register cell
+     - ``[31:0]`` the cell
+     - the stored word ``[191:0]`` that holds the cell
+   * - meter
+     - ``[127:0]`` the meter word
+     - the stored word ``[191:0]``
+   * - counter
+     - ``[63:0]`` packets, ``[127:64]`` bytes
+     - the stored word ``[191:0]``
 
 A normal read returns the corrected data and sets ``cmd_sbe`` or ``cmd_dbe``.
 A raw read returns the stored bits uncorrected and counts nothing. A raw write
 stores the given bits, so a test can plant an error. A memory unit word or
 instruction word access takes its memory's spare cycle, and a lookup beside a
 write sees the whole old or the whole new word, which one is free.
+
+Ternary entries, register cells, meters and counters are ordered operations
+(see `Ordered operations`_). A ternary entry read in 128-entry mode returns zero
+in the high-half fields, and raw operations on a ternary entry are normal ones.
+A register, meter or counter command addresses the unit that serves that role in
+the active epoch, and without one it completes with zero data and no effect. Its
+normal read finds errors as a header's read does and returns zero data for a
+double-bit error, without writing the word back. A normal write reads the word,
+replaces the cell, the meter word or both counts and writes the word back with
+new check bits, and a read that clears writes the counts back as zero. A raw
+read returns the stored word after every earlier operation has written it, and
+a raw write stores the given bits. An operation that follows a raw write on the
+same word within two slots uses its data bits as written, without checking
+them.
 
 .. list-table:: Parser entry result
    :header-rows: 1
@@ -823,7 +1146,7 @@ to 15 mean unused.
      - exact key lane ``j`` in byte ``j%4`` of word ``j/4``
    * - 0x010 to 0x018
      - ``KX_TLANE``
-     - ternary key lanes (*not built*)
+     - ternary key lane ``j`` in byte ``j%4`` of word ``j/4``
    * - 0x020, 0x028
      - ``KX_HASH0``, ``KX_HASH1``
      - ``[1:0]`` polynomial
@@ -850,7 +1173,7 @@ to 15 mean unused.
      - condition constant
    * - 0x120
      - ``SEQ_DEF_CTL``
-     - default action controls
+     - default action controls (see `Action controls`_)
    * - 0x140 to 0x17C
      - ``SEQ_DEF_INSTR``
      - default instruction, word ``k`` is bits ``[32k+31:32k]``
@@ -865,8 +1188,42 @@ to 15 mean unused.
      - ``[4:0]`` key_bytes
    * - 0x300 to 0x37C
      - ``ACT_CTL[i]``
-     - controls of instruction ``i``: ``[3:0]`` ntbl, ``[4]`` ad_en; the
-       stateful, meter and counter fields ``[16:5]`` are *not built*
+     - controls of instruction ``i`` (see `Action controls`_)
+   * - 0x124
+     - ``SEQ_IDX``
+     - index containers: ``[6:0]`` sfu0, ``[14:8]`` sfu1, ``[22:16]`` mtr,
+       ``[30:24]`` cnt
+   * - 0x400
+     - ``TC_CTRL``
+     - ``[0]`` chain
+   * - 0x500 + 0x40 a + 0x10 p
+     - ``SFU_PCTL``
+     - program ``p`` (0 to 3) of ALU ``a`` (0 or 1), see `Stateful ALUs`_
+   * - 0x504 + 0x40 a + 0x10 p
+     - ``SFU_PEXP``
+     - update expressions
+   * - 0x508 + 0x40 a + 0x10 p
+     - ``SFU_PK``
+     - constant ``K``
+   * - 0x600 + 0x10 p
+     - ``MTR_CIR``
+     - profile ``p`` (0 to 7): ``[11:0]`` committed rate mantissa, ``[20:16]``
+       exponent, ``[24]`` byte mode, ``[25]`` color aware
+   * - 0x604 + 0x10 p
+     - ``MTR_PIR``
+     - ``[11:0]`` peak rate mantissa, ``[20:16]`` exponent
+   * - 0x608 + 0x10 p
+     - ``MTR_CBS``
+     - ``[23:0]`` committed burst in tokens
+   * - 0x60C + 0x10 p
+     - ``MTR_PBS``
+     - ``[23:0]`` peak burst in tokens
+   * - 0x680
+     - ``MTR_CTL``
+     - ``[6:0]`` dst, color container, ``[14:8]`` pre, pre-color container
+   * - 0x700 to 0x73C
+     - ``PWR_*``
+     - activity counters, see `Activity counters`_
 
 Reset and initialization
 ------------------------
@@ -884,18 +1241,82 @@ Memory enables
 --------------
 
 A memory unit is enabled only for a header that applies the table it serves,
-a command, the sweep, or a commit's copy. For verification, ``kmap_stage`` has
-the signal ``stg_mem_en[8:0]``: bit ``u`` is high in a cycle in which memory
-unit ``u`` is enabled, and bit 8 when the instruction memory is. A header that
-applies the exact table enables every serving way unit once, in stage cycle 2.
-A hit whose controls set ``ad_en`` enables the selected action data unit once,
-in stage cycle 6. A hit enables the instruction memory once, in stage cycle 6.
-A default action enables nothing. A command enables its memory once in an odd
-cycle. A commit reads and writes each of the 32 instruction words once.
+a command, the sweep, or a commit's copy, and a ternary block only for a header
+that applies the ternary table. For verification, ``kmap_stage`` has the signal
+``stg_mem_en[10:0]``: bit ``u`` is high in a cycle in which memory unit ``u`` is
+enabled, bit 8 when the instruction memory is, and bits 9 and 10 when ternary
+block 0 or 1 compares a key.
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - enables
+   * - header applying the exact table
+     - every serving way unit once, in stage cycle 2
+   * - header applying the ternary table
+     - both ternary blocks once, in stage cycle 2
+   * - hit whose controls set ``ad_en``
+     - the selected action data unit once, in stage cycle 6
+   * - hit
+     - the instruction memory once, in stage cycle 6
+   * - stateful, meter or counter operation of an action
+     - its unit in stage cycles 6 (read) and 11 (write)
+   * - default action
+     - nothing but its stateful, meter and counter operations
+   * - memory unit or instruction command
+     - its memory once, in an odd cycle
+   * - register, meter or counter command
+     - its unit in an even cycle (read) and, unless it only reads, five cycles
+       later (write)
+   * - ternary entry command
+     - nothing
+   * - commit
+     - each of the 32 instruction words once for a read and once for a write
+
+Activity counters
+-----------------
+
+Each stage counts its activity in ``PWR_*`` registers of its region. They are
+status, not program: one copy, read at either view's address, and cleared by a
+write of any value to the shadow view's address, which a commit in progress
+refuses like any shadow write. They count up to 2\ :sup:`32` - 1 and stay there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - counts
+   * - 0x700
+     - ``PWR_SLOTS``
+     - slots in which the stage received a header
+   * - 0x704
+     - ``PWR_XLOOK``
+     - headers that applied the exact table
+   * - 0x708
+     - ``PWR_TLOOK``
+     - headers that applied the ternary table
+   * - 0x70C
+     - ``PWR_RMW``
+     - stateful, meter and counter operations, of headers and commands
+   * - 0x710
+     - ``PWR_MEMEN``
+     - memory unit and instruction memory enables, one per memory and cycle
+   * - 0x720 + 4 b
+     - ``PWR_GATED[b]``
+     - cycles in which clock bank ``b`` (0 to 7) was gated
+
+The clock banks of a stage are 0 the PHV carriage, 1 the match path (key
+crossbar, hashes, way registers), 2 the ternary key and compare, 3 the action
+engine, 4 the stateful, meter and counter pipeline, 5 the configuration and
+ternary entry flops, 6 the instruction memory path, and 7 the activity
+counters. A bank is gated in every cycle in which none of its registers can
+change. A bypassed stage gates banks 1 to 4 and 6 while headers pass through
+it. The gated counts depend on the implementation and are not predicted by the
+reference model.
 
 Known limits of this version
 ----------------------------
 
-The ternary tables, the stateful ALUs, the meters and counters, the clock
-gating and activity counters are not built. Their registers read as zero and
-their commands are refused.
+The parser supports fixed-length headers only.

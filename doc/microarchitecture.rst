@@ -528,3 +528,139 @@ finds the action data unit from the pointer and its roles, and returns zero
 data without a read when there is none. The memory units are instances
 ``g_unit[u].u_sram`` of ``kmap_em`` and the instruction memory is ``u_imem`` of
 ``kmap_act``.
+
+Ternary, stateful, meter and counter units
+------------------------------------------
+
+Every stage adds ``kmap_tcam`` (``u_tc``), ``kmap_sfu`` (``u_sfu``) and
+``kmap_mtr`` (``u_mtr``) beside the units above. The stateful ALUs, the meter
+and the counter are the four read-modify-write clients of the stage, numbered
+``RMW_SFU0``, ``RMW_SFU1``, ``RMW_MTR`` and ``RMW_CNT``. Each client is one
+``kmap_rmw`` instance, the shared read-modify-write pipeline, with its update
+logic beside it. The memory units stay in ``kmap_em``, which routes each
+client's port to the lowest unit with the client's role in the epoch of the
+access.
+
+.. list-table:: Stage cycles of the new units
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - 1
+     - ``kx`` drives the ternary key ``kx_tkey_c1`` from the held PHV, ``seq``
+       decides ``seq_tapply_c1``, ``tc`` loads its key register at the end of
+       the cycle only when it applies
+   * - 2
+     - ``tc`` compares both blocks (even), match vector registered
+   * - 3
+     - ``tc`` priority encode and result select (odd), result registered,
+       entry writes land at the end of this or any other odd cycle
+   * - 5
+     - ``seq`` resolves exact and ternary results and builds the four client
+       requests with their indexes
+   * - 6
+     - ``rmw`` reads the client's unit (even), or inserts a waiting command
+       in a slot whose header has no request for the client
+   * - 7
+     - read word registered in ``kmap_em``
+   * - 8
+     - ``rmw`` corrects the word, zeroes it on a double-bit error, registered
+   * - 9
+     - ``rmw`` selects the newest of the word read and the two write-backs
+       still in flight to the same word address, and the client computes its
+       first update step
+   * - 10
+     - the client finishes the update, ``rmw`` registers the new word
+   * - 11
+     - ``rmw`` writes the word back with new check bits (odd), ``act`` merges
+       the results into the PHV
+
+The loop from one operation's new word (registered at the end of cycle 10)
+to the next operation's operand (cycle 9 of the next slot) closes in two
+cycles.
+
+.. list-table:: Signals of the new units
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - width
+     - meaning
+   * - ``kx_tkey_c1``
+     - kx, tc
+     - 80
+     - ternary key, combinational from the held PHV in cycle 1
+   * - ``kx_xkey_c1``
+     - kx, tc
+     - 128
+     - exact key register of cycle 1, the chained high half uses ``[79:0]``
+   * - ``seq_tapply_c1``, ``seq_tepoch_c1``
+     - seq, tc
+     - 1, 1
+     - the ternary table applies, the header's epoch (combinational)
+   * - ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``
+     - tc, seq
+     - 1, 5, 48
+     - ternary hit, winner's instruction number and immediates (flops)
+   * - ``tc_mem_en``
+     - tc, stage
+     - 2
+     - blocks comparing in this cycle
+   * - ``seq_ad_tern_c6``
+     - seq, em
+     - 1
+     - the action data read is for a ternary hit (role 6)
+   * - ``seq_rmw_req_c6``
+     - seq, sfu and mtr
+     - 4
+     - the header runs an operation of each client (flops)
+   * - ``seq_rmw_idx_c6``
+     - seq, sfu and mtr
+     - 4 x 11
+     - index of each client, meter and counter use ``[8:0]`` (flops)
+   * - ``seq_sfu_prog_c6``
+     - seq, sfu
+     - 2 x 2
+     - program of each stateful ALU (flops)
+   * - ``act_cancel_c9``
+     - act, sfu and mtr
+     - 1
+     - the hit's instruction or action data word has a double-bit error, so
+       every operation of the header in this stage writes its word back
+       unchanged
+   * - ``rmw_men``, ``rmw_wen``, ``rmw_addr``, ``rmw_wdata``, ``rmw_epoch``
+     - sfu and mtr, em
+     - 4, 4, 4 x 9, 4 x 192, 4
+     - memory port of each client, already qualified with the hold
+   * - ``em_rmw_word``
+     - em, sfu and mtr
+     - 4 x 192
+     - registered read word of each client's unit, held until its next read
+   * - ``em_rmw_has_b0``, ``em_rmw_has_b1``, ``em_rmw_unit_b0``,
+       ``em_rmw_unit_b1``
+     - em, sfu and mtr
+     - 4, 4, 4 x 3, 4 x 3
+     - per bank, whether a unit serves each client and which one
+   * - ``sfu_res_vld_c11``, ``sfu_res_cont_c11``, ``sfu_res_val_c11``
+     - sfu, act
+     - 2, 2 x 7, 2 x 32
+     - result of each stateful ALU for the merge (flops)
+   * - ``mtr_col_vld_c11``, ``mtr_col_cont_c11``, ``mtr_col_c11``
+     - mtr, act
+     - 1, 7, 2
+     - meter color for the merge (flops)
+   * - ``sfu_pkt_dbe_c11``, ``mtr_pkt_dbe_c11``
+     - sfu and mtr, act
+     - 1
+     - a double-bit error met by the header's operations, sets its error flag
+   * - ``stg_bubble_req``
+     - stage, prs
+     - 1
+     - one-cycle request to leave one input slot empty, ORed over the stages
+
+``kmap_rmw`` has the parameter ``CELL_W`` (32 for a stateful ALU, 128 for the
+meter and counter) and ``CLIENT`` (the client number, which names its command
+target). It carries the whole 183 data bits of a word, replaces only the
+operation's cell, and keeps the data bits above the 128-bit payload as read.
+The client's update logic sees the operand word in cycle 9 and returns the new
+payload in cycle 10, combinationally from its own cycle-9 register.

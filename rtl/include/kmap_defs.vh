@@ -164,6 +164,35 @@ localparam integer TKEY_W = 80;
 localparam integer TKEY_LANES = 10;
 localparam [7:0] LANE_ZERO = 8'hFF;
 
+// ternary blocks
+localparam integer N_TBLK = 2;
+localparam integer TC_DEPTH = 64;
+localparam integer TC_AW = 6;
+localparam integer TC_IDX_W = 7;
+localparam integer TC_RES_W = 53;
+
+// ternary entry in the staging vector
+localparam integer TCS_VAL_LO = 0;
+localparam integer TCS_MASK_LO = 80;
+localparam integer TCS_HVAL_LO = 160;
+localparam integer TCS_HMASK_LO = 240;
+localparam integer TCS_VALID = 320;
+localparam integer TCS_INSTR_LO = 321;
+localparam integer TCS_EXT_LO = 326;
+localparam integer TCS_W = 374;
+
+// read-modify-write clients of a stage: two stateful ALUs, meter, counter
+localparam integer N_RMW = 4;
+localparam integer RMW_SFU0 = 0;
+localparam integer RMW_SFU1 = 1;
+localparam integer RMW_MTR = 2;
+localparam integer RMW_CNT = 3;
+
+// memory enables seen by verification: units, instruction memory, ternary blocks
+localparam integer MEN_IMEM = 8;
+localparam integer MEN_TBLK_LO = 9;
+localparam integer MEN_W = 11;
+
 // error locations
 localparam integer ERR_MEM_W = 4;
 localparam [3:0] ERR_MEM_IMEM = 4'd8;

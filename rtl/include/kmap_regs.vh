@@ -116,6 +116,7 @@ localparam [10:0] SEQ_GW1_CONST = 11'h11C;
 localparam [10:0] SEQ_DEF_CTL = 11'h120;
 localparam [10:0] SEQ_DEF_INSTR = 11'h140;
 localparam [10:0] SEQ_DEF_AD = 11'h180;
+localparam [10:0] SEQ_IDX = 11'h124;
 localparam [10:0] EM_ROLES = 11'h200;
 localparam [10:0] EM_CTRL = 11'h204;
 localparam [10:0] ACT_CTL = 11'h300;
@@ -123,6 +124,44 @@ localparam [10:0] TC_BASE = 11'h400;
 localparam [10:0] SFU_BASE = 11'h500;
 localparam [10:0] MTR_BASE = 11'h600;
 localparam [10:0] PWR_BASE = 11'h700;
+localparam [10:0] TC_CTRL = 11'h400;
+localparam [10:0] SFU_PCTL = 11'h500;
+localparam [10:0] SFU_PEXP = 11'h504;
+localparam [10:0] SFU_PK = 11'h508;
+localparam [10:0] SFU_ALU_STRIDE = 11'h040;
+localparam [10:0] SFU_PROG_STRIDE = 11'h010;
+localparam [10:0] MTR_CIR = 11'h600;
+localparam [10:0] MTR_PIR = 11'h604;
+localparam [10:0] MTR_CBS = 11'h608;
+localparam [10:0] MTR_PBS = 11'h60C;
+localparam [10:0] MTR_PROF_STRIDE = 11'h010;
+localparam [10:0] MTR_CTL = 11'h680;
+localparam [10:0] PWR_SLOTS = 11'h700;
+localparam [10:0] PWR_XLOOK = 11'h704;
+localparam [10:0] PWR_TLOOK = 11'h708;
+localparam [10:0] PWR_RMW = 11'h70C;
+localparam [10:0] PWR_MEMEN = 11'h710;
+localparam [10:0] PWR_GATED = 11'h720;
+localparam integer N_PWR_BANK = 8;
+
+// stage clock banks
+localparam integer BANK_PHV = 0;
+localparam integer BANK_MATCH = 1;
+localparam integer BANK_TKEY = 2;
+localparam integer BANK_ACT = 3;
+localparam integer BANK_RMW = 4;
+localparam integer BANK_CFG = 5;
+localparam integer BANK_IMEM = 6;
+localparam integer BANK_CNT = 7;
+
+// fields of SEQ_IDX and MTR_CTL
+localparam integer IDXC_SFU0_LO = 0;
+localparam integer IDXC_SFU1_LO = 8;
+localparam integer IDXC_MTR_LO = 16;
+localparam integer IDXC_CNT_LO = 24;
+localparam integer MTRC_DST_LO = 0;
+localparam integer MTRC_PRE_LO = 8;
+localparam integer TCC_CHAIN = 0;
 
 // stage control bits
 localparam integer SEQC_BYPASS = 0;
