@@ -1274,6 +1274,13 @@ block 0 or 1 compares a key.
    * - commit
      - each of the 32 instruction words once for a read and once for a write
 
+Two more signals of ``kmap_stage`` show where the stage placed an ordered
+operation within its window. ``stg_ord_go`` is high in the even cycle in which
+a register, meter or counter command reads its unit, which is stage cycle 6 of
+its slot, so the command is ordered after the headers of earlier slots and
+before those of later ones. ``stg_tc_wr`` is high in the odd cycle at whose end
+a ternary entry write takes effect.
+
 Activity counters
 -----------------
 

@@ -657,6 +657,16 @@ cycles.
      - stage, prs
      - 1
      - one-cycle request to leave one input slot empty, ORed over the stages
+   * - ``stg_ord_go``, ``stg_tc_wr``
+     - stage, testbench
+     - 1, 1
+     - placement of ordered commands, for verification only (see the
+       interface specification, Memory enables)
+   * - ``rmw_ord_go``, ``tc_wr_go``
+     - sfu, mtr and tc, stage
+     - 1 per client, 1
+     - a command reads its unit in this cycle, a ternary write lands at the
+       end of this cycle
 
 ``kmap_rmw`` has the parameter ``CELL_W`` (32 for a stateful ALU, 128 for the
 meter and counter) and ``CLIENT`` (the client number, which names its command
