@@ -393,6 +393,8 @@ the header's epoch:
   Entry ``e`` (0 to 63) is entry ``e`` of both blocks. Its low half, in block
   0, compares the ternary key and its high half, in block 1, compares bits
   ``[79:0]`` of the exact key. Both halves must match. Index bit 6 is ignored.
+  A chained entry's valid bit and result are written to both blocks and read
+  from block 0.
 
 An entry matches when it is valid and ``(key ^ value) & mask`` is zero, so a
 mask bit of 1 compares and 0 ignores. The lowest-numbered matching entry wins.
@@ -758,7 +760,8 @@ one at a time in arrival order, also when back-to-back headers use the same
 word or cell. A read that finds a single-bit error corrects it, counts it and
 writes the corrected word back. A read that finds a double-bit error takes the
 whole word as zero, runs the operation on it and writes the result back with
-new check bits, and the header's error flag, ``ERR_DBE`` (one lookup),
+new check bits, and the header's error flag, ``ERR_DBE`` (one lookup per
+operation),
 ``ERR_LOG`` (the unit number and word address) and ``IRQ_STATUS.dbe`` are set.
 An operation that is cancelled by an action error reads its word, checks it as
 above and writes it back unchanged.
@@ -918,7 +921,8 @@ Ternary entries, register cells, meters and counters are ordered operations
 (see `Ordered operations`_). A ternary entry read in 128-entry mode returns zero
 in the high-half fields, and raw operations on a ternary entry are normal ones.
 A register, meter or counter command addresses the unit that serves that role in
-the active epoch, and without one it completes with zero data and no effect. Its
+the active epoch, and without one it completes with zero data and no effect,
+enables nothing and is not counted as an operation. Its
 normal read finds errors as a header's read does and returns zero data for a
 double-bit error, without writing the word back. A normal write reads the word,
 replaces the cell, the meter word or both counts and writes the word back with
