@@ -671,8 +671,10 @@ void km_packet(const unsigned char *in_bytes, int win_len, int port, int frame_l
         uint32_t lookup = 0;
         uint32_t action = 0;
         km_run_stage(s, prog, &hdr, &lookup, &action);
-        mem_en[2 * s] = lookup;
-        mem_en[2 * s + 1] = action;
+        mem_en[4 * s] = lookup;
+        mem_en[4 * s + 1] = action;
+        mem_en[4 * s + 2] = 0;
+        mem_en[4 * s + 3] = 0;
     }
     km_last = hdr;
     km_run_deparser(prog, &hdr, out_bytes, out_len, descriptor);

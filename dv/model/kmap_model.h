@@ -19,15 +19,63 @@ int km_status_epoch(void);
 
 /*
  * Headers, one call per accepted header in arrival order. desc[k] is
- * descriptor bits [32k+31:32k]. mem_en[2s] holds the units stage s enables in
- * stage cycle 2, and mem_en[2s+1] those of cycle 6 with the instruction memory
- * in bit 8. km_parse returns PHV bits [32k+31:32k] in phv[k] and the metadata
- * at its MD_* positions in md[0..4], and changes no state.
+ * descriptor bits [32k+31:32k]. mem_en has four words per stage: mem_en[4s]
+ * the enables of stage cycle 2 (memory units in bits 0 to 7, ternary blocks
+ * in bits 9 and 10), mem_en[4s+1] those of cycle 6 (units, instruction memory
+ * in bit 8), mem_en[4s+2] the write-backs of cycle 11 (units), and
+ * mem_en[4s+3] zero. km_parse returns PHV bits [32k+31:32k] in phv[k] and the
+ * metadata at its MD_* positions in md[0..4], and changes no state.
  */
 void km_packet(const unsigned char *in_bytes, int win_len, int port, int frame_len, long long ts, int gap,
                unsigned char *out_bytes, int *out_len, unsigned int *desc, unsigned int *mem_en);
 void km_parse(const unsigned char *in_bytes, int win_len, int port, int frame_len, long long ts, int gap,
               unsigned int *phv, unsigned int *hv, unsigned int *md);
+
+/*
+ * Ordered commands. A write to CMD with target TERN, REG, METER or COUNT is
+ * accepted or refused at once, but takes effect only when km_ordered_apply
+ * is called between the two km_packet calls of the headers it falls between.
+ * The call completes the oldest queued command (state, RDATA, STATUS bits,
+ * error counters, log and interrupt status) and returns 1, or returns 0 when
+ * none is queued. STATUS.cmd_busy reads set while one is queued, and
+ * km_commit_flip applies any queued command first.
+ *
+ * km_ordered_peek describes the oldest queued command and returns 1, or
+ * returns 0 when none is queued. unit is the memory unit it addresses in the
+ * active epoch, -1 for a ternary entry or when no unit serves the role.
+ * km_ordered_enables gives the same unit and whether the command enables it
+ * for a read (even cycle, where stg_ord_go is seen) and for a write (five
+ * cycles later).
+ */
+int km_ordered_pending(void);
+int km_ordered_apply(void);
+int km_ordered_peek(int *tgt, int *stage, int *unit, int *op);
+void km_ordered_enables(int *stage, int *unit, int *read, int *write);
+
+/*
+ * Stateful, meter, counter and ternary state, as stored, for checks. The
+ * register, meter and counter peeks read the unit that serves the role in the
+ * active epoch (zero without one) and return the data bits uncorrected. A
+ * meter or counter word is bits [127:0] in words[0..3]. km_tern_peek returns
+ * an entry in the command data layout, bits [373:0] in words[0..11], read in
+ * the mode of the active epoch.
+ */
+unsigned int km_reg_peek(int stage, int alu, int cell);
+void km_meter_peek(int stage, int index, unsigned int *words);
+void km_count_peek(int stage, int index, unsigned int *words);
+void km_tern_peek(int stage, int entry, unsigned int *words);
+
+/*
+ * Activity counters. km_axil_read of PWR_SLOTS, PWR_XLOOK, PWR_TLOOK, PWR_RMW
+ * and PWR_MEMEN returns the count of every header passed to km_packet, every
+ * command applied, the sweep after km_reset and every commit's copy, so it
+ * matches the hardware only once those have all reached the stage. A read of
+ * PWR_GATED returns KM_RESP_UNPREDICTED with zero data. km_pwr_exact returns 0
+ * for a counter whose count since its last clear includes an event the
+ * specification leaves open, and 1 otherwise.
+ */
+#define KM_RESP_UNPREDICTED 16
+int km_pwr_exact(int stage, int offset);
 
 /*
  * State the testbench may need for timing. km_pace_slot tells whether the

@@ -505,7 +505,7 @@ static void test_packet(void)
     unsigned char want[34];
     unsigned char odd[64];
     unsigned int desc[4];
-    unsigned int mem_en[16];
+    unsigned int mem_en[32];
     unsigned int phv[56];
     unsigned int md[5];
     unsigned int hv = 0;
@@ -521,10 +521,10 @@ static void test_packet(void)
 
     /* exact hit and action data */
     check_value(cont(phv, 65), 0xDEADBEEFu, "exact hit sets W1 from action data");
-    check_value(mem_en[2], 0x3u, "stage 1 way units in cycle 2");
-    check_value(mem_en[3], 0x104u, "stage 1 action data and instruction in cycle 6");
+    check_value(mem_en[4], 0x3u, "stage 1 way units in cycle 2");
+    check_value(mem_en[5], 0x104u, "stage 1 action data and instruction in cycle 6");
     for (s = 0; s < 8; s++)
-        if (s != 1 && (mem_en[2 * s] || mem_en[2 * s + 1]))
+        if (s != 1 && (mem_en[4 * s] || mem_en[4 * s + 1] || mem_en[4 * s + 2]))
             enables_ok = 0;
     check(enables_ok, "no enables outside stage 1");
 
@@ -602,7 +602,7 @@ static void test_packet(void)
     km_last_header(phv, &hv, md);
     check_value(cont(phv, 65), 0xC0A800C7u, "default action replaces the hit");
     check_value(cont(phv, 3), 0, "default next table ends the program");
-    check_value(mem_en[3], 0x104u, "stage 1 enables with the planted error");
+    check_value(mem_en[5], 0x104u, "stage 1 enables with the planted error");
     check_value((desc[1] >> 6) & 1u, 1u, "descriptor error flag");
     check_value(rd(0x204), 1, "ERR_DBE");
     check_value(rd(0x208), 1u | (1u << 2) | (2u << 5) | (7u << 9), "ERR_LOG");
@@ -622,7 +622,7 @@ static void test_drops(void)
     unsigned char other[64];
     unsigned int words[24];
     unsigned int desc[4];
-    unsigned int mem_en[16];
+    unsigned int mem_en[32];
     int out_len = 0;
 
     memcpy(other, frame, 64);
@@ -679,7 +679,7 @@ static void test_limits(void)
     unsigned char in[128];
     unsigned char out[160];
     unsigned int desc[4];
-    unsigned int mem_en[16];
+    unsigned int mem_en[32];
     unsigned int phv[56];
     unsigned int md[5];
     unsigned int hv = 0;

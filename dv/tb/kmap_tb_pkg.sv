@@ -15,10 +15,20 @@ package kmap_tb_pkg;
   import "DPI-C" function void km_packet(
     input byte unsigned in_bytes[128], input int win_len, input int port, input int frame_len,
     input longint ts, input int gap, output byte unsigned out_bytes[160], output int out_len,
-    output int unsigned desc[4], output int unsigned mem_en[16]);
+    output int unsigned desc[4], output int unsigned mem_en[32]);
+  import "DPI-C" function int km_ordered_pending();
+  import "DPI-C" function int km_ordered_apply();
+  import "DPI-C" function int km_ordered_peek(output int tgt, output int stage, output int unit, output int op);
+  import "DPI-C" function void km_ordered_enables(output int stage, output int unit, output int read, output int write);
+  import "DPI-C" function int unsigned km_reg_peek(input int stage, input int alu, input int index);
+  import "DPI-C" function void km_meter_peek(input int stage, input int index, output int unsigned words[4]);
+  import "DPI-C" function void km_count_peek(input int stage, input int index, output int unsigned words[4]);
+  import "DPI-C" function void km_tern_peek(input int stage, input int entry, output int unsigned words[12]);
+  import "DPI-C" function int km_pwr_exact(input int stage, input int offset);
 
   localparam int RESP_OKAY = 0;
   localparam int RESP_SLVERR = 2;
+  localparam int RESP_UNPREDICTED = 16;
   localparam int LATENCY = 130;
 
   class kmap_log;
@@ -840,7 +850,7 @@ package kmap_tb_pkg;
       byte unsigned ob[160];
       int olen;
       int unsigned d[4];
-      int unsigned me[16];
+      int unsigned me[32];
       bit [127:0] exp_desc;
       bit [127:0] desc = o_user[0];
       int n_beat;
@@ -907,9 +917,9 @@ package kmap_tb_pkg;
       // a header held for long has had its cycles checked already, and its ring slots now belong to later cycles
       for (int s = 0; s < 8; s++) begin
         if (h.acc + LAT_PRS + LAT_STAGE * s + 2 + 200 >= iv.cycle)
-          exp_en[s][(h.acc+LAT_PRS+LAT_STAGE*s+2)%1024] |= {1'b0, me[2*s][7:0]};
+          exp_en[s][(h.acc+LAT_PRS+LAT_STAGE*s+2)%1024] |= {1'b0, me[4*s][7:0]};
         if (h.acc + LAT_PRS + LAT_STAGE * s + 6 + 200 >= iv.cycle)
-          exp_en[s][(h.acc+LAT_PRS+LAT_STAGE*s+6)%1024] |= me[2*s+1][8:0];
+          exp_en[s][(h.acc+LAT_PRS+LAT_STAGE*s+6)%1024] |= me[4*s+1][8:0];
       end
 
       if (keep_records) begin
@@ -1014,6 +1024,10 @@ package kmap_tb_pkg;
       int exp = km_axil_read(addr, exp_data);
       int resp;
       bus.read_bus(addr, data, resp);
+      if (exp == RESP_UNPREDICTED) begin
+        if (resp != RESP_OKAY) kmap_log::error($sformatf("read %04h response %0d, expected OKAY", addr, resp));
+        return;
+      end
       if (resp != exp) kmap_log::error($sformatf("read %04h response %0d, model %0d", addr, resp, exp));
       if ((addr & 16'hFFFF) == REG_STATUS && sb.flip_pending) begin
         data[ST_EPOCH] = 1'b0;
