@@ -8,8 +8,6 @@
 
 km_state km;
 
-/* not-built registers read as zero and keep nothing */
-
 void km_reset(void)
 {
     int bank;
@@ -20,6 +18,10 @@ void km_reset(void)
         for (s = 0; s < KM_STAGES; s++)
             km.bank[bank].stg[s].seq_ctrl = 1;
     km.sweep_done = 1;
+
+    /* the sweep writes every word of every memory once */
+    for (s = 0; s < KM_STAGES; s++)
+        km_pwr_add(s, KM_PWR_MEMEN, KM_UNITS * KM_MU_DEPTH + KM_IMEM_DEPTH);
 }
 
 void km_set_sweep_done(int done)
@@ -93,17 +95,19 @@ static uint32_t km_saturate_inc(uint32_t count)
     return count == 0xFFFFFFFFu ? count : count + 1;
 }
 
-/* a lookup's double-bit errors count once */
+/* a lookup's double-bit errors count once, and a group sets the overflow once */
 static int km_group_active;
 static int km_group_counted;
+static int km_group_seen;
 
 void km_error_group(int begin)
 {
     km_group_active = begin;
     km_group_counted = 0;
+    km_group_seen = 0;
 }
 
-void km_count_error(int kind, int stage, int memory, int address)
+void km_count_error_as(int kind, int stage, int memory, int address, int new_lookup)
 {
     uint32_t log = 1u | ((uint32_t)stage << 2) | ((uint32_t)memory << 5) | ((uint32_t)address << 9);
 
@@ -112,17 +116,27 @@ void km_count_error(int kind, int stage, int memory, int address)
         km.irq_status |= KM_IRQ_SBE;
         return;
     }
-    if (!km_group_active || !km_group_counted) {
+    if (new_lookup)
         km.err_dbe = km_saturate_inc(km.err_dbe);
+    if (!km_group_active || !km_group_seen) {
         if (km.err_log & 1u)
             km.err_log |= 2u;
     }
-    km_group_counted = 1;
+    km_group_seen = 1;
     km.irq_status |= KM_IRQ_DBE;
     if (!(km.err_log & 1u))
         km.err_log = log;
     if (km.collect_errors && km.last_err_count < 64)
         km.last_err[km.last_err_count++] = log;
+}
+
+void km_count_error(int kind, int stage, int memory, int address)
+{
+    int new_lookup = !km_group_active || !km_group_counted;
+
+    if (kind == 2)
+        km_group_counted = 1;
+    km_count_error_as(kind, stage, memory, address, new_lookup);
 }
 
 static void km_refuse(uint32_t status_bit)
@@ -180,8 +194,11 @@ static uint32_t *km_stage_reg(km_stage_regs *regs, int offset, uint32_t *mask)
     *mask = 0xFFFFFFFFu;
     if (offset <= 0x00C)
         return &regs->xlane[offset >> 2];
-    if (offset >= 0x010 && offset <= 0x018)
-        return NULL;
+    if (offset >= 0x010 && offset <= 0x018) {
+        if (offset == 0x018)
+            *mask = 0xFFFFu;
+        return &regs->tlane[(offset - 0x010) >> 2];
+    }
     switch (offset) {
     case 0x020:
         *mask = 0x3u;
@@ -214,8 +231,17 @@ static uint32_t *km_stage_reg(km_stage_regs *regs, int offset, uint32_t *mask)
     case 0x11C:
         return &regs->gw_const[1];
     case 0x120:
-        *mask = 0x1Fu;
+        *mask = 0x1FFFFFu;
         return &regs->def_ctl;
+    case 0x124:
+        *mask = 0x7F7F7F7Fu;
+        return &regs->seq_idx;
+    case 0x400:
+        *mask = 0x1u;
+        return &regs->tc_ctrl;
+    case 0x680:
+        *mask = 0x7F7Fu;
+        return &regs->mtr_ctl;
     case 0x200:
         return &regs->roles;
     case 0x204:
@@ -229,8 +255,41 @@ static uint32_t *km_stage_reg(km_stage_regs *regs, int offset, uint32_t *mask)
     if (offset >= 0x180 && offset <= 0x18C)
         return &regs->def_ad[(offset - 0x180) >> 2];
     if (offset >= 0x300 && offset <= 0x37C) {
-        *mask = 0x1Fu;
+        *mask = 0x1FFFFFu;
         return &regs->act_ctl[(offset - 0x300) >> 2];
+    }
+    if (offset >= 0x500 && offset < 0x580) {
+        int alu = (offset - 0x500) >> 6;
+        int prog = (offset >> 4) & 3;
+        switch (offset & 0xF) {
+        case 0x0:
+            *mask = 0x7FFFFFFFu;
+            return &regs->sfu_pctl[alu][prog];
+        case 0x4:
+            *mask = 0x1F1F1F1Fu;
+            return &regs->sfu_pexp[alu][prog];
+        case 0x8:
+            return &regs->sfu_pk[alu][prog];
+        default:
+            return NULL;
+        }
+    }
+    if (offset >= 0x600 && offset < 0x680) {
+        int prof = (offset - 0x600) >> 4;
+        switch (offset & 0xF) {
+        case 0x0:
+            *mask = 0x031F0FFFu;
+            return &regs->mtr_cir[prof];
+        case 0x4:
+            *mask = 0x001F0FFFu;
+            return &regs->mtr_pir[prof];
+        case 0x8:
+            *mask = 0xFFFFFFu;
+            return &regs->mtr_cbs[prof];
+        default:
+            *mask = 0xFFFFFFu;
+            return &regs->mtr_pbs[prof];
+        }
     }
     return NULL;
 }
@@ -248,6 +307,29 @@ static uint32_t *km_program_reg(int addr, int bank, uint32_t *mask)
     if (addr >= 0x4000 && addr < 0xC000)
         return km_stage_reg(&prog->stg[(addr - 0x4000) >> 12], offset, mask);
     return NULL;
+}
+
+/* activity counters, offset within the stage region or -1 */
+
+static int km_pwr_offset(int addr)
+{
+    int offset = addr & 0x7FF;
+
+    if (addr < 0x4000 || addr >= 0x4000 + 0x1000 * KM_STAGES)
+        return -1;
+    if ((offset >= 0x700 && offset <= 0x710) || (offset >= 0x720 && offset <= 0x73C))
+        return offset;
+    return -1;
+}
+
+static void km_pwr_clear(int stage, int offset)
+{
+    int counter = (offset - 0x700) >> 2;
+
+    if (counter >= KM_PWR_COUNTS)
+        return;
+    km.pwr[stage][counter] = 0;
+    km.pwr_open[stage][counter] = counter == KM_PWR_MEMEN && !km.sweep_done;
 }
 
 /* indirect commands */
@@ -371,23 +453,38 @@ static int km_command(uint32_t value)
         index &= KM_PENTS - 1;
         legal = !(view && writes);
         break;
-    default:
+    case 7:
         legal = 0;
         break;
+    default:
+        legal = 1;
+        break;
     }
-    if (km.commit_busy || !km.sweep_done || !legal) {
+    if (km.commit_busy || !km.sweep_done || km.ordered_pending || !legal) {
         km_refuse(KM_ST_CMD_REFUSED);
         return KM_SLVERR;
     }
 
     km.cmd = value & 0xFFFFFFu;
     km.sticky &= ~(KM_ST_CMD_SBE | KM_ST_CMD_DBE);
-    if (target == 0)
+
+    /* ordered targets complete in km_ordered_apply */
+    if (target == KM_TGT_TERN || target >= KM_TGT_REG) {
+        km.ordered_pending = 1;
+        km.ordered_cmd = km.cmd;
+        memcpy(km.ordered_data, km.staging, sizeof(km.ordered_data));
+        return KM_OKAY;
+    }
+
+    if (target == KM_TGT_MEM) {
+        km_pwr_add(stage, KM_PWR_MEMEN, 1);
         km_cmd_mem(op, stage, unit, index);
-    else if (target == 1)
+    } else if (target == KM_TGT_INSTR) {
+        km_pwr_add(stage, KM_PWR_MEMEN, 1);
         km_cmd_instr(op, view, stage, index);
-    else
+    } else {
         km_cmd_parser(op, view, unit, index);
+    }
     km.sticky |= KM_ST_CMD_DONE;
     km.irq_status |= KM_IRQ_CMD;
     return KM_OKAY;
@@ -399,6 +496,7 @@ void km_commit_flip(void)
 {
     if (!km.flip_pending)
         return;
+    km_ordered_flush();
     km.epoch ^= 1;
     km.flip_pending = 0;
 }
@@ -414,6 +512,8 @@ void km_commit_done(void)
         return;
     active = km.epoch;
     km.bank[!active] = km.bank[active];
+    for (s = 0; s < KM_STAGES; s++)
+        km_pwr_add(s, KM_PWR_MEMEN, 2 * KM_INSTRS);
 
     /* copied raw, so a planted error survives the copy */
     for (s = 0; s < KM_STAGES; s++)
@@ -436,6 +536,8 @@ static uint32_t km_status(void)
         status |= KM_ST_COMMIT_BUSY;
     if (km.epoch)
         status |= KM_ST_EPOCH;
+    if (km.ordered_pending)
+        status |= KM_ST_CMD_BUSY;
     return status;
 }
 
@@ -547,6 +649,17 @@ int km_axil_write(int addr, int data)
     if (addr < 0x1000)
         return km_global_write(addr, (uint32_t)data);
 
+    if (km_pwr_offset(addr) >= 0) {
+        if (addr & 0x800)
+            return KM_SLVERR;
+        if (km.commit_busy) {
+            km_refuse(KM_ST_WRITE_REFUSED);
+            return KM_SLVERR;
+        }
+        km_pwr_clear((addr - 0x4000) >> 12, km_pwr_offset(addr));
+        return KM_OKAY;
+    }
+
     reg = km_program_reg(addr, !km.epoch, &mask);
     if (!reg || (addr & 0x800))
         return KM_SLVERR;
@@ -570,6 +683,15 @@ int km_axil_read(int addr, int *data)
         resp = km_global_read(addr, &value);
         *data = (int)value;
         return resp;
+    }
+
+    if (km_pwr_offset(addr) >= 0) {
+        int counter = (km_pwr_offset(addr) - 0x700) >> 2;
+        *data = 0;
+        if (counter >= KM_PWR_COUNTS)
+            return KM_RESP_UNPREDICTED;
+        *data = (int)km.pwr[(addr - 0x4000) >> 12][counter];
+        return KM_OKAY;
     }
 
     reg = km_program_reg(addr, (addr & 0x800) ? km.epoch : !km.epoch, &mask);

@@ -299,166 +299,376 @@ static int km_unit_role(const km_stage_regs *sr, int unit)
     return (int)((sr->roles >> (4 * unit)) & 0xFu);
 }
 
-static void km_run_stage(int s, const km_program *prog, km_hdr *hdr, uint32_t *en_lookup, uint32_t *en_action)
+static int km_gateway(const km_stage_regs *sr, const uint8_t *phv)
+{
+    switch (sr->gw_mode & 3u) {
+    case 0:
+        return 1;
+    case 1:
+        return km_gw_condition(sr, phv, 0);
+    case 2:
+        return km_gw_condition(sr, phv, 0) && km_gw_condition(sr, phv, 1);
+    default:
+        return km_gw_condition(sr, phv, 0) || km_gw_condition(sr, phv, 1);
+    }
+}
+
+static void km_lanes(const uint32_t *lanes, int count, const uint8_t *phv, uint8_t *key)
+{
+    int i;
+
+    for (i = 0; i < count; i++) {
+        int lane = (int)((lanes[i >> 2] >> (8 * (i & 3))) & 0xFFu);
+        key[i] = lane < KM_PHV_BYTES ? phv[lane] : 0;
+    }
+}
+
+typedef struct {
+    int hit;
+    int dbe;
+    uint32_t instr;
+    uint64_t ext;
+} km_match;
+
+static uint64_t km_entry_ext(const uint32_t *word)
+{
+    return (uint64_t)km_field(word, 128, 32) | ((uint64_t)km_field(word, 160, 16) << 32);
+}
+
+static void km_exact_lookup(int s, const km_stage_regs *sr, const uint8_t *key, uint32_t hash0, uint32_t hash1,
+                            km_match *match, uint32_t *enables)
+{
+    int index[4];
+    int serving[4] = {-1, -1, -1, -1};
+    int way_hit[4] = {0, 0, 0, 0};
+    uint32_t way_word[4][KM_MU_WORDS];
+    int key_bytes = (int)(sr->em_ctrl & 0x1Fu);
+    int unit;
+    int w;
+    int i;
+
+    if (key_bytes == 0 || key_bytes > 16)
+        key_bytes = 16;
+    index[0] = (int)(hash0 & 0x1FFu);
+    index[1] = (int)(hash1 & 0x1FFu);
+    index[2] = (int)((hash0 >> 16) & 0x1FFu);
+    index[3] = (int)((hash1 >> 16) & 0x1FFu);
+
+    for (unit = KM_UNITS - 1; unit >= 0; unit--) {
+        int role = km_unit_role(sr, unit);
+        if (role >= KM_ROLE_WAY0 && role < KM_ROLE_WAY0 + 4)
+            serving[role - KM_ROLE_WAY0] = unit;
+    }
+
+    km_error_group(1);
+    for (unit = 0; unit < KM_UNITS; unit++) {
+        int result;
+
+        for (w = 0; w < 4; w++)
+            if (serving[w] == unit)
+                break;
+        if (w == 4)
+            continue;
+        *enables |= 1u << unit;
+        result = km_decode_mem(km.mem[s][unit][index[w]], way_word[w]);
+        if (result)
+            km_count_error(result, s, unit, index[w]);
+        if (result == 2) {
+            match->dbe = 1;
+            continue;
+        }
+        way_hit[w] = km_bit(way_word[w], 176);
+        for (i = 0; i < key_bytes; i++)
+            if (((way_word[w][i >> 2] >> (8 * (i & 3))) & 0xFFu) != key[i])
+                way_hit[w] = 0;
+    }
+    km_error_group(0);
+
+    /* lowest hitting way wins, any double-bit error misses */
+    for (w = 0; w < 4 && !match->dbe; w++) {
+        if (way_hit[w]) {
+            match->hit = 1;
+            match->instr = km_field(way_word[w], 177, 5);
+            match->ext = km_entry_ext(way_word[w]);
+            break;
+        }
+    }
+}
+
+/* errors found together in stage cycle 8, logged lowest memory first */
+typedef struct {
+    int kind;
+    int memory;
+    int address;
+    int lookup;
+} km_found;
+
+typedef struct {
+    km_found list[KM_CLIENTS + 2];
+    int count;
+} km_found_set;
+
+static void km_found_add(km_found_set *set, int kind, int memory, int address, int lookup)
+{
+    km_found *found;
+
+    if (!kind)
+        return;
+    found = &set->list[set->count++];
+    found->kind = kind;
+    found->memory = memory;
+    found->address = address;
+    found->lookup = lookup;
+}
+
+static void km_found_report(int s, km_found_set *set)
+{
+    int counted[KM_CLIENTS + 1];
+    int i;
+    int j;
+
+    for (i = 1; i < set->count; i++)
+        for (j = i; j > 0 && set->list[j].memory < set->list[j - 1].memory; j--) {
+            km_found swap = set->list[j];
+            set->list[j] = set->list[j - 1];
+            set->list[j - 1] = swap;
+        }
+    memset(counted, 0, sizeof(counted));
+    km_error_group(1);
+    for (i = 0; i < set->count; i++) {
+        km_found *found = &set->list[i];
+        km_count_error_as(found->kind, s, found->memory, found->address,
+                          found->kind == 2 && !counted[found->lookup]);
+        if (found->kind == 2)
+            counted[found->lookup] = 1;
+    }
+    km_error_group(0);
+}
+
+/* side-effect controls of a client: enable bit and index source position */
+static const int km_client_enable[KM_CLIENTS] = {5, 6, 11, 14};
+static const int km_client_source[KM_CLIENTS] = {7, 9, 12, 15};
+
+static int km_client_index(int client, int source, uint64_t ext, uint32_t hash0, uint32_t hash1,
+                           const km_stage_regs *sr, const uint8_t *phv)
+{
+    int wide = client <= KM_CLIENT_SFU1;
+    uint32_t mask = wide ? 0x7FFu : 0x1FFu;
+    int cont = (int)((sr->seq_idx >> (8 * client)) & 0x7Fu);
+
+    switch (source) {
+    case 0:
+        if (client == KM_CLIENT_MTR)
+            return (int)((ext >> 22) & mask);
+        if (client == KM_CLIENT_CNT)
+            return (int)((ext >> 31) & mask);
+        return (int)((ext >> 11) & mask);
+    case 1:
+        if (client == KM_CLIENT_SFU0)
+            return (int)(hash0 >> 21);
+        if (client == KM_CLIENT_SFU1)
+            return (int)(hash1 >> 21);
+        return (int)((client == KM_CLIENT_MTR ? hash0 : hash1) >> 23);
+    case 2:
+        return cont < KM_CONTS ? (int)(km_cont_get(phv, cont) & mask) : 0;
+    default:
+        return 0;
+    }
+}
+
+static int km_client_role(int client)
+{
+    if (client <= KM_CLIENT_SFU1)
+        return KM_ROLE_REG0 + client;
+    return client == KM_CLIENT_MTR ? KM_ROLE_METER : KM_ROLE_COUNT;
+}
+
+static int km_popcount(uint32_t value)
+{
+    int count = 0;
+
+    for (; value; value &= value - 1)
+        count++;
+    return count;
+}
+
+static void km_run_stage(int s, const km_program *prog, km_hdr *hdr, uint32_t *en)
 {
     const km_stage_regs *sr = &prog->stg[s];
-    int mode = (int)(sr->gw_mode & 3u);
+    uint8_t in[KM_PHV_BYTES];
+    uint8_t xkey[16];
+    uint8_t tkey[KM_TKEY_BYTES];
+    uint32_t hash0;
+    uint32_t hash1;
+    km_match xmatch;
+    km_match tmatch;
+    const km_match *winner = NULL;
+    int winner_ternary = 0;
+    km_found_set found;
+    km_result result[KM_CLIENTS];
+    km_op_ctx ctx;
+    uint32_t instr[16];
+    uint8_t ad[16];
+    uint32_t ctl = sr->def_ctl;
+    uint64_t ext = 0;
+    int ntbl;
     int gate;
     int apply;
     int xapply;
-    int hit = 0;
-    int way_dbe = 0;
-    uint32_t entry[KM_MU_WORDS];
-    uint32_t instr[16];
-    uint8_t ad[16];
-    int ntbl;
+    int tapply;
+    int bad = 0;
+    int client;
     int i;
 
     if (hdr->drop || (sr->seq_ctrl & 1u) || hdr->ntbl > s)
         return;
+    memcpy(in, hdr->phv, sizeof(in));
 
     /* gateway */
-    if (mode == 0)
-        gate = 1;
-    else if (mode == 1)
-        gate = km_gw_condition(sr, hdr->phv, 0);
-    else if (mode == 2)
-        gate = km_gw_condition(sr, hdr->phv, 0) && km_gw_condition(sr, hdr->phv, 1);
-    else
-        gate = km_gw_condition(sr, hdr->phv, 0) || km_gw_condition(sr, hdr->phv, 1);
+    gate = km_gateway(sr, in);
     if (!gate && ((sr->gw_mode >> 6) & 1u)) {
         hdr->ntbl = (int)((sr->gw_mode >> 8) & 0xFu);
         return;
     }
     apply = (int)((sr->gw_mode >> (gate ? 2 : 4)) & 3u);
     xapply = ((sr->seq_ctrl >> 1) & 1u) && (apply & 1);
+    tapply = ((sr->seq_ctrl >> 2) & 1u) && (apply & 2);
 
-    /* exact table */
+    /* keys and hashes */
+    km_lanes(sr->xlane, 16, in, xkey);
+    km_lanes(sr->tlane, KM_TKEY_BYTES, in, tkey);
+    hash0 = km_crc128(xkey, (int)(sr->hash[0] & 3u), sr->seed[0]);
+    hash1 = km_crc128(xkey, (int)(sr->hash[1] & 3u), sr->seed[1]);
+
+    /* lookups */
+    memset(&xmatch, 0, sizeof(xmatch));
+    memset(&tmatch, 0, sizeof(tmatch));
     if (xapply) {
-        uint8_t key[16];
-        uint32_t hash0;
-        uint32_t hash1;
-        int index[4];
-        int serving[4] = {-1, -1, -1, -1};
-        int way_hit[4] = {0, 0, 0, 0};
-        uint32_t way_word[4][KM_MU_WORDS];
-        int key_bytes = (int)(sr->em_ctrl & 0x1Fu);
-        int unit;
-        int w;
-
-        if (key_bytes == 0 || key_bytes > 16)
-            key_bytes = 16;
-        for (i = 0; i < 16; i++) {
-            int lane = (int)((sr->xlane[i >> 2] >> (8 * (i & 3))) & 0xFFu);
-            key[i] = lane < KM_PHV_BYTES ? hdr->phv[lane] : 0;
-        }
-        hash0 = km_crc128(key, (int)(sr->hash[0] & 3u), sr->seed[0]);
-        hash1 = km_crc128(key, (int)(sr->hash[1] & 3u), sr->seed[1]);
-        index[0] = (int)(hash0 & 0x1FFu);
-        index[1] = (int)(hash1 & 0x1FFu);
-        index[2] = (int)((hash0 >> 16) & 0x1FFu);
-        index[3] = (int)((hash1 >> 16) & 0x1FFu);
-
-        for (unit = KM_UNITS - 1; unit >= 0; unit--) {
-            int role = km_unit_role(sr, unit);
-            if (role >= KM_ROLE_WAY0 && role < KM_ROLE_WAY0 + 4)
-                serving[role - KM_ROLE_WAY0] = unit;
-        }
-
-        km_error_group(1);
-        for (unit = 0; unit < KM_UNITS; unit++) {
-            int result;
-            for (w = 0; w < 4; w++)
-                if (serving[w] == unit)
-                    break;
-            if (w == 4)
-                continue;
-            *en_lookup |= 1u << unit;
-            result = km_decode_mem(km.mem[s][unit][index[w]], way_word[w]);
-            if (result)
-                km_count_error(result, s, unit, index[w]);
-            if (result == 2) {
-                way_dbe = 1;
-                continue;
-            }
-            if (!km_bit(way_word[w], 176))
-                continue;
-            way_hit[w] = 1;
-            for (i = 0; i < key_bytes; i++)
-                if (((way_word[w][i >> 2] >> (8 * (i & 3))) & 0xFFu) != key[i])
-                    way_hit[w] = 0;
-        }
-        km_error_group(0);
-        if (way_dbe)
+        km_pwr_add(s, KM_PWR_XLOOK, 1);
+        km_exact_lookup(s, sr, xkey, hash0, hash1, &xmatch, &en[0]);
+        if (xmatch.dbe)
             hdr->err = 1;
-        for (w = 0; w < 4 && !way_dbe; w++) {
-            if (way_hit[w]) {
-                hit = 1;
-                memcpy(entry, way_word[w], sizeof(entry));
-                break;
-            }
+    }
+    if (tapply) {
+        km_pwr_add(s, KM_PWR_TLOOK, 1);
+        en[0] |= 3u << 9;
+        km_tern_lookup(s, sr, tkey, xkey, &tmatch.hit, &tmatch.instr, &tmatch.ext);
+    }
+
+    /* table priority */
+    if ((sr->seq_ctrl >> 3) & 1u) {
+        if (tmatch.hit) {
+            winner = &tmatch;
+            winner_ternary = 1;
+        } else if (xmatch.hit) {
+            winner = &xmatch;
+        }
+    } else {
+        if (xmatch.hit) {
+            winner = &xmatch;
+        } else if (tmatch.hit) {
+            winner = &tmatch;
+            winner_ternary = 1;
         }
     }
 
-    /* action */
+    /* action words */
     memcpy(instr, sr->def_instr, sizeof(instr));
     for (i = 0; i < 16; i++)
         ad[i] = (uint8_t)(sr->def_ad[i >> 2] >> (8 * (i & 3)));
     ntbl = (int)(sr->def_ctl & 0xFu);
+    found.count = 0;
 
-    if (hit) {
-        int number = (int)km_field(entry, 177, 5);
-        int pointer = (int)km_field(entry, 128, 11);
-        uint32_t ctl = sr->act_ctl[number];
-        uint8_t hit_ad[16];
-        uint32_t hit_instr[KM_IMEM_WORDS];
+    if (winner) {
+        int number = (int)winner->instr;
+        int pointer = (int)(winner->ext & 0x7FFu);
         int address = hdr->epoch * KM_INSTRS + number;
-        int bad = 0;
-        int result;
+        uint32_t hit_instr[KM_IMEM_WORDS];
+        uint8_t hit_ad[16];
+        int check;
 
+        ctl = sr->act_ctl[number];
+        ext = winner->ext;
         memset(hit_ad, 0, sizeof(hit_ad));
-        km_error_group(1);
         if ((ctl >> 4) & 1u) {
-            int wanted = (pointer >> 9) & 3;
-            int unit;
-            for (unit = 0; unit < KM_UNITS; unit++) {
-                if (km_unit_role(sr, unit) != KM_ROLE_XAD)
-                    continue;
-                if (wanted-- == 0)
-                    break;
-            }
-            if (unit < KM_UNITS) {
+            int unit = km_role_unit(sr, winner_ternary ? KM_ROLE_TAD : KM_ROLE_XAD, (pointer >> 9) & 3);
+            if (unit >= 0) {
                 uint32_t word[KM_MU_WORDS];
                 int row = pointer & 0x1FF;
-                *en_action |= 1u << unit;
-                result = km_decode_mem(km.mem[s][unit][row], word);
-                if (result)
-                    km_count_error(result, s, unit, row);
-                if (result == 2)
-                    bad = 1;
+                en[1] |= 1u << unit;
+                check = km_decode_mem(km.mem[s][unit][row], word);
+                km_found_add(&found, check, unit, row, 0);
+                bad |= check == 2;
                 for (i = 0; i < 16; i++)
                     hit_ad[i] = (uint8_t)(word[i >> 2] >> (8 * (i & 3)));
             }
         }
 
-        *en_action |= 1u << 8;
-        result = km_decode_imem(km.imem[s][address], hit_instr);
-        if (result)
-            km_count_error(result, s, KM_MEM_IMEM, address);
-        if (result == 2)
-            bad = 1;
-        km_error_group(0);
+        en[1] |= 1u << 8;
+        check = km_decode_imem(km.imem[s][address], hit_instr);
+        km_found_add(&found, check, KM_MEM_IMEM, address, 0);
+        bad |= check == 2;
 
-        if (bad) {
-            hdr->err = 1;
-        } else {
+        if (!bad) {
             memcpy(instr, hit_instr, sizeof(instr));
             memcpy(ad, hit_ad, sizeof(ad));
             ntbl = (int)(ctl & 0xFu);
         }
     }
 
+    /* stateful, meter and counter operations, cancelled ones write back what they read */
+    ctx.regs = sr;
+    ctx.phv = in;
+    ctx.ad = ad;
+    ctx.flen = hdr->flen;
+    ctx.ts = hdr->ts;
+    for (client = 0; client < KM_CLIENTS; client++) {
+        int source = (int)((ctl >> km_client_source[client]) & 3u);
+        uint32_t word[KM_MU_WORDS];
+        int index;
+        int address;
+        int unit;
+        int check;
+
+        result[client].cont = -1;
+        if (!((ctl >> km_client_enable[client]) & 1u))
+            continue;
+        unit = km_role_unit(sr, km_client_role(client), 0);
+        if (unit < 0) {
+            km_pwr_mark_open(s, KM_PWR_RMW);
+            continue;
+        }
+        index = km_client_index(client, source, ext, hash0, hash1, sr, in);
+        address = client <= KM_CLIENT_SFU1 ? index >> 2 : index;
+        en[1] |= 1u << unit;
+        en[2] |= 1u << unit;
+        km_pwr_add(s, KM_PWR_RMW, 1);
+
+        check = km_decode_mem(km.mem[s][unit][address], word);
+        km_found_add(&found, check, unit, address, 1 + client);
+        if (check == 2) {
+            memset(word, 0, sizeof(word));
+            hdr->err = 1;
+        }
+        if (!bad) {
+            if (client <= KM_CLIENT_SFU1)
+                km_sfu_update(&ctx, client, (int)((ctl >> (17 + 2 * client)) & 3u), index, word, &result[client]);
+            else if (client == KM_CLIENT_MTR)
+                km_mtr_update(&ctx, word, &result[client]);
+            else
+                km_cnt_update(&ctx, word);
+        }
+        km_encode_mem(word, km.mem[s][unit][address]);
+    }
+    km_found_report(s, &found);
+    if (bad)
+        hdr->err = 1;
+
+    /* vliw, then alu 0, alu 1 and the meter color */
     km_execute(instr, ad, hdr);
+    for (client = 0; client < KM_CLIENTS; client++)
+        if (result[client].cont >= 0)
+            km_cont_set(hdr->phv, result[client].cont, result[client].value);
     hdr->ntbl = ntbl;
 }
 
@@ -668,13 +878,12 @@ void km_packet(const unsigned char *in_bytes, int win_len, int port, int frame_l
 
     km_run_parser(prog, km.epoch, &win, port, frame_len, (uint64_t)ts, gap, &hdr);
     for (s = 0; s < KM_STAGES; s++) {
-        uint32_t lookup = 0;
-        uint32_t action = 0;
-        km_run_stage(s, prog, &hdr, &lookup, &action);
-        mem_en[4 * s] = lookup;
-        mem_en[4 * s + 1] = action;
-        mem_en[4 * s + 2] = 0;
-        mem_en[4 * s + 3] = 0;
+        uint32_t enables[4] = {0, 0, 0, 0};
+        km_run_stage(s, prog, &hdr, enables);
+        memcpy(&mem_en[4 * s], enables, sizeof(enables));
+        km_pwr_add(s, KM_PWR_SLOTS, 1);
+        km_pwr_add(s, KM_PWR_MEMEN,
+                   (uint32_t)(km_popcount(enables[0] & 0xFFu) + km_popcount(enables[1]) + km_popcount(enables[2])));
     }
     km_last = hdr;
     km_run_deparser(prog, &hdr, out_bytes, out_len, descriptor);

@@ -22,6 +22,13 @@
 #define KM_WIN_BYTES 128
 #define KM_OUT_MAX 160
 #define KM_STAGING 24
+#define KM_TBLKS 2
+#define KM_TC_DEPTH 64
+#define KM_TKEY_BYTES 10
+#define KM_SFU_PROGS 4
+#define KM_MTR_PROFS 8
+#define KM_CLIENTS 4
+#define KM_PWR_COUNTS 5
 
 /* drop reasons */
 #define KM_RSN_RUNT 0x01
@@ -34,6 +41,32 @@
 /* roles */
 #define KM_ROLE_WAY0 1
 #define KM_ROLE_XAD 5
+#define KM_ROLE_TAD 6
+#define KM_ROLE_REG0 7
+#define KM_ROLE_METER 9
+#define KM_ROLE_COUNT 10
+
+/* command targets */
+#define KM_TGT_MEM 0
+#define KM_TGT_INSTR 1
+#define KM_TGT_TERN 2
+#define KM_TGT_PARSER 3
+#define KM_TGT_REG 4
+#define KM_TGT_METER 5
+#define KM_TGT_COUNT 6
+
+/* read-modify-write clients, in merge order */
+#define KM_CLIENT_SFU0 0
+#define KM_CLIENT_SFU1 1
+#define KM_CLIENT_MTR 2
+#define KM_CLIENT_CNT 3
+
+/* activity counters, PWR_SLOTS at offset 0x700 and one word apart */
+#define KM_PWR_SLOTS 0
+#define KM_PWR_XLOOK 1
+#define KM_PWR_TLOOK 2
+#define KM_PWR_RMW 3
+#define KM_PWR_MEMEN 4
 
 /* status and interrupt bits */
 #define KM_ST_SWEEP_DONE 0x001u
@@ -93,6 +126,17 @@ typedef struct {
     uint32_t roles;
     uint32_t em_ctrl;
     uint32_t act_ctl[KM_INSTRS];
+    uint32_t tlane[3];
+    uint32_t seq_idx;
+    uint32_t tc_ctrl;
+    uint32_t sfu_pctl[2][KM_SFU_PROGS];
+    uint32_t sfu_pexp[2][KM_SFU_PROGS];
+    uint32_t sfu_pk[2][KM_SFU_PROGS];
+    uint32_t mtr_cir[KM_MTR_PROFS];
+    uint32_t mtr_pir[KM_MTR_PROFS];
+    uint32_t mtr_cbs[KM_MTR_PROFS];
+    uint32_t mtr_pbs[KM_MTR_PROFS];
+    uint32_t mtr_ctl;
 } km_stage_regs;
 
 typedef struct {
@@ -102,6 +146,15 @@ typedef struct {
     uint32_t mla;
     uint32_t result;
 } km_pentry;
+
+/* one block entry, bit i of a value or mask in word i/32 */
+typedef struct {
+    uint32_t value[3];
+    uint32_t mask[3];
+    int valid;
+    uint32_t instr;
+    uint64_t ext;
+} km_tentry;
 
 typedef struct {
     km_prs_regs prs;
@@ -114,6 +167,14 @@ typedef struct {
     km_program bank[2];
     uint32_t mem[KM_STAGES][KM_UNITS][KM_MU_DEPTH][KM_MU_WORDS];
     uint32_t imem[KM_STAGES][KM_IMEM_DEPTH][KM_IMEM_WORDS];
+    km_tentry tern[KM_STAGES][KM_TBLKS][KM_TC_DEPTH];
+
+    uint32_t pwr[KM_STAGES][KM_PWR_COUNTS];
+    int pwr_open[KM_STAGES][KM_PWR_COUNTS];
+
+    int ordered_pending;
+    uint32_t ordered_cmd;
+    uint32_t ordered_data[KM_STAGING];
 
     int epoch;
     int commit_busy;
@@ -197,9 +258,42 @@ int km_decode_imem(const uint32_t *stored, uint32_t *data);
 void km_encode_mem(const uint32_t *data, uint32_t *stored);
 void km_encode_imem(const uint32_t *data, uint32_t *stored);
 
-/* error accounting, kind 1 corrected and 2 uncorrectable */
+/*
+ * error accounting, kind 1 corrected and 2 uncorrectable. Errors of one group
+ * are found in one cycle of one stage and set the log overflow at most once.
+ * km_count_error counts one uncorrectable lookup per group, and
+ * km_count_error_as lets the caller say which errors start a new lookup.
+ */
 void km_count_error(int kind, int stage, int memory, int address);
+void km_count_error_as(int kind, int stage, int memory, int address, int new_lookup);
 void km_error_group(int begin);
+
+/* operation context and container result of a read-modify-write client */
+typedef struct {
+    const km_stage_regs *regs;
+    const uint8_t *phv;
+    const uint8_t *ad;
+    uint32_t flen;
+    uint64_t ts;
+} km_op_ctx;
+
+typedef struct {
+    int cont;
+    uint32_t value;
+} km_result;
+
+void km_sfu_update(const km_op_ctx *ctx, int alu, int prog, int cell, uint32_t *payload, km_result *result);
+void km_mtr_update(const km_op_ctx *ctx, uint32_t *payload, km_result *result);
+void km_cnt_update(const km_op_ctx *ctx, uint32_t *payload);
+
+/* read-modify-write units and activity */
+int km_role_unit(const km_stage_regs *regs, int role, int nth);
+void km_pwr_add(int stage, int counter, uint32_t amount);
+void km_pwr_mark_open(int stage, int counter);
+void km_apply_command(uint32_t cmd, const uint32_t *data);
+void km_ordered_flush(void);
+void km_tern_lookup(int stage, const km_stage_regs *regs, const uint8_t *tkey, const uint8_t *xkey, int *hit,
+                    uint32_t *instr, uint64_t *ext);
 
 /* containers */
 int km_cont_width(int cont);

@@ -1,7 +1,7 @@
 KMAP_MODEL_DIR := dv/model
 KMAP_MODEL_BUILD := build/model
 KMAP_MODEL_SRCS := $(KMAP_MODEL_DIR)/km_code.c $(KMAP_MODEL_DIR)/km_csr.c $(KMAP_MODEL_DIR)/km_pipe.c \
-	$(KMAP_MODEL_DIR)/km_ordered.c
+	$(KMAP_MODEL_DIR)/km_ordered.c $(KMAP_MODEL_DIR)/km_rmw.c
 KMAP_MODEL_HDRS := $(KMAP_MODEL_DIR)/kmap_model.h $(KMAP_MODEL_DIR)/km_state.h
 KMAP_MODEL_CFLAGS := -std=c99 -O2 -Wall -Wextra -pedantic
 

@@ -440,7 +440,7 @@ static void test_registers(void)
     check_value(rd(0x1100), 0x7F7Fu, "PRS_FMAP keeps its fields only");
     check_value(rd(0x1900), 0, "active view unchanged by a shadow write");
     wr(0x1100, 0);
-    check(km_axil_write(0x010, CMD(2, 0, 0, 0, 0, 0)) == 2, "ternary command refused");
+    check(km_axil_write(0x010, CMD(7, 0, 0, 0, 0, 0)) == 2, "target 7 refused");
     check_value(rd(0x008) & 0x20u, 0x20u, "STATUS.cmd_refused");
     check(km_axil_write(0x010, CMD(1, 1, 1, 0, 0, 0)) == 2, "instruction write to the active view refused");
     wr(0x008, 0x3F0u);
