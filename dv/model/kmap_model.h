@@ -6,7 +6,8 @@ extern "C" {
 #endif
 
 /*
- * Control port and commit. Commands complete inside km_axil_write. A commit
+ * Control port and commit. Memory unit, instruction and parser commands
+ * complete inside km_axil_write, the ordered ones below later. A commit
  * written to COMMIT stays busy until km_commit_done, km_commit_flip moves the
  * later headers to the new epoch, and km_commit_done flips first if needed.
  */
@@ -69,10 +70,13 @@ void km_tern_peek(int stage, int entry, unsigned int *words);
  * Activity counters. km_axil_read of PWR_SLOTS, PWR_XLOOK, PWR_TLOOK, PWR_RMW
  * and PWR_MEMEN returns the count of every header passed to km_packet, every
  * command applied, the sweep after km_reset and every commit's copy, so it
- * matches the hardware only once those have all reached the stage. A read of
- * PWR_GATED returns KM_RESP_UNPREDICTED with zero data. km_pwr_exact returns 0
- * for a counter whose count since its last clear includes an event the
- * specification leaves open, and 1 otherwise.
+ * matches the hardware only once those have all reached the stage. A clear
+ * acts on the model at once, so a test clears only while no header is in
+ * flight. A read of PWR_GATED returns KM_RESP_UNPREDICTED with zero data.
+ * km_pwr_exact returns 0 for a counter whose count since its last clear
+ * includes an event the specification leaves open (an operation or command
+ * on a role that no unit serves, a clear of PWR_MEMEN during the sweep, any
+ * read of PWR_MEMEN before km_set_sweep_done(1)), and 1 otherwise.
  */
 #define KM_RESP_UNPREDICTED 16
 int km_pwr_exact(int stage, int offset);

@@ -792,6 +792,705 @@ static void test_limits(void)
     check_value(cont(phv, 26), 0, "byte past the window");
 }
 
+/* ternary, stateful, meter and counter units */
+
+static void put_field(unsigned int *words, int lo, int width, unsigned long long value)
+{
+    int i;
+    for (i = 0; i < width; i++) {
+        int bit = lo + i;
+        if ((value >> i) & 1ull)
+            words[bit >> 5] |= 1u << (bit & 31);
+        else
+            words[bit >> 5] &= ~(1u << (bit & 31));
+    }
+}
+
+static void commit(void)
+{
+    wr(0x00C, 1);
+    km_commit_flip();
+    km_commit_done();
+}
+
+static void ordered(unsigned int value, const char *what)
+{
+    command(value);
+    check(km_ordered_pending() == 1, what);
+    check(km_ordered_apply() == 1, what);
+    check(km_ordered_pending() == 0, what);
+}
+
+static void write_instr(int stage, int number, const unsigned int *instr)
+{
+    staging(instr, 16);
+    command(CMD(1, 1, 0, stage, 0, number));
+}
+
+/* an instruction that sets container dst to value, and a second one when dst2 is not negative */
+static void set_instr(int stage, int number, int dst, int value, int dst2, int kind2, int b2)
+{
+    unsigned int instr[16];
+
+    memset(instr, 0, sizeof(instr));
+    put_slot(instr, 0, opslot(dst, 0, 0, 3, value));
+    if (dst2 >= 0)
+        put_slot(instr, 1, opslot(dst2, 0, 0, kind2, b2));
+    write_instr(stage, number, instr);
+}
+
+/* ethernet then ipv4, W0 source, W1 destination, B0 ttl, B7 protocol, B9 identification low byte */
+static void base_parser(void)
+{
+    unsigned int words[24];
+
+    wr(0x1000, 12u << 8);
+    wr(0x1040, 14u | (20u << 8));
+    wr(0x1100 + 4 * 64, fmap(0, 1, 12));
+    wr(0x1100 + 4 * 65, fmap(0, 1, 16));
+    wr(0x1100 + 4 * 0, fmap(0, 1, 8));
+    wr(0x1100 + 4 * 7, fmap(0, 1, 9));
+    wr(0x1100 + 4 * 9, fmap(0, 1, 5));
+    memset(words, 0, sizeof(words));
+    words[1] = 0x08000000u;
+    words[2] = 0xFF;
+    words[3] = 0xFFFF0000u;
+    words[4] = 1u | (0u << 8) | (1u << 13) | (1u << 15);
+    staging(words, 5);
+    command(CMD(3, 1, 0, 0, 0, 0));
+    words[0] = 1;
+    words[1] = 0;
+    words[3] = 0;
+    words[4] = 2u | (1u << 8) | (1u << 13) | (1u << 14) | (1u << 15);
+    staging(words, 5);
+    command(CMD(3, 1, 0, 1, 1, 0));
+    wr(0x2040, 0x80u | ((0x80u | 1u) << 8));
+}
+
+static void set_src(unsigned char *bytes, unsigned int address)
+{
+    bytes[26] = (unsigned char)(address >> 24);
+    bytes[27] = (unsigned char)(address >> 16);
+    bytes[28] = (unsigned char)(address >> 8);
+    bytes[29] = (unsigned char)address;
+}
+
+static unsigned int run_phv[56];
+static unsigned int run_desc[4];
+static unsigned int run_en[32];
+
+static void run(const unsigned char *bytes, int frame_len, long long ts)
+{
+    unsigned char out[160];
+    unsigned int md[5];
+    unsigned int hv = 0;
+    int out_len = 0;
+
+    km_packet(bytes, 64, 1, frame_len, ts, 0, out, &out_len, run_desc, run_en);
+    km_last_header(run_phv, &hv, md);
+}
+
+static void tern_entry(int stage, int index, int valid, unsigned long long value, unsigned long long mask,
+                       unsigned long long high_value, unsigned long long high_mask, int instr, unsigned long long imm)
+{
+    unsigned int words[24];
+
+    memset(words, 0, sizeof(words));
+    put_field(words, 0, 64, value);
+    put_field(words, 80, 64, mask);
+    put_field(words, 160, 64, high_value);
+    put_field(words, 240, 64, high_mask);
+    put_field(words, 320, 1, (unsigned long long)valid);
+    put_field(words, 321, 5, (unsigned long long)instr);
+    put_field(words, 326, 48, imm);
+    staging(words, 24);
+    ordered(CMD(2, 1, 0, stage, 0, index), "ternary entry write");
+}
+
+static void test_ternary(void)
+{
+    unsigned char bytes[64];
+    unsigned int words[24];
+    unsigned int entry[12];
+    unsigned char key[16];
+    unsigned int index;
+    int i;
+
+    km_reset();
+    base_parser();
+
+    /* stage 0, 128 entries on the source address, action data from the second role-6 unit */
+    wr(STAGE(0, 0x100), 1u << 2);
+    wr(STAGE(0, 0x104), 2u << 2);
+    wr(STAGE(0, 0x010), 96u | (97u << 8) | (98u << 16) | (99u << 24));
+    wr(STAGE(0, 0x014), 0xFFFFFFFFu);
+    wr(STAGE(0, 0x018), 0xFFFFu);
+    wr(STAGE(0, 0x200), (6u << 8) | (6u << 16));
+    wr(STAGE(0, 0x300 + 4 * 2), 1u << 4);
+    set_instr(0, 1, 1, 1, -1, 0, 0);
+    set_instr(0, 2, 1, 2, 2, 1, 0);
+    set_instr(0, 3, 1, 3, -1, 0, 0);
+    set_instr(0, 4, 1, 4, -1, 0, 0);
+    memset(words, 0, sizeof(words));
+    words[0] = 0xABu;
+    staging(words, 6);
+    command(CMD(0, 1, 0, 0, 4, 5));
+
+    /* stage 1, exact and ternary on the source address */
+    wr(STAGE(1, 0x100), (1u << 1) | (1u << 2));
+    wr(STAGE(1, 0x104), 3u << 2);
+    wr(STAGE(1, 0x000), 96u | (97u << 8) | (98u << 16) | (99u << 24));
+    wr(STAGE(1, 0x004), 0xFFFFFFFFu);
+    wr(STAGE(1, 0x008), 0xFFFFFFFFu);
+    wr(STAGE(1, 0x00C), 0xFFFFFFFFu);
+    wr(STAGE(1, 0x200), 1u);
+    wr(STAGE(1, 0x204), 4);
+    set_instr(1, 6, 3, 6, -1, 0, 0);
+    set_instr(1, 7, 3, 7, -1, 0, 0);
+    memset(key, 0, sizeof(key));
+    key[0] = 0x01;
+    key[2] = 0xA8;
+    key[3] = 0xC0;
+    index = crc_key(key, 0x04C11DB7u, 0) & 0x1FFu;
+    memset(words, 0, sizeof(words));
+    words[0] = 0xC0A80001u;
+    words[5] = (1u << 16) | (6u << 17);
+    staging(words, 6);
+    command(CMD(0, 1, 0, 1, 0, index));
+
+    /* stage 2, chained: destination in the low half, exact key bytes 0 to 9 in the high half */
+    wr(STAGE(2, 0x100), 1u << 2);
+    wr(STAGE(2, 0x104), 2u << 2);
+    wr(STAGE(2, 0x400), 1);
+    wr(STAGE(2, 0x010), 100u | (101u << 8) | (102u << 16) | (103u << 24));
+    wr(STAGE(2, 0x014), 0xFFFFFFFFu);
+    wr(STAGE(2, 0x018), 0xFFFFu);
+    wr(STAGE(2, 0x000), 96u | (97u << 8) | (98u << 16) | (99u << 24));
+    wr(STAGE(2, 0x004), 0xFFFFFFFFu);
+    wr(STAGE(2, 0x008), 0xFFFFFFFFu);
+    wr(STAGE(2, 0x00C), 0xFFFFFFFFu);
+    set_instr(2, 8, 4, 8, -1, 0, 0);
+    set_instr(2, 9, 4, 9, -1, 0, 0);
+    commit();
+
+    /* overlapping entries, the lowest valid one wins */
+    tern_entry(0, 1, 0, 0xC0A80001ull, 0xFFFFFFFFull, 0, 0, 4, 0);
+    tern_entry(0, 3, 1, 0xC0A80001ull, 0xFFFFFFFFull, 0, 0, 2, (1u << 9) | 5u);
+    tern_entry(0, 5, 1, 0xC0A80000ull, 0xFFFFFF00ull, 0, 0, 1, 0);
+    tern_entry(0, 70, 1, 0, 0, 0, 0, 3, 0);
+    tern_entry(1, 0, 1, 0, 0, 0, 0, 7, 0);
+    tern_entry(2, 0, 1, 0xC0A800C7ull, 0xFFFFFFFFull, 0x0A000001ull, 0xFFFFFFFFull, 8, 0);
+    tern_entry(2, 65, 1, 0, 0, 0, 0, 9, 0);
+
+    memcpy(bytes, frame, 64);
+    run(bytes, 128, 0);
+    check_value(cont(run_phv, 1), 2, "ternary entry 3 wins over 5 and 70, entry 1 invalid");
+    check_value(cont(run_phv, 2), 0xAB, "ternary action data from the second role-6 unit");
+    check_value(run_en[0], 0x600u, "stage 0 compares both blocks in cycle 2");
+    check_value(run_en[1], (1u << 4) | (1u << 8), "stage 0 action data unit 4 and instruction in cycle 6");
+    check_value(cont(run_phv, 3), 6, "exact first without tfirst");
+    check_value(run_en[4], 0x601u, "stage 1 way unit and both blocks");
+    check_value(cont(run_phv, 4), 9, "chained entry 0 misses on the high half, entry 65 wrote entry 1");
+
+    set_src(bytes, 0xC0A80009u);
+    run(bytes, 128, 0);
+    check_value(cont(run_phv, 1), 1, "ternary prefix entry 5");
+    check_value(cont(run_phv, 2), 0, "no action data without ad_en");
+    check_value(run_en[1], 1u << 8, "stage 0 instruction only");
+    check_value(cont(run_phv, 3), 7, "exact miss defers to the ternary table");
+
+    set_src(bytes, 0x0A000001u);
+    run(bytes, 128, 0);
+    check_value(cont(run_phv, 1), 3, "ternary catch-all entry 70 in block 1");
+    check_value(cont(run_phv, 4), 8, "chained entry 0 hits on both halves");
+
+    /* readback in both modes */
+    wr(0x008, 0x3F0u);
+    command(CMD(2, 0, 0, 2, 0, 1));
+    check(km_ordered_peek(&i, &i, &i, &i) == 1, "ternary read queued");
+    check_value(rd(0x008) & 0x18u, 0x08u, "cmd_busy and not done while queued");
+    check(km_axil_write(0x010, CMD(0, 0, 0, 0, 0, 0)) == 2, "second command refused while one is queued");
+    km_ordered_apply();
+    check_value(rd(0x008) & 0x18u, 0x10u, "cmd_done after the apply");
+    for (i = 0; i < 12; i++)
+        entry[i] = rd(0x0C0 + 4 * i);
+    check_value(entry[10], 1u | (9u << 1), "chained read valid and instruction");
+    km_tern_peek(2, 1, entry);
+    check_value(entry[10], 1u | (9u << 1), "ternary peek");
+    ordered(CMD(2, 0, 0, 2, 0, 0), "chained entry read");
+    check_value(rd(0x0C0 + 4 * 5), 0x0A000001u, "chained read high value at bit 160");
+    check_value(rd(0x0C0 + 4 * 7) >> 16, 0xFFFFu, "chained read high mask at bit 240");
+    ordered(CMD(2, 0, 0, 0, 0, 3), "128-entry read");
+    check_value(rd(0x0C0), 0xC0A80001u, "128-entry read value");
+    check_value(rd(0x0C0 + 4 * 2) >> 16, 0xFFFFu, "128-entry read mask at bit 80");
+    check_value(rd(0x0C0 + 4 * 5), 0, "128-entry read high half zero");
+    check_value(rd(0x0C0 + 4 * 10), 1u | (2u << 1) | (((1u << 9) | 5u) << 6), "128-entry read result");
+    check_value(rd(0x0C0 + 4 * 11), 0, "128-entry read upper immediates");
+
+    /* ternary first */
+    wr(STAGE(1, 0x100), (1u << 1) | (1u << 2) | (1u << 3));
+    commit();
+    memcpy(bytes, frame, 64);
+    run(bytes, 128, 0);
+    check_value(cont(run_phv, 3), 7, "ternary first with tfirst");
+
+    /* a way double-bit error defers to the ternary table */
+    wr(STAGE(1, 0x100), (1u << 1) | (1u << 2));
+    commit();
+    command(CMD(0, 2, 0, 1, 0, index));
+    for (i = 0; i < 24; i++)
+        words[i] = rd(0x0C0 + 4 * i);
+    words[1] ^= 0x11u;
+    staging(words, 24);
+    command(CMD(0, 3, 0, 1, 0, index));
+    wr(0x204, 0);
+    run(bytes, 128, 0);
+    check_value(cont(run_phv, 3), 7, "way double-bit error defers to the ternary table");
+    check_value((run_desc[1] >> 6) & 1u, 1, "error flag from the way word");
+    check_value(rd(0x204), 1, "ERR_DBE of the way read");
+}
+
+/* stateful alus */
+
+static unsigned int pctl(int pair, int bsel, int bkind, int adw, int p0op, int p1op, int p0lhs, int p0rhs, int p1lhs,
+                         int p1rhs, int rsel, int rdst)
+{
+    return (unsigned int)pair | ((unsigned int)bsel << 1) | ((unsigned int)bkind << 8) | ((unsigned int)adw << 10) |
+           ((unsigned int)p0op << 12) | ((unsigned int)p1op << 15) | ((unsigned int)p0lhs << 18) |
+           ((unsigned int)p0rhs << 19) | ((unsigned int)p1lhs << 20) | ((unsigned int)p1rhs << 21) |
+           ((unsigned int)rsel << 22) | ((unsigned int)rdst << 24);
+}
+
+static unsigned int pexp(int op0, int x0, int op1, int x1, int op2, int x2, int op3, int x3)
+{
+    return (unsigned int)(op0 | (x0 << 4)) | ((unsigned int)(op1 | (x1 << 4)) << 8) |
+           ((unsigned int)(op2 | (x2 << 4)) << 16) | ((unsigned int)(op3 | (x3 << 4)) << 24);
+}
+
+static void test_stateful(void)
+{
+    unsigned char bytes[64];
+    unsigned int words[24];
+    unsigned int instr[16];
+    unsigned int errors[4];
+    int i;
+
+    km_reset();
+    base_parser();
+
+    /*
+     * stage 3: alu 0 on unit 0, cell from B0 (ttl 0x40), program 1 paired; alu 1 on unit 5, cell
+     * 0, program 0 keeps the largest timestamp. The default instruction also sets B5.
+     */
+    wr(STAGE(3, 0x100), 0);
+    wr(STAGE(3, 0x200), 7u | (8u << 20));
+    wr(STAGE(3, 0x124), 0u);
+    wr(STAGE(3, 0x120), (1u << 5) | (1u << 6) | (2u << 7) | (3u << 9) | (1u << 17) | (0u << 19));
+    wr(STAGE(3, 0x500 + 0x10), pctl(1, 0, 2, 0, 4, 5, 0, 1, 0, 1, 3, 5));
+    wr(STAGE(3, 0x504 + 0x10), pexp(1, 1, 4, 1, 5, 1, 2, 1));
+    wr(STAGE(3, 0x508 + 0x10), 0x00100007u);
+    wr(STAGE(3, 0x540), pctl(0, 0, 3, 0, 3, 0, 0, 0, 0, 0, 1, 67));
+    wr(STAGE(3, 0x544), pexp(0, 0, 1, 0, 0, 0, 0, 0));
+    memset(instr, 0, sizeof(instr));
+    put_slot(instr, 0, opslot(5, 0, 0, 3, 0x1F));
+    write_def_instr(3, instr);
+    commit();
+
+    /* neighbours of cell 64 in word 16 */
+    memset(words, 0, sizeof(words));
+    words[0] = 0x22222222u;
+    staging(words, 1);
+    ordered(CMD(4, 1, 0, 3, 0, 65), "register write cell 65");
+    words[0] = 0x33333333u;
+    staging(words, 1);
+    ordered(CMD(4, 1, 0, 3, 0, 67), "register write cell 67");
+
+    memcpy(bytes, frame, 64);
+    run(bytes, 100, 1000);
+    check_value(km_reg_peek(3, 0, 64), 0x00100007u, "paired: low set to 7, high 0 plus 0x10");
+    check_value(cont(run_phv, 5), 2, "predicate result {p1, p0} replaces the vliw result");
+    check_value(km_reg_peek(3, 1, 0), 1000, "32-bit alu keeps the timestamp");
+    check_value(cont(run_phv, 67), 0, "alu 1 returns the old cell");
+    check_value(run_en[13], 0x21u, "stage 3 reads units 0 and 5 in cycle 6");
+    check_value(run_en[14], 0x21u, "stage 3 writes units 0 and 5 in cycle 11");
+    check_value(run_en[12], 0, "stage 3 default action reads no way");
+
+    run(bytes, 100, 500);
+    check_value(km_reg_peek(3, 0, 64), 0x0000000Eu, "paired: low 7 + 7, high 0x10 - 0x10");
+    check_value(cont(run_phv, 5), 1, "p0 only");
+    check_value(km_reg_peek(3, 1, 0), 1000, "older timestamp keeps the cell");
+    check_value(cont(run_phv, 67), 1000, "old cell result");
+    check_value(km_reg_peek(3, 0, 65), 0x22222222u, "neighbour cell 65 kept");
+    check_value(km_reg_peek(3, 0, 67), 0x33333333u, "neighbour cell 67 kept");
+
+    /* the halves saturate and wrap apart, and p1 compares signed */
+    words[0] = 0xFFF0FFFCu;
+    staging(words, 1);
+    ordered(CMD(4, 1, 0, 3, 0, 64), "register write cell 64");
+    run(bytes, 100, 2000);
+    check_value(km_reg_peek(3, 0, 64), 0x0000FFFFu, "low saturates, high wraps without a carry");
+    check_value(cont(run_phv, 5), 3, "both predicates");
+    ordered(CMD(4, 0, 0, 3, 0, 64), "register read cell 64");
+    check_value(rd(0x0C0), 0x0000FFFFu, "register read of the cell");
+    check_value(rd(0x0C4), 0, "register read returns one cell");
+
+    /* a double-bit error in the word zeroes all four cells */
+    ordered(CMD(4, 2, 0, 3, 0, 64), "register raw read");
+    for (i = 0; i < 24; i++)
+        words[i] = rd(0x0C0 + 4 * i);
+    check_value(words[1], 0x22222222u, "raw read returns the whole word");
+    words[1] ^= 0x00000101u;
+    staging(words, 24);
+    ordered(CMD(4, 3, 0, 3, 0, 64), "register raw write");
+    wr(0x204, 0);
+    wr(0x208, 0);
+    run(bytes, 100, 3000);
+    check_value(km_reg_peek(3, 0, 64), 0x00100007u, "operation runs on a zero word");
+    check_value(km_reg_peek(3, 0, 65), 0, "neighbour 65 zero after the double-bit error");
+    check_value(km_reg_peek(3, 0, 67), 0, "neighbour 67 zero after the double-bit error");
+    check_value((run_desc[1] >> 6) & 1u, 1, "error flag from the register word");
+    check_value(rd(0x204), 1, "ERR_DBE of the register word");
+    check_value(rd(0x208), 1u | (3u << 2) | (0u << 5) | (16u << 9), "ERR_LOG unit 0 word 16");
+    check_value((unsigned int)km_last_errors(errors, 4), 1, "one logged error");
+    ordered(CMD(4, 0, 0, 3, 0, 66), "register read after the rewrite");
+    check_value(rd(0x008) & 0xC0u, 0, "the rewritten word is clean");
+
+    /* a single-bit error is corrected and written back */
+    ordered(CMD(4, 2, 0, 3, 1, 0), "register raw read alu 1");
+    for (i = 0; i < 24; i++)
+        words[i] = rd(0x0C0 + 4 * i);
+    words[0] ^= 1u << 12;
+    staging(words, 24);
+    ordered(CMD(4, 3, 0, 3, 1, 0), "register raw write alu 1");
+    wr(0x200, 0);
+    run(bytes, 100, 2500);
+    check_value(rd(0x200), 1, "ERR_SBE of the register word");
+    check_value(km_reg_peek(3, 1, 0), 3000, "corrected cell feeds the operation");
+    ordered(CMD(4, 0, 0, 3, 1, 0), "register read alu 1");
+    check_value(rd(0x008) & 0xC0u, 0, "corrected word written back clean");
+}
+
+/* meters and counters */
+
+static void meter_word(int index, unsigned int committed, unsigned int peak, unsigned int time, int profile)
+{
+    unsigned int words[24];
+
+    memset(words, 0, sizeof(words));
+    words[0] = committed;
+    words[1] = peak;
+    words[2] = time;
+    words[3] = (unsigned int)profile;
+    staging(words, 4);
+    ordered(CMD(5, 1, 0, 4, 0, index), "meter write");
+}
+
+static void test_meter(void)
+{
+    unsigned char bytes[64];
+    unsigned int word[4];
+    unsigned int instr[16];
+    long long base = 0x100000000LL;
+
+    km_reset();
+    base_parser();
+
+    /*
+     * stage 4: meter on unit 2 and counter on unit 6, both indexed by B9. Profile 0 is byte mode,
+     * committed rate 3/2, peak rate 4, bursts of 100 and 200 tokens. Profile 1 is aware, pre-color
+     * from B7. The color goes to B6, which the default instruction also sets.
+     */
+    wr(STAGE(4, 0x100), 0);
+    wr(STAGE(4, 0x200), (9u << 8) | (10u << 24));
+    wr(STAGE(4, 0x124), (9u << 16) | (9u << 24));
+    wr(STAGE(4, 0x120), (1u << 11) | (2u << 12) | (1u << 14) | (2u << 15));
+    wr(STAGE(4, 0x600), 3u | (1u << 16) | (1u << 24));
+    wr(STAGE(4, 0x604), 4u);
+    wr(STAGE(4, 0x608), 100u);
+    wr(STAGE(4, 0x60C), 200u);
+    wr(STAGE(4, 0x610), (1u << 24) | (1u << 25));
+    wr(STAGE(4, 0x618), 0xFFFFFFu);
+    wr(STAGE(4, 0x61C), 0xFFFFFFu);
+    wr(STAGE(4, 0x680), 6u | (7u << 8));
+    memset(instr, 0, sizeof(instr));
+    put_slot(instr, 0, opslot(6, 0, 0, 3, 0x1F));
+    write_def_instr(4, instr);
+    commit();
+
+    meter_word(0, 0, 0, 0xFFFFFF00u, 0);
+    memcpy(bytes, frame, 64);
+    bytes[19] = 0;
+
+    /* 512 ns across the wrap: Tc 768, Tp 2048, red below 16384 */
+    run(bytes, 64, base + 0x100);
+    km_meter_peek(4, 0, word);
+    check_value(word[0], 768, "committed level after the wrap");
+    check_value(word[1], 2048, "peak level after the wrap");
+    check_value(word[2], 0x100, "meter time");
+    check_value(cont(run_phv, 6), 2, "red, the color replaces the vliw result");
+    check_value(run_en[17], 0x44u, "stage 4 reads meter and counter units");
+
+    /* 16384 ns: Tc 25344 and Tp capped at 51200, green */
+    run(bytes, 64, base + 0x4100);
+    km_meter_peek(4, 0, word);
+    check_value(word[0], 8960, "green takes from the committed level");
+    check_value(word[1], 34816, "green takes from the peak level");
+    check_value(cont(run_phv, 6), 0, "green");
+
+    /* 256 ns: Tc 9344 is short, yellow */
+    run(bytes, 64, base + 0x4200);
+    km_meter_peek(4, 0, word);
+    check_value(word[0], 9344, "yellow keeps the committed level");
+    check_value(word[1], 19456, "yellow takes from the peak level");
+    check_value(cont(run_phv, 6), 1, "yellow");
+
+    /* idle for 2^25 ns: both buckets full */
+    run(bytes, 64, base + 0x2004200);
+    km_meter_peek(4, 0, word);
+    check_value(word[0], 9216, "full committed bucket less one frame");
+    check_value(word[1], 34816, "full peak bucket less one frame");
+    check_value(word[3], 0, "profile kept");
+
+    /* counter of index 0 after four frames */
+    km_count_peek(4, 0, word);
+    check_value(word[0], 4, "packet count");
+    check_value(word[1], 0, "packet count high word");
+    check_value(word[2], 256, "byte count");
+    ordered(CMD(6, 0, 1, 4, 0, 0), "counter read and clear");
+    check_value(rd(0x0C0), 4, "counter read packets");
+    check_value(rd(0x0C8), 256, "counter read bytes");
+    km_count_peek(4, 0, word);
+    check_value(word[0] | word[2], 0, "counter cleared");
+
+    /* aware profile, protocol 0x11 pre-colors yellow */
+    meter_word(2, 20000, 20000, 0x2004200u, 1);
+    bytes[19] = 2;
+    run(bytes, 64, base + 0x2004200);
+    km_meter_peek(4, 2, word);
+    check_value(cont(run_phv, 6), 1, "pre-colored yellow");
+    check_value(word[0], 20000, "pre-colored yellow keeps the committed level");
+    check_value(word[1], 3616, "pre-colored yellow takes from the peak level");
+
+    /* counter wraps its byte count into the high word */
+    memset(word, 0, sizeof(word));
+    {
+        unsigned int words[24];
+        memset(words, 0, sizeof(words));
+        words[0] = 0xFFFFFFFFu;
+        words[1] = 0;
+        words[2] = 0xFFFFFFF0u;
+        staging(words, 4);
+        ordered(CMD(6, 1, 0, 4, 0, 2), "counter write");
+    }
+    run(bytes, 64, base);
+    km_count_peek(4, 2, word);
+    check_value(word[0], 0, "packet count carries");
+    check_value(word[1], 1, "packet count high word");
+    check_value(word[2], 0x30, "byte count low word");
+    check_value(word[3], 1, "byte count carries");
+}
+
+/* an action error cancels the hit's operations, and the default action's too */
+
+static void test_cancel(void)
+{
+    unsigned char bytes[64];
+    unsigned int words[24];
+    unsigned int word[4];
+    unsigned int before[6];
+    unsigned int after[6];
+    unsigned char key[16];
+    unsigned int index;
+    int i;
+
+    km_reset();
+    base_parser();
+
+    /* stage 5: exact hit on the source, instruction 2 counts at immediate index 3 with action data */
+    wr(STAGE(5, 0x100), 1u << 1);
+    wr(STAGE(5, 0x104), 1u << 2);
+    wr(STAGE(5, 0x000), 96u | (97u << 8) | (98u << 16) | (99u << 24));
+    wr(STAGE(5, 0x004), 0xFFFFFFFFu);
+    wr(STAGE(5, 0x008), 0xFFFFFFFFu);
+    wr(STAGE(5, 0x00C), 0xFFFFFFFFu);
+    wr(STAGE(5, 0x204), 4);
+    wr(STAGE(5, 0x200), 1u | (5u << 4) | (10u << 12));
+    wr(STAGE(5, 0x300 + 4 * 2), (1u << 4) | (1u << 14));
+    wr(STAGE(5, 0x120), (1u << 14) | (3u << 15));
+    set_instr(5, 2, 1, 9, -1, 0, 0);
+    memset(key, 0, sizeof(key));
+    key[0] = 0x01;
+    key[2] = 0xA8;
+    key[3] = 0xC0;
+    index = crc_key(key, 0x04C11DB7u, 0) & 0x1FFu;
+    commit();
+
+    /* immediate counter index 3 sits at [167:159], bit 31 of word 4 and bit 0 of word 5 */
+    memset(words, 0, sizeof(words));
+    words[0] = 0xC0A80001u;
+    words[4] = 4u | (1u << 31);
+    words[5] = 1u | (1u << 16) | (2u << 17);
+    staging(words, 6);
+    command(CMD(0, 1, 0, 5, 0, index));
+
+    memcpy(bytes, frame, 64);
+    run(bytes, 64, 0);
+    check_value(cont(run_phv, 1), 9, "hit runs instruction 2");
+    km_count_peek(5, 3, word);
+    check_value(word[0], 1, "hit counts at immediate index 3");
+    km_count_peek(5, 0, word);
+    check_value(word[0], 0, "default counter untouched on a hit");
+    check_value(run_en[21], (1u << 1) | (1u << 3) | (1u << 8), "cycle 6: action data, counter, instruction");
+    check_value(run_en[22], 1u << 3, "cycle 11: counter write-back");
+
+    /* double-bit error in the action data word */
+    command(CMD(0, 2, 0, 5, 1, 4));
+    for (i = 0; i < 24; i++)
+        words[i] = rd(0x0C0 + 4 * i);
+    words[2] ^= 0x5u;
+    staging(words, 24);
+    command(CMD(0, 3, 0, 5, 1, 4));
+    km_mem_peek(5, 3, 3, before);
+    run(bytes, 64, 0);
+    km_mem_peek(5, 3, 3, after);
+    check_value(cont(run_phv, 1), 0, "default action replaces the hit");
+    check(memcmp(before, after, sizeof(before)) == 0, "cancelled counter word written back unchanged");
+    km_count_peek(5, 0, word);
+    check_value(word[0], 0, "default action's counter does not run");
+    check_value(run_en[21], (1u << 1) | (1u << 3) | (1u << 8), "cancelled operation still reads");
+    check_value(run_en[22], 1u << 3, "cancelled operation still writes back");
+    check_value((run_desc[1] >> 6) & 1u, 1, "error flag");
+
+    /* a miss runs the default action's counter at index zero */
+    set_src(bytes, 0x0A000001u);
+    run(bytes, 64, 0);
+    km_count_peek(5, 0, word);
+    check_value(word[0], 1, "default action counts on a miss");
+    check_value(word[2], 64, "default action byte count");
+    check_value(run_en[21], 1u << 3, "default action reads only the counter");
+}
+
+/* ordered commands, program registers and activity counters */
+
+static void test_ordered_and_activity(void)
+{
+    unsigned char bytes[64];
+    unsigned int words[24];
+    int data = 0;
+    int tgt;
+    int stage;
+    int unit;
+    int op;
+    int read;
+    int write;
+    unsigned int memen;
+
+    km_reset();
+    check_value(rd(STAGE(0, 0x710)), 8 * 512 + 64, "PWR_MEMEN counts the sweep");
+    check(km_pwr_exact(0, 0x710), "sweep count exact");
+    check(km_axil_read(STAGE(0, 0x720), &data) == KM_RESP_UNPREDICTED, "PWR_GATED is not predicted");
+    check(km_axil_read(STAGE(0, 0x714), &data) == 2, "gap after PWR_MEMEN unmapped");
+    check(km_axil_write(STAGE(0, 0xF00), 0) == 2, "active view clear refused");
+    wr(STAGE(0, 0x710), 5);
+    check_value(rd(STAGE(0, 0x710)), 0, "PWR_MEMEN cleared");
+    check_value(rd(STAGE(0, 0xF10)), 0, "PWR_MEMEN read at the active view");
+
+    /* register masks and readback */
+    wr(STAGE(6, 0x124), 0xFFFFFFFFu);
+    check_value(rd(STAGE(6, 0x124)), 0x7F7F7F7Fu, "SEQ_IDX fields");
+    wr(STAGE(6, 0x018), 0xFFFFFFFFu);
+    check_value(rd(STAGE(6, 0x018)), 0xFFFFu, "KX_TLANE lanes 8 and 9");
+    wr(STAGE(6, 0x400), 0xFFFFFFFFu);
+    check_value(rd(STAGE(6, 0x400)), 1, "TC_CTRL");
+    wr(STAGE(6, 0x574), 0xFFFFFFFFu);
+    check_value(rd(STAGE(6, 0x574)), 0x1F1F1F1Fu, "SFU_PEXP of alu 1 program 3");
+    wr(STAGE(6, 0x570), 0xFFFFFFFFu);
+    check_value(rd(STAGE(6, 0x570)), 0x7FFFFFFFu, "SFU_PCTL");
+    wr(STAGE(6, 0x678), 0xFFFFFFFFu);
+    check_value(rd(STAGE(6, 0x678)), 0xFFFFFFu, "MTR_CBS of profile 7");
+    wr(STAGE(6, 0x670), 0xFFFFFFFFu);
+    check_value(rd(STAGE(6, 0x670)), 0x031F0FFFu, "MTR_CIR");
+    wr(STAGE(6, 0x674), 0xFFFFFFFFu);
+    check_value(rd(STAGE(6, 0x674)), 0x001F0FFFu, "MTR_PIR");
+    wr(STAGE(6, 0x680), 0xFFFFFFFFu);
+    check_value(rd(STAGE(6, 0x680)), 0x7F7Fu, "MTR_CTL");
+    wr(STAGE(6, 0x300), 0xFFFFFFFFu);
+    check_value(rd(STAGE(6, 0x300)), 0x1FFFFFu, "ACT_CTL");
+    wr(STAGE(6, 0x120), 0xFFFFFFFFu);
+    check_value(rd(STAGE(6, 0x120)), 0x1FFFFFu, "SEQ_DEF_CTL");
+    check(km_axil_read(STAGE(6, 0x50C), &data) == 2, "SFU gap unmapped");
+    check_value(rd(STAGE(6, 0xD70)), 0, "active view before the commit");
+    base_parser();
+    wr(STAGE(6, 0x100), 1);
+    commit();
+    check_value(rd(STAGE(6, 0xD70)), 0x7FFFFFFFu, "active view after the commit");
+    check_value(rd(STAGE(6, 0x574)), 0x1F1F1F1Fu, "shadow copied at the commit");
+    check_value(rd(STAGE(0, 0x710)), 64, "commit copy reads and writes 32 instruction words");
+
+    /* stage 0 counts with alu 0 on unit 1, and stage 1 runs a meter without a meter unit */
+    wr(STAGE(0, 0x100), 1u << 2);
+    wr(STAGE(0, 0x104), 2u << 2);
+    wr(STAGE(0, 0x200), 7u << 4);
+    wr(STAGE(0, 0x120), (1u << 5) | (3u << 7));
+    wr(STAGE(1, 0x100), 0);
+    wr(STAGE(1, 0x120), 1u << 11);
+    commit();
+    for (stage = 0; stage < 8; stage++)
+        wr(STAGE(stage, 0x710), 0);
+    check_value(rd(STAGE(0, 0x700)), 0, "PWR_SLOTS zero");
+
+    memcpy(bytes, frame, 64);
+    run(bytes, 64, 0);
+    run(bytes, 64, 0);
+    check_value(rd(STAGE(0, 0x700)), 2, "PWR_SLOTS");
+    check_value(rd(STAGE(7, 0x700)), 2, "PWR_SLOTS of a bypassed stage");
+    check_value(rd(STAGE(0, 0x704)), 0, "PWR_XLOOK");
+    check_value(rd(STAGE(0, 0x708)), 2, "PWR_TLOOK");
+    check_value(rd(STAGE(0, 0x70C)), 2, "PWR_RMW");
+    check_value(rd(STAGE(0, 0x710)), 4, "PWR_MEMEN: read and write-back per header");
+    check(!km_pwr_exact(1, 0x70C), "operation without a unit leaves PWR_RMW open");
+    check(km_pwr_exact(1, 0x710), "PWR_MEMEN of stage 1 exact");
+
+    /* ordered command placement and enables */
+    memset(words, 0, sizeof(words));
+    words[0] = 0x1234u;
+    staging(words, 1);
+    command(CMD(4, 1, 0, 0, 0, 9));
+    check(km_ordered_peek(&tgt, &stage, &unit, &op) == 1, "peek finds the command");
+    check(tgt == 4 && stage == 0 && unit == 1 && op == 1, "peek fields");
+    km_ordered_enables(&stage, &unit, &read, &write);
+    check(stage == 0 && unit == 1 && read == 1 && write == 1, "write enables read and write");
+    check_value(km_reg_peek(0, 0, 9), 0, "no effect before the apply");
+    run(bytes, 64, 0);
+    check_value(km_reg_peek(0, 0, 9), 0, "no effect for a header before the apply");
+    km_ordered_apply();
+    check_value(km_reg_peek(0, 0, 9), 0x1234u, "effect after the apply");
+    memen = rd(STAGE(0, 0x710));
+    check_value(memen, 8, "PWR_MEMEN with the command");
+    check_value(rd(STAGE(0, 0x70C)), 4, "PWR_RMW with the command");
+    command(CMD(4, 0, 0, 0, 0, 9));
+    km_ordered_enables(&stage, &unit, &read, &write);
+    check(unit == 1 && read == 1 && write == 0, "normal read enables only a read");
+    km_ordered_apply();
+    check_value(rd(STAGE(0, 0x710)), 9, "PWR_MEMEN with the read");
+    command(CMD(5, 0, 0, 2, 0, 0));
+    km_ordered_enables(&stage, &unit, &read, &write);
+    check(stage == 2 && unit == -1 && read == 0 && write == 0, "no meter unit, no enables");
+    km_ordered_apply();
+    check_value(rd(0x0C0), 0, "command without a unit returns zero");
+    check(!km_pwr_exact(2, 0x70C), "command without a unit leaves PWR_RMW open");
+    wr(STAGE(2, 0x70C), 0);
+    check(km_pwr_exact(2, 0x70C), "a clear closes it");
+
+    /* a commit applies a queued command first */
+    command(CMD(4, 1, 0, 0, 0, 10));
+    wr(0x00C, 1);
+    km_commit_flip();
+    check(km_ordered_pending() == 0, "flip applies the queued command");
+    km_commit_done();
+    check_value(km_reg_peek(0, 0, 10), 0x1234u, "queued command took effect");
+}
+
 int main(void)
 {
     km_reset();
@@ -802,6 +1501,11 @@ int main(void)
     test_packet();
     test_drops();
     test_limits();
+    test_ternary();
+    test_stateful();
+    test_meter();
+    test_cancel();
+    test_ordered_and_activity();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }
