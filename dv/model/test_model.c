@@ -1491,6 +1491,69 @@ static void test_ordered_and_activity(void)
     check_value(km_reg_peek(0, 0, 10), 0x1234u, "queued command took effect");
 }
 
+/* hash and zero index sources, and a gateway skip that runs nothing */
+
+static void test_index_sources(void)
+{
+    unsigned char bytes[64];
+    unsigned char key[16];
+    unsigned int word[4];
+    unsigned int hash0;
+    unsigned int hash1;
+    int cell;
+    int index;
+
+    km_reset();
+    base_parser();
+    wr(STAGE(6, 0x100), 0);
+    wr(STAGE(6, 0x104), 1u | (1u << 6) | (9u << 8));
+    wr(STAGE(6, 0x108), 0);
+    wr(STAGE(6, 0x10C), 0xFF);
+    wr(STAGE(6, 0x110), 0x40);
+    wr(STAGE(6, 0x000), 96u | (97u << 8) | (98u << 16) | (99u << 24));
+    wr(STAGE(6, 0x004), 0xFFFFFFFFu);
+    wr(STAGE(6, 0x008), 0xFFFFFFFFu);
+    wr(STAGE(6, 0x00C), 0xFFFFFFFFu);
+    wr(STAGE(6, 0x020), 1);
+    wr(STAGE(6, 0x024), 0x1111u);
+    wr(STAGE(6, 0x028), 3);
+    wr(STAGE(6, 0x02C), 0x2222u);
+    wr(STAGE(6, 0x200), 7u | (10u << 4) | (9u << 8));
+    wr(STAGE(6, 0x120), (1u << 5) | (1u << 7) | (1u << 11) | (3u << 12) | (1u << 14) | (1u << 15));
+    wr(STAGE(6, 0x504), pexp(2, 1, 0, 0, 0, 0, 0, 0));
+    wr(STAGE(6, 0x508), 1);
+    wr(STAGE(6, 0x680), 0x7Fu);
+    commit();
+
+    memset(key, 0, sizeof(key));
+    key[0] = 0x01;
+    key[2] = 0xA8;
+    key[3] = 0xC0;
+    hash0 = crc_key(key, 0x1EDC6F41u, 0x1111u);
+    hash1 = crc_key(key, 0x814141ABu, 0x2222u);
+    cell = (int)(hash0 >> 21);
+    index = (int)(hash1 >> 23);
+
+    memcpy(bytes, frame, 64);
+    run(bytes, 80, 0x12345678LL);
+    check_value(km_reg_peek(6, 0, cell), 1, "alu 0 cell from h0[31:21]");
+    km_count_peek(6, index, word);
+    check_value(word[0], 1, "counter index from h1[31:23]");
+    check_value(word[2], 80, "counter adds the frame length");
+    km_meter_peek(6, 0, word);
+    check_value(word[2], 0x12345678u, "meter index zero");
+    check_value(run_en[25], 0x7u, "three units read");
+    check_value(run_en[26], 0x7u, "three units written back");
+
+    /* ttl 0x41 fails the gateway, which skips to table 9 */
+    bytes[22] = 0x41;
+    run(bytes, 80, 0x12345679LL);
+    check_value(run_en[25] | run_en[26], 0, "a skip reads and writes nothing");
+    km_meter_peek(6, 0, word);
+    check_value(word[2], 0x12345678u, "a skip runs no meter");
+    check_value(rd(STAGE(6, 0x70C)), 3, "PWR_RMW counts the three operations of the first header");
+}
+
 int main(void)
 {
     km_reset();
@@ -1505,6 +1568,7 @@ int main(void)
     test_stateful();
     test_meter();
     test_cancel();
+    test_index_sources();
     test_ordered_and_activity();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
