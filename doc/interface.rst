@@ -922,7 +922,8 @@ Ternary entries, register cells, meters and counters are ordered operations
 in the high-half fields, and raw operations on a ternary entry are normal ones.
 A register, meter or counter command addresses the unit that serves that role in
 the active epoch, and without one it completes with zero data and no effect,
-enables nothing and is not counted as an operation. Its
+enables nothing and is not counted as an operation, though it still takes a
+slot and ``stg_ord_go`` marks it. Its
 normal read finds errors as a header's read does and returns zero data for a
 double-bit error, without writing the word back. A normal write reads the word,
 replaces the cell, the meter word or both counts and writes the word back with
