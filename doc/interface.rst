@@ -401,7 +401,7 @@ mask bit of 1 compares and 0 ignores. The lowest-numbered matching entry wins.
 Its result has the layout of an exact entry: an instruction number and 48 bits
 of immediates (action data pointer, stateful, meter and counter indexes). 
 
-Entries are flops without check bits. They are written and read with the
+Entries are flops without check bits, and reset to zero, so invalid. They are written and read with the
 ``TERN`` target of the indirect command. A write replaces the whole entry (in
 chained mode both halves) between two slots, so a lookup uses the whole old
 entry or the whole new one. Which one a header that meets the write sees is
@@ -647,8 +647,9 @@ one result to a container. A program is three registers, ``SFU_PCTL``,
      - rdst
      - result container, none above 95
 
-``SFU_PK`` is the constant ``K``. A container operand is zero-extended to 32
-bits. The comparisons are 0 false, 1 equal, 2 not equal, 3 unsigned less, 4
+``SFU_PK`` is the constant ``K``. A container operand is read as the stage
+received the header, zero-extended to 32 bits, and zero for a number above
+95. The comparisons are 0 false, 1 equal, 2 not equal, 3 unsigned less, 4
 unsigned greater or equal, 5 signed less, 6 signed greater or equal, 7 true.
 
 ``SFU_PEXP`` holds four update expressions, expression ``e`` in bits
@@ -708,35 +709,44 @@ being a byte or a packet as the profile says.
      - committed level ``Tc``
    * - ``[63:32]``
      - peak level ``Tp``
-   * - ``[95:64]``
-     - time ``T`` of the last update, in ns
-   * - ``[98:96]``
+   * - ``[119:64]``
+     - time ``T`` up to which credit has been given, in ns
+   * - ``[122:120]``
      - profile
-   * - ``[127:99]``
+   * - ``[127:123]``
      - reserved, kept
 
-A profile (``MTR_PROF`` ``p``, 0 to 7, in the header's epoch) has the
-committed and peak rates as mantissa ``m`` (12 bits) and exponent ``x`` (5
-bits), a rate being ``m / 2^x`` level units per ns, the burst sizes ``CBS`` and
-``PBS`` in tokens (24 bits), byte or packet mode and color awareness. A meter
-operation at the header's timestamp ``ts`` does the following, with unsigned
-arithmetic wide enough that nothing overflows:
+A profile (``MTR_CIR``, ``MTR_PIR``, ``MTR_CBS`` and ``MTR_PBS`` of profile
+``p``, 0 to 7, in the header's epoch) has the committed and peak rate mantissas
+``m_c`` and ``m_p`` (12 bits each) and one exponent ``x`` (5 bits), a rate
+being ``m`` level units per ``2^x`` ns, the burst sizes ``CBS`` and ``PBS`` in
+tokens (24 bits), byte or packet mode and color awareness. A meter operation
+at the header's timestamp ``ts`` does the following, with arithmetic wide
+enough that nothing overflows:
 
-1. ``e = (ts[31:0] - T) mod 2^32``.
-2. If ``e`` is ``2^24`` or more, ``Tc = 256 CBS`` and ``Tp = 256 PBS``.
-   Otherwise ``Tc = min(Tc + floor(e m_c / 2^x_c), 256 CBS)`` and ``Tp =
-   min(Tp + floor(e m_p / 2^x_p), 256 PBS)``.
-3. ``B`` is 256 times the frame length in byte mode and 256 in packet mode.
-4. The color is red if the header is pre-colored red or ``Tp < B``. Else it is
+1. ``d = (ts[55:0] - T) mod 2^56``, read as a signed 56-bit number.
+2. If ``d`` is negative, ``q = 0`` and ``T`` is kept. If ``d`` is ``2^32`` or
+   more, ``q = (2^32 - 1) >> x`` and ``T = ts[55:0]``. Otherwise ``q = d >>
+   x`` and ``T`` grows by ``q 2^x``.
+3. ``Tc = min(Tc + q m_c, 256 CBS)`` and ``Tp = min(Tp + q m_p, 256 PBS)``.
+4. ``B`` is 256 times the frame length in byte mode and 256 in packet mode.
+5. The color is red if the header is pre-colored red or ``Tp < B``. Else it is
    yellow, and ``Tp`` drops by ``B``, if the header is pre-colored yellow or
    ``Tc < B``. Else it is green and both levels drop by ``B``.
-5. ``T = ts[31:0]`` and the word is written back.
+6. The word is written back with the new levels and ``T``.
+
+Time that has not yet earned a whole ``2^x`` ns stays in ``T`` for the next
+operation, so no credit is lost to rounding however often the meter runs. A
+wrap of the timestamp's low bits gives the right elapsed time, a timestamp
+older than ``T`` earns nothing, and a meter idle for 4.29 s or more gets the
+credit of 4.29 s. Because the rates share the exponent, the ratio of the peak
+to the committed rate is at most 4095.
 
 Pre-coloring applies only to an aware profile, from bits ``[1:0]`` of the
 container ``MTR_CTL.pre`` (0 green, 1 yellow, 2 and 3 red). The color (0
 green, 1 yellow, 2 red) is written to container ``MTR_CTL.dst``, none above
-95. A wrap of the timestamp or of ``T`` therefore gives the right elapsed time,
-and a meter idle for 16.7 ms or more is full.
+95. Both containers are read as the stage received the header, and a number
+above 95 reads as zero.
 
 Counters
 ~~~~~~~~
@@ -757,26 +767,39 @@ Read-modify-write memories
 
 Register, meter and counter units keep the values of applying every operation
 one at a time in arrival order, also when back-to-back headers use the same
-word or cell. A read that finds a single-bit error corrects it, counts it and
-writes the corrected word back. A read that finds a double-bit error takes the
-whole word as zero, runs the operation on it and writes the result back with
-new check bits, and the header's error flag, ``ERR_DBE`` (one lookup per
-operation),
-``ERR_LOG`` (the unit number and word address) and ``IRQ_STATUS.dbe`` are set.
-An operation that is cancelled by an action error reads its word, checks it as
-above and writes it back unchanged.
+word or cell. The word an operation works on is the one its read returns,
+unless one of the two operations of the preceding slots of the same client
+writes the same word of the same unit, whose write lands after this read. The
+newer of those writes then supplies the word. Only an operation that writes
+back supplies a word in this way.
+
+The errors of a read count only when the read supplies the word. A single-bit
+error is corrected, counted, and the corrected word is written back. A
+double-bit error makes the whole word zero, the operation runs on it and writes
+the result back with new check bits, and the header's error flag, ``ERR_DBE``
+(one lookup per operation), ``ERR_LOG`` (the unit number and word address) and
+``IRQ_STATUS.dbe`` are set. A normal write command and a clearing read check
+their read in the same way and report it in ``cmd_sbe`` and ``cmd_dbe``, so a
+write over a word with a double-bit error leaves the other cells zero. An
+operation cancelled by an action error writes back the word it works on, after
+the rule above, unchanged. A cancellation never applies to a command.
 
 Ordered operations
 ~~~~~~~~~~~~~~~~~~
 
-Commands to register cells, meters and counters and ternary entries are
-ordered with the headers. Each takes effect between two consecutive headers in
-arrival order, after every header accepted before the write to ``CMD`` and
-before every header accepted after ``STATUS.cmd_done`` has been set. Where in
-that window is free. A register, meter or counter command enters its stage's
-pipeline in a slot whose header does not use that memory. When no such slot
-comes within 64 slots, the input accepts no header in one slot to make one, so
-the command completes within 160 slots that are not held.
+Commands to register cells, meters, counters and ternary entries are ordered
+with the headers. Each takes effect between two consecutive headers in arrival
+order. A command reaches its stage a few cycles after the write to ``CMD``, so
+it comes after every header that had already reached stage cycle 6 (cycle 2 for
+a ternary entry) of its stage when the write was accepted, and before every
+header accepted after ``STATUS.cmd_done`` has been set. Where in that window is
+free, and software that needs a header counted waits for it to leave before
+reading. A register, meter or counter command enters its stage's pipeline in a
+slot whose header does not use that memory. When no such slot comes within 64
+slots, the input accepts no header in one slot to make one, so the command
+completes within 160 slots that are not held. A ternary entry write takes
+effect at the end of an odd cycle that is not held, so no lookup compares with
+one entry and selects the result of another.
 
 Deparser
 --------
@@ -1214,11 +1237,12 @@ to 15 mean unused.
      - constant ``K``
    * - 0x600 + 0x10 p
      - ``MTR_CIR``
-     - profile ``p`` (0 to 7): ``[11:0]`` committed rate mantissa, ``[20:16]``
-       exponent, ``[24]`` byte mode, ``[25]`` color aware
+     - profile ``p`` (0 to 7): ``[11:0]`` committed rate mantissa ``m_c``,
+       ``[20:16]`` exponent ``x`` of both rates, ``[24]`` byte mode, ``[25]``
+       color aware
    * - 0x604 + 0x10 p
      - ``MTR_PIR``
-     - ``[11:0]`` peak rate mantissa, ``[20:16]`` exponent
+     - ``[11:0]`` peak rate mantissa ``m_p``
    * - 0x608 + 0x10 p
      - ``MTR_CBS``
      - ``[23:0]`` committed burst in tokens
@@ -1313,7 +1337,8 @@ refuses like any shadow write. They count up to 2\ :sup:`32` - 1 and stay there.
      - headers that applied the ternary table
    * - 0x70C
      - ``PWR_RMW``
-     - stateful, meter and counter operations, of headers and commands
+     - unit reads by stateful, meter and counter operations, of headers and
+       commands, cancelled ones included
    * - 0x710
      - ``PWR_MEMEN``
      - memory unit and instruction memory enables, one per memory and cycle
@@ -1325,8 +1350,9 @@ The clock banks of a stage are 0 the PHV carriage, 1 the match path (key
 crossbar, hashes, way registers), 2 the ternary key and compare, 3 the action
 engine, 4 the stateful, meter and counter pipeline, 5 the configuration and
 ternary entry flops, 6 the instruction memory path, and 7 the activity
-counters. A bank is gated in every cycle in which none of its registers can
-change. A bypassed stage gates banks 1 to 4 and 6 while headers pass through
+counters. The carriage of the PHV through every stage cycle, up to and
+including the stage output register, belongs to bank 0. A bank is gated in
+every cycle in which none of its registers can change. A bypassed stage gates banks 1 to 4 and 6 while headers pass through
 it. The gated counts depend on the implementation and are not predicted by the
 reference model.
 
