@@ -314,7 +314,7 @@ void km_ordered_enables(int *stage, int *unit, int *read, int *write)
 
 static const uint32_t *km_role_word(int stage, int role, int address)
 {
-    static const uint32_t zero[KM_MU_WORDS];
+    static const uint32_t zero[KM_MU_WORDS] = {0};
     int unit = km_role_unit(&km.bank[km.epoch].stg[stage & 7], role, 0);
 
     return unit < 0 ? zero : km.mem[stage & 7][unit][address];
