@@ -513,7 +513,8 @@ constant is cut to its low ``w`` bits.
      - 
      - destination unchanged
 
-When several enabled slots name one destination, the lowest slot wins. The
+When several enabled slots name one destination, the lowest slot wins, even
+a CSET that leaves the destination unchanged. The
 header valid bits become ``(hv & ~clear) | set``.
 
 Action controls
@@ -1328,7 +1329,7 @@ refuses like any shadow write. They count up to 2\ :sup:`32` - 1 and stay there.
      - counts
    * - 0x700
      - ``PWR_SLOTS``
-     - slots in which the stage received a header
+     - slots in which the stage received a header, bypassed or not
    * - 0x704
      - ``PWR_XLOOK``
      - headers that applied the exact table
