@@ -955,7 +955,7 @@ new check bits, and a read that clears writes the counts back as zero. A raw
 read returns the stored word after every earlier operation has written it, and
 a raw write stores the given bits. An operation that follows a raw write on the
 same word within two slots uses its data bits as written, without checking
-them, and a raw read there returns those data bits with new check bits. A
+them, and a raw read there returns the word as the raw write gave it. A
 command that only reads writes nothing back, so an error it finds stays in the
 word for the next operation to find.
 
