@@ -281,7 +281,7 @@ static uint32_t *km_stage_reg(km_stage_regs *regs, int offset, uint32_t *mask)
             *mask = 0x031F0FFFu;
             return &regs->mtr_cir[prof];
         case 0x4:
-            *mask = 0x001F0FFFu;
+            *mask = 0x00000FFFu;
             return &regs->mtr_pir[prof];
         case 0x8:
             *mask = 0xFFFFFFu;

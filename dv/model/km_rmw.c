@@ -148,33 +148,47 @@ void km_sfu_update(const km_op_ctx *ctx, int alu, int prog, int cell, uint32_t *
 
 /* meter */
 
-static uint32_t km_bucket_fill(uint32_t level, uint32_t elapsed, uint32_t rate, uint32_t burst)
-{
-    uint64_t mantissa = rate & 0xFFFu;
-    int exponent = (int)((rate >> 16) & 0x1Fu);
-    uint64_t limit = 256ull * (burst & 0xFFFFFFu);
-    uint64_t filled;
+#define KM_TIME_MASK ((1ull << 56) - 1)
 
-    if (elapsed >= (1u << 24))
-        return (uint32_t)limit;
-    filled = (uint64_t)level + ((elapsed * mantissa) >> exponent);
+static uint32_t km_bucket_fill(uint32_t level, uint64_t quanta, uint32_t mantissa, uint32_t burst)
+{
+    uint64_t limit = 256ull * (burst & 0xFFFFFFu);
+    uint64_t filled = (uint64_t)level + quanta * (mantissa & 0xFFFu);
+
     return (uint32_t)(filled < limit ? filled : limit);
 }
 
 void km_mtr_update(const km_op_ctx *ctx, uint32_t *payload, km_result *result)
 {
     const km_stage_regs *regs = ctx->regs;
-    int profile = (int)(payload[3] & 7u);
+    int profile = (int)((payload[3] >> 24) & 7u);
     uint32_t cir = regs->mtr_cir[profile];
-    uint32_t now = (uint32_t)ctx->ts;
-    uint32_t elapsed = now - payload[2];
-    uint32_t committed = km_bucket_fill(payload[0], elapsed, cir, regs->mtr_cbs[profile]);
-    uint32_t peak = km_bucket_fill(payload[1], elapsed, regs->mtr_pir[profile], regs->mtr_pbs[profile]);
+    int exponent = (int)((cir >> 16) & 0x1Fu);
+    uint64_t time = (uint64_t)payload[2] | ((uint64_t)(payload[3] & 0xFFFFFFu) << 32);
+    uint64_t now = ctx->ts & KM_TIME_MASK;
+    uint64_t elapsed = (now - time) & KM_TIME_MASK;
+    uint64_t quanta;
+    uint32_t committed;
+    uint32_t peak;
     uint32_t size = ((cir >> 24) & 1u) ? 256u * ctx->flen : 256u;
     uint32_t pre = 0;
     uint32_t color;
     int dst = (int)(regs->mtr_ctl & 0x7Fu);
 
+    /* whole quanta earned */
+    if ((elapsed >> 55) & 1u) {
+        quanta = 0;
+    } else if (elapsed >> 32) {
+        quanta = 0xFFFFFFFFull >> exponent;
+        time = now;
+    } else {
+        quanta = elapsed >> exponent;
+        time = (time + (quanta << exponent)) & KM_TIME_MASK;
+    }
+    committed = km_bucket_fill(payload[0], quanta, cir, regs->mtr_cbs[profile]);
+    peak = km_bucket_fill(payload[1], quanta, regs->mtr_pir[profile], regs->mtr_pbs[profile]);
+
+    /* color */
     if ((cir >> 25) & 1u)
         pre = km_container_or_zero(ctx->phv, (int)((regs->mtr_ctl >> 8) & 0x7Fu)) & 3u;
 
@@ -189,9 +203,11 @@ void km_mtr_update(const km_op_ctx *ctx, uint32_t *payload, km_result *result)
         peak -= size;
     }
 
+    /* profile and reserved bits kept */
     payload[0] = committed;
     payload[1] = peak;
-    payload[2] = now;
+    payload[2] = (uint32_t)time;
+    payload[3] = (payload[3] & 0xFF000000u) | (uint32_t)(time >> 32);
 
     result->cont = dst < KM_CONTS ? dst : -1;
     result->value = color;

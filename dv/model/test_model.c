@@ -1155,6 +1155,32 @@ static void test_stateful(void)
     ordered(CMD(4, 0, 0, 3, 0, 66), "register read after the rewrite");
     check_value(rd(0x008) & 0xC0u, 0, "the rewritten word is clean");
 
+    /* a normal read leaves a double-bit error in place, a normal write keeps only its own cell */
+    words[0] = 0x22222222u;
+    staging(words, 1);
+    ordered(CMD(4, 1, 0, 3, 0, 65), "register write cell 65");
+    ordered(CMD(4, 2, 0, 3, 0, 64), "register raw read");
+    for (i = 0; i < 24; i++)
+        words[i] = rd(0x0C0 + 4 * i);
+    words[2] ^= 0x00010001u;
+    staging(words, 24);
+    ordered(CMD(4, 3, 0, 3, 0, 64), "register raw write");
+    wr(0x204, 0);
+    ordered(CMD(4, 0, 0, 3, 0, 65), "register read of a double-bit word");
+    check_value(rd(0x0C0), 0, "read of a double-bit word returns zero");
+    check_value(rd(0x008) & 0xC0u, 0x80u, "read reports cmd_dbe");
+    memset(words, 0, sizeof(words));
+    words[0] = 0x44444444u;
+    staging(words, 1);
+    ordered(CMD(4, 1, 0, 3, 0, 66), "register write over a double-bit word");
+    check_value(rd(0x008) & 0xC0u, 0x80u, "write finds the error the read left and reports cmd_dbe");
+    check_value(rd(0x204), 2, "ERR_DBE of the read and the write");
+    check_value(km_reg_peek(3, 0, 64), 0, "write over a double-bit word: cell 64 zero");
+    check_value(km_reg_peek(3, 0, 65), 0, "write over a double-bit word: cell 65 zero");
+    check_value(km_reg_peek(3, 0, 66), 0x44444444u, "write over a double-bit word: own cell");
+    ordered(CMD(4, 0, 0, 3, 0, 66), "register read after the write");
+    check_value(rd(0x008) & 0xC0u, 0, "the written word is clean");
+
     /* a single-bit error is corrected and written back */
     ordered(CMD(4, 2, 0, 3, 1, 0), "register raw read alu 1");
     for (i = 0; i < 24; i++)
@@ -1172,17 +1198,34 @@ static void test_stateful(void)
 
 /* meters and counters */
 
-static void meter_word(int index, unsigned int committed, unsigned int peak, unsigned int time, int profile)
+static void meter_word(int index, unsigned int committed, unsigned int peak, unsigned long long time, unsigned int top)
 {
     unsigned int words[24];
 
     memset(words, 0, sizeof(words));
     words[0] = committed;
     words[1] = peak;
-    words[2] = time;
-    words[3] = (unsigned int)profile;
+    words[2] = (unsigned int)time;
+    words[3] = (unsigned int)((time >> 32) & 0xFFFFFFu) | (top << 24);
     staging(words, 4);
     ordered(CMD(5, 1, 0, 4, 0, index), "meter write");
+}
+
+static void check_meter(int index, unsigned int committed, unsigned int peak, unsigned long long time,
+                        unsigned int top, const char *what)
+{
+    unsigned int word[4];
+    char label[96];
+
+    km_meter_peek(4, index, word);
+    snprintf(label, sizeof(label), "%s: committed level", what);
+    check_value(word[0], committed, label);
+    snprintf(label, sizeof(label), "%s: peak level", what);
+    check_value(word[1], peak, label);
+    snprintf(label, sizeof(label), "%s: time [95:64]", what);
+    check_value(word[2], (unsigned int)time, label);
+    snprintf(label, sizeof(label), "%s: profile and time [119:96]", what);
+    check_value(word[3], (unsigned int)((time >> 32) & 0xFFFFFFu) | (top << 24), label);
 }
 
 static void test_meter(void)
@@ -1191,85 +1234,133 @@ static void test_meter(void)
     unsigned int word[4];
     unsigned int instr[16];
     long long base = 0x100000000LL;
+    long long flood = base + 0x10000;
+    int red = 1;
+    int k;
 
     km_reset();
     base_parser();
 
     /*
-     * stage 4: meter on unit 2 and counter on unit 6, both indexed by B9. Profile 0 is byte mode,
-     * committed rate 3/2, peak rate 4, bursts of 100 and 200 tokens. Profile 1 is aware, pre-color
-     * from B7. The color goes to B6, which the default instruction also sets.
+     * stage 4: meter on unit 2 and counter on unit 6, both indexed by B9. Profile 0 is byte mode
+     * with a 2 ns quantum, committed 3 and peak 8 per quantum, bursts of 100 and 200 tokens.
+     * Profile 1 is aware, pre-color from B7, without credit. Profile 2 is packet mode with a 16 ns
+     * quantum, 20 and 25 per quantum. Profile 3 is packet mode with a 2^24 ns quantum, 100 and 200
+     * per quantum, and exponent bits written to MTR_PIR that must not count. The color goes to B6,
+     * which the default instruction also sets.
      */
     wr(STAGE(4, 0x100), 0);
     wr(STAGE(4, 0x200), (9u << 8) | (10u << 24));
     wr(STAGE(4, 0x124), (9u << 16) | (9u << 24));
     wr(STAGE(4, 0x120), (1u << 11) | (2u << 12) | (1u << 14) | (2u << 15));
     wr(STAGE(4, 0x600), 3u | (1u << 16) | (1u << 24));
-    wr(STAGE(4, 0x604), 4u);
+    wr(STAGE(4, 0x604), 8u);
     wr(STAGE(4, 0x608), 100u);
     wr(STAGE(4, 0x60C), 200u);
     wr(STAGE(4, 0x610), (1u << 24) | (1u << 25));
     wr(STAGE(4, 0x618), 0xFFFFFFu);
     wr(STAGE(4, 0x61C), 0xFFFFFFu);
+    wr(STAGE(4, 0x620), 20u | (4u << 16));
+    wr(STAGE(4, 0x624), 25u);
+    wr(STAGE(4, 0x628), 0xFFFFFFu);
+    wr(STAGE(4, 0x62C), 0xFFFFFFu);
+    wr(STAGE(4, 0x630), 100u | (24u << 16));
+    wr(STAGE(4, 0x634), 200u | (3u << 16));
+    wr(STAGE(4, 0x638), 0xFFFFFFu);
+    wr(STAGE(4, 0x63C), 0xFFFFFFu);
     wr(STAGE(4, 0x680), 6u | (7u << 8));
     memset(instr, 0, sizeof(instr));
     put_slot(instr, 0, opslot(6, 0, 0, 3, 0x1F));
     write_def_instr(4, instr);
     commit();
+    check_value(rd(STAGE(4, 0x634)), 200u, "MTR_PIR holds only the peak mantissa");
 
-    meter_word(0, 0, 0, 0xFFFFFF00u, 0);
+    meter_word(0, 0, 0, 0xFFFFFF00ull, 0);
     memcpy(bytes, frame, 64);
     bytes[19] = 0;
 
-    /* 512 ns across the wrap: Tc 768, Tp 2048, red below 16384 */
+    /* 512 ns across a carry out of T[31:0]: 256 quanta, Tc 768, Tp 2048, red below 16384 */
     run(bytes, 64, base + 0x100);
-    km_meter_peek(4, 0, word);
-    check_value(word[0], 768, "committed level after the wrap");
-    check_value(word[1], 2048, "peak level after the wrap");
-    check_value(word[2], 0x100, "meter time");
+    check_meter(0, 768, 2048, 0x100000100ull, 0, "wrap of the low time bits");
     check_value(cont(run_phv, 6), 2, "red, the color replaces the vliw result");
     check_value(run_en[17], 0x44u, "stage 4 reads meter and counter units");
 
     /* 16384 ns: Tc 25344 and Tp capped at 51200, green */
     run(bytes, 64, base + 0x4100);
-    km_meter_peek(4, 0, word);
-    check_value(word[0], 8960, "green takes from the committed level");
-    check_value(word[1], 34816, "green takes from the peak level");
+    check_meter(0, 8960, 34816, 0x100004100ull, 0, "green takes from both levels");
     check_value(cont(run_phv, 6), 0, "green");
 
     /* 256 ns: Tc 9344 is short, yellow */
     run(bytes, 64, base + 0x4200);
-    km_meter_peek(4, 0, word);
-    check_value(word[0], 9344, "yellow keeps the committed level");
-    check_value(word[1], 19456, "yellow takes from the peak level");
+    check_meter(0, 9344, 19456, 0x100004200ull, 0, "yellow takes from the peak level");
     check_value(cont(run_phv, 6), 1, "yellow");
 
-    /* idle for 2^25 ns: both buckets full */
-    run(bytes, 64, base + 0x2004200);
-    km_meter_peek(4, 0, word);
-    check_value(word[0], 9216, "full committed bucket less one frame");
-    check_value(word[1], 34816, "full peak bucket less one frame");
-    check_value(word[3], 0, "profile kept");
+    /* a timestamp older than T earns nothing and leaves T */
+    run(bytes, 64, base + 0x4000);
+    check_meter(0, 9344, 3072, 0x100004200ull, 0, "older timestamp");
+    check_value(cont(run_phv, 6), 1, "older timestamp, yellow from the levels alone");
 
-    /* counter of index 0 after four frames */
+    /* idle for 2^32 + 0x1234 ns: credit capped, both buckets full, T jumps to the timestamp */
+    run(bytes, 64, base + 0x100005434LL);
+    check_meter(0, 9216, 34816, 0x200005434ull, 0, "idle over 2^32 ns");
+    check_value(cont(run_phv, 6), 0, "full buckets, green");
+
+    /* counter of index 0 after five frames */
     km_count_peek(4, 0, word);
-    check_value(word[0], 4, "packet count");
+    check_value(word[0], 5, "packet count");
     check_value(word[1], 0, "packet count high word");
-    check_value(word[2], 256, "byte count");
+    check_value(word[2], 320, "byte count");
     ordered(CMD(6, 0, 1, 4, 0, 0), "counter read and clear");
-    check_value(rd(0x0C0), 4, "counter read packets");
-    check_value(rd(0x0C8), 256, "counter read bytes");
+    check_value(rd(0x0C0), 5, "counter read packets");
+    check_value(rd(0x0C8), 320, "counter read bytes");
     km_count_peek(4, 0, word);
     check_value(word[0] | word[2], 0, "counter cleared");
 
+    /* 512 ns across the wrap of ts[55:0], ts[63:56] ignored, reserved bits kept */
+    meter_word(0, 0, 0, 0xFFFFFFFFFFFF00ull, 0xA8);
+    run(bytes, 64, (long long)0x5A00000000000100ull);
+    check_meter(0, 768, 2048, 0x100ull, 0xA8, "wrap of the whole time");
+    check_value(cont(run_phv, 6), 2, "red after the whole wrap");
+
+    /*
+     * flood of packets 5 ns apart on profile 2: the 16 ns quanta are earned as they complete, so
+     * 32 packets over 160 ns earn 10 quanta, all red at Tp 250, and one more quantum turns yellow
+     */
+    bytes[19] = 3;
+    meter_word(3, 0, 0, (unsigned long long)flood, 2);
+    for (k = 1; k <= 32; k++) {
+        run(bytes, 64, flood + 5 * k);
+        red &= cont(run_phv, 6) == 2;
+    }
+    check(red, "flood below one packet per quantum stays red");
+    check_meter(3, 200, 250, (unsigned long long)flood + 160, 2, "flood keeps the partial quantum in T");
+    run(bytes, 64, flood + 165);
+    check_meter(3, 200, 250, (unsigned long long)flood + 160, 2, "5 ns into a quantum earns nothing");
+    run(bytes, 64, flood + 176);
+    check_meter(3, 220, 19, (unsigned long long)flood + 176, 2, "flood, one more quantum");
+    check_value(cont(run_phv, 6), 1, "flood turns yellow");
+
+    /* idle over 2^32 ns on profile 2: 2^28 - 1 quanta of 20 and 25 overflow 32 bits before the cap */
+    run(bytes, 64, flood + 176 + 0x200000000LL);
+    check_meter(3, 0xFFFFFE00u, 0xFFFFFE00u, (unsigned long long)flood + 176 + 0x200000000ull, 2,
+                "idle credit capped at the bursts");
+    check_value(cont(run_phv, 6), 0, "full profile 2 buckets, green");
+
+    /* profile 3: an idle of 2^40 ns earns the 255 quanta of 4.29 s, both rates with the exponent of MTR_CIR */
+    bytes[19] = 4;
+    meter_word(4, 0, 0, (unsigned long long)base, 3);
+    run(bytes, 64, base + 0x10000000005LL);
+    check_meter(4, 25244, 50744, 0x10100000005ull, 3, "idle of 2^40 ns earns 4.29 s");
+    check_value(cont(run_phv, 6), 0, "green after the capped idle");
+    run(bytes, 64, base + 0x10001800005LL);
+    check_meter(4, 25088, 50688, 0x10101000005ull, 3, "one 2^24 ns quantum for both rates");
+
     /* aware profile, protocol 0x11 pre-colors yellow */
-    meter_word(2, 20000, 20000, 0x2004200u, 1);
+    meter_word(2, 20000, 20000, 0x102004200ull, 1);
     bytes[19] = 2;
     run(bytes, 64, base + 0x2004200);
-    km_meter_peek(4, 2, word);
     check_value(cont(run_phv, 6), 1, "pre-colored yellow");
-    check_value(word[0], 20000, "pre-colored yellow keeps the committed level");
-    check_value(word[1], 3616, "pre-colored yellow takes from the peak level");
+    check_meter(2, 20000, 3616, 0x102004200ull, 1, "pre-colored yellow takes from the peak level");
 
     /* counter wraps its byte count into the high word */
     memset(word, 0, sizeof(word));
@@ -1361,6 +1452,20 @@ static void test_cancel(void)
     check_value(run_en[22], 1u << 3, "cancelled operation still writes back");
     check_value((run_desc[1] >> 6) & 1u, 1, "error flag");
 
+    /* a cancelled operation writes back the corrected word after a single-bit error */
+    command(CMD(0, 2, 0, 5, 3, 3));
+    for (i = 0; i < 24; i++)
+        words[i] = rd(0x0C0 + 4 * i);
+    words[1] ^= 0x10u;
+    staging(words, 24);
+    command(CMD(0, 3, 0, 5, 3, 3));
+    wr(0x200, 0);
+    run(bytes, 64, 0);
+    km_mem_peek(5, 3, 3, after);
+    check_value(cont(run_phv, 1), 0, "default action replaces the hit again");
+    check(memcmp(before, after, sizeof(before)) == 0, "cancelled operation writes back the corrected word");
+    check_value(rd(0x200), 1, "ERR_SBE of the cancelled operation's read");
+
     /* a miss runs the default action's counter at index zero */
     set_src(bytes, 0x0A000001u);
     run(bytes, 64, 0);
@@ -1411,7 +1516,7 @@ static void test_ordered_and_activity(void)
     wr(STAGE(6, 0x670), 0xFFFFFFFFu);
     check_value(rd(STAGE(6, 0x670)), 0x031F0FFFu, "MTR_CIR");
     wr(STAGE(6, 0x674), 0xFFFFFFFFu);
-    check_value(rd(STAGE(6, 0x674)), 0x001F0FFFu, "MTR_PIR");
+    check_value(rd(STAGE(6, 0x674)), 0x00000FFFu, "MTR_PIR");
     wr(STAGE(6, 0x680), 0xFFFFFFFFu);
     check_value(rd(STAGE(6, 0x680)), 0x7F7Fu, "MTR_CTL");
     wr(STAGE(6, 0x300), 0xFFFFFFFFu);
