@@ -16,8 +16,8 @@ puts $constr "set_load 6.0"
 close $constr
 
 # A flat kmap_top needs about 25 GB and several hours, so every unit is
-# synthesized and timed alone. The eight stages differ only in constants
-# (register region and table number), so stage 0 stands for all of them.
+# synthesized and timed alone. The eight stages are one module whose stage
+# number is an input port, timed here as a free input.
 set units {kmap_csr kmap_prs kmap_dep kmap_stage}
 # SYN_UNITS picks a subset
 if {[info exists ::env(SYN_UNITS)]} {

@@ -1,8 +1,7 @@
-module kmap_act #(
-    parameter integer STAGE = 0
-) (
+module kmap_act (
     clk,
     rst_n,
+    stg_id,
     slot_phase,
     slot_hold,
     prs_epoch,
@@ -69,11 +68,11 @@ module kmap_act #(
   localparam integer ACTL_W = CTL_AD_EN + 1;
   localparam integer ACC_W = N_INSTR * ACTL_W;
 
-  localparam [3:0] CFG_REGION = RGN_STAGE0[15:12] + STAGE[3:0];
   localparam [8:0] WORD_ACT_CTL = ACT_CTL[10:2];
 
   input wire clk;
   input wire rst_n;
+  input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
   input wire prs_epoch;
@@ -146,7 +145,7 @@ module kmap_act #(
   wire act_cfg_known;
   wire [INS_AW-1:0] act_cfg_entry;
 
-  assign act_cfg_match = csr_cfg_addr[13:10] == CFG_REGION;
+  assign act_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
   assign act_cfg_view = csr_cfg_addr[VIEW_BIT-2];
   assign act_cfg_known = csr_cfg_addr[8:INS_AW] == WORD_ACT_CTL[8:INS_AW];
   assign act_cfg_entry = csr_cfg_addr[INS_AW-1:0];
@@ -214,11 +213,10 @@ module kmap_act #(
       .sram_rdata(imem_rdata)
   );
 
-  kmap_act_imem #(
-      .STAGE(STAGE)
-  ) u_imem_port (
+  kmap_act_imem u_imem_port (
       .clk           (clk),
       .rst_n         (rst_n),
+      .stg_id        (stg_id),
       .slot_phase    (slot_phase),
       .slot_hold     (slot_hold),
       .prs_epoch     (prs_epoch),

@@ -1,8 +1,7 @@
-module kmap_act_imem #(
-    parameter integer STAGE = 0
-) (
+module kmap_act_imem (
     clk,
     rst_n,
+    stg_id,
     slot_phase,
     slot_hold,
     prs_epoch,
@@ -52,6 +51,7 @@ module kmap_act_imem #(
 
   input wire clk;
   input wire rst_n;
+  input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
   input wire prs_epoch;
@@ -94,7 +94,7 @@ module kmap_act_imem #(
   wire imem_cmd_wr;
   wire imem_cmd_bank;
 
-  assign imem_cmd_mine = csr_tbl_req & (csr_tbl_tgt == TGT_INSTR) & (csr_tbl_stage == STAGE[2:0]);
+  assign imem_cmd_mine = csr_tbl_req & (csr_tbl_tgt == TGT_INSTR) & (csr_tbl_stage == stg_id);
   assign imem_cmd_wr   = (csr_tbl_op == OP_WRITE) | (csr_tbl_op == OP_WRITE_RAW);
   assign imem_cmd_bank = csr_tbl_view ? prs_epoch : ~prs_epoch;
 

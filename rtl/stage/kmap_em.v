@@ -1,8 +1,7 @@
-module kmap_em #(
-    parameter integer STAGE = 0
-) (
+module kmap_em (
     clk,
     rst_n,
+    stg_id,
     slot_phase,
     slot_hold,
     prs_epoch,
@@ -70,12 +69,12 @@ module kmap_em #(
   localparam integer EMC_W = 37;
   localparam [EMC_KB_W-1:0] KEY_BYTES_MAX = XKEY_LANES[EMC_KB_W-1:0];
 
-  localparam [3:0] CFG_REGION = RGN_STAGE0[15:12] + STAGE[3:0];
   localparam [8:0] WORD_ROLES = EM_ROLES[10:2];
   localparam [8:0] WORD_CTRL = EM_CTRL[10:2];
 
   input wire clk;
   input wire rst_n;
+  input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
   input wire prs_epoch;
@@ -190,7 +189,7 @@ module kmap_em #(
   reg [31:0] em_cfg_value;
 
   // program access
-  assign em_cfg_match = csr_cfg_addr[13:10] == CFG_REGION;
+  assign em_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
   assign em_cfg_view = csr_cfg_addr[VIEW_BIT-2];
   assign em_cfg_word = csr_cfg_addr[8:0];
   assign em_active = prs_epoch ? em_bank1_q : em_bank0_q;
@@ -294,7 +293,7 @@ module kmap_em #(
   wire [MU_CHK_W-1:0] em_cmd_chk;
   wire [MU_W-1:0] em_cmd_word;
 
-  assign em_cmd_mine = csr_tbl_req && csr_tbl_tgt == TGT_MEM && csr_tbl_stage == STAGE[2:0];
+  assign em_cmd_mine = csr_tbl_req && csr_tbl_tgt == TGT_MEM && csr_tbl_stage == stg_id;
   assign em_cmd_go   = em_cmd_pend & slot_phase & ~slot_hold & em_sweep_done;
   assign em_cmd_wr   = csr_tbl_op == OP_WRITE || csr_tbl_op == OP_WRITE_RAW;
   assign em_cmd_raw  = csr_tbl_op == OP_READ_RAW || csr_tbl_op == OP_WRITE_RAW;

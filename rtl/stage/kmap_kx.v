@@ -1,8 +1,7 @@
-module kmap_kx #(
-    parameter integer STAGE = 0
-) (
+module kmap_kx (
     clk,
     rst_n,
+    stg_id,
     slot_phase,
     slot_hold,
     prs_epoch,
@@ -39,7 +38,6 @@ module kmap_kx #(
   localparam integer KXC_HSEL_W = 2;
   localparam integer KXC_W = 196;
 
-  localparam [3:0] CFG_REGION = RGN_STAGE0[15:12] + STAGE[3:0];
   localparam [8:0] WORD_XLANE = KX_XLANE[10:2];
   localparam [8:0] WORD_HASH0 = KX_HASH0[10:2];
   localparam [8:0] WORD_SEED0 = KX_SEED0[10:2];
@@ -50,6 +48,7 @@ module kmap_kx #(
 
   input wire clk;
   input wire rst_n;
+  input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
   input wire prs_epoch;
@@ -104,7 +103,7 @@ module kmap_kx #(
   reg [31:0] kx_cfg_value;
 
   // program access
-  assign kx_cfg_match = csr_cfg_addr[13:10] == CFG_REGION;
+  assign kx_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
   assign kx_cfg_view = csr_cfg_addr[VIEW_BIT-2];
   assign kx_cfg_word = csr_cfg_addr[8:0];
   assign kx_active = prs_epoch ? kx_bank1_q : kx_bank0_q;

@@ -1,8 +1,7 @@
-module kmap_seq #(
-    parameter integer STAGE = 0
-) (
+module kmap_seq (
     clk,
     rst_n,
+    stg_id,
     slot_phase,
     slot_hold,
     prs_epoch,
@@ -74,7 +73,6 @@ module kmap_seq #(
   localparam integer SQC_DEFAD_LO = SQC_DEFINS_LO + INS_W;
   localparam integer SQC_W = SQC_DEFAD_LO + AD_W;
 
-  localparam [3:0] CFG_REGION = RGN_STAGE0[15:12] + STAGE[3:0];
   localparam [8:0] WORD_CTRL = SEQ_CTRL[10:2];
   localparam [8:0] WORD_MODE = SEQ_GW_MODE[10:2];
   localparam [8:0] WORD_GW0_SEL = SEQ_GW0_SEL[10:2];
@@ -86,10 +84,10 @@ module kmap_seq #(
   localparam [8:0] WORD_DEF_CTL = SEQ_DEF_CTL[10:2];
   localparam [8:0] WORD_DEF_INSTR = SEQ_DEF_INSTR[10:2];
   localparam [8:0] WORD_DEF_AD = SEQ_DEF_AD[10:2];
-  localparam [3:0] STAGE_NTBL = STAGE[3:0];
 
   input wire clk;
   input wire rst_n;
+  input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
   input wire prs_epoch;
@@ -155,7 +153,7 @@ module kmap_seq #(
   reg [31:0] seq_cfg_value;
 
   // program access
-  assign seq_cfg_match = csr_cfg_addr[13:10] == CFG_REGION;
+  assign seq_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
   assign seq_cfg_view = csr_cfg_addr[VIEW_BIT-2];
   assign seq_cfg_word = csr_cfg_addr[8:0];
   assign seq_active = prs_epoch ? seq_bank1_q : seq_bank0_q;
@@ -318,7 +316,7 @@ module kmap_seq #(
   end
 
   assign seq_active_c1 = stg_vld_i & ~stg_md_i[MD_DROP] &
-      ~seq_prog_c0[SQC_CTRL_LO+SEQC_BYPASS] & (seq_ntbl_in_c1 <= STAGE_NTBL);
+      ~seq_prog_c0[SQC_CTRL_LO+SEQC_BYPASS] & (seq_ntbl_in_c1 <= {1'b0, stg_id});
   assign seq_skip_c1 = ~seq_gate_c1 & seq_prog_c0[SQC_SKIP];
   assign seq_run_c1 = seq_active_c1 & ~seq_skip_c1;
   assign seq_apply_c1 = seq_gate_c1 ? seq_prog_c0[SQC_APT_LO+:2] : seq_prog_c0[SQC_APF_LO+:2];

@@ -1,8 +1,7 @@
-module kmap_stage #(
-    parameter integer STAGE = 0
-) (
+module kmap_stage (
     clk,
     rst_n,
+    stg_id,
     slot_phase,
     slot_hold,
     prs_epoch,
@@ -55,6 +54,7 @@ module kmap_stage #(
 
   input wire clk;
   input wire rst_n;
+  input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
   input wire prs_epoch;
@@ -168,11 +168,10 @@ module kmap_stage #(
   wire [N_UNIT:0] stg_mem_en;
   // verilator lint_on UNUSEDSIGNAL
 
-  kmap_kx #(
-      .STAGE(STAGE)
-  ) u_kx (
+  kmap_kx u_kx (
       .clk          (clk),
       .rst_n        (rst_n),
+      .stg_id       (stg_id),
       .slot_phase   (slot_phase),
       .slot_hold    (slot_hold),
       .prs_epoch    (prs_epoch),
@@ -191,11 +190,10 @@ module kmap_stage #(
       .kx_hash1_c2  (kx_hash1_c2)
   );
 
-  kmap_em #(
-      .STAGE(STAGE)
-  ) u_em (
+  kmap_em u_em (
       .clk          (clk),
       .rst_n        (rst_n),
+      .stg_id       (stg_id),
       .slot_phase   (slot_phase),
       .slot_hold    (slot_hold),
       .prs_epoch    (prs_epoch),
@@ -240,11 +238,10 @@ module kmap_stage #(
       .em_err_loc   (em_err_loc)
   );
 
-  kmap_seq #(
-      .STAGE(STAGE)
-  ) u_seq (
+  kmap_seq u_seq (
       .clk             (clk),
       .rst_n           (rst_n),
+      .stg_id          (stg_id),
       .slot_phase      (slot_phase),
       .slot_hold       (slot_hold),
       .prs_epoch       (prs_epoch),
@@ -285,11 +282,10 @@ module kmap_stage #(
       .seq_def_ntbl_c8 (seq_def_ntbl_c8)
   );
 
-  kmap_act #(
-      .STAGE(STAGE)
-  ) u_act (
+  kmap_act u_act (
       .clk             (clk),
       .rst_n           (rst_n),
+      .stg_id          (stg_id),
       .slot_phase      (slot_phase),
       .slot_hold       (slot_hold),
       .prs_epoch       (prs_epoch),

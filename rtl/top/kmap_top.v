@@ -287,11 +287,12 @@ module kmap_top (
   genvar s;
   generate
     for (s = 0; s < N_STAGE; s = s + 1) begin : g_stage
-      kmap_stage #(
-          .STAGE(s)
-      ) u_stage (
+      localparam [2:0] STAGE_ID = s;
+
+      kmap_stage u_stage (
           .clk           (clk),
           .rst_n         (rst_sync_n),
+          .stg_id        (STAGE_ID),
           .slot_phase    (slot_phase),
           .slot_hold     (slot_hold),
           .prs_epoch     (prs_epoch),
