@@ -414,9 +414,9 @@ module kmap_csr (
   assign csr_new_tgt_c1 = csr_acc_wdata_c1[CMD_TGT_LO+:CMD_TGT_W];
   assign csr_new_op_c1 = csr_acc_wdata_c1[CMD_OP_LO+:CMD_OP_W];
   assign csr_new_view_c1 = csr_acc_wdata_c1[CMD_VIEW];
-  assign csr_new_tgt_ok_c1 = (csr_new_tgt_c1 == TGT_MEM) || (csr_new_tgt_c1 == TGT_INSTR) ||
-      (csr_new_tgt_c1 == TGT_PARSER);
-  assign csr_new_active_wr_c1 = csr_new_view_c1 && (csr_new_tgt_c1 != TGT_MEM) &&
+  assign csr_new_tgt_ok_c1 = csr_new_tgt_c1 != {CMD_TGT_W{1'b1}};
+  assign csr_new_active_wr_c1 = csr_new_view_c1 &&
+      ((csr_new_tgt_c1 == TGT_INSTR) || (csr_new_tgt_c1 == TGT_PARSER)) &&
       ((csr_new_op_c1 == OP_WRITE) || (csr_new_op_c1 == OP_WRITE_RAW));
   assign csr_cmd_accept_c1 = csr_wr_cmd_c1 & ~csr_cmd_busy & ~csr_commit_busy & csr_sweep_done &
       csr_new_tgt_ok_c1 & ~csr_new_active_wr_c1;

@@ -31,6 +31,7 @@ module kmap_prs (
     csr_sweep_done,
     csr_flip_req,
     stg_roles_diff,
+    stg_bubble_req,
     prs_flip_ack,
     prs_epoch,
     prs_pkt_in,
@@ -112,6 +113,7 @@ module kmap_prs (
   input wire csr_sweep_done;
   input wire csr_flip_req;
   input wire stg_roles_diff;
+  input wire stg_bubble_req;
   output wire prs_flip_ack;
   output wire prs_epoch;
   output wire prs_pkt_in;
@@ -204,6 +206,7 @@ module kmap_prs (
       .csr_sweep_done(csr_sweep_done),
       .csr_flip_req  (csr_flip_req),
       .stg_roles_diff(stg_roles_diff),
+      .stg_bubble_req(stg_bubble_req),
       .prs_flip_ack  (prs_flip_ack),
       .prs_epoch     (prs_epoch),
       .prs_pkt_in    (prs_pkt_in),

@@ -12,6 +12,7 @@ module kmap_prs_in (
     csr_sweep_done,
     csr_flip_req,
     stg_roles_diff,
+    stg_bubble_req,
     prs_flip_ack,
     prs_epoch,
     prs_pkt_in,
@@ -66,6 +67,7 @@ module kmap_prs_in (
   input wire csr_sweep_done;
   input wire csr_flip_req;
   input wire stg_roles_diff;
+  input wire stg_bubble_req;
   output reg prs_flip_ack;
   output reg prs_epoch;
   output reg prs_pkt_in;
@@ -91,6 +93,7 @@ module kmap_prs_in (
   reg in_skip_q;
   reg in_pace_q;
   reg in_arm_q;
+  reg in_bubble_q;
   reg [BLANK_W-1:0] in_blank_q;
 
   reg in_vld_c1;
@@ -110,6 +113,7 @@ module kmap_prs_in (
   wire in_drain;
   wire in_skip_d;
   wire in_flip_go;
+  wire in_bubble_go;
 
   wire [PACE_W-1:0] in_pace_c1;
   wire [PACE_FIELD_W-1:0] in_grow_now;
@@ -133,7 +137,8 @@ module kmap_prs_in (
 
   // handshake, from flops only
   assign in_wait = slot_phase & in_vld_c1 & ~in_last_c1;
-  assign in_slot_open = in_open_q & ~in_skip_q & ~in_pace_q & (in_blank_q == {BLANK_W{1'b0}});
+  assign in_slot_open = in_open_q & ~in_skip_q & ~in_pace_q & ~in_bubble_q &
+      (in_blank_q == {BLANK_W{1'b0}});
   assign in_ready = ~slot_hold & ((~slot_phase & in_slot_open) | in_wait | in_skip_q);
   assign s_axis_tready = in_ready;
 
@@ -143,6 +148,10 @@ module kmap_prs_in (
   assign in_gap_c1 = ~s_axis_tvalid & ~slot_hold & in_wait;
   assign in_drain = s_axis_tvalid & ~slot_hold & in_skip_q;
   assign in_skip_d = (in_second_c1 & ~s_axis_tlast) | in_gap_c1 | (in_skip_q & ~(in_drain & s_axis_tlast));
+
+  // a bubble request closes the next slot that would otherwise be open
+  assign in_bubble_go = in_bubble_q & ~slot_hold & ~slot_phase & in_open_q & ~in_skip_q &
+      ~in_pace_q & (in_blank_q == {BLANK_W{1'b0}});
 
   // flip at the boundary after an odd cycle that leaves no header open
   assign in_flip_go = ~slot_hold & slot_phase & ~in_skip_d & csr_flip_req & in_arm_q;
@@ -171,6 +180,7 @@ module kmap_prs_in (
       in_skip_q <= 1'b0;
       in_pace_q <= 1'b0;
       in_arm_q <= 1'b1;
+      in_bubble_q <= 1'b0;
       in_blank_q <= {BLANK_W{1'b0}};
       prs_epoch <= 1'b0;
       prs_flip_ack <= 1'b0;
@@ -182,6 +192,11 @@ module kmap_prs_in (
       if (!slot_hold) begin
         in_skip_q <= in_skip_d;
         in_pace_q <= slot_phase & in_pace_hit;
+      end
+      if (stg_bubble_req) begin
+        in_bubble_q <= 1'b1;
+      end else if (in_bubble_go) begin
+        in_bubble_q <= 1'b0;
       end
       if (in_flip_go) begin
         prs_epoch <= ~prs_epoch;

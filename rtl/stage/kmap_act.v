@@ -44,6 +44,15 @@ module kmap_act (
     seq_def_ntbl_c8,
     em_ad_c9,
     em_ad_dbe_c9,
+    act_cancel_c9,
+    sfu_res_vld_c11,
+    sfu_res_cont_c11,
+    sfu_res_val_c11,
+    mtr_col_vld_c11,
+    mtr_col_cont_c11,
+    mtr_col_c11,
+    sfu_pkt_dbe_c11,
+    mtr_pkt_dbe_c11,
     act_vld_o,
     act_phv_o,
     act_hv_o,
@@ -64,9 +73,10 @@ module kmap_act (
   localparam integer AD_W = MU_PAY_W;
   localparam integer INS_AW = IMEM_AW - 1;
 
-  // built action control bits: ntbl and ad_en
-  localparam integer ACTL_W = CTL_AD_EN + 1;
+  localparam integer ACTL_W = CTL_USED_W;
   localparam integer ACC_W = N_INSTR * ACTL_W;
+  localparam integer CONT_NUM_W = 7;
+  localparam integer COLOR_W = 2;
 
   localparam [8:0] WORD_ACT_CTL = ACT_CTL[10:2];
 
@@ -80,7 +90,7 @@ module kmap_act (
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
   // verilator lint_off UNUSEDSIGNAL
-  // ACT_CTL keeps only its built fields
+  // control bits 31:21 are reserved
   input wire [31:0] csr_cfg_wdata;
   // verilator lint_on UNUSEDSIGNAL
   input wire csr_cfg_copy;
@@ -121,6 +131,15 @@ module kmap_act (
   input wire [CTL_NTBL_W-1:0] seq_def_ntbl_c8;
   input wire [AD_W-1:0] em_ad_c9;
   input wire em_ad_dbe_c9;
+  output wire act_cancel_c9;
+  input wire [N_SFU-1:0] sfu_res_vld_c11;
+  input wire [N_SFU*CONT_NUM_W-1:0] sfu_res_cont_c11;
+  input wire [N_SFU*SFU_CELL_W-1:0] sfu_res_val_c11;
+  input wire mtr_col_vld_c11;
+  input wire [CONT_NUM_W-1:0] mtr_col_cont_c11;
+  input wire [COLOR_W-1:0] mtr_col_c11;
+  input wire sfu_pkt_dbe_c11;
+  input wire mtr_pkt_dbe_c11;
   output wire act_vld_o;
   output wire [PHV_W-1:0] act_phv_o;
   output wire [N_HDR-1:0] act_hv_o;
@@ -268,6 +287,15 @@ module kmap_act (
       .em_ad_dbe_c9    (em_ad_dbe_c9),
       .imem_word_c9    (imem_word_c9),
       .imem_dbe_c9     (imem_dbe_c9),
+      .act_cancel_c9   (act_cancel_c9),
+      .sfu_res_vld_c11 (sfu_res_vld_c11),
+      .sfu_res_cont_c11(sfu_res_cont_c11),
+      .sfu_res_val_c11 (sfu_res_val_c11),
+      .mtr_col_vld_c11 (mtr_col_vld_c11),
+      .mtr_col_cont_c11(mtr_col_cont_c11),
+      .mtr_col_c11     (mtr_col_c11),
+      .sfu_pkt_dbe_c11 (sfu_pkt_dbe_c11),
+      .mtr_pkt_dbe_c11 (mtr_pkt_dbe_c11),
       .act_vld_o       (act_vld_o),
       .act_phv_o       (act_phv_o),
       .act_hv_o        (act_hv_o),

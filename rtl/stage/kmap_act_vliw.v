@@ -17,6 +17,15 @@ module kmap_act_vliw (
     em_ad_dbe_c9,
     imem_word_c9,
     imem_dbe_c9,
+    act_cancel_c9,
+    sfu_res_vld_c11,
+    sfu_res_cont_c11,
+    sfu_res_val_c11,
+    mtr_col_vld_c11,
+    mtr_col_cont_c11,
+    mtr_col_c11,
+    sfu_pkt_dbe_c11,
+    mtr_pkt_dbe_c11,
     act_vld_o,
     act_phv_o,
     act_hv_o,
@@ -30,6 +39,8 @@ module kmap_act_vliw (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer AD_W = MU_PAY_W;
+  localparam integer CONT_NUM_W = 7;
+  localparam integer COLOR_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -49,6 +60,15 @@ module kmap_act_vliw (
   input wire em_ad_dbe_c9;
   input wire [INS_W-1:0] imem_word_c9;
   input wire imem_dbe_c9;
+  output wire act_cancel_c9;
+  input wire [N_SFU-1:0] sfu_res_vld_c11;
+  input wire [N_SFU*CONT_NUM_W-1:0] sfu_res_cont_c11;
+  input wire [N_SFU*SFU_CELL_W-1:0] sfu_res_val_c11;
+  input wire mtr_col_vld_c11;
+  input wire [CONT_NUM_W-1:0] mtr_col_cont_c11;
+  input wire [COLOR_W-1:0] mtr_col_c11;
+  input wire sfu_pkt_dbe_c11;
+  input wire mtr_pkt_dbe_c11;
   output reg act_vld_o;
   output reg [PHV_W-1:0] act_phv_o;
   output reg [N_HDR-1:0] act_hv_o;
@@ -68,6 +88,9 @@ module kmap_act_vliw (
   assign vliw_ins_c9 = vliw_use_hit_c9 ? imem_word_c9 : seq_def_instr_c8;
   assign vliw_ad_c9 = vliw_use_hit_c9 ? em_ad_c9 : seq_def_ad_c8;
   assign vliw_ntbl_c9 = vliw_use_hit_c9 ? seq_ntbl_c8 : seq_def_ntbl_c8;
+
+  // the stateful, meter and counter operations of a replaced hit write their words back unchanged
+  assign act_cancel_c9 = vliw_run_c9 & vliw_subst_c9;
 
   // header valid bits and metadata
   reg [N_HDR-1:0] vliw_hv_c9;
@@ -268,6 +291,35 @@ module kmap_act_vliw (
     end
   end
 
+  // stateful results, then the meter color, each cut to its container
+  wire [PHV_W-1:0] vliw_merge_c11;
+  reg  [ MD_W-1:0] vliw_md_c11;
+
+  generate
+    for (cont = 0; cont < N_CONT; cont = cont + 1) begin : g_merge
+      localparam integer WIDTH = (cont < CONT_H_BASE) ? 8 : (cont < CONT_W_BASE) ? 16 : 32;
+      localparam integer LO = (cont < CONT_H_BASE) ? PHV_B_LO + 8 * cont :
+          (cont < CONT_W_BASE) ? PHV_H_LO + 16 * (cont - CONT_H_BASE) :
+          PHV_W_LO + 32 * (cont - CONT_W_BASE);
+      localparam [CONT_NUM_W-1:0] NUM = cont;
+      wire sfu0_hit;
+      wire sfu1_hit;
+      wire mtr_hit;
+
+      assign sfu0_hit = sfu_res_vld_c11[0] & (sfu_res_cont_c11[0+:CONT_NUM_W] == NUM);
+      assign sfu1_hit = sfu_res_vld_c11[1] & (sfu_res_cont_c11[CONT_NUM_W+:CONT_NUM_W] == NUM);
+      assign mtr_hit = mtr_col_vld_c11 & (mtr_col_cont_c11 == NUM);
+      assign vliw_merge_c11[LO+:WIDTH] = mtr_hit ? {{(WIDTH - COLOR_W) {1'b0}}, mtr_col_c11} :
+          sfu1_hit ? sfu_res_val_c11[SFU_CELL_W+:WIDTH] :
+          sfu0_hit ? sfu_res_val_c11[0+:WIDTH] : vliw_phv_c11[LO+:WIDTH];
+    end
+  endgenerate
+
+  always @* begin
+    vliw_md_c11 = vliw_md_c10;
+    vliw_md_c11[MD_ERR] = vliw_md_c10[MD_ERR] | sfu_pkt_dbe_c11 | mtr_pkt_dbe_c11;
+  end
+
   // stage output register
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,9 +331,9 @@ module kmap_act_vliw (
 
   always @(posedge clk) begin
     if (slot_phase && !slot_hold && vliw_vld_c10) begin
-      act_phv_o <= vliw_phv_c11;
+      act_phv_o <= vliw_merge_c11;
       act_hv_o  <= vliw_hv_c10;
-      act_md_o  <= vliw_md_c10;
+      act_md_o  <= vliw_md_c11;
     end
   end
 

@@ -31,13 +31,24 @@ module kmap_em (
     seq_epoch_c2,
     seq_ad_rd_c6,
     seq_ad_ptr_c6,
+    seq_ad_tern_c6,
     seq_epoch_c6,
+    rmw_men,
+    rmw_wen,
+    rmw_addr,
+    rmw_wdata,
+    rmw_epoch,
     em_xhit_c5,
     em_xdbe_c5,
     em_xinstr_c5,
     em_xext_c5,
     em_ad_c9,
     em_ad_dbe_c9,
+    em_rmw_word,
+    em_rmw_has_b0,
+    em_rmw_has_b1,
+    em_rmw_unit_b0,
+    em_rmw_unit_b1,
     em_sweep_done,
     em_roles_diff,
     em_mem_en,
@@ -110,13 +121,24 @@ module kmap_em (
   input wire seq_epoch_c2;
   input wire seq_ad_rd_c6;
   input wire [AD_PTR_W-1:0] seq_ad_ptr_c6;
+  input wire seq_ad_tern_c6;
   input wire seq_epoch_c6;
+  input wire [N_RMW-1:0] rmw_men;
+  input wire [N_RMW-1:0] rmw_wen;
+  input wire [N_RMW*MU_AW-1:0] rmw_addr;
+  input wire [N_RMW*MU_W-1:0] rmw_wdata;
+  input wire [N_RMW-1:0] rmw_epoch;
   output reg em_xhit_c5;
   output reg em_xdbe_c5;
   output reg [INSTR_W-1:0] em_xinstr_c5;
   output reg [MU_EXT_W-1:0] em_xext_c5;
   output reg [MU_PAY_W-1:0] em_ad_c9;
   output reg em_ad_dbe_c9;
+  output reg [N_RMW*MU_W-1:0] em_rmw_word;
+  output wire [N_RMW-1:0] em_rmw_has_b0;
+  output wire [N_RMW-1:0] em_rmw_has_b1;
+  output wire [N_RMW*UNIT_W-1:0] em_rmw_unit_b0;
+  output wire [N_RMW*UNIT_W-1:0] em_rmw_unit_b1;
   output reg em_sweep_done;
   output wire em_roles_diff;
   output wire [N_UNIT-1:0] em_mem_en;
@@ -156,6 +178,20 @@ module kmap_em (
         if (roles[ROLE_W*unit+:ROLE_W] == role) begin
           em_nth_of[unit] = seen == {{(UNIT_W + 1 - AD_RANK_W) {1'b0}}, rank};
           seen = seen + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // number of the unit in a one-hot set
+  function [UNIT_W-1:0] em_unit_num;
+    input [N_UNIT-1:0] onehot;
+    integer unit;
+    begin
+      em_unit_num = {UNIT_W{1'b0}};
+      for (unit = 0; unit < N_UNIT; unit = unit + 1) begin
+        if (onehot[unit]) begin
+          em_unit_num = em_unit_num | unit[UNIT_W-1:0];
         end
       end
     end
@@ -261,6 +297,42 @@ module kmap_em (
   assign em_kmask_b0 = em_key_mask(em_bank0_q[EMC_KB_LO+:EMC_KB_W]);
   assign em_kmask_b1 = em_key_mask(em_bank1_q[EMC_KB_LO+:EMC_KB_W]);
 
+  // read-modify-write clients, each served by the lowest unit with its role
+  wire [N_RMW*N_UNIT-1:0] em_rmw_units_b0;
+  wire [N_RMW*N_UNIT-1:0] em_rmw_units_b1;
+  wire [N_UNIT-1:0] em_rmw_role_act;
+
+  genvar client;
+  generate
+    for (client = 0; client < N_RMW; client = client + 1) begin : g_client
+      localparam [ROLE_W-1:0] CLIENT_ROLE = ROLE_REG0 + client;
+      assign em_rmw_units_b0[N_UNIT*client+:N_UNIT] = em_first_of(
+          em_bank0_q[EMC_ROLES_LO+:ROLES_W], CLIENT_ROLE
+      );
+      assign em_rmw_units_b1[N_UNIT*client+:N_UNIT] = em_first_of(
+          em_bank1_q[EMC_ROLES_LO+:ROLES_W], CLIENT_ROLE
+      );
+      assign em_rmw_has_b0[client] = |em_rmw_units_b0[N_UNIT*client+:N_UNIT];
+      assign em_rmw_has_b1[client] = |em_rmw_units_b1[N_UNIT*client+:N_UNIT];
+      assign em_rmw_unit_b0[UNIT_W*client+:UNIT_W] = em_unit_num(
+          em_rmw_units_b0[N_UNIT*client+:N_UNIT]
+      );
+      assign em_rmw_unit_b1[UNIT_W*client+:UNIT_W] = em_unit_num(
+          em_rmw_units_b1[N_UNIT*client+:N_UNIT]
+      );
+    end
+  endgenerate
+
+  // units in a read-modify-write role of the active epoch take no spare-cycle command
+  genvar role_unit;
+  generate
+    for (role_unit = 0; role_unit < N_UNIT; role_unit = role_unit + 1) begin : g_rmw_role
+      wire [ROLE_W-1:0] role;
+      assign role = em_active[EMC_ROLES_LO+ROLE_W*role_unit+:ROLE_W];
+      assign em_rmw_role_act[role_unit] = (role >= ROLE_REG0) && (role <= ROLE_COUNT);
+    end
+  endgenerate
+
   // initialization sweep
   reg [MU_AW-1:0] em_sweep_addr;
   reg em_sweep_armed;
@@ -290,14 +362,18 @@ module kmap_em (
   wire em_cmd_wr;
   wire em_cmd_raw;
   wire [N_UNIT-1:0] em_cmd_unit;
+  wire em_cmd_blocked;
+  wire [N_UNIT-1:0] em_cmd_port;
   wire [MU_CHK_W-1:0] em_cmd_chk;
   wire [MU_W-1:0] em_cmd_word;
 
   assign em_cmd_mine = csr_tbl_req && csr_tbl_tgt == TGT_MEM && csr_tbl_stage == stg_id;
-  assign em_cmd_go   = em_cmd_pend & slot_phase & ~slot_hold & em_sweep_done;
-  assign em_cmd_wr   = csr_tbl_op == OP_WRITE || csr_tbl_op == OP_WRITE_RAW;
-  assign em_cmd_raw  = csr_tbl_op == OP_READ_RAW || csr_tbl_op == OP_WRITE_RAW;
+  assign em_cmd_go = em_cmd_pend & slot_phase & ~slot_hold & em_sweep_done;
+  assign em_cmd_wr = csr_tbl_op == OP_WRITE || csr_tbl_op == OP_WRITE_RAW;
+  assign em_cmd_raw = csr_tbl_op == OP_READ_RAW || csr_tbl_op == OP_WRITE_RAW;
   assign em_cmd_unit = {{(N_UNIT - 1) {1'b0}}, 1'b1} << csr_tbl_unit;
+  assign em_cmd_blocked = |(em_cmd_unit & em_rmw_role_act);
+  assign em_cmd_port = em_cmd_unit & ~em_rmw_role_act;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,21 +418,42 @@ module kmap_em (
   assign em_roles_c6 = seq_epoch_c6 ? em_bank1_q[EMC_ROLES_LO+:ROLES_W] :
       em_bank0_q[EMC_ROLES_LO+:ROLES_W];
   assign em_ad_unit_c6 = em_nth_of(
-      em_roles_c6, ROLE_XAD, seq_ad_ptr_c6[MU_AW+:AD_RANK_W]
+      em_roles_c6, seq_ad_tern_c6 ? ROLE_TAD : ROLE_XAD, seq_ad_ptr_c6[MU_AW+:AD_RANK_W]
   ) & {N_UNIT{seq_ad_rd_c6}};
 
   assign em_pkt_way = ~slot_phase & seq_xapply_c2;
   assign em_pkt_ad = ~slot_phase & seq_ad_rd_c6;
 
+  // client accesses, each to its unit in the bank of the access
+  reg [N_RMW*N_UNIT-1:0] em_rmw_bind;
+  reg [N_UNIT-1:0] em_rmw_req_units;
+  reg [N_UNIT-1:0] em_rmw_wr_units;
+  integer bind_client;
+
+  always @* begin
+    em_rmw_req_units = {N_UNIT{1'b0}};
+    em_rmw_wr_units  = {N_UNIT{1'b0}};
+    for (bind_client = 0; bind_client < N_RMW; bind_client = bind_client + 1) begin
+      em_rmw_bind[N_UNIT*bind_client+:N_UNIT] = rmw_epoch[bind_client] ?
+          em_rmw_units_b1[N_UNIT*bind_client+:N_UNIT] :
+          em_rmw_units_b0[N_UNIT*bind_client+:N_UNIT];
+      em_rmw_req_units = em_rmw_req_units |
+          (em_rmw_bind[N_UNIT*bind_client+:N_UNIT] & {N_UNIT{rmw_men[bind_client]}});
+      em_rmw_wr_units = em_rmw_wr_units | (em_rmw_bind[N_UNIT*bind_client+:N_UNIT] &
+          {N_UNIT{rmw_men[bind_client] & rmw_wen[bind_client]}});
+    end
+  end
+
   // memory unit ports
   reg [N_UNIT-1:0] em_men;
   reg [N_UNIT-1:0] em_wen;
   reg [N_UNIT*MU_AW-1:0] em_addr;
-  wire [MU_W-1:0] em_wdata;
+  reg [N_UNIT*MU_W-1:0] em_wdata;
   wire [N_UNIT*MU_W-1:0] em_rdata;
   reg [MU_AW-1:0] em_port_way_addr;
   integer unit_port;
   integer way_port;
+  integer client_port;
 
   always @* begin
     for (unit_port = 0; unit_port < N_UNIT; unit_port = unit_port + 1) begin
@@ -367,9 +464,12 @@ module kmap_em (
         end
       end
 
-      em_men[unit_port] = ~slot_hold & (em_sweep_on | (em_cmd_go & em_cmd_unit[unit_port]) |
-          (em_pkt_way & em_way_units_c2[unit_port]) | (em_pkt_ad & em_ad_unit_c6[unit_port]));
-      em_wen[unit_port] = em_sweep_on | (em_cmd_go & em_cmd_wr & em_cmd_unit[unit_port]);
+      em_men[unit_port] = ~slot_hold & (em_sweep_on | (em_cmd_go & em_cmd_port[unit_port]) |
+          (em_pkt_way & em_way_units_c2[unit_port]) | (em_pkt_ad & em_ad_unit_c6[unit_port]) |
+          em_rmw_req_units[unit_port]);
+      em_wen[unit_port] = em_sweep_on | (em_cmd_go & em_cmd_wr & em_cmd_port[unit_port]) |
+          em_rmw_wr_units[unit_port];
+      em_wdata[MU_W*unit_port+:MU_W] = em_sweep_on ? {MU_W{1'b0}} : em_cmd_word;
       if (em_sweep_on) begin
         em_addr[MU_AW*unit_port+:MU_AW] = em_sweep_addr;
       end else if (slot_phase) begin
@@ -379,10 +479,15 @@ module kmap_em (
       end else begin
         em_addr[MU_AW*unit_port+:MU_AW] = em_port_way_addr;
       end
+      for (client_port = 0; client_port < N_RMW; client_port = client_port + 1) begin
+        if (!em_sweep_on && rmw_men[client_port] && em_rmw_bind[N_UNIT*client_port+unit_port]) begin
+          em_addr[MU_AW*unit_port+:MU_AW] = rmw_addr[MU_AW*client_port+:MU_AW];
+          em_wdata[MU_W*unit_port+:MU_W]  = rmw_wdata[MU_W*client_port+:MU_W];
+        end
+      end
     end
   end
 
-  assign em_wdata  = em_sweep_on ? {MU_W{1'b0}} : em_cmd_word;
   assign em_mem_en = em_men;
 
   genvar unit_index;
@@ -396,7 +501,7 @@ module kmap_em (
           .sram_men  (em_men[unit_index]),
           .sram_wen  (em_wen[unit_index]),
           .sram_addr (em_addr[MU_AW*unit_index+:MU_AW]),
-          .sram_wdata(em_wdata),
+          .sram_wdata(em_wdata[MU_W*unit_index+:MU_W]),
           .sram_rdata(em_rdata[MU_W*unit_index+:MU_W])
       );
     end
@@ -420,6 +525,35 @@ module kmap_em (
     for (unit_load = 0; unit_load < N_UNIT; unit_load = unit_load + 1) begin
       if (em_rd_q[unit_load] && !slot_hold) begin
         em_word_q[MU_W*unit_load+:MU_W] <= em_rdata[MU_W*unit_load+:MU_W];
+      end
+    end
+  end
+
+  // a client word stays in its unit register until the client reads again
+  reg [N_RMW*N_UNIT-1:0] em_rmw_sel_q;
+  integer sel_client;
+  integer word_client;
+  integer word_unit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_rmw_sel_q <= {(N_RMW * N_UNIT) {1'b0}};
+    end else if (!slot_hold) begin
+      for (sel_client = 0; sel_client < N_RMW; sel_client = sel_client + 1) begin
+        if (rmw_men[sel_client] && !rmw_wen[sel_client]) begin
+          em_rmw_sel_q[N_UNIT*sel_client+:N_UNIT] <= em_rmw_bind[N_UNIT*sel_client+:N_UNIT];
+        end
+      end
+    end
+  end
+
+  always @* begin
+    for (word_client = 0; word_client < N_RMW; word_client = word_client + 1) begin
+      em_rmw_word[MU_W*word_client+:MU_W] = {MU_W{1'b0}};
+      for (word_unit = 0; word_unit < N_UNIT; word_unit = word_unit + 1) begin
+        em_rmw_word[MU_W*word_client+:MU_W] = em_rmw_word[MU_W*word_client+:MU_W] |
+            ({MU_W{em_rmw_sel_q[N_UNIT*word_client+word_unit]}} &
+            em_word_q[MU_W*word_unit+:MU_W]);
       end
     end
   end
@@ -590,7 +724,7 @@ module kmap_em (
   );
 
   assign em_word_ad  = ~slot_phase & (|em_ad_unit_c8);
-  assign em_word_cmd = slot_phase & em_cmd_rd_c2;
+  assign em_word_cmd = slot_phase & em_cmd_rd_c2 & ~em_cmd_blocked;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -616,7 +750,7 @@ module kmap_em (
     end
   end
 
-  assign em_cmd_done = em_word_cmd & ~slot_hold;
+  assign em_cmd_done = slot_phase & em_cmd_rd_c2 & ~slot_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -626,9 +760,9 @@ module kmap_em (
       em_tbl_word <= {MU_W{1'b0}};
     end else begin
       em_tbl_ack <= (em_cmd_go & em_cmd_wr) | em_cmd_done;
-      em_tbl_sbe <= em_cmd_done & ~em_cmd_raw & em_word_sbe;
-      em_tbl_dbe <= em_cmd_done & ~em_cmd_raw & em_word_dbe;
-      if (!em_cmd_done) begin
+      em_tbl_sbe <= em_cmd_done & em_word_cmd & ~em_cmd_raw & em_word_sbe;
+      em_tbl_dbe <= em_cmd_done & em_word_cmd & ~em_cmd_raw & em_word_dbe;
+      if (!em_cmd_done || em_cmd_blocked) begin
         em_tbl_word <= {MU_W{1'b0}};
       end else if (em_cmd_raw) begin
         em_tbl_word <= em_word;

@@ -15,6 +15,8 @@ module kmap_kx (
     stg_vld_i,
     stg_phv_i,
     stg_md_i,
+    kx_xkey_c1,
+    kx_tkey_c1,
     kx_xkey_c2,
     kx_hash0_c2,
     kx_hash1_c2
@@ -36,9 +38,12 @@ module kmap_kx (
   localparam integer KXC_HASH0_LO = 192;
   localparam integer KXC_HASH1_LO = 194;
   localparam integer KXC_HSEL_W = 2;
-  localparam integer KXC_W = 196;
+  localparam integer KXC_TLANE_LO = 196;
+  localparam integer KXC_W = KXC_TLANE_LO + TKEY_W;
+  localparam integer TLANE_PAD_W = 128;
 
   localparam [8:0] WORD_XLANE = KX_XLANE[10:2];
+  localparam [8:0] WORD_TLANE = KX_TLANE[10:2];
   localparam [8:0] WORD_HASH0 = KX_HASH0[10:2];
   localparam [8:0] WORD_SEED0 = KX_SEED0[10:2];
   localparam [8:0] WORD_HASH1 = KX_HASH1[10:2];
@@ -65,6 +70,8 @@ module kmap_kx (
   // only the epoch and drop bits steer the key
   input wire [MD_W-1:0] stg_md_i;
   // verilator lint_on UNUSEDSIGNAL
+  output reg [XKEY_W-1:0] kx_xkey_c1;
+  output reg [TKEY_W-1:0] kx_tkey_c1;
   output reg [XKEY_W-1:0] kx_xkey_c2;
   output reg [CRC_W-1:0] kx_hash0_c2;
   output reg [CRC_W-1:0] kx_hash1_c2;
@@ -101,6 +108,11 @@ module kmap_kx (
   wire [KXC_W-1:0] kx_cfg_bank;
   reg kx_cfg_known;
   reg [31:0] kx_cfg_value;
+  wire [TLANE_PAD_W-1:0] kx_tlane_pad;
+  // verilator lint_off UNUSEDSIGNAL
+  // bytes past lane 9 have no register
+  reg [TLANE_PAD_W-1:0] kx_tlane_next;
+  // verilator lint_on UNUSEDSIGNAL
 
   // program access
   assign kx_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
@@ -110,13 +122,21 @@ module kmap_kx (
   assign kx_shadow = prs_epoch ? kx_bank0_q : kx_bank1_q;
   assign kx_cfg_bank = kx_cfg_view ? kx_active : kx_shadow;
 
+  // ternary lanes take three words, the last one half used
+  assign kx_tlane_pad = {{(TLANE_PAD_W - TKEY_W) {1'b0}}, kx_cfg_bank[KXC_TLANE_LO+:TKEY_W]};
+
   always @* begin
     kx_cfg_known   = 1'b1;
     kx_cfg_value   = 32'd0;
     kx_shadow_next = kx_shadow;
+    kx_tlane_next  = {{(TLANE_PAD_W - TKEY_W) {1'b0}}, kx_shadow[KXC_TLANE_LO+:TKEY_W]};
     if (kx_cfg_word[8:2] == WORD_XLANE[8:2]) begin
       kx_cfg_value = kx_cfg_bank[KXC_XLANE_LO+32*kx_cfg_word[1:0]+:32];
       kx_shadow_next[KXC_XLANE_LO+32*kx_cfg_word[1:0]+:32] = csr_cfg_wdata;
+    end else if (kx_cfg_word[8:2] == WORD_TLANE[8:2] && kx_cfg_word[1:0] != 2'd3) begin
+      kx_cfg_value = kx_tlane_pad[32*kx_cfg_word[1:0]+:32];
+      kx_tlane_next[32*kx_cfg_word[1:0]+:32] = csr_cfg_wdata;
+      kx_shadow_next[KXC_TLANE_LO+:TKEY_W] = kx_tlane_next[TKEY_W-1:0];
     end else if (kx_cfg_word == WORD_HASH0) begin
       kx_cfg_value[KXC_HSEL_W-1:0] = kx_cfg_bank[KXC_HASH0_LO+:KXC_HSEL_W];
       kx_shadow_next[KXC_HASH0_LO+:KXC_HSEL_W] = csr_cfg_wdata[KXC_HSEL_W-1:0];
@@ -167,6 +187,7 @@ module kmap_kx (
   reg [XKEY_W-1:0] kx_xkey_c0;
   wire kx_load_c0;
   integer lane;
+  integer tlane;
 
   assign kx_epoch_c0 = stg_md_i[MD_EPOCH];
   assign kx_prog_c0  = kx_epoch_c0 ? kx_bank1_q : kx_bank0_q;
@@ -182,9 +203,15 @@ module kmap_kx (
 
   assign kx_load_c0 = stg_vld_i & ~stg_md_i[MD_DROP] & ~slot_phase & ~slot_hold;
 
+  // the ternary key is taken from the vector still held in cycle 1
+  always @* begin
+    for (tlane = 0; tlane < TKEY_LANES; tlane = tlane + 1) begin
+      kx_tkey_c1[8*tlane+:8] = kx_phv_pad[{kx_prog_c0[KXC_TLANE_LO+8*tlane+:8], 3'b000}+:8];
+    end
+  end
+
   reg kx_vld_c1;
   reg kx_epoch_c1;
-  reg [XKEY_W-1:0] kx_xkey_c1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -16,18 +16,29 @@ module kmap_seq (
     stg_phv_i,
     stg_hv_i,
     stg_md_i,
+    kx_hash0_c2,
+    kx_hash1_c2,
     seq_xapply_c2,
     seq_epoch_c2,
+    seq_tapply_c1,
+    seq_tepoch_c1,
     em_xhit_c5,
     em_xdbe_c5,
     em_xinstr_c5,
     em_xext_c5,
+    tc_hit_c5,
+    tc_instr_c5,
+    tc_ext_c5,
     seq_instr_c5,
     seq_epoch_c5,
     act_ctl_c5,
     seq_ad_rd_c6,
     seq_ad_ptr_c6,
+    seq_ad_tern_c6,
     seq_epoch_c6,
+    seq_rmw_req_c6,
+    seq_rmw_idx_c6,
+    seq_sfu_prog_c6,
     seq_ins_rd_c6,
     seq_instr_c6,
     seq_vld_c8,
@@ -52,7 +63,11 @@ module kmap_seq (
   localparam integer GW_W = 32;
   localparam integer N_GW = 2;
   localparam integer AD_W = MU_PAY_W;
-  localparam integer ACTL_W = CTL_AD_EN + 1;
+  localparam integer CRC_W = 32;
+  localparam integer CONT_NUM_W = 7;
+  localparam integer RMW_IDX_W = SFU_IDX_W;
+  localparam integer SFU_PROG_W = 2;
+  localparam integer HASH_IDX_LO = CRC_W - RMW_IDX_W;
 
   // program word of one bank
   localparam integer SQC_CTRL_LO = 0;
@@ -69,7 +84,9 @@ module kmap_seq (
   localparam integer SQC_GW_CONST = 41;
   localparam integer SQC_GW_W = 73;
   localparam integer SQC_DEFCTL_LO = SQC_GW_LO + N_GW * SQC_GW_W;
-  localparam integer SQC_DEFINS_LO = SQC_DEFCTL_LO + ACTL_W;
+  localparam integer SQC_IDX_LO = SQC_DEFCTL_LO + CTL_USED_W;
+  localparam integer SQC_IDX_W = N_RMW * CONT_NUM_W;
+  localparam integer SQC_DEFINS_LO = SQC_IDX_LO + SQC_IDX_W;
   localparam integer SQC_DEFAD_LO = SQC_DEFINS_LO + INS_W;
   localparam integer SQC_W = SQC_DEFAD_LO + AD_W;
 
@@ -84,6 +101,7 @@ module kmap_seq (
   localparam [8:0] WORD_DEF_CTL = SEQ_DEF_CTL[10:2];
   localparam [8:0] WORD_DEF_INSTR = SEQ_DEF_INSTR[10:2];
   localparam [8:0] WORD_DEF_AD = SEQ_DEF_AD[10:2];
+  localparam [8:0] WORD_IDX = SEQ_IDX[10:2];
 
   input wire clk;
   input wire rst_n;
@@ -102,24 +120,38 @@ module kmap_seq (
   input wire [PHV_W-1:0] stg_phv_i;
   input wire [N_HDR-1:0] stg_hv_i;
   input wire [MD_W-1:0] stg_md_i;
+  // verilator lint_off UNUSEDSIGNAL
+  // the stateful, meter and counter indexes use the top hash bits
+  input wire [CRC_W-1:0] kx_hash0_c2;
+  input wire [CRC_W-1:0] kx_hash1_c2;
+  // verilator lint_on UNUSEDSIGNAL
   output reg seq_xapply_c2;
   output wire seq_epoch_c2;
+  output wire seq_tapply_c1;
+  output wire seq_tepoch_c1;
   input wire em_xhit_c5;
   input wire em_xdbe_c5;
   input wire [4:0] em_xinstr_c5;
   // verilator lint_off UNUSEDSIGNAL
-  // only the action data pointer is built, the other immediates are reserved
+  // immediate bits 47:40 are reserved
   input wire [MU_EXT_W-1:0] em_xext_c5;
+  input wire [MU_EXT_W-1:0] tc_ext_c5;
   // verilator lint_on UNUSEDSIGNAL
+  input wire tc_hit_c5;
+  input wire [4:0] tc_instr_c5;
   output wire [4:0] seq_instr_c5;
   output wire seq_epoch_c5;
   // verilator lint_off UNUSEDSIGNAL
-  // stateful, meter and counter controls are not built
+  // control bits 31:21 are reserved
   input wire [CTL_W-1:0] act_ctl_c5;
   // verilator lint_on UNUSEDSIGNAL
   output reg seq_ad_rd_c6;
   output reg [EXT_AD_W-1:0] seq_ad_ptr_c6;
+  output reg seq_ad_tern_c6;
   output reg seq_epoch_c6;
+  output reg [N_RMW-1:0] seq_rmw_req_c6;
+  output reg [N_RMW*RMW_IDX_W-1:0] seq_rmw_idx_c6;
+  output reg [N_SFU*SFU_PROG_W-1:0] seq_sfu_prog_c6;
   output reg seq_ins_rd_c6;
   output reg [4:0] seq_instr_c6;
   output reg seq_vld_c8;
@@ -134,7 +166,7 @@ module kmap_seq (
   output wire [CTL_NTBL_W-1:0] seq_def_ntbl_c8;
 
   // verilator lint_off UNUSEDSIGNAL
-  // ternary enables, tfirst and the default ad_en are kept for readback only
+  // the default ad_en is kept for readback only
   reg [SQC_W-1:0] seq_bank0_q;
   reg [SQC_W-1:0] seq_bank1_q;
   // verilator lint_on UNUSEDSIGNAL
@@ -151,6 +183,7 @@ module kmap_seq (
   wire seq_cfg_gw;
   reg seq_cfg_known;
   reg [31:0] seq_cfg_value;
+  integer cfg_client;
 
   // program access
   assign seq_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
@@ -186,8 +219,15 @@ module kmap_seq (
       seq_cfg_value = seq_cfg_bank[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_CONST+:GW_W];
       seq_shadow_next[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_CONST+:GW_W] = csr_cfg_wdata;
     end else if (seq_cfg_word == WORD_DEF_CTL) begin
-      seq_cfg_value[ACTL_W-1:0] = seq_cfg_bank[SQC_DEFCTL_LO+:ACTL_W];
-      seq_shadow_next[SQC_DEFCTL_LO+:ACTL_W] = csr_cfg_wdata[ACTL_W-1:0];
+      seq_cfg_value[CTL_USED_W-1:0] = seq_cfg_bank[SQC_DEFCTL_LO+:CTL_USED_W];
+      seq_shadow_next[SQC_DEFCTL_LO+:CTL_USED_W] = csr_cfg_wdata[CTL_USED_W-1:0];
+    end else if (seq_cfg_word == WORD_IDX) begin
+      for (cfg_client = 0; cfg_client < N_RMW; cfg_client = cfg_client + 1) begin
+        seq_cfg_value[8*cfg_client+:CONT_NUM_W] =
+            seq_cfg_bank[SQC_IDX_LO+CONT_NUM_W*cfg_client+:CONT_NUM_W];
+        seq_shadow_next[SQC_IDX_LO+CONT_NUM_W*cfg_client+:CONT_NUM_W] =
+            csr_cfg_wdata[8*cfg_client+:CONT_NUM_W];
+      end
     end else if (seq_cfg_word[8:4] == WORD_DEF_INSTR[8:4]) begin
       seq_cfg_value = seq_cfg_bank[SQC_DEFINS_LO+32*seq_cfg_word[3:0]+:32];
       seq_shadow_next[SQC_DEFINS_LO+32*seq_cfg_word[3:0]+:32] = csr_cfg_wdata;
@@ -291,16 +331,14 @@ module kmap_seq (
 
   // cycle 1: what applies
   wire [1:0] seq_mode_c1;
-  // bit 1 applies the ternary table, which is not built
-  // verilator lint_off UNUSEDSIGNAL
   wire [1:0] seq_apply_c1;
-  // verilator lint_on UNUSEDSIGNAL
   wire [3:0] seq_ntbl_in_c1;
   reg seq_gate_c1;
   wire seq_active_c1;
   wire seq_skip_c1;
   wire seq_run_c1;
   wire seq_xapply_c1;
+  wire seq_tapply_run_c1;
   reg [MD_W-1:0] seq_md_c1;
 
   assign seq_mode_c1 = seq_prog_c0[SQC_MODE_LO+:2];
@@ -321,6 +359,11 @@ module kmap_seq (
   assign seq_run_c1 = seq_active_c1 & ~seq_skip_c1;
   assign seq_apply_c1 = seq_gate_c1 ? seq_prog_c0[SQC_APT_LO+:2] : seq_prog_c0[SQC_APF_LO+:2];
   assign seq_xapply_c1 = seq_run_c1 & seq_prog_c0[SQC_CTRL_LO+SEQC_XEN] & seq_apply_c1[0];
+  assign seq_tapply_run_c1 = seq_run_c1 & seq_prog_c0[SQC_CTRL_LO+SEQC_TEN] & seq_apply_c1[1];
+
+  // the ternary key register loads at the end of cycle 1
+  assign seq_tapply_c1 = seq_tapply_run_c1 & slot_phase;
+  assign seq_tepoch_c1 = stg_md_i[MD_EPOCH];
 
   always @* begin
     seq_md_c1 = stg_md_i;
@@ -333,15 +376,19 @@ module kmap_seq (
   wire seq_slot_end;
   reg seq_vld_c2;
   reg seq_run_c2;
+  reg seq_tapply_c2;
   reg [PHV_W-1:0] seq_phv_c2;
   reg [N_HDR-1:0] seq_hv_c2;
   reg [MD_W-1:0] seq_md_c2;
   reg seq_vld_c4;
   reg seq_run_c4;
   reg seq_xapply_c4;
+  reg seq_tapply_c4;
   reg [PHV_W-1:0] seq_phv_c4;
   reg [N_HDR-1:0] seq_hv_c4;
   reg [MD_W-1:0] seq_md_c4;
+  reg [RMW_IDX_W-1:0] seq_hidx0_c4;
+  reg [RMW_IDX_W-1:0] seq_hidx1_c4;
 
   assign seq_slot_end = slot_phase & ~slot_hold;
   assign seq_epoch_c2 = seq_md_c2[MD_EPOCH];
@@ -351,16 +398,20 @@ module kmap_seq (
       seq_vld_c2 <= 1'b0;
       seq_run_c2 <= 1'b0;
       seq_xapply_c2 <= 1'b0;
+      seq_tapply_c2 <= 1'b0;
       seq_vld_c4 <= 1'b0;
       seq_run_c4 <= 1'b0;
       seq_xapply_c4 <= 1'b0;
+      seq_tapply_c4 <= 1'b0;
     end else if (seq_slot_end) begin
       seq_vld_c2 <= stg_vld_i;
       seq_run_c2 <= seq_run_c1;
       seq_xapply_c2 <= seq_xapply_c1;
+      seq_tapply_c2 <= seq_tapply_run_c1;
       seq_vld_c4 <= seq_vld_c2;
       seq_run_c4 <= seq_run_c2;
       seq_xapply_c4 <= seq_xapply_c2;
+      seq_tapply_c4 <= seq_tapply_c2;
     end
   end
 
@@ -375,27 +426,142 @@ module kmap_seq (
       seq_hv_c4  <= seq_hv_c2;
       seq_md_c4  <= seq_md_c2;
     end
+    if (seq_slot_end && seq_run_c2) begin
+      seq_hidx0_c4 <= kx_hash0_c2[HASH_IDX_LO+:RMW_IDX_W];
+      seq_hidx1_c4 <= kx_hash1_c2[HASH_IDX_LO+:RMW_IDX_W];
+    end
   end
 
-  // cycle 5: resolution
-  // The ternary table is not built and never hits, so tfirst cannot change
-  // the winner and the exact result alone decides.
-  wire [CTL_NTBL_W-1:0] seq_def_ntbl_c5;
+  // cycle 4: index containers, low bits of the vector as the stage received it
+  wire [RMW_IDX_W-1:0] seq_clow_c4[0:N_CONT-1];
+  wire [SQC_IDX_W-1:0] seq_idx_sel_c4;
+  reg [N_RMW*RMW_IDX_W-1:0] seq_cidx_c5;
+  reg [N_RMW*RMW_IDX_W-1:0] seq_cidx_c4;
+  integer idx_client;
+
+  generate
+    for (cont = 0; cont < N_CONT; cont = cont + 1) begin : g_clow
+      if (cont < CONT_H_BASE) begin : g_byte
+        assign seq_clow_c4[cont] = {{(RMW_IDX_W - 8) {1'b0}}, seq_phv_c4[PHV_B_LO+8*cont+:8]};
+      end else if (cont < CONT_W_BASE) begin : g_half
+        assign seq_clow_c4[cont] = seq_phv_c4[PHV_H_LO+16*(cont-CONT_H_BASE)+:RMW_IDX_W];
+      end else begin : g_word
+        assign seq_clow_c4[cont] = seq_phv_c4[PHV_W_LO+32*(cont-CONT_W_BASE)+:RMW_IDX_W];
+      end
+    end
+  endgenerate
+
+  assign seq_idx_sel_c4 = seq_md_c4[MD_EPOCH] ? seq_bank1_q[SQC_IDX_LO+:SQC_IDX_W] :
+      seq_bank0_q[SQC_IDX_LO+:SQC_IDX_W];
+
+  always @* begin
+    for (idx_client = 0; idx_client < N_RMW; idx_client = idx_client + 1) begin
+      if (seq_idx_sel_c4[CONT_NUM_W*idx_client+:CONT_NUM_W] < N_CONT[CONT_NUM_W-1:0]) begin
+        seq_cidx_c4[RMW_IDX_W*idx_client+:RMW_IDX_W] =
+            seq_clow_c4[seq_idx_sel_c4[CONT_NUM_W*idx_client+:CONT_NUM_W]];
+      end else begin
+        seq_cidx_c4[RMW_IDX_W*idx_client+:RMW_IDX_W] = {RMW_IDX_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!slot_phase && !slot_hold && seq_run_c4) begin
+      seq_cidx_c5 <= seq_cidx_c4;
+    end
+  end
+
+  // cycle 5: resolution by table priority
+  wire [CTL_USED_W-1:0] seq_def_ctl_c5;
+  wire seq_tfirst_c5;
+  wire seq_xwin_c5;
+  wire seq_twin_c5;
+  wire seq_tern_c5;
   wire seq_hit_c5;
+  wire [MU_EXT_W-1:0] seq_ext_c5;
+  wire [CTL_USED_W-1:0] seq_ctl_c5;
   wire [CTL_NTBL_W-1:0] seq_ntbl_c5;
   reg [MD_W-1:0] seq_md_c5;
 
   assign seq_epoch_c5 = seq_md_c4[MD_EPOCH];
-  assign seq_def_ntbl_c5 = seq_epoch_c5 ?
-      seq_bank1_q[SQC_DEFCTL_LO+CTL_NTBL_LO+:CTL_NTBL_W] :
-      seq_bank0_q[SQC_DEFCTL_LO+CTL_NTBL_LO+:CTL_NTBL_W];
-  assign seq_hit_c5 = seq_run_c4 & seq_xapply_c4 & em_xhit_c5 & ~em_xdbe_c5;
-  assign seq_instr_c5 = em_xinstr_c5;
-  assign seq_ntbl_c5 = seq_hit_c5 ? act_ctl_c5[CTL_NTBL_LO+:CTL_NTBL_W] : seq_def_ntbl_c5;
+  assign seq_def_ctl_c5 = seq_epoch_c5 ? seq_bank1_q[SQC_DEFCTL_LO+:CTL_USED_W] :
+      seq_bank0_q[SQC_DEFCTL_LO+:CTL_USED_W];
+  assign seq_tfirst_c5 = seq_epoch_c5 ? seq_bank1_q[SQC_CTRL_LO+SEQC_TFIRST] :
+      seq_bank0_q[SQC_CTRL_LO+SEQC_TFIRST];
+
+  // a way with a double-bit error is an exact miss, so the ternary table decides
+  assign seq_xwin_c5 = seq_run_c4 & seq_xapply_c4 & em_xhit_c5 & ~em_xdbe_c5;
+  assign seq_twin_c5 = seq_run_c4 & seq_tapply_c4 & tc_hit_c5;
+  assign seq_tern_c5 = seq_twin_c5 & (seq_tfirst_c5 | ~seq_xwin_c5);
+  assign seq_hit_c5 = seq_xwin_c5 | seq_twin_c5;
+  assign seq_instr_c5 = seq_tern_c5 ? tc_instr_c5 : em_xinstr_c5;
+  assign seq_ext_c5 = seq_tern_c5 ? tc_ext_c5 : em_xext_c5;
+  assign seq_ctl_c5 = seq_hit_c5 ? act_ctl_c5[CTL_USED_W-1:0] : seq_def_ctl_c5;
+  assign seq_ntbl_c5 = seq_ctl_c5[CTL_NTBL_LO+:CTL_NTBL_W];
 
   always @* begin
     seq_md_c5 = seq_md_c4;
     seq_md_c5[MD_ERR] = seq_md_c4[MD_ERR] | (seq_xapply_c4 & em_xdbe_c5);
+  end
+
+  // side-effect requests of the action that runs, the default action has no immediates
+  wire [N_RMW-1:0] seq_rmw_en_c5;
+  wire [N_RMW*CTL_SRC_W-1:0] seq_rmw_src_c5;
+  wire [N_RMW*RMW_IDX_W-1:0] seq_rmw_imm_c5;
+  wire [N_RMW*RMW_IDX_W-1:0] seq_rmw_hash_c5;
+  reg [N_RMW*RMW_IDX_W-1:0] seq_rmw_idx_c5;
+  // verilator lint_off UNUSEDSIGNAL
+  // the action data pointer and the reserved bits are no index
+  wire [MU_EXT_W-1:0] seq_imm_c5;
+  // verilator lint_on UNUSEDSIGNAL
+  integer req_client;
+
+  assign seq_imm_c5 = seq_hit_c5 ? seq_ext_c5 : {MU_EXT_W{1'b0}};
+
+  assign seq_rmw_en_c5 = {
+    seq_ctl_c5[CTL_CNT_EN], seq_ctl_c5[CTL_MTR_EN], seq_ctl_c5[CTL_SFU1_EN], seq_ctl_c5[CTL_SFU0_EN]
+  } & {N_RMW{seq_run_c4}};
+  assign seq_rmw_src_c5 = {
+    seq_ctl_c5[CTL_CNT_SRC_LO+:CTL_SRC_W],
+    seq_ctl_c5[CTL_MTR_SRC_LO+:CTL_SRC_W],
+    seq_ctl_c5[CTL_SFU1_SRC_LO+:CTL_SRC_W],
+    seq_ctl_c5[CTL_SFU0_SRC_LO+:CTL_SRC_W]
+  };
+  assign seq_rmw_imm_c5 = {
+    {(RMW_IDX_W - CNT_IDX_W) {1'b0}},
+    seq_imm_c5[EXT_CNT_LO+:CNT_IDX_W],
+    {(RMW_IDX_W - MTR_IDX_W) {1'b0}},
+    seq_imm_c5[EXT_MTR_LO+:MTR_IDX_W],
+    seq_imm_c5[EXT_REG_LO+:EXT_REG_W],
+    seq_imm_c5[EXT_REG_LO+:EXT_REG_W]
+  };
+  assign seq_rmw_hash_c5 = {
+    {(RMW_IDX_W - CNT_IDX_W) {1'b0}},
+    seq_hidx1_c4[RMW_IDX_W-1-:CNT_IDX_W],
+    {(RMW_IDX_W - MTR_IDX_W) {1'b0}},
+    seq_hidx0_c4[RMW_IDX_W-1-:MTR_IDX_W],
+    seq_hidx1_c4,
+    seq_hidx0_c4
+  };
+
+  always @* begin
+    for (req_client = 0; req_client < N_RMW; req_client = req_client + 1) begin
+      case (seq_rmw_src_c5[CTL_SRC_W*req_client+:CTL_SRC_W])
+        SRC_IMM:
+        seq_rmw_idx_c5[RMW_IDX_W*req_client+:RMW_IDX_W] =
+            seq_rmw_imm_c5[RMW_IDX_W*req_client+:RMW_IDX_W];
+        SRC_HASH:
+        seq_rmw_idx_c5[RMW_IDX_W*req_client+:RMW_IDX_W] =
+            seq_rmw_hash_c5[RMW_IDX_W*req_client+:RMW_IDX_W];
+        SRC_CONT:
+        seq_rmw_idx_c5[RMW_IDX_W*req_client+:RMW_IDX_W] =
+            seq_cidx_c5[RMW_IDX_W*req_client+:RMW_IDX_W];
+        default: seq_rmw_idx_c5[RMW_IDX_W*req_client+:RMW_IDX_W] = {RMW_IDX_W{1'b0}};
+      endcase
+    end
+    // meter and counter indexes are nine bits wide
+    seq_rmw_idx_c5[RMW_IDX_W*RMW_MTR+MTR_IDX_W+:RMW_IDX_W-MTR_IDX_W] = {(RMW_IDX_W - MTR_IDX_W) {1'b0}};
+    seq_rmw_idx_c5[RMW_IDX_W*RMW_CNT+CNT_IDX_W+:RMW_IDX_W-CNT_IDX_W] = {(RMW_IDX_W - CNT_IDX_W) {1'b0}};
   end
 
   // slot registers, cycles 6 to 9
@@ -411,9 +577,11 @@ module kmap_seq (
     if (!rst_n) begin
       seq_ad_rd_c6 <= 1'b0;
       seq_ad_ptr_c6 <= {EXT_AD_W{1'b0}};
+      seq_ad_tern_c6 <= 1'b0;
       seq_epoch_c6 <= 1'b0;
       seq_ins_rd_c6 <= 1'b0;
       seq_instr_c6 <= 5'd0;
+      seq_rmw_req_c6 <= {N_RMW{1'b0}};
       seq_vld_c6 <= 1'b0;
       seq_run_c6 <= 1'b0;
       seq_hit_c6 <= 1'b0;
@@ -423,12 +591,16 @@ module kmap_seq (
       seq_hit_c8 <= 1'b0;
       seq_ntbl_c8 <= {CTL_NTBL_W{1'b0}};
     end else if (seq_slot_end) begin
-      seq_ad_rd_c6  <= seq_hit_c5 & act_ctl_c5[CTL_AD_EN];
-      seq_ins_rd_c6 <= seq_hit_c5;
+      seq_ad_rd_c6   <= seq_hit_c5 & seq_ctl_c5[CTL_AD_EN];
+      seq_ins_rd_c6  <= seq_hit_c5;
+      seq_rmw_req_c6 <= seq_rmw_en_c5;
       if (seq_hit_c5) begin
-        seq_ad_ptr_c6 <= em_xext_c5[EXT_AD_LO+:EXT_AD_W];
-        seq_epoch_c6  <= seq_epoch_c5;
-        seq_instr_c6  <= em_xinstr_c5;
+        seq_ad_ptr_c6  <= seq_ext_c5[EXT_AD_LO+:EXT_AD_W];
+        seq_ad_tern_c6 <= seq_tern_c5;
+        seq_instr_c6   <= seq_instr_c5;
+      end
+      if (seq_run_c4) begin
+        seq_epoch_c6 <= seq_epoch_c5;
       end
       seq_vld_c6  <= seq_vld_c4;
       seq_run_c6  <= seq_run_c4;
@@ -451,6 +623,12 @@ module kmap_seq (
       seq_phv_c8 <= seq_phv_c6;
       seq_hv_c8  <= seq_hv_c6;
       seq_md_c8  <= seq_md_c6;
+    end
+    if (seq_slot_end && (|seq_rmw_en_c5)) begin
+      seq_rmw_idx_c6 <= seq_rmw_idx_c5;
+      seq_sfu_prog_c6 <= {
+        seq_ctl_c5[CTL_SFU1_PROG_LO+:SFU_PROG_W], seq_ctl_c5[CTL_SFU0_PROG_LO+:SFU_PROG_W]
+      };
     end
   end
 

@@ -37,7 +37,8 @@ module kmap_stage (
     stg_roles_diff,
     stg_err_sbe,
     stg_err_dbe,
-    stg_err_loc
+    stg_err_loc,
+    stg_bubble_req
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -51,6 +52,11 @@ module kmap_stage (
   localparam integer INSTR_W = 5;
   localparam integer ERR_CNT_W = 4;
   localparam integer HV_W = 32;
+  localparam integer RMW_IDX_W = SFU_IDX_W;
+  localparam integer SFU_PROG_W = 2;
+  localparam integer CONT_NUM_W = 7;
+  localparam integer COLOR_W = 2;
+  localparam integer UNIT_W = 3;
 
   input wire clk;
   input wire rst_n;
@@ -91,6 +97,7 @@ module kmap_stage (
   output wire [ERR_CNT_W-1:0] stg_err_sbe;
   output wire [ERR_DBE_W-1:0] stg_err_dbe;
   output wire [ERR_LOC_W-1:0] stg_err_loc;
+  output wire stg_bubble_req;
 
   // unit answers
   wire [31:0] kx_cfg_rdata;
@@ -121,17 +128,54 @@ module kmap_stage (
   wire [INSTR_W-1:0] em_xinstr_c5;
   wire [MU_EXT_W-1:0] em_xext_c5;
 
+  // ternary path
+  wire [XKEY_W-1:0] kx_xkey_c1;
+  wire [TKEY_W-1:0] kx_tkey_c1;
+  wire seq_tapply_c1;
+  wire seq_tepoch_c1;
+  wire tc_hit_c5;
+  wire [INSTR_W-1:0] tc_instr_c5;
+  wire [MU_EXT_W-1:0] tc_ext_c5;
+  wire [N_TBLK-1:0] tc_mem_en;
+  wire tc_wr_go;
+
   // action path
   wire [INSTR_W-1:0] seq_instr_c5;
   wire seq_epoch_c5;
   wire [CTL_W-1:0] act_ctl_c5;
   wire seq_ad_rd_c6;
   wire [EXT_AD_W-1:0] seq_ad_ptr_c6;
+  wire seq_ad_tern_c6;
   wire seq_epoch_c6;
   wire seq_ins_rd_c6;
   wire [INSTR_W-1:0] seq_instr_c6;
   wire [MU_PAY_W-1:0] em_ad_c9;
   wire em_ad_dbe_c9;
+  wire act_cancel_c9;
+
+  // read-modify-write clients
+  wire [N_RMW-1:0] seq_rmw_req_c6;
+  wire [N_RMW*RMW_IDX_W-1:0] seq_rmw_idx_c6;
+  wire [N_SFU*SFU_PROG_W-1:0] seq_sfu_prog_c6;
+  wire [N_RMW-1:0] rmw_men;
+  wire [N_RMW-1:0] rmw_wen;
+  wire [N_RMW*MU_AW-1:0] rmw_addr;
+  wire [N_RMW*MU_W-1:0] rmw_wdata;
+  wire [N_RMW-1:0] rmw_epoch;
+  wire [N_RMW-1:0] rmw_ord_go;
+  wire [N_RMW*MU_W-1:0] em_rmw_word;
+  wire [N_RMW-1:0] em_rmw_has_b0;
+  wire [N_RMW-1:0] em_rmw_has_b1;
+  wire [N_RMW*UNIT_W-1:0] em_rmw_unit_b0;
+  wire [N_RMW*UNIT_W-1:0] em_rmw_unit_b1;
+  wire [N_SFU-1:0] sfu_res_vld_c11;
+  wire [N_SFU*CONT_NUM_W-1:0] sfu_res_cont_c11;
+  wire [N_SFU*SFU_CELL_W-1:0] sfu_res_val_c11;
+  wire mtr_col_vld_c11;
+  wire [CONT_NUM_W-1:0] mtr_col_cont_c11;
+  wire [COLOR_W-1:0] mtr_col_c11;
+  wire sfu_pkt_dbe_c11;
+  wire mtr_pkt_dbe_c11;
 
   // carriage and resolved action
   wire seq_vld_c8;
@@ -162,10 +206,12 @@ module kmap_stage (
   reg stg_act_dbe_q;
   reg [ERR_LOC_W-1:0] stg_act_loc_q;
 
-  // memory enables seen by verification
+  // memory enables and ordered command placement seen by verification
   // verilator lint_off UNUSEDSIGNAL
   // read only by the bound checkers and the testbench
-  wire [N_UNIT:0] stg_mem_en;
+  wire [MEN_W-1:0] stg_mem_en;
+  wire stg_ord_go;
+  wire stg_tc_wr;
   // verilator lint_on UNUSEDSIGNAL
 
   kmap_kx u_kx (
@@ -185,57 +231,70 @@ module kmap_stage (
       .stg_vld_i    (stg_vld_i),
       .stg_phv_i    (stg_phv_i),
       .stg_md_i     (stg_md_i),
+      .kx_xkey_c1   (kx_xkey_c1),
+      .kx_tkey_c1   (kx_tkey_c1),
       .kx_xkey_c2   (kx_xkey_c2),
       .kx_hash0_c2  (kx_hash0_c2),
       .kx_hash1_c2  (kx_hash1_c2)
   );
 
   kmap_em u_em (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .stg_id       (stg_id),
-      .slot_phase   (slot_phase),
-      .slot_hold    (slot_hold),
-      .prs_epoch    (prs_epoch),
-      .csr_cfg_wr   (csr_cfg_wr),
-      .csr_cfg_rd   (csr_cfg_rd),
-      .csr_cfg_addr (csr_cfg_addr),
-      .csr_cfg_wdata(csr_cfg_wdata),
-      .csr_cfg_copy (csr_cfg_copy),
-      .em_cfg_rdata (em_cfg_rdata),
-      .em_cfg_hit   (em_cfg_hit),
-      .csr_tbl_req  (csr_tbl_req),
-      .csr_tbl_tgt  (csr_tbl_tgt),
-      .csr_tbl_op   (csr_tbl_op),
-      .csr_tbl_view (csr_tbl_view),
-      .csr_tbl_stage(csr_tbl_stage),
-      .csr_tbl_unit (csr_tbl_unit),
-      .csr_tbl_index(csr_tbl_index),
-      .csr_tbl_wdata(csr_tbl_wdata),
-      .em_tbl_ack   (em_tbl_ack),
-      .em_tbl_rdata (em_tbl_rdata),
-      .em_tbl_sbe   (em_tbl_sbe),
-      .em_tbl_dbe   (em_tbl_dbe),
-      .kx_xkey_c2   (kx_xkey_c2),
-      .kx_hash0_c2  (kx_hash0_c2),
-      .kx_hash1_c2  (kx_hash1_c2),
-      .seq_xapply_c2(seq_xapply_c2),
-      .seq_epoch_c2 (seq_epoch_c2),
-      .seq_ad_rd_c6 (seq_ad_rd_c6),
-      .seq_ad_ptr_c6(seq_ad_ptr_c6),
-      .seq_epoch_c6 (seq_epoch_c6),
-      .em_xhit_c5   (em_xhit_c5),
-      .em_xdbe_c5   (em_xdbe_c5),
-      .em_xinstr_c5 (em_xinstr_c5),
-      .em_xext_c5   (em_xext_c5),
-      .em_ad_c9     (em_ad_c9),
-      .em_ad_dbe_c9 (em_ad_dbe_c9),
-      .em_sweep_done(em_sweep_done),
-      .em_roles_diff(em_roles_diff),
-      .em_mem_en    (em_mem_en),
-      .em_err_sbe   (em_err_sbe),
-      .em_err_dbe   (em_err_dbe),
-      .em_err_loc   (em_err_loc)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .stg_id        (stg_id),
+      .slot_phase    (slot_phase),
+      .slot_hold     (slot_hold),
+      .prs_epoch     (prs_epoch),
+      .csr_cfg_wr    (csr_cfg_wr),
+      .csr_cfg_rd    (csr_cfg_rd),
+      .csr_cfg_addr  (csr_cfg_addr),
+      .csr_cfg_wdata (csr_cfg_wdata),
+      .csr_cfg_copy  (csr_cfg_copy),
+      .em_cfg_rdata  (em_cfg_rdata),
+      .em_cfg_hit    (em_cfg_hit),
+      .csr_tbl_req   (csr_tbl_req),
+      .csr_tbl_tgt   (csr_tbl_tgt),
+      .csr_tbl_op    (csr_tbl_op),
+      .csr_tbl_view  (csr_tbl_view),
+      .csr_tbl_stage (csr_tbl_stage),
+      .csr_tbl_unit  (csr_tbl_unit),
+      .csr_tbl_index (csr_tbl_index),
+      .csr_tbl_wdata (csr_tbl_wdata),
+      .em_tbl_ack    (em_tbl_ack),
+      .em_tbl_rdata  (em_tbl_rdata),
+      .em_tbl_sbe    (em_tbl_sbe),
+      .em_tbl_dbe    (em_tbl_dbe),
+      .kx_xkey_c2    (kx_xkey_c2),
+      .kx_hash0_c2   (kx_hash0_c2),
+      .kx_hash1_c2   (kx_hash1_c2),
+      .seq_xapply_c2 (seq_xapply_c2),
+      .seq_epoch_c2  (seq_epoch_c2),
+      .seq_ad_rd_c6  (seq_ad_rd_c6),
+      .seq_ad_ptr_c6 (seq_ad_ptr_c6),
+      .seq_ad_tern_c6(seq_ad_tern_c6),
+      .seq_epoch_c6  (seq_epoch_c6),
+      .rmw_men       (rmw_men),
+      .rmw_wen       (rmw_wen),
+      .rmw_addr      (rmw_addr),
+      .rmw_wdata     (rmw_wdata),
+      .rmw_epoch     (rmw_epoch),
+      .em_xhit_c5    (em_xhit_c5),
+      .em_xdbe_c5    (em_xdbe_c5),
+      .em_xinstr_c5  (em_xinstr_c5),
+      .em_xext_c5    (em_xext_c5),
+      .em_ad_c9      (em_ad_c9),
+      .em_ad_dbe_c9  (em_ad_dbe_c9),
+      .em_rmw_word   (em_rmw_word),
+      .em_rmw_has_b0 (em_rmw_has_b0),
+      .em_rmw_has_b1 (em_rmw_has_b1),
+      .em_rmw_unit_b0(em_rmw_unit_b0),
+      .em_rmw_unit_b1(em_rmw_unit_b1),
+      .em_sweep_done (em_sweep_done),
+      .em_roles_diff (em_roles_diff),
+      .em_mem_en     (em_mem_en),
+      .em_err_sbe    (em_err_sbe),
+      .em_err_dbe    (em_err_dbe),
+      .em_err_loc    (em_err_loc)
   );
 
   kmap_seq u_seq (
@@ -256,18 +315,29 @@ module kmap_stage (
       .stg_phv_i       (stg_phv_i),
       .stg_hv_i        (stg_hv_i),
       .stg_md_i        (stg_md_i),
+      .kx_hash0_c2     (kx_hash0_c2),
+      .kx_hash1_c2     (kx_hash1_c2),
       .seq_xapply_c2   (seq_xapply_c2),
       .seq_epoch_c2    (seq_epoch_c2),
+      .seq_tapply_c1   (seq_tapply_c1),
+      .seq_tepoch_c1   (seq_tepoch_c1),
       .em_xhit_c5      (em_xhit_c5),
       .em_xdbe_c5      (em_xdbe_c5),
       .em_xinstr_c5    (em_xinstr_c5),
       .em_xext_c5      (em_xext_c5),
+      .tc_hit_c5       (tc_hit_c5),
+      .tc_instr_c5     (tc_instr_c5),
+      .tc_ext_c5       (tc_ext_c5),
       .seq_instr_c5    (seq_instr_c5),
       .seq_epoch_c5    (seq_epoch_c5),
       .act_ctl_c5      (act_ctl_c5),
       .seq_ad_rd_c6    (seq_ad_rd_c6),
       .seq_ad_ptr_c6   (seq_ad_ptr_c6),
+      .seq_ad_tern_c6  (seq_ad_tern_c6),
       .seq_epoch_c6    (seq_epoch_c6),
+      .seq_rmw_req_c6  (seq_rmw_req_c6),
+      .seq_rmw_idx_c6  (seq_rmw_idx_c6),
+      .seq_sfu_prog_c6 (seq_sfu_prog_c6),
       .seq_ins_rd_c6   (seq_ins_rd_c6),
       .seq_instr_c6    (seq_instr_c6),
       .seq_vld_c8      (seq_vld_c8),
@@ -328,6 +398,15 @@ module kmap_stage (
       .seq_def_ntbl_c8 (seq_def_ntbl_c8),
       .em_ad_c9        (em_ad_c9),
       .em_ad_dbe_c9    (em_ad_dbe_c9),
+      .act_cancel_c9   (act_cancel_c9),
+      .sfu_res_vld_c11 (sfu_res_vld_c11),
+      .sfu_res_cont_c11(sfu_res_cont_c11),
+      .sfu_res_val_c11 (sfu_res_val_c11),
+      .mtr_col_vld_c11 (mtr_col_vld_c11),
+      .mtr_col_cont_c11(mtr_col_cont_c11),
+      .mtr_col_c11     (mtr_col_c11),
+      .sfu_pkt_dbe_c11 (sfu_pkt_dbe_c11),
+      .mtr_pkt_dbe_c11 (mtr_pkt_dbe_c11),
       .act_vld_o       (stg_vld_o),
       .act_phv_o       (stg_phv_o),
       .act_hv_o        (stg_hv_o),
@@ -337,6 +416,28 @@ module kmap_stage (
       .act_err_dbe     (act_err_dbe),
       .act_err_loc     (act_err_loc)
   );
+
+  // units not yet connected
+  assign tc_hit_c5 = 1'b0;
+  assign tc_instr_c5 = {INSTR_W{1'b0}};
+  assign tc_ext_c5 = {MU_EXT_W{1'b0}};
+  assign tc_mem_en = {N_TBLK{1'b0}};
+  assign tc_wr_go = 1'b0;
+  assign rmw_men = {N_RMW{1'b0}};
+  assign rmw_wen = {N_RMW{1'b0}};
+  assign rmw_addr = {(N_RMW * MU_AW) {1'b0}};
+  assign rmw_wdata = {(N_RMW * MU_W) {1'b0}};
+  assign rmw_epoch = {N_RMW{1'b0}};
+  assign rmw_ord_go = {N_RMW{1'b0}};
+  assign sfu_res_vld_c11 = {N_SFU{1'b0}};
+  assign sfu_res_cont_c11 = {(N_SFU * CONT_NUM_W) {1'b0}};
+  assign sfu_res_val_c11 = {(N_SFU * SFU_CELL_W) {1'b0}};
+  assign mtr_col_vld_c11 = 1'b0;
+  assign mtr_col_cont_c11 = {CONT_NUM_W{1'b0}};
+  assign mtr_col_c11 = {COLOR_W{1'b0}};
+  assign sfu_pkt_dbe_c11 = 1'b0;
+  assign mtr_pkt_dbe_c11 = 1'b0;
+  assign stg_bubble_req = 1'b0;
 
   // answers to the control plane
   assign stg_cfg_rdata = kx_cfg_rdata | em_cfg_rdata | seq_cfg_rdata | act_cfg_rdata;
@@ -350,7 +451,9 @@ module kmap_stage (
   assign stg_sweep_done = em_sweep_done & act_sweep_done;
   assign stg_copy_busy = act_copy_busy;
   assign stg_roles_diff = em_roles_diff;
-  assign stg_mem_en = {act_mem_en, em_mem_en};
+  assign stg_mem_en = {tc_mem_en, act_mem_en, em_mem_en};
+  assign stg_ord_go = |rmw_ord_go;
+  assign stg_tc_wr = tc_wr_go;
 
   // the instruction memory reports one cycle ahead of the memory units
   always @(posedge clk or negedge rst_n) begin

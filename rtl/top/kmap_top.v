@@ -140,6 +140,8 @@ module kmap_top (
   wire [N_STAGE-1:0] stg_sweep_done;
   wire [N_STAGE-1:0] stg_roles_diff_stage;
   wire stg_roles_diff;
+  wire [N_STAGE-1:0] stg_bubble_req_stage;
+  wire stg_bubble_req;
   wire [N_STAGE*SBE_W-1:0] stg_err_sbe;
   wire [N_STAGE*ERR_DBE_W-1:0] stg_err_dbe;
   wire [N_STAGE*ERR_LOC_W-1:0] stg_err_loc;
@@ -237,6 +239,7 @@ module kmap_top (
   );
 
   assign stg_roles_diff = |stg_roles_diff_stage;
+  assign stg_bubble_req = |stg_bubble_req_stage;
 
   kmap_prs u_prs (
       .clk           (clk),
@@ -271,6 +274,7 @@ module kmap_top (
       .csr_sweep_done(csr_sweep_done),
       .csr_flip_req  (csr_flip_req),
       .stg_roles_diff(stg_roles_diff),
+      .stg_bubble_req(stg_bubble_req),
       .prs_flip_ack  (prs_flip_ack),
       .prs_epoch     (prs_epoch),
       .prs_pkt_in    (prs_pkt_in),
@@ -328,7 +332,8 @@ module kmap_top (
           .stg_roles_diff(stg_roles_diff_stage[s]),
           .stg_err_sbe   (stg_err_sbe[s*SBE_W+:SBE_W]),
           .stg_err_dbe   (stg_err_dbe[s*ERR_DBE_W+:ERR_DBE_W]),
-          .stg_err_loc   (stg_err_loc[s*ERR_LOC_W+:ERR_LOC_W])
+          .stg_err_loc   (stg_err_loc[s*ERR_LOC_W+:ERR_LOC_W]),
+          .stg_bubble_req(stg_bubble_req_stage[s])
       );
     end
   endgenerate

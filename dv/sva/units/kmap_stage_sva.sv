@@ -6,7 +6,7 @@ module kmap_stage_sva (
     input logic          stg_vld_o,
     input logic [  31:0] stg_hv_o,
     input logic [ 132:0] stg_md_o,
-    input logic [   8:0] stg_mem_en,
+    input logic [  10:0] stg_mem_en,
     input logic          em_tbl_ack,
     input logic          act_tbl_ack,
     input logic          stg_tbl_ack,

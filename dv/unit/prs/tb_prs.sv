@@ -107,6 +107,7 @@ module tb_prs;
       .csr_sweep_done(csr_sweep_done),
       .csr_flip_req(csr_flip_req),
       .stg_roles_diff(stg_roles_diff),
+      .stg_bubble_req(1'b0),
       .prs_flip_ack(prs_flip_ack),
       .prs_epoch(prs_epoch),
       .prs_pkt_in(prs_pkt_in),
