@@ -1,0 +1,369 @@
+module kmap_tcam #(
+    parameter integer DEPTH = 64,
+    parameter integer KEY_W = 80
+) (
+    clk,
+    rst_n,
+    slot_phase,
+    slot_hold,
+    prs_epoch,
+    stg_id,
+    csr_cfg_wr,
+    csr_cfg_rd,
+    csr_cfg_addr,
+    csr_cfg_wdata,
+    csr_cfg_copy,
+    tc_cfg_rdata,
+    tc_cfg_hit,
+    csr_tbl_req,
+    csr_tbl_tgt,
+    csr_tbl_op,
+    csr_tbl_view,
+    csr_tbl_stage,
+    csr_tbl_unit,
+    csr_tbl_index,
+    csr_tbl_wdata,
+    tc_tbl_ack,
+    tc_tbl_rdata,
+    tc_tbl_sbe,
+    tc_tbl_dbe,
+    kx_tkey_c1,
+    kx_xkey_c1,
+    seq_tapply_c1,
+    seq_tepoch_c1,
+    tc_hit_c5,
+    tc_instr_c5,
+    tc_ext_c5,
+    tc_mem_en,
+    tc_wr_go,
+    tc_key_en,
+    tc_ent_en
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // shared definitions, not every one is used here
+  `include "kmap_defs.vh"
+  `include "kmap_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer INSTR_W = 5;
+  localparam integer RES_W = INSTR_W + MU_EXT_W;
+  localparam integer AW = $clog2(DEPTH);
+  localparam integer N_ENT = N_TBLK * DEPTH;
+  localparam integer ENT_AW = AW + 1;
+
+  // Staging fields follow the key width. At 80 bits they are the TCS_*
+  // positions, smaller keys only serve the formal proof.
+  localparam integer ST_VAL_LO = 0;
+  localparam integer ST_MASK_LO = KEY_W;
+  localparam integer ST_HVAL_LO = 2 * KEY_W;
+  localparam integer ST_HMASK_LO = 3 * KEY_W;
+  localparam integer ST_VALID = 4 * KEY_W;
+  localparam integer ST_RES_LO = ST_VALID + 1;
+  localparam integer ST_W = ST_RES_LO + RES_W;
+
+  localparam [8:0] WORD_CTRL = TC_CTRL[10:2];
+
+  input wire clk;
+  input wire rst_n;
+  input wire slot_phase;
+  input wire slot_hold;
+  input wire prs_epoch;
+  input wire [2:0] stg_id;
+  input wire csr_cfg_wr;
+  input wire csr_cfg_rd;
+  input wire [13:0] csr_cfg_addr;
+  input wire [31:0] csr_cfg_wdata;
+  input wire csr_cfg_copy;
+  output reg [31:0] tc_cfg_rdata;
+  output reg tc_cfg_hit;
+  input wire csr_tbl_req;
+  input wire [2:0] csr_tbl_tgt;
+  input wire [1:0] csr_tbl_op;
+  // verilator lint_off UNUSEDSIGNAL
+  // entries have no view or unit, a 7-bit index and fewer than 768 data bits
+  input wire csr_tbl_view;
+  input wire [2:0] csr_tbl_stage;
+  input wire [2:0] csr_tbl_unit;
+  input wire [CMD_INDEX_W-1:0] csr_tbl_index;
+  input wire [STAGING_W-1:0] csr_tbl_wdata;
+  // verilator lint_on UNUSEDSIGNAL
+  output reg tc_tbl_ack;
+  output wire [STAGING_W-1:0] tc_tbl_rdata;
+  output wire tc_tbl_sbe;
+  output wire tc_tbl_dbe;
+  input wire [KEY_W-1:0] kx_tkey_c1;
+  // verilator lint_off UNUSEDSIGNAL
+  // the chained high half compares the low bits of the exact key
+  input wire [XKEY_W-1:0] kx_xkey_c1;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire seq_tapply_c1;
+  input wire seq_tepoch_c1;
+  output reg tc_hit_c5;
+  output reg [INSTR_W-1:0] tc_instr_c5;
+  output reg [MU_EXT_W-1:0] tc_ext_c5;
+  output wire [N_TBLK-1:0] tc_mem_en;
+  output wire tc_wr_go;
+  output wire tc_key_en;
+  output wire tc_ent_en;
+
+  // program banks, TC_CTRL.chain only
+  reg tc_bank0_q;
+  reg tc_bank1_q;
+  wire tc_active;
+  wire tc_shadow;
+  wire tc_shadow_load;
+  wire tc_shadow_en;
+
+  wire [3:0] tc_cfg_region;
+  wire tc_cfg_match;
+  wire tc_cfg_view;
+  wire tc_cfg_known;
+  reg [31:0] tc_cfg_value;
+
+  assign tc_cfg_region = RGN_STAGE0[15:12] + {1'b0, stg_id};
+  assign tc_cfg_match = csr_cfg_addr[13:10] == tc_cfg_region;
+  assign tc_cfg_view = csr_cfg_addr[VIEW_BIT-2];
+  assign tc_cfg_known = csr_cfg_addr[8:0] == WORD_CTRL;
+  assign tc_active = prs_epoch ? tc_bank1_q : tc_bank0_q;
+  assign tc_shadow = prs_epoch ? tc_bank0_q : tc_bank1_q;
+
+  always @* begin
+    tc_cfg_value = 32'd0;
+    tc_cfg_value[TCC_CHAIN] = tc_cfg_view ? tc_active : tc_shadow;
+  end
+
+  assign tc_shadow_en   = csr_cfg_copy | (csr_cfg_wr & tc_cfg_match & ~tc_cfg_view & tc_cfg_known);
+  assign tc_shadow_load = csr_cfg_copy ? tc_active : csr_cfg_wdata[TCC_CHAIN];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_bank0_q <= 1'b0;
+      tc_bank1_q <= 1'b0;
+    end else if (tc_shadow_en) begin
+      if (prs_epoch) begin
+        tc_bank0_q <= tc_shadow_load;
+      end else begin
+        tc_bank1_q <= tc_shadow_load;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_cfg_hit   <= 1'b0;
+      tc_cfg_rdata <= 32'd0;
+    end else begin
+      tc_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & tc_cfg_match & tc_cfg_known;
+      tc_cfg_rdata <= (csr_cfg_rd & tc_cfg_match & tc_cfg_known) ? tc_cfg_value : 32'd0;
+    end
+  end
+
+  // command acceptance
+  reg tc_cmd_pend;
+  wire tc_cmd_mine;
+  wire tc_cmd_go;
+  wire tc_cmd_wr;
+  wire [AW-1:0] tc_cmd_entry;
+  wire [ENT_AW-1:0] tc_cmd_low;
+  wire [ENT_AW-1:0] tc_cmd_high;
+
+  assign tc_cmd_mine = csr_tbl_req && csr_tbl_tgt == TGT_TERN && csr_tbl_stage == stg_id;
+  assign tc_cmd_go = tc_cmd_pend & slot_phase & ~slot_hold;
+  assign tc_cmd_wr = csr_tbl_op == OP_WRITE || csr_tbl_op == OP_WRITE_RAW;
+  assign tc_wr_go = tc_cmd_go & tc_cmd_wr;
+
+  // the mode of the active epoch places the index
+  assign tc_cmd_entry = csr_tbl_index[AW-1:0];
+  assign tc_cmd_low = {csr_tbl_index[AW] & ~tc_active, tc_cmd_entry};
+  assign tc_cmd_high = {1'b1, tc_cmd_entry};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_cmd_pend <= 1'b0;
+    end else if (tc_cmd_mine) begin
+      tc_cmd_pend <= 1'b1;
+    end else if (tc_cmd_go) begin
+      tc_cmd_pend <= 1'b0;
+    end
+  end
+
+  // entries, block 0 then block 1
+  reg [N_ENT*KEY_W-1:0] tc_value_q;
+  reg [N_ENT*KEY_W-1:0] tc_mask_q;
+  reg [N_ENT-1:0] tc_valid_q;
+  reg [N_ENT*RES_W-1:0] tc_res_q;
+  wire [N_ENT-1:0] tc_ent_wr;
+  wire [N_TBLK*KEY_W-1:0] tc_wr_value;
+  wire [N_TBLK*KEY_W-1:0] tc_wr_mask;
+
+  // a chained write also stores valid and result in block 1, so one enable
+  // covers each entry
+  assign tc_wr_value = {
+    tc_active ? csr_tbl_wdata[ST_HVAL_LO+:KEY_W] : csr_tbl_wdata[ST_VAL_LO+:KEY_W],
+    csr_tbl_wdata[ST_VAL_LO+:KEY_W]
+  };
+  assign tc_wr_mask = {
+    tc_active ? csr_tbl_wdata[ST_HMASK_LO+:KEY_W] : csr_tbl_wdata[ST_MASK_LO+:KEY_W],
+    csr_tbl_wdata[ST_MASK_LO+:KEY_W]
+  };
+
+  genvar ent;
+  generate
+    for (ent = 0; ent < N_ENT; ent = ent + 1) begin : g_ent
+      localparam integer BLOCK = ent / DEPTH;
+      localparam [ENT_AW-1:0] NUMBER = ent;
+
+      assign tc_ent_wr[ent] = tc_wr_go & (tc_cmd_low == NUMBER || (tc_active && tc_cmd_high == NUMBER));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tc_value_q[KEY_W*ent+:KEY_W] <= {KEY_W{1'b0}};
+          tc_mask_q[KEY_W*ent+:KEY_W]  <= {KEY_W{1'b0}};
+          tc_valid_q[ent]              <= 1'b0;
+          tc_res_q[RES_W*ent+:RES_W]   <= {RES_W{1'b0}};
+        end else if (tc_ent_wr[ent]) begin
+          tc_value_q[KEY_W*ent+:KEY_W] <= tc_wr_value[KEY_W*BLOCK+:KEY_W];
+          tc_mask_q[KEY_W*ent+:KEY_W]  <= tc_wr_mask[KEY_W*BLOCK+:KEY_W];
+          tc_valid_q[ent]              <= csr_tbl_wdata[ST_VALID];
+          tc_res_q[RES_W*ent+:RES_W]   <= csr_tbl_wdata[ST_RES_LO+:RES_W];
+        end
+      end
+    end
+  endgenerate
+
+  assign tc_ent_en = |tc_ent_wr;
+
+  // entry read, answered one cycle after the command goes
+  reg [STAGING_W-1:0] tc_tbl_word;
+  wire [ST_W-1:0] tc_rd_word;
+  wire [KEY_W-1:0] tc_rd_hval;
+  wire [KEY_W-1:0] tc_rd_hmask;
+
+  assign tc_rd_hval = tc_active ? tc_value_q[KEY_W*tc_cmd_high+:KEY_W] : {KEY_W{1'b0}};
+  assign tc_rd_hmask = tc_active ? tc_mask_q[KEY_W*tc_cmd_high+:KEY_W] : {KEY_W{1'b0}};
+  assign tc_rd_word = {
+    tc_res_q[RES_W*tc_cmd_low+:RES_W],
+    tc_valid_q[tc_cmd_low],
+    tc_rd_hmask,
+    tc_rd_hval,
+    tc_mask_q[KEY_W*tc_cmd_low+:KEY_W],
+    tc_value_q[KEY_W*tc_cmd_low+:KEY_W]
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_tbl_ack  <= 1'b0;
+      tc_tbl_word <= {STAGING_W{1'b0}};
+    end else begin
+      tc_tbl_ack <= tc_cmd_go;
+      if (tc_cmd_go && !tc_cmd_wr) begin
+        tc_tbl_word <= {{(STAGING_W - ST_W) {1'b0}}, tc_rd_word};
+      end else begin
+        tc_tbl_word <= {STAGING_W{1'b0}};
+      end
+    end
+  end
+
+  assign tc_tbl_rdata = tc_tbl_word;
+  assign tc_tbl_sbe   = 1'b0;
+  assign tc_tbl_dbe   = 1'b0;
+
+  // cycle 1: key register, loaded only for a header that applies the table
+  reg tc_look_q;
+  reg tc_chain_q;
+  reg [KEY_W-1:0] tc_key0_q;
+  reg [KEY_W-1:0] tc_key1_q;
+  wire tc_chain_c1;
+  wire tc_key_load;
+
+  assign tc_chain_c1 = seq_tepoch_c1 ? tc_bank1_q : tc_bank0_q;
+  assign tc_key_load = seq_tapply_c1 & slot_phase & ~slot_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_look_q <= 1'b0;
+    end else if (slot_phase && !slot_hold) begin
+      tc_look_q <= seq_tapply_c1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tc_key_load) begin
+      tc_chain_q <= tc_chain_c1;
+      tc_key0_q  <= kx_tkey_c1;
+      tc_key1_q  <= tc_chain_c1 ? kx_xkey_c1[KEY_W-1:0] : kx_tkey_c1;
+    end
+  end
+
+  // cycle 2: compare both blocks
+  wire [N_ENT-1:0] tc_cmp_c2;
+  wire [N_ENT-1:0] tc_match_c2;
+  wire tc_match_load;
+  reg [N_ENT-1:0] tc_match_q;
+
+  generate
+    for (ent = 0; ent < N_ENT; ent = ent + 1) begin : g_cmp
+      if (ent < DEPTH) begin : g_block0
+        assign tc_cmp_c2[ent] = ~|((tc_key0_q ^ tc_value_q[KEY_W*ent+:KEY_W]) &
+            tc_mask_q[KEY_W*ent+:KEY_W]);
+        assign tc_match_c2[ent] = tc_valid_q[ent] & tc_cmp_c2[ent] &
+            (~tc_chain_q | tc_cmp_c2[ent+DEPTH]);
+      end else begin : g_block1
+        assign tc_cmp_c2[ent] = ~|((tc_key1_q ^ tc_value_q[KEY_W*ent+:KEY_W]) &
+            tc_mask_q[KEY_W*ent+:KEY_W]);
+        assign tc_match_c2[ent] = ~tc_chain_q & tc_valid_q[ent] & tc_cmp_c2[ent];
+      end
+    end
+  endgenerate
+
+  assign tc_match_load = tc_look_q & ~slot_phase & ~slot_hold;
+  assign tc_mem_en = {N_TBLK{tc_match_load}};
+
+  always @(posedge clk) begin
+    if (tc_match_load) begin
+      tc_match_q <= tc_match_c2;
+    end
+  end
+
+  // cycle 3: lowest matching entry and its result
+  reg [N_ENT-1:0] tc_seen_c3;
+  reg [N_ENT-1:0] tc_first_c3;
+  reg [RES_W-1:0] tc_win_c3;
+  wire tc_sel_load;
+  integer span;
+  integer pick;
+
+  always @* begin
+    tc_seen_c3 = tc_match_q;
+    for (span = 1; span < N_ENT; span = span << 1) begin
+      tc_seen_c3 = tc_seen_c3 | (tc_seen_c3 << span);
+    end
+    tc_first_c3 = tc_match_q & ~(tc_seen_c3 << 1);
+
+    tc_win_c3   = {RES_W{1'b0}};
+    for (pick = 0; pick < N_ENT; pick = pick + 1) begin
+      tc_win_c3 = tc_win_c3 | ({RES_W{tc_first_c3[pick]}} & tc_res_q[RES_W*pick+:RES_W]);
+    end
+  end
+
+  assign tc_sel_load = tc_look_q & slot_phase & ~slot_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_hit_c5 <= 1'b0;
+    end else if (slot_phase && !slot_hold) begin
+      tc_hit_c5 <= tc_look_q & (|tc_match_q);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tc_sel_load) begin
+      tc_instr_c5 <= tc_win_c3[INSTR_W-1:0];
+      tc_ext_c5   <= tc_win_c3[INSTR_W+:MU_EXT_W];
+    end
+  end
+
+  assign tc_key_en = tc_key_load | tc_match_load | tc_sel_load;
+
+endmodule
