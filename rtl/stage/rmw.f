@@ -1,0 +1,1 @@
+rtl/stage/kmap_rmw.v
