@@ -108,6 +108,12 @@ module kmap_stage (
   wire seq_cfg_hit;
   wire [31:0] act_cfg_rdata;
   wire act_cfg_hit;
+  wire [31:0] tc_cfg_rdata;
+  wire tc_cfg_hit;
+  wire [31:0] sfu_cfg_rdata;
+  wire sfu_cfg_hit;
+  wire [31:0] mtr_cfg_rdata;
+  wire mtr_cfg_hit;
   wire em_tbl_ack;
   wire [STAGING_W-1:0] em_tbl_rdata;
   wire em_tbl_sbe;
@@ -116,6 +122,18 @@ module kmap_stage (
   wire [STAGING_W-1:0] act_tbl_rdata;
   wire act_tbl_sbe;
   wire act_tbl_dbe;
+  wire tc_tbl_ack;
+  wire [STAGING_W-1:0] tc_tbl_rdata;
+  wire tc_tbl_sbe;
+  wire tc_tbl_dbe;
+  wire sfu_tbl_ack;
+  wire [STAGING_W-1:0] sfu_tbl_rdata;
+  wire sfu_tbl_sbe;
+  wire sfu_tbl_dbe;
+  wire mtr_tbl_ack;
+  wire [STAGING_W-1:0] mtr_tbl_rdata;
+  wire mtr_tbl_sbe;
+  wire mtr_tbl_dbe;
 
   // match path
   wire [XKEY_W-1:0] kx_xkey_c2;
@@ -138,6 +156,8 @@ module kmap_stage (
   wire [MU_EXT_W-1:0] tc_ext_c5;
   wire [N_TBLK-1:0] tc_mem_en;
   wire tc_wr_go;
+  wire tc_key_en;
+  wire tc_ent_en;
 
   // action path
   wire [INSTR_W-1:0] seq_instr_c5;
@@ -176,6 +196,13 @@ module kmap_stage (
   wire [COLOR_W-1:0] mtr_col_c11;
   wire sfu_pkt_dbe_c11;
   wire mtr_pkt_dbe_c11;
+  wire [N_RMW-1:0] rmw_err_sbe;
+  wire [N_RMW-1:0] rmw_err_dbe;
+  wire [N_RMW*ERR_LOC_W-1:0] rmw_err_loc;
+  wire sfu_bubble_req;
+  wire mtr_bubble_req;
+  wire sfu_bank_en;
+  wire mtr_bank_en;
 
   // carriage and resolved action
   wire seq_vld_c8;
@@ -417,40 +444,140 @@ module kmap_stage (
       .act_err_loc     (act_err_loc)
   );
 
-  // units not yet connected
-  assign tc_hit_c5 = 1'b0;
-  assign tc_instr_c5 = {INSTR_W{1'b0}};
-  assign tc_ext_c5 = {MU_EXT_W{1'b0}};
-  assign tc_mem_en = {N_TBLK{1'b0}};
-  assign tc_wr_go = 1'b0;
-  assign rmw_men = {N_RMW{1'b0}};
-  assign rmw_wen = {N_RMW{1'b0}};
-  assign rmw_addr = {(N_RMW * MU_AW) {1'b0}};
-  assign rmw_wdata = {(N_RMW * MU_W) {1'b0}};
-  assign rmw_epoch = {N_RMW{1'b0}};
-  assign rmw_ord_go = {N_RMW{1'b0}};
+  kmap_tcam u_tc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_phase(slot_phase),
+      .slot_hold(slot_hold),
+      .prs_epoch(prs_epoch),
+      .stg_id(stg_id),
+      .csr_cfg_wr(csr_cfg_wr),
+      .csr_cfg_rd(csr_cfg_rd),
+      .csr_cfg_addr(csr_cfg_addr),
+      .csr_cfg_wdata(csr_cfg_wdata),
+      .csr_cfg_copy(csr_cfg_copy),
+      .tc_cfg_rdata(tc_cfg_rdata),
+      .tc_cfg_hit(tc_cfg_hit),
+      .csr_tbl_req(csr_tbl_req),
+      .csr_tbl_tgt(csr_tbl_tgt),
+      .csr_tbl_op(csr_tbl_op),
+      .csr_tbl_view(csr_tbl_view),
+      .csr_tbl_stage(csr_tbl_stage),
+      .csr_tbl_unit(csr_tbl_unit),
+      .csr_tbl_index(csr_tbl_index),
+      .csr_tbl_wdata(csr_tbl_wdata),
+      .tc_tbl_ack(tc_tbl_ack),
+      .tc_tbl_rdata(tc_tbl_rdata),
+      .tc_tbl_sbe(tc_tbl_sbe),
+      .tc_tbl_dbe(tc_tbl_dbe),
+      .kx_tkey_c1(kx_tkey_c1),
+      .kx_xkey_c1(kx_xkey_c1),
+      .seq_tapply_c1(seq_tapply_c1),
+      .seq_tepoch_c1(seq_tepoch_c1),
+      .tc_hit_c5(tc_hit_c5),
+      .tc_instr_c5(tc_instr_c5),
+      .tc_ext_c5(tc_ext_c5),
+      .tc_mem_en(tc_mem_en),
+      .tc_wr_go(tc_wr_go),
+      .tc_key_en(tc_key_en),
+      .tc_ent_en(tc_ent_en)
+  );
+
+  kmap_mtr u_mtr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stg_id(stg_id),
+      .slot_phase(slot_phase),
+      .slot_hold(slot_hold),
+      .prs_epoch(prs_epoch),
+      .csr_cfg_wr(csr_cfg_wr),
+      .csr_cfg_rd(csr_cfg_rd),
+      .csr_cfg_addr(csr_cfg_addr),
+      .csr_cfg_wdata(csr_cfg_wdata),
+      .csr_cfg_copy(csr_cfg_copy),
+      .mtr_cfg_rdata(mtr_cfg_rdata),
+      .mtr_cfg_hit(mtr_cfg_hit),
+      .csr_tbl_req(csr_tbl_req),
+      .csr_tbl_tgt(csr_tbl_tgt),
+      .csr_tbl_op(csr_tbl_op),
+      .csr_tbl_view(csr_tbl_view),
+      .csr_tbl_stage(csr_tbl_stage),
+      .csr_tbl_unit(csr_tbl_unit),
+      .csr_tbl_index(csr_tbl_index),
+      .csr_tbl_wdata(csr_tbl_wdata),
+      .mtr_tbl_ack(mtr_tbl_ack),
+      .mtr_tbl_rdata(mtr_tbl_rdata),
+      .mtr_tbl_sbe(mtr_tbl_sbe),
+      .mtr_tbl_dbe(mtr_tbl_dbe),
+      .seq_rmw_req_c6(seq_rmw_req_c6[RMW_CNT:RMW_MTR]),
+      .seq_rmw_idx_c6({
+        seq_rmw_idx_c6[RMW_IDX_W*RMW_CNT+:CNT_IDX_W], seq_rmw_idx_c6[RMW_IDX_W*RMW_MTR+:MTR_IDX_W]
+      }),
+      .seq_epoch_c6(seq_epoch_c6),
+      .seq_phv_c8(seq_phv_c8),
+      .seq_md_c8(seq_md_c8),
+      .act_cancel_c9(act_cancel_c9),
+      .mtr_rmw_men(rmw_men[RMW_CNT:RMW_MTR]),
+      .mtr_rmw_wen(rmw_wen[RMW_CNT:RMW_MTR]),
+      .mtr_rmw_addr(rmw_addr[MU_AW*RMW_MTR+:2*MU_AW]),
+      .mtr_rmw_wdata(rmw_wdata[MU_W*RMW_MTR+:2*MU_W]),
+      .mtr_rmw_epoch(rmw_epoch[RMW_CNT:RMW_MTR]),
+      .em_rmw_word(em_rmw_word[MU_W*RMW_MTR+:2*MU_W]),
+      .em_rmw_has_b0(em_rmw_has_b0[RMW_CNT:RMW_MTR]),
+      .em_rmw_has_b1(em_rmw_has_b1[RMW_CNT:RMW_MTR]),
+      .em_rmw_unit_b0(em_rmw_unit_b0[UNIT_W*RMW_MTR+:2*UNIT_W]),
+      .em_rmw_unit_b1(em_rmw_unit_b1[UNIT_W*RMW_MTR+:2*UNIT_W]),
+      .mtr_col_vld_c11(mtr_col_vld_c11),
+      .mtr_col_cont_c11(mtr_col_cont_c11),
+      .mtr_col_c11(mtr_col_c11),
+      .mtr_pkt_dbe_c11(mtr_pkt_dbe_c11),
+      .mtr_err_sbe(rmw_err_sbe[RMW_CNT:RMW_MTR]),
+      .mtr_err_dbe(rmw_err_dbe[RMW_CNT:RMW_MTR]),
+      .mtr_err_loc(rmw_err_loc[ERR_LOC_W*RMW_MTR+:2*ERR_LOC_W]),
+      .mtr_bubble_req(mtr_bubble_req),
+      .mtr_ord_go(rmw_ord_go[RMW_CNT:RMW_MTR]),
+      .mtr_bank_en(mtr_bank_en)
+  );
+
+  // stateful alus not yet connected
+  assign sfu_cfg_rdata = 32'd0;
+  assign sfu_cfg_hit = 1'b0;
+  assign sfu_tbl_ack = 1'b0;
+  assign sfu_tbl_rdata = {STAGING_W{1'b0}};
+  assign sfu_tbl_sbe = 1'b0;
+  assign sfu_tbl_dbe = 1'b0;
+  assign rmw_men[RMW_SFU1:RMW_SFU0] = 2'b00;
+  assign rmw_wen[RMW_SFU1:RMW_SFU0] = 2'b00;
+  assign rmw_addr[MU_AW*RMW_SFU0+:2*MU_AW] = {(2 * MU_AW) {1'b0}};
+  assign rmw_wdata[MU_W*RMW_SFU0+:2*MU_W] = {(2 * MU_W) {1'b0}};
+  assign rmw_epoch[RMW_SFU1:RMW_SFU0] = 2'b00;
+  assign rmw_ord_go[RMW_SFU1:RMW_SFU0] = 2'b00;
+  assign rmw_err_sbe[RMW_SFU1:RMW_SFU0] = 2'b00;
+  assign rmw_err_dbe[RMW_SFU1:RMW_SFU0] = 2'b00;
+  assign rmw_err_loc[ERR_LOC_W*RMW_SFU0+:2*ERR_LOC_W] = {(2 * ERR_LOC_W) {1'b0}};
   assign sfu_res_vld_c11 = {N_SFU{1'b0}};
   assign sfu_res_cont_c11 = {(N_SFU * CONT_NUM_W) {1'b0}};
   assign sfu_res_val_c11 = {(N_SFU * SFU_CELL_W) {1'b0}};
-  assign mtr_col_vld_c11 = 1'b0;
-  assign mtr_col_cont_c11 = {CONT_NUM_W{1'b0}};
-  assign mtr_col_c11 = {COLOR_W{1'b0}};
   assign sfu_pkt_dbe_c11 = 1'b0;
-  assign mtr_pkt_dbe_c11 = 1'b0;
-  assign stg_bubble_req = 1'b0;
+  assign sfu_bubble_req = 1'b0;
+  assign sfu_bank_en = 1'b0;
 
   // answers to the control plane
-  assign stg_cfg_rdata = kx_cfg_rdata | em_cfg_rdata | seq_cfg_rdata | act_cfg_rdata;
-  assign stg_cfg_hit = kx_cfg_hit | em_cfg_hit | seq_cfg_hit | act_cfg_hit;
-  assign stg_tbl_ack = em_tbl_ack | act_tbl_ack;
-  assign stg_tbl_rdata = em_tbl_rdata | act_tbl_rdata;
-  assign stg_tbl_sbe = em_tbl_sbe | act_tbl_sbe;
-  assign stg_tbl_dbe = em_tbl_dbe | act_tbl_dbe;
+  assign stg_cfg_rdata = kx_cfg_rdata | em_cfg_rdata | seq_cfg_rdata | act_cfg_rdata |
+      tc_cfg_rdata | sfu_cfg_rdata | mtr_cfg_rdata;
+  assign stg_cfg_hit = kx_cfg_hit | em_cfg_hit | seq_cfg_hit | act_cfg_hit | tc_cfg_hit |
+      sfu_cfg_hit | mtr_cfg_hit;
+  assign stg_tbl_ack = em_tbl_ack | act_tbl_ack | tc_tbl_ack | sfu_tbl_ack | mtr_tbl_ack;
+  assign stg_tbl_rdata = em_tbl_rdata | act_tbl_rdata | tc_tbl_rdata | sfu_tbl_rdata |
+      mtr_tbl_rdata;
+  assign stg_tbl_sbe = em_tbl_sbe | act_tbl_sbe | tc_tbl_sbe | sfu_tbl_sbe | mtr_tbl_sbe;
+  assign stg_tbl_dbe = em_tbl_dbe | act_tbl_dbe | tc_tbl_dbe | sfu_tbl_dbe | mtr_tbl_dbe;
 
-  // status and errors, the memory units log ahead of the instruction memory
+  // status
   assign stg_sweep_done = em_sweep_done & act_sweep_done;
   assign stg_copy_busy = act_copy_busy;
   assign stg_roles_diff = em_roles_diff;
+  assign stg_bubble_req = sfu_bubble_req | mtr_bubble_req;
   assign stg_mem_en = {tc_mem_en, act_mem_en, em_mem_en};
   assign stg_ord_go = |rmw_ord_go;
   assign stg_tc_wr = tc_wr_go;
@@ -468,9 +595,34 @@ module kmap_stage (
     end
   end
 
-  // a header's action data and instruction words count as one lookup
-  assign stg_err_sbe = em_err_sbe + {{(ERR_CNT_W - 1) {1'b0}}, stg_act_sbe_q};
-  assign stg_err_dbe = {1'b0, em_err_dbe[0]} + {1'b0, em_err_dbe[1] | stg_act_dbe_q};
-  assign stg_err_loc = (|em_err_dbe) ? em_err_loc : stg_act_loc_q;
+  // Errors of one cycle. A header's action data and instruction words count
+  // as one lookup, every read-modify-write operation as one of its own.
+  reg [ERR_CNT_W-1:0] stg_sbe_sum;
+  reg [ERR_DBE_W-1:0] stg_dbe_sum;
+  reg [ERR_LOC_W-1:0] stg_loc_pick;
+  reg stg_loc_found;
+  integer client;
+
+  always @* begin
+    stg_sbe_sum = em_err_sbe + {{(ERR_CNT_W - 1) {1'b0}}, stg_act_sbe_q};
+    stg_dbe_sum = {{(ERR_DBE_W - 1) {1'b0}}, em_err_dbe[0]} +
+        {{(ERR_DBE_W - 1) {1'b0}}, em_err_dbe[1] | stg_act_dbe_q};
+    stg_loc_pick = (|em_err_dbe) ? em_err_loc : stg_act_loc_q;
+    stg_loc_found = (|em_err_dbe) | stg_act_dbe_q;
+    for (client = 0; client < N_RMW; client = client + 1) begin
+      stg_sbe_sum = stg_sbe_sum + {{(ERR_CNT_W - 1) {1'b0}}, rmw_err_sbe[client]};
+      stg_dbe_sum = stg_dbe_sum + {{(ERR_DBE_W - 1) {1'b0}}, rmw_err_dbe[client]};
+      if (rmw_err_dbe[client] && (!stg_loc_found ||
+          rmw_err_loc[ERR_LOC_W*client+ERR_LOC_W-ERR_MEM_W+:ERR_MEM_W] <
+          stg_loc_pick[ERR_LOC_W-ERR_MEM_W+:ERR_MEM_W])) begin
+        stg_loc_pick  = rmw_err_loc[ERR_LOC_W*client+:ERR_LOC_W];
+        stg_loc_found = 1'b1;
+      end
+    end
+  end
+
+  assign stg_err_sbe = stg_sbe_sum;
+  assign stg_err_dbe = stg_dbe_sum;
+  assign stg_err_loc = stg_loc_pick;
 
 endmodule
