@@ -98,7 +98,10 @@ following holds, and then that slot accepts no header:
 - the previous slot accepted a header with
   ``min(window length, PRS_PACE.max_parse) + PRS_PACE.max_growth > 128``;
 - the slot is one of the five empty slots of a commit that changes a memory
-  unit role (see `Program and commit`_).
+  unit role (see `Program and commit`_);
+- a register, meter or counter command has found no free slot in its stage
+  within 64 slots, and this is the first slot after its request that would
+  otherwise accept a header (see `Ordered operations`_).
 
 ``s_axis_tready`` is high in the odd cycle after a first beat without
 ``tlast``. If ``s_axis_tvalid`` is low in that cycle, the header is dropped
@@ -912,7 +915,11 @@ A normal read returns the corrected data and sets ``cmd_sbe`` or ``cmd_dbe``.
 A raw read returns the stored bits uncorrected and counts nothing. A raw write
 stores the given bits, so a test can plant an error. A memory unit word or
 instruction word access takes its memory's spare cycle, and a lookup beside a
-write sees the whole old or the whole new word, which one is free.
+write sees the whole old or the whole new word, which one is free. A memory
+unit word command to a unit whose role in the active epoch is 7 to 10 is not
+performed. It completes with zero data, sets neither ``cmd_sbe`` nor
+``cmd_dbe`` and changes nothing, because such a unit is reached only with the
+``REG``, ``METER`` and ``COUNT`` targets.
 
 Ternary entries, register cells, meters and counters are ordered operations
 (see `Ordered operations`_). A ternary entry read in 128-entry mode returns zero

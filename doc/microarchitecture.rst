@@ -22,6 +22,9 @@ Hierarchy
        u_em       kmap_em        (memory units: kmap_sram_sp)
        u_seq      kmap_seq
        u_act      kmap_act       (instruction memory: kmap_sram_sp)
+       u_tc       kmap_tcam
+       u_sfu      kmap_sfu       (two kmap_rmw clients)
+       u_mtr      kmap_mtr       (two kmap_rmw clients)
      u_dep        kmap_dep
 
 Support modules: ``kmap_sram_sp`` (single-port SRAM wrapper), ``kmap_icg``
@@ -193,9 +196,13 @@ held stable until the target's ``*_tbl_ack``: ``csr_tbl_tgt[2:0]``,
 the copy of the staging vector taken when the command was accepted. The target
 pulses ``*_tbl_ack`` once and drives ``*_tbl_rdata[767:0]``, ``*_tbl_sbe`` and
 ``*_tbl_dbe`` in the same cycle, all zero otherwise. ``kmap_em`` serves
-``TGT_MEM`` of its stage, ``kmap_act`` ``TGT_INSTR`` of its stage and
-``kmap_prs`` ``TGT_PARSER``. A memory access takes the next odd cycle that is
-not held.
+``TGT_MEM`` of its stage, ``kmap_act`` ``TGT_INSTR``, ``kmap_tcam``
+``TGT_TERN``, ``kmap_sfu`` ``TGT_REG``, ``kmap_mtr`` ``TGT_METER`` and
+``TGT_COUNT`` of their stage, and ``kmap_prs`` ``TGT_PARSER``. A memory access
+takes the next odd cycle that is not held. ``kmap_em`` acknowledges a
+``TGT_MEM`` command to a unit whose active role is 7 to 10 without enabling
+the unit, because the odd cycles of such a unit carry its client's
+write-backs.
 
 Commit and sweep signals
 ------------------------
@@ -236,11 +243,14 @@ Error and count signals
 -----------------------
 
 Each stage reports ``stg_err_sbe[3:0]``, the number of corrected errors found
-in the cycle, ``stg_err_dbe[1:0]``, the number of lookups that found a
-double-bit error in the cycle (way reads, and action data with instruction
-reads or a command read), and ``stg_err_loc[12:0]`` (memory number in
-``[12:9]``, word address in ``[8:0]``) of the lowest memory with a double-bit
-error. The parser pulses ``prs_pkt_in`` per
+in the cycle, ``stg_err_dbe``, the number of lookups that found a double-bit
+error in the cycle, and ``stg_err_loc[12:0]`` (memory number in ``[12:9]``,
+word address in ``[8:0]``) of the lowest memory with a double-bit error. A
+lookup is the way reads of a header, its action data and instruction reads,
+each read-modify-write operation, or a command read. The reports of one
+header's action data, instruction and read-modify-write words reach the stage
+output in the same cycle, stage cycle 10, so the lowest memory among them is
+logged. The parser pulses ``prs_pkt_in`` per
 accepted header and the deparser pulses ``dep_pkt_out`` and ``dep_pkt_drop``
 per emitted header.
 
@@ -332,7 +342,8 @@ top level connects every port by name.
    * - ``prs_tbl_ack``, ``prs_tbl_rdata``, ``prs_tbl_sbe``, ``prs_tbl_dbe``
      - out
      - 1, 768, 1, 1
-   * - ``csr_sweep_done``, ``csr_flip_req``, ``stg_roles_diff``
+   * - ``csr_sweep_done``, ``csr_flip_req``, ``stg_roles_diff``,
+       ``stg_bubble_req``
      - in
      - 1
    * - ``prs_flip_ack``, ``prs_epoch``, ``prs_pkt_in``
@@ -377,7 +388,10 @@ top level connects every port by name.
      - 1
    * - ``stg_err_sbe``, ``stg_err_dbe``, ``stg_err_loc``
      - out
-     - 4, 2, 13
+     - 4, ``ERR_DBE_W``, 13
+   * - ``stg_bubble_req``
+     - out
+     - 1
 
 .. list-table:: ``kmap_dep``
    :header-rows: 1
@@ -448,7 +462,7 @@ top level connects every port by name.
      - 8, 8
    * - ``stg_err_sbe``, ``stg_err_dbe``, ``stg_err_loc``
      - in
-     - 32, 16, 104
+     - 32, 8 x ``ERR_DBE_W``, 104
 
 ``kmap_slot`` has ``clk``, ``rst_n`` and ``slot_hold`` in and ``slot_phase``
 out. ``slot_hold`` is ``dep_hold``.
@@ -484,8 +498,8 @@ Every stage unit has the parameter ``STAGE`` and the ports ``clk``,
 ``rst_n``, ``slot_phase``, ``slot_hold`` and ``prs_epoch``. Units with
 registers take ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_addr``,
 ``csr_cfg_wdata`` and ``csr_cfg_copy`` and answer with ``<unit>_cfg_rdata``
-and ``<unit>_cfg_hit``. ``kmap_em`` and ``kmap_act`` take the ``csr_tbl_*``
-inputs and answer with ``<unit>_tbl_ack``, ``<unit>_tbl_rdata``,
+and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` and
+``kmap_mtr`` take the ``csr_tbl_*`` inputs and answer with ``<unit>_tbl_ack``, ``<unit>_tbl_rdata``,
 ``<unit>_tbl_sbe`` and ``<unit>_tbl_dbe``. The other ports are below.
 
 .. list-table::
@@ -496,32 +510,56 @@ inputs and answer with ``<unit>_tbl_ack``, ``<unit>_tbl_rdata``,
      - outputs
    * - ``kmap_kx``
      - ``stg_vld_i``, ``stg_phv_i``, ``stg_md_i``
-     - ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``
+     - ``kx_xkey_c1``, ``kx_tkey_c1``, ``kx_xkey_c2``, ``kx_hash0_c2``,
+       ``kx_hash1_c2``
    * - ``kmap_seq``
      - ``stg_vld_i``, ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``,
-       ``em_xhit_c5``, ``em_xdbe_c5``, ``em_xinstr_c5``, ``em_xext_c5``,
-       ``act_ctl_c5``
-     - ``seq_xapply_c2``, ``seq_epoch_c2``, ``seq_instr_c5``,
-       ``seq_epoch_c5``, ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``,
-       ``seq_epoch_c6``, ``seq_ins_rd_c6``, ``seq_instr_c6``,
+       ``kx_hash0_c2``, ``kx_hash1_c2``, ``em_xhit_c5``, ``em_xdbe_c5``,
+       ``em_xinstr_c5``, ``em_xext_c5``, ``tc_hit_c5``, ``tc_instr_c5``,
+       ``tc_ext_c5``, ``act_ctl_c5``
+     - ``seq_tapply_c1``, ``seq_tepoch_c1``, ``seq_xapply_c2``,
+       ``seq_epoch_c2``, ``seq_instr_c5``, ``seq_epoch_c5``,
+       ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``, ``seq_ad_tern_c6``,
+       ``seq_epoch_c6``, ``seq_rmw_req_c6``, ``seq_rmw_idx_c6``,
+       ``seq_sfu_prog_c6``, ``seq_ins_rd_c6``, ``seq_instr_c6``,
        ``seq_vld_c8``, ``seq_phv_c8``, ``seq_hv_c8``, ``seq_md_c8``,
        ``seq_run_c8``, ``seq_hit_c8``, ``seq_ntbl_c8``,
        ``seq_def_instr_c8``, ``seq_def_ad_c8``, ``seq_def_ntbl_c8``
    * - ``kmap_em``
      - ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``, ``seq_xapply_c2``,
        ``seq_epoch_c2``, ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``,
-       ``seq_epoch_c6``
+       ``seq_ad_tern_c6``, ``seq_epoch_c6``, ``rmw_men``, ``rmw_wen``,
+       ``rmw_addr``, ``rmw_wdata``, ``rmw_epoch``
      - ``em_xhit_c5``, ``em_xdbe_c5``, ``em_xinstr_c5``, ``em_xext_c5``,
-       ``em_ad_c9``, ``em_ad_dbe_c9``, ``em_sweep_done``,
-       ``em_roles_diff``, ``em_mem_en[7:0]``, ``em_err_sbe[3:0]``,
-       ``em_err_dbe[1:0]``, ``em_err_loc[12:0]``
+       ``em_ad_c9``, ``em_ad_dbe_c9``, ``em_rmw_word``, ``em_rmw_has_b0``,
+       ``em_rmw_has_b1``, ``em_rmw_unit_b0``, ``em_rmw_unit_b1``,
+       ``em_sweep_done``, ``em_roles_diff``, ``em_mem_en[7:0]``,
+       ``em_err_sbe[3:0]``, ``em_err_dbe``, ``em_err_loc[12:0]``
    * - ``kmap_act``
      - ``seq_instr_c5``, ``seq_epoch_c5``, ``seq_ins_rd_c6``,
        ``seq_instr_c6``, ``seq_epoch_c6``, the ``seq_*_c8`` group,
-       ``em_ad_c9``, ``em_ad_dbe_c9``
-     - ``act_ctl_c5``, ``act_vld_o``, ``act_phv_o``, ``act_hv_o``,
-       ``act_md_o``, ``act_sweep_done``, ``act_copy_busy``, ``act_mem_en``,
-       ``act_err_sbe``, ``act_err_dbe``, ``act_err_loc[12:0]``
+       ``em_ad_c9``, ``em_ad_dbe_c9``, ``sfu_res_vld_c11``,
+       ``sfu_res_cont_c11``, ``sfu_res_val_c11``, ``mtr_col_vld_c11``,
+       ``mtr_col_cont_c11``, ``mtr_col_c11``, ``sfu_pkt_dbe_c11``,
+       ``mtr_pkt_dbe_c11``
+     - ``act_ctl_c5``, ``act_cancel_c9``, ``act_vld_o``, ``act_phv_o``,
+       ``act_hv_o``, ``act_md_o``, ``act_sweep_done``, ``act_copy_busy``,
+       ``act_mem_en``, ``act_err_sbe``, ``act_err_dbe``,
+       ``act_err_loc[12:0]``
+   * - ``kmap_tcam``
+     - ``kx_tkey_c1``, ``kx_xkey_c1``, ``seq_tapply_c1``, ``seq_tepoch_c1``
+     - ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``, ``tc_mem_en``,
+       ``tc_wr_go``, ``tc_key_en``, ``tc_ent_en``
+   * - ``kmap_mtr``
+     - ``seq_rmw_req_c6[3:2]``, ``seq_rmw_idx_c6`` (clients 2 and 3, bits
+       ``[8:0]``), ``seq_epoch_c6``, ``seq_phv_c8``, ``seq_md_c8``,
+       ``act_cancel_c9``, the ``em_rmw_*`` outputs of clients 2 and 3
+     - ``mtr_rmw_men``, ``mtr_rmw_wen``, ``mtr_rmw_addr``,
+       ``mtr_rmw_wdata``, ``mtr_rmw_epoch`` (clients 2 and 3 of the
+       ``rmw_*`` inputs of ``kmap_em``), ``mtr_col_vld_c11``,
+       ``mtr_col_cont_c11``, ``mtr_col_c11``, ``mtr_pkt_dbe_c11``,
+       ``mtr_err_sbe[1:0]``, ``mtr_err_dbe[1:0]``, ``mtr_err_loc``,
+       ``mtr_bubble_req``, ``mtr_ord_go[1:0]``, ``mtr_bank_en``
 
 ``seq_ad_rd_c6`` is set for a hit whose controls set ``ad_en``. ``kmap_em``
 finds the action data unit from the pointer and its roles, and returns zero

@@ -17,7 +17,9 @@ module kmap_em_sva (
     input logic         em_cmd_pend,
     input logic         em_cmd_go,
     input logic         em_cmd_wr,
-    input logic [  7:0] em_cmd_unit,
+    input logic [  7:0] em_cmd_port,
+    input logic [  7:0] em_rmw_req_units,
+    input logic [  7:0] em_rmw_wr_units,
     input logic         em_tbl_ack,
     input logic         em_xhit_c5,
     input logic         em_xdbe_c5
@@ -29,20 +31,23 @@ module kmap_em_sva (
 
   assign way_req = {8{em_pkt_way}} & em_way_units_c2;
   assign ad_req  = {8{em_pkt_ad}} & em_ad_unit_c6;
-  assign cmd_req = {8{em_cmd_go}} & em_cmd_unit;
+  assign cmd_req = {8{em_cmd_go}} & em_cmd_port;
 
-  // enables only for the sweep, a packet or a command, never in a held cycle
+  // enables only for the sweep, a packet, a command or a client, never in a held cycle
   a_men_hold : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> em_men == '0);
   a_men_source :
   assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done |->
-                   (em_men & ~(way_req | ad_req | cmd_req)) == '0);
+                   (em_men & ~(way_req | ad_req | cmd_req | em_rmw_req_units)) == '0);
   a_wen_cmd :
   assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done |->
-                   (em_men & em_wen) == (cmd_req & {8{em_cmd_wr}}));
+                   (em_men & em_wen) == ((cmd_req & {8{em_cmd_wr}}) | em_rmw_wr_units));
 
-  // packet reads in even cycles, commands in odd ones
+  // packet reads in even cycles, commands and client write-backs in odd ones
   a_way_even :
-  assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done && slot_phase |-> (em_men & ~cmd_req) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done && slot_phase |->
+                   (em_men & ~(cmd_req | em_rmw_wr_units)) == '0);
+  a_rmw_read_even :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_phase |-> (em_rmw_req_units & ~em_rmw_wr_units) == '0);
   a_cmd_odd :
   assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done && !slot_phase |-> (em_men & cmd_req) == '0);
   a_way_all :
@@ -54,7 +59,8 @@ module kmap_em_sva (
   generate
     for (unit = 0; unit < 8; unit = unit + 1) begin : g_unit
       a_unit_one :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0({way_req[unit], ad_req[unit], cmd_req[unit]}));
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       $onehot0({way_req[unit], ad_req[unit], cmd_req[unit], em_rmw_req_units[unit]}));
     end
   endgenerate
 
