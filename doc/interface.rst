@@ -1288,6 +1288,8 @@ Each stage counts its activity in ``PWR_*`` registers of its region. They are
 status, not program: one copy, read at either view's address, and cleared by a
 write of any value to the shadow view's address, which a commit in progress
 refuses like any shadow write. They count up to 2\ :sup:`32` - 1 and stay there.
+A counter that is cleared in a cycle in which it also counts reads zero
+afterwards, so the count of that cycle is lost. Reset clears every counter.
 
 .. list-table::
    :header-rows: 1
@@ -1320,8 +1322,9 @@ engine, 4 the stateful, meter and counter pipeline, 5 the configuration and
 ternary entry flops, 6 the instruction memory path, and 7 the activity
 counters. A bank is gated in every cycle in which none of its registers can
 change. A bypassed stage gates banks 1 to 4 and 6 while headers pass through
-it. The gated counts depend on the implementation and are not predicted by the
-reference model.
+it. ``PWR_GATED[7]`` is not itself in bank 7. It counts the cycles in which no
+other activity counter of the stage changes or is cleared. The gated counts
+depend on the implementation and are not predicted by the reference model.
 
 Known limits of this version
 ----------------------------

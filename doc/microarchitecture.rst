@@ -674,3 +674,94 @@ target). It carries the whole 183 data bits of a word, replaces only the
 operation's cell, and keeps the data bits above the 128-bit payload as read.
 The client's update logic sees the operand word in cycle 9 and returns the new
 payload in cycle 10, combinationally from its own cycle-9 register.
+
+Clock gating and activity counters
+----------------------------------
+
+Every stage has one ``kmap_pwr`` (``u_pwr``), and the parser and deparser will
+each have one without counters. It owns one ``kmap_icg`` per clock bank. The
+units compute the enable of each bank as the OR of every register load enable
+of that bank in the cycle, with the hold already in it, and clock the bank's
+registers with ``pwr_gclk[b]`` instead of ``clk``. The latch of the gate is open
+while ``clk`` is low, so a bank enable has the timing of a flop's load enable:
+the enable of a cycle decides the rising edge that ends it.
+
+.. list-table:: ``kmap_pwr`` parameters
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``BANKS``
+     - 8
+     - number of clock banks, 8 (``N_PWR_BANK``) with counters
+   * - ``COUNTERS``
+     - 1
+     - 0 leaves only the gates, with no register and no answer on the
+       configuration bus
+   * - ``COUNT_W``
+     - 32
+     - counter width, smaller only in the unit testbench
+
+.. list-table:: ``kmap_pwr`` ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - 
+   * - ``stg_id``
+     - in
+     - 3
+     - stage number, selects the register region
+   * - ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_addr``, ``csr_cfg_wdata``
+     - in
+     - 1, 1, 14, 32
+     - configuration bus
+   * - ``pwr_cfg_rdata``, ``pwr_cfg_hit``
+     - out
+     - 32, 1
+     - answer, registered
+   * - ``pwr_bank_en``
+     - in
+     - ``BANKS``
+     - OR of the register enables of each bank in this cycle
+   * - ``pwr_test_en``
+     - in
+     - 1
+     - scan test enable, opens every gate
+   * - ``pwr_gclk``
+     - out
+     - ``BANKS``
+     - gated clock of each bank
+   * - ``pwr_ev_slot``
+     - in
+     - 1
+     - the stage received a header, one cycle per slot
+   * - ``pwr_ev_xlook``, ``pwr_ev_tlook``
+     - in
+     - 1
+     - a header applies the exact or the ternary table, one cycle per lookup
+   * - ``pwr_ev_rmw``
+     - in
+     - 3
+     - read-modify-write operations in this cycle, 0 to 4
+   * - ``pwr_ev_memen``
+     - in
+     - 4
+     - memory unit and instruction memory enables in this cycle, 0 to 9
+
+An event is counted at the end of the cycle in which it is high, and the units
+drive events already qualified with the hold. A bank counts as gated in a cycle
+in which its enable and ``pwr_test_en`` are both low. The counters of
+``PWR_SLOTS`` to ``PWR_GATED[6]`` are bank 7 and load together on
+``pwr_gclk[7]``, whose enable is ``pwr_bank_en[7]`` (tied low in a stage) or a
+change of one of them (an event or a gated bank while the counter is below the
+top) or a clear. ``PWR_GATED[7]`` changes in exactly the cycles in which bank 7
+is gated, so it is a flop on ``clk``. The read answer is registered like every
+other unit's, and a read returns the count before the edge that ends the
+strobe cycle.

@@ -143,6 +143,8 @@ localparam [10:0] PWR_RMW = 11'h70C;
 localparam [10:0] PWR_MEMEN = 11'h710;
 localparam [10:0] PWR_GATED = 11'h720;
 localparam integer N_PWR_BANK = 8;
+localparam integer PWR_RMW_W = 3;
+localparam integer PWR_MEMEN_W = 4;
 
 // stage clock banks
 localparam integer BANK_PHV = 0;

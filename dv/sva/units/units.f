@@ -6,6 +6,7 @@ dv/sva/units/kmap_seq_sva.sv
 dv/sva/units/kmap_em_sva.sv
 dv/sva/units/kmap_act_imem_sva.sv
 dv/sva/units/kmap_act_vliw_sva.sv
+dv/sva/units/kmap_pwr_sva.sv
 dv/sva/units/kmap_dep_sva.sv
 dv/sva/units/kmap_dep_obuf_sva.sv
 dv/sva/units/kmap_units_bind.sv

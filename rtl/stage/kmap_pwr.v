@@ -1,0 +1,223 @@
+module kmap_pwr #(
+    parameter integer BANKS = 8,
+    parameter integer COUNTERS = 1,
+    parameter integer COUNT_W = 32
+) (
+    clk,
+    rst_n,
+    stg_id,
+    csr_cfg_wr,
+    csr_cfg_rd,
+    csr_cfg_addr,
+    csr_cfg_wdata,
+    pwr_cfg_rdata,
+    pwr_cfg_hit,
+    pwr_bank_en,
+    pwr_test_en,
+    pwr_gclk,
+    pwr_ev_slot,
+    pwr_ev_xlook,
+    pwr_ev_tlook,
+    pwr_ev_rmw,
+    pwr_ev_memen
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // shared definitions, not every one is used here
+  `include "kmap_defs.vh"
+  `include "kmap_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  // counter numbers, in register order
+  localparam integer CNT_SLOTS = 0;
+  localparam integer CNT_XLOOK = 1;
+  localparam integer CNT_TLOOK = 2;
+  localparam integer CNT_RMW = 3;
+  localparam integer CNT_MEMEN = 4;
+  localparam integer CNT_GATED = 5;
+  localparam integer N_COUNT = CNT_GATED + N_PWR_BANK;
+
+  // with counters there are N_PWR_BANK banks, and the last one holds them
+  localparam integer BANK_OWN = BANKS - 1;
+  localparam integer CNT_OWN = CNT_GATED + BANK_OWN;
+  localparam integer N_GCOUNT = CNT_OWN;
+
+  localparam integer INC_W = PWR_MEMEN_W;
+  localparam [8:0] WORD_BASE = PWR_BASE[10:2];
+  localparam [3:0] WORD_GATED = PWR_GATED[5:2];
+  localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+
+  input wire clk;
+  // verilator lint_off UNUSEDSIGNAL
+  // a clear takes no data, and without counters only the gates are used
+  input wire rst_n;
+  input wire [2:0] stg_id;
+  input wire csr_cfg_wr;
+  input wire csr_cfg_rd;
+  input wire [13:0] csr_cfg_addr;
+  input wire [31:0] csr_cfg_wdata;
+  // verilator lint_on UNUSEDSIGNAL
+  output wire [31:0] pwr_cfg_rdata;
+  output wire pwr_cfg_hit;
+  input wire [BANKS-1:0] pwr_bank_en;
+  input wire pwr_test_en;
+  output wire [BANKS-1:0] pwr_gclk;
+  // verilator lint_off UNUSEDSIGNAL
+  input wire pwr_ev_slot;
+  input wire pwr_ev_xlook;
+  input wire pwr_ev_tlook;
+  input wire [PWR_RMW_W-1:0] pwr_ev_rmw;
+  input wire [PWR_MEMEN_W-1:0] pwr_ev_memen;
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire [BANKS-1:0] pwr_gate_en;
+  // verilator lint_off UNUSEDSIGNAL
+  // also read by the bound checker, and unused without counters
+  wire pwr_count_en;
+  wire [N_COUNT-1:0] pwr_clear;
+  wire [N_COUNT*COUNT_W-1:0] pwr_counts;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // bank gates
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      if (COUNTERS != 0 && bank == BANK_OWN) begin : g_own
+        assign pwr_gate_en[bank] = pwr_bank_en[bank] | pwr_count_en;
+      end else begin : g_unit
+        assign pwr_gate_en[bank] = pwr_bank_en[bank];
+      end
+
+      kmap_icg u_icg (
+          .clk        (clk),
+          .icg_en     (pwr_gate_en[bank]),
+          .icg_test_en(pwr_test_en),
+          .icg_gclk   (pwr_gclk[bank])
+      );
+    end
+  endgenerate
+
+  genvar cnt;
+  generate
+    if (COUNTERS != 0) begin : g_count
+      wire cfg_match;
+      wire cfg_view;
+      wire cfg_block;
+      wire [N_COUNT-1:0] cfg_sel;
+      reg [31:0] cfg_value;
+      reg [31:0] cfg_rdata_q;
+      reg cfg_hit_q;
+      reg [N_GCOUNT*INC_W-1:0] inc;
+      reg [N_GCOUNT*COUNT_W-1:0] next;
+      reg [N_GCOUNT-1:0] change;
+      reg [COUNT_W:0] sum;
+      reg [N_GCOUNT*COUNT_W-1:0] count_q;
+      wire own_inc;
+      reg [COUNT_W-1:0] own_q;
+      integer rd;
+      integer gated;
+      integer add;
+
+      // register access
+      assign cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
+      assign cfg_view  = csr_cfg_addr[VIEW_BIT-2];
+      assign cfg_block = csr_cfg_addr[8:4] == WORD_BASE[8:4];
+
+      for (cnt = 0; cnt < N_COUNT; cnt = cnt + 1) begin : g_sel
+        localparam integer INDEX = cnt;
+        localparam integer GATED = cnt - CNT_GATED;
+        localparam [3:0] WORD = (cnt < CNT_GATED) ? INDEX[3:0] : WORD_GATED + GATED[3:0];
+        assign cfg_sel[cnt] = cfg_block & (csr_cfg_addr[3:0] == WORD);
+      end
+
+      assign pwr_clear = {N_COUNT{csr_cfg_wr & cfg_match & ~cfg_view}} & cfg_sel;
+
+      always @* begin
+        cfg_value = 32'd0;
+        for (rd = 0; rd < N_COUNT; rd = rd + 1) begin
+          if (cfg_sel[rd]) begin
+            cfg_value[COUNT_W-1:0] = cfg_value[COUNT_W-1:0] | pwr_counts[COUNT_W*rd+:COUNT_W];
+          end
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cfg_hit_q   <= 1'b0;
+          cfg_rdata_q <= 32'd0;
+        end else begin
+          cfg_hit_q   <= (csr_cfg_wr | csr_cfg_rd) & cfg_match & (|cfg_sel);
+          cfg_rdata_q <= (csr_cfg_rd & cfg_match) ? cfg_value : 32'd0;
+        end
+      end
+
+      assign pwr_cfg_hit   = cfg_hit_q;
+      assign pwr_cfg_rdata = cfg_rdata_q;
+
+      // increments of this cycle
+      always @* begin
+        inc = {N_GCOUNT * INC_W{1'b0}};
+        inc[INC_W*CNT_SLOTS+:INC_W] = {{(INC_W - 1) {1'b0}}, pwr_ev_slot};
+        inc[INC_W*CNT_XLOOK+:INC_W] = {{(INC_W - 1) {1'b0}}, pwr_ev_xlook};
+        inc[INC_W*CNT_TLOOK+:INC_W] = {{(INC_W - 1) {1'b0}}, pwr_ev_tlook};
+        inc[INC_W*CNT_RMW+:INC_W] = {{(INC_W - PWR_RMW_W) {1'b0}}, pwr_ev_rmw};
+        inc[INC_W*CNT_MEMEN+:INC_W] = pwr_ev_memen;
+        for (gated = 0; gated < BANK_OWN; gated = gated + 1) begin
+          inc[INC_W*(CNT_GATED+gated)+:INC_W] = {
+            {(INC_W - 1) {1'b0}}, ~(pwr_gate_en[gated] | pwr_test_en)
+          };
+        end
+      end
+
+      // saturating add, and a clear wins over the increment of its cycle
+      always @* begin
+        for (add = 0; add < N_GCOUNT; add = add + 1) begin
+          sum = {1'b0, count_q[COUNT_W*add+:COUNT_W]} +
+              {{(COUNT_W + 1 - INC_W) {1'b0}}, inc[INC_W*add+:INC_W]};
+          change[add] = (|inc[INC_W*add+:INC_W]) & (count_q[COUNT_W*add+:COUNT_W] != COUNT_MAX);
+          if (pwr_clear[add]) begin
+            next[COUNT_W*add+:COUNT_W] = {COUNT_W{1'b0}};
+          end else if (sum[COUNT_W]) begin
+            next[COUNT_W*add+:COUNT_W] = COUNT_MAX;
+          end else begin
+            next[COUNT_W*add+:COUNT_W] = sum[COUNT_W-1:0];
+          end
+        end
+      end
+
+      assign pwr_count_en = |(change | pwr_clear[N_GCOUNT-1:0]);
+
+      // counter bank, loaded whole because an unchanged counter's next value is its own
+      always @(posedge pwr_gclk[BANK_OWN] or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q <= {N_GCOUNT * COUNT_W{1'b0}};
+        end else begin
+          count_q <= next;
+        end
+      end
+
+      // The counter bank's own gated count changes exactly when that bank
+      // is gated, so it runs on the free clock.
+      assign own_inc = ~(pwr_gate_en[BANK_OWN] | pwr_test_en);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          own_q <= {COUNT_W{1'b0}};
+        end else if (pwr_clear[CNT_OWN]) begin
+          own_q <= {COUNT_W{1'b0}};
+        end else if (own_inc && own_q != COUNT_MAX) begin
+          own_q <= own_q + 1'b1;
+        end
+      end
+
+      assign pwr_counts = {own_q, count_q};
+    end else begin : g_plain
+      assign pwr_count_en  = 1'b0;
+      assign pwr_clear     = {N_COUNT{1'b0}};
+      assign pwr_counts    = {N_COUNT * COUNT_W{1'b0}};
+      assign pwr_cfg_hit   = 1'b0;
+      assign pwr_cfg_rdata = 32'd0;
+    end
+  endgenerate
+
+endmodule
