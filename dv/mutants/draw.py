@@ -19,6 +19,7 @@ UNITS = [
     ("em", r"^rtl/stage/kmap_em\.v$"),
     ("seq", r"^rtl/stage/kmap_seq\.v$"),
     ("act", r"^rtl/stage/kmap_act"),
+    ("pwr", r"^rtl/stage/kmap_pwr\.v$"),
     ("stage", r"^rtl/stage/kmap_stage\.v$"),
     ("top", r"^rtl/top/"),
     ("secded", r"^rtl/lib/kmap_secded_(enc|dec)\.v$"),
@@ -28,6 +29,7 @@ UNITS = [
 TESTS = [
     (r"^rtl/prs/", r"", "prs_unit"),
     (r"^rtl/lib/kmap_secded", r"", "secded"),
+    (r"^rtl/stage/kmap_pwr", r"", "pwr_unit"),
     (r"^rtl/csr/kmap_csr_err", r"", "errors"),
     (r"^rtl/csr/", r"commit|shadow|flip|epoch|sweep", "commit"),
     (r"^rtl/csr/", r"", "regs"),
@@ -206,19 +208,27 @@ def unit_quotas(weights, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, default=0, help="rows to append to an existing table")
+    parser.add_argument("--unit", help="draw the added rows from this unit only")
     args = parser.parse_args()
 
     files = subprocess.run(["git", "ls-files", "rtl/"], capture_output=True, text=True, check=True).stdout.split()
     pools = {}
     for path in files:
         unit = unit_of(path)
+        if args.unit and unit != args.unit:
+            continue
         if unit and path.endswith(".v"):
             for number, code in logic_lines(path):
                 kind = "control" if is_control(code) else "data"
                 pools.setdefault(unit, {"control": [], "data": []})[kind].append((path, number, code))
 
+    if not pools:
+        sys.exit("no lines of logic drawn from %s" % (args.unit or "rtl/"))
+
     rows = []
     taken = set()
+    if args.unit and not args.add:
+        sys.exit("--unit only adds rows (--add N)")
     if os.path.exists(TABLE):
         if not args.add:
             sys.exit("%s exists, later draws only add rows (--add N)" % TABLE)
