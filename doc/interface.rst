@@ -396,6 +396,8 @@ the header's epoch:
   Entry ``e`` (0 to 63) is entry ``e`` of both blocks. Its low half, in block
   0, compares the ternary key and its high half, in block 1, compares bits
   ``[79:0]`` of the exact key. Both halves must match. Index bit 6 is ignored.
+  A chained entry's valid bit and result are written to both blocks and read
+  from block 0.
 
 An entry matches when it is valid and ``(key ^ value) & mask`` is zero, so a
 mask bit of 1 compares and 0 ignores. The lowest-numbered matching entry wins.
@@ -761,7 +763,8 @@ one at a time in arrival order, also when back-to-back headers use the same
 word or cell. A read that finds a single-bit error corrects it, counts it and
 writes the corrected word back. A read that finds a double-bit error takes the
 whole word as zero, runs the operation on it and writes the result back with
-new check bits, and the header's error flag, ``ERR_DBE`` (one lookup),
+new check bits, and the header's error flag, ``ERR_DBE`` (one lookup per
+operation),
 ``ERR_LOG`` (the unit number and word address) and ``IRQ_STATUS.dbe`` are set.
 An operation that is cancelled by an action error reads its word, checks it as
 above and writes it back unchanged.
@@ -925,7 +928,8 @@ Ternary entries, register cells, meters and counters are ordered operations
 (see `Ordered operations`_). A ternary entry read in 128-entry mode returns zero
 in the high-half fields, and raw operations on a ternary entry are normal ones.
 A register, meter or counter command addresses the unit that serves that role in
-the active epoch, and without one it completes with zero data and no effect. Its
+the active epoch, and without one it completes with zero data and no effect,
+enables nothing and is not counted as an operation. Its
 normal read finds errors as a header's read does and returns zero data for a
 double-bit error, without writing the word back. A normal write reads the word,
 replaces the cell, the meter word or both counts and writes the word back with
@@ -933,7 +937,9 @@ new check bits, and a read that clears writes the counts back as zero. A raw
 read returns the stored word after every earlier operation has written it, and
 a raw write stores the given bits. An operation that follows a raw write on the
 same word within two slots uses its data bits as written, without checking
-them.
+them, and a raw read there returns those data bits with new check bits. A
+command that only reads writes nothing back, so an error it finds stays in the
+word for the next operation to find.
 
 .. list-table:: Parser entry result
    :header-rows: 1
@@ -1295,6 +1301,8 @@ Each stage counts its activity in ``PWR_*`` registers of its region. They are
 status, not program: one copy, read at either view's address, and cleared by a
 write of any value to the shadow view's address, which a commit in progress
 refuses like any shadow write. They count up to 2\ :sup:`32` - 1 and stay there.
+A counter that is cleared in a cycle in which it also counts reads zero
+afterwards, so the count of that cycle is lost. Reset clears every counter.
 
 .. list-table::
    :header-rows: 1
@@ -1327,8 +1335,9 @@ engine, 4 the stateful, meter and counter pipeline, 5 the configuration and
 ternary entry flops, 6 the instruction memory path, and 7 the activity
 counters. A bank is gated in every cycle in which none of its registers can
 change. A bypassed stage gates banks 1 to 4 and 6 while headers pass through
-it. The gated counts depend on the implementation and are not predicted by the
-reference model.
+it. ``PWR_GATED[7]`` is not itself in bank 7. It counts the cycles in which no
+other activity counter of the stage changes or is cleared. The gated counts
+depend on the implementation and are not predicted by the reference model.
 
 Known limits of this version
 ----------------------------
