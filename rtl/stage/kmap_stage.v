@@ -114,6 +114,8 @@ module kmap_stage (
   wire sfu_cfg_hit;
   wire [31:0] mtr_cfg_rdata;
   wire mtr_cfg_hit;
+  wire [31:0] pwr_cfg_rdata;
+  wire pwr_cfg_hit;
   wire em_tbl_ack;
   wire [STAGING_W-1:0] em_tbl_rdata;
   wire em_tbl_sbe;
@@ -539,6 +541,68 @@ module kmap_stage (
       .mtr_bank_en(mtr_bank_en)
   );
 
+  // Clock banks. Banks whose registers are not yet on a gated clock are held
+  // open, so their gated count stays zero, and bank 7 is the counters' own.
+  wire [N_PWR_BANK-1:0] pwr_bank_en;
+  // verilator lint_off UNUSEDSIGNAL
+  // no bank is clocked from its gate yet
+  wire [N_PWR_BANK-1:0] pwr_gclk;
+  // verilator lint_on UNUSEDSIGNAL
+  wire pwr_ev_slot;
+  wire pwr_ev_xlook;
+  wire pwr_ev_tlook;
+  reg [PWR_RMW_W-1:0] pwr_ev_rmw;
+  reg [PWR_MEMEN_W-1:0] pwr_ev_memen;
+  integer rmw_client;
+  integer memen_bit;
+
+  assign pwr_bank_en[BANK_PHV] = 1'b1;
+  assign pwr_bank_en[BANK_MATCH] = 1'b1;
+  assign pwr_bank_en[BANK_TKEY] = tc_key_en;
+  assign pwr_bank_en[BANK_ACT] = 1'b1;
+  assign pwr_bank_en[BANK_RMW] = sfu_bank_en | mtr_bank_en;
+  assign pwr_bank_en[BANK_CFG] = tc_ent_en | csr_cfg_wr | csr_cfg_copy;
+  assign pwr_bank_en[BANK_IMEM] = 1'b1;
+  assign pwr_bank_en[BANK_CNT] = 1'b0;
+
+  // activity events, the sweep enables count nothing
+  assign pwr_ev_slot = stg_vld_i & slot_phase & ~slot_hold;
+  assign pwr_ev_xlook = seq_xapply_c2 & ~slot_phase & ~slot_hold;
+  assign pwr_ev_tlook = |tc_mem_en;
+
+  always @* begin
+    pwr_ev_rmw = {PWR_RMW_W{1'b0}};
+    for (rmw_client = 0; rmw_client < N_RMW; rmw_client = rmw_client + 1) begin
+      pwr_ev_rmw = pwr_ev_rmw + {{(PWR_RMW_W - 1) {1'b0}},
+          rmw_men[rmw_client] & ~rmw_wen[rmw_client]};
+    end
+    pwr_ev_memen = {PWR_MEMEN_W{1'b0}};
+    for (memen_bit = 0; memen_bit <= MEN_IMEM; memen_bit = memen_bit + 1) begin
+      pwr_ev_memen = pwr_ev_memen + {{(PWR_MEMEN_W - 1) {1'b0}},
+          stg_mem_en[memen_bit] & stg_sweep_done};
+    end
+  end
+
+  kmap_pwr u_pwr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stg_id(stg_id),
+      .csr_cfg_wr(csr_cfg_wr),
+      .csr_cfg_rd(csr_cfg_rd),
+      .csr_cfg_addr(csr_cfg_addr),
+      .csr_cfg_wdata(csr_cfg_wdata),
+      .pwr_cfg_rdata(pwr_cfg_rdata),
+      .pwr_cfg_hit(pwr_cfg_hit),
+      .pwr_bank_en(pwr_bank_en),
+      .pwr_test_en(1'b0),
+      .pwr_gclk(pwr_gclk),
+      .pwr_ev_slot(pwr_ev_slot),
+      .pwr_ev_xlook(pwr_ev_xlook),
+      .pwr_ev_tlook(pwr_ev_tlook),
+      .pwr_ev_rmw(pwr_ev_rmw),
+      .pwr_ev_memen(pwr_ev_memen)
+  );
+
   // stateful alus not yet connected
   assign sfu_cfg_rdata = 32'd0;
   assign sfu_cfg_hit = 1'b0;
@@ -564,9 +628,9 @@ module kmap_stage (
 
   // answers to the control plane
   assign stg_cfg_rdata = kx_cfg_rdata | em_cfg_rdata | seq_cfg_rdata | act_cfg_rdata |
-      tc_cfg_rdata | sfu_cfg_rdata | mtr_cfg_rdata;
+      tc_cfg_rdata | sfu_cfg_rdata | mtr_cfg_rdata | pwr_cfg_rdata;
   assign stg_cfg_hit = kx_cfg_hit | em_cfg_hit | seq_cfg_hit | act_cfg_hit | tc_cfg_hit |
-      sfu_cfg_hit | mtr_cfg_hit;
+      sfu_cfg_hit | mtr_cfg_hit | pwr_cfg_hit;
   assign stg_tbl_ack = em_tbl_ack | act_tbl_ack | tc_tbl_ack | sfu_tbl_ack | mtr_tbl_ack;
   assign stg_tbl_rdata = em_tbl_rdata | act_tbl_rdata | tc_tbl_rdata | sfu_tbl_rdata |
       mtr_tbl_rdata;

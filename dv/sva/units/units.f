@@ -10,3 +10,4 @@ dv/sva/units/kmap_pwr_sva.sv
 dv/sva/units/kmap_dep_sva.sv
 dv/sva/units/kmap_dep_obuf_sva.sv
 dv/sva/units/kmap_units_bind.sv
+dv/sva/units/kmap_pwr_bind.sv
