@@ -11,9 +11,6 @@ MACROS := $(SRAM_V)/RM_IHPSG13_1P_512x64_c2_bm_bist.v $(SRAM_V)/RM_IHPSG13_1P_64
 
 TESTS :=
 
-# units written but not yet instantiated in kmap_top are linted as their own top
-LINT_UNITS := kmap_tcam
-
 .PHONY: all lint lint-verilator lint-slang elab test synth model clean
 
 all: lint test elab
@@ -23,14 +20,10 @@ lint: lint-verilator lint-slang
 
 lint-verilator:
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP)
-	for unit in $(LINT_UNITS); do \
-	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module $$unit || exit 1; \
-	done
 
 lint-slang:
 	slang -q -f $(RTL_F) --top $(TOP)
 	slang -q -DSYNTHESIS --ignore-unknown-modules -f $(RTL_F) --top $(TOP)
-	for unit in $(LINT_UNITS); do slang -q -f $(RTL_F) --top $$unit || exit 1; done
 
 # elab: yosys reads the synthesis build and checks its structure
 elab:

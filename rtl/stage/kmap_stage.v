@@ -177,14 +177,18 @@ module kmap_stage (
 
   // read-modify-write clients
   wire [N_RMW-1:0] seq_rmw_req_c6;
+  // verilator lint_off UNUSEDSIGNAL
+  // the meter and counter indexes have nine bits
   wire [N_RMW*RMW_IDX_W-1:0] seq_rmw_idx_c6;
+  // verilator lint_on UNUSEDSIGNAL
   wire [N_SFU*SFU_PROG_W-1:0] seq_sfu_prog_c6;
   wire [N_RMW-1:0] rmw_men;
   wire [N_RMW-1:0] rmw_wen;
   wire [N_RMW*MU_AW-1:0] rmw_addr;
   wire [N_RMW*MU_W-1:0] rmw_wdata;
   wire [N_RMW-1:0] rmw_epoch;
-  wire [N_RMW-1:0] rmw_ord_go;
+  wire sfu_ord_go;
+  wire [RMW_CNT:RMW_MTR] mtr_ord_go;
   wire [N_RMW*MU_W-1:0] em_rmw_word;
   wire [N_RMW-1:0] em_rmw_has_b0;
   wire [N_RMW-1:0] em_rmw_has_b1;
@@ -537,7 +541,7 @@ module kmap_stage (
       .mtr_err_dbe(rmw_err_dbe[RMW_CNT:RMW_MTR]),
       .mtr_err_loc(rmw_err_loc[ERR_LOC_W*RMW_MTR+:2*ERR_LOC_W]),
       .mtr_bubble_req(mtr_bubble_req),
-      .mtr_ord_go(rmw_ord_go[RMW_CNT:RMW_MTR]),
+      .mtr_ord_go(mtr_ord_go),
       .mtr_bank_en(mtr_bank_en)
   );
 
@@ -603,28 +607,61 @@ module kmap_stage (
       .pwr_ev_memen(pwr_ev_memen)
   );
 
-  // stateful alus not yet connected
-  assign sfu_cfg_rdata = 32'd0;
-  assign sfu_cfg_hit = 1'b0;
-  assign sfu_tbl_ack = 1'b0;
-  assign sfu_tbl_rdata = {STAGING_W{1'b0}};
-  assign sfu_tbl_sbe = 1'b0;
-  assign sfu_tbl_dbe = 1'b0;
-  assign rmw_men[RMW_SFU1:RMW_SFU0] = 2'b00;
-  assign rmw_wen[RMW_SFU1:RMW_SFU0] = 2'b00;
-  assign rmw_addr[MU_AW*RMW_SFU0+:2*MU_AW] = {(2 * MU_AW) {1'b0}};
-  assign rmw_wdata[MU_W*RMW_SFU0+:2*MU_W] = {(2 * MU_W) {1'b0}};
-  assign rmw_epoch[RMW_SFU1:RMW_SFU0] = 2'b00;
-  assign rmw_ord_go[RMW_SFU1:RMW_SFU0] = 2'b00;
-  assign rmw_err_sbe[RMW_SFU1:RMW_SFU0] = 2'b00;
-  assign rmw_err_dbe[RMW_SFU1:RMW_SFU0] = 2'b00;
-  assign rmw_err_loc[ERR_LOC_W*RMW_SFU0+:2*ERR_LOC_W] = {(2 * ERR_LOC_W) {1'b0}};
-  assign sfu_res_vld_c11 = {N_SFU{1'b0}};
-  assign sfu_res_cont_c11 = {(N_SFU * CONT_NUM_W) {1'b0}};
-  assign sfu_res_val_c11 = {(N_SFU * SFU_CELL_W) {1'b0}};
-  assign sfu_pkt_dbe_c11 = 1'b0;
-  assign sfu_bubble_req = 1'b0;
-  assign sfu_bank_en = 1'b0;
+  kmap_sfu u_sfu (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_phase(slot_phase),
+      .slot_hold(slot_hold),
+      .prs_epoch(prs_epoch),
+      .stg_id(stg_id),
+      .csr_cfg_wr(csr_cfg_wr),
+      .csr_cfg_rd(csr_cfg_rd),
+      .csr_cfg_addr(csr_cfg_addr),
+      .csr_cfg_wdata(csr_cfg_wdata),
+      .csr_cfg_copy(csr_cfg_copy),
+      .sfu_cfg_rdata(sfu_cfg_rdata),
+      .sfu_cfg_hit(sfu_cfg_hit),
+      .csr_tbl_req(csr_tbl_req),
+      .csr_tbl_tgt(csr_tbl_tgt),
+      .csr_tbl_op(csr_tbl_op),
+      .csr_tbl_view(csr_tbl_view),
+      .csr_tbl_stage(csr_tbl_stage),
+      .csr_tbl_unit(csr_tbl_unit),
+      .csr_tbl_index(csr_tbl_index),
+      .csr_tbl_wdata(csr_tbl_wdata),
+      .sfu_tbl_ack(sfu_tbl_ack),
+      .sfu_tbl_rdata(sfu_tbl_rdata),
+      .sfu_tbl_sbe(sfu_tbl_sbe),
+      .sfu_tbl_dbe(sfu_tbl_dbe),
+      .seq_rmw_req_c6(seq_rmw_req_c6[RMW_SFU1:RMW_SFU0]),
+      .seq_rmw_idx_c6(seq_rmw_idx_c6[RMW_IDX_W*RMW_SFU0+:2*RMW_IDX_W]),
+      .seq_sfu_prog_c6(seq_sfu_prog_c6),
+      .seq_epoch_c6(seq_epoch_c6),
+      .seq_phv_c8(seq_phv_c8),
+      .seq_md_c8(seq_md_c8),
+      .em_ad_c9(em_ad_c9),
+      .act_cancel_c9(act_cancel_c9),
+      .sfu_res_vld_c11(sfu_res_vld_c11),
+      .sfu_res_cont_c11(sfu_res_cont_c11),
+      .sfu_res_val_c11(sfu_res_val_c11),
+      .sfu_pkt_dbe_c11(sfu_pkt_dbe_c11),
+      .sfu_rmw_men(rmw_men[RMW_SFU1:RMW_SFU0]),
+      .sfu_rmw_wen(rmw_wen[RMW_SFU1:RMW_SFU0]),
+      .sfu_rmw_addr(rmw_addr[MU_AW*RMW_SFU0+:2*MU_AW]),
+      .sfu_rmw_wdata(rmw_wdata[MU_W*RMW_SFU0+:2*MU_W]),
+      .sfu_rmw_epoch(rmw_epoch[RMW_SFU1:RMW_SFU0]),
+      .em_rmw_word(em_rmw_word[MU_W*RMW_SFU0+:2*MU_W]),
+      .em_rmw_has_b0(em_rmw_has_b0[RMW_SFU1:RMW_SFU0]),
+      .em_rmw_has_b1(em_rmw_has_b1[RMW_SFU1:RMW_SFU0]),
+      .em_rmw_unit_b0(em_rmw_unit_b0[UNIT_W*RMW_SFU0+:2*UNIT_W]),
+      .em_rmw_unit_b1(em_rmw_unit_b1[UNIT_W*RMW_SFU0+:2*UNIT_W]),
+      .sfu_err_sbe(rmw_err_sbe[RMW_SFU1:RMW_SFU0]),
+      .sfu_err_dbe(rmw_err_dbe[RMW_SFU1:RMW_SFU0]),
+      .sfu_err_loc(rmw_err_loc[ERR_LOC_W*RMW_SFU0+:2*ERR_LOC_W]),
+      .sfu_bubble_req(sfu_bubble_req),
+      .sfu_ord_go(sfu_ord_go),
+      .sfu_bank_en(sfu_bank_en)
+  );
 
   // answers to the control plane
   assign stg_cfg_rdata = kx_cfg_rdata | em_cfg_rdata | seq_cfg_rdata | act_cfg_rdata |
@@ -643,7 +680,7 @@ module kmap_stage (
   assign stg_roles_diff = em_roles_diff;
   assign stg_bubble_req = sfu_bubble_req | mtr_bubble_req;
   assign stg_mem_en = {tc_mem_en, act_mem_en, em_mem_en};
-  assign stg_ord_go = |rmw_ord_go;
+  assign stg_ord_go = sfu_ord_go | (|mtr_ord_go);
   assign stg_tc_wr = tc_wr_go;
 
   // the instruction memory reports one cycle ahead of the memory units
