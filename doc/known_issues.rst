@@ -12,21 +12,10 @@ Features not built
 
    * - feature
      - reason and effect
-   * - ternary blocks (``kmap_tcam``)
-     - Not written yet. ``SEQ_CTRL.ten`` has no effect, the ternary table
-       never hits, ``KX_TLANE`` is unmapped and ``TGT_TERN`` commands are
-       refused.
-   * - stateful ALUs (``kmap_sfu``)
-     - Not written yet. The register roles 7 and 8, the stateful fields of
-       ``ACT_CTL`` and ``TGT_REG`` commands have no effect or are refused.
-   * - meters and counters (``kmap_mtr``)
-     - Not written yet. Roles 9 and 10, the meter and counter fields of
-       ``ACT_CTL`` and their commands have no effect or are refused.
-   * - clock gating and activity counters (``kmap_pwr``)
-     - Not written yet. ``kmap_icg`` exists but no register bank is gated,
-       so power does not yet scale with traffic.
-   * - ordered control-plane operations and the 64-slot bubble
-     - They belong to the stateful, meter and counter units.
+   * - clock gating (``kmap_pwr``)
+     - Every stage has its clock gates and activity counters, but no register
+       bank is clocked from its gate yet and banks 0, 1, 3 and 6 are held
+       open, so power does not yet scale with traffic.
 
 Targets
 -------
@@ -39,8 +28,8 @@ Targets
    * - 20,000 back-to-back 64-byte frames at one header every two cycles with
        an exact entry written every 16 cycles
      - Met with an exact table applied in every stage (``throughput`` test).
-       The ternary and stateful tables of the requirement are not built, so
-       they are not applied.
+       The test does not yet apply the ternary and stateful tables of the
+       requirement.
    * - fixed latency of at most 160 cycles
      - 130 cycles for every header (``latency`` and every other test with
        ``m_axis_tready`` high).
@@ -75,8 +64,7 @@ Verification
        and the ternary entry write).
    * - corner cases of the requirements
      - The register index hit by consecutive packets and the meter buckets
-       across a timestamp wrap are not tested, because their units are not
-       built. The cuckoo move, the bypass commit under traffic and the
+       across a timestamp wrap are not yet tested at the top level. The cuckoo move, the bypass commit under traffic and the
        double-bit error in action data are tested.
    * - header in the first cycle after reset
      - The ``reset`` test checks that no header is taken while ``STATUS``

@@ -25,6 +25,7 @@ Hierarchy
        u_tc       kmap_tcam
        u_sfu      kmap_sfu       (two kmap_rmw clients)
        u_mtr      kmap_mtr       (two kmap_rmw clients)
+       u_pwr      kmap_pwr       (clock gates: kmap_icg)
      u_dep        kmap_dep
 
 Support modules: ``kmap_sram_sp`` (single-port SRAM wrapper), ``kmap_icg``
@@ -550,6 +551,17 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
      - ``kx_tkey_c1``, ``kx_xkey_c1``, ``seq_tapply_c1``, ``seq_tepoch_c1``
      - ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``, ``tc_mem_en``,
        ``tc_wr_go``, ``tc_key_en``, ``tc_ent_en``
+   * - ``kmap_sfu``
+     - ``seq_rmw_req_c6[1:0]``, ``seq_rmw_idx_c6`` (clients 0 and 1),
+       ``seq_sfu_prog_c6``, ``seq_epoch_c6``, ``seq_phv_c8``, ``seq_md_c8``,
+       ``em_ad_c9``, ``act_cancel_c9``, the ``em_rmw_*`` outputs of clients 0
+       and 1
+     - ``sfu_rmw_men``, ``sfu_rmw_wen``, ``sfu_rmw_addr``,
+       ``sfu_rmw_wdata``, ``sfu_rmw_epoch`` (clients 0 and 1 of the
+       ``rmw_*`` inputs of ``kmap_em``), ``sfu_res_vld_c11``,
+       ``sfu_res_cont_c11``, ``sfu_res_val_c11``, ``sfu_pkt_dbe_c11``,
+       ``sfu_err_sbe[1:0]``, ``sfu_err_dbe[1:0]``, ``sfu_err_loc``,
+       ``sfu_bubble_req``, ``sfu_ord_go``, ``sfu_bank_en``
    * - ``kmap_mtr``
      - ``seq_rmw_req_c6[3:2]``, ``seq_rmw_idx_c6`` (clients 2 and 3, bits
        ``[8:0]``), ``seq_epoch_c6``, ``seq_phv_c8``, ``seq_md_c8``,
@@ -803,3 +815,14 @@ top) or a clear. ``PWR_GATED[7]`` changes in exactly the cycles in which bank 7
 is gated, so it is a flop on ``clk``. The read answer is registered like every
 other unit's, and a read returns the count before the edge that ends the
 strobe cycle.
+
+In a stage, the bank enables come from the units that export them: bank 2 is
+``tc_key_en``, bank 4 is ``sfu_bank_en | mtr_bank_en`` and bank 5 is
+``tc_ent_en`` with every configuration write strobe and copy. Banks 0, 1, 3
+and 6 are held open and no register is clocked from ``pwr_gclk`` yet, so their
+gated counts stay zero. The stage drives the events as follows: ``pwr_ev_slot``
+at the end of every slot with ``stg_vld_i``, ``pwr_ev_xlook`` with
+``seq_xapply_c2`` in cycle 2, ``pwr_ev_tlook`` with ``tc_mem_en``,
+``pwr_ev_rmw`` as the number of client reads (``rmw_men`` without
+``rmw_wen``) and ``pwr_ev_memen`` as the number of bits of ``stg_mem_en[8:0]``
+once the initialization sweep has ended.

@@ -3,7 +3,8 @@
 Kitchener-MAP is an eight-stage programmable match-action pipeline for an
 automotive zonal gateway switch. It takes the first 128 bytes of each frame on
 a 512-bit AXI4-Stream, parses them into a 1,792-bit packet header vector, runs
-the vector through eight stages of exact-match tables and VLIW actions, and
+the vector through eight stages of exact and ternary tables, VLIW actions,
+stateful ALUs, meters and counters, and
 emits the edited header with a 128-bit descriptor, at one header every two
 cycles and a fixed latency of 130 cycles. A 32-bit AXI4-Lite port programs it.
 The RTL is Verilog-2005 for IHP SG13G2 at 96 MHz.
@@ -14,10 +15,14 @@ The RTL is Verilog-2005 for IHP SG13G2 at 96 MHz.
               |  commit, errors, irq              +---> irq
               v
  s_axis --> kmap_prs --> stage 0 --> ... --> stage 7 --> kmap_dep --> m_axis
- (512-bit)  8 parse      kmap_kx  key crossbar, CRC      emit, checksum,
-            steps,       kmap_em  8 x 512-word units     descriptor,
-            extraction   kmap_seq gateway, resolution    output buffer
-                         kmap_act VLIW, instruction mem  and hold
+ (512-bit)  8 parse      kmap_kx   key crossbar, CRC     emit, checksum,
+            steps,       kmap_em   8 x 512-word units    descriptor,
+            extraction   kmap_tcam 2 x 64 ternary        output buffer
+                         kmap_seq  gateway, resolution   and hold
+                         kmap_act  VLIW, instruction mem
+                         kmap_sfu  2 stateful ALUs
+                         kmap_mtr  meters, counters
+                         kmap_pwr  clock gates, activity
 ```
 
 ## Features
@@ -25,16 +30,21 @@ The RTL is Verilog-2005 for IHP SG13G2 at 96 MHz.
 - Parser with eight ternary parse steps of 32 entries, a field map into 96
   containers, drop reasons for runt, over-depth, no-match and input gaps.
 - Eight identical stages, each with a 128-bit exact key, two run-time CRC
-  hashes, eight 512-word memory units assigned to four cuckoo ways or action
-  data, hitless entry moves, a gateway, table priority, a default action held
-  in flops and a 16-slot VLIW engine with one ALU per container.
+  hashes, eight 512-word memory units assigned to four cuckoo ways, action
+  data, register arrays, meters or counters, hitless entry moves, two ternary
+  blocks of 64 entries that chain to 160 bits, a gateway, table priority, a
+  default action held in flops and a 16-slot VLIW engine with one ALU per
+  container.
+- Two stateful ALUs, a two-rate three-color meter and 64-bit packet and byte
+  counters per stage, on a read-modify-write pipeline with two-slot
+  forwarding, and control-plane accesses ordered with the headers.
 - Deparser with program-ordered emission of up to 160 bytes, incremental IPv4
   checksum, length delta and descriptor.
 - Two program epochs with commit between two headers, SECDED on every SRAM word
   with error counters, log and interrupt.
 
-The ternary blocks, stateful ALUs, meters and counters, and the clock gating
-unit are not built yet. The known issues are listed in
+The activity counters count, but no register bank is clocked from its gate
+yet. The known issues are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Layout
