@@ -41,13 +41,13 @@ include dv/unit.mk
 include dv/tests.mk
 include dv/mutants/mutants.mk
 
-RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TESTS)))
+RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TESTS)))
 
 # every listed known issue may fail without failing the run
 test: $(RESULTS)
 	@pass=0; fail=0; unexpected=0; \
 	for t in $(TESTS); do \
-	  r=$$(cat $(BUILD)/test/$$t.result 2>/dev/null); \
+	  r=$$(cat $(TEST_DIR)/$$t.result 2>/dev/null); \
 	  if [ "$$r" = PASS ]; then pass=$$((pass+1)); echo "  pass  $$t"; \
 	  else fail=$$((fail+1)); \
 	    if grep -qx "$$t" dv/known_failures.txt; then echo "  FAIL  $$t (known issue)"; \

@@ -1,10 +1,25 @@
-TESTS += smoke regs zonal alu random latency gap reset commit cuckoo errors throughput
+TB_TESTS := smoke regs zonal alu random latency gap reset commit cuckoo errors err_pair throughput
 
+# STAGES=2 builds a reduced pipeline into build/tb2 and runs the top-level
+# tests alone into build/test2. The unit tests and frames_check (the tshark
+# decode of the five-stage zonal program) run in the full build only.
+STAGES ?= 8
+ifeq ($(STAGES),8)
+TESTS += $(TB_TESTS)
 TB_BUILD := build/tb
-TB_JOBS ?= $(shell nproc)
+TEST_DIR := $(BUILD)/test
+else
+TESTS := $(TB_TESTS)
+TB_BUILD := build/tb$(STAGES)
+TEST_DIR := $(BUILD)/test$(STAGES)
+endif
+
+TB_JOBS ?= 2
+# optimization of the generated model, the largest share of the build
+TB_OPT ?= -O1
 TB_BIN := $(TB_BUILD)/Vtb_top
 TB_RTL_F ?= rtl/kmap.f
-TB_SV := dv/pcap/kmap_pcap_pkg.sv dv/tb/kmap_tb_pkg.sv dv/tb/kmap_axis_if.sv dv/tb/kmap_axil_if.sv \
+TB_SV := dv/tb/kmap_tb.vlt dv/pcap/kmap_pcap_pkg.sv dv/tb/kmap_tb_pkg.sv dv/tb/kmap_axis_if.sv dv/tb/kmap_axil_if.sv \
 	dv/tb/kmap_obs_if.sv dv/sva/kmap_top_sva.sv dv/sva/kmap_top_bind.sv dv/tb/tb_top.sv
 TB_C := $(abspath $(wildcard dv/model/km_*.c) $(wildcard dv/pcap/kp_*.c dv/pcap/kmap_pcap.c))
 TB_DEPS := $(TB_SV) dv/tb/kmap_tests.svh $(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v \
@@ -12,11 +27,12 @@ TB_DEPS := $(TB_SV) dv/tb/kmap_tests.svh $(wildcard dv/model/*.[ch] dv/pcap/*.[c
 TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONAL_TABLES)
 TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique -j $(TB_JOBS) --output-groups 0 \
 	--timescale 1ns/1ps --top-module tb_top --Mdir $(TB_BUILD) -o Vtb_top +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests/cases \
-	$(TB_DEFINES) -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/pcap"
+	$(TB_DEFINES) +define+KMAP_STAGES=$(STAGES) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/pcap" \
+	-MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=$(TB_OPT) OPT_GLOBAL=-O2"
 
 TEST_SEED ?= 1
 CASES := dv/tests/cases
-TEST_ARGS_zonal := +pcap=$(CASES)/zonal_in.pcap +expect=$(CASES)/zonal_expected.txt \
+TEST_ARGS_zonal := +pcap=$(CASES)/zonal_in.pcap +expect=$(CASES)/zonal_expected.txt +out_pcap=$(TEST_DIR)/zonal_out.pcap \
 	$(if $(wildcard $(CASES)/zonal_expected.pcap),+expect_pcap=$(CASES)/zonal_expected.pcap)
 TEST_ARGS_random := +verilator+rand+reset+2
 TEST_ARGS_reset := +verilator+rand+reset+2
@@ -24,17 +40,19 @@ TEST_ARGS_throughput := +max_cycles=600000
 
 $(TB_BIN): $(TB_DEPS)
 	@mkdir -p $(TB_BUILD)
+	@start=$$(date +%s); \
 	verilator $(TB_VFLAGS) -f $(TB_RTL_F) -f dv/sva/units/units.f $(TB_SV) $(TB_C) > $(TB_BUILD)/build.log 2>&1 || \
-	  (tail -40 $(TB_BUILD)/build.log; exit 1)
+	  { tail -40 $(TB_BUILD)/build.log; exit 1; }; \
+	echo "testbench build $$(( $$(date +%s) - start )) s" | tee $(TB_BUILD)/build.time
 
 testbench: $(TB_BIN)
 
 # a failing test writes FAIL and leaves make running
-build/test/%.result: $(TB_BIN)
-	@mkdir -p build/test
+$(TEST_DIR)/%.result: $(TB_BIN)
+	@mkdir -p $(TEST_DIR)
 	@if $(TB_BIN) +test=$* +verilator+seed+$(TEST_SEED) +verilator+error+limit+1000 $(TEST_ARGS_$*) \
-	  > build/test/$*.log 2>&1 && grep -q "^TEST $* PASS" build/test/$*.log && \
-	  ! grep -q "^\[[0-9]*\] %Error" build/test/$*.log; then echo PASS > $@; else echo FAIL > $@; fi
+	  > $(TEST_DIR)/$*.log 2>&1 && grep -q "^TEST $* PASS" $(TEST_DIR)/$*.log && \
+	  ! grep -q "^\[[0-9]*\] %Error" $(TEST_DIR)/$*.log; then echo PASS > $@; else echo FAIL > $@; fi
 	@echo "$*: $$(cat $@)"
 
 .PHONY: testbench

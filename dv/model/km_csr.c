@@ -7,6 +7,7 @@
 #define KM_SLVERR 2
 
 km_state km;
+int km_stages = KM_STAGES;
 
 /* not-built registers read as zero and keep nothing */
 
@@ -20,6 +21,12 @@ void km_reset(void)
         for (s = 0; s < KM_STAGES; s++)
             km.bank[bank].stg[s].seq_ctrl = 1;
     km.sweep_done = 1;
+}
+
+void km_init(int stages)
+{
+    km_stages = (stages >= 1 && stages <= KM_STAGES) ? stages : KM_STAGES;
+    km_reset();
 }
 
 void km_set_sweep_done(int done)
@@ -245,7 +252,7 @@ static uint32_t *km_program_reg(int addr, int bank, uint32_t *mask)
         return km_prs_reg(&prog->prs, offset, mask);
     if (addr >= 0x2000 && addr < 0x3000)
         return km_dep_reg(&prog->dep, offset, mask);
-    if (addr >= 0x4000 && addr < 0xC000)
+    if (addr >= 0x4000 && addr < 0x4000 + 0x1000 * km_stages)
         return km_stage_reg(&prog->stg[(addr - 0x4000) >> 12], offset, mask);
     return NULL;
 }
@@ -375,6 +382,8 @@ static int km_command(uint32_t value)
         legal = 0;
         break;
     }
+    if ((target == 0 || target == 1) && stage >= km_stages)
+        legal = 0;
     if (km.commit_busy || !km.sweep_done || !legal) {
         km_refuse(KM_ST_CMD_REFUSED);
         return KM_SLVERR;

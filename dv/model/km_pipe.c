@@ -667,7 +667,11 @@ void km_packet(const unsigned char *in_bytes, int win_len, int port, int frame_l
     km.pkt_in++;
 
     km_run_parser(prog, km.epoch, &win, port, frame_len, (uint64_t)ts, gap, &hdr);
-    for (s = 0; s < KM_STAGES; s++) {
+    for (s = km_stages; s < KM_STAGES; s++) {
+        mem_en[2 * s] = 0;
+        mem_en[2 * s + 1] = 0;
+    }
+    for (s = 0; s < km_stages; s++) {
         uint32_t lookup = 0;
         uint32_t action = 0;
         km_run_stage(s, prog, &hdr, &lookup, &action);

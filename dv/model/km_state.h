@@ -159,6 +159,7 @@ typedef struct {
 } km_hdr;
 
 extern km_state km;
+extern int km_stages;
 
 /* bit vectors, bit i in word i/32 */
 static inline int km_bit(const uint32_t *v, int i)

@@ -6,11 +6,14 @@ extern "C" {
 #endif
 
 /*
+ * km_init sets the number of built stages (8 unless called, kept across
+ * km_reset). Stage regions and commands of absent stages are unmapped.
  * Control port and commit. Commands complete inside km_axil_write. A commit
  * written to COMMIT stays busy until km_commit_done, km_commit_flip moves the
  * later headers to the new epoch, and km_commit_done flips first if needed.
  */
 void km_reset(void);
+void km_init(int stages);
 int km_axil_write(int addr, int data);
 int km_axil_read(int addr, int *data);
 void km_commit_flip(void);
@@ -49,7 +52,7 @@ int km_irq(void);
  */
 int km_last_errors(unsigned int *log_words, int max_words);
 
-/* the last km_packet header as it left stage 7, in the km_parse format */
+/* the last km_packet header as it left the last stage, in the km_parse format */
 void km_last_header(unsigned int *phv, unsigned int *hv, unsigned int *md);
 
 /*

@@ -10,7 +10,10 @@ TABLE = "dv/mutants/mutants.tsv"
 WORK = "build/mutants"
 COPIED = ["rtl", "dv", "Makefile"]
 BINARY = {"secded": "build/unit/secded/Vtb_secded", "prs_unit": "build/unit/prs/Vtb_prs"}
-TOP_BINARY = "build/tb/Vtb_top"
+# top-level rows run on the two-stage build, which builds in a fraction of the time of the full one
+TOP_STAGES = "2"
+TOP_BINARY = "build/tb%s/Vtb_top" % TOP_STAGES
+TOP_RESULTS = "build/test%s" % TOP_STAGES
 
 
 def read_table():
@@ -49,12 +52,14 @@ def copy_tree(target):
 
 
 def run_test(copy, test, timeout):
-    result = os.path.join(copy, "build/test/%s.result" % test)
+    top = test not in BINARY
+    target = "%s/%s.result" % (TOP_RESULTS if top else "build/test", test)
+    result = os.path.join(copy, target)
+    command = ["make", "-C", copy, target] + (["STAGES=" + TOP_STAGES] if top else [])
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     with open(os.path.join(copy, "make.log"), "a") as log:
         try:
-            subprocess.run(["make", "-C", copy, "build/test/%s.result" % test], stdout=log, stderr=subprocess.STDOUT,
-                           env=env, timeout=timeout, check=False)
+            subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=env, timeout=timeout, check=False)
         except subprocess.TimeoutExpired:
             return "not run"
     if not os.path.exists(os.path.join(copy, BINARY.get(test, TOP_BINARY))):

@@ -29,9 +29,5 @@ bind kmap_top kmap_top_sva u_sva (
     .s_axil_rready (s_axil_rready),
     .s_axil_rdata  (s_axil_rdata),
     .s_axil_rresp  (s_axil_rresp),
-    .irq           (irq),
-    .mem_en        ({g_stage[7].u_stage.stg_mem_en, g_stage[6].u_stage.stg_mem_en,
-                     g_stage[5].u_stage.stg_mem_en, g_stage[4].u_stage.stg_mem_en,
-                     g_stage[3].u_stage.stg_mem_en, g_stage[2].u_stage.stg_mem_en,
-                     g_stage[1].u_stage.stg_mem_en, g_stage[0].u_stage.stg_mem_en})
+    .irq           (irq)
 );

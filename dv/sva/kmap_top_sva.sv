@@ -29,8 +29,7 @@ module kmap_top_sva (
     input logic         s_axil_rready,
     input logic [ 31:0] s_axil_rdata,
     input logic [  1:0] s_axil_rresp,
-    input logic         irq,
-    input logic [ 71:0] mem_en
+    input logic         irq
 );
 
   logic s_fire;
@@ -85,9 +84,6 @@ module kmap_top_sva (
   a_rst_quiet :
   assert property (@(posedge clk) warm == 2'd3 && !rst_n |-> !s_axis_tready && !m_axis_tvalid && !s_axil_awready &&
                    !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !irq);
-  a_rst_mem_en :
-  assert property (@(posedge clk) warm == 2'd3 && !rst_n |-> mem_en == '0)
-  else $error("memory enables %018h in reset", mem_en);
 
   // input stream, driven by the testbench
   a_s_hold :

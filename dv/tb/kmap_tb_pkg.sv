@@ -6,6 +6,7 @@ package kmap_tb_pkg;
 
   // reference model
   import "DPI-C" function void km_reset();
+  import "DPI-C" function void km_init(input int stages);
   import "DPI-C" function int km_axil_write(input int addr, input int data);
   import "DPI-C" function int km_axil_read(input int addr, output int data);
   import "DPI-C" function void km_commit_flip();
@@ -19,7 +20,12 @@ package kmap_tb_pkg;
 
   localparam int RESP_OKAY = 0;
   localparam int RESP_SLVERR = 2;
-  localparam int LATENCY = 130;
+  // stages of the build under test, 8 unless the build is reduced
+`ifndef KMAP_STAGES
+  `define KMAP_STAGES 8
+`endif
+  localparam int STAGES = `KMAP_STAGES;
+  localparam int LATENCY = LAT_PRS + STAGES * LAT_STAGE + LAT_DEP + LAT_OUT;
 
   class kmap_log;
     static int n_err = 0;
@@ -560,7 +566,7 @@ package kmap_tb_pkg;
         addr.push_back(RGN_DEP + DEP_DSC_PORT + 4 * j);
         data.push_back(dsc[j]);
       end
-      for (int s = 0; s < N_STAGE; s++) begin
+      for (int s = 0; s < STAGES; s++) begin
         b = stage_base(s);
         for (int w = 0; w < 4; w++) begin
           addr.push_back(b + KX_XLANE + 4 * w);
@@ -1111,7 +1117,7 @@ package kmap_tb_pkg;
         for (int e = 0; e < N_PENT; e++)
           if (p.parser_staging(s, e) != shadow.parser_staging(s, e))
             cmd(TGT_PARSER, OP_WRITE, 0, 0, s, e, p.parser_staging(s, e), 5, r, st);
-      for (int s = 0; s < N_STAGE; s++)
+      for (int s = 0; s < STAGES; s++)
         for (int i = 0; i < N_INSTR; i++)
           if (p.instr[s][i] != shadow.instr[s][i])
             cmd(TGT_INSTR, OP_WRITE, 0, s, 0, i, {256'h0, p.instr[s][i]}, 16, r, st);

@@ -55,7 +55,7 @@ task automatic t_regs();
     addr.push_back(RGN_PRS + PRS_FMAP + 4 * c);
     data.push_back($urandom());
   end
-  for (int s = 0; s < N_STAGE; s++) begin
+  for (int s = 0; s < STAGES; s++) begin
     b = RGN_STAGE0 + RGN_STAGE_STRIDE * s;
     addr.push_back(b + SEQ_GW0_MASK);
     data.push_back($urandom());
@@ -94,7 +94,7 @@ task automatic t_regs();
       check(v == 0, $sformatf("active view %04h = %08h before any commit", addr[i] | VIEW_ACTIVE, v));
     end
   end
-  for (int s = 0; s < N_STAGE; s++) begin
+  for (int s = 0; s < STAGES; s++) begin
     drv.rd(RGN_STAGE0 + RGN_STAGE_STRIDE * s + VIEW_ACTIVE + SEQ_CTRL, v);
     check(v == 1, $sformatf("stage %0d SEQ_CTRL %08h after reset", s, v));
   end
@@ -162,6 +162,7 @@ task automatic t_zonal();
   string in_side;
   string exp_side;
   string exp_pcap;
+  string out_pcap;
   int h;
   int hs;
   int n;
@@ -208,8 +209,12 @@ task automatic t_zonal();
   end
   drain();
 
+  // The generator's expectations and the table coverage need the five stages of
+  // the zonal program, so a reduced build compares with the reference model only.
+  if (STAGES < ZN_STAGES) $display("zonal: %0d stages, generator expectations not compared", STAGES);
+
   // descriptors against the generator's own expectation
-  if ($value$plusargs("expect=%s", exp_side)) begin
+  if (STAGES >= ZN_STAGES && $value$plusargs("expect=%s", exp_side)) begin
     hs = kp_side_open(exp_side);
     check(hs >= 0, {"no expectation file ", exp_side});
     foreach (sb.outs[i]) begin
@@ -224,9 +229,10 @@ task automatic t_zonal();
   end
 
   // rebuilt frames, edited header and the payload from the parse end on
-  h = kp_open_write("build/test/zonal_out.pcap");
-  check(h >= 0, "cannot write build/test/zonal_out.pcap");
-  if ($value$plusargs("expect_pcap=%s", exp_pcap)) hs = kp_open_read(exp_pcap);
+  if (!$value$plusargs("out_pcap=%s", out_pcap)) out_pcap = "build/test/zonal_out.pcap";
+  h = kp_open_write(out_pcap);
+  check(h >= 0, {"cannot write ", out_pcap});
+  if (STAGES >= ZN_STAGES && $value$plusargs("expect_pcap=%s", exp_pcap)) hs = kp_open_read(exp_pcap);
   else hs = -1;
   foreach (sb.outs[i]) begin
     r = sb.outs[i];
@@ -255,7 +261,8 @@ task automatic t_zonal();
   if (h >= 0) kp_close(h);
   if (hs >= 0) kp_close(hs);
   $display("zonal: %0d dropped (%0d by ACL), %0d grew by a tag, %0d with a portmap", n_drop, n_acl, n_push, n_route);
-  check(n_acl > 0 && n_push > 0 && n_route > 0, "zonal traffic did not reach every table");
+  if (STAGES >= ZN_STAGES) check(n_acl > 0 && n_push > 0 && n_route > 0, "zonal traffic did not reach every table");
+  else check(n_route > 0, "zonal traffic did not reach the L2 table");
 endtask
 
 // arithmetic program: random slots covering every opcode, width and operand kind
@@ -331,7 +338,7 @@ function automatic kmap_prog alu_prog(int round);
   p.dsc[2] = 32'h80 | 7;
   p.dsc[3] = 32'h80 | 30;
   p.dsc[4] = 32'h80 | 9;
-  for (int s = 0; s < N_STAGE; s++) begin
+  for (int s = 0; s < STAGES; s++) begin
     p.seq_ctrl[s] = (s % 2) ? (1 << SEQC_XEN) : 0;
     p.gw_mode[s] = 1 << 2;
     p.hash_sel[s][0] = s % 4;
@@ -372,7 +379,7 @@ task automatic t_alu();
   for (int round = 0; round < 2; round++) begin
     p = alu_prog(round);
     drv.install_program(p);
-    for (int s = 1; s < N_STAGE; s += 2) begin
+    for (int s = 1; s < STAGES; s += 2) begin
       if (round == 0)
         for (int k = 0; k < 64; k++) begin
           drv.mem_write(s, 4, k, {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
@@ -560,6 +567,8 @@ task automatic t_commit();
   int epoch0;
   bit [191:0] word;
   int unsigned t_end;
+  int bypass_stage = (STAGES > 3) ? 3 : STAGES - 1;
+  int cmd_stage = (STAGES > 6) ? 6 : STAGES - 1;
   hw_reset();
 
   // commands are refused during the sweep
@@ -594,9 +603,9 @@ task automatic t_commit();
   check(sb.flip_index < 0 || sb.flip_gap == 2, $sformatf("flip without a role change left a gap of %0d cycles",
                                                          sb.flip_gap));
 
-  // full traffic, stage 3 goes to bypass
+  // full traffic, stage 3 (the last stage of a reduced build) goes to bypass
   p1 = p0.clone();
-  p1.seq_ctrl[3] = 1;
+  p1.seq_ctrl[bypass_stage] = 1;
   sb.flip_index = -1;
   drv.install_program(p1);
   check(sb.flip_index >= 0, "no header carried the new epoch");
@@ -624,7 +633,7 @@ task automatic t_commit();
   sink.low_to = axil_if.cycle + 704;
   wait_cycles(80);
   for (int w = 0; w < 6; w++) drv.wr(REG_STAGING + 4 * w, 32'h0101_0000 * w);
-  drv.wr(REG_CMD, TGT_MEM | (OP_WRITE << CMD_OP_LO) | (6 << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (9 << CMD_INDEX_LO),
+  drv.wr(REG_CMD, TGT_MEM | (OP_WRITE << CMD_OP_LO) | (cmd_stage << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (9 << CMD_INDEX_LO),
          RESP_OKAY);
   t_end = axil_if.cycle + 400;
   while (axil_if.cycle < t_end) begin
@@ -641,13 +650,13 @@ task automatic t_commit();
   sink.low_to = axil_if.cycle + 604;
   wait_cycles(80);
   for (int w = 0; w < 6; w++) drv.wr(REG_STAGING + 4 * w, 32'h0A0A_0000 + w);
-  drv.wr(REG_CMD, TGT_MEM | (OP_WRITE << CMD_OP_LO) | (6 << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (10 << CMD_INDEX_LO),
+  drv.wr(REG_CMD, TGT_MEM | (OP_WRITE << CMD_OP_LO) | (cmd_stage << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (10 << CMD_INDEX_LO),
          RESP_OKAY);
   drv.wr(REG_STAGING, 32'h0B0B_0000);
   drv.wr(REG_STAGING + 4, 32'h0B0B_0001);
   drv.wait_cmd(v);
   drv.wr(REG_STATUS, 32'h3F0, RESP_OKAY);
-  drv.mem_read(6, 7, 10, 0, word, v);
+  drv.mem_read(cmd_stage, 7, 10, 0, word, v);
   check(word[63:0] == 64'h0A0A_0001_0A0A_0000, $sformatf("entry written under a hold holds %016h", word[63:0]));
 
   // a commit written while an accepted command waits for the held output
@@ -655,7 +664,7 @@ task automatic t_commit();
   sink.low_to = axil_if.cycle + 604;
   wait_cycles(80);
   for (int w = 0; w < 6; w++) drv.wr(REG_STAGING + 4 * w, 32'h0C0C_0000 + w);
-  drv.wr(REG_CMD, TGT_MEM | (OP_WRITE << CMD_OP_LO) | (6 << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (11 << CMD_INDEX_LO),
+  drv.wr(REG_CMD, TGT_MEM | (OP_WRITE << CMD_OP_LO) | (cmd_stage << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (11 << CMD_INDEX_LO),
          RESP_OKAY);
   epoch0 = km_status_epoch();
   drv.commit_start();
@@ -666,7 +675,7 @@ task automatic t_commit();
   end while (v[ST_COMMIT_BUSY]);
   drv.commit_wait();
   drv.wr(REG_STATUS, 32'h3F0, RESP_OKAY);
-  drv.mem_read(6, 7, 11, 0, word, v);
+  drv.mem_read(cmd_stage, 7, 11, 0, word, v);
   check(word[63:0] == 64'h0C0C_0001_0C0C_0000, $sformatf("entry written before the commit holds %016h", word[63:0]));
   while (sb.n_in < 6000) @(negedge clk);
 endtask
@@ -849,6 +858,73 @@ task automatic t_errors();
   drv.sync_check();
 endtask
 
+// two uncorrectable lookups of stage 1 found in one cycle: the action data of
+// header A and the ways of header B, two slots behind it
+task automatic t_err_pair();
+  kmap_prog p;
+  bit [127:0] key_b;
+  int way;
+  int unit;
+  int index;
+  int ad_unit;
+  int log_unit;
+  int log_index;
+  int v;
+  int mv;
+  int resp;
+  bit [191:0] raw;
+  int st;
+  start();
+  p = zonal_prog();
+  drv.install_program(p);
+  zonal_install();
+  sb.keep_records = 1;
+  key_b = l2_key(p, ZN_L2_MAC[0], ZN_L2_VID[0]);
+  check(ZN_L2_VID[0] == 0 && ZN_L2_VID[1] == 0, "error flows must be untagged");
+  void'(drv.find(1, key_b, way, unit, index));
+  ad_unit = p.ad_unit(1, 0);
+
+  // the lower memory number marks the cycle in the log, so the way must be below the action data
+  check(unit < ad_unit, $sformatf("way unit %0d is not below action data unit %0d", unit, ad_unit));
+  log_unit = unit;
+  log_index = index;
+
+  // action data of flow 1 and the way word of flow 0
+  drv.mem_read(1, ad_unit, 1, 1, raw, st);
+  raw[5] ^= 1'b1;
+  raw[140] ^= 1'b1;
+  drv.mem_write_raw(1, ad_unit, 1, raw);
+  drv.mem_read(1, unit, index, 1, raw, st);
+  raw[9] ^= 1'b1;
+  raw[120] ^= 1'b1;
+  drv.mem_write_raw(1, unit, index, raw);
+  drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
+  drv.wr(REG_ERR_DBE, 0, RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
+
+  // back to back: A, a header that misses, B
+  send_tracked(flow_frame(ZN_L2_MAC[1], 1));
+  send_tracked(flow_frame(48'h0200_0000_0999, 2));
+  send_tracked(flow_frame(ZN_L2_MAC[0], 0));
+  drain();
+
+  drv.rd(REG_ERR_DBE, v, 1);
+  check(v == 2, $sformatf("ERR_DBE %0d after two uncorrectable lookups", v));
+  bus.read_bus(REG_ERR_LOG, v, resp);
+  void'(km_axil_read(REG_ERR_LOG, mv));
+  check(v[LOG_VALID] == mv[LOG_VALID] && v[LOG_OVERFLOW] == mv[LOG_OVERFLOW],
+        $sformatf("ERR_LOG %08h, model %08h", v, mv));
+  check(v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (log_unit << LOG_MEM_LO) | (log_index << LOG_ADDR_LO)),
+        $sformatf("ERR_LOG %08h, expected the way word of B with overflow", v));
+
+  drv.mem_write(1, ad_unit, 1, {159'h0, 4'h0, ZN_L2_QUEUE[1], ZN_L2_PORTMAP[1]});
+  drv.mem_write(1, unit, index, drv.tword[1][way][index]);
+  drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
+  drv.wr(REG_ERR_DBE, 0, RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
+  drv.sync_check();
+endtask
+
 function automatic kmap_prog throughput_prog();
   kmap_prog p = new();
   p.prs_start = ST_ETH | (12 << 8);
@@ -862,7 +938,7 @@ function automatic kmap_prog throughput_prog();
   p.dep_order[0] = 8'h80;
   p.dsc[0] = 32'h80 | 12;
   p.dsc[2] = 32'h80 | 3;
-  for (int s = 0; s < N_STAGE; s++) begin
+  for (int s = 0; s < STAGES; s++) begin
     p.seq_ctrl[s] = 1 << SEQC_XEN;
     p.gw_mode[s] = 1 << 2;
     p.hash_sel[s][0] = s % 4;
@@ -896,7 +972,7 @@ task automatic t_throughput();
   p = throughput_prog();
   drv.install_program(p);
   for (int k = 0; k < 64; k++) mac[k] = {16'h0a00, $urandom()};
-  for (int s = 0; s < N_STAGE; s++)
+  for (int s = 0; s < STAGES; s++)
     for (int k = 0; k < 64; k++) begin
       drv.mem_write(s, 4, k, {55'h0, 96'h0, 8'h0, 8'($urandom()), 16'($urandom())});
       add_entry(s, mac_key(p, s, mac[k]), 0, k);
@@ -915,7 +991,7 @@ task automatic t_throughput();
   // one exact entry every 16 cycles in a rotating stage
   while (sb.n_in < n_frame) begin
     t0 = axil_if.cycle;
-    drv.insert(n_entry % 8, mac_key(p, n_entry % 8, {16'h0c00, $urandom()}), 0, 100, ok, 1);
+    drv.insert(n_entry % STAGES, mac_key(p, n_entry % STAGES, {16'h0c00, $urandom()}), 0, 100, ok, 1);
     n_entry++;
     if (axil_if.cycle > t0 + 16) n_slow++;
     while (axil_if.cycle < t0 + 16) @(negedge clk);

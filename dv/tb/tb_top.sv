@@ -20,7 +20,9 @@ module tb_top;
   assign axil_if.rst_n = rst_n;
   assign obs_if.rst_n  = rst_n;
 
-  kmap_top u_dut (
+  kmap_top #(
+      .STAGES(STAGES)
+  ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .s_axis_tvalid (in_if.tvalid),
@@ -58,8 +60,12 @@ module tb_top;
   );
 
   // memory enable observation point
-  for (genvar s = 0; s < 8; s++) begin : g_obs
-    assign obs_if.mem_en[s] = u_dut.g_stage[s].u_stage.stg_mem_en;
+  for (genvar s = 0; s < N_STAGE; s++) begin : g_obs
+    if (s < STAGES) begin : g_built
+      assign obs_if.mem_en[s] = u_dut.g_stage[s].u_stage.stg_mem_en;
+    end else begin : g_absent
+      assign obs_if.mem_en[s] = '0;
+    end
   end
 
 `ifdef KMAP_ZONAL_TABLES
@@ -122,6 +128,7 @@ module tb_top;
   localparam int H_UDP = 5;
   localparam int ZN_AD_FLOW = 64;
   localparam bit [7:0] ACL_REASON = 8'h20;
+  localparam int ZN_STAGES = 5;
 
   // Container assignment of the zonal program. Every header byte is covered,
   // because the deparser writes zero into a byte that no container covers.
@@ -342,6 +349,7 @@ module tb_top;
       drv.mem_write(1, p.ad_unit(1, 0), i, {159'h0, 4'h0, ZN_L2_QUEUE[i], ZN_L2_PORTMAP[i]});
       add_entry(1, l2_key(p, ZN_L2_MAC[i], ZN_L2_VID[i]), 0, i);
     end
+    if (STAGES < ZN_STAGES) return;
     for (int i = 0; i < ZN_PUSH_N; i++) begin
       drv.mem_write(2, p.ad_unit(2, 0), i, {167'h0, 4'h0, ZN_PUSH_VID[i]});
       add_entry(2, vlan_key(p, ZN_PUSH_PORT[i], 0), 0, i);
@@ -534,6 +542,7 @@ module tb_top;
   `include "kmap_tests.svh"
 
   initial begin
+    km_init(STAGES);
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     src = new(in_if);
@@ -562,6 +571,7 @@ module tb_top;
       "commit": t_commit();
       "cuckoo": t_cuckoo();
       "errors": t_errors();
+      "err_pair": t_err_pair();
       "throughput": t_throughput();
       default: kmap_log::error($sformatf("unknown test %s", test_name));
     endcase

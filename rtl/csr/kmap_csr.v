@@ -1,4 +1,6 @@
-module kmap_csr (
+module kmap_csr #(
+    parameter integer STAGES = 8
+) (
     clk,
     rst_n,
     slot_hold,
@@ -92,7 +94,7 @@ module kmap_csr (
   localparam [RGN_W-1:0] RNUM_PRS = RGN_PRS[AXIL_AW-1:AXIL_AW-RGN_W];
   localparam [RGN_W-1:0] RNUM_DEP = RGN_DEP[AXIL_AW-1:AXIL_AW-RGN_W];
   localparam [RGN_W:0] RNUM_STAGE_LO = {1'b0, RGN_STAGE0[AXIL_AW-1:AXIL_AW-RGN_W]};
-  localparam [RGN_W:0] RNUM_STAGE_HI = RNUM_STAGE_LO + N_STAGE[RGN_W:0];
+  localparam [RGN_W:0] RNUM_STAGE_HI = RNUM_STAGE_LO + STAGES[RGN_W:0];
 
   // global register word offsets
   localparam [WORD_W-1:0] W_ID = REG_ID[11:2];
@@ -122,7 +124,7 @@ module kmap_csr (
   localparam [CM_W-1:0] CM_SETTLE = 3'd4;
   localparam [CM_W-1:0] CM_WAIT_COPY = 3'd5;
   localparam integer CM_CNT_W = 8;
-  localparam integer DRAIN_CYCLES = LAT_TOTAL + 8;
+  localparam integer DRAIN_CYCLES = LAT_PRS + STAGES * LAT_STAGE + LAT_DEP + LAT_OUT + 8;
   localparam [CM_CNT_W-1:0] DRAIN_LOAD = DRAIN_CYCLES[CM_CNT_W-1:0];
   localparam [CM_CNT_W-1:0] SETTLE_LOAD = 8'd2;
 
@@ -165,8 +167,8 @@ module kmap_csr (
   input wire prs_cfg_hit;
   input wire [AXIL_DW-1:0] dep_cfg_rdata;
   input wire dep_cfg_hit;
-  input wire [N_STAGE*AXIL_DW-1:0] stg_cfg_rdata;
-  input wire [N_STAGE-1:0] stg_cfg_hit;
+  input wire [STAGES*AXIL_DW-1:0] stg_cfg_rdata;
+  input wire [STAGES-1:0] stg_cfg_hit;
 
   output reg csr_tbl_req;
   output wire [CMD_TGT_W-1:0] csr_tbl_tgt;
@@ -180,18 +182,18 @@ module kmap_csr (
   input wire [STAGING_W-1:0] prs_tbl_rdata;
   input wire prs_tbl_sbe;
   input wire prs_tbl_dbe;
-  input wire [N_STAGE-1:0] stg_tbl_ack;
-  input wire [N_STAGE*STAGING_W-1:0] stg_tbl_rdata;
-  input wire [N_STAGE-1:0] stg_tbl_sbe;
-  input wire [N_STAGE-1:0] stg_tbl_dbe;
+  input wire [STAGES-1:0] stg_tbl_ack;
+  input wire [STAGES*STAGING_W-1:0] stg_tbl_rdata;
+  input wire [STAGES-1:0] stg_tbl_sbe;
+  input wire [STAGES-1:0] stg_tbl_dbe;
 
   output reg csr_flip_req;
   output reg csr_sweep_done;
-  input wire [N_STAGE-1:0] stg_copy_busy;
-  input wire [N_STAGE-1:0] stg_sweep_done;
-  input wire [N_STAGE*SBE_W-1:0] stg_err_sbe;
-  input wire [N_STAGE*ERR_DBE_W-1:0] stg_err_dbe;
-  input wire [N_STAGE*ERR_LOC_W-1:0] stg_err_loc;
+  input wire [STAGES-1:0] stg_copy_busy;
+  input wire [STAGES-1:0] stg_sweep_done;
+  input wire [STAGES*SBE_W-1:0] stg_err_sbe;
+  input wire [STAGES*ERR_DBE_W-1:0] stg_err_dbe;
+  input wire [STAGES*ERR_LOC_W-1:0] stg_err_loc;
 
   wire csr_acc_vld_c1;
   wire csr_acc_wr_c1;
@@ -234,6 +236,7 @@ module kmap_csr (
   wire [CMD_TGT_W-1:0] csr_new_tgt_c1;
   wire [CMD_OP_W-1:0] csr_new_op_c1;
   wire csr_new_view_c1;
+  wire [CMD_STAGE_W-1:0] csr_new_stage_c1;
   wire csr_new_tgt_ok_c1;
   wire csr_new_active_wr_c1;
   wire csr_cmd_accept_c1;
@@ -286,6 +289,10 @@ module kmap_csr (
   wire [IRQ_W-1:0] csr_irq_clr_c1;
 
   // command completion
+  reg [N_STAGE-1:0] csr_stg_ack;
+  reg [N_STAGE*STAGING_W-1:0] csr_stg_rdata;
+  reg [N_STAGE-1:0] csr_stg_sbe;
+  reg [N_STAGE-1:0] csr_stg_dbe;
   wire csr_tbl_ack_sel;
   wire [STAGING_W-1:0] csr_tbl_rdata_sel;
   wire csr_tbl_sbe_sel;
@@ -414,8 +421,9 @@ module kmap_csr (
   assign csr_new_tgt_c1 = csr_acc_wdata_c1[CMD_TGT_LO+:CMD_TGT_W];
   assign csr_new_op_c1 = csr_acc_wdata_c1[CMD_OP_LO+:CMD_OP_W];
   assign csr_new_view_c1 = csr_acc_wdata_c1[CMD_VIEW];
-  assign csr_new_tgt_ok_c1 = (csr_new_tgt_c1 == TGT_MEM) || (csr_new_tgt_c1 == TGT_INSTR) ||
-      (csr_new_tgt_c1 == TGT_PARSER);
+  assign csr_new_stage_c1 = csr_acc_wdata_c1[CMD_STAGE_LO+:CMD_STAGE_W];
+  assign csr_new_tgt_ok_c1 = (((csr_new_tgt_c1 == TGT_MEM) || (csr_new_tgt_c1 == TGT_INSTR)) &&
+      ({1'b0, csr_new_stage_c1} < STAGES[CMD_STAGE_W:0])) || (csr_new_tgt_c1 == TGT_PARSER);
   assign csr_new_active_wr_c1 = csr_new_view_c1 && (csr_new_tgt_c1 != TGT_MEM) &&
       ((csr_new_op_c1 == OP_WRITE) || (csr_new_op_c1 == OP_WRITE_RAW));
   assign csr_cmd_accept_c1 = csr_wr_cmd_c1 & ~csr_cmd_busy & ~csr_commit_busy & csr_sweep_done &
@@ -482,7 +490,7 @@ module kmap_csr (
   always @* begin
     csr_cfg_hit_c3   = prs_cfg_hit | dep_cfg_hit;
     csr_cfg_rdata_c3 = prs_cfg_rdata | dep_cfg_rdata;
-    for (stage = 0; stage < N_STAGE; stage = stage + 1) begin
+    for (stage = 0; stage < STAGES; stage = stage + 1) begin
       csr_cfg_hit_c3   = csr_cfg_hit_c3 | stg_cfg_hit[stage];
       csr_cfg_rdata_c3 = csr_cfg_rdata_c3 | stg_cfg_rdata[stage*AXIL_DW+:AXIL_DW];
     end
@@ -530,12 +538,24 @@ module kmap_csr (
   assign csr_tbl_unit = csr_cmd[CMD_UNIT_LO+:CMD_UNIT_W];
   assign csr_tbl_index = csr_cmd[CMD_INDEX_LO+:CMD_INDEX_W];
 
+  // stage answers, absent stages of a reduced build read as idle
+  always @* begin
+    csr_stg_ack = {N_STAGE{1'b0}};
+    csr_stg_rdata = {(N_STAGE * STAGING_W) {1'b0}};
+    csr_stg_sbe = {N_STAGE{1'b0}};
+    csr_stg_dbe = {N_STAGE{1'b0}};
+    csr_stg_ack[STAGES-1:0] = stg_tbl_ack;
+    csr_stg_rdata[STAGES*STAGING_W-1:0] = stg_tbl_rdata;
+    csr_stg_sbe[STAGES-1:0] = stg_tbl_sbe;
+    csr_stg_dbe[STAGES-1:0] = stg_tbl_dbe;
+  end
+
   // answer of the addressed target
-  assign csr_tbl_ack_sel = (csr_tbl_tgt == TGT_PARSER) ? prs_tbl_ack : stg_tbl_ack[csr_tbl_stage];
+  assign csr_tbl_ack_sel = (csr_tbl_tgt == TGT_PARSER) ? prs_tbl_ack : csr_stg_ack[csr_tbl_stage];
   assign csr_tbl_rdata_sel = (csr_tbl_tgt == TGT_PARSER) ?
-      prs_tbl_rdata : stg_tbl_rdata[csr_tbl_stage*STAGING_W+:STAGING_W];
-  assign csr_tbl_sbe_sel = (csr_tbl_tgt == TGT_PARSER) ? prs_tbl_sbe : stg_tbl_sbe[csr_tbl_stage];
-  assign csr_tbl_dbe_sel = (csr_tbl_tgt == TGT_PARSER) ? prs_tbl_dbe : stg_tbl_dbe[csr_tbl_stage];
+      prs_tbl_rdata : csr_stg_rdata[csr_tbl_stage*STAGING_W+:STAGING_W];
+  assign csr_tbl_sbe_sel = (csr_tbl_tgt == TGT_PARSER) ? prs_tbl_sbe : csr_stg_sbe[csr_tbl_stage];
+  assign csr_tbl_dbe_sel = (csr_tbl_tgt == TGT_PARSER) ? prs_tbl_dbe : csr_stg_dbe[csr_tbl_stage];
 
   assign csr_cmd_ack = csr_cmd_busy & csr_tbl_ack_sel;
   assign csr_cmd_is_read = (csr_tbl_op == OP_READ) || (csr_tbl_op == OP_READ_RAW);
@@ -597,7 +617,7 @@ module kmap_csr (
 
   // commit sequence
   assign csr_commit_busy = (csr_cm_state != CM_IDLE);
-  assign csr_commit_done = (csr_cm_state == CM_WAIT_COPY) && (stg_copy_busy == {N_STAGE{1'b0}});
+  assign csr_commit_done = (csr_cm_state == CM_WAIT_COPY) && (stg_copy_busy == {STAGES{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -662,7 +682,9 @@ module kmap_csr (
   end
 
   // error counters and log
-  kmap_csr_err u_err (
+  kmap_csr_err #(
+      .STAGES(STAGES)
+  ) u_err (
       .clk        (clk),
       .rst_n      (rst_n),
       .stg_err_sbe(stg_err_sbe),

@@ -1,4 +1,6 @@
-module kmap_csr_err (
+module kmap_csr_err #(
+    parameter integer STAGES = 8
+) (
     clk,
     rst_n,
     stg_err_sbe,
@@ -26,15 +28,15 @@ module kmap_csr_err (
   localparam integer SUM1_W = SBE_W + 1;
   localparam integer SUM2_W = SBE_W + 2;
   localparam integer SUM_W = SBE_W + 3;
-  localparam integer DBE_NUM_W = 5;
+  localparam integer DBE_NUM_W = 6;
   localparam integer ERR_ADDR_W = ERR_LOC_W - ERR_MEM_W;
   localparam integer LOG_W = LOG_MEM_LO + ERR_LOC_W;
 
   input wire clk;
   input wire rst_n;
-  input wire [N_STAGE*SBE_W-1:0] stg_err_sbe;
-  input wire [N_STAGE*ERR_DBE_W-1:0] stg_err_dbe;
-  input wire [N_STAGE*ERR_LOC_W-1:0] stg_err_loc;
+  input wire [STAGES*SBE_W-1:0] stg_err_sbe;
+  input wire [STAGES*ERR_DBE_W-1:0] stg_err_dbe;
+  input wire [STAGES*ERR_LOC_W-1:0] stg_err_loc;
   input wire csr_sbe_clr;
   input wire csr_dbe_clr;
   input wire csr_log_clr;
@@ -70,16 +72,19 @@ module kmap_csr_err (
   integer pair;
   integer stage;
 
-  // stage reports, registered at the boundary
+  // stage reports, registered at the boundary, absent stages of a reduced build report nothing
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_sbe_in <= {(N_STAGE * SBE_W) {1'b0}};
       csr_dbe_in <= {(N_STAGE * ERR_DBE_W) {1'b0}};
       csr_loc_in <= {(N_STAGE * ERR_LOC_W) {1'b0}};
     end else begin
-      csr_sbe_in <= stg_err_sbe;
-      csr_dbe_in <= stg_err_dbe;
-      csr_loc_in <= stg_err_loc;
+      csr_sbe_in <= {(N_STAGE * SBE_W) {1'b0}};
+      csr_dbe_in <= {(N_STAGE * ERR_DBE_W) {1'b0}};
+      csr_loc_in <= {(N_STAGE * ERR_LOC_W) {1'b0}};
+      csr_sbe_in[STAGES*SBE_W-1:0] <= stg_err_sbe;
+      csr_dbe_in[STAGES*ERR_DBE_W-1:0] <= stg_err_dbe;
+      csr_loc_in[STAGES*ERR_LOC_W-1:0] <= stg_err_loc;
     end
   end
 
@@ -113,7 +118,8 @@ module kmap_csr_err (
     end
   end
 
-  assign csr_dbe_multi = |(csr_dbe_any & (csr_dbe_any - 1'b1));
+  // every lookup after the logged one overflows, two in one stage included
+  assign csr_dbe_multi = |csr_dbe_num[DBE_NUM_W-1:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

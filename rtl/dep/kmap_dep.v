@@ -1,8 +1,6 @@
 module kmap_dep (
     clk,
     rst_n,
-    slot_phase,
-    slot_hold,
     prs_epoch,
     dep_vld_i,
     dep_phv_i,
@@ -25,7 +23,7 @@ module kmap_dep (
     m_axis_tkeep,
     m_axis_tlast,
     m_axis_tuser,
-    dep_hold,
+    dep_hold_next,
     dep_pkt_out,
     dep_pkt_drop
 );
@@ -53,8 +51,6 @@ module kmap_dep (
 
   input wire clk;
   input wire rst_n;
-  input wire slot_phase;
-  input wire slot_hold;
   input wire prs_epoch;
   input wire dep_vld_i;
   input wire [PHV_W-1:0] dep_phv_i;
@@ -77,9 +73,71 @@ module kmap_dep (
   output wire [AXIS_KEEP_W-1:0] m_axis_tkeep;
   output wire m_axis_tlast;
   output wire [DSC_W-1:0] m_axis_tuser;
-  output wire dep_hold;
+  output wire dep_hold_next;
   output wire dep_pkt_out;
   output wire dep_pkt_drop;
+
+  // slot copies, one for the deparser's own flops and one per sub-unit
+  wire slot_phase;
+  wire slot_hold;
+  wire plan_slot_phase;
+  wire plan_slot_hold;
+  wire dsc_slot_phase;
+  wire dsc_slot_hold;
+  wire xbar_slot_phase;
+  wire xbar_slot_hold;
+  wire csum_slot_phase;
+  wire csum_slot_hold;
+  wire obuf_slot_phase;
+  wire obuf_slot_hold;
+
+  kmap_slot u_slot (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(dep_hold_next),
+      .slot_hold     (slot_hold),
+      .slot_phase    (slot_phase)
+  );
+
+  kmap_slot u_slot_plan (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(dep_hold_next),
+      .slot_hold     (plan_slot_hold),
+      .slot_phase    (plan_slot_phase)
+  );
+
+  kmap_slot u_slot_dsc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(dep_hold_next),
+      .slot_hold     (dsc_slot_hold),
+      .slot_phase    (dsc_slot_phase)
+  );
+
+  kmap_slot u_slot_xbar (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(dep_hold_next),
+      .slot_hold     (xbar_slot_hold),
+      .slot_phase    (xbar_slot_phase)
+  );
+
+  kmap_slot u_slot_csum (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(dep_hold_next),
+      .slot_hold     (csum_slot_hold),
+      .slot_phase    (csum_slot_phase)
+  );
+
+  kmap_slot u_slot_obuf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(dep_hold_next),
+      .slot_hold     (obuf_slot_hold),
+      .slot_phase    (obuf_slot_phase)
+  );
 
   wire load_even = ~slot_hold & ~slot_phase;
   wire load_odd = ~slot_hold & slot_phase;
@@ -161,8 +219,8 @@ module kmap_dep (
 
   kmap_dep_plan u_plan (
       .clk            (clk),
-      .slot_phase     (slot_phase),
-      .slot_hold      (slot_hold),
+      .slot_phase     (plan_slot_phase),
+      .slot_hold      (plan_slot_hold),
       .dep_vld_i      (dep_vld_i),
       .dep_hv_i       (dep_hv_i),
       .dep_md_i       (dep_md_i),
@@ -196,8 +254,8 @@ module kmap_dep (
 
   kmap_dep_dsc u_dsc (
       .clk         (clk),
-      .slot_phase  (slot_phase),
-      .slot_hold   (slot_hold),
+      .slot_phase  (dsc_slot_phase),
+      .slot_hold   (dsc_slot_hold),
       .dep_vld_i   (dep_vld_i),
       .dep_phv_i   (dep_phv_i),
       .dep_md_i    (dep_md_i),
@@ -219,8 +277,8 @@ module kmap_dep (
 
   kmap_dep_xbar u_xbar (
       .clk            (clk),
-      .slot_phase     (slot_phase),
-      .slot_hold      (slot_hold),
+      .slot_phase     (xbar_slot_phase),
+      .slot_hold      (xbar_slot_hold),
       .dep_vld_c5     (dep_vld_q[5]),
       .dep_vld_c6     (dep_vld_q[6]),
       .dep_epoch_c5   (dep_epoch_c5),
@@ -240,8 +298,8 @@ module kmap_dep (
 
   kmap_dep_csum u_csum (
       .clk            (clk),
-      .slot_phase     (slot_phase),
-      .slot_hold      (slot_hold),
+      .slot_phase     (csum_slot_phase),
+      .slot_hold      (csum_slot_hold),
       .dep_vld_c6     (dep_vld_q[6]),
       .dep_vld_c7     (dep_vld_q[7]),
       .dep_vld_c8     (dep_vld_q[8]),
@@ -260,8 +318,8 @@ module kmap_dep (
   kmap_dep_obuf u_obuf (
       .clk          (clk),
       .rst_n        (rst_n),
-      .slot_phase   (slot_phase),
-      .slot_hold    (slot_hold),
+      .slot_phase   (obuf_slot_phase),
+      .slot_hold    (obuf_slot_hold),
       .dep_vld_c10  (dep_vld_q[10]),
       .dep_vld_c11  (dep_vld_q[11]),
       .dep_data_c11 (dep_data_c11),
@@ -273,7 +331,7 @@ module kmap_dep (
       .m_axis_tkeep (m_axis_tkeep),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tuser (m_axis_tuser),
-      .dep_hold     (dep_hold),
+      .dep_hold_next(dep_hold_next),
       .dep_pkt_out  (dep_pkt_out),
       .dep_pkt_drop (dep_pkt_drop)
   );

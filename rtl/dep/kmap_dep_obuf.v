@@ -14,7 +14,7 @@ module kmap_dep_obuf (
     m_axis_tkeep,
     m_axis_tlast,
     m_axis_tuser,
-    dep_hold,
+    dep_hold_next,
     dep_pkt_out,
     dep_pkt_drop
 );
@@ -47,7 +47,7 @@ module kmap_dep_obuf (
   output reg [AXIS_KEEP_W-1:0] m_axis_tkeep;
   output wire m_axis_tlast;
   output wire [DSC_W-1:0] m_axis_tuser;
-  output reg dep_hold;
+  output wire dep_hold_next;
   output wire dep_pkt_out;
   output wire dep_pkt_drop;
 
@@ -124,19 +124,19 @@ module kmap_dep_obuf (
   wire vld_c11_next = (~slot_hold & ~slot_phase) ? dep_vld_c10 : dep_vld_c11;
   wire phase_next = slot_hold ? slot_phase : ~slot_phase;
 
+  assign dep_hold_next = vld_c11_next & phase_next & (count_next == FULL);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_wr_ptr <= 1'b0;
       buf_rd_ptr <= 1'b0;
       buf_count  <= {CNT_W{1'b0}};
       buf_beat   <= {BEAT_W{1'b0}};
-      dep_hold   <= 1'b0;
     end else begin
       if (buf_wr) buf_wr_ptr <= ~buf_wr_ptr;
       if (buf_pop) buf_rd_ptr <= ~buf_rd_ptr;
       if (buf_xfer) buf_beat <= head_last ? {BEAT_W{1'b0}} : buf_beat + 1'b1;
       buf_count <= count_next;
-      dep_hold  <= vld_c11_next & phase_next & (count_next == FULL);
     end
   end
 

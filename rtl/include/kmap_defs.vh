@@ -168,4 +168,4 @@ localparam [7:0] LANE_ZERO = 8'hFF;
 localparam integer ERR_MEM_W = 4;
 localparam [3:0] ERR_MEM_IMEM = 4'd8;
 localparam integer ERR_LOC_W = 13;
-localparam integer ERR_DBE_W = 2;
+localparam integer ERR_DBE_W = 3;

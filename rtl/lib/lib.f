@@ -3,3 +3,4 @@ rtl/lib/kmap_icg.v
 rtl/lib/kmap_sram_sp.v
 rtl/lib/kmap_secded_enc.v
 rtl/lib/kmap_secded_dec.v
+rtl/lib/kmap_slot.v

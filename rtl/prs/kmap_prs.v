@@ -1,8 +1,7 @@
 module kmap_prs (
     clk,
     rst_n,
-    slot_phase,
-    slot_hold,
+    slot_hold_next,
     s_axis_tvalid,
     s_axis_tready,
     s_axis_tdata,
@@ -74,8 +73,7 @@ module kmap_prs (
 
   input wire clk;
   input wire rst_n;
-  input wire slot_phase;
-  input wire slot_hold;
+  input wire slot_hold_next;
 
   input wire s_axis_tvalid;
   output wire s_axis_tready;
@@ -125,6 +123,18 @@ module kmap_prs (
   output wire [PHV_W-1:0] prs_phv_o;
   output wire [N_HDR-1:0] prs_hv_o;
   output wire [MD_W-1:0] prs_md_o;
+
+  // own slot copy
+  wire slot_phase;
+  wire slot_hold;
+
+  kmap_slot u_slot (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(slot_hold_next),
+      .slot_hold     (slot_hold),
+      .slot_phase    (slot_phase)
+  );
 
   wire [START_W-1:0] cfg_start_b0;
   wire [START_W-1:0] cfg_start_b1;

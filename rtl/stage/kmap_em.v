@@ -52,6 +52,8 @@ module kmap_em (
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
+  // exact lookup and action data word, one flag each
+  localparam integer EM_GROUP_W = 2;
   localparam integer N_WAY = 4;
   localparam integer CRC_W = 32;
   localparam integer WAY_HI_LO = 16;
@@ -121,7 +123,7 @@ module kmap_em (
   output wire em_roles_diff;
   output wire [N_UNIT-1:0] em_mem_en;
   output reg [ERR_CNT_W-1:0] em_err_sbe;
-  output reg [ERR_DBE_W-1:0] em_err_dbe;
+  output reg [EM_GROUP_W-1:0] em_err_dbe;
   output reg [ERR_LOC_W-1:0] em_err_loc;
 
   // lowest unit holding a role
@@ -646,7 +648,7 @@ module kmap_em (
   reg [N_UNIT*MU_AW-1:0] em_unit_addr;
   reg [N_WAY:0] em_rep_sbe_q;
   reg [N_UNIT-1:0] em_rep_dbe_q;
-  reg [ERR_DBE_W-1:0] em_rep_group_q;
+  reg [EM_GROUP_W-1:0] em_rep_group_q;
   reg [N_UNIT*MU_AW-1:0] em_rep_addr_q;
   reg [ERR_CNT_W-1:0] em_sbe_count;
   reg [ERR_LOC_W-1:0] em_loc;
@@ -683,11 +685,11 @@ module kmap_em (
     if (!rst_n) begin
       em_rep_sbe_q   <= {(N_WAY + 1) {1'b0}};
       em_rep_dbe_q   <= {N_UNIT{1'b0}};
-      em_rep_group_q <= {ERR_DBE_W{1'b0}};
+      em_rep_group_q <= {EM_GROUP_W{1'b0}};
     end else if (slot_hold) begin
       em_rep_sbe_q   <= {(N_WAY + 1) {1'b0}};
       em_rep_dbe_q   <= {N_UNIT{1'b0}};
-      em_rep_group_q <= {ERR_DBE_W{1'b0}};
+      em_rep_group_q <= {EM_GROUP_W{1'b0}};
     end else begin
       em_rep_sbe_q   <= {em_word_counted & em_word_sbe, em_way_sbe_c4};
       em_rep_dbe_q   <= em_dbe_units;
@@ -718,7 +720,7 @@ module kmap_em (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       em_err_sbe <= {ERR_CNT_W{1'b0}};
-      em_err_dbe <= {ERR_DBE_W{1'b0}};
+      em_err_dbe <= {EM_GROUP_W{1'b0}};
       em_err_loc <= {ERR_LOC_W{1'b0}};
     end else begin
       em_err_sbe <= em_sbe_count;

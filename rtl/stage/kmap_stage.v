@@ -2,8 +2,7 @@ module kmap_stage (
     clk,
     rst_n,
     stg_id,
-    slot_phase,
-    slot_hold,
+    slot_hold_next,
     prs_epoch,
     stg_vld_i,
     stg_phv_i,
@@ -51,12 +50,12 @@ module kmap_stage (
   localparam integer INSTR_W = 5;
   localparam integer ERR_CNT_W = 4;
   localparam integer HV_W = 32;
+  localparam integer EM_GROUP_W = 2;
 
   input wire clk;
   input wire rst_n;
   input wire [2:0] stg_id;
-  input wire slot_phase;
-  input wire slot_hold;
+  input wire slot_hold_next;
   input wire prs_epoch;
   input wire stg_vld_i;
   input wire [PHV_W-1:0] stg_phv_i;
@@ -150,7 +149,7 @@ module kmap_stage (
   wire em_roles_diff;
   wire [N_UNIT-1:0] em_mem_en;
   wire [ERR_CNT_W-1:0] em_err_sbe;
-  wire [ERR_DBE_W-1:0] em_err_dbe;
+  wire [EM_GROUP_W-1:0] em_err_dbe;
   wire [ERR_LOC_W-1:0] em_err_loc;
   wire act_sweep_done;
   wire act_copy_busy;
@@ -168,12 +167,54 @@ module kmap_stage (
   wire [N_UNIT:0] stg_mem_en;
   // verilator lint_on UNUSEDSIGNAL
 
+  // slot copies, one per unit, the memory units use the stage copy
+  wire slot_phase;
+  wire slot_hold;
+  wire kx_slot_phase;
+  wire kx_slot_hold;
+  wire seq_slot_phase;
+  wire seq_slot_hold;
+  wire act_slot_phase;
+  wire act_slot_hold;
+
+  kmap_slot u_slot (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(slot_hold_next),
+      .slot_hold     (slot_hold),
+      .slot_phase    (slot_phase)
+  );
+
+  kmap_slot u_slot_kx (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(slot_hold_next),
+      .slot_hold     (kx_slot_hold),
+      .slot_phase    (kx_slot_phase)
+  );
+
+  kmap_slot u_slot_seq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(slot_hold_next),
+      .slot_hold     (seq_slot_hold),
+      .slot_phase    (seq_slot_phase)
+  );
+
+  kmap_slot u_slot_act (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(slot_hold_next),
+      .slot_hold     (act_slot_hold),
+      .slot_phase    (act_slot_phase)
+  );
+
   kmap_kx u_kx (
       .clk          (clk),
       .rst_n        (rst_n),
       .stg_id       (stg_id),
-      .slot_phase   (slot_phase),
-      .slot_hold    (slot_hold),
+      .slot_phase   (kx_slot_phase),
+      .slot_hold    (kx_slot_hold),
       .prs_epoch    (prs_epoch),
       .csr_cfg_wr   (csr_cfg_wr),
       .csr_cfg_rd   (csr_cfg_rd),
@@ -242,8 +283,8 @@ module kmap_stage (
       .clk             (clk),
       .rst_n           (rst_n),
       .stg_id          (stg_id),
-      .slot_phase      (slot_phase),
-      .slot_hold       (slot_hold),
+      .slot_phase      (seq_slot_phase),
+      .slot_hold       (seq_slot_hold),
       .prs_epoch       (prs_epoch),
       .csr_cfg_wr      (csr_cfg_wr),
       .csr_cfg_rd      (csr_cfg_rd),
@@ -286,8 +327,8 @@ module kmap_stage (
       .clk             (clk),
       .rst_n           (rst_n),
       .stg_id          (stg_id),
-      .slot_phase      (slot_phase),
-      .slot_hold       (slot_hold),
+      .slot_phase      (act_slot_phase),
+      .slot_hold       (act_slot_hold),
       .prs_epoch       (prs_epoch),
       .csr_cfg_wr      (csr_cfg_wr),
       .csr_cfg_rd      (csr_cfg_rd),
@@ -367,7 +408,8 @@ module kmap_stage (
 
   // a header's action data and instruction words count as one lookup
   assign stg_err_sbe = em_err_sbe + {{(ERR_CNT_W - 1) {1'b0}}, stg_act_sbe_q};
-  assign stg_err_dbe = {1'b0, em_err_dbe[0]} + {1'b0, em_err_dbe[1] | stg_act_dbe_q};
+  assign stg_err_dbe = {{(ERR_DBE_W - 1) {1'b0}}, em_err_dbe[0]} +
+      {{(ERR_DBE_W - 1) {1'b0}}, em_err_dbe[1] | stg_act_dbe_q};
   assign stg_err_loc = (|em_err_dbe) ? em_err_loc : stg_act_loc_q;
 
 endmodule

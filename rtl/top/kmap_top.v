@@ -1,4 +1,6 @@
-module kmap_top (
+module kmap_top #(
+    parameter integer STAGES = 8
+) (
     clk,
     rst_n,
     s_axis_tvalid,
@@ -93,8 +95,11 @@ module kmap_top (
 
   // clocking and slots
   wire rst_sync_n;
-  wire slot_phase;
   wire slot_hold;
+  // verilator lint_off UNUSEDSIGNAL
+  // the reference phase is read by the bound checkers only
+  wire slot_phase;
+  // verilator lint_on UNUSEDSIGNAL
 
   // configuration bus
   wire csr_cfg_wr;
@@ -106,8 +111,8 @@ module kmap_top (
   wire prs_cfg_hit;
   wire [AXIL_DW-1:0] dep_cfg_rdata;
   wire dep_cfg_hit;
-  wire [N_STAGE*AXIL_DW-1:0] stg_cfg_rdata;
-  wire [N_STAGE-1:0] stg_cfg_hit;
+  wire [STAGES*AXIL_DW-1:0] stg_cfg_rdata;
+  wire [STAGES-1:0] stg_cfg_hit;
 
   // table access bus
   wire csr_tbl_req;
@@ -122,10 +127,10 @@ module kmap_top (
   wire [STAGING_W-1:0] prs_tbl_rdata;
   wire prs_tbl_sbe;
   wire prs_tbl_dbe;
-  wire [N_STAGE-1:0] stg_tbl_ack;
-  wire [N_STAGE*STAGING_W-1:0] stg_tbl_rdata;
-  wire [N_STAGE-1:0] stg_tbl_sbe;
-  wire [N_STAGE-1:0] stg_tbl_dbe;
+  wire [STAGES-1:0] stg_tbl_ack;
+  wire [STAGES*STAGING_W-1:0] stg_tbl_rdata;
+  wire [STAGES-1:0] stg_tbl_sbe;
+  wire [STAGES-1:0] stg_tbl_dbe;
 
   // commit, sweep and status
   wire csr_flip_req;
@@ -133,16 +138,16 @@ module kmap_top (
   wire prs_flip_ack;
   wire prs_epoch;
   wire prs_pkt_in;
-  wire dep_hold;
+  wire dep_hold_next;
   wire dep_pkt_out;
   wire dep_pkt_drop;
-  wire [N_STAGE-1:0] stg_copy_busy;
-  wire [N_STAGE-1:0] stg_sweep_done;
-  wire [N_STAGE-1:0] stg_roles_diff_stage;
+  wire [STAGES-1:0] stg_copy_busy;
+  wire [STAGES-1:0] stg_sweep_done;
+  wire [STAGES-1:0] stg_roles_diff_stage;
   wire stg_roles_diff;
-  wire [N_STAGE*SBE_W-1:0] stg_err_sbe;
-  wire [N_STAGE*ERR_DBE_W-1:0] stg_err_dbe;
-  wire [N_STAGE*ERR_LOC_W-1:0] stg_err_loc;
+  wire [STAGES*SBE_W-1:0] stg_err_sbe;
+  wire [STAGES*ERR_DBE_W-1:0] stg_err_dbe;
+  wire [STAGES*ERR_LOC_W-1:0] stg_err_loc;
 
   // parser tables used by the deparser
   wire [FMAP_W-1:0] prs_fmap_b0;
@@ -150,11 +155,11 @@ module kmap_top (
   wire [HLENS_W-1:0] prs_hlen_b0;
   wire [HLENS_W-1:0] prs_hlen_b1;
 
-  // stage boundaries, 0 is the parser output and N_STAGE the deparser input
-  wire [N_STAGE:0] stg_vld_chain;
-  wire [(N_STAGE+1)*PHV_W-1:0] stg_phv_chain;
-  wire [(N_STAGE+1)*HV_W-1:0] stg_hv_chain;
-  wire [(N_STAGE+1)*MD_W-1:0] stg_md_chain;
+  // stage boundaries, 0 is the parser output and STAGES the deparser input
+  wire [STAGES:0] stg_vld_chain;
+  wire [(STAGES+1)*PHV_W-1:0] stg_phv_chain;
+  wire [(STAGES+1)*HV_W-1:0] stg_hv_chain;
+  wire [(STAGES+1)*MD_W-1:0] stg_md_chain;
 
   kmap_rst_sync u_rst_sync (
       .clk       (clk),
@@ -162,16 +167,18 @@ module kmap_top (
       .rst_sync_n(rst_sync_n)
   );
 
-  assign slot_hold = dep_hold;
-
+  // reference slot copy, used by the control unit
   kmap_slot u_slot (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .slot_hold (slot_hold),
-      .slot_phase(slot_phase)
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .slot_hold_next(dep_hold_next),
+      .slot_hold     (slot_hold),
+      .slot_phase    (slot_phase)
   );
 
-  kmap_csr u_csr (
+  kmap_csr #(
+      .STAGES(STAGES)
+  ) u_csr (
       .clk           (clk),
       .rst_n         (rst_sync_n),
       .slot_hold     (slot_hold),
@@ -241,8 +248,7 @@ module kmap_top (
   kmap_prs u_prs (
       .clk           (clk),
       .rst_n         (rst_sync_n),
-      .slot_phase    (slot_phase),
-      .slot_hold     (slot_hold),
+      .slot_hold_next(dep_hold_next),
       .s_axis_tvalid (s_axis_tvalid),
       .s_axis_tready (s_axis_tready),
       .s_axis_tdata  (s_axis_tdata),
@@ -286,15 +292,14 @@ module kmap_top (
 
   genvar s;
   generate
-    for (s = 0; s < N_STAGE; s = s + 1) begin : g_stage
+    for (s = 0; s < STAGES; s = s + 1) begin : g_stage
       localparam [2:0] STAGE_ID = s;
 
       kmap_stage u_stage (
           .clk           (clk),
           .rst_n         (rst_sync_n),
           .stg_id        (STAGE_ID),
-          .slot_phase    (slot_phase),
-          .slot_hold     (slot_hold),
+          .slot_hold_next(dep_hold_next),
           .prs_epoch     (prs_epoch),
           .stg_vld_i     (stg_vld_chain[s]),
           .stg_phv_i     (stg_phv_chain[s*PHV_W+:PHV_W]),
@@ -336,13 +341,11 @@ module kmap_top (
   kmap_dep u_dep (
       .clk          (clk),
       .rst_n        (rst_sync_n),
-      .slot_phase   (slot_phase),
-      .slot_hold    (slot_hold),
       .prs_epoch    (prs_epoch),
-      .dep_vld_i    (stg_vld_chain[N_STAGE]),
-      .dep_phv_i    (stg_phv_chain[N_STAGE*PHV_W+:PHV_W]),
-      .dep_hv_i     (stg_hv_chain[N_STAGE*HV_W+:HV_W]),
-      .dep_md_i     (stg_md_chain[N_STAGE*MD_W+:MD_W]),
+      .dep_vld_i    (stg_vld_chain[STAGES]),
+      .dep_phv_i    (stg_phv_chain[STAGES*PHV_W+:PHV_W]),
+      .dep_hv_i     (stg_hv_chain[STAGES*HV_W+:HV_W]),
+      .dep_md_i     (stg_md_chain[STAGES*MD_W+:MD_W]),
       .prs_fmap_b0  (prs_fmap_b0),
       .prs_fmap_b1  (prs_fmap_b1),
       .prs_hlen_b0  (prs_hlen_b0),
@@ -360,7 +363,7 @@ module kmap_top (
       .m_axis_tkeep (m_axis_tkeep),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tuser (m_axis_tuser),
-      .dep_hold     (dep_hold),
+      .dep_hold_next(dep_hold_next),
       .dep_pkt_out  (dep_pkt_out),
       .dep_pkt_drop (dep_pkt_drop)
   );

@@ -1,2 +1,1 @@
-rtl/top/kmap_slot.v
 rtl/top/kmap_top.v

@@ -1,4 +1,6 @@
-module kmap_csr_sva (
+module kmap_csr_sva #(
+    parameter int STAGES = 8
+) (
     input logic          clk,
     input logic          rst_n,
     input logic          slot_hold,
@@ -15,14 +17,14 @@ module kmap_csr_sva (
     input logic [  11:0] csr_tbl_index,
     input logic [ 767:0] csr_tbl_wdata,
     input logic          prs_tbl_ack,
-    input logic [   7:0] stg_tbl_ack,
+    input logic [STAGES-1:0] stg_tbl_ack,
     input logic          csr_cmd_busy,
     input logic          csr_commit_busy,
     input logic [   2:0] csr_cm_state,
     input logic          csr_flip_req,
     input logic          prs_flip_ack,
     input logic          csr_sweep_done,
-    input logic [   7:0] stg_copy_busy
+    input logic [STAGES-1:0] stg_copy_busy
 );
 
   `include "kmap_defs.vh"
@@ -85,7 +87,7 @@ module kmap_csr_sva (
   assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_ack |-> csr_tbl_tgt == TGT_PARSER);
   a_tbl_ack_stage :
   assert property (@(posedge clk) disable iff (!rst_n) stg_tbl_ack != '0 |->
-                   stg_tbl_ack == (8'd1 << csr_tbl_stage) &&
+                   stg_tbl_ack == (STAGES'(1) << csr_tbl_stage) &&
                    (csr_tbl_tgt == TGT_MEM || csr_tbl_tgt == TGT_INSTR));
   a_tbl_ack_bound : assert property (@(posedge clk) disable iff (!rst_n) tbl_open |-> tbl_age < ACK_LIMIT);
   a_tbl_busy_open : assert property (@(posedge clk) disable iff (!rst_n) tbl_open |-> csr_cmd_busy);
@@ -117,7 +119,8 @@ module kmap_csr_sva (
                    csr_cm_state == CM_SETTLE && $past(csr_cm_state) == CM_DRAIN);
   a_cm_copy_idle : assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |-> stg_copy_busy == '0);
   a_cm_copy_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |-> drain_age >= LAT_TOTAL[7:0]);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |->
+                   drain_age >= LAT_PRS + STAGES * LAT_STAGE + LAT_DEP + LAT_OUT);
   a_cm_copy_pulse : assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |=> !csr_cfg_copy);
 
   // sweep end is final

@@ -13,8 +13,7 @@ module kmap_dep_obuf_sva (
     input logic       buf_rd_ptr,
     input logic [1:0] buf_last0_q,
     input logic [1:0] buf_last1_q,
-    input logic       m_axis_tvalid,
-    input logic       dep_hold
+    input logic       m_axis_tvalid
 );
 
   localparam [1:0] N_ENTRY = 2'd2;
@@ -33,9 +32,9 @@ module kmap_dep_obuf_sva (
   // a header that arrives while the buffer is full finds the pipeline held, and only then
   a_hold_full :
   assert property (@(posedge clk) disable iff (!rst_n) slot_phase && dep_vld_c11 && buf_count == N_ENTRY |->
-                   dep_hold);
+                   slot_hold);
   a_hold_needed :
-  assert property (@(posedge clk) disable iff (!rst_n) dep_hold |->
+  assert property (@(posedge clk) disable iff (!rst_n) slot_hold |->
                    slot_phase && dep_vld_c11 && buf_count == N_ENTRY);
 
   // every header takes one to three beats

@@ -21,6 +21,15 @@ module kmap_stage_sva (
     input logic          em_ad_dbe_c9
 );
 
+  logic [1:0] warm = 2'd0;
+
+  // flops reset at the first edge, since rst_n is low from time zero without a falling edge
+  always @(posedge clk) if (warm != 2'd3) warm <= warm + 2'd1;
+
+  a_rst_mem_en :
+  assert property (@(posedge clk) warm == 2'd3 && !rst_n |-> stg_mem_en == '0)
+  else $error("memory enables %03h in reset", stg_mem_en);
+
   // memories and the stage boundary are frozen by the hold
   a_mem_hold : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> stg_mem_en == '0);
   a_vld_slot :

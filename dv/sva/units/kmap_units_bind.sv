@@ -1,4 +1,8 @@
-bind kmap_csr kmap_csr_sva u_csr_sva (.*);
+bind kmap_csr kmap_csr_sva #(
+    .STAGES(STAGES)
+) u_csr_sva (
+    .*
+);
 bind kmap_csr_rspq kmap_csr_rspq_sva #(
     .DEPTH(DEPTH),
     .PTR_W(PTR_W)
@@ -13,3 +17,4 @@ bind kmap_act_imem kmap_act_imem_sva u_imem_sva (.*);
 bind kmap_act_vliw kmap_act_vliw_sva u_vliw_sva (.*);
 bind kmap_dep kmap_dep_sva u_dep_sva (.*);
 bind kmap_dep_obuf kmap_dep_obuf_sva u_obuf_sva (.*);
+bind kmap_slot kmap_slot_sva u_slot_sva (.*);

@@ -34,6 +34,7 @@ module tb_prs;
   logic rst_n = 1'b0;
   logic slot_phase = 1'b0;
   logic slot_hold = 1'b0;
+  logic slot_hold_next = 1'b0;
   logic s_axis_tvalid = 1'b0;
   logic s_axis_tready;
   logic [AXIS_W-1:0] s_axis_tdata = '0;
@@ -77,8 +78,7 @@ module tb_prs;
   kmap_prs u_prs (
       .clk(clk),
       .rst_n(rst_n),
-      .slot_phase(slot_phase),
-      .slot_hold(slot_hold),
+      .slot_hold_next(slot_hold_next),
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata(s_axis_tdata),
@@ -647,6 +647,7 @@ module tb_prs;
       csr_sweep_done = 1'b0;
       slot_phase = 1'b0;
       slot_hold = 1'b0;
+      slot_hold_next = 1'b0;
       reset_state();
       was_reset = 1'b1;
       return;
@@ -676,7 +677,9 @@ module tb_prs;
       hold_burst = urange(0, 2);
       next_hold = 1'b1;
     end
-    slot_hold = next_hold;
+    // the parser registers its own copy of the hold, so the hold is driven one cycle ahead
+    slot_hold = slot_hold_next;
+    slot_hold_next = next_hold;
 
     // header input
     if (!s_axis_tvalid || beat_taken) begin
