@@ -2,8 +2,7 @@ module kmap_stage (
     clk,
     rst_n,
     stg_id,
-    slot_phase,
-    slot_hold,
+    slot_hold_next,
     prs_epoch,
     stg_vld_i,
     stg_phv_i,
@@ -57,12 +56,12 @@ module kmap_stage (
   localparam integer CONT_NUM_W = 7;
   localparam integer COLOR_W = 2;
   localparam integer UNIT_W = 3;
+  localparam integer EM_GROUP_W = 2;
 
   input wire clk;
   input wire rst_n;
   input wire [2:0] stg_id;
-  input wire slot_phase;
-  input wire slot_hold;
+  input wire slot_hold_next;
   input wire prs_epoch;
   input wire stg_vld_i;
   input wire [PHV_W-1:0] stg_phv_i;
@@ -227,7 +226,7 @@ module kmap_stage (
   wire em_roles_diff;
   wire [N_UNIT-1:0] em_mem_en;
   wire [ERR_CNT_W-1:0] em_err_sbe;
-  wire [ERR_DBE_W-1:0] em_err_dbe;
+  wire [EM_GROUP_W-1:0] em_err_dbe;
   wire [ERR_LOC_W-1:0] em_err_loc;
   wire act_sweep_done;
   wire act_copy_busy;
@@ -247,12 +246,84 @@ module kmap_stage (
   wire stg_tc_wr;
   // verilator lint_on UNUSEDSIGNAL
 
+  // slot copies, one per unit, the memory units use the stage copy
+  wire slot_phase;
+  wire slot_hold;
+  wire kx_slot_phase;
+  wire kx_slot_hold;
+  wire seq_slot_phase;
+  wire seq_slot_hold;
+  wire act_slot_phase;
+  wire act_slot_hold;
+  wire tc_slot_phase;
+  wire tc_slot_hold;
+  wire sfu_slot_phase;
+  wire sfu_slot_hold;
+  wire mtr_slot_phase;
+  wire mtr_slot_hold;
+
+  kmap_slot u_slot (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(slot_hold_next),
+      .slot_hold     (slot_hold),
+      .slot_phase    (slot_phase)
+  );
+
+  kmap_slot u_slot_kx (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(slot_hold_next),
+      .slot_hold     (kx_slot_hold),
+      .slot_phase    (kx_slot_phase)
+  );
+
+  kmap_slot u_slot_seq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(slot_hold_next),
+      .slot_hold     (seq_slot_hold),
+      .slot_phase    (seq_slot_phase)
+  );
+
+  kmap_slot u_slot_act (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(slot_hold_next),
+      .slot_hold     (act_slot_hold),
+      .slot_phase    (act_slot_phase)
+  );
+
+  kmap_slot u_slot_tc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(slot_hold_next),
+      .slot_hold     (tc_slot_hold),
+      .slot_phase    (tc_slot_phase)
+  );
+
+  kmap_slot u_slot_sfu (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(slot_hold_next),
+      .slot_hold     (sfu_slot_hold),
+      .slot_phase    (sfu_slot_phase)
+  );
+
+  kmap_slot u_slot_mtr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(slot_hold_next),
+      .slot_hold     (mtr_slot_hold),
+      .slot_phase    (mtr_slot_phase)
+  );
+
   kmap_kx u_kx (
       .clk          (clk),
       .rst_n        (rst_n),
       .stg_id       (stg_id),
-      .slot_phase   (slot_phase),
-      .slot_hold    (slot_hold),
+      .slot_phase   (kx_slot_phase),
+      .slot_hold    (kx_slot_hold),
       .prs_epoch    (prs_epoch),
       .csr_cfg_wr   (csr_cfg_wr),
       .csr_cfg_rd   (csr_cfg_rd),
@@ -334,8 +405,8 @@ module kmap_stage (
       .clk             (clk),
       .rst_n           (rst_n),
       .stg_id          (stg_id),
-      .slot_phase      (slot_phase),
-      .slot_hold       (slot_hold),
+      .slot_phase      (seq_slot_phase),
+      .slot_hold       (seq_slot_hold),
       .prs_epoch       (prs_epoch),
       .csr_cfg_wr      (csr_cfg_wr),
       .csr_cfg_rd      (csr_cfg_rd),
@@ -389,8 +460,8 @@ module kmap_stage (
       .clk             (clk),
       .rst_n           (rst_n),
       .stg_id          (stg_id),
-      .slot_phase      (slot_phase),
-      .slot_hold       (slot_hold),
+      .slot_phase      (act_slot_phase),
+      .slot_hold       (act_slot_hold),
       .prs_epoch       (prs_epoch),
       .csr_cfg_wr      (csr_cfg_wr),
       .csr_cfg_rd      (csr_cfg_rd),
@@ -453,8 +524,8 @@ module kmap_stage (
   kmap_tcam u_tc (
       .clk(clk),
       .rst_n(rst_n),
-      .slot_phase(slot_phase),
-      .slot_hold(slot_hold),
+      .slot_phase(tc_slot_phase),
+      .slot_hold(tc_slot_hold),
       .prs_epoch(prs_epoch),
       .stg_id(stg_id),
       .csr_cfg_wr(csr_cfg_wr),
@@ -493,8 +564,8 @@ module kmap_stage (
       .clk(clk),
       .rst_n(rst_n),
       .stg_id(stg_id),
-      .slot_phase(slot_phase),
-      .slot_hold(slot_hold),
+      .slot_phase(mtr_slot_phase),
+      .slot_hold(mtr_slot_hold),
       .prs_epoch(prs_epoch),
       .csr_cfg_wr(csr_cfg_wr),
       .csr_cfg_rd(csr_cfg_rd),
@@ -610,8 +681,8 @@ module kmap_stage (
   kmap_sfu u_sfu (
       .clk(clk),
       .rst_n(rst_n),
-      .slot_phase(slot_phase),
-      .slot_hold(slot_hold),
+      .slot_phase(sfu_slot_phase),
+      .slot_hold(sfu_slot_hold),
       .prs_epoch(prs_epoch),
       .stg_id(stg_id),
       .csr_cfg_wr(csr_cfg_wr),
