@@ -183,7 +183,6 @@ module kmap_seq (
   wire seq_cfg_gw;
   reg seq_cfg_known;
   reg [31:0] seq_cfg_value;
-  integer cfg_client;
 
   // program access
   assign seq_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
@@ -222,12 +221,16 @@ module kmap_seq (
       seq_cfg_value[CTL_USED_W-1:0] = seq_cfg_bank[SQC_DEFCTL_LO+:CTL_USED_W];
       seq_shadow_next[SQC_DEFCTL_LO+:CTL_USED_W] = csr_cfg_wdata[CTL_USED_W-1:0];
     end else if (seq_cfg_word == WORD_IDX) begin
-      for (cfg_client = 0; cfg_client < N_RMW; cfg_client = cfg_client + 1) begin
-        seq_cfg_value[8*cfg_client+:CONT_NUM_W] =
-            seq_cfg_bank[SQC_IDX_LO+CONT_NUM_W*cfg_client+:CONT_NUM_W];
-        seq_shadow_next[SQC_IDX_LO+CONT_NUM_W*cfg_client+:CONT_NUM_W] =
-            csr_cfg_wdata[8*cfg_client+:CONT_NUM_W];
-      end
+      seq_cfg_value[IDXC_SFU0_LO+:CONT_NUM_W] = seq_cfg_bank[SQC_IDX_LO+:CONT_NUM_W];
+      seq_cfg_value[IDXC_SFU1_LO+:CONT_NUM_W] = seq_cfg_bank[SQC_IDX_LO+CONT_NUM_W+:CONT_NUM_W];
+      seq_cfg_value[IDXC_MTR_LO+:CONT_NUM_W] = seq_cfg_bank[SQC_IDX_LO+2*CONT_NUM_W+:CONT_NUM_W];
+      seq_cfg_value[IDXC_CNT_LO+:CONT_NUM_W] = seq_cfg_bank[SQC_IDX_LO+3*CONT_NUM_W+:CONT_NUM_W];
+      seq_shadow_next[SQC_IDX_LO+:SQC_IDX_W] = {
+        csr_cfg_wdata[IDXC_CNT_LO+:CONT_NUM_W],
+        csr_cfg_wdata[IDXC_MTR_LO+:CONT_NUM_W],
+        csr_cfg_wdata[IDXC_SFU1_LO+:CONT_NUM_W],
+        csr_cfg_wdata[IDXC_SFU0_LO+:CONT_NUM_W]
+      };
     end else if (seq_cfg_word[8:4] == WORD_DEF_INSTR[8:4]) begin
       seq_cfg_value = seq_cfg_bank[SQC_DEFINS_LO+32*seq_cfg_word[3:0]+:32];
       seq_shadow_next[SQC_DEFINS_LO+32*seq_cfg_word[3:0]+:32] = csr_cfg_wdata;
