@@ -22,12 +22,15 @@ UNITS = [
     ("stage", r"^rtl/stage/kmap_stage\.v$"),
     ("top", r"^rtl/top/"),
     ("secded", r"^rtl/lib/kmap_secded_(enc|dec)\.v$"),
+    ("rmw", r"^rtl/stage/kmap_rmw\.v$"),
+    ("sfu", r"^rtl/stage/kmap_sfu"),
 ]
 
 # test per file, first match on file and line text
 TESTS = [
     (r"^rtl/prs/", r"", "prs_unit"),
     (r"^rtl/lib/kmap_secded", r"", "secded"),
+    (r"^rtl/stage/kmap_(rmw|sfu)", r"", "rmw_unit"),
     (r"^rtl/csr/kmap_csr_err", r"", "errors"),
     (r"^rtl/csr/", r"commit|shadow|flip|epoch|sweep", "commit"),
     (r"^rtl/csr/", r"", "regs"),
@@ -206,6 +209,7 @@ def unit_quotas(weights, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, default=0, help="rows to append to an existing table")
+    parser.add_argument("--units", default="", help="draw only from these units, comma separated")
     args = parser.parse_args()
 
     files = subprocess.run(["git", "ls-files", "rtl/"], capture_output=True, text=True, check=True).stdout.split()
@@ -216,6 +220,9 @@ def main():
             for number, code in logic_lines(path):
                 kind = "control" if is_control(code) else "data"
                 pools.setdefault(unit, {"control": [], "data": []})[kind].append((path, number, code))
+
+    if args.units:
+        pools = {unit: pool for unit, pool in pools.items() if unit in args.units.split(",")}
 
     rows = []
     taken = set()
