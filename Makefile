@@ -11,7 +11,7 @@ MACROS := $(SRAM_V)/RM_IHPSG13_1P_512x64_c2_bm_bist.v $(SRAM_V)/RM_IHPSG13_1P_64
 
 TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang elab test synth model clean
+.PHONY: all lint lint-verilator lint-slang elab test synth model formal clean
 
 all: lint test elab
 
@@ -41,6 +41,7 @@ include dv/model/model.mk
 include dv/unit.mk
 include dv/tests.mk
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
 RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TESTS)))
 

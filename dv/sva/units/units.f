@@ -8,4 +8,6 @@ dv/sva/units/kmap_act_imem_sva.sv
 dv/sva/units/kmap_act_vliw_sva.sv
 dv/sva/units/kmap_dep_sva.sv
 dv/sva/units/kmap_dep_obuf_sva.sv
+dv/sva/units/kmap_rmw_sva.sv
+dv/sva/units/kmap_sfu_sva.sv
 dv/sva/units/kmap_units_bind.sv

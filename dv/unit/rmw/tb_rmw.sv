@@ -673,6 +673,7 @@ module tb_rmw;
         end
       end
       if (sfu_tbl_ack) cmd_acks++;
+      else expect_that(!sfu_tbl_sbe && !sfu_tbl_dbe && sfu_tbl_rdata == '0, "answer outside its cycle");
     end
   end
 

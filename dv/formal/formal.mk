@@ -1,0 +1,6 @@
+FORMAL_RUNS :=
+
+include $(wildcard dv/formal/*/*.mk)
+
+.PHONY: formal
+formal: $(addprefix formal-,$(FORMAL_RUNS))
