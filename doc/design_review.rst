@@ -33,7 +33,11 @@ does not exist yet.
      - high
      - Forwarding compares word addresses and carries the whole word, each
        operation replaces only its own cell.
-     - Not built yet: the stateful ALUs are a later unit.
+     - ``rmw_unit`` test (back-to-back headers on one cell and on the
+       neighbouring cells of one word, with 32-bit and paired cells, and
+       commands on the same and neighbouring cells), and the ``make formal``
+       proof on two words of two cells. The top-level test waits for the
+       unit to be placed in the stage.
    * - R3
      - Stateful, meter and counter memories were enabled by the action, whose
        instruction word arrives too late to address them in cycle 6.
@@ -56,7 +60,9 @@ does not exist yet.
        sealed the corruption of its neighbours with fresh check bits.
      - high
      - The whole word is taken as zero and its address is logged.
-     - Not built yet: register memories are a later unit.
+     - ``rmw_unit`` test: a planted double-bit error is met by a header,
+       then every cell of the word is read by commands and reads zero except
+       the one the header wrote.
    * - R6
      - A commit that moved a unit from register array to exact way let an old
        and a new packet read the same single-port unit in one cycle.

@@ -17,8 +17,10 @@ Features not built
        never hits, ``KX_TLANE`` is unmapped and ``TGT_TERN`` commands are
        refused.
    * - stateful ALUs (``kmap_sfu``)
-     - Not written yet. The register roles 7 and 8, the stateful fields of
-       ``ACT_CTL`` and ``TGT_REG`` commands have no effect or are refused.
+     - Written and tested alone (``rmw_unit``), not yet placed in
+       ``kmap_stage``. Until then the register roles 7 and 8, the stateful
+       fields of ``ACT_CTL`` and ``TGT_REG`` commands have no effect or are
+       refused.
    * - meters and counters (``kmap_mtr``)
      - Not written yet. Roles 9 and 10, the meter and counter fields of
        ``ACT_CTL`` and their commands have no effect or are refused.
@@ -26,7 +28,9 @@ Features not built
      - Not written yet. ``kmap_icg`` exists but no register bank is gated,
        so power does not yet scale with traffic.
    * - ordered control-plane operations and the 64-slot bubble
-     - They belong to the stateful, meter and counter units.
+     - Built in ``kmap_rmw`` and tested in ``rmw_unit``, where the test
+       answers the bubble request itself. The input does not take the
+       request yet.
 
 Targets
 -------
@@ -70,13 +74,14 @@ Verification
        level. The 30-row mutant table is drawn (``dv/mutants``). The rows of
        the parser and the SECDED coder, whose own tests pass, run in CI. The
        other rows run with ``make mutants`` outside CI, and only one of them
-       had been run (killed). No SymbiYosys proof is written, because both
-       required proofs concern units not built (the stateful forwarding loop
-       and the ternary entry write).
+       had been run (killed). The rows of the stateful units (m31 to m34)
+       run in CI against ``rmw_unit`` and are killed. ``make formal`` proves
+       the stateful forwarding loop, unbounded, in about six minutes, and is
+       not in CI. The ternary entry write proof is not written.
    * - corner cases of the requirements
-     - The register index hit by consecutive packets and the meter buckets
-       across a timestamp wrap are not tested, because their units are not
-       built. The cuckoo move, the bypass commit under traffic and the
+     - The register index hit by consecutive packets is tested in the
+       ``rmw_unit`` test only. The meter buckets across a timestamp wrap are
+       not tested, because the meter is not built. The cuckoo move, the bypass commit under traffic and the
        double-bit error in action data are tested.
    * - header in the first cycle after reset
      - The ``reset`` test checks that no header is taken while ``STATUS``

@@ -162,6 +162,7 @@ module kmap_sfu_alu (
   wire alu_pair_c9;
   wire [1:0] alu_bkind_c9;
   wire [WORD_W-1:0] alu_b_c9;
+  wire [WORD_W-1:0] alu_b_cont;
   reg [WORD_W-1:0] alu_b_sel;
   wire [WORD_W-1:0] alu_p0_lhs;
   wire [WORD_W-1:0] alu_p0_rhs;
@@ -181,9 +182,11 @@ module kmap_sfu_alu (
   assign alu_pair_c9  = alu_pctl_c9[SFUP_PAIR];
   assign alu_bkind_c9 = alu_pctl_c9[SFUP_BKIND_LO+:2];
 
+  assign alu_b_cont   = sfu_cont(seq_phv_c8, alu_pctl_c9[SFUP_BSEL_LO+:CONT_W]);
+
   always @* begin
     case (alu_bkind_c9)
-      SBK_CONT: alu_b_sel = sfu_cont(seq_phv_c8, alu_pctl_c9[SFUP_BSEL_LO+:CONT_W]);
+      SBK_CONT: alu_b_sel = alu_b_cont;
       SBK_AD: alu_b_sel = em_ad_c9[WORD_W*alu_pctl_c9[SFUP_ADW_LO+:2]+:WORD_W];
       SBK_CONST: alu_b_sel = alu_k_c9;
       default: alu_b_sel = seq_md_c8[MD_TS_LO+:WORD_W];

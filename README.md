@@ -52,7 +52,7 @@ unit are not built yet. The known issues are listed in
 
 The test command is `bash .ci/run`. It installs tshark and scapy when they
 are missing, then runs `make lint`, `make elab`, the mutant rows of the units
-that have their own tests (`make mutants MUTANTS="prs_unit secded"`) and
+that have their own tests (`make mutants MUTANTS="prs_unit secded rmw_unit"`) and
 `make -j test`.
 
 | target | what it does |
@@ -62,6 +62,7 @@ that have their own tests (`make mutants MUTANTS="prs_unit secded"`) and
 | `make elab` | Yosys reads the synthesis build and checks for latches, loops, undriven and multiply driven nets |
 | `make synth` | synthesis with the IHP SG13G2 cells and OpenSTA timing, unit by unit (`SYN_UNITS`), not in CI |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test |
+| `make formal` | SymbiYosys proofs at small sizes (the stateful forwarding loop), not in CI |
 
 ## Measured results
 
