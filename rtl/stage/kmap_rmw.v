@@ -182,13 +182,17 @@ module kmap_rmw #(
     end
   end
 
-  // the count stops at the limit, so a command asks for one bubble only
+  // the count stops at the limit, so a command asks for one bubble only. The
+  // request stays up through held cycles, so the input sees it in a cycle
+  // that is not held.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rmw_wait_q <= {WAIT_W{1'b0}};
       rmw_bubble_req <= 1'b0;
     end else begin
-      rmw_bubble_req <= rmw_wait_slot & (rmw_wait_q == WAIT_LIMIT - 1'b1);
+      if (!slot_hold) begin
+        rmw_bubble_req <= rmw_wait_slot & (rmw_wait_q == WAIT_LIMIT - 1'b1);
+      end
       if (rmw_cmd_mine) begin
         rmw_wait_q <= {WAIT_W{1'b0}};
       end else if (rmw_wait_slot && rmw_wait_q != WAIT_LIMIT) begin

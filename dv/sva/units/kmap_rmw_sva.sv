@@ -130,7 +130,7 @@ module kmap_rmw_sva #(
   a_bubble_once :
   assert property (@(posedge clk) disable iff (!rst_n) rmw_bubble_req |-> rmw_wait_q == 7'd64);
   a_bubble_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_bubble_req |=> !rmw_bubble_req);
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_bubble_req && !slot_hold |=> !rmw_bubble_req);
 
   // a bank that is not enabled keeps every register
   a_gated :
