@@ -11,7 +11,7 @@ MACROS := $(SRAM_V)/RM_IHPSG13_1P_512x64_c2_bm_bist.v $(SRAM_V)/RM_IHPSG13_1P_64
 
 TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang elab test synth model clean
+.PHONY: all lint lint-verilator lint-slang elab test synth model formal clean
 
 all: lint test elab
 
@@ -37,10 +37,12 @@ synth:
 
 include dv/unit/secded/secded.mk
 include dv/unit/pwr/pwr.mk
+include dv/unit/rmw/rmw.mk
 include dv/model/model.mk
 include dv/unit.mk
 include dv/tests.mk
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
 RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TESTS)))
 

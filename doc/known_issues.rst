@@ -59,13 +59,15 @@ Verification
        level. The 30-row mutant table is drawn (``dv/mutants``). The rows of
        the parser and the SECDED coder, whose own tests pass, run in CI. The
        other rows run with ``make mutants`` outside CI, and only one of them
-       had been run (killed). No SymbiYosys proof is written, because both
-       required proofs concern units not built (the stateful forwarding loop
-       and the ternary entry write).
+       had been run (killed). The rows of the stateful units (m33 to m36)
+       run in CI against ``rmw_unit`` and are killed. ``make formal`` proves
+       the stateful forwarding loop, unbounded, in about six minutes, and is
+       not in CI. The ternary entry write proof is not written.
    * - corner cases of the requirements
-     - The register index hit by consecutive packets and the meter buckets
-       across a timestamp wrap are not yet tested at the top level. The cuckoo move, the bypass commit under traffic and the
-       double-bit error in action data are tested.
+     - The register index hit by consecutive packets is tested in the
+       ``rmw_unit`` test only. The meter buckets across a timestamp wrap are
+       not yet tested at the top level. The cuckoo move, the bypass commit
+       under traffic and the double-bit error in action data are tested.
    * - header in the first cycle after reset
      - The ``reset`` test checks that no header is taken while ``STATUS``
        still reports the sweep and that one is taken after it, not the exact

@@ -10,5 +10,8 @@ dv/sva/units/kmap_pwr_sva.sv
 dv/sva/units/kmap_dep_sva.sv
 dv/sva/units/kmap_dep_obuf_sva.sv
 dv/sva/units/kmap_slot_sva.sv
+dv/sva/units/kmap_rmw_sva.sv
+dv/sva/units/kmap_sfu_sva.sv
 dv/sva/units/kmap_units_bind.sv
 dv/sva/units/kmap_pwr_bind.sv
+dv/sva/units/kmap_sfu_bind.sv
