@@ -1,8 +1,7 @@
-module kmap_act #(
-    parameter integer STAGE = 0
-) (
+module kmap_act (
     clk,
     rst_n,
+    stg_id,
     slot_phase,
     slot_hold,
     prs_epoch,
@@ -45,6 +44,15 @@ module kmap_act #(
     seq_def_ntbl_c8,
     em_ad_c9,
     em_ad_dbe_c9,
+    act_cancel_c9,
+    sfu_res_vld_c11,
+    sfu_res_cont_c11,
+    sfu_res_val_c11,
+    mtr_col_vld_c11,
+    mtr_col_cont_c11,
+    mtr_col_c11,
+    sfu_pkt_dbe_c11,
+    mtr_pkt_dbe_c11,
     act_vld_o,
     act_phv_o,
     act_hv_o,
@@ -65,15 +73,16 @@ module kmap_act #(
   localparam integer AD_W = MU_PAY_W;
   localparam integer INS_AW = IMEM_AW - 1;
 
-  // built action control bits: ntbl and ad_en
-  localparam integer ACTL_W = CTL_AD_EN + 1;
+  localparam integer ACTL_W = CTL_USED_W;
   localparam integer ACC_W = N_INSTR * ACTL_W;
+  localparam integer CONT_NUM_W = 7;
+  localparam integer COLOR_W = 2;
 
-  localparam [3:0] CFG_REGION = RGN_STAGE0[15:12] + STAGE[3:0];
   localparam [8:0] WORD_ACT_CTL = ACT_CTL[10:2];
 
   input wire clk;
   input wire rst_n;
+  input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
   input wire prs_epoch;
@@ -81,7 +90,7 @@ module kmap_act #(
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
   // verilator lint_off UNUSEDSIGNAL
-  // ACT_CTL keeps only its built fields
+  // control bits 31:21 are reserved
   input wire [31:0] csr_cfg_wdata;
   // verilator lint_on UNUSEDSIGNAL
   input wire csr_cfg_copy;
@@ -122,6 +131,15 @@ module kmap_act #(
   input wire [CTL_NTBL_W-1:0] seq_def_ntbl_c8;
   input wire [AD_W-1:0] em_ad_c9;
   input wire em_ad_dbe_c9;
+  output wire act_cancel_c9;
+  input wire [N_SFU-1:0] sfu_res_vld_c11;
+  input wire [N_SFU*CONT_NUM_W-1:0] sfu_res_cont_c11;
+  input wire [N_SFU*SFU_CELL_W-1:0] sfu_res_val_c11;
+  input wire mtr_col_vld_c11;
+  input wire [CONT_NUM_W-1:0] mtr_col_cont_c11;
+  input wire [COLOR_W-1:0] mtr_col_c11;
+  input wire sfu_pkt_dbe_c11;
+  input wire mtr_pkt_dbe_c11;
   output wire act_vld_o;
   output wire [PHV_W-1:0] act_phv_o;
   output wire [N_HDR-1:0] act_hv_o;
@@ -146,7 +164,7 @@ module kmap_act #(
   wire act_cfg_known;
   wire [INS_AW-1:0] act_cfg_entry;
 
-  assign act_cfg_match = csr_cfg_addr[13:10] == CFG_REGION;
+  assign act_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
   assign act_cfg_view = csr_cfg_addr[VIEW_BIT-2];
   assign act_cfg_known = csr_cfg_addr[8:INS_AW] == WORD_ACT_CTL[8:INS_AW];
   assign act_cfg_entry = csr_cfg_addr[INS_AW-1:0];
@@ -214,11 +232,10 @@ module kmap_act #(
       .sram_rdata(imem_rdata)
   );
 
-  kmap_act_imem #(
-      .STAGE(STAGE)
-  ) u_imem_port (
+  kmap_act_imem u_imem_port (
       .clk           (clk),
       .rst_n         (rst_n),
+      .stg_id        (stg_id),
       .slot_phase    (slot_phase),
       .slot_hold     (slot_hold),
       .prs_epoch     (prs_epoch),
@@ -270,6 +287,15 @@ module kmap_act #(
       .em_ad_dbe_c9    (em_ad_dbe_c9),
       .imem_word_c9    (imem_word_c9),
       .imem_dbe_c9     (imem_dbe_c9),
+      .act_cancel_c9   (act_cancel_c9),
+      .sfu_res_vld_c11 (sfu_res_vld_c11),
+      .sfu_res_cont_c11(sfu_res_cont_c11),
+      .sfu_res_val_c11 (sfu_res_val_c11),
+      .mtr_col_vld_c11 (mtr_col_vld_c11),
+      .mtr_col_cont_c11(mtr_col_cont_c11),
+      .mtr_col_c11     (mtr_col_c11),
+      .sfu_pkt_dbe_c11 (sfu_pkt_dbe_c11),
+      .mtr_pkt_dbe_c11 (mtr_pkt_dbe_c11),
       .act_vld_o       (act_vld_o),
       .act_phv_o       (act_phv_o),
       .act_hv_o        (act_hv_o),

@@ -6,7 +6,7 @@ module kmap_stage_sva (
     input logic          stg_vld_o,
     input logic [  31:0] stg_hv_o,
     input logic [ 132:0] stg_md_o,
-    input logic [   8:0] stg_mem_en,
+    input logic [  10:0] stg_mem_en,
     input logic          em_tbl_ack,
     input logic          act_tbl_ack,
     input logic          stg_tbl_ack,
@@ -20,6 +20,15 @@ module kmap_stage_sva (
     input logic          seq_hit_c8,
     input logic          em_ad_dbe_c9
 );
+
+  logic [1:0] warm = 2'd0;
+
+  // flops reset at the first edge, since rst_n is low from time zero without a falling edge
+  always @(posedge clk) if (warm != 2'd3) warm <= warm + 2'd1;
+
+  a_rst_mem_en :
+  assert property (@(posedge clk) warm == 2'd3 && !rst_n |-> stg_mem_en == '0)
+  else $error("memory enables %03h in reset", stg_mem_en);
 
   // memories and the stage boundary are frozen by the hold
   a_mem_hold : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> stg_mem_en == '0);
