@@ -1,4 +1,6 @@
 TESTS += smoke regs zonal alu random latency gap reset commit cuckoo errors throughput
+TESTS += tern_torn tern_modes tern_prio xkey128 sfu_same_cell sfu_neighbour sfu_dbe sfu_starve mtr_wrap mtr_b2b \
+	cnt_clear rmw_dbe sidefx_random reset_first
 
 TB_BUILD := build/tb
 TB_JOBS ?= $(shell nproc)
@@ -7,9 +9,11 @@ TB_RTL_F ?= rtl/kmap.f
 TB_SV := dv/pcap/kmap_pcap_pkg.sv dv/tb/kmap_tb_pkg.sv dv/tb/kmap_axis_if.sv dv/tb/kmap_axil_if.sv \
 	dv/tb/kmap_obs_if.sv dv/sva/kmap_top_sva.sv dv/sva/kmap_top_bind.sv dv/tb/tb_top.sv
 TB_C := $(abspath $(wildcard dv/model/km_*.c) $(wildcard dv/pcap/kp_*.c dv/pcap/kmap_pcap.c))
-TB_DEPS := $(TB_SV) dv/tb/kmap_tests.svh $(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v \
+TB_DEPS := $(TB_SV) dv/tb/kmap_tests.svh dv/tb/kmap_feature_tests.svh $(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v \
 	rtl/*/*.f dv/tests/cases/zonal_tables.svh dv/sva/units/*) $(TB_RTL_F)
 TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONAL_TABLES)
+# placement signals are observed once the stage has them
+TB_DEFINES += $(if $(shell grep -ls stg_ord_go rtl/*/kmap_stage.v),+define+KMAP_ORDERED_OBS)
 TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique -j $(TB_JOBS) --output-groups 0 \
 	--timescale 1ns/1ps --top-module tb_top --Mdir $(TB_BUILD) -o Vtb_top +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests/cases \
 	$(TB_DEFINES) -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/pcap"
@@ -20,6 +24,8 @@ TEST_ARGS_zonal := +pcap=$(CASES)/zonal_in.pcap +expect=$(CASES)/zonal_expected.
 	$(if $(wildcard $(CASES)/zonal_expected.pcap),+expect_pcap=$(CASES)/zonal_expected.pcap)
 TEST_ARGS_random := +verilator+rand+reset+2
 TEST_ARGS_reset := +verilator+rand+reset+2
+TEST_ARGS_reset_first := +verilator+rand+reset+2
+TEST_ARGS_sidefx_random := +verilator+rand+reset+2
 TEST_ARGS_throughput := +max_cycles=600000
 
 $(TB_BIN): $(TB_DEPS)

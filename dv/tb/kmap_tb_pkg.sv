@@ -143,6 +143,91 @@ package kmap_tb_pkg;
     return w;
   endfunction
 
+  // entry immediates: action data pointer, stateful, meter and counter indexes
+  function automatic bit [47:0] imm_of(int ad_ptr, int reg_index, int mtr_index, int cnt_index);
+    bit [47:0] m = '0;
+    m[EXT_AD_LO+:EXT_AD_W] = ad_ptr[10:0];
+    m[EXT_REG_LO+:EXT_REG_W] = reg_index[10:0];
+    m[EXT_MTR_LO+:EXT_MTR_W] = mtr_index[8:0];
+    m[EXT_CNT_LO+:EXT_CNT_W] = cnt_index[8:0];
+    return m;
+  endfunction
+
+  function automatic bit [182:0] entry_word_imm(bit [127:0] key, int kb, bit [47:0] imm, int instr);
+    bit [182:0] w = entry_word(key, kb, 0, instr);
+    w[MU_EXT_LO+:MU_EXT_W] = imm;
+    return w;
+  endfunction
+
+  // action control words
+  function automatic bit [31:0] ctl_of(int ntbl, bit ad_en = 0);
+    bit [31:0] c = '0;
+    c[CTL_NTBL_LO+:CTL_NTBL_W] = ntbl[3:0];
+    c[CTL_AD_EN] = ad_en;
+    return c;
+  endfunction
+
+  function automatic bit [31:0] ctl_sfu(int alu, int src, int prog);
+    bit [31:0] c = '0;
+    c[alu ? CTL_SFU1_EN : CTL_SFU0_EN] = 1'b1;
+    c[(alu ? CTL_SFU1_SRC_LO : CTL_SFU0_SRC_LO)+:2] = src[1:0];
+    c[(alu ? CTL_SFU1_PROG_LO : CTL_SFU0_PROG_LO)+:2] = prog[1:0];
+    return c;
+  endfunction
+
+  function automatic bit [31:0] ctl_mtr(int src);
+    bit [31:0] c = '0;
+    c[CTL_MTR_EN] = 1'b1;
+    c[CTL_MTR_SRC_LO+:2] = src[1:0];
+    return c;
+  endfunction
+
+  function automatic bit [31:0] ctl_cnt(int src);
+    bit [31:0] c = '0;
+    c[CTL_CNT_EN] = 1'b1;
+    c[CTL_CNT_SRC_LO+:2] = src[1:0];
+    return c;
+  endfunction
+
+  // stateful program registers
+  function automatic bit [31:0] sfu_pctl_of(bit pair, int bkind, int bsel, int adw, int p0op, bit p0lhs, bit p0rhs,
+                                            int p1op, bit p1lhs, bit p1rhs, int rsel, int rdst);
+    bit [31:0] c = '0;
+    c[SFUP_PAIR] = pair;
+    c[SFUP_BSEL_LO+:7] = bsel[6:0];
+    c[SFUP_BKIND_LO+:2] = bkind[1:0];
+    c[SFUP_ADW_LO+:2] = adw[1:0];
+    c[SFUP_P0OP_LO+:3] = p0op[2:0];
+    c[SFUP_P1OP_LO+:3] = p1op[2:0];
+    c[SFUP_P0LHS] = p0lhs;
+    c[SFUP_P0RHS] = p0rhs;
+    c[SFUP_P1LHS] = p1lhs;
+    c[SFUP_P1RHS] = p1rhs;
+    c[SFUP_RSEL_LO+:2] = rsel[1:0];
+    c[SFUP_RDST_LO+:7] = rdst[6:0];
+    return c;
+  endfunction
+
+  // expressions 0 to 3, each an update op and whether its operand is K
+  function automatic bit [31:0] sfu_pexp_of(int op0, bit k0, int op1, bit k1, int op2 = 0, bit k2 = 0, int op3 = 0,
+                                            bit k3 = 0);
+    return {3'b0, k3, op3[3:0], 3'b0, k2, op2[3:0], 3'b0, k1, op1[3:0], 3'b0, k0, op0[3:0]};
+  endfunction
+
+  // a ternary entry in the command data layout
+  function automatic bit [767:0] tern_data(bit [79:0] value, bit [79:0] mask, bit [79:0] hvalue, bit [79:0] hmask,
+                                           bit valid, int instr, bit [47:0] imm);
+    bit [767:0] d = '0;
+    d[TCS_VAL_LO+:80] = value;
+    d[TCS_MASK_LO+:80] = mask;
+    d[TCS_HVAL_LO+:80] = hvalue;
+    d[TCS_HMASK_LO+:80] = hmask;
+    d[TCS_VALID] = valid;
+    d[TCS_INSTR_LO+:5] = instr[4:0];
+    d[TCS_EXT_LO+:48] = imm;
+    return d;
+  endfunction
+
   class kmap_frame;
     byte unsigned data[$];
     int port = 0;
@@ -167,6 +252,7 @@ package kmap_tb_pkg;
 
   class kmap_hdr;
     int unsigned acc;
+    int unsigned pacc;
     int index;
     byte unsigned win[128];
     int win_len;
@@ -453,6 +539,17 @@ package kmap_tb_pkg;
     bit [31:0] em_ctrl[8];
     bit [31:0] act_ctl[8][32];
     bit [511:0] instr[8][32];
+    bit [7:0] tlane[8][10];
+    bit [31:0] seq_idx[8];
+    bit [31:0] tc_ctrl[8];
+    bit [31:0] sfu_pctl[8][2][4];
+    bit [31:0] sfu_pexp[8][2][4];
+    bit [31:0] sfu_pk[8][2][4];
+    bit [31:0] mtr_cir[8][8];
+    bit [31:0] mtr_pir[8][8];
+    bit [31:0] mtr_cbs[8][8];
+    bit [31:0] mtr_pbs[8][8];
+    bit [31:0] mtr_ctl[8];
 
     function new();
       prs_start = 0;
@@ -491,6 +588,22 @@ package kmap_tb_pkg;
           act_ctl[s][i] = 0;
           instr[s][i] = '0;
         end
+        for (int j = 0; j < 10; j++) tlane[s][j] = 0;
+        seq_idx[s] = 0;
+        tc_ctrl[s] = 0;
+        mtr_ctl[s] = 0;
+        for (int a = 0; a < 2; a++)
+          for (int q = 0; q < 4; q++) begin
+            sfu_pctl[s][a][q] = 0;
+            sfu_pexp[s][a][q] = 0;
+            sfu_pk[s][a][q] = 0;
+          end
+        for (int q = 0; q < 8; q++) begin
+          mtr_cir[s][q] = 0;
+          mtr_pir[s][q] = 0;
+          mtr_cbs[s][q] = 0;
+          mtr_pbs[s][q] = 0;
+        end
       end
     endfunction
 
@@ -524,6 +637,17 @@ package kmap_tb_pkg;
       p.em_ctrl = em_ctrl;
       p.act_ctl = act_ctl;
       p.instr = instr;
+      p.tlane = tlane;
+      p.seq_idx = seq_idx;
+      p.tc_ctrl = tc_ctrl;
+      p.sfu_pctl = sfu_pctl;
+      p.sfu_pexp = sfu_pexp;
+      p.sfu_pk = sfu_pk;
+      p.mtr_cir = mtr_cir;
+      p.mtr_pir = mtr_pir;
+      p.mtr_cbs = mtr_cbs;
+      p.mtr_pbs = mtr_pbs;
+      p.mtr_ctl = mtr_ctl;
       return p;
     endfunction
 
@@ -614,7 +738,60 @@ package kmap_tb_pkg;
           addr.push_back(b + ACT_CTL + 4 * i);
           data.push_back(act_ctl[s][i]);
         end
+
+        // ternary, stateful and meter registers
+        for (int w = 0; w < 3; w++) begin
+          addr.push_back(b + KX_TLANE + 4 * w);
+          data.push_back((w < 2) ? {tlane[s][4*w+3], tlane[s][4*w+2], tlane[s][4*w+1], tlane[s][4*w]} :
+                                   {16'h0, tlane[s][9], tlane[s][8]});
+        end
+        addr.push_back(b + SEQ_IDX);
+        data.push_back(seq_idx[s]);
+        addr.push_back(b + TC_CTRL);
+        data.push_back(tc_ctrl[s]);
+        for (int a = 0; a < 2; a++)
+          for (int q = 0; q < 4; q++) begin
+            addr.push_back(b + SFU_PCTL + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
+            data.push_back(sfu_pctl[s][a][q]);
+            addr.push_back(b + SFU_PEXP + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
+            data.push_back(sfu_pexp[s][a][q]);
+            addr.push_back(b + SFU_PK + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
+            data.push_back(sfu_pk[s][a][q]);
+          end
+        for (int q = 0; q < 8; q++) begin
+          addr.push_back(b + MTR_CIR + MTR_PROF_STRIDE * q);
+          data.push_back(mtr_cir[s][q]);
+          addr.push_back(b + MTR_PIR + MTR_PROF_STRIDE * q);
+          data.push_back(mtr_pir[s][q]);
+          addr.push_back(b + MTR_CBS + MTR_PROF_STRIDE * q);
+          data.push_back(mtr_cbs[s][q]);
+          addr.push_back(b + MTR_PBS + MTR_PROF_STRIDE * q);
+          data.push_back(mtr_pbs[s][q]);
+        end
+        addr.push_back(b + MTR_CTL);
+        data.push_back(mtr_ctl[s]);
       end
+    endfunction
+
+    function void meter_profile(int s, int q, int cir_m, int cir_x, int pir_m, int pir_x, int cbs, int pbs,
+                                bit bytes, bit aware);
+      mtr_cir[s][q] = (cir_m & 12'hFFF) | ((cir_x & 5'h1F) << MTRR_EXP_LO) | (bytes << MTRR_BYTES) |
+                      (aware << MTRR_AWARE);
+      mtr_pir[s][q] = (pir_m & 12'hFFF) | ((pir_x & 5'h1F) << MTRR_EXP_LO);
+      mtr_cbs[s][q] = cbs & 24'hFFFFFF;
+      mtr_pbs[s][q] = pbs & 24'hFFFFFF;
+    endfunction
+
+    function void sfu_program(int s, int a, int q, bit [31:0] pctl, bit [31:0] pexp, bit [31:0] k);
+      sfu_pctl[s][a][q] = pctl;
+      sfu_pexp[s][a][q] = pexp;
+      sfu_pk[s][a][q] = k;
+    endfunction
+
+    // lowest unit with a role, or -1
+    function int role_unit(int s, int role);
+      for (int u = 0; u < N_UNIT; u++) if (roles[s][4*u+:4] == role) return u;
+      return -1;
     endfunction
 
     function bit [767:0] parser_staging(int p, int e);
@@ -658,6 +835,42 @@ package kmap_tb_pkg;
     endfunction
   endclass
 
+  // an ordered command as issued on the port, placed by the hardware and applied to the model
+  class kmap_ord;
+    int tgt;
+    int op;
+    int view;
+    int stage;
+    int alu;
+    int index;
+    int mem_unit;
+    bit tern;
+    bit needs_place;
+    int unsigned pc_write;
+    int lower;
+    bit placed = 0;
+    int unsigned pc_place;
+    int bound;
+    bit done = 0;
+  endclass
+
+  // accesses whose cycle the specification leaves open: a memory command or a commit's copy
+  class kmap_float;
+    int stage;
+    int bit_no;
+    int unsigned lo;
+    int unsigned hi = 32'hFFFF_FFFF;
+    int count;
+    bit odd_only;
+    string what;
+  endclass
+
+  typedef struct {
+    int addr;
+    int data;
+    int want;
+  } held_write_t;
+
   class kmap_scoreboard;
     virtual kmap_axis_if iv;
     virtual kmap_axis_if ov;
@@ -676,9 +889,6 @@ package kmap_tb_pkg;
     // commit bookkeeping shared with the driver
     bit flip_pending = 0;
     int unsigned commit_cycle = 0;
-    bit commit_open = 0;
-    int unsigned commit_lo = 0;
-    int unsigned commit_hi = 0;
     int flip_index = -1;
     int unsigned flip_gap = 0;
     int unsigned pend_prev_acc = 0;
@@ -693,15 +903,36 @@ package kmap_tb_pkg;
     bit keep_records = 0;
     kmap_out outs[$];
 
-    // memory enables, in rings indexed by cycle
+    // Memory enables are kept in rings indexed by pipeline cycle, which counts
+    // only cycles that are not held, so that headers and commands keep their
+    // stage cycles under backpressure. A cycle is checked LAG cycles late,
+    // once every header that could enable a memory in it has left.
+    localparam int RING = 1024;
+    localparam int LAG = 240;
     bit memcheck = 1;
-    bit [8:0] exp_en[8][1024];
-    bit [8:0] obs_en[8][1024];
-    bit phase_known = 0;
-    int unsigned phase_ref = 0;
-    int unsigned check_from = 0;
+    bit checking = 0;
+    int unsigned pc = 0;
+    int unsigned checked = 0;
+    int unsigned last_c = 0;
+    int unsigned pc_at[RING];
+    bit [10:0] exp_hdr[8][RING];
+    bit [10:0] exp_cmd[8][RING];
+    bit [10:0] obs_en[8][RING];
+    bit obs_odd[RING];
+    kmap_float floats[$];
     int n_memchk = 0;
     int n_mem_err = 0;
+
+    // ordered commands and the model writes held behind one the model has not applied
+    kmap_ord ords[$];
+    held_write_t held[$];
+    int n_placed = 0;
+    int unsigned places[$];
+    int unsigned last_place = 0;
+    int last_bound = 0;
+
+    // even cycles in which the input refused a waiting header
+    int unsigned withheld[$];
 
     // input state: 0 idle, 1 second beat due, 2 discarding
     int in_state = 0;
@@ -724,11 +955,14 @@ package kmap_tb_pkg;
     endfunction
 
     function void clear_rings();
-      for (int s = 0; s < 8; s++)
-        for (int k = 0; k < 1024; k++) begin
-          exp_en[s][k] = '0;
+      for (int k = 0; k < RING; k++) begin
+        for (int s = 0; s < 8; s++) begin
+          exp_hdr[s][k] = '0;
+          exp_cmd[s][k] = '0;
           obs_en[s][k] = '0;
         end
+        obs_odd[k] = 0;
+      end
     endfunction
 
     // everything in flight is lost in a reset
@@ -741,12 +975,25 @@ package kmap_tb_pkg;
       o_bytes.delete();
       o_keep.delete();
       o_user.delete();
-      phase_known = 0;
       flip_pending = 0;
-      commit_open = 0;
       any_first = 0;
       pend_prev_acc_valid = 0;
+      checking = 0;
+      floats.delete();
+      ords.delete();
+      held.delete();
+      withheld.delete();
       clear_rings();
+    endfunction
+
+    // the driver has seen the sweep end, so from here on every enable is accounted for
+    function void sweep_seen();
+      checking = 1;
+      checked = pc;
+    endfunction
+
+    function int unsigned pc_of(int unsigned c);
+      return (c > last_c) ? pc : pc_at[c%RING];
     endfunction
 
     task run();
@@ -758,17 +1005,41 @@ package kmap_tb_pkg;
 
     function void step();
       int unsigned c = iv.cycle;
+      bit live = obs.rst_n_q && !skip_step;
+      bit moving = live && !obs.hold_q;
+      int k = pc % RING;
       if (!ov.ready_q) begin
         ever_low = 1;
         last_low = c;
       end
-      for (int s = 0; s < 8; s++) obs_en[s][c%1024] = obs.mem_en_q[s];
-      if (obs.rst_n_q && !skip_step) begin
+      pc_at[c%RING] = pc;
+      last_c = c;
+      if (moving) begin
+        for (int s = 0; s < 8; s++) obs_en[s][k] = obs.mem_en_q[s];
+        obs_odd[k] = obs.phase_q;
+      end
+      if (live) begin
         in_monitor(c);
+        if (checking && moving && !obs.phase_q && iv.valid_q && !iv.ready_q && in_state == 0) withheld.push_back(pc);
+        for (int s = 0; s < N_STAGE; s++) begin
+          if ((obs.ord_go_q[s] || obs.tc_wr_q[s]) && !moving)
+            kmap_log::error($sformatf("stage %0d places a command in held cycle %0d", s, c));
+          if (obs.ord_go_q[s]) ord_place(s, pc, 0);
+          if (obs.tc_wr_q[s]) ord_place(s, pc, 1);
+        end
         out_monitor(c);
+        ord_advance(next_index());
       end
       skip_step = 0;
-      if (c >= 200) mem_check(c - 200);
+      if (moving) pc++;
+      while (checking && checked + LAG <= pc) begin
+        mem_check(checked);
+        checked++;
+      end
+    endfunction
+
+    function int next_index();
+      return (pend.size() > 0) ? pend[0].index : n_in;
     endfunction
 
     function void in_monitor(int unsigned c);
@@ -779,6 +1050,7 @@ package kmap_tb_pkg;
           0: begin
             cur = new();
             cur.acc = c;
+            cur.pacc = pc;
             cur.index = n_in;
             foreach (cur.win[i]) cur.win[i] = 0;
             for (int i = 0; i < cnt; i++) cur.win[i] = iv.data_q[8*i+:8];
@@ -818,11 +1090,6 @@ package kmap_tb_pkg;
       if (n_in == 0) first_acc = cur.acc;
       last_acc = cur.acc;
       n_in++;
-      if (!phase_known || ((cur.acc - phase_ref) % 2) != 0) begin
-        phase_known = 1;
-        phase_ref = cur.acc;
-        check_from = cur.acc;
-      end
     endfunction
 
     function void out_monitor(int unsigned c);
@@ -857,6 +1124,7 @@ package kmap_tb_pkg;
       int cnt;
       bit [63:0] keep;
       int lat;
+      int unsigned at;
 
       n_out++;
       if (pend.size() == 0) begin
@@ -864,6 +1132,9 @@ package kmap_tb_pkg;
         return;
       end
       h = pend.pop_front();
+
+      // commands placed ahead of this header reach the model first
+      ord_advance(h.index);
 
       // the first new-epoch header out marks the flip for the model
       if (flip_pending && desc[DSC_EPOCH] != km_status_epoch()) begin
@@ -914,12 +1185,12 @@ package kmap_tb_pkg;
         if (lat != LATENCY) kmap_log::error($sformatf("header %0d latency %0d", h.index, lat));
       end else if (lat < LATENCY) kmap_log::error($sformatf("header %0d latency %0d under backpressure", h.index, lat));
 
-      // a header held for long has had its cycles checked already, and its ring slots now belong to later cycles
-      for (int s = 0; s < 8; s++) begin
-        if (h.acc + LAT_PRS + LAT_STAGE * s + 2 + 200 >= iv.cycle)
-          exp_en[s][(h.acc+LAT_PRS+LAT_STAGE*s+2)%1024] |= {1'b0, me[4*s][7:0]};
-        if (h.acc + LAT_PRS + LAT_STAGE * s + 6 + 200 >= iv.cycle)
-          exp_en[s][(h.acc+LAT_PRS+LAT_STAGE*s+6)%1024] |= me[4*s+1][8:0];
+      // enables of stage cycles 2, 6 and 11
+      for (int s = 0; s < N_STAGE; s++) begin
+        at = h.pacc + LAT_PRS + LAT_STAGE * s;
+        expect_en(s, at + 2, me[4*s][10:0] & ~(11'h1 << MEN_IMEM), 0);
+        expect_en(s, at + 6, me[4*s+1][8:0], 0);
+        expect_en(s, at + 11, me[4*s+2][7:0], 0);
       end
 
       if (keep_records) begin
@@ -935,27 +1206,254 @@ package kmap_tb_pkg;
       end
     endfunction
 
-    // even slot cycles only, since commands use the odd ones
+    function void expect_en(int s, int unsigned x, bit [10:0] bits, bit by_cmd);
+      if (!checking || bits == '0) return;
+      if (x < checked || x >= checked + RING) begin
+        kmap_log::error($sformatf("stage %0d enables %03h for cycle %0d arrive outside the checked range from %0d",
+                                  s, bits, x, checked));
+        return;
+      end
+      if (by_cmd) exp_cmd[s][x%RING] |= bits;
+      else exp_hdr[s][x%RING] |= bits;
+    endfunction
+
+    // an access that may fall in any matching cycle of a window
+    function void expect_float(int s, int bit_no, int count, bit odd_only, string what);
+      kmap_float f;
+      if (!checking) return;
+      f = new();
+      f.stage = s;
+      f.bit_no = bit_no;
+      f.lo = pc;
+      f.count = count;
+      f.odd_only = odd_only;
+      f.what = what;
+      floats.push_back(f);
+    endfunction
+
+    // the windows still open for this kind of access end now
+    function void close_floats(string what);
+      foreach (floats[i]) if (floats[i].hi == 32'hFFFF_FFFF && floats[i].what == what) floats[i].hi = pc;
+    endfunction
+
     function void mem_check(int unsigned x);
-      int k = x % 1024;
-      bit [8:0] e;
-      bit [8:0] o;
-      bit in_commit;
-      if (memcheck && phase_known && x >= check_from && ((x - phase_ref) % 2) == 0 &&
-          (!ever_low || last_low + 300 < x)) begin
-        in_commit = commit_open ? (x >= commit_lo) : (x >= commit_lo && x <= commit_hi);
+      int k = x % RING;
+      bit [10:0] e;
+      bit [10:0] o;
+      bit [10:0] extra;
+      bit found;
+      if (memcheck) begin
         n_memchk++;
-        for (int s = 0; s < 8; s++) begin
-          e = exp_en[s][k];
+        for (int s = 0; s < N_STAGE; s++) begin
+          e = exp_hdr[s][k] | exp_cmd[s][k];
           o = obs_en[s][k];
-          if (in_commit && o[8] && !e[8]) o[8] = 1'b0;
+          if ((exp_hdr[s][k] & exp_cmd[s][k]) != '0)
+            kmap_log::error($sformatf("stage %0d cycle %0d: a command shares enables %03h with a header", s, x,
+                                      exp_hdr[s][k] & exp_cmd[s][k]));
+          extra = o & ~e;
+          for (int b = 0; b < 11; b++)
+            if (extra[b]) begin
+              found = 0;
+              foreach (floats[i])
+                if (!found && floats[i].stage == s && floats[i].bit_no == b && floats[i].count > 0 &&
+                    floats[i].lo <= x && x <= floats[i].hi && (!floats[i].odd_only || obs_odd[k])) begin
+                  floats[i].count--;
+                  found = 1;
+                end
+              if (found) o[b] = 1'b0;
+            end
           if (o !== e) begin
             n_mem_err++;
-            kmap_log::error($sformatf("stage %0d cycle %0d memory enables %03h, model %03h", s, x, obs_en[s][k], e));
+            kmap_log::error($sformatf("stage %0d cycle %0d (%s) memory enables %03h, model %03h", s, x,
+                                      obs_odd[k] ? "odd" : "even", obs_en[s][k], e));
           end
         end
+        for (int i = floats.size() - 1; i >= 0; i--)
+          if (floats[i].count == 0) floats.delete(i);
+          else if (floats[i].hi < x) begin
+            kmap_log::error($sformatf("stage %0d: %0d enables of memory %0d missing for %s between cycles %0d and %0d",
+                                      floats[i].stage, floats[i].count, floats[i].bit_no, floats[i].what,
+                                      floats[i].lo, floats[i].hi));
+            floats.delete(i);
+          end
       end
-      for (int s = 0; s < 8; s++) exp_en[s][k] = '0;
+      for (int s = 0; s < 8; s++) begin
+        exp_hdr[s][k] = '0;
+        exp_cmd[s][k] = '0;
+        obs_en[s][k] = '0;
+      end
+    endfunction
+
+    // every enable up to now, once nothing is in flight
+    function void final_check();
+      while (checking && checked < pc) begin
+        mem_check(checked);
+        checked++;
+      end
+      foreach (floats[i])
+        kmap_log::error($sformatf("stage %0d: %0d enables of memory %0d never seen for %s after cycle %0d",
+                                  floats[i].stage, floats[i].count, floats[i].bit_no, floats[i].what, floats[i].lo));
+      floats.delete();
+      foreach (ords[i])
+        kmap_log::error($sformatf("command tgt %0d op %0d stage %0d index %0d written in cycle %0d never %s",
+                                  ords[i].tgt, ords[i].op, ords[i].stage, ords[i].index, ords[i].pc_write,
+                                  ords[i].placed ? "reached the model" : "placed"));
+      ords.delete();
+      if (held.size() > 0) kmap_log::error($sformatf("%0d model writes still held", held.size()));
+      held.delete();
+    endfunction
+
+    // model writes stay behind a queued ordered command, in port order
+    function int model_write(int addr, int data, int want);
+      held_write_t w;
+      int a = addr & 16'hFFFF;
+      bit staging = (a >= REG_STAGING && a < REG_STAGING + 4 * N_STAGING);
+      if (held.size() > 0 || (km_ordered_pending() != 0 && !staging)) begin
+        w.addr = addr;
+        w.data = data;
+        w.want = want;
+        held.push_back(w);
+        return -1;
+      end
+      return km_axil_write(addr, data);
+    endfunction
+
+    function void replay();
+      held_write_t w;
+      int r;
+      while (held.size() > 0 && km_ordered_pending() == 0) begin
+        w = held.pop_front();
+        r = km_axil_write(w.addr, w.data);
+        if (w.want >= 0 && r != w.want)
+          kmap_log::error($sformatf("model answers held write %04h <= %08h with %0d, expected %0d", w.addr, w.data, r,
+                                    w.want));
+      end
+    endfunction
+
+    function bit ord_busy();
+      return ords.size() > 0 || held.size() > 0 || km_ordered_pending() != 0;
+    endfunction
+
+    // a command accepted by the port, aw_cycle being its address handshake
+    function void ord_issue(int word, int unsigned aw_cycle, int mem_unit);
+      kmap_ord r = new();
+      r.tgt = word[CMD_TGT_LO+:CMD_TGT_W];
+      r.op = word[CMD_OP_LO+:CMD_OP_W];
+      r.view = word[CMD_VIEW];
+      r.stage = word[CMD_STAGE_LO+:3];
+      r.alu = word[CMD_UNIT_LO];
+      r.index = word[CMD_INDEX_LO+:CMD_INDEX_W];
+      r.mem_unit = mem_unit;
+      r.tern = (r.tgt == TGT_TERN);
+      r.needs_place = r.tern ? (r.op == OP_WRITE || r.op == OP_WRITE_RAW) : (mem_unit >= 0);
+      r.pc_write = pc_of(aw_cycle);
+      r.lower = n_in;
+      foreach (pend[j])
+        if (pend[j].acc >= aw_cycle) begin
+          r.lower = pend[j].index;
+          break;
+        end
+      if (in_state == 1 && cur.acc < aw_cycle && r.lower == n_in) r.lower = n_in + 1;
+      ords.push_back(r);
+    endfunction
+
+    // a command with no placement signal takes effect where the port saw it end
+    function void ord_resolve(kmap_ord r);
+      r.placed = 1;
+      r.pc_place = pc;
+      r.bound = n_in;
+    endfunction
+
+    function void ord_place(int s, int unsigned p, bit tern);
+      kmap_ord r;
+      int i = 0;
+      int unsigned at;
+      while (i < ords.size() && ords[i].placed) i++;
+      while (i < ords.size() && !ords[i].needs_place) begin
+        ord_resolve(ords[i]);
+        i++;
+      end
+      if (i == ords.size()) begin
+        kmap_log::error($sformatf("stage %0d %s in cycle %0d with no command waiting", s,
+                                  tern ? "stg_tc_wr" : "stg_ord_go", p));
+        return;
+      end
+      r = ords[i];
+      if (r.stage != s || r.tern != tern)
+        kmap_log::error($sformatf("stage %0d %s in cycle %0d, the waiting command is tgt %0d in stage %0d", s,
+                                  tern ? "stg_tc_wr" : "stg_ord_go", p, r.tgt, r.stage));
+      r.placed = 1;
+      r.pc_place = p;
+
+      // a ternary write lands at the end of the odd cycle, before the compare of the next slot
+      at = tern ? p + 1 : p;
+      r.bound = n_in;
+      foreach (pend[j])
+        if (pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) >= at) begin
+          r.bound = pend[j].index;
+          break;
+        end
+      if (p <= r.pc_write)
+        kmap_log::error($sformatf("command placed in cycle %0d, written in cycle %0d", p, r.pc_write));
+      if (r.bound < r.lower)
+        kmap_log::error($sformatf("command placed before header %0d, which was accepted before its CMD write",
+                                  r.bound));
+      if (obs_odd[p%RING] != tern)
+        kmap_log::error($sformatf("stage %0d %s in an %s cycle", s, tern ? "stg_tc_wr" : "stg_ord_go",
+                                  tern ? "even" : "odd"));
+      if (!tern && p + 6 - r.pc_write > 2 * 160)
+        kmap_log::error($sformatf("command written in cycle %0d completes %0d slots later", r.pc_write,
+                                  (p + 6 - r.pc_write) / 2));
+      n_placed++;
+      places.push_back(p);
+      last_place = p;
+      last_bound = r.bound;
+    endfunction
+
+    function void ord_done();
+      foreach (ords[i])
+        if (!ords[i].done) begin
+          ords[i].done = 1;
+          if (!ords[i].placed) begin
+            if (ords[i].needs_place)
+              kmap_log::error($sformatf("command tgt %0d stage %0d reported done before its placement", ords[i].tgt,
+                                        ords[i].stage));
+            ord_resolve(ords[i]);
+          end
+          return;
+        end
+    endfunction
+
+    function void ord_advance(int next);
+      kmap_ord r;
+      int tgt;
+      int stage;
+      int unit;
+      int op;
+      int rd;
+      int wr;
+      while (ords.size() > 0 && ords[0].placed && ords[0].bound <= next) begin
+        r = ords.pop_front();
+        if (km_ordered_peek(tgt, stage, unit, op) == 0) begin
+          kmap_log::error($sformatf("command tgt %0d stage %0d placed, the model holds none", r.tgt, r.stage));
+          replay();
+          continue;
+        end
+        if (tgt != r.tgt || stage != r.stage || op != r.op)
+          kmap_log::error($sformatf("model command tgt %0d stage %0d op %0d, placed tgt %0d stage %0d op %0d", tgt,
+                                    stage, op, r.tgt, r.stage, r.op));
+        if (!r.tern && unit != r.mem_unit)
+          kmap_log::error($sformatf("model command on unit %0d, the program serves it from unit %0d", unit,
+                                    r.mem_unit));
+        km_ordered_enables(stage, unit, rd, wr);
+        if (r.needs_place && !r.tern) begin
+          if (rd != 0 && unit >= 0) expect_en(stage, r.pc_place, 11'h1 << unit, 1);
+          if (wr != 0 && unit >= 0) expect_en(stage, r.pc_place + 5, 11'h1 << unit, 1);
+        end else if (rd != 0 || wr != 0)
+          kmap_log::error($sformatf("model enables unit %0d for command tgt %0d that was never placed", unit, r.tgt));
+        void'(km_ordered_apply());
+        replay();
+      end
     endfunction
   endclass
 
@@ -988,27 +1486,63 @@ package kmap_tb_pkg;
           for (int i = 0; i < 512; i++) tocc[s][w][i] = 0;
     endfunction
 
+    function bit pwr_addr(int addr);
+      int a = addr & 16'hFFFF;
+      return a >= RGN_STAGE0 && (a & 12'h7FF) >= PWR_BASE && (a & 12'h7FF) < PWR_BASE + 12'h40;
+    endfunction
+
     function bit volatile_addr(int addr);
       int a = addr & 16'hFFFF;
       if (a == REG_STATUS || a == REG_ERR_SBE || a == REG_ERR_DBE || a == REG_ERR_LOG) return 1;
       if (a == REG_IRQ_STATUS || a == REG_PKT_IN || a == REG_PKT_OUT || a == REG_PKT_DROP) return 1;
+      if (pwr_addr(a)) return 1;
       if (a >= RGN_PRS && a[11] && sb.flip_pending) return 1;
       return 0;
     endfunction
 
+    // unit serving an ordered command in the active program, -1 for none or a ternary entry
+    function int rmw_unit(int tgt, int stage, int alu);
+      int role;
+      case (tgt)
+        TGT_REG: role = ROLE_REG0 + (alu & 1);
+        TGT_METER: role = ROLE_METER;
+        TGT_COUNT: role = ROLE_COUNT;
+        default: return -1;
+      endcase
+      for (int u = 0; u < N_UNIT; u++) if (active.roles[stage][4*u+:4] == role) return u;
+      return -1;
+    endfunction
+
+    // an accepted command: memory accesses in a spare cycle, ordered ones tracked to their placement
+    function void note_cmd(int word, int unsigned aw_cycle);
+      int tgt = word[CMD_TGT_LO+:CMD_TGT_W];
+      int stage = word[CMD_STAGE_LO+:3];
+      sb.close_floats("memory command");
+      sb.close_floats("instruction command");
+      case (tgt)
+        TGT_MEM: sb.expect_float(stage, word[CMD_UNIT_LO+:3], 1, 1, "memory command");
+        TGT_INSTR: sb.expect_float(stage, MEN_IMEM, 1, 1, "instruction command");
+        TGT_TERN, TGT_REG, TGT_METER, TGT_COUNT: sb.ord_issue(word, aw_cycle, rmw_unit(tgt, stage, word[CMD_UNIT_LO]));
+        default: ;
+      endcase
+    endfunction
+
     task wr(input int addr, input int data, input int expect_resp = -1);
-      int exp = km_axil_write(addr, data);
+      int exp = sb.model_write(addr, data, expect_resp);
       int resp;
       bus.write_bus(addr, data, resp);
-      if (resp != exp)
+      if (exp >= 0 && resp != exp)
         kmap_log::error($sformatf("write %04h <= %08h response %0d, model %0d", addr, data, resp, exp));
       if (expect_resp >= 0 && resp != expect_resp)
         kmap_log::error($sformatf("write %04h <= %08h response %0d, expected %0d", addr, data, resp, expect_resp));
+      if ((addr & 16'hFFFF) == REG_CMD && resp == RESP_OKAY) note_cmd(data, bus.last_aw_cycle);
     endtask
 
     // a write whose response is checked later, so that writes can follow each other
     task wr_post(input int addr, input int data, input int expect_resp = -1);
-      bus.write_post(addr, data, km_axil_write(addr, data), expect_resp);
+      int exp = sb.model_write(addr, data, expect_resp);
+      bus.write_post(addr, data, exp, expect_resp);
+      if ((addr & 16'hFFFF) == REG_CMD && (exp >= 0 ? exp : expect_resp) == RESP_OKAY) note_cmd(data, bus.last_aw_cycle);
     endtask
 
     // a write that the model cannot judge, because it depends on timing
@@ -1019,10 +1553,18 @@ package kmap_tb_pkg;
         kmap_log::error($sformatf("write %04h <= %08h response %0d, expected %0d", addr, data, resp, expect_resp));
     endtask
 
+    // global and activity registers are compared once the model has every ordered command
+    task sync_model(int addr);
+      int a = addr & 16'hFFFF;
+      if (a < RGN_PRS || pwr_addr(a)) while (sb.ord_busy()) @(negedge vif.clk);
+    endtask
+
     task rd(input int addr, output int data, input bit full = 0);
       int exp_data;
-      int exp = km_axil_read(addr, exp_data);
+      int exp;
       int resp;
+      if (full || !volatile_addr(addr)) sync_model(addr);
+      exp = km_axil_read(addr, exp_data);
       bus.read_bus(addr, data, resp);
       if (exp == RESP_UNPREDICTED) begin
         if (resp != RESP_OKAY) kmap_log::error($sformatf("read %04h response %0d, expected OKAY", addr, resp));
@@ -1045,6 +1587,7 @@ package kmap_tb_pkg;
       int st;
       do status(st); while (!st[ST_SWEEP_DONE]);
       km_set_sweep_done(1);
+      sb.sweep_seen();
     endtask
 
     task wait_cmd(output int st);
@@ -1064,7 +1607,17 @@ package kmap_tb_pkg;
       wait_cmd(st);
       if (!st[ST_CMD_DONE] || st[ST_CMD_REFUSED])
         kmap_log::error($sformatf("command %08h ended with status %08h", word, st));
-      if (op == OP_READ || op == OP_READ_RAW)
+      if (tgt == TGT_MEM) sb.close_floats("memory command");
+      if (tgt == TGT_INSTR) sb.close_floats("instruction command");
+      if (tgt >= TGT_TERN && tgt != TGT_PARSER) begin
+        int model_st;
+        sb.ord_done();
+        while (sb.ord_busy()) @(negedge vif.clk);
+        void'(km_axil_read(REG_STATUS, model_st));
+        if (st[ST_CMD_SBE] != model_st[ST_CMD_SBE] || st[ST_CMD_DBE] != model_st[ST_CMD_DBE])
+          kmap_log::error($sformatf("command %08h ended with status %08h, model %08h", word, st, model_st));
+      end
+      if (op == OP_READ || op == OP_READ_RAW || (tgt == TGT_COUNT && view))
         for (int w = 0; w < n_words; w++) begin
           rd(REG_RDATA + 4 * w, v);
           rdata[32*w+:32] = v;
@@ -1132,12 +1685,12 @@ package kmap_tb_pkg;
       shadow = p.clone();
     endtask
 
+    // the copy reads and writes each of the 32 instruction words of every stage once
     task commit_start();
       wr(REG_COMMIT, 1, RESP_OKAY);
       sb.flip_pending = 1;
       sb.commit_cycle = bus.last_aw_cycle;
-      sb.commit_lo = bus.last_aw_cycle;
-      sb.commit_open = 1;
+      for (int s = 0; s < N_STAGE; s++) sb.expect_float(s, MEN_IMEM, 2 * N_INSTR, 0, "commit copy");
     endtask
 
     task commit_wait();
@@ -1148,8 +1701,7 @@ package kmap_tb_pkg;
         sb.flip_pending = 0;
       end
       km_commit_done();
-      sb.commit_open = 0;
-      sb.commit_hi = vif.cycle;
+      sb.close_floats("commit copy");
       active = shadow.clone();
     endtask
 
@@ -1251,6 +1803,116 @@ package kmap_tb_pkg;
         end
       return 0;
     endfunction
+
+    // ordered commands, each waited for and compared with the model
+    function int ord_words(int tgt, int op);
+      if (op == OP_READ_RAW || op == OP_WRITE_RAW) return (tgt == TGT_TERN) ? 12 : 6;
+      case (tgt)
+        TGT_TERN: return 12;
+        TGT_REG: return 1;
+        default: return 4;
+      endcase
+    endfunction
+
+    task ocmd(input int tgt, input int op, input int view, input int s, input int unit, input int index,
+              input bit [767:0] data, output bit [767:0] rdata, output int st);
+      cmd(tgt, op, view, s, unit, index, data, ord_words(tgt, op), rdata, st);
+    endtask
+
+    // an ordered command posted without waiting, placed and checked by the scoreboard
+    task ocmd_post(int tgt, int op, int view, int s, int unit, int index, bit [767:0] data, int first_word = 0);
+      if (op == OP_WRITE || op == OP_WRITE_RAW)
+        for (int w = first_word; w < ord_words(tgt, op); w++) wr_post(REG_STAGING + 4 * w, data[32*w+:32]);
+      wr_post(REG_CMD, tgt | (op << CMD_OP_LO) | (view << CMD_VIEW) | (s << CMD_STAGE_LO) | (unit << CMD_UNIT_LO) |
+              (index << CMD_INDEX_LO), RESP_OKAY);
+    endtask
+
+    // hardware STATUS without the model, for polling
+    task hw_status(output int st);
+      int resp;
+      bus.read_bus(REG_STATUS, st, resp);
+    endtask
+
+    task tern_write(int s, int e, bit [767:0] data);
+      bit [767:0] r;
+      int st;
+      ocmd(TGT_TERN, OP_WRITE, 0, s, 0, e, data, r, st);
+    endtask
+
+    task tern_read(input int s, input int e, output bit [767:0] data);
+      int st;
+      ocmd(TGT_TERN, OP_READ, 0, s, 0, e, '0, data, st);
+    endtask
+
+    task reg_write(int s, int alu, int cell_index, bit [31:0] v);
+      bit [767:0] r;
+      int st;
+      ocmd(TGT_REG, OP_WRITE, 0, s, alu, cell_index, {736'h0, v}, r, st);
+    endtask
+
+    task reg_read(input int s, input int alu, input int cell_index, output bit [31:0] v, output int st);
+      bit [767:0] r;
+      ocmd(TGT_REG, OP_READ, 0, s, alu, cell_index, '0, r, st);
+      v = r[31:0];
+    endtask
+
+    task reg_raw(input int s, input int alu, input int cell_index, input bit write, input bit [191:0] w_in,
+                 output bit [191:0] w_out);
+      bit [767:0] r;
+      int st;
+      ocmd(TGT_REG, write ? OP_WRITE_RAW : OP_READ_RAW, 0, s, alu, cell_index, {576'h0, w_in}, r, st);
+      w_out = r[191:0];
+    endtask
+
+    task meter_write(int s, int index, bit [127:0] v);
+      bit [767:0] r;
+      int st;
+      ocmd(TGT_METER, OP_WRITE, 0, s, 0, index, {640'h0, v}, r, st);
+    endtask
+
+    task meter_read(input int s, input int index, output bit [127:0] v, output int st);
+      bit [767:0] r;
+      ocmd(TGT_METER, OP_READ, 0, s, 0, index, '0, r, st);
+      v = r[127:0];
+    endtask
+
+    task count_write(int s, int index, bit [63:0] packets, bit [63:0] bytes);
+      bit [767:0] r;
+      int st;
+      ocmd(TGT_COUNT, OP_WRITE, 0, s, 0, index, {640'h0, bytes, packets}, r, st);
+    endtask
+
+    task count_read(input int s, input int index, input bit clear, output bit [63:0] packets,
+                    output bit [63:0] bytes, output int st);
+      bit [767:0] r;
+      ocmd(TGT_COUNT, OP_READ, clear, s, 0, index, '0, r, st);
+      packets = r[63:0];
+      bytes = r[127:64];
+    endtask
+
+    // raw access to a meter or counter word
+    task rmw_raw(input int tgt, input int s, input int index, input bit write, input bit [191:0] w_in,
+                 output bit [191:0] w_out);
+      bit [767:0] r;
+      int st;
+      ocmd(tgt, write ? OP_WRITE_RAW : OP_READ_RAW, 0, s, 0, index, {576'h0, w_in}, r, st);
+      w_out = r[191:0];
+    endtask
+
+    // activity counters: exact ones compared once the stage is quiet, gated ones read only
+    task pwr_check(int s);
+      int unsigned b = RGN_STAGE0 + RGN_STAGE_STRIDE * s;
+      int v;
+      int resp;
+      sync_model(b + PWR_SLOTS);
+      for (int off = PWR_SLOTS; off <= PWR_MEMEN; off += 4) begin
+        if (km_pwr_exact(s, off)) begin
+          rd(b + off, v, 1);
+          rd(b + VIEW_ACTIVE + off, v, 1);
+        end else bus.read_bus(b + off, v, resp);
+      end
+      for (int k = 0; k < N_PWR_BANK; k++) rd(b + PWR_GATED + 4 * k, v);
+    endtask
 
     // compare the volatile registers with the model once the block is quiet
     task sync_check();

@@ -540,6 +540,7 @@ task automatic t_reset();
                                                                      sb.last_acc));
     end while (!v[ST_SWEEP_DONE]);
     km_set_sweep_done(1);
+    sb.sweep_seen();
     wait_cycles(10);
     check(sb.n_in == first_acc + 1, "header not taken after the sweep");
     drain();
@@ -931,3 +932,4 @@ task automatic t_throughput();
   check(n_slow == 0, $sformatf("%0d of %0d entry writes took more than 16 cycles", n_slow, n_entry));
 endtask
 
+`include "kmap_feature_tests.svh"

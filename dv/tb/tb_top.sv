@@ -57,10 +57,25 @@ module tb_top;
       .irq           (axil_if.irq)
   );
 
-  // memory enable observation point
+  // memory enables and ordered command placement of every stage, slot timing from stage 0
   for (genvar s = 0; s < 8; s++) begin : g_obs
-    assign obs_if.mem_en[s] = u_dut.g_stage[s].u_stage.stg_mem_en;
+    if (s < N_STAGE) begin : g_used
+      assign obs_if.mem_en[s] = u_dut.g_stage[s].u_stage.stg_mem_en;
+`ifdef KMAP_ORDERED_OBS
+      assign obs_if.ord_go[s] = u_dut.g_stage[s].u_stage.stg_ord_go;
+      assign obs_if.tc_wr[s]  = u_dut.g_stage[s].u_stage.stg_tc_wr;
+`else
+      assign obs_if.ord_go[s] = 1'b0;
+      assign obs_if.tc_wr[s]  = 1'b0;
+`endif
+    end else begin : g_unused
+      assign obs_if.mem_en[s] = '0;
+      assign obs_if.ord_go[s] = 1'b0;
+      assign obs_if.tc_wr[s]  = 1'b0;
+    end
   end
+  assign obs_if.hold  = u_dut.g_stage[0].u_stage.slot_hold;
+  assign obs_if.phase = u_dut.g_stage[0].u_stage.slot_phase;
 
 `ifdef KMAP_ZONAL_TABLES
   `include "zonal_tables.svh"
@@ -507,6 +522,7 @@ module tb_top;
 
   task automatic drain();
     do @(negedge clk); while (src.q.size() != 0 || src.busy || sb.pend.size() != 0 || sb.in_state != 0);
+    for (int i = 0; i < 4000 && sb.ord_busy(); i++) @(negedge clk);
     wait_cycles(20);
   endtask
 
@@ -520,6 +536,7 @@ module tb_top;
 
   task automatic finish_test();
     drain();
+    sb.final_check();
     drv.sync_check();
     check(sb.n_in == sb.n_out + sb.n_lost, $sformatf("%0d headers accepted, %0d emitted, %0d lost in a reset",
                                                      sb.n_in, sb.n_out, sb.n_lost));
@@ -563,7 +580,11 @@ module tb_top;
       "cuckoo": t_cuckoo();
       "errors": t_errors();
       "throughput": t_throughput();
-      default: kmap_log::error($sformatf("unknown test %s", test_name));
+      default: begin
+        bit found;
+        feature_test(test_name, found);
+        if (!found) kmap_log::error($sformatf("unknown test %s", test_name));
+      end
     endcase
     finish_test();
   end
