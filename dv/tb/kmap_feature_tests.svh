@@ -625,7 +625,7 @@ task automatic t_mtr_wrap();
   // dense arrivals that saturate the buckets, gaps of 16.7 ms and more, and the 32-bit wrap
   ts_now = base;
   for (int i = 0; i < 600; i++) begin
-    f = ft_frame($urandom_range(1500, 60));
+    f = ft_frame($urandom_range(1500, FT_FRAME));
     case ($urandom_range(9))
       0: ts_now += 64'd16_777_216 + $urandom_range(1000);
       1: ts_now += $urandom_range(4_000_000, 100_000);
@@ -697,7 +697,7 @@ task automatic t_cnt_clear();
   check(packets == 64'hFFFF_FFFF_FFFF_FFF0 && bytes == 64'h0000_0001_FFFF_FF00, "counter write did not read back");
   fork
     for (int i = 0; i < 1200; i++) begin
-      kmap_frame f = ft_frame($urandom_range(9000, 64));
+      kmap_frame f = ft_frame($urandom_range(9000, FT_FRAME));
       ft_set(f, cont_b(0), ($urandom_range(3) == 0) ? 8 : 7);
       if (ft_cont(f, cont_b(0)) == 7) begin
         sent_packets++;
@@ -915,16 +915,27 @@ task automatic t_sidefx_random();
   ft_quiet_checks();
 endtask
 
+localparam int PARSER_READ = TGT_PARSER | (OP_READ << CMD_OP_LO);
+
+// a command write whose address handshake falls in cycle target, its response checked when it comes
+task automatic timed_cmd(input int unsigned target, input bit sweep_done, input int want);
+  int model;
+  while (axil_if.cycle + 1 < target) @(negedge clk);
+  km_set_sweep_done(sweep_done);
+  model = km_axil_write(REG_CMD, PARSER_READ);
+  bus.at_negedge();
+  bus.write_post(REG_CMD, PARSER_READ, model, want);
+  check(bus.last_aw_cycle == target, $sformatf("command write meant for cycle %0d taken in cycle %0d", target,
+                                               bus.last_aw_cycle));
+endtask
+
 // a header and a control access in the first cycle after each reset ends and after each sweep ends
 task automatic t_reset_first();
   int unsigned released;
   int unsigned first_ar;
-  int unsigned first_hdr;
-  int unsigned refused_last;
-  int unsigned accepted_first;
+  int unsigned sweep_len = 0;
   int resp;
   int v;
-  int model;
   kmap_frame f;
   start();
   drv.install_program(ft_prog());
@@ -942,47 +953,54 @@ task automatic t_reset_first();
     drv.reset_state();
     wait_cycles(3);
 
-    // a read waits on the port and a header on the input while the reset ends
+    // a read waits on the port and two headers on the input while the reset ends
     axil_if.arvalid = 1'b1;
     axil_if.araddr = REG_ID;
     f = ft_frame();
     send(f);
+    send(ft_frame());
     @(negedge clk);
     rst_n = 1'b1;
     released = axil_if.cycle;
     do @(negedge clk); while (!axil_if.ar_fire_q);
     first_ar = axil_if.cycle;
     axil_if.arvalid = 1'b0;
-    check(first_ar == released + 3, $sformatf("read accepted %0d cycles after the release, the first cycle after reset is %0d",
-                                               first_ar - released, 3));
+    check(first_ar == released + 3, $sformatf("read taken %0d cycles after the release, the first cycle after reset is 3",
+                                              first_ar - released));
     do @(negedge clk); while (!axil_if.r_fire_q);
-    check(axil_if.rdata_q == KMAP_ID && axil_if.rresp_q == RESP_OKAY, $sformatf("first read returned %08h", axil_if.rdata_q));
+    check(axil_if.rdata_q == KMAP_ID && axil_if.rresp_q == RESP_OKAY,
+          $sformatf("first read after reset returned %08h", axil_if.rdata_q));
     bus.at_negedge();
 
-    // commands are refused until the sweep ends, which is also when the waiting header is taken
-    refused_last = 0;
-    accepted_first = 0;
-    while (accepted_first == 0) begin
-      bus.write_bus(REG_CMD, TGT_PARSER | (OP_READ << CMD_OP_LO), resp);
-      if (resp == RESP_OKAY) accepted_first = bus.last_aw_cycle;
-      else refused_last = bus.last_aw_cycle;
-      if (resp == RESP_OKAY) begin
-        km_set_sweep_done(1);
-        sb.sweep_seen();
-      end
-      model = km_axil_write(REG_CMD, TGT_PARSER | (OP_READ << CMD_OP_LO));
-      check(model == resp, $sformatf("command in cycle %0d answered %0d, model %0d", bus.last_aw_cycle, resp, model));
+    // The first reset measures the sweep from the first header taken. Later resets put a command
+    // write two cycles before that slot, which must be refused, and one in it, which must be taken.
+    if (sweep_len == 0) begin
+      do begin
+        int model;
+        bus.write_bus(REG_CMD, PARSER_READ, resp);
+        km_set_sweep_done(resp == RESP_OKAY);
+        model = km_axil_write(REG_CMD, PARSER_READ);
+        check(model == resp, $sformatf("command answered %0d, model %0d", resp, model));
+        check(resp == RESP_OKAY || sb.n_in == 0, "command refused after the first header was taken");
+      end while (resp != RESP_OKAY);
+      while (sb.n_in == 0) @(negedge clk);
+      sweep_len = sb.first_acc - released;
+      km_set_sweep_done(1);
+      sb.sweep_seen();
+    end else begin
+      timed_cmd(released + sweep_len - 2, 0, RESP_SLVERR);
+      timed_cmd(released + sweep_len, 1, RESP_OKAY);
+      bus.drain_posted();
+      sb.sweep_seen();
+      while (sb.n_in == 0) @(negedge clk);
+      check(sb.first_acc == released + sweep_len, $sformatf("first header taken %0d cycles after the release, %0d before",
+                                                            sb.first_acc - released, sweep_len));
     end
-    while (sb.n_in == 0) @(negedge clk);
-    first_hdr = sb.first_acc;
-    $display("reset_first: release %0d, first read %0d, last refused command %0d, first accepted %0d, first header %0d",
-             released, first_ar, refused_last, accepted_first, first_hdr);
-    check(refused_last < first_hdr + 1, $sformatf("command refused in cycle %0d after the header of cycle %0d",
-                                                  refused_last, first_hdr));
-    check(accepted_first <= first_hdr + 2, $sformatf("command accepted in cycle %0d, header in cycle %0d",
-                                                     accepted_first, first_hdr));
-    check(accepted_first >= first_hdr - 2, $sformatf("header waited until cycle %0d, commands accepted from %0d",
-                                                     first_hdr, accepted_first));
+    wait_cycles(4);
+    check(sb.n_in == 2 && sb.last_acc == sb.first_acc + 2, $sformatf("%0d headers taken, the second in cycle %0d",
+                                                                     sb.n_in, sb.last_acc));
+    $display("reset_first: reset %0d, read %0d cycles and header %0d cycles after the release", r,
+             first_ar - released, sb.first_acc - released);
     drv.wait_cmd(v);
     drv.wr(REG_STATUS, 32'h3F0, RESP_OKAY);
     drain();
