@@ -159,14 +159,15 @@ task automatic t_tern_torn();
   drv.install_program(p);
   for (int k = 0; k < 4; k++) drv.mem_write(0, FT_TAD, k, {55'h0, 32'h7700_0000 | k, 96'h0});
 
-  // entry 5 swaps key and result, entry 2 turns valid and invalid, entry 40 catches the rest
+  // entry 5 swaps key and result, entry 2 turns valid and invalid, entry 40 catches the rest, and the
+  // staging words left by the last write are the ones the posted writes keep
   ent[0][0] = tern_data({48'h0, ft_w0_key(p, 0, key_a, 0)}, 80'hFFFF_FFFF, '0, '0, 1, 1, imm_of(1, 0, 0, 0));
   ent[0][1] = tern_data({48'h0, ft_w0_key(p, 0, key_b, 0)}, 80'hFFFF_FFFF, '0, '0, 1, 2, imm_of(2, 0, 0, 0));
   ent[1][0] = tern_data({48'h0, ft_w0_key(p, 0, key_c, 0)}, 80'hFFFF_FFFF, '0, '0, 1, 3, imm_of(3, 0, 0, 0));
   ent[1][1] = tern_data({48'h0, ft_w0_key(p, 0, key_c, 0)}, 80'hFFFF_FFFF, '0, '0, 0, 3, imm_of(3, 0, 0, 0));
+  drv.tern_write(0, 40, tern_data('0, '0, '0, '0, 1, 3, imm_of(0, 0, 0, 0)));
   drv.tern_write(0, 5, ent[0][0]);
   drv.tern_write(0, 2, ent[1][0]);
-  drv.tern_write(0, 40, tern_data('0, '0, '0, '0, 1, 3, imm_of(0, 0, 0, 0)));
   sb.keep_records = 1;
 
   fork
