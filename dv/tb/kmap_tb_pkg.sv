@@ -1357,11 +1357,12 @@ package kmap_tb_pkg;
       ords.push_back(r);
     endfunction
 
-    // a command with no placement signal takes effect where the port saw it end
+    // A command without a placement signal changes nothing that a header reads, so it
+    // goes to the model as soon as the commands ahead of it have.
     function void ord_resolve(kmap_ord r);
       r.placed = 1;
       r.pc_place = pc;
-      r.bound = n_in;
+      r.bound = next_index();
     endfunction
 
     function void ord_place(int s, int unsigned p, bit tern);
