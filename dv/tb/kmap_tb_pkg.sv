@@ -1345,7 +1345,7 @@ package kmap_tb_pkg;
       r.index = word[CMD_INDEX_LO+:CMD_INDEX_W];
       r.mem_unit = mem_unit;
       r.tern = (r.tgt == TGT_TERN);
-      r.needs_place = r.tern ? (r.op == OP_WRITE || r.op == OP_WRITE_RAW) : (mem_unit >= 0);
+      r.needs_place = r.tern ? (r.op == OP_WRITE || r.op == OP_WRITE_RAW) : 1;
       r.pc_write = pc_of(aw_cycle);
       r.lower = n_in;
       foreach (pend[j])
