@@ -590,7 +590,7 @@ task automatic t_sfu_starve();
   ft_quiet_checks();
 endtask
 
-// meters: byte and packet mode, blind and aware, across a timestamp wrap
+// meters: byte and packet mode, blind and aware, across the wrap of the 56-bit time
 function automatic kmap_prog mtr_prog();
   kmap_prog p = ft_prog();
   p.seq_ctrl[0] = 0;
@@ -598,11 +598,11 @@ function automatic kmap_prog mtr_prog();
   p.seq_idx[0] = (cont_b(0) << IDXC_MTR_LO) | (cont_b(0) << IDXC_CNT_LO);
   p.def_ctl[0] = ctl_mtr(SRC_CONT) | ctl_cnt(SRC_CONT);
   p.mtr_ctl[0] = (cont_b(2) << MTRC_DST_LO) | (cont_b(3) << MTRC_PRE_LO);
-  p.meter_profile(0, 0, 12'h800, 12, 12'hC00, 11, 300, 900, 1, 0);
-  p.meter_profile(0, 1, 12'h001, 4, 12'h003, 4, 2, 5, 0, 0);
-  p.meter_profile(0, 2, 12'h800, 12, 12'hC00, 11, 300, 900, 1, 1);
-  p.meter_profile(0, 3, 12'h001, 4, 12'h003, 4, 2, 5, 0, 1);
-  p.meter_profile(0, 4, 12'hFFF, 0, 12'hFFF, 0, 24'hFFFFFF, 24'hFFFFFF, 1, 0);
+  p.meter_profile(0, 0, 12'h800, 12'hC00, 12, 300, 900, 1, 0);
+  p.meter_profile(0, 1, 12'h001, 12'h003, 4, 2, 5, 0, 0);
+  p.meter_profile(0, 2, 12'h800, 12'hC00, 12, 300, 900, 1, 1);
+  p.meter_profile(0, 3, 12'h001, 12'h003, 4, 2, 5, 0, 1);
+  p.meter_profile(0, 4, 12'hFFF, 12'hFFF, 0, 24'hFFFFFF, 24'hFFFFFF, 1, 0);
   return p;
 endfunction
 
@@ -611,29 +611,30 @@ task automatic t_mtr_wrap();
   bit [127:0] m;
   int st;
   kmap_frame f;
-  longint base = 64'h0000_0007_FFF0_0000;
+  longint base = 64'h00FF_FFFF_FFFB_0000;
   start();
   drv.install_program(p);
   for (int k = 0; k < 5; k++) begin
     m = '0;
-    m[MTRW_TIME_LO+:32] = base[31:0] - 32'h100 * k;
+    m[MTRW_TIME_LO+:MTR_TIME_W] = base[55:0] - 56'h100 * k;
     m[MTRW_PROF_LO+:MTRW_PROF_W] = k;
     m[MTRW_TC_LO+:32] = 32'd256 * (k + 1);
     m[MTRW_TP_LO+:32] = 32'd512 * (k + 1);
     drv.meter_write(0, k, m);
   end
 
-  // dense arrivals that saturate the buckets, gaps of 16.7 ms and more, and the 32-bit wrap
+  // dense arrivals that drain the buckets, idle meters that fill them, timestamps older than the
+  // meter's time, idle times past 4.29 s, and the wrap of the low 56 bits
   ts_now = base;
   for (int i = 0; i < 600; i++) begin
     f = ft_frame($urandom_range(1500, FT_FRAME));
-    case ($urandom_range(9))
-      0: ts_now += 64'd16_777_216 + $urandom_range(1000);
-      1: ts_now += $urandom_range(4_000_000, 100_000);
-      2, 3: ts_now += $urandom_range(20);
+    case ($urandom_range(19))
+      0: if (i > 300) ts_now += 64'd4_294_967_296 + $urandom_range(100_000);
+      1, 2: ts_now += $urandom_range(4_000_000, 100_000);
+      3: ts_now -= $urandom_range(5000, 1);
+      4, 5, 6, 7: ts_now += $urandom_range(20);
       default: ts_now += $urandom_range(3000, 100);
     endcase
-    if (i == 300) ts_now = {ts_now[63:32], 32'hFFFF_FF00};
     f.ts = ts_now;
     ft_set(f, cont_b(0), $urandom_range(4));
     ft_set(f, cont_b(1), 0);
@@ -834,8 +835,8 @@ function automatic kmap_prog sidefx_prog();
     p.seq_idx[s] = {1'b0, 7'(cont_h(3)), 1'b0, 7'(cont_b(4)), 1'b0, 7'(cont_h(5)), 1'b0, 7'(cont_w(6))};
     p.mtr_ctl[s] = (cont_b(8) << MTRC_DST_LO) | (cont_b(9) << MTRC_PRE_LO);
     for (int q = 0; q < 8; q++)
-      p.meter_profile(s, q, $urandom_range(4095), $urandom_range(20), $urandom_range(4095), $urandom_range(20),
-                      $urandom_range(5000), $urandom_range(9000), $urandom_range(1), $urandom_range(1));
+      p.meter_profile(s, q, $urandom_range(4095), $urandom_range(4095), $urandom_range(31), $urandom_range(5000),
+                      $urandom_range(9000), $urandom_range(1), $urandom_range(1));
     for (int a = 0; a < 2; a++)
       for (int q = 0; q < 4; q++)
         p.sfu_program(s, a, q, sfu_pctl_of($urandom_range(1), $urandom_range(3), cont_w($urandom_range(7)),

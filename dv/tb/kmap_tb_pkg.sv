@@ -773,11 +773,12 @@ package kmap_tb_pkg;
       end
     endfunction
 
-    function void meter_profile(int s, int q, int cir_m, int cir_x, int pir_m, int pir_x, int cbs, int pbs,
-                                bit bytes, bit aware);
-      mtr_cir[s][q] = (cir_m & 12'hFFF) | ((cir_x & 5'h1F) << MTRR_EXP_LO) | (bytes << MTRR_BYTES) |
+    // both rates share the exponent
+    function void meter_profile(int s, int q, int cir_m, int pir_m, int exponent, int cbs, int pbs, bit bytes,
+                                bit aware);
+      mtr_cir[s][q] = (cir_m & 12'hFFF) | ((exponent & 5'h1F) << MTRR_EXP_LO) | (bytes << MTRR_BYTES) |
                       (aware << MTRR_AWARE);
-      mtr_pir[s][q] = (pir_m & 12'hFFF) | ((pir_x & 5'h1F) << MTRR_EXP_LO);
+      mtr_pir[s][q] = pir_m & 12'hFFF;
       mtr_cbs[s][q] = cbs & 24'hFFFFFF;
       mtr_pbs[s][q] = pbs & 24'hFFFFFF;
     endfunction
@@ -1218,13 +1219,13 @@ package kmap_tb_pkg;
     endfunction
 
     // an access that may fall in any matching cycle of a window
-    function void expect_float(int s, int bit_no, int count, bit odd_only, string what);
+    function void expect_float(int s, int bit_no, int count, bit odd_only, string what, int unsigned lo);
       kmap_float f;
       if (!checking) return;
       f = new();
       f.stage = s;
       f.bit_no = bit_no;
-      f.lo = pc;
+      f.lo = lo;
       f.count = count;
       f.odd_only = odd_only;
       f.what = what;
@@ -1518,11 +1519,12 @@ package kmap_tb_pkg;
     function void note_cmd(int word, int unsigned aw_cycle);
       int tgt = word[CMD_TGT_LO+:CMD_TGT_W];
       int stage = word[CMD_STAGE_LO+:3];
+      int unsigned lo = sb.pc_of(aw_cycle);
       sb.close_floats("memory command");
       sb.close_floats("instruction command");
       case (tgt)
-        TGT_MEM: sb.expect_float(stage, word[CMD_UNIT_LO+:3], 1, 1, "memory command");
-        TGT_INSTR: sb.expect_float(stage, MEN_IMEM, 1, 1, "instruction command");
+        TGT_MEM: sb.expect_float(stage, word[CMD_UNIT_LO+:3], 1, 1, "memory command", lo);
+        TGT_INSTR: sb.expect_float(stage, MEN_IMEM, 1, 1, "instruction command", lo);
         TGT_TERN, TGT_REG, TGT_METER, TGT_COUNT: sb.ord_issue(word, aw_cycle, rmw_unit(tgt, stage, word[CMD_UNIT_LO]));
         default: ;
       endcase
@@ -1691,7 +1693,8 @@ package kmap_tb_pkg;
       wr(REG_COMMIT, 1, RESP_OKAY);
       sb.flip_pending = 1;
       sb.commit_cycle = bus.last_aw_cycle;
-      for (int s = 0; s < N_STAGE; s++) sb.expect_float(s, MEN_IMEM, 2 * N_INSTR, 0, "commit copy");
+      for (int s = 0; s < N_STAGE; s++)
+        sb.expect_float(s, MEN_IMEM, 2 * N_INSTR, 0, "commit copy", sb.pc_of(bus.last_aw_cycle));
     endtask
 
     task commit_wait();
