@@ -34,11 +34,12 @@ package kmap_tb_pkg;
   class kmap_log;
     static int n_err = 0;
     static int n_note = 0;
+    static int n_shown = 40;
 
     static function void error(string msg);
       n_err++;
-      if (n_err <= 40) $display("ERROR %0t: %s", $time, msg);
-      if (n_err == 40) $display("ERROR further errors are counted only");
+      if (n_err <= n_shown) $display("ERROR %0t: %s", $time, msg);
+      if (n_err == n_shown) $display("ERROR further errors are counted only");
     endfunction
 
     static function void note(string msg);

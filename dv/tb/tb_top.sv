@@ -553,6 +553,7 @@ module tb_top;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    void'($value$plusargs("errors_shown=%d", kmap_log::n_shown));
     src = new(in_if);
     sink = new(out_if);
     bus = new(axil_if);
