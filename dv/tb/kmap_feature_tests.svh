@@ -28,10 +28,8 @@ function automatic kmap_prog ft_prog();
   p.fmap[cont_h(16)] = fmap_entry(0, MDB_FLEN, 1);
   p.fmap[cont_w(16)] = fmap_entry(0, MDB_TS + 4, 1);
   p.dep_order[0] = 8'h80;
-  for (int s = 0; s < N_STAGE; s++) begin
+  for (int s = 0; s < N_STAGE; s++)
     for (int j = 0; j < 16; j++) p.xlane[s][j] = LANE_ZERO;
-    for (int j = 0; j < 10; j++) p.tlane[s][j] = LANE_ZERO;
-  end
   return p;
 endfunction
 
