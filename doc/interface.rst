@@ -83,6 +83,11 @@ Ports
      - 1
      - level interrupt, active high
 
+The top-level parameter ``STAGES`` sets the number of stages. The shipped
+block has 8. A reduced build (2 stages for fast simulation) shortens the latency
+by 12 cycles for each stage left out, and the register regions of the absent
+stages are unmapped.
+
 Header input
 ~~~~~~~~~~~~
 
@@ -572,7 +577,8 @@ the command.
        active view are refused
    * - ``[8:6]``
      - stage
-     - stage number
+     - stage number. A memory unit or instruction command for a stage
+       that a reduced build lacks is refused
    * - ``[11:9]``
      - unit
      - memory unit, or parser step
@@ -655,8 +661,10 @@ header in a stage, once for the instruction and action data reads of a header
 in a stage, and once for a command read, when at least one of the words read
 has a double-bit error. The first double-bit error since ``ERR_LOG`` was
 cleared is logged there. Of several errors found in one cycle, the lowest
-stage and in it the lowest memory number is logged, and the overflow bit is
-set only when another stage or a later cycle also found one. The counters saturate. A write clears a counter or the log, and errors
+stage and in it the lowest memory number is logged. Every uncorrectable lookup
+counted in ``ERR_DBE`` after the logged one sets the overflow bit, including a
+second lookup counted in the same cycle, in the same stage or another. The
+counters saturate. A write clears a counter or the log, and errors
 counted in the cycle of the write are kept. ``irq`` is high while
 ``IRQ_STATUS & IRQ_ENABLE`` is not zero. A status bit that hardware sets in the
 cycle of its clearing write stays set.
@@ -899,3 +907,10 @@ Known limits of this version
 The ternary tables, the stateful ALUs, the meters and counters, the clock
 gating and activity counters are not built. Their registers read as zero and
 their commands are refused.
+
+The parser supports fixed-length headers only. A header's length comes from
+``PRS_HLEN`` of its header number, never from a field of the header, so the
+parser cannot go past an IPv4 header with options or any header whose length
+is carried in a field. Such a header can be matched as an alternative header
+number only where each number stands for one fixed length (an IPv4 header with
+``IHL`` 6 as its own number, for example), chosen by the parser entries.

@@ -48,12 +48,14 @@ Targets
      - Not measured. It needs the clock gating unit, a gate-level test and
        OpenSTA power analysis.
    * - 96 MHz at the slow corner
-     - Not closed. ``make synth`` synthesizes and times each unit alone,
-       because a flat synthesis does not fit in memory. The stage, parser and
-       control unit meet the clock, the deparser misses it by 0.287 ns on
-       buffer chains that the mapper built on the ``slot_phase`` input, so
-       ``make synth`` ends with a failure. One full run takes about 105
-       minutes.
+     - Met before layout, unit by unit. ``make synth`` synthesizes and times
+       each unit alone, because a flat synthesis does not fit in memory.
+       ``make synth SYN_UNITS=kmap_dep`` gives a worst setup slack of
+       +1.802 ns with the per-unit slot copies (it was -0.287 ns on buffer
+       chains from the ``slot_phase`` input), in 67 minutes on a loaded
+       machine. The stage, parser and control unit met the clock in runs
+       made before the slot copies and the stage number input, and have not
+       been run again since.
    * - layout (``make pnr``) and the gate-level test
      - Not run. The flow configuration is not written yet.
 
@@ -69,10 +71,12 @@ Verification
      - Not in CI. The requirements add them once every unit runs at the top
        level. The 30-row mutant table is drawn (``dv/mutants``). The rows of
        the parser and the SECDED coder, whose own tests pass, run in CI. The
-       other rows run with ``make mutants`` outside CI, and only one of them
-       had been run (killed). No SymbiYosys proof is written, because both
-       required proofs concern units not built (the stateful forwarding loop
-       and the ternary entry write).
+       22 rows of top-level tests run with ``make mutants`` on the two-stage
+       build outside CI. They have not been run on it, because every row
+       builds its own copy of the testbench (521 s for the two-stage build at
+       two compile jobs), about four hours for the 22 rows. No SymbiYosys
+       proof is written, because both required proofs concern units not built
+       (the stateful forwarding loop and the ternary entry write).
    * - corner cases of the requirements
      - The register index hit by consecutive packets and the meter buckets
        across a timestamp wrap are not tested, because their units are not
@@ -88,14 +92,22 @@ Verification
    * - command memory enables
      - The scoreboard checks the enables of headers, not those of commands
        in odd cycles.
-   * - ``ERR_LOG`` overflow
-     - The reference model has no cycles. It sets the overflow bit for every
-       later lookup with an error, while the hardware leaves it clear for two
-       lookups of one stage in one cycle, so tests keep planted errors apart.
    * - CI time
-     - The top-level testbench takes about 15 minutes to compile on eight
-       cores, because the generated C++ of the eight stages is large, so
-       ``.ci/run`` takes about 25 minutes and exceeds the ten-minute aim.
+     - Over the ten-minute aim. On a shared machine with two compile jobs,
+       ``make testbench`` took 1,685 s for eight stages and
+       ``make testbench STAGES=2`` took 521 s, both with ``kmap_stage`` kept
+       as one model and ``-O1`` (588 s for two stages with the stages
+       inlined). With a built testbench, ``make -j2 test`` took
+       8 min 51 s for two stages and 14 min 39 s for eight, where ``cuckoo``
+       and ``throughput`` take about 270 s each. The build time is set by the
+       generated C++ of the parser, the deparser and the stage, so the aim of
+       four minutes for a full build is not met. Build options were not
+       compared under equal load.
+   * - reduced build
+     - ``make test STAGES=2`` runs the 13 top-level tests. The zonal test
+       compares with the reference model only (the scapy expectations need
+       five stages), and ``frames_check``, ``prs_unit``, ``secded`` and
+       ``model`` run in the full build only.
 
 Area
 ----

@@ -12,31 +12,55 @@ Hierarchy
 
 .. code-block:: text
 
-   kmap_top
+   kmap_top #(.STAGES(8))
      u_rst_sync   kmap_rst_sync
-     u_slot       kmap_slot
+     u_slot       kmap_slot      (reference copy, used by kmap_csr)
      u_csr        kmap_csr
      u_prs        kmap_prs
-     g_stage[s].u_stage   kmap_stage #(.STAGE(s))
+       u_slot     kmap_slot
+     g_stage[s].u_stage   kmap_stage   (stg_id tied to s)
+       u_slot, u_slot_kx, u_slot_seq, u_slot_act   kmap_slot
        u_kx       kmap_kx
        u_em       kmap_em        (memory units: kmap_sram_sp)
        u_seq      kmap_seq
        u_act      kmap_act       (instruction memory: kmap_sram_sp)
      u_dep        kmap_dep
+       u_slot, u_slot_plan, u_slot_dsc, u_slot_xbar, u_slot_csum,
+       u_slot_obuf   kmap_slot
 
 Support modules: ``kmap_sram_sp`` (single-port SRAM wrapper), ``kmap_icg``
-(clock gate around ``sg13g2_lgcp_1``), ``kmap_rst_sync``, ``kmap_secded_enc``
-and ``kmap_secded_dec``.
+(clock gate around ``sg13g2_lgcp_1``), ``kmap_rst_sync``, ``kmap_secded_enc``,
+``kmap_secded_dec`` and ``kmap_slot``.
+
+The eight stages are one module. Each instance gets its stage number on the
+constant input ``stg_id[2:0]``, which sets its register region
+(``csr_cfg_addr[13:10] == 4 + stg_id``), the stage field of the commands it
+serves and its next-table comparison. Synthesis folds the tie-off, and a
+simulator builds one model of the stage for all instances. The parameter
+``STAGES`` of ``kmap_top`` (8, the only size shipped) sets the length of the
+stage chain, the per-stage inputs of ``kmap_csr`` and the commit drain. A
+reduced build (``STAGES`` 2) serves fast simulation. ``N_STAGE`` in
+``kmap_defs.vh`` stays 8 and sets the width of the address and command
+fields.
 
 Slots, hold and timing
 ----------------------
 
 ``slot_phase`` is 0 in the even cycle of a slot and 1 in the odd cycle. It
-toggles in every cycle in which ``slot_hold`` is low. ``slot_hold`` is a flop
-output of the deparser, high in a cycle in which no pipeline register, memory
-enable or slot counter may change, from the input capture to the deparser's
-output buffer. Every pipeline register and every memory enable is qualified
-with ``!slot_hold``, and a memory's read data stays at its output while held.
+toggles in every cycle in which ``slot_hold`` is low. ``slot_hold`` is high in
+a cycle in which no pipeline register, memory enable or slot counter may
+change, from the input capture to the deparser's output buffer. Every pipeline
+register and every memory enable is qualified with ``!slot_hold``, and a
+memory's read data stays at its output while held.
+
+The two signals enable several hundred thousand flops, so no single flop
+drives them. The deparser's output buffer computes the next value of the hold,
+``dep_hold_next``, and every unit registers its own copy of both in a
+``kmap_slot``, which loads the hold from ``dep_hold_next`` and toggles the
+phase while its hold is low. All copies reset to zero and load the same input,
+so they are equal in every cycle. The copy in ``kmap_top`` is the reference,
+and a bound checker compares every other copy with it. Only
+``dep_hold_next`` crosses the units, and it ends at flop inputs.
 
 A packet's cycles are counted from the cycle in which its first input beat is
 accepted (cycle 0, even). The unit boundaries are registered and hold a packet
@@ -228,7 +252,7 @@ Commit and sweep signals
      - stage to csr, csr to prs
      - initialization sweep finished
 
-After ``prs_flip_ack`` the CSR waits ``LAT_TOTAL + 8`` cycles that are not held,
+After ``prs_flip_ack`` the CSR waits the latency of its build plus 8 cycles that are not held,
 so the last old-epoch header has left the deparser's configuration, then
 strobes ``csr_cfg_copy`` and waits until no stage reports ``stg_copy_busy``.
 
@@ -236,11 +260,13 @@ Error and count signals
 -----------------------
 
 Each stage reports ``stg_err_sbe[3:0]``, the number of corrected errors found
-in the cycle, ``stg_err_dbe[1:0]``, the number of lookups that found a
+in the cycle, ``stg_err_dbe[2:0]``, the number of lookups that found a
 double-bit error in the cycle (way reads, and action data with instruction
-reads or a command read), and ``stg_err_loc[12:0]`` (memory number in
-``[12:9]``, word address in ``[8:0]``) of the lowest memory with a double-bit
-error. The parser pulses ``prs_pkt_in`` per
+reads or a command read, so at most 2 until the stateful units add theirs),
+and ``stg_err_loc[12:0]`` (memory number in ``[12:9]``, word address in
+``[8:0]``) of the lowest memory with a double-bit error. ``kmap_csr_err`` adds
+the counts of all stages. When the sum in one cycle is more than one, the log
+entry of that cycle carries the overflow bit. The parser pulses ``prs_pkt_in`` per
 accepted header and the deparser pulses ``dep_pkt_out`` and ``dep_pkt_drop``
 per emitted header.
 
@@ -311,7 +337,7 @@ top level connects every port by name.
    * - port
      - dir
      - width
-   * - ``clk``, ``rst_n``, ``slot_phase``, ``slot_hold``
+   * - ``clk``, ``rst_n``, ``slot_hold_next``
      - in
      - 1
    * - ``s_axis_*``
@@ -345,15 +371,18 @@ top level connects every port by name.
      - out
      - 1, 1792, 32, ``MD_W``
 
-.. list-table:: ``kmap_stage #(.STAGE(s))``
+.. list-table:: ``kmap_stage``
    :header-rows: 1
 
    * - port
      - dir
      - width
-   * - ``clk``, ``rst_n``, ``slot_phase``, ``slot_hold``, ``prs_epoch``
+   * - ``clk``, ``rst_n``, ``slot_hold_next``, ``prs_epoch``
      - in
      - 1
+   * - ``stg_id``
+     - in
+     - 3
    * - ``stg_vld_i``, ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``
      - in
      - 1, 1792, 32, ``MD_W``
@@ -377,7 +406,7 @@ top level connects every port by name.
      - 1
    * - ``stg_err_sbe``, ``stg_err_dbe``, ``stg_err_loc``
      - out
-     - 4, 2, 13
+     - 4, 3, 13
 
 .. list-table:: ``kmap_dep``
    :header-rows: 1
@@ -385,7 +414,7 @@ top level connects every port by name.
    * - port
      - dir
      - width
-   * - ``clk``, ``rst_n``, ``slot_phase``, ``slot_hold``, ``prs_epoch``
+   * - ``clk``, ``rst_n``, ``prs_epoch``
      - in
      - 1
    * - ``dep_vld_i``, ``dep_phv_i``, ``dep_hv_i``, ``dep_md_i``
@@ -403,11 +432,11 @@ top level connects every port by name.
    * - ``m_axis_*``
      - as the top
      - 
-   * - ``dep_hold``, ``dep_pkt_out``, ``dep_pkt_drop``
+   * - ``dep_hold_next``, ``dep_pkt_out``, ``dep_pkt_drop``
      - out
      - 1
 
-.. list-table:: ``kmap_csr``
+.. list-table:: ``kmap_csr #(.STAGES(n))``, widths for 8 stages
    :header-rows: 1
 
    * - port
@@ -448,10 +477,10 @@ top level connects every port by name.
      - 8, 8
    * - ``stg_err_sbe``, ``stg_err_dbe``, ``stg_err_loc``
      - in
-     - 32, 16, 104
+     - 32, 24, 104
 
-``kmap_slot`` has ``clk``, ``rst_n`` and ``slot_hold`` in and ``slot_phase``
-out. ``slot_hold`` is ``dep_hold``.
+``kmap_slot`` has ``clk``, ``rst_n`` and ``slot_hold_next`` in and
+``slot_hold`` and ``slot_phase`` out, both flops.
 
 .. list-table:: Library modules
    :header-rows: 1
@@ -480,8 +509,9 @@ out. ``slot_hold`` is ``dep_hold``.
 Stage unit ports
 ~~~~~~~~~~~~~~~~
 
-Every stage unit has the parameter ``STAGE`` and the ports ``clk``,
-``rst_n``, ``slot_phase``, ``slot_hold`` and ``prs_epoch``. Units with
+Every stage unit has the ports ``clk``, ``rst_n``, ``stg_id``, ``slot_phase``,
+``slot_hold`` and ``prs_epoch``, its slot signals from its own copy in
+``kmap_stage``. Units with
 registers take ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_addr``,
 ``csr_cfg_wdata`` and ``csr_cfg_copy`` and answer with ``<unit>_cfg_rdata``
 and ``<unit>_cfg_hit``. ``kmap_em`` and ``kmap_act`` take the ``csr_tbl_*``

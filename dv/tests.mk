@@ -14,7 +14,7 @@ TB_BUILD := build/tb$(STAGES)
 TEST_DIR := $(BUILD)/test$(STAGES)
 endif
 
-TB_JOBS ?= 2
+TB_JOBS ?= $(shell nproc)
 # optimization of the generated model, the largest share of the build
 TB_OPT ?= -O1
 TB_BIN := $(TB_BUILD)/Vtb_top

@@ -24,6 +24,9 @@ The RTL is Verilog-2005 for IHP SG13G2 at 96 MHz.
 
 - Parser with eight ternary parse steps of 32 entries, a field map into 96
   containers, drop reasons for runt, over-depth, no-match and input gaps.
+  Headers have a fixed length per header number, so the parser cannot go past
+  an IPv4 header with options or a header whose length is in a field, except
+  where each length is programmed as its own header number.
 - Eight identical stages, each with a 128-bit exact key, two run-time CRC
   hashes, eight 512-word memory units assigned to four cuckoo ways or action
   data, hitless entry moves, a gateway, table priority, a default action held
@@ -59,9 +62,20 @@ that have their own tests (`make mutants MUTANTS="prs_unit secded"`) and
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build |
 | `make test` | unit and top-level tests, ending with a line of passed and failed counts |
+| `make test STAGES=2` | the top-level tests on a two-stage build (`build/tb2`, results in `build/test2`), for quick runs |
 | `make elab` | Yosys reads the synthesis build and checks for latches, loops, undriven and multiply driven nets |
 | `make synth` | synthesis with the IHP SG13G2 cells and OpenSTA timing, unit by unit (`SYN_UNITS`), not in CI |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test (top-level tests on the two-stage build) |
+
+The top-level testbench is built with Verilator at `-O1` (`TB_OPT`), with
+`kmap_stage` kept as one model for all stages (`dv/tb/kmap_tb.vlt`) and one
+compile job per core (`TB_JOBS`). On a shared machine with `TB_JOBS=2` the
+full build took 1,685 s and the two-stage build 521 s (`make testbench`).
+
+The top-level tests adapt to the stage count. In the two-stage build the zonal
+test compares with the reference model only, because the scapy expectations
+need its five stages, and `frames_check` and the unit tests run in the full
+build only.
 
 ## Measured results
 
@@ -74,16 +88,19 @@ that have their own tests (`make mutants MUTANTS="prs_unit secded"`) and
 Synthesis and timing at the slow corner (1.08 V, 125 C) with the IHP SG13G2
 cells, before layout and with an ideal clock, at 96 MHz. A flat synthesis of
 the whole design does not fit in the memory of the build machine, so each unit
-was synthesized alone, one `make synth SYN_UNITS=<unit>` run each.
+was synthesized alone, one `make synth SYN_UNITS=<unit>` run each. The
+deparser row is from a run after the slot copies were added, the other rows
+are from runs before it and before the stage number became an input.
 
 | unit | cells | area (um2) | worst setup slack (ns) |
 | --- | --- | --- | --- |
 | `kmap_stage` (one of eight) | 342,203 | 8.79 M | +1.074 |
 | `kmap_prs` | 759,861 | 10.99 M | +0.579 |
-| `kmap_dep` | 532,238 | 6.13 M | -0.287 |
+| `kmap_dep` | 533,382 | 6.15 M | +1.802 |
 | `kmap_csr` | 15,606 | 0.33 M | +3.265 |
 
-The deparser's failing paths are buffer chains on the `slot_phase` input that
-the mapper built without seeing the input delay. It is listed as a known issue
-until a run with a tighter mapping target or a layout shows it met. No layout
-(`make pnr`) has been run.
+The deparser's earlier failing paths (-0.287 ns) were buffer chains from the
+`slot_phase` input port. Every unit now registers its own slot phase and hold,
+so those paths start at a local flop. The deparser's worst path now runs from
+the `dep_md_i` input through buffer chains into the descriptor registers. No
+layout (`make pnr`) has been run.
