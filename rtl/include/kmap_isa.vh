@@ -140,6 +140,7 @@ localparam integer MTRR_MANT_W = 12;
 localparam integer MTRR_EXP_LO = 16;
 localparam integer MTR_TIME_W = 56;
 localparam integer MTR_Q_W = 32;
+localparam integer MTR_ELAPSED_W = 24;
 localparam integer MTRR_EXP_W = 5;
 localparam integer MTRR_BYTES = 24;
 localparam integer MTRR_AWARE = 25;
