@@ -14,7 +14,7 @@ TESTS :=
 # units written but not yet instantiated in kmap_top are linted as their own top
 LINT_UNITS := kmap_tcam
 
-.PHONY: all lint lint-verilator lint-slang elab test synth model clean
+.PHONY: all lint lint-verilator lint-slang elab test synth model formal clean
 
 all: lint test elab
 
@@ -43,10 +43,12 @@ synth:
 	yosys -l $(BUILD)/synth/synth.log -c syn/synth.tcl
 
 include dv/unit/secded/secded.mk
+include dv/unit/tcam/tcam.mk
 include dv/model/model.mk
 include dv/unit.mk
 include dv/tests.mk
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
 RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TESTS)))
 

@@ -236,20 +236,37 @@ module kmap_tcam #(
 
   // entry read, answered one cycle after the command goes
   reg [STAGING_W-1:0] tc_tbl_word;
+  reg [KEY_W-1:0] tc_rd_value;
+  reg [KEY_W-1:0] tc_rd_mask;
+  reg [KEY_W-1:0] tc_rd_hval;
+  reg [KEY_W-1:0] tc_rd_hmask;
+  reg tc_rd_valid;
+  reg [RES_W-1:0] tc_rd_res;
   wire [ST_W-1:0] tc_rd_word;
-  wire [KEY_W-1:0] tc_rd_hval;
-  wire [KEY_W-1:0] tc_rd_hmask;
+  integer rd_ent;
 
-  assign tc_rd_hval = tc_active ? tc_value_q[KEY_W*tc_cmd_high+:KEY_W] : {KEY_W{1'b0}};
-  assign tc_rd_hmask = tc_active ? tc_mask_q[KEY_W*tc_cmd_high+:KEY_W] : {KEY_W{1'b0}};
-  assign tc_rd_word = {
-    tc_res_q[RES_W*tc_cmd_low+:RES_W],
-    tc_valid_q[tc_cmd_low],
-    tc_rd_hmask,
-    tc_rd_hval,
-    tc_mask_q[KEY_W*tc_cmd_low+:KEY_W],
-    tc_value_q[KEY_W*tc_cmd_low+:KEY_W]
-  };
+  always @* begin
+    tc_rd_value = {KEY_W{1'b0}};
+    tc_rd_mask  = {KEY_W{1'b0}};
+    tc_rd_hval  = {KEY_W{1'b0}};
+    tc_rd_hmask = {KEY_W{1'b0}};
+    tc_rd_valid = 1'b0;
+    tc_rd_res   = {RES_W{1'b0}};
+    for (rd_ent = 0; rd_ent < N_ENT; rd_ent = rd_ent + 1) begin
+      if (tc_cmd_low == rd_ent[ENT_AW-1:0]) begin
+        tc_rd_value = tc_rd_value | tc_value_q[KEY_W*rd_ent+:KEY_W];
+        tc_rd_mask  = tc_rd_mask | tc_mask_q[KEY_W*rd_ent+:KEY_W];
+        tc_rd_valid = tc_rd_valid | tc_valid_q[rd_ent];
+        tc_rd_res   = tc_rd_res | tc_res_q[RES_W*rd_ent+:RES_W];
+      end
+      if (tc_active && tc_cmd_high == rd_ent[ENT_AW-1:0]) begin
+        tc_rd_hval  = tc_rd_hval | tc_value_q[KEY_W*rd_ent+:KEY_W];
+        tc_rd_hmask = tc_rd_hmask | tc_mask_q[KEY_W*rd_ent+:KEY_W];
+      end
+    end
+  end
+
+  assign tc_rd_word = {tc_rd_res, tc_rd_valid, tc_rd_hmask, tc_rd_hval, tc_rd_mask, tc_rd_value};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

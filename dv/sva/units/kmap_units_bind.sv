@@ -13,3 +13,9 @@ bind kmap_act_imem kmap_act_imem_sva u_imem_sva (.*);
 bind kmap_act_vliw kmap_act_vliw_sva u_vliw_sva (.*);
 bind kmap_dep kmap_dep_sva u_dep_sva (.*);
 bind kmap_dep_obuf kmap_dep_obuf_sva u_obuf_sva (.*);
+bind kmap_tcam kmap_tcam_sva #(
+    .DEPTH(DEPTH),
+    .KEY_W(KEY_W)
+) u_tc_sva (
+    .*
+);

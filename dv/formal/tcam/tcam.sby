@@ -1,0 +1,17 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . kmap_tcam.v kmap_tcam_formal.sv --top kmap_tcam_formal
+prep -top kmap_tcam_formal
+# out-of-range part-selects give x, taken as any value, which only widens the proof
+setundef -anyseq
+
+[files]
+rtl/stage/kmap_tcam.v
+rtl/include/kmap_defs.vh
+rtl/include/kmap_regs.vh
+dv/formal/tcam/kmap_tcam_formal.sv
