@@ -20,6 +20,7 @@ UNITS = [
     ("seq", r"^rtl/stage/kmap_seq\.v$"),
     ("act", r"^rtl/stage/kmap_act"),
     ("stage", r"^rtl/stage/kmap_stage\.v$"),
+    ("tcam", r"^rtl/stage/kmap_tcam"),
     ("top", r"^rtl/top/"),
     ("secded", r"^rtl/lib/kmap_secded_(enc|dec)\.v$"),
 ]
@@ -28,6 +29,7 @@ UNITS = [
 TESTS = [
     (r"^rtl/prs/", r"", "prs_unit"),
     (r"^rtl/lib/kmap_secded", r"", "secded"),
+    (r"^rtl/stage/kmap_tcam", r"", "tcam_unit"),
     (r"^rtl/csr/kmap_csr_err", r"", "errors"),
     (r"^rtl/csr/", r"commit|shadow|flip|epoch|sweep", "commit"),
     (r"^rtl/csr/", r"", "regs"),
@@ -206,12 +208,15 @@ def unit_quotas(weights, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, default=0, help="rows to append to an existing table")
+    parser.add_argument("--units", nargs="*", help="draw only from these units, for a unit that joins later")
     args = parser.parse_args()
 
     files = subprocess.run(["git", "ls-files", "rtl/"], capture_output=True, text=True, check=True).stdout.split()
     pools = {}
     for path in files:
         unit = unit_of(path)
+        if args.units and unit not in args.units:
+            continue
         if unit and path.endswith(".v"):
             for number, code in logic_lines(path):
                 kind = "control" if is_control(code) else "data"
