@@ -399,10 +399,13 @@ mask bit of 1 compares and 0 ignores. The lowest-numbered matching entry wins.
 Its result has the layout of an exact entry: an instruction number and 48 bits
 of immediates (action data pointer, stateful, meter and counter indexes). 
 
-Entries are flops without check bits. They are written and read with the
-``TERN`` target of the indirect command. A write replaces the whole entry (in
-chained mode both halves) between two slots, so a lookup uses the whole old
-entry or the whole new one. Which one a header that meets the write sees is
+Entries are flops without check bits, and every entry is zero after reset.
+They are written and read with the ``TERN`` target of the indirect command. A
+write replaces the whole entry (in chained mode both halves) between two slots,
+so a lookup uses the whole old entry or the whole new one. A chained write of
+entry ``e`` also stores its valid bit and result in block 1, so that after a
+change to 128-entry mode entry ``64 + e`` holds the high half with the same
+valid bit and result. Which one a header that meets the write sees is
 free within the window of `Ordered operations`_. Entries are not versioned. The
 mode changes only with a commit, and the entries are read in the new mode at
 once.

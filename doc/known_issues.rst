@@ -13,9 +13,10 @@ Features not built
    * - feature
      - reason and effect
    * - ternary blocks (``kmap_tcam``)
-     - Not written yet. ``SEQ_CTRL.ten`` has no effect, the ternary table
-       never hits, ``KX_TLANE`` is unmapped and ``TGT_TERN`` commands are
-       refused.
+     - The unit is written and passes its own test (``tcam_unit``) and the
+       write atomicity proof, but ``kmap_stage`` does not instantiate it yet.
+       Until then ``SEQ_CTRL.ten`` has no effect, the ternary table never
+       hits, ``KX_TLANE`` is unmapped and ``TGT_TERN`` commands are refused.
    * - stateful ALUs (``kmap_sfu``)
      - Not written yet. The register roles 7 and 8, the stateful fields of
        ``ACT_CTL`` and ``TGT_REG`` commands have no effect or are refused.
@@ -70,9 +71,11 @@ Verification
        level. The 30-row mutant table is drawn (``dv/mutants``). The rows of
        the parser and the SECDED coder, whose own tests pass, run in CI. The
        other rows run with ``make mutants`` outside CI, and only one of them
-       had been run (killed). No SymbiYosys proof is written, because both
-       required proofs concern units not built (the stateful forwarding loop
-       and the ternary entry write).
+       had been run (killed). The ternary unit adds three rows (m31 to m33),
+       run against ``tcam_unit`` and killed. ``make formal`` runs the ternary
+       write atomicity proof, which is unbounded (abc pdr), outside CI. The
+       stateful forwarding proof is not written, because its unit is not
+       built.
    * - corner cases of the requirements
      - The register index hit by consecutive packets and the meter buckets
        across a timestamp wrap are not tested, because their units are not

@@ -668,6 +668,32 @@ cycles.
      - a command reads its unit in this cycle, a ternary write lands at the
        end of this cycle
 
+``kmap_tcam`` takes the ``csr_tbl_*`` inputs and answers ``TGT_TERN`` of its
+stage. A command runs in the first odd cycle after its request that is not
+held, where a write lands at the end of the cycle, and is acknowledged in the
+next cycle. ``tc_tbl_sbe`` and ``tc_tbl_dbe`` are always zero. Each entry of
+each block has its own write enable, and the key register is loaded only for
+a header that applies the table, so both can sit behind clock gates. For the
+clock gating unit the ternary unit reports two enables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``tc_key_en``
+     - 1
+     - the key, match vector or result registers load in this cycle
+       (cycles 1, 2 and 3 of a header that applies the table)
+   * - ``tc_ent_en``
+     - 1
+     - an entry is written at the end of this cycle, the same as ``tc_wr_go``
+
+The parameters ``DEPTH`` (64) and ``KEY_W`` (80) of ``kmap_tcam`` only shrink
+the blocks for the formal proof of write atomicity. The staging fields then
+scale with the key width.
+
 ``kmap_rmw`` has the parameter ``CELL_W`` (32 for a stateful ALU, 128 for the
 meter and counter) and ``CLIENT`` (the client number, which names its command
 target). It carries the whole 183 data bits of a word, replaces only the

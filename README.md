@@ -33,8 +33,9 @@ The RTL is Verilog-2005 for IHP SG13G2 at 96 MHz.
 - Two program epochs with commit between two headers, SECDED on every SRAM word
   with error counters, log and interrupt.
 
-The ternary blocks, stateful ALUs, meters and counters, and the clock gating
-unit are not built yet. The known issues are listed in
+The ternary blocks are built and tested as a unit but not yet instantiated in
+the stage. The stateful ALUs, meters and counters, and the clock gating unit
+are not built yet. The known issues are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Layout
@@ -52,7 +53,7 @@ unit are not built yet. The known issues are listed in
 
 The test command is `bash .ci/run`. It installs tshark and scapy when they
 are missing, then runs `make lint`, `make elab`, the mutant rows of the units
-that have their own tests (`make mutants MUTANTS="prs_unit secded"`) and
+that have their own tests (`make mutants MUTANTS="prs_unit secded tcam_unit"`) and
 `make -j test`.
 
 | target | what it does |
@@ -61,6 +62,7 @@ that have their own tests (`make mutants MUTANTS="prs_unit secded"`) and
 | `make test` | unit and top-level tests, ending with a line of passed and failed counts |
 | `make elab` | Yosys reads the synthesis build and checks for latches, loops, undriven and multiply driven nets |
 | `make synth` | synthesis with the IHP SG13G2 cells and OpenSTA timing, unit by unit (`SYN_UNITS`), not in CI |
+| `make formal` | SymbiYosys proofs at small sizes (ternary entry write atomicity), not in CI |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test |
 
 ## Measured results
