@@ -52,7 +52,7 @@ module kmap_tcam #(
   localparam integer N_ENT = N_TBLK * DEPTH;
   localparam integer ENT_AW = AW + 1;
 
-  // Staging fields follow the key width. At 80 bits they are the TCS_*
+  // staging fields follow the key width. At 80 bits they are the TCS_*
   // positions, smaller keys only serve the formal proof.
   localparam integer ST_VAL_LO = 0;
   localparam integer ST_MASK_LO = KEY_W;
