@@ -38,6 +38,7 @@ synth:
 include dv/unit/secded/secded.mk
 include dv/unit/pwr/pwr.mk
 include dv/unit/rmw/rmw.mk
+include dv/unit/tcam/tcam.mk
 include dv/model/model.mk
 include dv/unit.mk
 include dv/tests.mk

@@ -1,6 +1,9 @@
-FORMAL_RUNS :=
+# one fragment per proof, each adds its result file to FORMAL
+FORMAL :=
 
 include $(wildcard dv/formal/*/*.mk)
 
 .PHONY: formal
-formal: $(addprefix formal-,$(FORMAL_RUNS))
+formal: $(FORMAL)
+	@for f in $(FORMAL); do echo "  $$(cat $$f)  $$(basename $$f .status)"; done
+	@! grep -qv PASS $(FORMAL)

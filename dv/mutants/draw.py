@@ -21,6 +21,7 @@ UNITS = [
     ("act", r"^rtl/stage/kmap_act"),
     ("pwr", r"^rtl/stage/kmap_pwr\.v$"),
     ("stage", r"^rtl/stage/kmap_stage\.v$"),
+    ("tcam", r"^rtl/stage/kmap_tcam"),
     ("top", r"^rtl/top/"),
     ("secded", r"^rtl/lib/kmap_secded_(enc|dec)\.v$"),
     ("rmw", r"^rtl/stage/kmap_rmw\.v$"),
@@ -33,6 +34,7 @@ TESTS = [
     (r"^rtl/lib/kmap_secded", r"", "secded"),
     (r"^rtl/stage/kmap_pwr", r"", "pwr_unit"),
     (r"^rtl/stage/kmap_(rmw|sfu)", r"", "rmw_unit"),
+    (r"^rtl/stage/kmap_tcam", r"", "tcam_unit"),
     (r"^rtl/csr/kmap_csr_err", r"", "errors"),
     (r"^rtl/csr/", r"commit|shadow|flip|epoch|sweep", "commit"),
     (r"^rtl/csr/", r"", "regs"),
@@ -211,15 +213,14 @@ def unit_quotas(weights, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, default=0, help="rows to append to an existing table")
-    parser.add_argument("--unit", help="draw the added rows from this unit only")
-    parser.add_argument("--units", default="", help="draw only from these units, comma separated")
+    parser.add_argument("--units", nargs="*", help="draw only from these units, for a unit that joins later")
     args = parser.parse_args()
 
     files = subprocess.run(["git", "ls-files", "rtl/"], capture_output=True, text=True, check=True).stdout.split()
     pools = {}
     for path in files:
         unit = unit_of(path)
-        if args.unit and unit != args.unit:
+        if args.units and unit not in args.units:
             continue
         if unit and path.endswith(".v"):
             for number, code in logic_lines(path):

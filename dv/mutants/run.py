@@ -10,7 +10,8 @@ TABLE = "dv/mutants/mutants.tsv"
 WORK = "build/mutants"
 COPIED = ["rtl", "dv", "Makefile"]
 BINARY = {"secded": "build/unit/secded/Vtb_secded", "prs_unit": "build/unit/prs/Vtb_prs",
-          "pwr_unit": "build/unit/pwr/Vtb_pwr", "rmw_unit": "build/unit/rmw/Vtb_rmw"}
+          "pwr_unit": "build/unit/pwr/Vtb_pwr", "rmw_unit": "build/unit/rmw/Vtb_rmw",
+          "tcam_unit": "build/unit/tcam/Vtb_tcam"}
 # top-level rows run on the two-stage build, which builds in a fraction of the time of the full one
 TOP_STAGES = "2"
 TOP_BINARY = "build/tb%s/Vtb_top" % TOP_STAGES

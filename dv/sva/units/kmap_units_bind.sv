@@ -18,3 +18,9 @@ bind kmap_act_vliw kmap_act_vliw_sva u_vliw_sva (.*);
 bind kmap_dep kmap_dep_sva u_dep_sva (.*);
 bind kmap_dep_obuf kmap_dep_obuf_sva u_obuf_sva (.*);
 bind kmap_slot kmap_slot_sva u_slot_sva (.*);
+bind kmap_tcam kmap_tcam_sva #(
+    .DEPTH(DEPTH),
+    .KEY_W(KEY_W)
+) u_tc_sva (
+    .*
+);

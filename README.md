@@ -65,7 +65,7 @@ yet. The known issues are listed in
 
 The test command is `bash .ci/run`. It installs tshark and scapy when they
 are missing, then runs `make lint`, `make elab`, the mutant rows of the units
-that have their own tests (`make mutants MUTANTS="prs_unit secded pwr_unit rmw_unit"`) and
+that have their own tests (`make mutants MUTANTS="prs_unit secded pwr_unit rmw_unit tcam_unit"`) and
 `make -j test`.
 
 | target | what it does |
@@ -75,6 +75,7 @@ that have their own tests (`make mutants MUTANTS="prs_unit secded pwr_unit rmw_u
 | `make test STAGES=2` | the top-level tests on a two-stage build (`build/tb2`, results in `build/test2`), for quick runs |
 | `make elab` | Yosys reads the synthesis build and checks for latches, loops, undriven and multiply driven nets |
 | `make synth` | synthesis with the IHP SG13G2 cells and OpenSTA timing, unit by unit (`SYN_UNITS`), not in CI |
+| `make formal` | SymbiYosys proofs at small sizes (ternary entry write atomicity), not in CI |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test |
 | `make formal` | SymbiYosys proofs at small sizes (the stateful forwarding loop), not in CI |
 
