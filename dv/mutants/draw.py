@@ -227,16 +227,13 @@ def main():
                 kind = "control" if is_control(code) else "data"
                 pools.setdefault(unit, {"control": [], "data": []})[kind].append((path, number, code))
 
-    if args.units:
-        pools = {unit: pool for unit, pool in pools.items() if unit in args.units.split(",")}
-
     if not pools:
-        sys.exit("no lines of logic drawn from %s" % (args.unit or "rtl/"))
+        sys.exit("no lines of logic drawn from %s" % (",".join(args.units) if args.units else "rtl/"))
 
     rows = []
     taken = set()
-    if args.unit and not args.add:
-        sys.exit("--unit only adds rows (--add N)")
+    if args.units and not args.add:
+        sys.exit("--units only adds rows (--add N)")
     if os.path.exists(TABLE):
         if not args.add:
             sys.exit("%s exists, later draws only add rows (--add N)" % TABLE)
