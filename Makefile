@@ -36,6 +36,7 @@ synth:
 	yosys -l $(BUILD)/synth/synth.log -c syn/synth.tcl
 
 include dv/unit/secded/secded.mk
+include dv/unit/mtr/mtr.mk
 include dv/model/model.mk
 include dv/unit.mk
 include dv/tests.mk

@@ -375,12 +375,28 @@ module kmap_mtr (
 
   // cycle 9: program of the header epoch, pre-color container
   wire [MTC_W-1:0] mtr_prog_c9;
+  wire [MANTS_W-1:0] mtr_cmant_c9;
+  wire [EXPS_W-1:0] mtr_cexp_c9;
+  wire [MANTS_W-1:0] mtr_pmant_c9;
+  wire [EXPS_W-1:0] mtr_pexp_c9;
+  wire [N_MTR_PROF-1:0] mtr_bytes_c9;
+  wire [N_MTR_PROF-1:0] mtr_aware_c9;
+  wire [BURSTS_W-1:0] mtr_cbs_c9;
+  wire [BURSTS_W-1:0] mtr_pbs_c9;
   wire [N_CONT*2-1:0] mtr_cont_low_c9;
   wire [CONT_SEL_W-1:0] mtr_pre_sel_c9;
   wire [1:0] mtr_pre_c9;
   wire mtr_load_c9;
 
   assign mtr_prog_c9 = seq_md_c8[MD_EPOCH] ? mtr_bank1_q : mtr_bank0_q;
+  assign mtr_cmant_c9 = mtr_prog_c9[MTC_CMANT_LO+:MANTS_W];
+  assign mtr_cexp_c9 = mtr_prog_c9[MTC_CEXP_LO+:EXPS_W];
+  assign mtr_pmant_c9 = mtr_prog_c9[MTC_PMANT_LO+:MANTS_W];
+  assign mtr_pexp_c9 = mtr_prog_c9[MTC_PEXP_LO+:EXPS_W];
+  assign mtr_bytes_c9 = mtr_prog_c9[MTC_BYTES_LO+:N_MTR_PROF];
+  assign mtr_aware_c9 = mtr_prog_c9[MTC_AWARE_LO+:N_MTR_PROF];
+  assign mtr_cbs_c9 = mtr_prog_c9[MTC_CBS_LO+:BURSTS_W];
+  assign mtr_pbs_c9 = mtr_prog_c9[MTC_PBS_LO+:BURSTS_W];
   assign mtr_pre_sel_c9 = mtr_prog_c9[MTC_PRE_LO+:CONT_SEL_W];
 
   genvar cont;
@@ -412,14 +428,14 @@ module kmap_mtr (
       .rmw_op_c9      (mtr_op_c9[CL_MTR]),
       .rmw_cell_c9    (mtr_cell_c9[MU_PAY_W*CL_MTR+:MU_PAY_W]),
       .seq_md_c8      (seq_md_c8),
-      .mtr_cmant_c9   (mtr_prog_c9[MTC_CMANT_LO+:MANTS_W]),
-      .mtr_cexp_c9    (mtr_prog_c9[MTC_CEXP_LO+:EXPS_W]),
-      .mtr_pmant_c9   (mtr_prog_c9[MTC_PMANT_LO+:MANTS_W]),
-      .mtr_pexp_c9    (mtr_prog_c9[MTC_PEXP_LO+:EXPS_W]),
-      .mtr_bytes_c9   (mtr_prog_c9[MTC_BYTES_LO+:N_MTR_PROF]),
-      .mtr_aware_c9   (mtr_prog_c9[MTC_AWARE_LO+:N_MTR_PROF]),
-      .mtr_cbs_c9     (mtr_prog_c9[MTC_CBS_LO+:BURSTS_W]),
-      .mtr_pbs_c9     (mtr_prog_c9[MTC_PBS_LO+:BURSTS_W]),
+      .mtr_cmant_c9   (mtr_cmant_c9),
+      .mtr_cexp_c9    (mtr_cexp_c9),
+      .mtr_pmant_c9   (mtr_pmant_c9),
+      .mtr_pexp_c9    (mtr_pexp_c9),
+      .mtr_bytes_c9   (mtr_bytes_c9),
+      .mtr_aware_c9   (mtr_aware_c9),
+      .mtr_cbs_c9     (mtr_cbs_c9),
+      .mtr_pbs_c9     (mtr_pbs_c9),
       .mtr_pre_c9     (mtr_pre_c9),
       .meter_cell_c10 (meter_cell_c10),
       .meter_color_c10(meter_color_c10)

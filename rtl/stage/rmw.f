@@ -1,1 +1,4 @@
 rtl/stage/kmap_rmw.v
+rtl/stage/kmap_mtr_meter.v
+rtl/stage/kmap_mtr_count.v
+rtl/stage/kmap_mtr.v

@@ -9,3 +9,4 @@ dv/sva/units/kmap_act_vliw_sva.sv
 dv/sva/units/kmap_dep_sva.sv
 dv/sva/units/kmap_dep_obuf_sva.sv
 dv/sva/units/kmap_units_bind.sv
+dv/sva/units/kmap_mtr_sva.sv
