@@ -19,6 +19,7 @@ UNITS = [
     ("em", r"^rtl/stage/kmap_em\.v$"),
     ("seq", r"^rtl/stage/kmap_seq\.v$"),
     ("act", r"^rtl/stage/kmap_act"),
+    ("mtr", r"^rtl/stage/kmap_mtr"),
     ("stage", r"^rtl/stage/kmap_stage\.v$"),
     ("top", r"^rtl/top/"),
     ("secded", r"^rtl/lib/kmap_secded_(enc|dec)\.v$"),
@@ -39,6 +40,7 @@ TESTS = [
     (r"^rtl/stage/kmap_seq", r"bypass|epoch|shadow|flip", "commit"),
     (r"^rtl/stage/kmap_act", r"err|ded", "errors"),
     (r"^rtl/stage/kmap_act", r"", "alu"),
+    (r"^rtl/stage/kmap_mtr", r"", "mtr_unit"),
     (r"^rtl/top/kmap_slot", r"", "latency"),
     (r"^rtl/top/", r"rst|reset", "reset"),
     (r"", r"", "zonal"),
@@ -206,12 +208,15 @@ def unit_quotas(weights, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, default=0, help="rows to append to an existing table")
+    parser.add_argument("--units", nargs="*", help="draw the added rows from these units only")
     args = parser.parse_args()
 
     files = subprocess.run(["git", "ls-files", "rtl/"], capture_output=True, text=True, check=True).stdout.split()
     pools = {}
     for path in files:
         unit = unit_of(path)
+        if args.units and unit not in args.units:
+            continue
         if unit and path.endswith(".v"):
             for number, code in logic_lines(path):
                 kind = "control" if is_control(code) else "data"

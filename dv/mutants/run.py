@@ -9,7 +9,8 @@ import sys
 TABLE = "dv/mutants/mutants.tsv"
 WORK = "build/mutants"
 COPIED = ["rtl", "dv", "Makefile"]
-BINARY = {"secded": "build/unit/secded/Vtb_secded", "prs_unit": "build/unit/prs/Vtb_prs"}
+BINARY = {"secded": "build/unit/secded/Vtb_secded", "prs_unit": "build/unit/prs/Vtb_prs",
+          "mtr_unit": "build/unit/mtr/Vtb_mtr"}
 TOP_BINARY = "build/tb/Vtb_top"
 
 
