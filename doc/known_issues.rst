@@ -20,8 +20,10 @@ Features not built
      - Not written yet. The register roles 7 and 8, the stateful fields of
        ``ACT_CTL`` and ``TGT_REG`` commands have no effect or are refused.
    * - meters and counters (``kmap_mtr``)
-     - Not written yet. Roles 9 and 10, the meter and counter fields of
-       ``ACT_CTL`` and their commands have no effect or are refused.
+     - Written and checked alone by ``mtr_unit``, but not yet instantiated in
+       ``kmap_stage``. At the top level, roles 9 and 10, the meter and
+       counter fields of ``ACT_CTL`` and their commands have no effect or are
+       refused.
    * - clock gating and activity counters (``kmap_pwr``)
      - Not written yet. ``kmap_icg`` exists but no register bank is gated,
        so power does not yet scale with traffic.
@@ -67,16 +69,18 @@ Verification
      - state
    * - coverage, formal and mutant runs in CI
      - Not in CI. The requirements add them once every unit runs at the top
-       level. The 30-row mutant table is drawn (``dv/mutants``). The rows of
-       the parser and the SECDED coder, whose own tests pass, run in CI. The
+       level. The mutant table is drawn (``dv/mutants``), 30 rows at first and
+       three more for the meter unit. The rows of
+       the parser, the SECDED coder and the meter unit, whose own tests pass,
+       run in CI. The
        other rows run with ``make mutants`` outside CI, and only one of them
        had been run (killed). No SymbiYosys proof is written, because both
        required proofs concern units not built (the stateful forwarding loop
        and the ternary entry write).
    * - corner cases of the requirements
-     - The register index hit by consecutive packets and the meter buckets
-       across a timestamp wrap are not tested, because their units are not
-       built. The cuckoo move, the bypass commit under traffic and the
+     - The register index hit by consecutive packets is not tested, because
+       its unit is not built. The meter buckets saturating across a timestamp
+       wrap are tested by ``mtr_unit`` only, not at the top level. The cuckoo move, the bypass commit under traffic and the
        double-bit error in action data are tested.
    * - header in the first cycle after reset
      - The ``reset`` test checks that no header is taken while ``STATUS``

@@ -52,7 +52,7 @@ unit are not built yet. The known issues are listed in
 
 The test command is `bash .ci/run`. It installs tshark and scapy when they
 are missing, then runs `make lint`, `make elab`, the mutant rows of the units
-that have their own tests (`make mutants MUTANTS="prs_unit secded"`) and
+that have their own tests (`make mutants MUTANTS="prs_unit secded mtr_unit"`) and
 `make -j test`.
 
 | target | what it does |
