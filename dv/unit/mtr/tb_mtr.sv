@@ -186,9 +186,9 @@ module tb_mtr;
       .mtr_bank_en(mtr_bank_en)
   );
 
-  // memory units in place of kmap_em, one per client and bank because the
-  // banks name different units: macro read, then the word registered once
-  // more and held until the client's next read
+  // Memory units stand in for kmap_em, one per client and bank, because the
+  // two banks name different units. The word read is registered once more
+  // and held until the client's next read, as kmap_em does.
   logic sweep_on = 1'b0;
   logic [8:0] sweep_addr = '0;
   logic [N_CL-1:0] em_rd_q;
@@ -237,7 +237,7 @@ module tb_mtr;
     end
   end
 
-  // ---------------------------------------------------------------- checks
+  // checks
   int errors = 0;
   int checks = 0;
   longint cycle = 0;
@@ -252,7 +252,7 @@ module tb_mtr;
     if (!condition) fail(text);
   endfunction
 
-  // ---------------------------------------------------------------- secded, from the code definition
+  // secded, from the code definition
   int ham_pos[MU_DATA_W];
 
   function automatic void init_code();
@@ -304,7 +304,7 @@ module tb_mtr;
     end
   endfunction
 
-  // ---------------------------------------------------------------- reference model
+  // reference model
   bit [MU_W-1:0] mem_word[N_CL][2][WORDS];
   longint last_wr[N_CL][2][WORDS];
   bit last_wr_raw[N_CL][2][WORDS];
@@ -540,7 +540,7 @@ module tb_mtr;
     endcase
   endfunction
 
-  // ---------------------------------------------------------------- stimulus state
+  // stimulus state
   hdr_t hdr_q[$];
   cmd_t cmd_q[$];
   hdr_t s6;
@@ -815,7 +815,7 @@ module tb_mtr;
     ->tick_done;
   end
 
-  // ---------------------------------------------------------------- scenario helpers
+  // scenario helpers
   task automatic step(int n = 1);
     repeat (n) @(tick_done);
   endtask
@@ -1066,7 +1066,7 @@ module tb_mtr;
     cmd_q.push_back(c);
   endfunction
 
-  // ---------------------------------------------------------------- scenario
+  // scenario
   int seed = 1;
   longint cnt_sent_pkts;
   longint cnt_sent_bytes;
