@@ -25,7 +25,6 @@ module kmap_mtr_meter (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer PROD_W = MTR_ELAPSED_W + MTRR_MANT_W;
-  localparam integer SUM_W = PROD_W + 1;
   localparam integer TIME_W = MTR_LEVEL_W;
   localparam integer HIGH_LO = MTRW_PROF_LO;
   localparam integer HIGH_W = MU_PAY_W - HIGH_LO;
@@ -117,15 +116,20 @@ module kmap_mtr_meter (
   end
 
   // cycle 10: fill, saturate, take
-  // The level after the take is formed from the registered operands beside
-  // the fill sum rather than from it, so one carry chain follows the shift.
+  // The saturation and shortage tests compare the shifted fill with the room
+  // left under the cap and the take, both formed beside the shift, so the
+  // carry chain of the new level is the only one after the shift.
   wire [MTR_LEVEL_W-1:0] meter_ccap_c10;
   wire [MTR_LEVEL_W-1:0] meter_pcap_c10;
   wire [PROD_W-1:0] meter_cadd_c10;
   wire [PROD_W-1:0] meter_padd_c10;
   wire [MTR_LEVEL_W-1:0] meter_take_c10;
-  wire [SUM_W-1:0] meter_csum_c10;
-  wire [SUM_W-1:0] meter_psum_c10;
+  wire [MTR_LEVEL_W:0] meter_croom_c10;
+  wire [MTR_LEVEL_W:0] meter_proom_c10;
+  wire [MTR_LEVEL_W:0] meter_cneed_c10;
+  wire [MTR_LEVEL_W:0] meter_pneed_c10;
+  wire [MTR_LEVEL_W-1:0] meter_csum_c10;
+  wire [MTR_LEVEL_W-1:0] meter_psum_c10;
   wire [MTR_LEVEL_W-1:0] meter_cleft_c10;
   wire [MTR_LEVEL_W-1:0] meter_pleft_c10;
   wire meter_csat_c10;
@@ -149,23 +153,31 @@ module kmap_mtr_meter (
       {{(MTR_LEVEL_W - TAKE_W) {1'b0}}, meter_flen_c10, {MTR_FRAC_W{1'b0}}} :
       TAKE_PACKET[MTR_LEVEL_W-1:0];
 
-  assign meter_csum_c10 = {{(SUM_W - MTR_LEVEL_W) {1'b0}}, meter_tc_c10} + {1'b0, meter_cadd_c10};
-  assign meter_psum_c10 = {{(SUM_W - MTR_LEVEL_W) {1'b0}}, meter_tp_c10} + {1'b0, meter_padd_c10};
-  assign meter_csat_c10 = meter_full_c10 |
-      (meter_csum_c10 >= {{(SUM_W - MTR_LEVEL_W) {1'b0}}, meter_ccap_c10});
-  assign meter_psat_c10 = meter_full_c10 |
-      (meter_psum_c10 >= {{(SUM_W - MTR_LEVEL_W) {1'b0}}, meter_pcap_c10});
+  // room under the cap and shortage of the take, negative when none
+  assign meter_croom_c10 = {1'b0, meter_ccap_c10} - {1'b0, meter_tc_c10};
+  assign meter_proom_c10 = {1'b0, meter_pcap_c10} - {1'b0, meter_tp_c10};
+  assign meter_cneed_c10 = {1'b0, meter_take_c10} - {1'b0, meter_tc_c10};
+  assign meter_pneed_c10 = {1'b0, meter_take_c10} - {1'b0, meter_tp_c10};
+
+  assign meter_csat_c10 = meter_full_c10 | meter_croom_c10[MTR_LEVEL_W] |
+      (meter_cadd_c10 >= {{(PROD_W - MTR_LEVEL_W) {1'b0}}, meter_croom_c10[MTR_LEVEL_W-1:0]});
+  assign meter_psat_c10 = meter_full_c10 | meter_proom_c10[MTR_LEVEL_W] |
+      (meter_padd_c10 >= {{(PROD_W - MTR_LEVEL_W) {1'b0}}, meter_proom_c10[MTR_LEVEL_W-1:0]});
 
   // below the cap the sum fits the level width
+  assign meter_csum_c10 = meter_tc_c10 + meter_cadd_c10[MTR_LEVEL_W-1:0];
+  assign meter_psum_c10 = meter_tp_c10 + meter_padd_c10[MTR_LEVEL_W-1:0];
   assign meter_cleft_c10 = meter_tc_c10 + meter_cadd_c10[MTR_LEVEL_W-1:0] - meter_take_c10;
   assign meter_pleft_c10 = meter_tp_c10 + meter_padd_c10[MTR_LEVEL_W-1:0] - meter_take_c10;
 
-  assign meter_clevel_c10 = meter_csat_c10 ? meter_ccap_c10 : meter_csum_c10[MTR_LEVEL_W-1:0];
-  assign meter_plevel_c10 = meter_psat_c10 ? meter_pcap_c10 : meter_psum_c10[MTR_LEVEL_W-1:0];
+  assign meter_clevel_c10 = meter_csat_c10 ? meter_ccap_c10 : meter_csum_c10;
+  assign meter_plevel_c10 = meter_psat_c10 ? meter_pcap_c10 : meter_psum_c10;
   assign meter_cbelow_c10 = meter_csat_c10 ? (meter_ccap_c10 < meter_take_c10) :
-      (meter_csum_c10 < {{(SUM_W - MTR_LEVEL_W) {1'b0}}, meter_take_c10});
+      ~meter_cneed_c10[MTR_LEVEL_W] &
+      (meter_cadd_c10 < {{(PROD_W - MTR_LEVEL_W) {1'b0}}, meter_cneed_c10[MTR_LEVEL_W-1:0]});
   assign meter_pbelow_c10 = meter_psat_c10 ? (meter_pcap_c10 < meter_take_c10) :
-      (meter_psum_c10 < {{(SUM_W - MTR_LEVEL_W) {1'b0}}, meter_take_c10});
+      ~meter_pneed_c10[MTR_LEVEL_W] &
+      (meter_padd_c10 < {{(PROD_W - MTR_LEVEL_W) {1'b0}}, meter_pneed_c10[MTR_LEVEL_W-1:0]});
   assign meter_cdrop_c10 = meter_csat_c10 ? meter_ccap_c10 - meter_take_c10 : meter_cleft_c10;
   assign meter_pdrop_c10 = meter_psat_c10 ? meter_pcap_c10 - meter_take_c10 : meter_pleft_c10;
 
