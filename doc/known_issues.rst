@@ -56,6 +56,12 @@ Targets
        buffer chains that the mapper built on the ``slot_phase`` input, so
        ``make synth`` ends with a failure. One full run takes about 105
        minutes.
+   * - 96 MHz in the meter unit
+     - ``make synth SYN_UNITS=kmap_mtr`` misses the clock by 1.33 ns from
+       register to register and by 2.23 ns from the ``seq_md_c8`` port. Both
+       paths run through the cycle 9 token products, whose subtraction and
+       final adder the mapper builds as ripple chains after the forwarding
+       select. Cycle 10 of the meter and the counter meets the clock.
    * - layout (``make pnr``) and the gate-level test
      - Not run. The flow configuration is not written yet.
 
