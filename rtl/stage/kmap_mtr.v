@@ -72,10 +72,9 @@ module kmap_mtr (
   localparam integer EXPS_W = N_MTR_PROF * MTRR_EXP_W;
   localparam integer BURSTS_W = N_MTR_PROF * MTR_BURST_W;
   localparam integer MTC_CMANT_LO = 0;
-  localparam integer MTC_CEXP_LO = MTC_CMANT_LO + MANTS_W;
-  localparam integer MTC_PMANT_LO = MTC_CEXP_LO + EXPS_W;
-  localparam integer MTC_PEXP_LO = MTC_PMANT_LO + MANTS_W;
-  localparam integer MTC_BYTES_LO = MTC_PEXP_LO + EXPS_W;
+  localparam integer MTC_EXP_LO = MTC_CMANT_LO + MANTS_W;
+  localparam integer MTC_PMANT_LO = MTC_EXP_LO + EXPS_W;
+  localparam integer MTC_BYTES_LO = MTC_PMANT_LO + MANTS_W;
   localparam integer MTC_AWARE_LO = MTC_BYTES_LO + N_MTR_PROF;
   localparam integer MTC_CBS_LO = MTC_AWARE_LO + N_MTR_PROF;
   localparam integer MTC_PBS_LO = MTC_CBS_LO + BURSTS_W;
@@ -183,24 +182,20 @@ module kmap_mtr (
         mtr_cfg_value[MTRR_MANT_LO+:MTRR_MANT_W] =
             mtr_cfg_bank[MTC_CMANT_LO+MTRR_MANT_W*mtr_cfg_prof+:MTRR_MANT_W];
         mtr_cfg_value[MTRR_EXP_LO+:MTRR_EXP_W] =
-            mtr_cfg_bank[MTC_CEXP_LO+MTRR_EXP_W*mtr_cfg_prof+:MTRR_EXP_W];
+            mtr_cfg_bank[MTC_EXP_LO+MTRR_EXP_W*mtr_cfg_prof+:MTRR_EXP_W];
         mtr_cfg_value[MTRR_BYTES] = mtr_cfg_bank[MTC_BYTES_LO+mtr_cfg_slot];
         mtr_cfg_value[MTRR_AWARE] = mtr_cfg_bank[MTC_AWARE_LO+mtr_cfg_slot];
         mtr_shadow_next[MTC_CMANT_LO+MTRR_MANT_W*mtr_cfg_prof+:MTRR_MANT_W] =
             csr_cfg_wdata[MTRR_MANT_LO+:MTRR_MANT_W];
-        mtr_shadow_next[MTC_CEXP_LO+MTRR_EXP_W*mtr_cfg_prof+:MTRR_EXP_W] =
+        mtr_shadow_next[MTC_EXP_LO+MTRR_EXP_W*mtr_cfg_prof+:MTRR_EXP_W] =
             csr_cfg_wdata[MTRR_EXP_LO+:MTRR_EXP_W];
         mtr_shadow_next[MTC_BYTES_LO+mtr_cfg_slot] = csr_cfg_wdata[MTRR_BYTES];
         mtr_shadow_next[MTC_AWARE_LO+mtr_cfg_slot] = csr_cfg_wdata[MTRR_AWARE];
       end else if (mtr_cfg_reg == PREG_PIR) begin
         mtr_cfg_value[MTRR_MANT_LO+:MTRR_MANT_W] =
             mtr_cfg_bank[MTC_PMANT_LO+MTRR_MANT_W*mtr_cfg_prof+:MTRR_MANT_W];
-        mtr_cfg_value[MTRR_EXP_LO+:MTRR_EXP_W] =
-            mtr_cfg_bank[MTC_PEXP_LO+MTRR_EXP_W*mtr_cfg_prof+:MTRR_EXP_W];
         mtr_shadow_next[MTC_PMANT_LO+MTRR_MANT_W*mtr_cfg_prof+:MTRR_MANT_W] =
             csr_cfg_wdata[MTRR_MANT_LO+:MTRR_MANT_W];
-        mtr_shadow_next[MTC_PEXP_LO+MTRR_EXP_W*mtr_cfg_prof+:MTRR_EXP_W] =
-            csr_cfg_wdata[MTRR_EXP_LO+:MTRR_EXP_W];
       end else if (mtr_cfg_reg == PREG_CBS) begin
         mtr_cfg_value[MTR_BURST_W-1:0] =
             mtr_cfg_bank[MTC_CBS_LO+MTR_BURST_W*mtr_cfg_prof+:MTR_BURST_W];
@@ -373,12 +368,29 @@ module kmap_mtr (
   assign mtr_tbl_dbe = |mtr_rmw_dbe;
   assign mtr_bubble_req = |mtr_rmw_bubble;
 
+  // cycles 7 and 8: a meter request, its epoch taken from the port at the end of cycle 8
+  reg mtr_req_c7;
+  reg mtr_epoch_c9;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mtr_req_c7 <= 1'b0;
+    end else if (!slot_phase && !slot_hold) begin
+      mtr_req_c7 <= seq_rmw_req_c6[CL_MTR];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mtr_req_c7 && !slot_phase && !slot_hold) begin
+      mtr_epoch_c9 <= seq_md_c8[MD_EPOCH];
+    end
+  end
+
   // cycle 9: program of the header epoch, pre-color container
   wire [MTC_W-1:0] mtr_prog_c9;
   wire [MANTS_W-1:0] mtr_cmant_c9;
-  wire [EXPS_W-1:0] mtr_cexp_c9;
   wire [MANTS_W-1:0] mtr_pmant_c9;
-  wire [EXPS_W-1:0] mtr_pexp_c9;
+  wire [EXPS_W-1:0] mtr_exp_c9;
   wire [N_MTR_PROF-1:0] mtr_bytes_c9;
   wire [N_MTR_PROF-1:0] mtr_aware_c9;
   wire [BURSTS_W-1:0] mtr_cbs_c9;
@@ -388,11 +400,10 @@ module kmap_mtr (
   wire [1:0] mtr_pre_c9;
   wire mtr_load_c9;
 
-  assign mtr_prog_c9 = seq_md_c8[MD_EPOCH] ? mtr_bank1_q : mtr_bank0_q;
+  assign mtr_prog_c9 = mtr_epoch_c9 ? mtr_bank1_q : mtr_bank0_q;
   assign mtr_cmant_c9 = mtr_prog_c9[MTC_CMANT_LO+:MANTS_W];
-  assign mtr_cexp_c9 = mtr_prog_c9[MTC_CEXP_LO+:EXPS_W];
   assign mtr_pmant_c9 = mtr_prog_c9[MTC_PMANT_LO+:MANTS_W];
-  assign mtr_pexp_c9 = mtr_prog_c9[MTC_PEXP_LO+:EXPS_W];
+  assign mtr_exp_c9 = mtr_prog_c9[MTC_EXP_LO+:EXPS_W];
   assign mtr_bytes_c9 = mtr_prog_c9[MTC_BYTES_LO+:N_MTR_PROF];
   assign mtr_aware_c9 = mtr_prog_c9[MTC_AWARE_LO+:N_MTR_PROF];
   assign mtr_cbs_c9 = mtr_prog_c9[MTC_CBS_LO+:BURSTS_W];
@@ -425,13 +436,13 @@ module kmap_mtr (
       .clk            (clk),
       .slot_phase     (slot_phase),
       .slot_hold      (slot_hold),
+      .mtr_req_c7     (mtr_req_c7),
       .rmw_op_c9      (mtr_op_c9[CL_MTR]),
       .rmw_cell_c9    (mtr_cell_c9[MU_PAY_W*CL_MTR+:MU_PAY_W]),
       .seq_md_c8      (seq_md_c8),
       .mtr_cmant_c9   (mtr_cmant_c9),
-      .mtr_cexp_c9    (mtr_cexp_c9),
       .mtr_pmant_c9   (mtr_pmant_c9),
-      .mtr_pexp_c9    (mtr_pexp_c9),
+      .mtr_exp_c9     (mtr_exp_c9),
       .mtr_bytes_c9   (mtr_bytes_c9),
       .mtr_aware_c9   (mtr_aware_c9),
       .mtr_cbs_c9     (mtr_cbs_c9),
@@ -498,6 +509,7 @@ module kmap_mtr (
     end
   end
 
-  assign mtr_bank_en = (|mtr_rmw_bank_en) | mtr_load_c9 | mtr_load_c10;
+  assign mtr_bank_en = (|mtr_rmw_bank_en) | mtr_load_c9 | mtr_load_c10 |
+      (~slot_phase & ~slot_hold & (seq_rmw_req_c6[CL_MTR] | mtr_req_c7));
 
 endmodule

@@ -2,13 +2,13 @@ module kmap_mtr_meter (
     clk,
     slot_phase,
     slot_hold,
+    mtr_req_c7,
     rmw_op_c9,
     rmw_cell_c9,
     seq_md_c8,
     mtr_cmant_c9,
-    mtr_cexp_c9,
     mtr_pmant_c9,
-    mtr_pexp_c9,
+    mtr_exp_c9,
     mtr_bytes_c9,
     mtr_aware_c9,
     mtr_cbs_c9,
@@ -24,26 +24,26 @@ module kmap_mtr_meter (
   `include "kmap_isa.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer PROD_W = MTR_ELAPSED_W + MTRR_MANT_W;
-  localparam integer TIME_W = MTR_LEVEL_W;
-  localparam integer HIGH_LO = MTRW_PROF_LO;
-  localparam integer HIGH_W = MU_PAY_W - HIGH_LO;
+  localparam integer HIGH_W = MTR_TIME_W - MTR_Q_W;
+  localparam integer PROD_W = MTR_Q_W + MTRR_MANT_W;
+  localparam integer KEPT_LO = MTRW_PROF_LO;
+  localparam integer KEPT_W = MU_PAY_W - KEPT_LO;
   localparam integer TAKE_W = MD_FLEN_W + MTR_FRAC_W;
   localparam integer TAKE_PACKET = 1 << MTR_FRAC_W;
 
   input wire clk;
   input wire slot_phase;
   input wire slot_hold;
+  input wire mtr_req_c7;
   input wire rmw_op_c9;
   input wire [MU_PAY_W-1:0] rmw_cell_c9;
   // verilator lint_off UNUSEDSIGNAL
-  // the meter uses the frame length and the low timestamp word
+  // the meter uses the frame length and the timestamp
   input wire [MD_W-1:0] seq_md_c8;
   // verilator lint_on UNUSEDSIGNAL
   input wire [N_MTR_PROF*MTRR_MANT_W-1:0] mtr_cmant_c9;
-  input wire [N_MTR_PROF*MTRR_EXP_W-1:0] mtr_cexp_c9;
   input wire [N_MTR_PROF*MTRR_MANT_W-1:0] mtr_pmant_c9;
-  input wire [N_MTR_PROF*MTRR_EXP_W-1:0] mtr_pexp_c9;
+  input wire [N_MTR_PROF*MTRR_EXP_W-1:0] mtr_exp_c9;
   input wire [N_MTR_PROF-1:0] mtr_bytes_c9;
   input wire [N_MTR_PROF-1:0] mtr_aware_c9;
   input wire [N_MTR_PROF*MTR_BURST_W-1:0] mtr_cbs_c9;
@@ -52,136 +52,177 @@ module kmap_mtr_meter (
   output wire [MU_PAY_W-1:0] meter_cell_c10;
   output wire [1:0] meter_color_c10;
 
-  // cycle 9: profile, elapsed time and token products
-  wire [MTRW_PROF_W-1:0] meter_prof_c9;
-  wire [MTRR_MANT_W-1:0] meter_cmant_c9;
-  wire [MTRR_MANT_W-1:0] meter_pmant_c9;
-  wire [TIME_W-1:0] meter_ts_c9;
-  wire [TIME_W-1:0] meter_elapsed_c9;
-  wire meter_full_c9;
-  wire [PROD_W-1:0] meter_cprod_c9;
-  wire [PROD_W-1:0] meter_pprod_c9;
-  wire [1:0] meter_pre_c9;
-  wire meter_load_c9;
-
-  assign meter_prof_c9 = rmw_cell_c9[MTRW_PROF_LO+:MTRW_PROF_W];
-  assign meter_cmant_c9 = mtr_cmant_c9[MTRR_MANT_W*meter_prof_c9+:MTRR_MANT_W];
-  assign meter_pmant_c9 = mtr_pmant_c9[MTRR_MANT_W*meter_prof_c9+:MTRR_MANT_W];
-  assign meter_ts_c9 = seq_md_c8[MD_TS_LO+:TIME_W];
-
-  // an elapsed time of 2^24 ns or more fills both buckets
-  assign meter_elapsed_c9 = meter_ts_c9 - rmw_cell_c9[MTRW_TIME_LO+:TIME_W];
-  assign meter_full_c9 = |meter_elapsed_c9[TIME_W-1:MTR_ELAPSED_W];
-
-  assign meter_cprod_c9 = {{MTRR_MANT_W{1'b0}}, meter_elapsed_c9[MTR_ELAPSED_W-1:0]} *
-      {{MTR_ELAPSED_W{1'b0}}, meter_cmant_c9};
-  assign meter_pprod_c9 = {{MTRR_MANT_W{1'b0}}, meter_elapsed_c9[MTR_ELAPSED_W-1:0]} *
-      {{MTR_ELAPSED_W{1'b0}}, meter_pmant_c9};
-
-  assign meter_pre_c9 = mtr_aware_c9[meter_prof_c9] ? mtr_pre_c9 : COLOR_GREEN;
-  assign meter_load_c9 = rmw_op_c9 & slot_phase & ~slot_hold;
-
-  reg meter_full_c10;
-  reg [MTR_LEVEL_W-1:0] meter_tc_c10;
-  reg [MTR_LEVEL_W-1:0] meter_tp_c10;
-  reg [PROD_W-1:0] meter_cprod_c10;
-  reg [PROD_W-1:0] meter_pprod_c10;
-  reg [MTRR_EXP_W-1:0] meter_cexp_c10;
-  reg [MTRR_EXP_W-1:0] meter_pexp_c10;
-  reg [MTR_BURST_W-1:0] meter_cbs_c10;
-  reg [MTR_BURST_W-1:0] meter_pbs_c10;
-  reg meter_bytes_c10;
-  reg [MD_FLEN_W-1:0] meter_flen_c10;
-  reg [1:0] meter_pre_c10;
-  reg [TIME_W-1:0] meter_ts_c10;
-  reg [HIGH_W-1:0] meter_high_c10;
+  // cycle 8: timestamp and frame length, so no port path reaches the products
+  reg [MTR_TIME_W-1:0] meter_ts_c9;
+  reg [ MD_FLEN_W-1:0] meter_flen_c9;
 
   always @(posedge clk) begin
-    if (meter_load_c9) begin
-      meter_full_c10  <= meter_full_c9;
-      meter_tc_c10    <= rmw_cell_c9[MTRW_TC_LO+:MTR_LEVEL_W];
-      meter_tp_c10    <= rmw_cell_c9[MTRW_TP_LO+:MTR_LEVEL_W];
-      meter_cprod_c10 <= meter_cprod_c9;
-      meter_pprod_c10 <= meter_pprod_c9;
-      meter_cexp_c10  <= mtr_cexp_c9[MTRR_EXP_W*meter_prof_c9+:MTRR_EXP_W];
-      meter_pexp_c10  <= mtr_pexp_c9[MTRR_EXP_W*meter_prof_c9+:MTRR_EXP_W];
-      meter_cbs_c10   <= mtr_cbs_c9[MTR_BURST_W*meter_prof_c9+:MTR_BURST_W];
-      meter_pbs_c10   <= mtr_pbs_c9[MTR_BURST_W*meter_prof_c9+:MTR_BURST_W];
-      meter_bytes_c10 <= mtr_bytes_c9[meter_prof_c9];
-      meter_flen_c10  <= seq_md_c8[MD_FLEN_LO+:MD_FLEN_W];
-      meter_pre_c10   <= meter_pre_c9;
-      meter_ts_c10    <= meter_ts_c9;
-      meter_high_c10  <= rmw_cell_c9[HIGH_LO+:HIGH_W];
+    if (mtr_req_c7 && !slot_phase && !slot_hold) begin
+      meter_ts_c9   <= seq_md_c8[MD_TS_LO+:MTR_TIME_W];
+      meter_flen_c9 <= seq_md_c8[MD_FLEN_LO+:MD_FLEN_W];
     end
   end
 
-  // cycle 10: fill, saturate, take
-  // The saturation and shortage tests compare the shifted fill with the room
-  // left under the cap and the take, both formed beside the shift, so the
-  // carry chain of the new level is the only one after the shift.
-  wire [MTR_LEVEL_W-1:0] meter_ccap_c10;
-  wire [MTR_LEVEL_W-1:0] meter_pcap_c10;
-  wire [PROD_W-1:0] meter_cadd_c10;
-  wire [PROD_W-1:0] meter_padd_c10;
-  wire [MTR_LEVEL_W-1:0] meter_take_c10;
-  wire [MTR_LEVEL_W:0] meter_croom_c10;
-  wire [MTR_LEVEL_W:0] meter_proom_c10;
-  wire [MTR_LEVEL_W:0] meter_cneed_c10;
-  wire [MTR_LEVEL_W:0] meter_pneed_c10;
-  wire [MTR_LEVEL_W-1:0] meter_csum_c10;
-  wire [MTR_LEVEL_W-1:0] meter_psum_c10;
-  wire [MTR_LEVEL_W-1:0] meter_cleft_c10;
-  wire [MTR_LEVEL_W-1:0] meter_pleft_c10;
-  wire meter_csat_c10;
-  wire meter_psat_c10;
-  wire meter_cbelow_c10;
-  wire meter_pbelow_c10;
+  // cycle 9: profile of the word
+  wire [MTRW_PROF_W-1:0] meter_prof_c9;
+  wire [ MTRR_EXP_W-1:0] meter_exp_c9;
+  wire [MTRR_MANT_W-1:0] meter_cmant_c9;
+  wire [MTRR_MANT_W-1:0] meter_pmant_c9;
+  wire [ MTR_TIME_W-1:0] meter_time_c9;
+
+  assign meter_prof_c9  = rmw_cell_c9[MTRW_PROF_LO+:MTRW_PROF_W];
+  assign meter_exp_c9   = mtr_exp_c9[MTRR_EXP_W*meter_prof_c9+:MTRR_EXP_W];
+  assign meter_cmant_c9 = mtr_cmant_c9[MTRR_MANT_W*meter_prof_c9+:MTRR_MANT_W];
+  assign meter_pmant_c9 = mtr_pmant_c9[MTRR_MANT_W*meter_prof_c9+:MTRR_MANT_W];
+  assign meter_time_c9  = rmw_cell_c9[MTRW_TIME_LO+:MTR_TIME_W];
+
+  // elapsed time
+  // Only the low word of the difference is formed. The high part is
+  // subtracted with and without the borrow of the low word, in parallel,
+  // for its sign and for the test against 2^32.
+  wire [MTR_Q_W:0] meter_low_c9;
+  wire [HIGH_W-1:0] meter_high_c9;
+  wire [HIGH_W-1:0] meter_high_less_c9;
+  wire meter_borrow_c9;
+  wire meter_old_c9;
+  wire meter_long_c9;
+
+  assign meter_low_c9 = {1'b0, meter_ts_c9[MTR_Q_W-1:0]} - {1'b0, meter_time_c9[MTR_Q_W-1:0]};
+  assign meter_high_c9 = meter_ts_c9[MTR_TIME_W-1:MTR_Q_W] - meter_time_c9[MTR_TIME_W-1:MTR_Q_W];
+  assign meter_high_less_c9 = meter_ts_c9[MTR_TIME_W-1:MTR_Q_W] +
+      ~meter_time_c9[MTR_TIME_W-1:MTR_Q_W];
+  assign meter_borrow_c9 = meter_low_c9[MTR_Q_W];
+  assign meter_old_c9 = meter_borrow_c9 ? meter_high_less_c9[HIGH_W-1] : meter_high_c9[HIGH_W-1];
+  assign meter_long_c9 = meter_borrow_c9 ?
+      ~meter_high_less_c9[HIGH_W-1] & (|meter_high_less_c9) :
+      ~meter_high_c9[HIGH_W-1] & (|meter_high_c9);
+
+  // whole quanta
+  wire [MTR_Q_W-1:0] meter_quanta_c9;
+  wire [MTR_Q_W-1:0] meter_most_c9;
+  wire [MTR_Q_W-1:0] meter_q_c9;
+
+  assign meter_quanta_c9 = meter_low_c9[MTR_Q_W-1:0] >> meter_exp_c9;
+  assign meter_most_c9 = {MTR_Q_W{1'b1}} >> meter_exp_c9;
+  assign meter_q_c9 = ({MTR_Q_W{~meter_old_c9 & ~meter_long_c9}} & meter_quanta_c9) |
+      ({MTR_Q_W{meter_long_c9}} & meter_most_c9);
+
+  // new time
+  // T + q 2^x is the timestamp with its low x bits taken from T, less 2^x
+  // when those bits of the timestamp are below T's. Both candidates come from
+  // flops, so no adder follows the subtraction.
+  wire [MTR_TIME_W-1:0] meter_part_c9;
+  wire [MTR_TIME_W-1:0] meter_ts_less_c9;
+  wire meter_short_c9;
+  wire [MTR_TIME_W-1:0] meter_base_c9;
+  wire [MTR_TIME_W-1:0] meter_step_c9;
+  wire [MTR_TIME_W-1:0] meter_time_new_c9;
+
+  assign meter_part_c9 = ~({MTR_TIME_W{1'b1}} << meter_exp_c9);
+  assign meter_ts_less_c9 = meter_ts_c9 - ({{(MTR_TIME_W - 1) {1'b0}}, 1'b1} << meter_exp_c9);
+  assign meter_short_c9 = (meter_ts_c9[MTR_Q_W-1:0] & meter_part_c9[MTR_Q_W-1:0]) <
+      (meter_time_c9[MTR_Q_W-1:0] & meter_part_c9[MTR_Q_W-1:0]);
+  assign meter_base_c9 = meter_short_c9 ? meter_ts_less_c9 : meter_ts_c9;
+  assign meter_step_c9 = (meter_base_c9 & ~meter_part_c9) | (meter_time_c9 & meter_part_c9);
+  assign meter_time_new_c9 = meter_old_c9 ? meter_time_c9 : meter_long_c9 ? meter_ts_c9 :
+      meter_step_c9;
+
+  // token products in carry-save form
+  wire [PROD_W-1:0] meter_csum_c9;
+  wire [PROD_W-1:0] meter_ccarry_c9;
+  wire [PROD_W-1:0] meter_psum_c9;
+  wire [PROD_W-1:0] meter_pcarry_c9;
+
+  kmap_mtr_mul u_cmul (
+      .mul_q    (meter_q_c9),
+      .mul_m    (meter_cmant_c9),
+      .mul_sum  (meter_csum_c9),
+      .mul_carry(meter_ccarry_c9)
+  );
+
+  kmap_mtr_mul u_pmul (
+      .mul_q    (meter_q_c9),
+      .mul_m    (meter_pmant_c9),
+      .mul_sum  (meter_psum_c9),
+      .mul_carry(meter_pcarry_c9)
+  );
+
+  // take and pre-color
+  wire [TAKE_W-1:0] meter_take_c9;
+  wire [1:0] meter_pre_c9;
+  wire meter_load_c9;
+
+  assign meter_take_c9 = mtr_bytes_c9[meter_prof_c9] ? {meter_flen_c9, {MTR_FRAC_W{1'b0}}} :
+      TAKE_PACKET[TAKE_W-1:0];
+  assign meter_pre_c9 = mtr_aware_c9[meter_prof_c9] ? mtr_pre_c9 : COLOR_GREEN;
+  assign meter_load_c9 = rmw_op_c9 & slot_phase & ~slot_hold;
+
+  reg [MTR_LEVEL_W-1:0] meter_tc_c10;
+  reg [MTR_LEVEL_W-1:0] meter_tp_c10;
+  reg [PROD_W-1:0] meter_csum_c10;
+  reg [PROD_W-1:0] meter_ccarry_c10;
+  reg [PROD_W-1:0] meter_psum_c10;
+  reg [PROD_W-1:0] meter_pcarry_c10;
+  reg [MTR_TIME_W-1:0] meter_time_c10;
+  reg [MTR_BURST_W-1:0] meter_cbs_c10;
+  reg [MTR_BURST_W-1:0] meter_pbs_c10;
+  reg [TAKE_W-1:0] meter_take_c10;
+  reg [1:0] meter_pre_c10;
+  reg [KEPT_W-1:0] meter_kept_c10;
+
+  always @(posedge clk) begin
+    if (meter_load_c9) begin
+      meter_tc_c10     <= rmw_cell_c9[MTRW_TC_LO+:MTR_LEVEL_W];
+      meter_tp_c10     <= rmw_cell_c9[MTRW_TP_LO+:MTR_LEVEL_W];
+      meter_csum_c10   <= meter_csum_c9;
+      meter_ccarry_c10 <= meter_ccarry_c9;
+      meter_psum_c10   <= meter_psum_c9;
+      meter_pcarry_c10 <= meter_pcarry_c9;
+      meter_time_c10   <= meter_time_new_c9;
+      meter_cbs_c10    <= mtr_cbs_c9[MTR_BURST_W*meter_prof_c9+:MTR_BURST_W];
+      meter_pbs_c10    <= mtr_pbs_c9[MTR_BURST_W*meter_prof_c9+:MTR_BURST_W];
+      meter_take_c10   <= meter_take_c9;
+      meter_pre_c10    <= meter_pre_c9;
+      meter_kept_c10   <= rmw_cell_c9[KEPT_LO+:KEPT_W];
+    end
+  end
+
+  // cycle 10: fill, cap, take
   wire [MTR_LEVEL_W-1:0] meter_clevel_c10;
   wire [MTR_LEVEL_W-1:0] meter_plevel_c10;
+  wire meter_cbelow_c10;
+  wire meter_pbelow_c10;
   wire [MTR_LEVEL_W-1:0] meter_cdrop_c10;
   wire [MTR_LEVEL_W-1:0] meter_pdrop_c10;
+
+  kmap_mtr_bucket u_cbucket (
+      .bucket_level(meter_tc_c10),
+      .bucket_sum  (meter_csum_c10),
+      .bucket_carry(meter_ccarry_c10),
+      .bucket_burst(meter_cbs_c10),
+      .bucket_take (meter_take_c10),
+      .bucket_new  (meter_clevel_c10),
+      .bucket_below(meter_cbelow_c10),
+      .bucket_drop (meter_cdrop_c10)
+  );
+
+  kmap_mtr_bucket u_pbucket (
+      .bucket_level(meter_tp_c10),
+      .bucket_sum  (meter_psum_c10),
+      .bucket_carry(meter_pcarry_c10),
+      .bucket_burst(meter_pbs_c10),
+      .bucket_take (meter_take_c10),
+      .bucket_new  (meter_plevel_c10),
+      .bucket_below(meter_pbelow_c10),
+      .bucket_drop (meter_pdrop_c10)
+  );
+
+  // color, pre-color first
   wire meter_red_c10;
   wire meter_yellow_c10;
   wire [MTR_LEVEL_W-1:0] meter_tc_new_c10;
   wire [MTR_LEVEL_W-1:0] meter_tp_new_c10;
 
-  assign meter_ccap_c10 = {meter_cbs_c10, {MTR_FRAC_W{1'b0}}};
-  assign meter_pcap_c10 = {meter_pbs_c10, {MTR_FRAC_W{1'b0}}};
-  assign meter_cadd_c10 = meter_cprod_c10 >> meter_cexp_c10;
-  assign meter_padd_c10 = meter_pprod_c10 >> meter_pexp_c10;
-  assign meter_take_c10 = meter_bytes_c10 ?
-      {{(MTR_LEVEL_W - TAKE_W) {1'b0}}, meter_flen_c10, {MTR_FRAC_W{1'b0}}} :
-      TAKE_PACKET[MTR_LEVEL_W-1:0];
-
-  // room under the cap and shortage of the take, negative when none
-  assign meter_croom_c10 = {1'b0, meter_ccap_c10} - {1'b0, meter_tc_c10};
-  assign meter_proom_c10 = {1'b0, meter_pcap_c10} - {1'b0, meter_tp_c10};
-  assign meter_cneed_c10 = {1'b0, meter_take_c10} - {1'b0, meter_tc_c10};
-  assign meter_pneed_c10 = {1'b0, meter_take_c10} - {1'b0, meter_tp_c10};
-
-  assign meter_csat_c10 = meter_full_c10 | meter_croom_c10[MTR_LEVEL_W] |
-      (meter_cadd_c10 >= {{(PROD_W - MTR_LEVEL_W) {1'b0}}, meter_croom_c10[MTR_LEVEL_W-1:0]});
-  assign meter_psat_c10 = meter_full_c10 | meter_proom_c10[MTR_LEVEL_W] |
-      (meter_padd_c10 >= {{(PROD_W - MTR_LEVEL_W) {1'b0}}, meter_proom_c10[MTR_LEVEL_W-1:0]});
-
-  // below the cap the sum fits the level width
-  assign meter_csum_c10 = meter_tc_c10 + meter_cadd_c10[MTR_LEVEL_W-1:0];
-  assign meter_psum_c10 = meter_tp_c10 + meter_padd_c10[MTR_LEVEL_W-1:0];
-  assign meter_cleft_c10 = meter_tc_c10 + meter_cadd_c10[MTR_LEVEL_W-1:0] - meter_take_c10;
-  assign meter_pleft_c10 = meter_tp_c10 + meter_padd_c10[MTR_LEVEL_W-1:0] - meter_take_c10;
-
-  assign meter_clevel_c10 = meter_csat_c10 ? meter_ccap_c10 : meter_csum_c10;
-  assign meter_plevel_c10 = meter_psat_c10 ? meter_pcap_c10 : meter_psum_c10;
-  assign meter_cbelow_c10 = meter_csat_c10 ? (meter_ccap_c10 < meter_take_c10) :
-      ~meter_cneed_c10[MTR_LEVEL_W] &
-      (meter_cadd_c10 < {{(PROD_W - MTR_LEVEL_W) {1'b0}}, meter_cneed_c10[MTR_LEVEL_W-1:0]});
-  assign meter_pbelow_c10 = meter_psat_c10 ? (meter_pcap_c10 < meter_take_c10) :
-      ~meter_pneed_c10[MTR_LEVEL_W] &
-      (meter_padd_c10 < {{(PROD_W - MTR_LEVEL_W) {1'b0}}, meter_pneed_c10[MTR_LEVEL_W-1:0]});
-  assign meter_cdrop_c10 = meter_csat_c10 ? meter_ccap_c10 - meter_take_c10 : meter_cleft_c10;
-  assign meter_pdrop_c10 = meter_psat_c10 ? meter_pcap_c10 - meter_take_c10 : meter_pleft_c10;
-
-  // color, pre-color first
   assign meter_red_c10 = meter_pre_c10[1] | meter_pbelow_c10;
   assign meter_yellow_c10 = ~meter_red_c10 & ((meter_pre_c10 == COLOR_YELLOW) | meter_cbelow_c10);
   assign meter_tp_new_c10 = meter_red_c10 ? meter_plevel_c10 : meter_pdrop_c10;
@@ -189,6 +230,6 @@ module kmap_mtr_meter (
 
   assign meter_color_c10 = meter_red_c10 ? COLOR_RED : meter_yellow_c10 ? COLOR_YELLOW :
       COLOR_GREEN;
-  assign meter_cell_c10 = {meter_high_c10, meter_ts_c10, meter_tp_new_c10, meter_tc_new_c10};
+  assign meter_cell_c10 = {meter_kept_c10, meter_time_c10, meter_tp_new_c10, meter_tc_new_c10};
 
 endmodule

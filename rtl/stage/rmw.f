@@ -1,4 +1,6 @@
 rtl/stage/kmap_rmw.v
+rtl/stage/kmap_mtr_mul.v
+rtl/stage/kmap_mtr_bucket.v
 rtl/stage/kmap_mtr_meter.v
 rtl/stage/kmap_mtr_count.v
 rtl/stage/kmap_mtr.v

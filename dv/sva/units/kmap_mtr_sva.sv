@@ -33,7 +33,7 @@ module kmap_mtr_sva (
   logic [31:0] cap_c10;
   logic [31:0] pcap_c10;
 
-  assign prof_c9 = mtr_cell_c9[98:96];
+  assign prof_c9 = mtr_cell_c9[122:120];
 
   always_ff @(posedge clk) begin
     if (slot_phase && !slot_hold && mtr_op_c9[0]) begin

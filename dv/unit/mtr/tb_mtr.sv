@@ -62,9 +62,8 @@ module tb_mtr;
 
   typedef struct {
     bit [11:0] cm;
-    bit [4:0] cx;
     bit [11:0] pm;
-    bit [4:0] px;
+    bit [4:0] x;
     bit bytes;
     bit aware;
     bit [23:0] cbs;
@@ -321,7 +320,9 @@ module tb_mtr;
 
   // coverage of the scenarios the test exists for
   int cov_color[2][3];
-  int cov_fill;
+  int cov_idle;
+  int cov_old;
+  int cov_part;
   int cov_sat;
   int cov_wrap[2][2];
   int cov_pre[3];
@@ -396,43 +397,54 @@ module tb_mtr;
   endfunction
 
   // two-rate three-color meter, step by step
-  function automatic bit [127:0] model_meter(bit [127:0] word, int bank, bit [31:0] ts,
+  function automatic bit [127:0] model_meter(bit [127:0] word, int bank, bit [55:0] ts,
                                              bit [15:0] flen, bit [1:0] pre_cont,
                                              output bit [1:0] color);
     longint unsigned tc = word[31:0];
     longint unsigned tp = word[63:32];
-    longint unsigned last = word[95:64];
-    prof_t p = prof[bank][word[98:96]];
+    bit [55:0] last = word[119:64];
+    prof_t p = prof[bank][word[122:120]];
     longint unsigned cap_c = 256 * longint'(p.cbs);
     longint unsigned cap_p = 256 * longint'(p.pbs);
-    longint unsigned elapsed;
+    bit [55:0] diff;
+    longint elapsed;
+    longint unsigned q;
     longint unsigned take;
     bit wrapped;
     int pre;
     bit [127:0] result;
 
-    // 1. elapsed time modulo 2^32
-    elapsed = (longint'(ts) - longint'(last)) & 64'hFFFF_FFFF;
-    wrapped = longint'(ts) < longint'(last) && elapsed < (1 << 24);
+    // 1. elapsed time modulo 2^56, signed
+    diff = ts - last;
+    elapsed = longint'({{8{diff[55]}}, diff});
+    wrapped = elapsed >= 0 && elapsed < 64'h1_0000_0000 && ts[31:0] < last[31:0];
 
-    // 2. fill, saturating at the bursts
-    if (elapsed >= (1 << 24)) begin
-      tc = cap_c;
-      tp = cap_p;
-      cov_fill++;
+    // 2. whole quanta and the time they are credited up to
+    if (elapsed < 0) begin
+      q = 0;
+      cov_old++;
+    end else if (elapsed >= 64'h1_0000_0000) begin
+      q = 64'hFFFF_FFFF >> p.x;
+      last = ts;
+      cov_idle++;
     end else begin
-      tc = tc + ((elapsed * p.cm) >> p.cx);
-      tp = tp + ((elapsed * p.pm) >> p.px);
-      if (tc > cap_c || tp > cap_p) cov_sat++;
-      if (wrapped) cov_wrap[p.bytes][tc >= cap_c || tp >= cap_p]++;
-      if (tc > cap_c) tc = cap_c;
-      if (tp > cap_p) tp = cap_p;
+      q = longint'(elapsed) >> p.x;
+      last = last + 56'(q << p.x);
+      if (last != ts) cov_part++;
     end
 
-    // 3. tokens taken
+    // 3. fill, saturating at the bursts
+    tc = tc + q * p.cm;
+    tp = tp + q * p.pm;
+    if (tc > cap_c || tp > cap_p) cov_sat++;
+    if (wrapped) cov_wrap[p.bytes][tc >= cap_c || tp >= cap_p]++;
+    if (tc > cap_c) tc = cap_c;
+    if (tp > cap_p) tp = cap_p;
+
+    // 4. tokens taken
     take = p.bytes ? 256 * longint'(flen) : 256;
 
-    // 4. color
+    // 5. color
     pre = p.aware ? pre_cont : 0;
     if (pre >= 2 || tp < take) begin
       color = COLOR_RED;
@@ -447,11 +459,11 @@ module tb_mtr;
     cov_color[p.bytes][color]++;
     cov_pre[pre > 2 ? 2 : pre]++;
 
-    // 5. time of the update
+    // 6. levels and time written back
     result = word;
     result[31:0] = tc[31:0];
     result[63:32] = tp[31:0];
-    result[95:64] = ts;
+    result[119:64] = last;
     return result;
   endfunction
 
@@ -480,7 +492,7 @@ module tb_mtr;
       h.exp_dbe |= dbe;
       if (!h.cancel) begin
         if (cl == CL_MTR) begin
-          payload = model_meter(data[127:0], h.epoch, h.ts[31:0], h.flen, pre_of(h), color);
+          payload = model_meter(data[127:0], h.epoch, h.ts[55:0], h.flen, pre_of(h), color);
           h.exp_col_vld = ctl_dst[h.epoch] < 96;
           h.exp_col = color;
           h.exp_cont = ctl_dst[h.epoch];
@@ -839,14 +851,11 @@ module tb_mtr;
       case (offset[3:2])
         2'd0: begin
           prof[bank][p].cm = data[11:0];
-          prof[bank][p].cx = data[20:16];
+          prof[bank][p].x = data[20:16];
           prof[bank][p].bytes = data[24];
           prof[bank][p].aware = data[25];
         end
-        2'd1: begin
-          prof[bank][p].pm = data[11:0];
-          prof[bank][p].px = data[20:16];
-        end
+        2'd1: prof[bank][p].pm = data[11:0];
         2'd2: prof[bank][p].cbs = data[23:0];
         default: prof[bank][p].pbs = data[23:0];
       endcase
@@ -869,8 +878,8 @@ module tb_mtr;
   function automatic bit [31:0] reg_image(int bank, int p, int r);
     prof_t f = prof[bank][p];
     case (r)
-      0: return {6'd0, f.aware, f.bytes, 3'd0, f.cx, 4'd0, f.cm};
-      1: return {11'd0, f.px, 4'd0, f.pm};
+      0: return {6'd0, f.aware, f.bytes, 3'd0, f.x, 4'd0, f.cm};
+      1: return {20'd0, f.pm};
       2: return {8'd0, f.cbs};
       default: return {8'd0, f.pbs};
     endcase
@@ -903,17 +912,18 @@ module tb_mtr;
             cbs = 3000;
             pbs = 9000;
           end
-          // packets, aware, about one packet per microsecond
+          // packets, aware, about one packet per microsecond, and exponent
+          // bits in MTR_PIR that must not count
           1: begin
             cir = 32'h020A_0106;
-            pir = 32'h000A_020C;
+            pir = 32'h0003_020C;
             cbs = 4;
             pbs = 8;
           end
           // small bursts, bytes, aware
           2: begin
             cir = 32'h0308_0100;
-            pir = 32'h0007_0100;
+            pir = 32'h001D_0200;
             cbs = 100;
             pbs = 300;
           end
@@ -998,16 +1008,17 @@ module tb_mtr;
       1, 2: h.flen = 16'($urandom_range(60, 70));
       default: h.flen = 16'($urandom_range(64, 1518));
     endcase
-    // timestamps advance, now and then by more than the fill time, and
-    // seldom run back
+    // timestamps advance, now and then by 2^32 ns or more, and seldom run
+    // back
     case ($urandom_range(49))
       0: now_ts += 64'h0100_0000 + 64'($urandom_range(1 << 20));
+      4: now_ts += 64'h1_0000_0000 + 64'($urandom);
       1: now_ts += 64'h8000_0000;
       2: now_ts -= 64'($urandom_range(3000));
       3: now_ts += 64'h0080_0000 + 64'($urandom_range(24'h7F_FFFF));
       default: now_ts += 64'($urandom_range(4000));
     endcase
-    h.ts = {32'($urandom), now_ts[31:0]};
+    h.ts = {8'($urandom), now_ts[55:0]};
     for (int i = 0; i < PHV_W / 32; i++) h.phv[32*i+:32] = $urandom;
     for (int i = 0; i < MD_W; i++) h.md[i] = 1'($urandom);
     h.md[MD_FLEN_LO+:MD_FLEN_W] = h.flen;
@@ -1039,8 +1050,8 @@ module tb_mtr;
     return word;
   endfunction
 
-  function automatic bit [127:0] meter_word(int p, bit [31:0] tc, bit [31:0] tp, bit [31:0] t);
-    return {29'($urandom), 3'(p), t, tp, tc};
+  function automatic bit [127:0] meter_word(int p, bit [31:0] tc, bit [31:0] tp, bit [55:0] t);
+    return {5'($urandom), 3'(p), t, tp, tc};
   endfunction
 
   function automatic void random_command(int max_index);
@@ -1051,7 +1062,7 @@ module tb_mtr;
       0, 1, 2: c = new_command(cl, OP_READ, index, 1'($urandom));
       3, 4: begin
         c = new_command(cl, OP_WRITE, index);
-        if (cl == CL_MTR) c.wdata[127:0] = meter_word($urandom_range(7), $urandom, $urandom, now_ts[31:0]);
+        if (cl == CL_MTR) c.wdata[127:0] = meter_word($urandom_range(7), $urandom, $urandom, now_ts[55:0]);
       end
       5: c = new_command(cl, OP_READ_RAW, index);
       6: begin
@@ -1059,7 +1070,7 @@ module tb_mtr;
         c.wdata[MU_W-1:0] = planted({55'($urandom), meter_word($urandom_range(7),
                                                                 $urandom_range(4000000),
                                                                 $urandom_range(4000000),
-                                                                now_ts[31:0])}, $urandom_range(2));
+                                                                now_ts[55:0])}, $urandom_range(2));
       end
       default: c = new_command(cl, OP_READ, index, 1'b1);
     endcase
@@ -1106,9 +1117,35 @@ module tb_mtr;
     for (int m = first; m < first + count; m++) begin
       cmd_t c = new_command(CL_MTR, OP_WRITE, m);
       c.wdata[127:0] = meter_word(m % N_MTR_PROF, $urandom_range(0, 1 << 22),
-                                  $urandom_range(0, 1 << 23), now_ts[31:0] - 100);
+                                  $urandom_range(0, 1 << 23), now_ts[55:0] - 100);
       cmd_q.push_back(c);
     end
+  endtask
+
+  // A meter pre-colored red loses nothing, so after headers at the given
+  // times its word shows the credit alone.
+  task automatic meter_probe(int m, int p, bit [31:0] tc, bit [31:0] tp, bit [55:0] t,
+                             bit [55:0] times[$], bit [31:0] exp_tc, bit [31:0] exp_tp,
+                             bit [55:0] exp_t, string what);
+    cmd_t c = new_command(CL_MTR, OP_WRITE, m);
+    c.wdata[127:0] = meter_word(p, tc, tp, t);
+    cmd_q.push_back(c);
+    wait_idle();
+    foreach (times[n]) begin
+      hdr_t h = new_header(2'b01, m, 0, 1'b0);
+      h.ts[55:0] = times[n];
+      h.md[MD_TS_LO+:MD_TS_W] = h.ts;
+      h.phv[8*ctl_pre[0]+:2] = 2'b10;
+      hdr_q.push_back(h);
+    end
+    wait_idle();
+    cmd_q.push_back(new_command(CL_MTR, OP_READ, m));
+    wait_idle();
+    expect_that(last_rdata[31:0] == exp_tc && last_rdata[63:32] == exp_tp &&
+                    last_rdata[119:64] == exp_t && last_rdata[122:120] == 3'(p),
+                $sformatf("%s: levels %0d %0d time %h profile %0d, expected %0d %0d %h %0d", what,
+                          last_rdata[31:0], last_rdata[63:32], last_rdata[119:64],
+                          last_rdata[122:120], exp_tc, exp_tp, exp_t, p));
   endtask
 
   task automatic run();
@@ -1146,7 +1183,7 @@ module tb_mtr;
       for (int m = 0; m < 4; m++) begin
         cmd_t c = new_command(CL_MTR, OP_WRITE, 32 + m);
         c.wdata[127:0] = meter_word(m, 256 * prof[0][m].cbs - 32'd100,
-                                    256 * prof[0][m].pbs - 32'd100, now_ts[31:0] - 32'd100);
+                                    256 * prof[0][m].pbs - 32'd100, now_ts[55:0] - 56'd100);
         cmd_q.push_back(c);
       end
       wait_idle();
@@ -1155,7 +1192,7 @@ module tb_mtr;
         hdr_t h = new_header(2'b01, 32 + n % 4, 0, 1'b0);
         now_ts = steady;
         h.flen = 16'd64;
-        h.ts[31:0] = now_ts[31:0];
+        h.ts[55:0] = now_ts[55:0];
         h.md[MD_FLEN_LO+:MD_FLEN_W] = h.flen;
         h.md[MD_TS_LO+:MD_TS_W] = h.ts;
         hdr_q.push_back(h);
@@ -1167,11 +1204,39 @@ module tb_mtr;
     begin
       cmd_t c = new_command(CL_MTR, OP_WRITE, 40);
       hdr_t h = new_header(2'b01, 40, 0, 1'b0);
-      c.wdata[127:0] = meter_word(4, 0, 0, h.ts[31:0] - 32'h0080_082C);
+      c.wdata[127:0] = meter_word(4, 0, 0, h.ts[55:0] - 56'h0080_082C);
       cmd_q.push_back(c);
       wait_idle();
       hdr_q.push_back(h);
       wait_idle();
+    end
+
+    // Profile 2 credits 256 and 512 units per 256 ns quantum, and its
+    // MTR_PIR exponent bits differ from the shared exponent. Headers 100 ns
+    // apart earn 23 quanta in 6,000 ns, though few of them earn one alone.
+    $display("phase meter time");
+    begin
+      bit [55:0] start = now_ts[55:0];
+      bit [55:0] times[$];
+      for (int n = 1; n <= 60; n++) times.push_back(start + 56'(100 * n));
+      meter_probe(41, 2, 0, 0, start, times, 23 * 256, 23 * 512, start + 56'(23 * 256),
+                  "headers closer than one quantum");
+
+      // the low timestamp word wraps between T and the header, 1,024 ns apart
+      times = '{56'hAB_CDF0_0000_0300};
+      meter_probe(42, 2, 0, 0, 56'hAB_CDEF_FFFF_FF00, times, 4 * 256, 4 * 512,
+                  56'hAB_CDF0_0000_0300, "wrap of the low timestamp word");
+
+      // a timestamp 5,000 ns older than T earns nothing and keeps T
+      times = '{start};
+      meter_probe(43, 2, 1000, 2000, start + 56'd5000, times, 1000, 2000, start + 56'd5000,
+                  "timestamp older than T");
+
+      // idle for 2^33 ns on profile 3 (x = 31): q is one quantum, not four,
+      // and T moves to the timestamp
+      times = '{start};
+      meter_probe(44, 3, 0, 0, start - 56'h2_0000_3039, times, 4095, 1, start,
+                  "idle over 2^32 ns");
     end
 
     // counters: clears interleaved with headers on the same index
@@ -1223,19 +1288,19 @@ module tb_mtr;
     begin
       cmd_t c;
       c = new_command(CL_MTR, OP_WRITE_RAW, 3);
-      c.wdata[MU_W-1:0] = planted({55'd0, meter_word(0, 1000, 2000, now_ts[31:0])}, 2);
+      c.wdata[MU_W-1:0] = planted({55'd0, meter_word(0, 1000, 2000, now_ts[55:0])}, 2);
       cmd_q.push_back(c);
       c = new_command(CL_CNT, OP_WRITE_RAW, 4);
       c.wdata[MU_W-1:0] = planted({55'd0, 64'd1000, 64'd10}, 2);
       cmd_q.push_back(c);
       c = new_command(CL_MTR, OP_WRITE_RAW, 5);
-      c.wdata[MU_W-1:0] = planted({55'd0, meter_word(2, 1000, 2000, now_ts[31:0])}, 1);
+      c.wdata[MU_W-1:0] = planted({55'd0, meter_word(2, 1000, 2000, now_ts[55:0])}, 1);
       cmd_q.push_back(c);
       c = new_command(CL_CNT, OP_WRITE_RAW, 6);
       c.wdata[MU_W-1:0] = planted({55'($urandom), 64'd1000, 64'd10}, 1);
       cmd_q.push_back(c);
       c = new_command(CL_MTR, OP_WRITE_RAW, 7);
-      c.wdata[MU_W-1:0] = planted({55'd0, meter_word(2, 1000, 2000, now_ts[31:0])}, 2);
+      c.wdata[MU_W-1:0] = planted({55'd0, meter_word(2, 1000, 2000, now_ts[55:0])}, 2);
       cmd_q.push_back(c);
       wait_idle();
       repeat (4) begin
@@ -1350,7 +1415,8 @@ module tb_mtr;
                 "byte mode green, yellow and red");
     expect_that(cov_color[0][0] > 0 && cov_color[0][1] > 0 && cov_color[0][2] > 0,
                 "packet mode green, yellow and red");
-    expect_that(cov_fill > 0 && cov_sat > 0, "fill and saturation");
+    expect_that(cov_idle > 0 && cov_sat > 0, "idle over 2^32 ns and saturation");
+    expect_that(cov_old > 0 && cov_part > 0, "older timestamps and time kept between quanta");
     expect_that(cov_wrap[0][1] > 0 && cov_wrap[1][1] > 0, "saturation across the timestamp wrap");
     expect_that(cov_pre[1] > 0 && cov_pre[2] > 0, "pre-colored yellow and red");
     expect_that(cov_b2b[CL_MTR][1] > 0 && cov_b2b[CL_MTR][2] > 0, "meter back to back");
@@ -1359,9 +1425,10 @@ module tb_mtr;
     expect_that(cov_cancel > 0 && cov_clear > 0 && cov_hold_busy > 0, "cancels, clears, holds");
     expect_that(cov_reset > 0 && cov_nounit > 0 && cov_foreign > 0, "reset, no unit, foreign");
 
-    $display("coverage: colors bytes %0d/%0d/%0d packets %0d/%0d/%0d fill %0d sat %0d",
+    $display("coverage: colors bytes %0d/%0d/%0d packets %0d/%0d/%0d idle %0d sat %0d",
              cov_color[1][0], cov_color[1][1], cov_color[1][2], cov_color[0][0],
-             cov_color[0][1], cov_color[0][2], cov_fill, cov_sat);
+             cov_color[0][1], cov_color[0][2], cov_idle, cov_sat);
+    $display("coverage: older timestamps %0d, time kept between quanta %0d", cov_old, cov_part);
     $display("coverage: across the wrap bytes %0d saturated %0d, packets %0d saturated %0d",
              cov_wrap[1][0], cov_wrap[1][1], cov_wrap[0][0], cov_wrap[0][1]);
     $display("coverage: back to back meter %0d/%0d counter %0d/%0d, command forwards %0d raw %0d",
