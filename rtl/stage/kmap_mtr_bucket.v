@@ -61,8 +61,13 @@ module kmap_mtr_bucket (
   wire [CMP_W-2:0] bucket_lm;
   wire [CMP_W-1:0] bucket_lc;
   wire [MTR_LEVEL_W-1:0] bucket_fill;
-  wire [CMP_W-1:0] bucket_over;
   wire [CMP_W-1:0] bucket_left;
+  wire [MTR_LEVEL_W-1:0] bucket_cap_left;
+  wire bucket_cap_carry;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the sign of the margin over the cap is used
+  wire [CMP_W-1:0] bucket_over;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign bucket_os = bucket_fs ^ bucket_fc ^ ~bucket_cap_ext;
   assign bucket_om = (bucket_fs[CMP_W-2:0] & bucket_fc[CMP_W-2:0]) |
@@ -73,18 +78,55 @@ module kmap_mtr_bucket (
       (~bucket_take_ext[CMP_W-2:0] & (bucket_fs[CMP_W-2:0] | bucket_fc[CMP_W-2:0]));
   assign bucket_lc = {bucket_lm, 1'b1};
 
-  assign bucket_fill = bucket_fs[MTR_LEVEL_W-1:0] + bucket_fc[MTR_LEVEL_W-1:0];
-  assign bucket_over = bucket_os + bucket_oc;
-  assign bucket_left = bucket_ls + bucket_lc;
+  // verilator lint_off PINCONNECTEMPTY
+  kmap_mtr_add #(
+      .WIDTH(MTR_LEVEL_W)
+  ) u_fill (
+      .add_a   (bucket_fs[MTR_LEVEL_W-1:0]),
+      .add_b   (bucket_fc[MTR_LEVEL_W-1:0]),
+      .add_cin (1'b0),
+      .add_sum (bucket_fill),
+      .add_cout()
+  );
+
+  kmap_mtr_add #(
+      .WIDTH(CMP_W)
+  ) u_over (
+      .add_a   (bucket_os),
+      .add_b   (bucket_oc),
+      .add_cin (1'b0),
+      .add_sum (bucket_over),
+      .add_cout()
+  );
+
+  kmap_mtr_add #(
+      .WIDTH(CMP_W)
+  ) u_left (
+      .add_a   (bucket_ls),
+      .add_b   (bucket_lc),
+      .add_cin (1'b0),
+      .add_sum (bucket_left),
+      .add_cout()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // a full bucket takes from the cap, formed from flops
+  kmap_mtr_add #(
+      .WIDTH(MTR_LEVEL_W)
+  ) u_cap_left (
+      .add_a   (bucket_cap_ext[MTR_LEVEL_W-1:0]),
+      .add_b   (~bucket_take_ext[MTR_LEVEL_W-1:0]),
+      .add_cin (1'b1),
+      .add_sum (bucket_cap_left),
+      .add_cout(bucket_cap_carry)
+  );
 
   // cap, then the take
   wire bucket_sat;
 
-  assign bucket_sat = ~bucket_over[CMP_W-1];
-  assign bucket_new = bucket_sat ? bucket_cap_ext[MTR_LEVEL_W-1:0] : bucket_fill;
-  assign bucket_below = bucket_sat ? (bucket_cap_ext < bucket_take_ext) : bucket_left[CMP_W-1];
-  assign bucket_drop = bucket_sat ?
-      bucket_cap_ext[MTR_LEVEL_W-1:0] - bucket_take_ext[MTR_LEVEL_W-1:0] :
-      bucket_left[MTR_LEVEL_W-1:0];
+  assign bucket_sat   = ~bucket_over[CMP_W-1];
+  assign bucket_new   = bucket_sat ? bucket_cap_ext[MTR_LEVEL_W-1:0] : bucket_fill;
+  assign bucket_below = bucket_sat ? ~bucket_cap_carry : bucket_left[CMP_W-1];
+  assign bucket_drop  = bucket_sat ? bucket_cap_left : bucket_left[MTR_LEVEL_W-1:0];
 
 endmodule

@@ -80,29 +80,56 @@ module kmap_mtr_meter (
   // Only the low word of the difference is formed. The high part is
   // subtracted with and without the borrow of the low word, in parallel,
   // for its sign and for the test against 2^32.
-  wire [MTR_Q_W:0] meter_low_c9;
+  wire [MTR_Q_W-1:0] meter_low_c9;
   wire [HIGH_W-1:0] meter_high_c9;
   wire [HIGH_W-1:0] meter_high_less_c9;
-  wire meter_borrow_c9;
+  wire meter_low_carry_c9;
   wire meter_old_c9;
   wire meter_long_c9;
 
-  assign meter_low_c9 = {1'b0, meter_ts_c9[MTR_Q_W-1:0]} - {1'b0, meter_time_c9[MTR_Q_W-1:0]};
-  assign meter_high_c9 = meter_ts_c9[MTR_TIME_W-1:MTR_Q_W] - meter_time_c9[MTR_TIME_W-1:MTR_Q_W];
-  assign meter_high_less_c9 = meter_ts_c9[MTR_TIME_W-1:MTR_Q_W] +
-      ~meter_time_c9[MTR_TIME_W-1:MTR_Q_W];
-  assign meter_borrow_c9 = meter_low_c9[MTR_Q_W];
-  assign meter_old_c9 = meter_borrow_c9 ? meter_high_less_c9[HIGH_W-1] : meter_high_c9[HIGH_W-1];
-  assign meter_long_c9 = meter_borrow_c9 ?
-      ~meter_high_less_c9[HIGH_W-1] & (|meter_high_less_c9) :
-      ~meter_high_c9[HIGH_W-1] & (|meter_high_c9);
+  kmap_mtr_add #(
+      .WIDTH(MTR_Q_W)
+  ) u_low (
+      .add_a   (meter_ts_c9[MTR_Q_W-1:0]),
+      .add_b   (~meter_time_c9[MTR_Q_W-1:0]),
+      .add_cin (1'b1),
+      .add_sum (meter_low_c9),
+      .add_cout(meter_low_carry_c9)
+  );
+
+  // verilator lint_off PINCONNECTEMPTY
+  kmap_mtr_add #(
+      .WIDTH(HIGH_W)
+  ) u_high (
+      .add_a   (meter_ts_c9[MTR_TIME_W-1:MTR_Q_W]),
+      .add_b   (~meter_time_c9[MTR_TIME_W-1:MTR_Q_W]),
+      .add_cin (1'b1),
+      .add_sum (meter_high_c9),
+      .add_cout()
+  );
+
+  kmap_mtr_add #(
+      .WIDTH(HIGH_W)
+  ) u_high_less (
+      .add_a   (meter_ts_c9[MTR_TIME_W-1:MTR_Q_W]),
+      .add_b   (~meter_time_c9[MTR_TIME_W-1:MTR_Q_W]),
+      .add_cin (1'b0),
+      .add_sum (meter_high_less_c9),
+      .add_cout()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign meter_old_c9 = meter_low_carry_c9 ? meter_high_c9[HIGH_W-1] : meter_high_less_c9[HIGH_W-1];
+  assign meter_long_c9 = meter_low_carry_c9 ?
+      ~meter_high_c9[HIGH_W-1] & (|meter_high_c9) :
+      ~meter_high_less_c9[HIGH_W-1] & (|meter_high_less_c9);
 
   // whole quanta
   wire [MTR_Q_W-1:0] meter_quanta_c9;
   wire [MTR_Q_W-1:0] meter_most_c9;
   wire [MTR_Q_W-1:0] meter_q_c9;
 
-  assign meter_quanta_c9 = meter_low_c9[MTR_Q_W-1:0] >> meter_exp_c9;
+  assign meter_quanta_c9 = meter_low_c9 >> meter_exp_c9;
   assign meter_most_c9 = {MTR_Q_W{1'b1}} >> meter_exp_c9;
   assign meter_q_c9 = ({MTR_Q_W{~meter_old_c9 & ~meter_long_c9}} & meter_quanta_c9) |
       ({MTR_Q_W{meter_long_c9}} & meter_most_c9);
@@ -113,16 +140,40 @@ module kmap_mtr_meter (
   // flops, so no adder follows the subtraction.
   wire [MTR_TIME_W-1:0] meter_part_c9;
   wire [MTR_TIME_W-1:0] meter_ts_less_c9;
-  wire meter_short_c9;
+  wire meter_part_carry_c9;
   wire [MTR_TIME_W-1:0] meter_base_c9;
   wire [MTR_TIME_W-1:0] meter_step_c9;
   wire [MTR_TIME_W-1:0] meter_time_new_c9;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the borrow of the low bits is used
+  wire [MTR_Q_W-1:0] meter_part_diff_c9;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign meter_part_c9 = ~({MTR_TIME_W{1'b1}} << meter_exp_c9);
-  assign meter_ts_less_c9 = meter_ts_c9 - ({{(MTR_TIME_W - 1) {1'b0}}, 1'b1} << meter_exp_c9);
-  assign meter_short_c9 = (meter_ts_c9[MTR_Q_W-1:0] & meter_part_c9[MTR_Q_W-1:0]) <
-      (meter_time_c9[MTR_Q_W-1:0] & meter_part_c9[MTR_Q_W-1:0]);
-  assign meter_base_c9 = meter_short_c9 ? meter_ts_less_c9 : meter_ts_c9;
+
+  // verilator lint_off PINCONNECTEMPTY
+  kmap_mtr_add #(
+      .WIDTH(MTR_TIME_W)
+  ) u_ts_less (
+      .add_a   (meter_ts_c9),
+      .add_b   (~({{(MTR_TIME_W - 1) {1'b0}}, 1'b1} << meter_exp_c9)),
+      .add_cin (1'b1),
+      .add_sum (meter_ts_less_c9),
+      .add_cout()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  kmap_mtr_add #(
+      .WIDTH(MTR_Q_W)
+  ) u_part (
+      .add_a   (meter_ts_c9[MTR_Q_W-1:0] & meter_part_c9[MTR_Q_W-1:0]),
+      .add_b   (~(meter_time_c9[MTR_Q_W-1:0] & meter_part_c9[MTR_Q_W-1:0])),
+      .add_cin (1'b1),
+      .add_sum (meter_part_diff_c9),
+      .add_cout(meter_part_carry_c9)
+  );
+
+  assign meter_base_c9 = meter_part_carry_c9 ? meter_ts_c9 : meter_ts_less_c9;
   assign meter_step_c9 = (meter_base_c9 & ~meter_part_c9) | (meter_time_c9 & meter_part_c9);
   assign meter_time_new_c9 = meter_old_c9 ? meter_time_c9 : meter_long_c9 ? meter_ts_c9 :
       meter_step_c9;

@@ -1,4 +1,5 @@
 rtl/stage/kmap_rmw.v
+rtl/stage/kmap_mtr_add.v
 rtl/stage/kmap_mtr_mul.v
 rtl/stage/kmap_mtr_bucket.v
 rtl/stage/kmap_mtr_meter.v
