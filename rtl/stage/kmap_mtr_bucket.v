@@ -1,7 +1,8 @@
 module kmap_mtr_bucket (
     bucket_level,
-    bucket_sum,
-    bucket_carry,
+    bucket_first,
+    bucket_second,
+    bucket_third,
     bucket_burst,
     bucket_take,
     bucket_new,
@@ -22,8 +23,9 @@ module kmap_mtr_bucket (
   localparam integer TAKE_W = MD_FLEN_W + MTR_FRAC_W;
 
   input wire [MTR_LEVEL_W-1:0] bucket_level;
-  input wire [PROD_W-1:0] bucket_sum;
-  input wire [PROD_W-1:0] bucket_carry;
+  input wire [PROD_W-1:0] bucket_first;
+  input wire [PROD_W-1:0] bucket_second;
+  input wire [PROD_W-1:0] bucket_third;
   input wire [MTR_BURST_W-1:0] bucket_burst;
   input wire [TAKE_W-1:0] bucket_take;
   output wire [MTR_LEVEL_W-1:0] bucket_new;
@@ -31,24 +33,31 @@ module kmap_mtr_bucket (
   output wire [MTR_LEVEL_W-1:0] bucket_drop;
 
   wire [CMP_W-1:0] bucket_level_ext;
-  wire [CMP_W-1:0] bucket_sum_ext;
-  wire [CMP_W-1:0] bucket_carry_ext;
+  wire [CMP_W-1:0] bucket_first_ext;
+  wire [CMP_W-1:0] bucket_second_ext;
+  wire [CMP_W-1:0] bucket_third_ext;
   wire [CMP_W-1:0] bucket_cap_ext;
   wire [CMP_W-1:0] bucket_take_ext;
 
   assign bucket_level_ext = {{(CMP_W - MTR_LEVEL_W) {1'b0}}, bucket_level};
-  assign bucket_sum_ext   = {{(CMP_W - PROD_W) {1'b0}}, bucket_sum};
-  assign bucket_carry_ext = {{(CMP_W - PROD_W) {1'b0}}, bucket_carry};
-  assign bucket_cap_ext   = {{(CMP_W - CAP_W) {1'b0}}, bucket_burst, {MTR_FRAC_W{1'b0}}};
-  assign bucket_take_ext  = {{(CMP_W - TAKE_W) {1'b0}}, bucket_take};
+  assign bucket_first_ext = {{(CMP_W - PROD_W) {1'b0}}, bucket_first};
+  assign bucket_second_ext = {{(CMP_W - PROD_W) {1'b0}}, bucket_second};
+  assign bucket_third_ext = {{(CMP_W - PROD_W) {1'b0}}, bucket_third};
+  assign bucket_cap_ext = {{(CMP_W - CAP_W) {1'b0}}, bucket_burst, {MTR_FRAC_W{1'b0}}};
+  assign bucket_take_ext = {{(CMP_W - TAKE_W) {1'b0}}, bucket_take};
 
-  // level plus product as one sum and carry
+  // level plus product as one sum and carry, in two 3:2 stages
+  wire [CMP_W-1:0] bucket_hs;
+  wire [CMP_W-1:0] bucket_hc;
   wire [CMP_W-1:0] bucket_fs;
   wire [CMP_W-1:0] bucket_fc;
 
-  assign bucket_fs = bucket_level_ext ^ bucket_sum_ext ^ bucket_carry_ext;
-  assign bucket_fc = ((bucket_level_ext & bucket_sum_ext) | (bucket_level_ext & bucket_carry_ext) |
-      (bucket_sum_ext & bucket_carry_ext)) << 1;
+  assign bucket_hs = bucket_level_ext ^ bucket_first_ext ^ bucket_second_ext;
+  assign bucket_hc = ((bucket_level_ext & bucket_first_ext) |
+      (bucket_level_ext & bucket_second_ext) | (bucket_first_ext & bucket_second_ext)) << 1;
+  assign bucket_fs = bucket_hs ^ bucket_hc ^ bucket_third_ext;
+  assign bucket_fc = ((bucket_hs & bucket_hc) | (bucket_hs & bucket_third_ext) |
+      (bucket_hc & bucket_third_ext)) << 1;
 
   // The filled level and its margins over the cap and over the take are
   // three parallel adders. Each margin adds the inverted operand in one more

@@ -125,14 +125,37 @@ module kmap_mtr_meter (
       ~meter_high_less_c9[HIGH_W-1] & (|meter_high_less_c9);
 
   // whole quanta
-  wire [MTR_Q_W-1:0] meter_quanta_c9;
-  wire [MTR_Q_W-1:0] meter_most_c9;
+  // The products are formed from the quanta of the low word alone. An old
+  // timestamp or a long idle time only chooses, in cycle 10, between them,
+  // zero and the product of the largest quanta, so its flags stay off the
+  // path into the partial products.
   wire [MTR_Q_W-1:0] meter_q_c9;
+  wire [ PROD_W-1:0] meter_cmost_c9;
+  wire [ PROD_W-1:0] meter_pmost_c9;
 
-  assign meter_quanta_c9 = meter_low_c9 >> meter_exp_c9;
-  assign meter_most_c9 = {MTR_Q_W{1'b1}} >> meter_exp_c9;
-  assign meter_q_c9 = ({MTR_Q_W{~meter_old_c9 & ~meter_long_c9}} & meter_quanta_c9) |
-      ({MTR_Q_W{meter_long_c9}} & meter_most_c9);
+  assign meter_q_c9 = meter_low_c9 >> meter_exp_c9;
+
+  // verilator lint_off PINCONNECTEMPTY
+  kmap_mtr_add #(
+      .WIDTH(PROD_W)
+  ) u_cmost (
+      .add_a   ({meter_cmant_c9, {MTR_Q_W{1'b0}}} >> meter_exp_c9),
+      .add_b   (~{{MTR_Q_W{1'b0}}, meter_cmant_c9}),
+      .add_cin (1'b1),
+      .add_sum (meter_cmost_c9),
+      .add_cout()
+  );
+
+  kmap_mtr_add #(
+      .WIDTH(PROD_W)
+  ) u_pmost (
+      .add_a   ({meter_pmant_c9, {MTR_Q_W{1'b0}}} >> meter_exp_c9),
+      .add_b   (~{{MTR_Q_W{1'b0}}, meter_pmant_c9}),
+      .add_cin (1'b1),
+      .add_sum (meter_pmost_c9),
+      .add_cout()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // new time
   // T + q 2^x is the timestamp with its low x bits taken from T, less 2^x
@@ -178,24 +201,28 @@ module kmap_mtr_meter (
   assign meter_time_new_c9 = meter_old_c9 ? meter_time_c9 : meter_long_c9 ? meter_ts_c9 :
       meter_step_c9;
 
-  // token products in carry-save form
-  wire [PROD_W-1:0] meter_csum_c9;
-  wire [PROD_W-1:0] meter_ccarry_c9;
-  wire [PROD_W-1:0] meter_psum_c9;
-  wire [PROD_W-1:0] meter_pcarry_c9;
+  // token products as three words each
+  wire [PROD_W-1:0] meter_cfirst_c9;
+  wire [PROD_W-1:0] meter_csecond_c9;
+  wire [PROD_W-1:0] meter_cthird_c9;
+  wire [PROD_W-1:0] meter_pfirst_c9;
+  wire [PROD_W-1:0] meter_psecond_c9;
+  wire [PROD_W-1:0] meter_pthird_c9;
 
   kmap_mtr_mul u_cmul (
-      .mul_q    (meter_q_c9),
-      .mul_m    (meter_cmant_c9),
-      .mul_sum  (meter_csum_c9),
-      .mul_carry(meter_ccarry_c9)
+      .mul_q     (meter_q_c9),
+      .mul_m     (meter_cmant_c9),
+      .mul_first (meter_cfirst_c9),
+      .mul_second(meter_csecond_c9),
+      .mul_third (meter_cthird_c9)
   );
 
   kmap_mtr_mul u_pmul (
-      .mul_q    (meter_q_c9),
-      .mul_m    (meter_pmant_c9),
-      .mul_sum  (meter_psum_c9),
-      .mul_carry(meter_pcarry_c9)
+      .mul_q     (meter_q_c9),
+      .mul_m     (meter_pmant_c9),
+      .mul_first (meter_pfirst_c9),
+      .mul_second(meter_psecond_c9),
+      .mul_third (meter_pthird_c9)
   );
 
   // take and pre-color
@@ -208,12 +235,18 @@ module kmap_mtr_meter (
   assign meter_pre_c9 = mtr_aware_c9[meter_prof_c9] ? mtr_pre_c9 : COLOR_GREEN;
   assign meter_load_c9 = rmw_op_c9 & slot_phase & ~slot_hold;
 
+  reg meter_old_c10;
+  reg meter_long_c10;
   reg [MTR_LEVEL_W-1:0] meter_tc_c10;
   reg [MTR_LEVEL_W-1:0] meter_tp_c10;
-  reg [PROD_W-1:0] meter_csum_c10;
-  reg [PROD_W-1:0] meter_ccarry_c10;
-  reg [PROD_W-1:0] meter_psum_c10;
-  reg [PROD_W-1:0] meter_pcarry_c10;
+  reg [PROD_W-1:0] meter_cfirst_c10;
+  reg [PROD_W-1:0] meter_csecond_c10;
+  reg [PROD_W-1:0] meter_cthird_c10;
+  reg [PROD_W-1:0] meter_pfirst_c10;
+  reg [PROD_W-1:0] meter_psecond_c10;
+  reg [PROD_W-1:0] meter_pthird_c10;
+  reg [PROD_W-1:0] meter_cmost_c10;
+  reg [PROD_W-1:0] meter_pmost_c10;
   reg [MTR_TIME_W-1:0] meter_time_c10;
   reg [MTR_BURST_W-1:0] meter_cbs_c10;
   reg [MTR_BURST_W-1:0] meter_pbs_c10;
@@ -223,20 +256,45 @@ module kmap_mtr_meter (
 
   always @(posedge clk) begin
     if (meter_load_c9) begin
-      meter_tc_c10     <= rmw_cell_c9[MTRW_TC_LO+:MTR_LEVEL_W];
-      meter_tp_c10     <= rmw_cell_c9[MTRW_TP_LO+:MTR_LEVEL_W];
-      meter_csum_c10   <= meter_csum_c9;
-      meter_ccarry_c10 <= meter_ccarry_c9;
-      meter_psum_c10   <= meter_psum_c9;
-      meter_pcarry_c10 <= meter_pcarry_c9;
-      meter_time_c10   <= meter_time_new_c9;
-      meter_cbs_c10    <= mtr_cbs_c9[MTR_BURST_W*meter_prof_c9+:MTR_BURST_W];
-      meter_pbs_c10    <= mtr_pbs_c9[MTR_BURST_W*meter_prof_c9+:MTR_BURST_W];
-      meter_take_c10   <= meter_take_c9;
-      meter_pre_c10    <= meter_pre_c9;
-      meter_kept_c10   <= rmw_cell_c9[KEPT_LO+:KEPT_W];
+      meter_old_c10     <= meter_old_c9;
+      meter_long_c10    <= meter_long_c9;
+      meter_tc_c10      <= rmw_cell_c9[MTRW_TC_LO+:MTR_LEVEL_W];
+      meter_tp_c10      <= rmw_cell_c9[MTRW_TP_LO+:MTR_LEVEL_W];
+      meter_cfirst_c10  <= meter_cfirst_c9;
+      meter_csecond_c10 <= meter_csecond_c9;
+      meter_cthird_c10  <= meter_cthird_c9;
+      meter_pfirst_c10  <= meter_pfirst_c9;
+      meter_psecond_c10 <= meter_psecond_c9;
+      meter_pthird_c10  <= meter_pthird_c9;
+      meter_cmost_c10   <= meter_cmost_c9;
+      meter_pmost_c10   <= meter_pmost_c9;
+      meter_time_c10    <= meter_time_new_c9;
+      meter_cbs_c10     <= mtr_cbs_c9[MTR_BURST_W*meter_prof_c9+:MTR_BURST_W];
+      meter_pbs_c10     <= mtr_pbs_c9[MTR_BURST_W*meter_prof_c9+:MTR_BURST_W];
+      meter_take_c10    <= meter_take_c9;
+      meter_pre_c10     <= meter_pre_c9;
+      meter_kept_c10    <= rmw_cell_c9[KEPT_LO+:KEPT_W];
     end
   end
+
+  // cycle 10: products of the quanta, or of the largest quanta, or none
+  wire meter_used_c10;
+  wire [PROD_W-1:0] meter_cword0_c10;
+  wire [PROD_W-1:0] meter_cword1_c10;
+  wire [PROD_W-1:0] meter_cword2_c10;
+  wire [PROD_W-1:0] meter_pword0_c10;
+  wire [PROD_W-1:0] meter_pword1_c10;
+  wire [PROD_W-1:0] meter_pword2_c10;
+
+  assign meter_used_c10 = ~meter_old_c10 & ~meter_long_c10;
+  assign meter_cword0_c10 = ({PROD_W{meter_used_c10}} & meter_cfirst_c10) |
+      ({PROD_W{meter_long_c10}} & meter_cmost_c10);
+  assign meter_cword1_c10 = {PROD_W{meter_used_c10}} & meter_csecond_c10;
+  assign meter_cword2_c10 = {PROD_W{meter_used_c10}} & meter_cthird_c10;
+  assign meter_pword0_c10 = ({PROD_W{meter_used_c10}} & meter_pfirst_c10) |
+      ({PROD_W{meter_long_c10}} & meter_pmost_c10);
+  assign meter_pword1_c10 = {PROD_W{meter_used_c10}} & meter_psecond_c10;
+  assign meter_pword2_c10 = {PROD_W{meter_used_c10}} & meter_pthird_c10;
 
   // cycle 10: fill, cap, take
   wire [MTR_LEVEL_W-1:0] meter_clevel_c10;
@@ -248,24 +306,26 @@ module kmap_mtr_meter (
 
   kmap_mtr_bucket u_cbucket (
       .bucket_level(meter_tc_c10),
-      .bucket_sum  (meter_csum_c10),
-      .bucket_carry(meter_ccarry_c10),
+      .bucket_first(meter_cword0_c10),
+      .bucket_second(meter_cword1_c10),
+      .bucket_third(meter_cword2_c10),
       .bucket_burst(meter_cbs_c10),
-      .bucket_take (meter_take_c10),
-      .bucket_new  (meter_clevel_c10),
+      .bucket_take(meter_take_c10),
+      .bucket_new(meter_clevel_c10),
       .bucket_below(meter_cbelow_c10),
-      .bucket_drop (meter_cdrop_c10)
+      .bucket_drop(meter_cdrop_c10)
   );
 
   kmap_mtr_bucket u_pbucket (
       .bucket_level(meter_tp_c10),
-      .bucket_sum  (meter_psum_c10),
-      .bucket_carry(meter_pcarry_c10),
+      .bucket_first(meter_pword0_c10),
+      .bucket_second(meter_pword1_c10),
+      .bucket_third(meter_pword2_c10),
       .bucket_burst(meter_pbs_c10),
-      .bucket_take (meter_take_c10),
-      .bucket_new  (meter_plevel_c10),
+      .bucket_take(meter_take_c10),
+      .bucket_new(meter_plevel_c10),
       .bucket_below(meter_pbelow_c10),
-      .bucket_drop (meter_pdrop_c10)
+      .bucket_drop(meter_pdrop_c10)
   );
 
   // color, pre-color first

@@ -1,8 +1,9 @@
 module kmap_mtr_mul (
     mul_q,
     mul_m,
-    mul_sum,
-    mul_carry
+    mul_first,
+    mul_second,
+    mul_third
 );
 
   // the shared figures are included whole, each module uses a few
@@ -15,8 +16,9 @@ module kmap_mtr_mul (
 
   input wire [MTR_Q_W-1:0] mul_q;
   input wire [MTRR_MANT_W-1:0] mul_m;
-  output wire [PROD_W-1:0] mul_sum;
-  output wire [PROD_W-1:0] mul_carry;
+  output wire [PROD_W-1:0] mul_first;
+  output wire [PROD_W-1:0] mul_second;
+  output wire [PROD_W-1:0] mul_third;
 
   // Every row and every partial sum is at most the product, which fits
   // PROD_W bits, so the carries dropped at the top of each 3:2 stage are zero.
@@ -89,13 +91,9 @@ module kmap_mtr_mul (
   assign mul_c1s = csa_sum(mul_b1c, mul_a3s, mul_a3c);
   assign mul_c1c = csa_carry(mul_b1c, mul_a3s, mul_a3c);
 
-  // four to three, three to two
-  wire [PROD_W-1:0] mul_d0s;
-  wire [PROD_W-1:0] mul_d0c;
-
-  assign mul_d0s   = csa_sum(mul_c0s, mul_c0c, mul_c1s);
-  assign mul_d0c   = csa_carry(mul_c0s, mul_c0c, mul_c1s);
-  assign mul_sum   = csa_sum(mul_d0s, mul_d0c, mul_c1c);
-  assign mul_carry = csa_carry(mul_d0s, mul_d0c, mul_c1c);
+  // four to three, the last stage is left to the next cycle
+  assign mul_first = csa_sum(mul_c0s, mul_c0c, mul_c1s);
+  assign mul_second = csa_carry(mul_c0s, mul_c0c, mul_c1s);
+  assign mul_third = mul_c1c;
 
 endmodule
