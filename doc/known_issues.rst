@@ -57,11 +57,15 @@ Targets
        ``make synth`` ends with a failure. One full run takes about 105
        minutes.
    * - 96 MHz in the meter unit
-     - ``make synth SYN_UNITS=kmap_mtr`` misses the clock by 1.33 ns from
-       register to register and by 2.23 ns from the ``seq_md_c8`` port. Both
-       paths run through the cycle 9 token products, whose subtraction and
-       final adder the mapper builds as ripple chains after the forwarding
-       select. Cycle 10 of the meter and the counter meets the clock.
+     - ``make synth SYN_UNITS=kmap_mtr`` misses the clock by 0.132 ns from
+       register to register, with a total negative slack of 1.365 ns. The
+       failing paths run in cycle 9 from the forwarding select through the
+       low word of the elapsed time, the shift by the exponent and the
+       partial products into the 3:2 tree. The mapper rebuilds the prefix
+       adder of the elapsed time as a slower carry chain, because its own
+       estimate of the path is below the clock period. The paths from the
+       ``seq_md_c8`` port meet the clock with 1.443 ns to spare. An OpenSTA
+       report on the same netlist gives cycle 10 of the meter 1.29 ns.
    * - layout (``make pnr``) and the gate-level test
      - Not run. The flow configuration is not written yet.
 

@@ -679,14 +679,16 @@ The meter splits its arithmetic over those two cycles. The timestamp, the
 frame length and the epoch are registered from ``seq_md_c8`` at the end of
 cycle 8, so no path from the stage inputs reaches the products. In cycle 9
 the meter forms the low word of the elapsed time, and from the high part, in
-parallel, its sign and the test against 2\ :sup:`32`. It then shifts out the
-exponent to get the quanta ``q``, forms the new time (the timestamp with its
-low ``x`` bits taken from ``T``, less 2\ :sup:`x` when those bits of the
-timestamp are below ``T``'s), and reduces the partial products of ``q m_c``
-and ``q m_p`` to sum and carry words with a tree of 3:2 stages
-(``kmap_mtr_mul``). In cycle 10 each level joins its sum and carry words in
-one more 3:2 stage, and three parallel adders give the filled level and its
-margins over the cap and over the take (``kmap_mtr_bucket``), from which the
-color and the new levels are selected. Every meter adder is a Kogge-Stone
-prefix adder (``kmap_mtr_add``), because the synthesis flow builds ripple
-carries from the ``+`` operator.
+parallel, its sign and the test against 2\ :sup:`32`. It shifts out the
+exponent to get the quanta of the low word and reduces the partial products
+of their products with ``m_c`` and ``m_p`` to three words each
+(``kmap_mtr_mul``). Beside them it forms the products of the largest quanta,
+``(2^32 - 1) >> x``, and the new time (the timestamp with its low ``x`` bits
+taken from ``T``, less 2\ :sup:`x` when those bits of the timestamp are below
+``T``'s). In cycle 10 the sign and the long-idle test choose the products,
+those of the largest quanta or zero, each level joins its three words in two
+3:2 stages, and three parallel adders give the filled level and its margins
+over the cap and over the take (``kmap_mtr_bucket``), from which the color
+and the new levels are selected. Every meter adder is a Kogge-Stone prefix
+adder (``kmap_mtr_add``), because the synthesis flow builds ripple carries
+from the ``+`` operator.
