@@ -45,6 +45,16 @@ Targets
        machine. The stage, parser and control unit met the clock in runs
        made before the slot copies and the stage number input, and have not
        been run again since.
+   * - 96 MHz in the meter unit
+     - ``make synth SYN_UNITS=kmap_mtr`` misses the clock by 0.132 ns from
+       register to register, with a total negative slack of 1.365 ns. The
+       failing paths run in cycle 9 from the forwarding select through the
+       low word of the elapsed time, the shift by the exponent and the
+       partial products into the 3:2 tree. The mapper rebuilds the prefix
+       adder of the elapsed time as a slower carry chain, because its own
+       estimate of the path is below the clock period. The paths from the
+       ``seq_md_c8`` port meet the clock with 1.443 ns to spare. An OpenSTA
+       report on the same netlist gives cycle 10 of the meter 1.29 ns.
    * - layout (``make pnr``) and the gate-level test
      - Not run. The flow configuration is not written yet.
 
@@ -58,8 +68,10 @@ Verification
      - state
    * - coverage, formal and mutant runs in CI
      - Not in CI. The requirements add them once every unit runs at the top
-       level. The 30-row mutant table is drawn (``dv/mutants``). The rows of
-       the parser and the SECDED coder, whose own tests pass, run in CI. The
+       level. The mutant table is drawn (``dv/mutants``), 30 rows at first and
+       three more for the meter unit. The rows of
+       the parser, the SECDED coder and the meter unit, whose own tests pass,
+       run in CI. The
        other rows run with ``make mutants`` outside CI, and only one of them
        had been run (killed). The rows of the stateful units (m33 to m36)
        run in CI against ``rmw_unit`` and are killed. ``make formal`` proves

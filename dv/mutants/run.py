@@ -11,7 +11,7 @@ WORK = "build/mutants"
 COPIED = ["rtl", "dv", "Makefile"]
 BINARY = {"secded": "build/unit/secded/Vtb_secded", "prs_unit": "build/unit/prs/Vtb_prs",
           "pwr_unit": "build/unit/pwr/Vtb_pwr", "rmw_unit": "build/unit/rmw/Vtb_rmw",
-          "tcam_unit": "build/unit/tcam/Vtb_tcam"}
+          "tcam_unit": "build/unit/tcam/Vtb_tcam", "mtr_unit": "build/unit/mtr/Vtb_mtr"}
 # top-level rows run on the two-stage build, which builds in a fraction of the time of the full one
 TOP_STAGES = "2"
 TOP_BINARY = "build/tb%s/Vtb_top" % TOP_STAGES

@@ -16,3 +16,4 @@ dv/sva/units/kmap_sfu_sva.sv
 dv/sva/units/kmap_units_bind.sv
 dv/sva/units/kmap_pwr_bind.sv
 dv/sva/units/kmap_sfu_bind.sv
+dv/sva/units/kmap_mtr_sva.sv

@@ -65,7 +65,7 @@ yet. The known issues are listed in
 
 The test command is `bash .ci/run`. It installs tshark and scapy when they
 are missing, then runs `make lint`, `make elab`, the mutant rows of the units
-that have their own tests (`make mutants MUTANTS="prs_unit secded pwr_unit rmw_unit tcam_unit"`) and
+that have their own tests (`make mutants MUTANTS="prs_unit secded pwr_unit rmw_unit tcam_unit mtr_unit"`) and
 `make -j test`.
 
 | target | what it does |
