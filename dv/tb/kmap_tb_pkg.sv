@@ -1700,7 +1700,7 @@ package kmap_tb_pkg;
       wr(REG_COMMIT, 1, RESP_OKAY);
       sb.flip_pending = 1;
       sb.commit_cycle = bus.last_aw_cycle;
-      for (int s = 0; s < N_STAGE; s++)
+      for (int s = 0; s < STAGES; s++)
         sb.expect_float(s, MEN_IMEM, 2 * N_INSTR, 0, "commit copy", sb.pc_of(bus.last_aw_cycle));
     endtask
 
