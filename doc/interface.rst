@@ -1338,6 +1338,8 @@ Each stage counts its activity in ``PWR_*`` registers of its region. They are
 status, not program: one copy, read at either view's address, and cleared by a
 write of any value to the shadow view's address, which a commit in progress
 refuses like any shadow write. They count up to 2\ :sup:`32` - 1 and stay there.
+Reset clears them, and they count from the end of the initialization sweep, so
+the sweep's own enables are not counted.
 A counter that is cleared in a cycle in which it also counts reads zero
 afterwards, so the count of that cycle is lost. Reset clears every counter.
 

@@ -19,10 +19,6 @@ void km_reset(void)
         for (s = 0; s < KM_STAGES; s++)
             km.bank[bank].stg[s].seq_ctrl = 1;
     km.sweep_done = 1;
-
-    /* the sweep writes every word of every memory once */
-    for (s = 0; s < KM_STAGES; s++)
-        km_pwr_add(s, KM_PWR_MEMEN, KM_UNITS * KM_MU_DEPTH + KM_IMEM_DEPTH);
 }
 
 void km_init(int stages)

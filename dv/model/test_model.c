@@ -1491,7 +1491,7 @@ static void test_ordered_and_activity(void)
     unsigned int memen;
 
     km_reset();
-    check_value(rd(STAGE(0, 0x710)), 8 * 512 + 64, "PWR_MEMEN counts the sweep");
+    check_value(rd(STAGE(0, 0x710)), 0, "PWR_MEMEN does not count the sweep");
     check(km_pwr_exact(0, 0x710), "sweep count exact");
     check(km_axil_read(STAGE(0, 0x720), &data) == KM_RESP_UNPREDICTED, "PWR_GATED is not predicted");
     check(km_axil_read(STAGE(0, 0x714), &data) == 2, "gap after PWR_MEMEN unmapped");
