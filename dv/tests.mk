@@ -1,4 +1,5 @@
-TESTS += smoke regs zonal alu random latency gap reset commit cuckoo errors throughput
+TESTS += smoke regs zonal alu random latency gap reset commit cuckoo errors throughput throughput_all \
+	zonal_load10 zonal_load100
 
 TB_BUILD := build/tb
 TB_JOBS ?= $(shell nproc)
@@ -7,8 +8,8 @@ TB_RTL_F ?= rtl/kmap.f
 TB_SV := dv/pcap/kmap_pcap_pkg.sv dv/tb/kmap_tb_pkg.sv dv/tb/kmap_axis_if.sv dv/tb/kmap_axil_if.sv \
 	dv/tb/kmap_obs_if.sv dv/sva/kmap_top_sva.sv dv/sva/kmap_top_bind.sv dv/tb/tb_top.sv
 TB_C := $(abspath $(wildcard dv/model/km_*.c) $(wildcard dv/pcap/kp_*.c dv/pcap/kmap_pcap.c))
-TB_DEPS := $(TB_SV) dv/tb/kmap_tests.svh $(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v \
-	rtl/*/*.f dv/tests/cases/zonal_tables.svh dv/sva/units/*) $(TB_RTL_F)
+TB_DEPS := $(TB_SV) dv/tb/kmap_tests.svh dv/tb/kmap_target_tests.svh $(wildcard dv/model/*.[ch] dv/pcap/*.[ch] \
+	rtl/include/*.vh rtl/*/*.v rtl/*/*.f dv/tests/cases/zonal_tables.svh dv/sva/units/*) $(TB_RTL_F)
 TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONAL_TABLES)
 TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique -j $(TB_JOBS) --output-groups 0 \
 	--timescale 1ns/1ps --top-module tb_top --Mdir $(TB_BUILD) -o Vtb_top +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests/cases \
@@ -17,7 +18,11 @@ TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-init
 TEST_SEED ?= 1
 CASES := dv/tests/cases
 TEST_ARGS_zonal := +pcap=$(CASES)/zonal_in.pcap +expect=$(CASES)/zonal_expected.txt \
-	$(if $(wildcard $(CASES)/zonal_expected.pcap),+expect_pcap=$(CASES)/zonal_expected.pcap)
+	$(if $(wildcard $(CASES)/zonal_expected.pcap),+expect_pcap=$(CASES)/zonal_expected.pcap) \
+	+state=$(CASES)/zonal_state.txt
+TEST_ARGS_zonal_load10 := +pcap=$(CASES)/zonal_in.pcap
+TEST_ARGS_zonal_load100 := +pcap=$(CASES)/zonal_in.pcap
+TEST_ARGS_throughput_all := +max_cycles=600000
 TEST_ARGS_random := +verilator+rand+reset+2
 TEST_ARGS_reset := +verilator+rand+reset+2
 TEST_ARGS_throughput := +max_cycles=600000

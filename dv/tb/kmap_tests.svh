@@ -174,19 +174,25 @@ task automatic t_zonal();
   byte unsigned frame_buf[KP_MAX_FRAME];
   kmap_frame f;
   kmap_out r;
+  string state_file;
+  bit from_pcap = 0;
   int n_drop = 0;
   int n_push = 0;
   int n_route = 0;
   int n_acl = 0;
+  int n_deny = 0;
+  int n_state = 0;
+  int n_police = 0;
 
   start();
-  drv.install_program(zonal_prog());
-  zonal_install();
+  zonal_setup();
   sb.keep_records = 1;
 
   if (!$value$plusargs("pcap=%s", in_pcap)) in_pcap = "";
   h = (in_pcap != "") ? kp_open_read(in_pcap) : -1;
+  check(in_pcap == "" || h >= 0, {"cannot read ", in_pcap});
   if (h >= 0) begin
+    from_pcap = 1;
     in_side = {in_pcap.substr(0, in_pcap.len() - 6), ".txt"};
     hs = kp_side_open(in_side);
     check(hs >= 0, {"no sidecar ", in_side});
@@ -233,7 +239,13 @@ task automatic t_zonal();
     f = sent[r.index];
     if (r.desc[DSC_DROP]) begin
       n_drop++;
-      if (r.desc[DSC_REASON_LO+:8] == ACL_REASON) n_acl++;
+      case (r.desc[DSC_REASON_LO+:8])
+        ZN_RSN_ACL: n_acl++;
+        ZN_RSN_DENY: n_deny++;
+        ZN_RSN_STATE: n_state++;
+        ZN_RSN_POLICE: n_police++;
+        default: ;
+      endcase
       continue;
     end
     if (r.desc[DSC_DELTA_LO+:9] == 9'd4) n_push++;
@@ -254,8 +266,75 @@ task automatic t_zonal();
   end
   if (h >= 0) kp_close(h);
   if (hs >= 0) kp_close(hs);
-  $display("zonal: %0d dropped (%0d by ACL), %0d grew by a tag, %0d with a portmap", n_drop, n_acl, n_push, n_route);
+  $display("zonal: %0d dropped (%0d by 5-tuple, %0d by rule, %0d closed flow, %0d red), %0d grew by a tag, %0d with a portmap",
+           n_drop, n_acl, n_deny, n_state, n_police, n_push, n_route);
   check(n_acl > 0 && n_push > 0 && n_route > 0, "zonal traffic did not reach every table");
+  if (from_pcap)
+    check(n_deny > 0 && n_state > 0 && n_police > 0, "zonal frames did not reach every firewall and policing drop");
+
+  // counters, stateful cells and meters against the model and the generator
+  if ($value$plusargs("state=%s", state_file)) zonal_state_check(state_file);
+endtask
+
+// one line per value: kind, stage, index, then the expected values
+task automatic zonal_state_check(string path);
+  int fd;
+  string line;
+  string kind;
+  int stage;
+  int index;
+  longint v0;
+  longint v1;
+  longint v2;
+  int n_field;
+  bit [767:0] r;
+  int st;
+  int unsigned peek[4];
+  int n_count = 0;
+  int n_reg = 0;
+  int n_meter = 0;
+  fd = $fopen(path, "r");
+  check(fd != 0, {"cannot read ", path});
+  if (fd == 0) return;
+  while ($fgets(line, fd)) begin
+    if (line.len() < 2 || line[0] == "#") continue;
+    v0 = 0;
+    v1 = 0;
+    v2 = 0;
+    n_field = $sscanf(line, "%s %d %d %d %d %d", kind, stage, index, v0, v1, v2);
+    if (kind == "count" && n_field == 5) begin
+      ordered_cmd(TGT_COUNT, OP_READ, 0, stage, 0, index, '0, 4, r, st);
+      km_count_peek(stage, index, peek);
+      check(r[127:0] == {peek[3], peek[2], peek[1], peek[0]},
+            $sformatf("stage %0d counter %0d reads %0d packets %0d bytes, model %0d packets %0d bytes", stage, index,
+                      r[63:0], r[127:64], {peek[1], peek[0]}, {peek[3], peek[2]}));
+      check(r[63:0] == v0 && r[127:64] == v1, $sformatf("stage %0d counter %0d reads %0d packets %0d bytes, generator %0d %0d",
+                                                        stage, index, r[63:0], r[127:64], v0, v1));
+      n_count++;
+    end else if (kind == "reg" && n_field == 5) begin
+      // the ALU number is the low bit of the unit field
+      ordered_cmd(TGT_REG, OP_READ, 0, stage, index, int'(v0), '0, 1, r, st);
+      check(r[31:0] == km_reg_peek(stage, index, int'(v0)),
+            $sformatf("stage %0d ALU %0d cell %0d reads %08h, model %08h", stage, index, v0, r[31:0],
+                      km_reg_peek(stage, index, int'(v0))));
+      check(r[31:0] == v1, $sformatf("stage %0d ALU %0d cell %0d reads %08h, generator %08h", stage, index, v0,
+                                     r[31:0], v1));
+      n_reg++;
+    end else if (kind == "meter" && n_field == 6) begin
+      ordered_cmd(TGT_METER, OP_READ, 0, stage, 0, index, '0, 4, r, st);
+      km_meter_peek(stage, index, peek);
+      check(r[127:0] == {peek[3], peek[2], peek[1], peek[0]},
+            $sformatf("stage %0d meter %0d reads %032h, model %08h%08h%08h%08h", stage, index, r[127:0], peek[3],
+                      peek[2], peek[1], peek[0]));
+      check(r[MTRW_TC_LO+:32] == v0 && r[MTRW_TP_LO+:32] == v1 && r[MTRW_TIME_LO+:32] == v2 &&
+            r[MTRW_PROF_LO+:MTRW_PROF_W] == 0, $sformatf("stage %0d meter %0d reads %032h, generator Tc %0d Tp %0d T %0d",
+                                                         stage, index, r[127:0], v0, v1, v2));
+      n_meter++;
+    end else check(0, {"unreadable line in ", path, ": ", line});
+  end
+  $fclose(fd);
+  $display("zonal: %0d counters, %0d stateful cells and %0d meters read back", n_count, n_reg, n_meter);
+  check(n_count > 0 && n_reg > 0 && n_meter > 0, {"no counter, cell or meter listed in ", path});
 endtask
 
 // arithmetic program: random slots covering every opcode, width and operand kind
@@ -396,8 +475,7 @@ task automatic t_random();
   kmap_frame f;
   bit ok;
   start();
-  drv.install_program(zonal_prog());
-  zonal_install();
+  zonal_setup();
   src.idle_pct = 30;
   sink.ready_pct = 70;
   fork
@@ -478,8 +556,7 @@ task automatic t_gap();
   kmap_frame f;
   int n_gap = 0;
   start();
-  drv.install_program(zonal_prog());
-  zonal_install();
+  zonal_setup();
   sb.keep_records = 1;
   for (int i = 0; i < 600; i++) begin
     f = zonal_random(150);
@@ -506,8 +583,7 @@ task automatic t_reset();
   kmap_frame f;
   start();
   for (int r = 0; r < 3; r++) begin
-    drv.install_program(zonal_prog());
-    zonal_install();
+    zonal_setup();
     for (int i = 0; i < 300; i++) send(zonal_random(150));
     wait_cycles($urandom_range(600, 150));
 
@@ -545,8 +621,7 @@ task automatic t_reset();
     drain();
     drv.sync_check();
   end
-  drv.install_program(zonal_prog());
-  zonal_install();
+  zonal_setup();
   for (int i = 0; i < 200; i++) send(zonal_random(150));
 endtask
 
@@ -569,9 +644,8 @@ task automatic t_commit();
   drv.wr(REG_STATUS, 1 << ST_CMD_REFUSED, RESP_OKAY);
   drv.wait_sweep();
 
-  p0 = zonal_prog();
-  drv.install_program(p0);
-  zonal_install();
+  zonal_setup();
+  p0 = drv.active.clone();
   src.q.delete();
   fork
     while (!test_done && sb.n_in < 6000) begin
@@ -681,9 +755,8 @@ task automatic t_cuckoo();
   int n_check = 0;
   kmap_out r;
   start();
-  p = zonal_prog();
-  drv.install_program(p);
-  zonal_install();
+  zonal_setup();
+  p = drv.active;
   sb.keep_records = 1;
   for (int k = 0; k < 64; k++)
     drv.mem_write(1, p.ad_unit(1, 0), ZN_AD_FLOW + k, {159'h0, 4'h0, k[3:0], 16'h1000 | k[15:0]});
@@ -744,9 +817,8 @@ task automatic t_errors();
   int ad_unit;
   kmap_out r;
   start();
-  p = zonal_prog();
-  drv.install_program(p);
-  zonal_install();
+  zonal_setup();
+  p = drv.active;
   sb.keep_records = 1;
   drv.wr(REG_IRQ_ENABLE, 1 << IRQ_DBE, RESP_OKAY);
   key_a = l2_key(p, ZN_L2_MAC[0], ZN_L2_VID[0]);

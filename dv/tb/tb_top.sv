@@ -86,6 +86,36 @@ module tb_top;
   localparam logic [7:0] ZN_ACL_PROTO[ZN_ACL_N] = '{8'h06, 8'h11};
   localparam logic [15:0] ZN_ACL_SPORT[ZN_ACL_N] = '{16'h9c40, 16'h14e9};
   localparam logic [15:0] ZN_ACL_DPORT[ZN_ACL_N] = '{16'h0016, 16'h14e9};
+  localparam int ZN_FW_HASH_SEL = 0;
+  localparam logic [31:0] ZN_FW_SEED = 32'h12340003;
+  localparam int ZN_FW_I_ACL = 0;
+  localparam int ZN_FW_I_DENY = 1;
+  localparam int ZN_FW_I_OPEN = 2;
+  localparam int ZN_FW_I_CHECK = 3;
+  localparam int ZN_ACL_COUNT_BASE = 16;
+  localparam int ZN_OUTSIDE_PORT = 9;
+  localparam logic [7:0] ZN_RSN_ACL = 8'h20;
+  localparam logic [7:0] ZN_RSN_DENY = 8'h21;
+  localparam logic [7:0] ZN_RSN_STATE = 8'h22;
+  localparam logic [7:0] ZN_RSN_POLICE = 8'h23;
+  localparam int ZN_FW_N = 2;
+  localparam logic [7:0] ZN_FW_PORT[ZN_FW_N] = '{8'h00, 8'h09};
+  localparam logic [7:0] ZN_FW_PORT_MASK[ZN_FW_N] = '{8'hf8, 8'hff};
+  localparam logic [7:0] ZN_FW_PROTO[ZN_FW_N] = '{8'h06, 8'h06};
+  localparam logic [7:0] ZN_FW_PROTO_MASK[ZN_FW_N] = '{8'hff, 8'hff};
+  localparam logic [7:0] ZN_FW_FLAGS[ZN_FW_N] = '{8'h02, 8'h00};
+  localparam logic [7:0] ZN_FW_FLAGS_MASK[ZN_FW_N] = '{8'h12, 8'h00};
+  localparam logic [31:0] ZN_FW_SIP[ZN_FW_N] = '{32'h0, 32'h0};
+  localparam logic [31:0] ZN_FW_SIP_MASK[ZN_FW_N] = '{32'h0, 32'h0};
+  localparam logic [15:0] ZN_FW_DPORT[ZN_FW_N] = '{16'h0, 16'h0};
+  localparam logic [15:0] ZN_FW_DPORT_MASK[ZN_FW_N] = '{16'h0, 16'h0};
+  localparam logic [4:0] ZN_FW_INSTR[ZN_FW_N] = '{5'h02, 5'h03};
+  localparam int ZN_MTR_CIR_M = 3277;
+  localparam int ZN_MTR_CIR_X = 10;
+  localparam int ZN_MTR_PIR_M = 3277;
+  localparam int ZN_MTR_PIR_X = 9;
+  localparam int ZN_MTR_CBS = 3000;
+  localparam int ZN_MTR_PBS = 6000;
 `endif
 
   string test_name;
@@ -109,6 +139,8 @@ module tb_top;
   end
 
   // zonal program
+  typedef bit [7:0] tlane_t[10];
+
   localparam int ST_ETH = 1;
   localparam int ST_VLAN1 = 2;
   localparam int ST_VLAN2 = 3;
@@ -121,26 +153,72 @@ module tb_top;
   localparam int H_TCP = 4;
   localparam int H_UDP = 5;
   localparam int ZN_AD_FLOW = 64;
-  localparam bit [7:0] ACL_REASON = 8'h20;
+  localparam int ZN_VLAN = 0;
+  localparam int ZN_L2 = 1;
+  localparam int ZN_L3 = 2;
+  localparam int ZN_FW = 3;
+  localparam int ZN_POLICE = 4;
+  localparam int ZN_METER_UNIT = 3;
+  localparam int ZN_REG_UNIT = 4;
+  localparam int ZN_FW_COUNT_UNIT = 5;
+  localparam int ZN_PORT_COUNT_UNIT = 2;
+  localparam int ZN_POLICE_I_RED = 0;
+  localparam int ZN_POLICE_I_STATE = 1;
+  localparam int ZN_SFU_OPEN = 0;
+  localparam int ZN_SFU_CHECK = 1;
 
   // Container assignment of the zonal program. Every header byte is covered,
   // because the deparser writes zero into a byte that no container covers.
   //   ETH    W0 dst[0:3], H0 dst[4:5], W1 src[0:3], H1 src[4:5], H2 ethertype
   //   VLAN   H3 TCI and H4 ethertype (outer), H5 and H6 (inner)
   //   IPv4   W2, W3, B0 ttl, B1 protocol, H7 checksum, W4 src, W5 dst
-  //   TCP    H8 sport, H9 dport, W6 to W9
+  //   TCP    H8 sport, H9 dport, W6 to W9 (TCP flags in byte 1 of W8)
   //   UDP    H10 sport, H11 dport, W10
   //   meta   B2 ingress port
-  //   work   H12 portmap, B3 queue, B4 flags, B5 reason, H13 outer VID,
-  //          H14 tagged, H15 and H16 the L4 ports of either protocol
+  //   work   H12 portmap, B3 queue, B4 flags, B5 reason, B7 meter color,
+  //          B9 firewall verdict, H13 received VID, H15 and H16 the L4
+  //          ports of either protocol, W11 and W12 the lower and higher
+  //          address, H17 and H18 the lower and higher port
   //
-  // A VID cannot be cut out of the TCI by the byte crossbar, so stage 0 runs
-  // a default action that prepares H13 to H16, and the forwarding tables sit
-  // one stage later than in the reference description: L2 in stage 1, VLAN
-  // in stage 2, L3 in stage 3 and ACL in stage 4. Five stages are active.
+  // A VID cannot be cut out of the TCI by the byte crossbar, so the VLAN
+  // stage runs first and every one of its actions prepares H13, H15 and H16
+  // from the PHV as received. The L2 stage after it matches the received VID
+  // and orders the flow's addresses and ports, so that both directions of a
+  // connection share one exact key, one hash and one stateful cell. Stage 4
+  // turns the meter color and the firewall verdict into drops, because a
+  // color or stateful result is merged after the VLIW results of its own
+  // stage. Stages 5 to 7 are bypassed.
+  function automatic bit [511:0] zn_prep(bit [511:0] w, int slot);
+    w[24*slot+:24] = op(cont_h(13), OPC_AND, 3, KIND_CONST, 0);
+    w[24*(slot+1)+:24] = op(cont_h(15), OPC_OR, 8, KIND_CONT, 10);
+    w[24*(slot+2)+:24] = op(cont_h(16), OPC_OR, 9, KIND_CONT, 11);
+    w[INS_CONST0_LO+:32] = 32'h0FFF;
+    return w;
+  endfunction
+
+  function automatic bit [511:0] zn_order(bit [511:0] w, int slot);
+    w[24*slot+:24] = op(cont_w(11), OPC_MIN, 4, KIND_CONT, 5);
+    w[24*(slot+1)+:24] = op(cont_w(12), OPC_MAX, 4, KIND_CONT, 5);
+    w[24*(slot+2)+:24] = op(cont_h(17), OPC_MIN, 15, KIND_CONT, 16);
+    w[24*(slot+3)+:24] = op(cont_h(18), OPC_MAX, 15, KIND_CONT, 16);
+    return w;
+  endfunction
+
+  function automatic bit [511:0] zn_drop(bit [7:0] reason);
+    bit [511:0] w = '0;
+    w[0+:24] = op(cont_b(4), OPC_SET, 0, KIND_IMM, 1);
+    w[24+:24] = op(cont_b(5), OPC_SET, 0, KIND_CONST, 0);
+    w[INS_CONST0_LO+:32] = reason;
+    return w;
+  endfunction
+
   function automatic kmap_prog zonal_prog();
     kmap_prog p = new();
     bit [7:0] lz[16];
+    bit [31:0] meter_ctl = (1 << CTL_MTR_EN) | (SRC_CONT << CTL_MTR_SRC_LO);
+    bit [31:0] fw_count = 1 << CTL_CNT_EN;
+    bit [31:0] fw_state = fw_count | (1 << CTL_SFU0_EN) | (SRC_HASH << CTL_SFU0_SRC_LO);
+    bit [31:0] port_count = (1 << CTL_CNT_EN) | (SRC_CONT << CTL_CNT_SRC_LO);
 
     p.prs_start = ST_ETH | (12 << 8);
     p.prs_pace = 4 | (62 << 8);
@@ -213,121 +291,263 @@ module tb_top;
       p.xlane[s] = lz;
     end
 
-    // stage 0, VID, tagged flag and L4 ports
-    p.def_instr[0][0+:24] = op(cont_h(13), OPC_AND, 3, KIND_CONST, 0);
-    p.def_instr[0][24+:24] = op(cont_h(14), OPC_CSET, 4, KIND_IMM, 1);
-    p.def_instr[0][48+:24] = op(cont_h(15), OPC_OR, 8, KIND_CONT, 10);
-    p.def_instr[0][72+:24] = op(cont_h(16), OPC_OR, 9, KIND_CONT, 11);
-    p.def_instr[0][INS_CONST0_LO+:32] = 32'h0FFF;
+    // stage 0, push on untagged headers by ingress port (exact), pop on tagged ones (ternary), policing
+    p.seq_ctrl[ZN_VLAN] = (1 << SEQC_XEN) | (1 << SEQC_TEN);
+    p.gw_mode[ZN_VLAN] = GWM_C0 | (2 << 2) | (1 << 4);
+    p.gw_sel[ZN_VLAN][0] = cont_h(4) | (GW_NE << 8);
+    p.gw_mask[ZN_VLAN][0] = 32'hFFFF;
+    p.gw_const[ZN_VLAN][0] = 0;
+    p.xlane[ZN_VLAN][0] = phv_byte(cont_b(2), 0);
+    p.em_ctrl[ZN_VLAN] = 1;
+    p.roles[ZN_VLAN] = 32'h0000_0521 | (ROLE_METER << (4 * ZN_METER_UNIT));
+    p.instr[ZN_VLAN][0][0+:24] = op(cont_h(3), OPC_SET, 0, KIND_AD, 0);
+    p.instr[ZN_VLAN][0][24+:24] = op(cont_h(4), OPC_COPY, 2, KIND_IMM, 0);
+    p.instr[ZN_VLAN][0][48+:24] = op(cont_h(2), OPC_SET, 0, KIND_CONST, 1);
+    p.instr[ZN_VLAN][0][INS_CONST1_LO+:32] = 32'h8100;
+    p.instr[ZN_VLAN][0][INS_HVSET_LO+:32] = 1 << H_VLAN1;
+    p.instr[ZN_VLAN][0] = zn_prep(p.instr[ZN_VLAN][0], 3);
+    p.act_ctl[ZN_VLAN][0] = (1 << CTL_AD_EN) | meter_ctl;
+    p.instr[ZN_VLAN][1][0+:24] = op(cont_h(2), OPC_COPY, 4, KIND_IMM, 0);
+    p.instr[ZN_VLAN][1][INS_HVCLR_LO+:32] = 1 << H_VLAN1;
+    p.instr[ZN_VLAN][1] = zn_prep(p.instr[ZN_VLAN][1], 1);
+    p.act_ctl[ZN_VLAN][1] = meter_ctl;
+    p.def_instr[ZN_VLAN] = zn_prep('0, 0);
+    p.def_ctl[ZN_VLAN] = meter_ctl;
 
-    // stage 1, L2 on destination MAC and VID
-    p.seq_ctrl[1] = 1 << SEQC_XEN;
-    p.gw_mode[1] = 1 << 2;
-    for (int i = 0; i < 4; i++) p.xlane[1][i] = phv_byte(cont_w(0), i);
-    for (int i = 0; i < 2; i++) p.xlane[1][4+i] = phv_byte(cont_h(0), i);
-    for (int i = 0; i < 2; i++) p.xlane[1][6+i] = phv_byte(cont_h(13), i);
-    p.em_ctrl[1] = 8;
-    p.roles[1] = 32'h0005_4321;
-    p.instr[1][0][0+:24] = op(cont_h(12), OPC_SET, 0, KIND_AD, 0);
-    p.instr[1][0][24+:24] = op(cont_b(3), OPC_SET, 0, KIND_AD, 2);
-    p.act_ctl[1][0] = 1 << CTL_AD_EN;
-    p.def_instr[1][0+:24] = op(cont_h(12), OPC_SET, 0, KIND_CONST, 0);
-    p.def_instr[1][INS_CONST0_LO+:32] = 32'h03FF;
+    // stage 1, L2 on destination MAC and the received VID
+    p.seq_ctrl[ZN_L2] = 1 << SEQC_XEN;
+    p.gw_mode[ZN_L2] = 1 << 2;
+    for (int i = 0; i < 4; i++) p.xlane[ZN_L2][i] = phv_byte(cont_w(0), i);
+    for (int i = 0; i < 2; i++) p.xlane[ZN_L2][4+i] = phv_byte(cont_h(0), i);
+    for (int i = 0; i < 2; i++) p.xlane[ZN_L2][6+i] = phv_byte(cont_h(13), i);
+    p.em_ctrl[ZN_L2] = 8;
+    p.roles[ZN_L2] = 32'h0005_4321;
+    p.instr[ZN_L2][0][0+:24] = op(cont_h(12), OPC_SET, 0, KIND_AD, 0);
+    p.instr[ZN_L2][0][24+:24] = op(cont_b(3), OPC_SET, 0, KIND_AD, 2);
+    p.instr[ZN_L2][0] = zn_order(p.instr[ZN_L2][0], 2);
+    p.act_ctl[ZN_L2][0] = 1 << CTL_AD_EN;
+    p.def_instr[ZN_L2][0+:24] = op(cont_h(12), OPC_SET, 0, KIND_CONST, 0);
+    p.def_instr[ZN_L2][INS_CONST0_LO+:32] = 32'h03FF;
+    p.def_instr[ZN_L2] = zn_order(p.def_instr[ZN_L2], 1);
 
-    // stage 2, VLAN push and pop by ingress port and tag
-    p.seq_ctrl[2] = 1 << SEQC_XEN;
-    p.gw_mode[2] = 1 << 2;
-    p.xlane[2][0] = phv_byte(cont_b(2), 0);
-    p.xlane[2][1] = phv_byte(cont_h(14), 1);
-    p.em_ctrl[2] = 2;
-    p.roles[2] = 32'h0000_0521;
-    p.instr[2][0][0+:24] = op(cont_h(3), OPC_SET, 0, KIND_AD, 0);
-    p.instr[2][0][24+:24] = op(cont_h(4), OPC_COPY, 2, KIND_IMM, 0);
-    p.instr[2][0][48+:24] = op(cont_h(2), OPC_SET, 0, KIND_CONST, 0);
-    p.instr[2][0][INS_CONST0_LO+:32] = 32'h8100;
-    p.instr[2][0][INS_HVSET_LO+:32] = 1 << H_VLAN1;
-    p.act_ctl[2][0] = 1 << CTL_AD_EN;
-    p.instr[2][1][0+:24] = op(cont_h(2), OPC_COPY, 4, KIND_IMM, 0);
-    p.instr[2][1][INS_HVCLR_LO+:32] = 1 << H_VLAN1;
+    // stage 2, L3 gateway on IPv4
+    p.seq_ctrl[ZN_L3] = 1 << SEQC_XEN;
+    p.gw_mode[ZN_L3] = GWM_C0 | (1 << 2) | (1 << 6);
+    p.gw_sel[ZN_L3][0] = cont_w(2) | (GW_EQ << 8);
+    p.gw_mask[ZN_L3][0] = 32'hF000_0000;
+    p.gw_const[ZN_L3][0] = 32'h4000_0000;
+    for (int i = 0; i < 4; i++) p.xlane[ZN_L3][i] = phv_byte(cont_w(5), i);
+    p.em_ctrl[ZN_L3] = 4;
+    p.roles[ZN_L3] = 32'h0005_4321;
+    p.instr[ZN_L3][0][0+:24] = op(cont_w(0), OPC_SET, 0, KIND_AD, 0);
+    p.instr[ZN_L3][0][24+:24] = op(cont_h(0), OPC_SET, 0, KIND_AD, 4);
+    p.instr[ZN_L3][0][48+:24] = op(cont_w(1), OPC_SET, 0, KIND_AD, 6);
+    p.instr[ZN_L3][0][72+:24] = op(cont_h(1), OPC_SET, 0, KIND_AD, 10);
+    p.instr[ZN_L3][0][96+:24] = op(cont_h(12), OPC_SET, 0, KIND_AD, 12);
+    p.instr[ZN_L3][0][120+:24] = op(cont_b(0), OPC_SUB, 0, KIND_IMM, 1);
+    p.act_ctl[ZN_L3][0] = 1 << CTL_AD_EN;
 
-    // stage 3, L3 gateway on IPv4
-    p.seq_ctrl[3] = 1 << SEQC_XEN;
-    p.gw_mode[3] = GWM_C0 | (1 << 2) | (1 << 6);
-    p.gw_sel[3][0] = cont_w(2) | (GW_EQ << 8);
-    p.gw_mask[3][0] = 32'hF000_0000;
-    p.gw_const[3][0] = 32'h4000_0000;
-    for (int i = 0; i < 4; i++) p.xlane[3][i] = phv_byte(cont_w(5), i);
-    p.em_ctrl[3] = 4;
-    p.roles[3] = 32'h0005_4321;
-    p.instr[3][0][0+:24] = op(cont_w(0), OPC_SET, 0, KIND_AD, 0);
-    p.instr[3][0][24+:24] = op(cont_h(0), OPC_SET, 0, KIND_AD, 4);
-    p.instr[3][0][48+:24] = op(cont_w(1), OPC_SET, 0, KIND_AD, 6);
-    p.instr[3][0][72+:24] = op(cont_h(1), OPC_SET, 0, KIND_AD, 10);
-    p.instr[3][0][96+:24] = op(cont_h(12), OPC_SET, 0, KIND_AD, 12);
-    p.instr[3][0][120+:24] = op(cont_b(0), OPC_SUB, 0, KIND_IMM, 1);
-    p.act_ctl[3][0] = 1 << CTL_AD_EN;
+    // stage 3, firewall on TCP and UDP: exact 5-tuples in either direction first, then ternary rules
+    p.seq_ctrl[ZN_FW] = (1 << SEQC_XEN) | (1 << SEQC_TEN);
+    p.gw_mode[ZN_FW] = GWM_OR | (3 << 2);
+    p.gw_sel[ZN_FW][0] = cont_b(1) | (GW_EQ << 8);
+    p.gw_mask[ZN_FW][0] = 32'hFF;
+    p.gw_const[ZN_FW][0] = 6;
+    p.gw_sel[ZN_FW][1] = cont_b(1) | (GW_EQ << 8);
+    p.gw_mask[ZN_FW][1] = 32'hFF;
+    p.gw_const[ZN_FW][1] = 17;
+    p.hash_sel[ZN_FW][0] = ZN_FW_HASH_SEL;
+    p.seed[ZN_FW][0] = ZN_FW_SEED;
+    for (int i = 0; i < 4; i++) p.xlane[ZN_FW][i] = phv_byte(cont_w(11), i);
+    for (int i = 0; i < 4; i++) p.xlane[ZN_FW][4+i] = phv_byte(cont_w(12), i);
+    p.xlane[ZN_FW][8] = phv_byte(cont_b(1), 0);
+    for (int i = 0; i < 2; i++) p.xlane[ZN_FW][9+i] = phv_byte(cont_h(17), i);
+    for (int i = 0; i < 2; i++) p.xlane[ZN_FW][11+i] = phv_byte(cont_h(18), i);
+    p.em_ctrl[ZN_FW] = 13;
+    p.roles[ZN_FW] = 32'h0000_4321 | (ROLE_REG0 << (4 * ZN_REG_UNIT)) | (ROLE_COUNT << (4 * ZN_FW_COUNT_UNIT));
+    p.instr[ZN_FW][ZN_FW_I_ACL] = zn_drop(ZN_RSN_ACL);
+    p.instr[ZN_FW][ZN_FW_I_DENY] = zn_drop(ZN_RSN_DENY);
+    p.act_ctl[ZN_FW][ZN_FW_I_ACL] = fw_count;
+    p.act_ctl[ZN_FW][ZN_FW_I_DENY] = fw_count;
+    p.act_ctl[ZN_FW][ZN_FW_I_OPEN] = fw_state | (ZN_SFU_OPEN << CTL_SFU0_PROG_LO);
+    p.act_ctl[ZN_FW][ZN_FW_I_CHECK] = fw_state | (ZN_SFU_CHECK << CTL_SFU0_PROG_LO);
+    p.def_ctl[ZN_FW] = (1 << CTL_CNT_EN) | (SRC_ZERO << CTL_CNT_SRC_LO);
 
-    // stage 4, ACL on the 5-tuple of TCP and UDP
-    p.seq_ctrl[4] = 1 << SEQC_XEN;
-    p.gw_mode[4] = GWM_OR | (1 << 2) | (1 << 6);
-    p.gw_sel[4][0] = cont_b(1) | (GW_EQ << 8);
-    p.gw_mask[4][0] = 32'hFF;
-    p.gw_const[4][0] = 6;
-    p.gw_sel[4][1] = cont_b(1) | (GW_EQ << 8);
-    p.gw_mask[4][1] = 32'hFF;
-    p.gw_const[4][1] = 17;
-    for (int i = 0; i < 4; i++) p.xlane[4][i] = phv_byte(cont_w(4), i);
-    for (int i = 0; i < 4; i++) p.xlane[4][4+i] = phv_byte(cont_w(5), i);
-    p.xlane[4][8] = phv_byte(cont_b(1), 0);
-    for (int i = 0; i < 2; i++) p.xlane[4][9+i] = phv_byte(cont_h(15), i);
-    for (int i = 0; i < 2; i++) p.xlane[4][11+i] = phv_byte(cont_h(16), i);
-    p.em_ctrl[4] = 13;
-    p.roles[4] = 32'h0000_4321;
-    p.instr[4][0][0+:24] = op(cont_b(4), OPC_SET, 0, KIND_IMM, 1);
-    p.instr[4][0][24+:24] = op(cont_b(5), OPC_SET, 0, KIND_CONST, 0);
-    p.instr[4][0][INS_CONST0_LO+:32] = ACL_REASON;
+    // stage 4, red and closed-flow drops, counters per ingress port
+    p.seq_ctrl[ZN_POLICE] = 1 << SEQC_XEN;
+    p.gw_mode[ZN_POLICE] = 1 << 2;
+    p.xlane[ZN_POLICE][0] = phv_byte(cont_b(4), 0);
+    p.xlane[ZN_POLICE][1] = phv_byte(cont_b(7), 0);
+    p.xlane[ZN_POLICE][2] = phv_byte(cont_b(9), 0);
+    p.em_ctrl[ZN_POLICE] = 3;
+    p.roles[ZN_POLICE] = 32'h0000_0021 | (ROLE_COUNT << (4 * ZN_PORT_COUNT_UNIT));
+    p.instr[ZN_POLICE][ZN_POLICE_I_RED] = zn_drop(ZN_RSN_POLICE);
+    p.instr[ZN_POLICE][ZN_POLICE_I_STATE] = zn_drop(ZN_RSN_STATE);
+    p.act_ctl[ZN_POLICE][ZN_POLICE_I_RED] = port_count;
+    p.act_ctl[ZN_POLICE][ZN_POLICE_I_STATE] = port_count;
+    p.def_ctl[ZN_POLICE] = port_count;
     return p;
   endfunction
 
-  // keys as the crossbar of the zonal program builds them
+  // registers of the zonal program outside kmap_prog, written into the shadow before the commit
+  function automatic void zonal_regs(ref int unsigned addr[$], ref int unsigned data[$]);
+    tlane_t vlan_lane = zn_vlan_lanes();
+    tlane_t fw_lane = zn_fw_lanes();
+    int unsigned b;
+    bit [31:0] open_ctl;
+    bit [31:0] check_ctl;
+    addr.delete();
+    data.delete();
+
+    // VLAN pop lanes and the meter per ingress port
+    b = RGN_STAGE0 + RGN_STAGE_STRIDE * ZN_VLAN;
+    for (int w = 0; w < 3; w++) begin
+      addr.push_back(b + KX_TLANE + 4 * w);
+      data.push_back(zn_lane_word(vlan_lane, w));
+    end
+    addr.push_back(b + SEQ_IDX);
+    data.push_back(cont_b(2) << IDXC_MTR_LO);
+    addr.push_back(b + MTR_CTL);
+    data.push_back((cont_b(7) << MTRC_DST_LO) | (8'h7F << MTRC_PRE_LO));
+    addr.push_back(b + MTR_CIR);
+    data.push_back(ZN_MTR_CIR_M | (ZN_MTR_CIR_X << MTRR_EXP_LO) | (1 << MTRR_BYTES));
+    addr.push_back(b + MTR_PIR);
+    data.push_back(ZN_MTR_PIR_M | (ZN_MTR_PIR_X << MTRR_EXP_LO));
+    addr.push_back(b + MTR_CBS);
+    data.push_back(ZN_MTR_CBS);
+    addr.push_back(b + MTR_PBS);
+    data.push_back(ZN_MTR_PBS);
+
+    // firewall lanes and the two stateful programs of ALU 0: open counts SYNs, check returns cell == 0
+    b = RGN_STAGE0 + RGN_STAGE_STRIDE * ZN_FW;
+    for (int w = 0; w < 3; w++) begin
+      addr.push_back(b + KX_TLANE + 4 * w);
+      data.push_back(zn_lane_word(fw_lane, w));
+    end
+    open_ctl = (SBK_CONST << SFUP_BKIND_LO) | (SPR_TRUE << SFUP_P0OP_LO) | (SPR_FALSE << SFUP_P1OP_LO) |
+               (SRS_NONE << SFUP_RSEL_LO) | (7'h7F << SFUP_RDST_LO);
+    check_ctl = (SBK_CONST << SFUP_BKIND_LO) | (SPR_EQ << SFUP_P0OP_LO) | (1 << SFUP_P0RHS) |
+                (SPR_FALSE << SFUP_P1OP_LO) | (SRS_PRED << SFUP_RSEL_LO) | (cont_b(9) << SFUP_RDST_LO);
+    addr.push_back(b + SFU_PCTL + SFU_PROG_STRIDE * ZN_SFU_OPEN);
+    data.push_back(open_ctl);
+    addr.push_back(b + SFU_PEXP + SFU_PROG_STRIDE * ZN_SFU_OPEN);
+    data.push_back((SOP_SADD | (1 << SFUE_X)) << SFUE_W);
+    addr.push_back(b + SFU_PK + SFU_PROG_STRIDE * ZN_SFU_OPEN);
+    data.push_back(1);
+    addr.push_back(b + SFU_PCTL + SFU_PROG_STRIDE * ZN_SFU_CHECK);
+    data.push_back(check_ctl);
+    addr.push_back(b + SFU_PEXP + SFU_PROG_STRIDE * ZN_SFU_CHECK);
+    data.push_back(0);
+    addr.push_back(b + SFU_PK + SFU_PROG_STRIDE * ZN_SFU_CHECK);
+    data.push_back(0);
+
+    // port counters
+    b = RGN_STAGE0 + RGN_STAGE_STRIDE * ZN_POLICE;
+    addr.push_back(b + SEQ_IDX);
+    data.push_back(cont_b(2) << IDXC_CNT_LO);
+  endfunction
+
+  function automatic int unsigned zn_lane_word(tlane_t lane, int w);
+    int unsigned v = 0;
+    for (int j = 4 * w; j < 4 * w + 4 && j < 10; j++) v |= lane[j] << (8 * (j % 4));
+    return v;
+  endfunction
+
+  function automatic tlane_t zn_vlan_lanes();
+    tlane_t lane;
+    foreach (lane[j]) lane[j] = LANE_ZERO;
+    lane[0] = phv_byte(cont_b(2), 0);
+    return lane;
+  endfunction
+
+  // ternary key of the firewall: port, protocol, TCP flags, source address, destination port
+  function automatic tlane_t zn_fw_lanes();
+    tlane_t lane;
+    foreach (lane[j]) lane[j] = LANE_ZERO;
+    lane[0] = phv_byte(cont_b(2), 0);
+    lane[1] = phv_byte(cont_b(1), 0);
+    lane[2] = phv_byte(cont_w(8), 1);
+    for (int i = 0; i < 4; i++) lane[3+i] = phv_byte(cont_w(4), i);
+    for (int i = 0; i < 2; i++) lane[7+i] = phv_byte(cont_h(16), i);
+    return lane;
+  endfunction
+
+  function automatic bit [79:0] tern_key(tlane_t lane, bit [7:0] phv[PHV_BYTES]);
+    bit [79:0] k = '0;
+    for (int j = 0; j < 10; j++) if (lane[j] < PHV_BYTES) k[8*j+:8] = phv[lane[j]];
+    return k;
+  endfunction
+
+  // keys as the crossbars of the zonal program build them
   function automatic bit [127:0] zn_key(kmap_prog p, int s, bit [7:0] phv[PHV_BYTES]);
     return key_of(p.xlane[s], phv);
   endfunction
 
+  function automatic void phv_clear(ref bit [7:0] phv[PHV_BYTES]);
+    foreach (phv[i]) phv[i] = 0;
+  endfunction
+
   function automatic bit [127:0] l2_key(kmap_prog p, bit [47:0] mac, bit [11:0] vid);
     bit [7:0] phv[PHV_BYTES];
-    foreach (phv[i]) phv[i] = 0;
+    phv_clear(phv);
     set_cont(phv, cont_w(0), mac[47:16]);
     set_cont(phv, cont_h(0), mac[15:0]);
     set_cont(phv, cont_h(13), {4'h0, vid});
-    return zn_key(p, 1, phv);
+    return zn_key(p, ZN_L2, phv);
   endfunction
 
-  function automatic bit [127:0] vlan_key(kmap_prog p, bit [7:0] port, bit is_tagged);
+  function automatic bit [127:0] vlan_key(kmap_prog p, bit [7:0] port);
     bit [7:0] phv[PHV_BYTES];
-    foreach (phv[i]) phv[i] = 0;
+    phv_clear(phv);
     set_cont(phv, cont_b(2), port);
-    set_cont(phv, cont_h(14), is_tagged);
-    return zn_key(p, 2, phv);
+    return zn_key(p, ZN_VLAN, phv);
   endfunction
 
   function automatic bit [127:0] l3_key(kmap_prog p, bit [31:0] dip);
     bit [7:0] phv[PHV_BYTES];
-    foreach (phv[i]) phv[i] = 0;
+    phv_clear(phv);
     set_cont(phv, cont_w(5), dip);
-    return zn_key(p, 3, phv);
+    return zn_key(p, ZN_L3, phv);
   endfunction
 
+  // either direction of a flow gives the same key
   function automatic bit [127:0] acl_key(kmap_prog p, bit [31:0] sip, bit [31:0] dip, bit [7:0] proto,
                                          bit [15:0] sport, bit [15:0] dport);
     bit [7:0] phv[PHV_BYTES];
-    foreach (phv[i]) phv[i] = 0;
-    set_cont(phv, cont_w(4), sip);
-    set_cont(phv, cont_w(5), dip);
+    phv_clear(phv);
+    set_cont(phv, cont_w(11), (sip < dip) ? sip : dip);
+    set_cont(phv, cont_w(12), (sip < dip) ? dip : sip);
     set_cont(phv, cont_b(1), proto);
-    set_cont(phv, cont_h(15), sport);
-    set_cont(phv, cont_h(16), dport);
-    return zn_key(p, 4, phv);
+    set_cont(phv, cont_h(17), (sport < dport) ? sport : dport);
+    set_cont(phv, cont_h(18), (sport < dport) ? dport : sport);
+    return zn_key(p, ZN_FW, phv);
+  endfunction
+
+  function automatic bit [127:0] police_key(kmap_prog p, bit [7:0] drop, bit [7:0] color, bit [7:0] verdict);
+    bit [7:0] phv[PHV_BYTES];
+    phv_clear(phv);
+    set_cont(phv, cont_b(4), drop);
+    set_cont(phv, cont_b(7), color);
+    set_cont(phv, cont_b(9), verdict);
+    return zn_key(p, ZN_POLICE, phv);
+  endfunction
+
+  function automatic bit [79:0] fw_tern(int r, bit mask);
+    bit [7:0] phv[PHV_BYTES];
+    phv_clear(phv);
+    set_cont(phv, cont_b(2), mask ? ZN_FW_PORT_MASK[r] : ZN_FW_PORT[r]);
+    set_cont(phv, cont_b(1), mask ? ZN_FW_PROTO_MASK[r] : ZN_FW_PROTO[r]);
+    set_cont(phv, cont_w(8), {8'h0, mask ? ZN_FW_FLAGS_MASK[r] : ZN_FW_FLAGS[r], 16'h0});
+    set_cont(phv, cont_w(4), mask ? ZN_FW_SIP_MASK[r] : ZN_FW_SIP[r]);
+    set_cont(phv, cont_h(16), mask ? ZN_FW_DPORT_MASK[r] : ZN_FW_DPORT[r]);
+    return tern_key(zn_fw_lanes(), phv);
+  endfunction
+
+  function automatic bit [79:0] pop_tern(bit [7:0] port);
+    bit [7:0] phv[PHV_BYTES];
+    phv_clear(phv);
+    set_cont(phv, cont_b(2), port);
+    return tern_key(zn_vlan_lanes(), phv);
   endfunction
 
   task automatic add_entry(int s, bit [127:0] key, int instr, int ad_ptr);
@@ -336,24 +556,106 @@ module tb_top;
     if (!ok) kmap_log::error($sformatf("no room for an entry in stage %0d", s));
   endtask
 
+  // an entry with a counter index in its immediates, in the first free way
+  task automatic add_entry_counted(int s, bit [127:0] key, int instr, int count_index);
+    int idx[4];
+    bit [182:0] word = entry_word(key, drv.active.key_bytes(s), 0, instr);
+    word[MU_EXT_LO+EXT_CNT_LO+:EXT_CNT_W] = count_index[EXT_CNT_W-1:0];
+    drv.entry_slots(s, key, idx);
+    for (int w = 0; w < 4; w++)
+      if (drv.active.way_unit(s, w) >= 0 && !drv.tocc[s][w][idx[w]]) begin
+        drv.place(s, w, drv.active.way_unit(s, w), idx[w], key, word, 0);
+        return;
+      end
+    kmap_log::error($sformatf("no free way for a counted entry in stage %0d", s));
+  endtask
+
+  // The reference model applies an ordered command when the testbench says
+  // so. These helpers run only while no header is in flight, so the model
+  // applies the command right after its CMD write.
+  task automatic ordered_cmd(input int tgt, input int op, input int view, input int stage, input int unit,
+                             input int index, input bit [767:0] data, input int n_words,
+                             output bit [767:0] rdata, output int st);
+    int word;
+    int v;
+    rdata = '0;
+    if (sb.pend.size() != 0 || src.q.size() != 0 || src.busy)
+      kmap_log::error($sformatf("ordered command with %0d headers in flight", sb.pend.size() + src.q.size()));
+    if (op == OP_WRITE || op == OP_WRITE_RAW)
+      for (int w = 0; w < n_words; w++) drv.wr(REG_STAGING + 4 * w, data[32*w+:32]);
+    word = tgt | (op << CMD_OP_LO) | (view << CMD_VIEW) | (stage << CMD_STAGE_LO) | (unit << CMD_UNIT_LO) |
+           (index << CMD_INDEX_LO);
+    drv.wr(REG_CMD, word, RESP_OKAY);
+    if (km_ordered_apply() != 1) kmap_log::error($sformatf("model holds no ordered command after %08h", word));
+    drv.wait_cmd(st);
+    if (!st[ST_CMD_DONE] || st[ST_CMD_REFUSED])
+      kmap_log::error($sformatf("command %08h ended with status %08h", word, st));
+    if (op == OP_READ || op == OP_READ_RAW)
+      for (int w = 0; w < n_words; w++) begin
+        drv.rd(REG_RDATA + 4 * w, v);
+        rdata[32*w+:32] = v;
+      end
+    drv.wr(REG_STATUS, (1 << ST_CMD_DONE) | (1 << ST_CMD_SBE) | (1 << ST_CMD_DBE));
+  endtask
+
+  task automatic tern_write(int s, int entry, bit [79:0] value, bit [79:0] mask, int instr, bit [47:0] imm);
+    bit [767:0] d = '0;
+    bit [767:0] r;
+    int st;
+    d[TCS_VAL_LO+:80] = value;
+    d[TCS_MASK_LO+:80] = mask;
+    d[TCS_VALID] = 1'b1;
+    d[TCS_INSTR_LO+:5] = instr[4:0];
+    d[TCS_EXT_LO+:48] = imm;
+    ordered_cmd(TGT_TERN, OP_WRITE, 0, s, 0, entry, d, 12, r, st);
+  endtask
+
   task automatic zonal_install();
     kmap_prog p = drv.active;
-    for (int i = 0; i < ZN_L2_N; i++) begin
-      drv.mem_write(1, p.ad_unit(1, 0), i, {159'h0, 4'h0, ZN_L2_QUEUE[i], ZN_L2_PORTMAP[i]});
-      add_entry(1, l2_key(p, ZN_L2_MAC[i], ZN_L2_VID[i]), 0, i);
-    end
+    bit [47:0] imm;
+
+    // VLAN
     for (int i = 0; i < ZN_PUSH_N; i++) begin
-      drv.mem_write(2, p.ad_unit(2, 0), i, {167'h0, 4'h0, ZN_PUSH_VID[i]});
-      add_entry(2, vlan_key(p, ZN_PUSH_PORT[i], 0), 0, i);
+      drv.mem_write(ZN_VLAN, p.ad_unit(ZN_VLAN, 0), i, {167'h0, 4'h0, ZN_PUSH_VID[i]});
+      add_entry(ZN_VLAN, vlan_key(p, ZN_PUSH_PORT[i]), 0, i);
     end
-    for (int i = 0; i < ZN_POP_N; i++) add_entry(2, vlan_key(p, ZN_POP_PORT[i], 1), 1, 0);
+    for (int i = 0; i < ZN_POP_N; i++) tern_write(ZN_VLAN, i, pop_tern(ZN_POP_PORT[i]), 80'hFF, 1, 0);
+
+    // L2 and L3
+    for (int i = 0; i < ZN_L2_N; i++) begin
+      drv.mem_write(ZN_L2, p.ad_unit(ZN_L2, 0), i, {159'h0, 4'h0, ZN_L2_QUEUE[i], ZN_L2_PORTMAP[i]});
+      add_entry(ZN_L2, l2_key(p, ZN_L2_MAC[i], ZN_L2_VID[i]), 0, i);
+    end
     for (int i = 0; i < ZN_L3_N; i++) begin
-      drv.mem_write(3, p.ad_unit(3, 0), i, {71'h0, ZN_L3_PORTMAP[i], ZN_L3_SMAC[i][15:0], ZN_L3_SMAC[i][47:16],
-                                            ZN_L3_DMAC[i][15:0], ZN_L3_DMAC[i][47:16]});
-      add_entry(3, l3_key(p, ZN_L3_DIP[i]), 0, i);
+      drv.mem_write(ZN_L3, p.ad_unit(ZN_L3, 0), i, {71'h0, ZN_L3_PORTMAP[i], ZN_L3_SMAC[i][15:0],
+                                                   ZN_L3_SMAC[i][47:16], ZN_L3_DMAC[i][15:0], ZN_L3_DMAC[i][47:16]});
+      add_entry(ZN_L3, l3_key(p, ZN_L3_DIP[i]), 0, i);
     end
+
+    // firewall, each rule with its own counter
     for (int i = 0; i < ZN_ACL_N; i++)
-      add_entry(4, acl_key(p, ZN_ACL_SIP[i], ZN_ACL_DIP[i], ZN_ACL_PROTO[i], ZN_ACL_SPORT[i], ZN_ACL_DPORT[i]), 0, 0);
+      add_entry_counted(ZN_FW, acl_key(p, ZN_ACL_SIP[i], ZN_ACL_DIP[i], ZN_ACL_PROTO[i], ZN_ACL_SPORT[i],
+                                       ZN_ACL_DPORT[i]), ZN_FW_I_ACL, ZN_ACL_COUNT_BASE + i);
+    for (int r = 0; r < ZN_FW_N; r++) begin
+      imm = '0;
+      imm[EXT_CNT_LO+:EXT_CNT_W] = r + 1;
+      tern_write(ZN_FW, r, fw_tern(r, 0), fw_tern(r, 1), ZN_FW_INSTR[r], imm);
+    end
+
+    // red headers, and closed flows whatever their color
+    add_entry(ZN_POLICE, police_key(p, 0, COLOR_RED, 0), ZN_POLICE_I_RED, 0);
+    for (int c = COLOR_GREEN; c <= COLOR_RED; c++) add_entry(ZN_POLICE, police_key(p, 0, c, 1), ZN_POLICE_I_STATE, 0);
+  endtask
+
+  // program, the registers kmap_prog does not hold, one commit, then the tables
+  task automatic zonal_setup();
+    int unsigned addr[$];
+    int unsigned data[$];
+    drv.load(zonal_prog());
+    zonal_regs(addr, data);
+    foreach (addr[i]) drv.wr(addr[i], data[i], RESP_OKAY);
+    drv.commit();
+    zonal_install();
   endtask
 
   // frame construction
@@ -532,6 +834,7 @@ module tb_top;
   endtask
 
   `include "kmap_tests.svh"
+  `include "kmap_target_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -563,6 +866,9 @@ module tb_top;
       "cuckoo": t_cuckoo();
       "errors": t_errors();
       "throughput": t_throughput();
+      "throughput_all": t_throughput_all();
+      "zonal_load10": t_zonal_load("zonal_load10", 10);
+      "zonal_load100": t_zonal_load("zonal_load100", 1);
       default: kmap_log::error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

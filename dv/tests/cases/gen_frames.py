@@ -13,9 +13,17 @@ SEED = 20261220
 HERE = os.path.dirname(os.path.abspath(__file__))
 WINDOW = 128
 ACL_REASON = 0x20
+DENY_REASON = 0x21
+STATE_REASON = 0x22
+POLICE_REASON = 0x23
 RUNT_REASON = 0x01
 MISS_PORTMAP = 0x03FF
 N_PORTS = 10
+OUTSIDE_PORT = 9
+BURST_PORT = 6
+
+# the stream crosses a wrap of timestamp bits [31:0] about 2 ms in
+TS_START = 5 * (1 << 32) - 2_000_000
 
 # zonal tables
 L2 = [
@@ -50,10 +58,36 @@ ACL = [
     ("10.9.0.5", "172.16.0.5", 6, 443, 50000),
 ]
 
+
+# firewall stage: exact 5-tuples in either direction, then ternary rules in order
+POLYS = [0x04C11DB7, 0x1EDC6F41, 0x741B8CD7, 0x814141AB]
+FW_HASH_SEL = 0
+FW_SEED = 0x12340003
+FW_ACL, FW_DENY, FW_OPEN, FW_CHECK = 0, 1, 2, 3
+ACL_COUNT_BASE = 16
+FW_RULES = [
+    # port, proto, tcp flags, source address, destination port: (value, mask) each, then instruction
+    ((0, 0), (0, 0), (0, 0), ("10.66.0.0", 0xFFFF0000), (0, 0), FW_DENY),
+    ((0, 0), (0, 0), (0, 0), ("0.0.0.0", 0), (5000, 0xFFF8), FW_DENY),
+    ((0, 0), (0, 0), (0, 0), ("0.0.0.0", 0), (5008, 0xFFFE), FW_DENY),
+    ((0, 0), (0, 0), (0, 0), ("0.0.0.0", 0), (5010, 0xFFFF), FW_DENY),
+    ((0, 0xF8), (6, 0xFF), (0x02, 0x12), ("0.0.0.0", 0), (0, 0), FW_OPEN),
+    ((OUTSIDE_PORT, 0xFF), (6, 0xFF), (0, 0), ("0.0.0.0", 0), (0, 0), FW_CHECK),
+]
+
+# stages of the zonal program that keep state
+METER_STAGE = 0
+FW_STAGE = 3
+COUNT_STAGE = 4
+
+# policing, one byte-mode meter per ingress port, all on profile 0
+MTR_CIR_M, MTR_CIR_X = 3277, 10
+MTR_PIR_M, MTR_PIR_X = 3277, 9
+MTR_CBS, MTR_PBS = 3000, 6000
+
 L2_MAP = {(mac, vid): (pm, q) for mac, vid, pm, q in reversed(L2)}
 PUSH_MAP = dict(PUSH)
 L3_MAP = {dip: (dmac, smac, pm) for dip, dmac, smac, pm in reversed(L3)}
-ACL_SET = set(ACL)
 
 
 def csum_add(a, b):
@@ -129,10 +163,126 @@ def zonal_parse(raw, flen):
     return reason, hdrs, pos
 
 
-def expected(raw, port):
+def crc128(key, poly, seed):
+    value = int.from_bytes(key, "little")
+    crc = seed
+    for i in range(127, -1, -1):
+        feedback = (crc >> 31) ^ ((value >> i) & 1)
+        crc = ((crc << 1) & 0xFFFFFFFF) ^ (poly if feedback else 0)
+    return crc
+
+
+def fw_key(sip, dip, proto, sport, dport):
+    low, high = min(sip, dip), max(sip, dip)
+    key = low.to_bytes(4, "big") + high.to_bytes(4, "big") + bytes([proto])
+    key += min(sport, dport).to_bytes(2, "big") + max(sport, dport).to_bytes(2, "big")
+    return key + bytes(16 - len(key))
+
+
+def fw_cell(key):
+    return crc128(key, POLYS[FW_HASH_SEL], FW_SEED) >> 21
+
+
+class ZonalState:
+    def __init__(self):
+        self.meters = {}
+        self.cells = {}
+        self.rule_counts = {}
+        self.port_counts = {}
+        self.acl = {fw_key(ip_int(e[0]), ip_int(e[1]), e[2], e[3], e[4]): k for k, e in reversed(list(enumerate(ACL)))}
+
+    @staticmethod
+    def count(table, index, flen):
+        packets, octets = table.get(index, (0, 0))
+        table[index] = (packets + 1, octets + flen)
+
+    # two-rate three-color meter, color blind, byte mode
+    def meter(self, index, ts, flen):
+        level_c, level_p, last = self.meters.get(index, (0, 0, 0))
+        now = ts & 0xFFFFFFFF
+        elapsed = (now - last) & 0xFFFFFFFF
+        if elapsed >= 1 << 24:
+            level_c, level_p = 256 * MTR_CBS, 256 * MTR_PBS
+        else:
+            level_c = min(level_c + ((elapsed * MTR_CIR_M) >> MTR_CIR_X), 256 * MTR_CBS)
+            level_p = min(level_p + ((elapsed * MTR_PIR_M) >> MTR_PIR_X), 256 * MTR_PBS)
+        size = 256 * flen
+        if level_p < size:
+            color = 2
+        elif level_c < size:
+            color = 1
+            level_p -= size
+        else:
+            color = 0
+            level_c -= size
+            level_p -= size
+        self.meters[index] = (level_c, level_p, now)
+        return color
+
+    # returns drop, reason and the state verdict of the check rule
+    def firewall(self, fields, flen):
+        port, proto, flags, sip, dip, sport, dport = fields
+        drop, reason, verdict, index = 0, 0, 0, 0
+        if proto in (6, 17):
+            key = fw_key(sip, dip, proto, sport, dport)
+            if key in self.acl:
+                drop, reason, index = 1, ACL_REASON, ACL_COUNT_BASE + self.acl[key]
+            else:
+                for number, rule in enumerate(FW_RULES):
+                    if not rule_match(rule, port, proto, flags, sip, dport):
+                        continue
+                    index = number + 1
+                    cell = fw_cell(key)
+                    if rule[5] == FW_DENY:
+                        drop, reason = 1, DENY_REASON
+                    elif rule[5] == FW_OPEN:
+                        self.cells[cell] = min(self.cells.get(cell, 0) + 1, 0xFFFFFFFF)
+                    else:
+                        self.cells.setdefault(cell, 0)
+                        verdict = 1 if self.cells[cell] == 0 else 0
+                    break
+        self.count(self.rule_counts, index, flen)
+        return drop, reason, verdict
+
+
+def rule_match(rule, port, proto, flags, sip, dport):
+    fields = (port, proto, flags, sip, dport)
+    values = (rule[0][0], rule[1][0], rule[2][0], ip_int(rule[3][0]), rule[4][0])
+    masks = (rule[0][1], rule[1][1], rule[2][1], rule[3][1], rule[4][1])
+    return all((f ^ v) & m == 0 for f, v, m in zip(fields, values, masks))
+
+
+# container values the firewall sees, zero for a header that is not valid
+def fw_fields(raw, port, hdrs):
+    proto = sip = dip = sport = dport = flags = 0
+    if "ipv4" in hdrs:
+        at = hdrs["ipv4"]
+        proto = raw[at + 9]
+        sip = int.from_bytes(raw[at + 12:at + 16], "big")
+        dip = int.from_bytes(raw[at + 16:at + 20], "big")
+    l4 = hdrs.get("tcp", hdrs.get("udp"))
+    if l4 is not None:
+        sport, dport = struct.unpack("!HH", raw[l4:l4 + 4])
+    if "tcp" in hdrs:
+        flags = raw[hdrs["tcp"] + 13]
+    return port, proto, flags, sip, dip, sport, dport
+
+
+def expected(raw, port, ts, state):
     flen = len(raw)
     reason, hdrs, pend = zonal_parse(raw, flen)
     if reason:
+        return reason, 0, 0, None
+
+    # stage 0 meters every header, stage 3 runs the firewall, stage 4 turns verdicts into drops
+    color = state.meter(port, ts, flen)
+    drop, reason, verdict = state.firewall(fw_fields(raw, port, hdrs), flen)
+    if not drop and verdict:
+        drop, reason = 1, STATE_REASON
+    elif not drop and color == 2:
+        drop, reason = 1, POLICE_REASON
+    state.count(state.port_counts, port, flen)
+    if drop:
         return reason, 0, 0, None
 
     eth = Ether(raw[0:14])
@@ -142,10 +292,10 @@ def expected(raw, port):
             tags.append(Dot1Q(raw[hdrs[name]:hdrs[name] + 4]))
     vid = tags[0].vlan if tags else 0
 
-    # stage 0, l2
+    # stage 1, l2 on the VID as received
     portmap, queue = L2_MAP.get((eth.dst.lower(), vid), (MISS_PORTMAP, 0))
 
-    # stage 1, vlan push and pop
+    # stage 0, vlan push and pop
     if not tags and port in PUSH_MAP:
         tags = [Dot1Q(prio=0, dei=0, vlan=PUSH_MAP[port], type=eth.type)]
         eth.type = 0x8100
@@ -179,14 +329,6 @@ def expected(raw, port):
         else:
             ip_full.chksum = incr
         ip_bytes = bytes(ip_full)[:20]
-
-        # stage 3, acl
-        l4 = hdrs.get("tcp", hdrs.get("udp"))
-        if l4 is not None:
-            sport, dport = struct.unpack("!HH", raw[l4:l4 + 4])
-            tuple5 = (ip_full.src, ip_full.dst, ip_full.proto, sport, dport)
-            if tuple5 in ACL_SET:
-                return ACL_REASON, 0, 0, None
 
     header = bytes(eth) + b"".join(bytes(t) for t in tags) + ip_bytes
     l4 = hdrs.get("tcp", hdrs.get("udp"))
@@ -265,7 +407,7 @@ def build_frames(rng):
 
     def add(raw, port=None):
         port = rng.randrange(N_PORTS) if port is None else port
-        frames.append((raw, port))
+        frames.append((raw, port, None))
 
     def other_frame(tags):
         inner = other_inner(rng)
@@ -356,8 +498,73 @@ def build_frames(rng):
     raw = frame(rng, 0, ipv4(rng, 6, options=True), 20)
     add(raw[:14 + 12])
 
+    # udp to the denied port range and next to it
+    for dport in (5000, 5009, 5010, 5011, 4999):
+        add(frame(rng, 0, IP(src=ipaddr(rng, []), dst="10.2.0.2") / UDP(sport=rng.randrange(1024, 65536), dport=dport),
+                  rng.randrange(0, 40)))
+
+    # firewall sequences keep their order, the policed burst stays together
     rng.shuffle(frames)
+    for sequence in firewall_sequences(rng):
+        spots = sorted(rng.randrange(len(frames) + 1) for _ in sequence)
+        for offset, (spot, item) in enumerate(zip(spots, sequence)):
+            frames.insert(spot + offset, item)
+    spot = rng.randrange(len(frames) // 4, len(frames) + 1)
+    frames[spot:spot] = policed_burst(rng)
     return frames
+
+
+def tcp_frame(rng, src, dst, sport, dport, flags, payload_len=0):
+    layer = IP(src=src, dst=dst, ttl=64, id=rng.randrange(65536), flags=2)
+    layer = layer / TCP(sport=sport, dport=dport, flags=flags, seq=rng.getrandbits(32), window=rng.randrange(1, 65536))
+    return frame(rng, 0, layer, payload_len)
+
+
+def firewall_sequences(rng):
+    outside = OUTSIDE_PORT
+    sequences = []
+
+    # connections opened from the inside, then traffic both ways
+    for port, inside, remote, sport, dport in ((3, "10.1.0.20", "172.16.0.5", 50001, 443),
+                                               (4, "10.2.0.2", "192.168.7.9", 41000, 80),
+                                               (7, "10.1.0.2", "10.200.1.1", 33333, 8883)):
+        sequence = [(tcp_frame(rng, inside, remote, sport, dport, "S"), port, None),
+                    (tcp_frame(rng, remote, inside, dport, sport, "SA"), outside, None),
+                    (tcp_frame(rng, inside, remote, sport, dport, "A"), port, None)]
+        for _ in range(3):
+            sequence.append((tcp_frame(rng, remote, inside, dport, sport, "PA", rng.randrange(10, 60)), outside, None))
+            sequence.append((tcp_frame(rng, inside, remote, sport, dport, "PA", rng.randrange(10, 60)), port, None))
+        sequences.append(sequence)
+
+    # unsolicited packets from the outside
+    sequences.append([(tcp_frame(rng, "172.16.0.5", "10.1.0.30", 443, 22, "S"), outside, None),
+                      (tcp_frame(rng, "10.200.1.1", "10.1.0.31", 80, 40000, "A"), outside, None),
+                      (tcp_frame(rng, "192.168.7.9", "10.2.0.1", 80, 45000, "PA", 20), outside, None)])
+
+    # the same flow opened later, then answered
+    sequences.append([(tcp_frame(rng, "10.2.0.1", "192.168.7.9", 45000, 80, "S"), 5, None),
+                      (tcp_frame(rng, "192.168.7.9", "10.2.0.1", 80, 45000, "SA"), outside, None),
+                      (tcp_frame(rng, "192.168.7.9", "10.2.0.1", 80, 45000, "PA", 30), outside, None)])
+
+    # openings that the ternary rules deny, so that their replies are dropped
+    sequences.append([(tcp_frame(rng, "10.1.0.1", "172.16.0.5", 42000, 5005, "S"), 2, None),
+                      (tcp_frame(rng, "172.16.0.5", "10.1.0.1", 5005, 42000, "SA"), outside, None),
+                      (tcp_frame(rng, "10.66.4.4", "172.16.0.5", 42001, 443, "S"), 5, None),
+                      (tcp_frame(rng, "172.16.0.5", "10.66.4.4", 443, 42001, "SA"), outside, None)])
+
+    # udp from the outside is not tracked
+    sequences.append([(frame(rng, 0, IP(src="172.16.0.5", dst="10.1.0.2") / UDP(sport=53, dport=40053), 30), outside,
+                       None)])
+    return sequences
+
+
+# 200-byte frames 100 ns apart on one port, past both burst sizes
+def policed_burst(rng):
+    burst = []
+    for number in range(60):
+        layer = IP(src="10.1.0.40", dst="10.2.0.1", ttl=64, id=number) / UDP(sport=7000, dport=7001)
+        burst.append((frame(rng, 0, layer, 158, hit=True), BURST_PORT, 100))
+    return burst
 
 
 def write_pcap(path, records):
@@ -413,6 +620,47 @@ def write_tables(path):
     lines.append(sv_array("logic [15:0]", "ZN_ACL_SPORT", "ZN_ACL_N", 16, [e[3] for e in ACL]))
     lines.append(sv_array("logic [15:0]", "ZN_ACL_DPORT", "ZN_ACL_N", 16, [e[4] for e in ACL]))
 
+    # firewall
+    lines.append("localparam int ZN_FW_HASH_SEL = %d;\n" % FW_HASH_SEL)
+    lines.append("localparam logic [31:0] ZN_FW_SEED = 32'h%08x;\n" % FW_SEED)
+    lines.append("localparam int ZN_FW_I_ACL = %d;\n" % FW_ACL)
+    lines.append("localparam int ZN_FW_I_DENY = %d;\n" % FW_DENY)
+    lines.append("localparam int ZN_FW_I_OPEN = %d;\n" % FW_OPEN)
+    lines.append("localparam int ZN_FW_I_CHECK = %d;\n" % FW_CHECK)
+    lines.append("localparam int ZN_ACL_COUNT_BASE = %d;\n" % ACL_COUNT_BASE)
+    lines.append("localparam int ZN_OUTSIDE_PORT = %d;\n" % OUTSIDE_PORT)
+    for name, code in (("ACL", ACL_REASON), ("DENY", DENY_REASON), ("STATE", STATE_REASON), ("POLICE", POLICE_REASON)):
+        lines.append("localparam logic [7:0] ZN_RSN_%s = 8'h%02x;\n" % (name, code))
+    lines.append("localparam int ZN_FW_N = %d;\n" % len(FW_RULES))
+    fields = (("PORT", 0, 8), ("PROTO", 1, 8), ("FLAGS", 2, 8), ("SIP", 3, 32), ("DPORT", 4, 16))
+    for name, at, width in fields:
+        values = [ip_int(r[at][0]) if name == "SIP" else r[at][0] for r in FW_RULES]
+        lines.append(sv_array("logic [%d:0]" % (width - 1), "ZN_FW_" + name, "ZN_FW_N", width, values))
+        lines.append(sv_array("logic [%d:0]" % (width - 1), "ZN_FW_%s_MASK" % name, "ZN_FW_N", width,
+                              [r[at][1] for r in FW_RULES]))
+    lines.append(sv_array("logic [4:0]", "ZN_FW_INSTR", "ZN_FW_N", 5, [r[5] for r in FW_RULES]))
+
+    # policing
+    for name, value in (("CIR_M", MTR_CIR_M), ("CIR_X", MTR_CIR_X), ("PIR_M", MTR_PIR_M), ("PIR_X", MTR_PIR_X),
+                        ("CBS", MTR_CBS), ("PBS", MTR_PBS)):
+        lines.append("localparam int ZN_MTR_%s = %d;\n" % (name, value))
+
+    with open(path, "w") as out:
+        out.writelines(lines)
+
+
+# final counters, stateful cells and meters after the whole stream
+def write_state(path, state):
+    lines = ["# kind stage index values\n"]
+    rule_indexes = set(range(len(FW_RULES) + 1)) | set(ACL_COUNT_BASE + k for k in range(len(ACL)))
+    for index in sorted(rule_indexes | set(state.rule_counts)):
+        lines.append("count %d %d %d %d\n" % ((FW_STAGE, index) + state.rule_counts.get(index, (0, 0))))
+    for port in range(N_PORTS):
+        lines.append("count %d %d %d %d\n" % ((COUNT_STAGE, port) + state.port_counts.get(port, (0, 0))))
+    for cell in sorted(state.cells):
+        lines.append("reg %d 0 %d %d\n" % (FW_STAGE, cell, state.cells[cell]))
+    for port in range(N_PORTS):
+        lines.append("meter %d %d %d %d %d\n" % ((METER_STAGE, port) + state.meters.get(port, (0, 0, 0))))
     with open(path, "w") as out:
         out.writelines(lines)
 
@@ -422,11 +670,12 @@ def main():
     rng = random.Random(SEED)
     frames = build_frames(rng)
 
-    ts = 1_000_000_000
+    state = ZonalState()
+    ts = TS_START
     inputs, outputs, side_in, side_out = [], [], [], []
-    for raw, port in frames:
-        ts += rng.randrange(600, 20000)
-        reason, portmap, queue, out = expected(raw, port)
+    for raw, port, gap in frames:
+        ts += gap if gap is not None else rng.randrange(600, 20000)
+        reason, portmap, queue, out = expected(raw, port, ts, state)
         inputs.append((raw, ts))
         side_in.append("%d %d\n" % (port, ts))
         side_out.append("%d 0x%02x 0x%04x %d\n" % (1 if reason else 0, reason, portmap, queue))
@@ -440,9 +689,12 @@ def main():
     with open(os.path.join(outdir, "zonal_expected.txt"), "w") as out:
         out.writelines(side_out)
     write_tables(os.path.join(outdir, "zonal_tables.svh"))
+    write_state(os.path.join(outdir, "zonal_state.txt"), state)
 
     drops = sum(1 for line in side_out if line[0] == "1")
     print("%d frames, %d forwarded, %d dropped" % (len(inputs), len(outputs), drops))
+    for code in (ACL_REASON, DENY_REASON, STATE_REASON, POLICE_REASON):
+        print("reason 0x%02x: %d" % (code, sum(1 for line in side_out if line.split()[1] == "0x%02x" % code)))
 
 
 if __name__ == "__main__":

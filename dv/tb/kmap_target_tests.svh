@@ -1,0 +1,255 @@
+// activity counter read, with the cycles around it for the gated-cycle bounds
+typedef struct {
+  int unsigned value;
+  int unsigned start;
+  int unsigned stop;
+} pwr_read_t;
+
+int unsigned pwr_clear_aw[N_STAGE][N_PWR_BANK + 5];
+int unsigned pwr_clear_b[N_STAGE][N_PWR_BANK + 5];
+
+function automatic int unsigned pwr_offset(int k);
+  return (k < 5) ? PWR_SLOTS + 4 * k : PWR_GATED + 4 * (k - 5);
+endfunction
+
+// every counter of every stage, each cleared by its own shadow-view write
+task automatic pwr_clear();
+  for (int s = 0; s < N_STAGE; s++)
+    for (int k = 0; k < 5 + N_PWR_BANK; k++) begin
+      drv.wr(RGN_STAGE0 + RGN_STAGE_STRIDE * s + pwr_offset(k), 0, RESP_OKAY);
+      pwr_clear_aw[s][k] = bus.last_aw_cycle;
+      pwr_clear_b[s][k] = bus.last_b_cycle;
+    end
+endtask
+
+task automatic pwr_read(int s, int k, output pwr_read_t r);
+  int v;
+  int unsigned addr = RGN_STAGE0 + RGN_STAGE_STRIDE * s + pwr_offset(k);
+  if (k < 5 && km_pwr_exact(s, pwr_offset(k)) == 0)
+    kmap_log::error($sformatf("stage %0d activity counter %03h has no exact model count", s, pwr_offset(k)));
+  r.start = axil_if.cycle;
+  drv.rd(addr, v);
+  r.stop = axil_if.cycle;
+  r.value = v;
+endtask
+
+// a plain table for the power estimate, and the bypassed stages' gating
+task automatic pwr_report(string name, int unsigned run_cycles, bit check_bypass);
+  pwr_read_t r[N_STAGE][5 + N_PWR_BANK];
+  string row;
+  int unsigned low;
+  int unsigned high;
+  bit [N_PWR_BANK-1:0] idle_banks = (1 << BANK_MATCH) | (1 << BANK_TKEY) | (1 << BANK_ACT) | (1 << BANK_RMW) |
+                                     (1 << BANK_IMEM);
+  int v;
+  for (int s = 0; s < N_STAGE; s++) for (int k = 0; k < 5 + N_PWR_BANK; k++) pwr_read(s, k, r[s][k]);
+  $display("%s: activity over %0d cycles", name, run_cycles);
+  $display("%s: stage bypass      slots      xlook      tlook        rmw      memen   gated0   gated1   gated2   gated3   gated4   gated5   gated6   gated7",
+           name);
+  for (int s = 0; s < N_STAGE; s++) begin
+    drv.rd(RGN_STAGE0 + RGN_STAGE_STRIDE * s + VIEW_ACTIVE + SEQ_CTRL, v);
+    row = $sformatf("%s: %5d %6d", name, s, v[SEQC_BYPASS]);
+    for (int k = 0; k < 5; k++) row = {row, $sformatf(" %10d", r[s][k].value)};
+    for (int b = 0; b < N_PWR_BANK; b++) row = {row, $sformatf(" %8d", r[s][5+b].value)};
+    $display("%s", row);
+
+    // a bypassed stage gates banks 1 to 4 and 6 in every cycle between the clear and the read
+    if (check_bypass && v[SEQC_BYPASS])
+      for (int b = 0; b < N_PWR_BANK; b++)
+        if (idle_banks[b]) begin
+          low = r[s][5+b].start - pwr_clear_b[s][5+b] - 2;
+          high = r[s][5+b].stop - pwr_clear_aw[s][5+b] + 2;
+          check(r[s][5+b].value >= low && r[s][5+b].value <= high,
+                $sformatf("%s: bypassed stage %0d bank %0d gated %0d cycles, %0d to %0d between clear and read", name,
+                          s, b, r[s][5+b].value, low, high));
+        end
+  end
+endtask
+
+// zonal program at one header in `spacing` slots, the same headers for every load
+task automatic t_zonal_load(string name, int spacing);
+  string in_pcap;
+  int h;
+  int hs;
+  int len;
+  longint ts;
+  longint v0;
+  longint v1;
+  longint v2;
+  longint v3;
+  byte unsigned frame_buf[KP_MAX_FRAME];
+  kmap_frame pool[$];
+  kmap_frame f;
+  int n_hdr = 4000;
+  int unsigned t0;
+  int n_bypass = 0;
+  longint ts0 = 64'd5_000_000_000;
+  start();
+  zonal_setup();
+
+  if (!$value$plusargs("pcap=%s", in_pcap)) in_pcap = "";
+  h = (in_pcap != "") ? kp_open_read(in_pcap) : -1;
+  check(in_pcap == "" || h >= 0, {"cannot read ", in_pcap});
+  if (h >= 0) begin
+    hs = kp_side_open({in_pcap.substr(0, in_pcap.len() - 6), ".txt"});
+    while (kp_read(h, frame_buf, KP_MAX_FRAME, len, ts) == 1) begin
+      f = new();
+      for (int i = 0; i < len && i < KP_MAX_FRAME; i++) f.data.push_back(frame_buf[i]);
+      if (hs >= 0 && kp_side_read(hs, v0, v1, v2, v3) >= 2) f.port = v0;
+      pool.push_back(f);
+    end
+    kp_close(h);
+    if (hs >= 0) kp_close(hs);
+  end else for (int i = 0; i < 300; i++) pool.push_back(zonal_random());
+
+  for (int s = 0; s < N_STAGE; s++) n_bypass += drv.active.seq_ctrl[s][SEQC_BYPASS];
+  check(n_bypass == 3, $sformatf("zonal program bypasses %0d stages", n_bypass));
+  wait_cycles(50);
+  pwr_clear();
+  t0 = axil_if.cycle;
+
+  // timestamps follow the offered rate, two cycles of 1/96 us per slot
+  for (int i = 0; i < n_hdr; i++) begin
+    f = new();
+    f.data = pool[i%pool.size()].data;
+    f.port = pool[i%pool.size()].port;
+    f.ts = ts0 + (longint'(i) * spacing * 2000) / 96;
+    f.idle = (spacing > 1) ? 2 * spacing - 2 : 0;
+    send(f);
+  end
+  drain();
+  check(sb.n_in == n_hdr && sb.n_out == n_hdr, $sformatf("%0d headers in, %0d out of %0d", sb.n_in, sb.n_out, n_hdr));
+  check(sb.last_acc - sb.first_acc == 2 * spacing * (n_hdr - 1),
+        $sformatf("%0d headers accepted over %0d cycles, offered one in %0d slots", sb.n_in,
+                  sb.last_acc - sb.first_acc + 2, spacing));
+  pwr_report(name, axil_if.cycle - t0, 1);
+endtask
+
+// every stage applies an exact, a ternary and a stateful table
+function automatic kmap_prog throughput_all_prog();
+  kmap_prog p = throughput_prog();
+  bit [31:0] state = (1 << CTL_SFU0_EN) | (SRC_HASH << CTL_SFU0_SRC_LO);
+  for (int s = 0; s < N_STAGE; s++) begin
+    p.seq_ctrl[s] = (1 << SEQC_XEN) | (1 << SEQC_TEN);
+    p.gw_mode[s] = 3 << 2;
+    p.roles[s] = 32'h0765_4321;
+    p.act_ctl[s][0] |= state;
+    p.instr[s][1][0+:24] = op(cont_h(12), OPC_XOR, 12, KIND_AD, 0);
+    p.instr[s][1][24+:24] = op(cont_b(3), OPC_ADD, 3, KIND_AD, 2);
+    p.act_ctl[s][1] = (1 << CTL_AD_EN) | state;
+    p.def_ctl[s] = state;
+  end
+  return p;
+endfunction
+
+// ternary key on the source MAC's low half, a stateful sum of W1 per destination hash, whose result
+// replaces W1, so that every stage's state reaches the emitted source MAC
+function automatic tlane_t throughput_all_lanes();
+  tlane_t lane;
+  foreach (lane[j]) lane[j] = LANE_ZERO;
+  for (int i = 0; i < 2; i++) lane[i] = phv_byte(cont_h(1), i);
+  return lane;
+endfunction
+
+function automatic bit [79:0] throughput_all_tern(bit [15:0] low_half);
+  bit [7:0] phv[PHV_BYTES];
+  phv_clear(phv);
+  set_cont(phv, cont_h(1), low_half);
+  return tern_key(throughput_all_lanes(), phv);
+endfunction
+
+function automatic void throughput_all_regs(ref int unsigned addr[$], ref int unsigned data[$]);
+  int unsigned b;
+  addr.delete();
+  data.delete();
+  for (int s = 0; s < N_STAGE; s++) begin
+    b = RGN_STAGE0 + RGN_STAGE_STRIDE * s;
+    for (int w = 0; w < 3; w++) begin
+      addr.push_back(b + KX_TLANE + 4 * w);
+      data.push_back(zn_lane_word(throughput_all_lanes(), w));
+    end
+    addr.push_back(b + SFU_PCTL);
+    data.push_back((cont_w(1) << SFUP_BSEL_LO) | (SBK_CONT << SFUP_BKIND_LO) | (SPR_TRUE << SFUP_P0OP_LO) |
+                   (SPR_FALSE << SFUP_P1OP_LO) | (SRS_NEW << SFUP_RSEL_LO) | (cont_w(1) << SFUP_RDST_LO));
+    addr.push_back(b + SFU_PEXP);
+    data.push_back(SOP_ADD << SFUE_W);
+    addr.push_back(b + SFU_PK);
+    data.push_back(0);
+  end
+endfunction
+
+task automatic t_throughput_all();
+  kmap_prog p;
+  int unsigned addr[$];
+  int unsigned data[$];
+  bit [47:0] mac[64];
+  bit [47:0] imm;
+  kmap_frame f;
+  int n_frame = 20000;
+  int n_entry = 0;
+  int n_slow = 0;
+  bit ok;
+  int unsigned t0;
+  int st_last;
+  pwr_read_t r;
+  start();
+  p = throughput_all_prog();
+  drv.load(p);
+  throughput_all_regs(addr, data);
+  foreach (addr[i]) drv.wr(addr[i], data[i], RESP_OKAY);
+  drv.commit();
+  for (int k = 0; k < 64; k++) mac[k] = {16'h0a00, $urandom()};
+  for (int s = 0; s < N_STAGE; s++) begin
+    for (int k = 0; k < 64; k++) begin
+      drv.mem_write(s, 4, k, {55'h0, 96'h0, 8'h0, 8'($urandom()), 16'($urandom())});
+      add_entry(s, mac_key(p, s, mac[k]), 0, k);
+    end
+
+    // six of eight ranges of the source MAC's last byte, each with its own action data
+    for (int k = 0; k < 6; k++) begin
+      drv.mem_write(s, 5, k, {55'h0, 96'h0, 8'h0, 8'($urandom()), 16'($urandom())});
+      imm = '0;
+      imm[EXT_AD_LO+:EXT_AD_W] = k;
+      tern_write(s, k, throughput_all_tern(16'hEE00 | 16'(k * 32)), throughput_all_tern(16'hFFE0), 1, imm);
+    end
+  end
+  wait_cycles(50);
+  pwr_clear();
+
+  // 64-byte frames, one beat each
+  for (int i = 0; i < n_frame; i++) begin
+    f = make_frame(($urandom_range(9) == 0) ? {16'h0b00, $urandom()} : mac[$urandom_range(63)],
+                   {40'h02_0000_00ee, 8'($urandom())}, 0, 0, 0, 16'h88B5, 0, 0, 0, 0, 0, 5, 50);
+    f.port = i % 10;
+    f.ts = i;
+    send(f);
+  end
+  while (sb.n_in == 0) @(negedge clk);
+
+  // one exact entry every 16 cycles in a rotating stage
+  while (sb.n_in < n_frame) begin
+    t0 = axil_if.cycle;
+    drv.insert(n_entry % 8, mac_key(p, n_entry % 8, {16'h0c00, $urandom()}), 0, 100, ok, 1);
+    n_entry++;
+    if (axil_if.cycle > t0 + 16) n_slow++;
+    while (axil_if.cycle < t0 + 16) @(negedge clk);
+  end
+  drain();
+  drv.rd(REG_STATUS, st_last, 1);
+  check(!st_last[ST_CMD_REFUSED], "an entry write was refused");
+  $display("throughput_all: %0d headers accepted in %0d cycles, %0d checked, %0d entries written", sb.n_in,
+           sb.last_acc - sb.first_acc + 2, sb.n_out, n_entry);
+  check(sb.n_in == n_frame && sb.last_acc - sb.first_acc == 2 * (n_frame - 1),
+        $sformatf("%0d headers took %0d cycles", sb.n_in, sb.last_acc - sb.first_acc + 2));
+  check(sb.n_out == n_frame, $sformatf("%0d of %0d headers checked", sb.n_out, n_frame));
+  check(sb.n_lat_exact == n_frame, $sformatf("%0d of %0d latencies exact", sb.n_lat_exact, n_frame));
+  check(n_slow == 0, $sformatf("%0d of %0d entry writes took more than 16 cycles", n_slow, n_entry));
+
+  // every header applied all three tables in every stage
+  for (int s = 0; s < N_STAGE; s++)
+    for (int k = 1; k <= 3; k++) begin
+      pwr_read(s, k, r);
+      check(r.value == n_frame, $sformatf("stage %0d activity counter %03h is %0d after %0d headers", s,
+                                          pwr_offset(k), r.value, n_frame));
+    end
+endtask
