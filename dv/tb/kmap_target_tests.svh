@@ -28,7 +28,7 @@ task automatic pwr_read(int s, int k, output pwr_read_t r);
   if (k < 5 && km_pwr_exact(s, pwr_offset(k)) == 0)
     kmap_log::error($sformatf("stage %0d activity counter %03h has no exact model count", s, pwr_offset(k)));
   r.start = axil_if.cycle;
-  drv.rd(addr, v);
+  drv.rd(addr, v, 1);
   r.stop = axil_if.cycle;
   r.value = v;
 endtask
@@ -128,7 +128,7 @@ endtask
 // every stage applies an exact, a ternary and a stateful table
 function automatic kmap_prog throughput_all_prog();
   kmap_prog p = throughput_prog();
-  bit [31:0] state = (1 << CTL_SFU0_EN) | (SRC_HASH << CTL_SFU0_SRC_LO);
+  bit [31:0] state = ctl_sfu(0, SRC_HASH, 0);
   for (int s = 0; s < N_STAGE; s++) begin
     p.seq_ctrl[s] = (1 << SEQC_XEN) | (1 << SEQC_TEN);
     p.gw_mode[s] = 3 << 2;
@@ -138,12 +138,17 @@ function automatic kmap_prog throughput_all_prog();
     p.instr[s][1][24+:24] = op(cont_b(3), OPC_ADD, 3, KIND_AD, 2);
     p.act_ctl[s][1] = (1 << CTL_AD_EN) | state;
     p.def_ctl[s] = state;
+    p.tlane[s] = throughput_all_lanes();
+
+    // a sum of W1 per destination hash, whose result replaces W1, so that every stage's state reaches the
+    // emitted source MAC
+    p.sfu_program(s, 0, 0, sfu_pctl_of(0, SBK_CONT, cont_w(1), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW, cont_w(1)),
+                  sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 0), 0);
   end
   return p;
 endfunction
 
-// ternary key on the source MAC's low half, a stateful sum of W1 per destination hash, whose result
-// replaces W1, so that every stage's state reaches the emitted source MAC
+// ternary key on the source MAC's low half
 function automatic tlane_t throughput_all_lanes();
   tlane_t lane;
   foreach (lane[j]) lane[j] = LANE_ZERO;
@@ -158,32 +163,9 @@ function automatic bit [79:0] throughput_all_tern(bit [15:0] low_half);
   return tern_key(throughput_all_lanes(), phv);
 endfunction
 
-function automatic void throughput_all_regs(ref int unsigned addr[$], ref int unsigned data[$]);
-  int unsigned b;
-  addr.delete();
-  data.delete();
-  for (int s = 0; s < N_STAGE; s++) begin
-    b = RGN_STAGE0 + RGN_STAGE_STRIDE * s;
-    for (int w = 0; w < 3; w++) begin
-      addr.push_back(b + KX_TLANE + 4 * w);
-      data.push_back(zn_lane_word(throughput_all_lanes(), w));
-    end
-    addr.push_back(b + SFU_PCTL);
-    data.push_back((cont_w(1) << SFUP_BSEL_LO) | (SBK_CONT << SFUP_BKIND_LO) | (SPR_TRUE << SFUP_P0OP_LO) |
-                   (SPR_FALSE << SFUP_P1OP_LO) | (SRS_NEW << SFUP_RSEL_LO) | (cont_w(1) << SFUP_RDST_LO));
-    addr.push_back(b + SFU_PEXP);
-    data.push_back(SOP_ADD << SFUE_W);
-    addr.push_back(b + SFU_PK);
-    data.push_back(0);
-  end
-endfunction
-
 task automatic t_throughput_all();
   kmap_prog p;
-  int unsigned addr[$];
-  int unsigned data[$];
   bit [47:0] mac[64];
-  bit [47:0] imm;
   kmap_frame f;
   int n_frame = 20000;
   int n_entry = 0;
@@ -194,10 +176,7 @@ task automatic t_throughput_all();
   pwr_read_t r;
   start();
   p = throughput_all_prog();
-  drv.load(p);
-  throughput_all_regs(addr, data);
-  foreach (addr[i]) drv.wr(addr[i], data[i], RESP_OKAY);
-  drv.commit();
+  drv.install_program(p);
   for (int k = 0; k < 64; k++) mac[k] = {16'h0a00, $urandom()};
   for (int s = 0; s < N_STAGE; s++) begin
     for (int k = 0; k < 64; k++) begin
@@ -208,9 +187,8 @@ task automatic t_throughput_all();
     // six of eight ranges of the source MAC's last byte, each with its own action data
     for (int k = 0; k < 6; k++) begin
       drv.mem_write(s, 5, k, {55'h0, 96'h0, 8'h0, 8'($urandom()), 16'($urandom())});
-      imm = '0;
-      imm[EXT_AD_LO+:EXT_AD_W] = k;
-      tern_write(s, k, throughput_all_tern(16'hEE00 | 16'(k * 32)), throughput_all_tern(16'hFFE0), 1, imm);
+      drv.tern_write(s, k, tern_data(throughput_all_tern(16'hEE00 | 16'(k * 32)), throughput_all_tern(16'hFFE0), 0, 0, 1,
+                                     1, imm_of(k, 0, 0, 0)));
     end
   end
   wait_cycles(50);

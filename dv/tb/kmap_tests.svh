@@ -287,7 +287,10 @@ task automatic zonal_state_check(string path);
   longint v1;
   longint v2;
   int n_field;
-  bit [767:0] r;
+  bit [63:0] packets;
+  bit [63:0] octets;
+  bit [127:0] word;
+  bit [31:0] cell_value;
   int st;
   int unsigned peek[4];
   int n_count = 0;
@@ -303,32 +306,31 @@ task automatic zonal_state_check(string path);
     v2 = 0;
     n_field = $sscanf(line, "%s %d %d %d %d %d", kind, stage, index, v0, v1, v2);
     if (kind == "count" && n_field == 5) begin
-      ordered_cmd(TGT_COUNT, OP_READ, 0, stage, 0, index, '0, 4, r, st);
+      drv.count_read(stage, index, 0, packets, octets, st);
       km_count_peek(stage, index, peek);
-      check(r[127:0] == {peek[3], peek[2], peek[1], peek[0]},
+      check({octets, packets} == {peek[3], peek[2], peek[1], peek[0]},
             $sformatf("stage %0d counter %0d reads %0d packets %0d bytes, model %0d packets %0d bytes", stage, index,
-                      r[63:0], r[127:64], {peek[1], peek[0]}, {peek[3], peek[2]}));
-      check(r[63:0] == v0 && r[127:64] == v1, $sformatf("stage %0d counter %0d reads %0d packets %0d bytes, generator %0d %0d",
-                                                        stage, index, r[63:0], r[127:64], v0, v1));
+                      packets, octets, {peek[1], peek[0]}, {peek[3], peek[2]}));
+      check(packets == v0 && octets == v1, $sformatf("stage %0d counter %0d reads %0d packets %0d bytes, generator %0d %0d",
+                                                     stage, index, packets, octets, v0, v1));
       n_count++;
     end else if (kind == "reg" && n_field == 5) begin
-      // the ALU number is the low bit of the unit field
-      ordered_cmd(TGT_REG, OP_READ, 0, stage, index, int'(v0), '0, 1, r, st);
-      check(r[31:0] == km_reg_peek(stage, index, int'(v0)),
-            $sformatf("stage %0d ALU %0d cell %0d reads %08h, model %08h", stage, index, v0, r[31:0],
+      drv.reg_read(stage, index, int'(v0), cell_value, st);
+      check(cell_value == km_reg_peek(stage, index, int'(v0)),
+            $sformatf("stage %0d ALU %0d cell %0d reads %08h, model %08h", stage, index, v0, cell_value,
                       km_reg_peek(stage, index, int'(v0))));
-      check(r[31:0] == v1, $sformatf("stage %0d ALU %0d cell %0d reads %08h, generator %08h", stage, index, v0,
-                                     r[31:0], v1));
+      check(cell_value == v1, $sformatf("stage %0d ALU %0d cell %0d reads %08h, generator %08h", stage, index, v0,
+                                        cell_value, v1));
       n_reg++;
     end else if (kind == "meter" && n_field == 6) begin
-      ordered_cmd(TGT_METER, OP_READ, 0, stage, 0, index, '0, 4, r, st);
+      drv.meter_read(stage, index, word, st);
       km_meter_peek(stage, index, peek);
-      check(r[127:0] == {peek[3], peek[2], peek[1], peek[0]},
-            $sformatf("stage %0d meter %0d reads %032h, model %08h%08h%08h%08h", stage, index, r[127:0], peek[3],
-                      peek[2], peek[1], peek[0]));
-      check(r[MTRW_TC_LO+:32] == v0 && r[MTRW_TP_LO+:32] == v1 && r[MTRW_TIME_LO+:32] == v2 &&
-            r[MTRW_PROF_LO+:MTRW_PROF_W] == 0, $sformatf("stage %0d meter %0d reads %032h, generator Tc %0d Tp %0d T %0d",
-                                                         stage, index, r[127:0], v0, v1, v2));
+      check(word == {peek[3], peek[2], peek[1], peek[0]},
+            $sformatf("stage %0d meter %0d reads %032h, model %08h%08h%08h%08h", stage, index, word, peek[3], peek[2],
+                      peek[1], peek[0]));
+      check(word[MTRW_TC_LO+:32] == v0 && word[MTRW_TP_LO+:32] == v1 && word[MTRW_TIME_LO+:32] == v2 &&
+            word[MTRW_PROF_LO+:MTRW_PROF_W] == 0, $sformatf("stage %0d meter %0d reads %032h, generator Tc %0d Tp %0d T %0d",
+                                                            stage, index, word, v0, v1, v2));
       n_meter++;
     end else check(0, {"unreadable line in ", path, ": ", line});
   end
@@ -616,6 +618,7 @@ task automatic t_reset();
                                                                      sb.last_acc));
     end while (!v[ST_SWEEP_DONE]);
     km_set_sweep_done(1);
+    sb.sweep_seen();
     wait_cycles(10);
     check(sb.n_in == first_acc + 1, "header not taken after the sweep");
     drain();
@@ -1003,3 +1006,4 @@ task automatic t_throughput();
   check(n_slow == 0, $sformatf("%0d of %0d entry writes took more than 16 cycles", n_slow, n_entry));
 endtask
 
+`include "kmap_feature_tests.svh"

@@ -57,10 +57,25 @@ module tb_top;
       .irq           (axil_if.irq)
   );
 
-  // memory enable observation point
+  // memory enables and ordered command placement of every stage, slot timing from stage 0
   for (genvar s = 0; s < 8; s++) begin : g_obs
-    assign obs_if.mem_en[s] = u_dut.g_stage[s].u_stage.stg_mem_en;
+    if (s < N_STAGE) begin : g_used
+      assign obs_if.mem_en[s] = u_dut.g_stage[s].u_stage.stg_mem_en;
+`ifdef KMAP_ORDERED_OBS
+      assign obs_if.ord_go[s] = u_dut.g_stage[s].u_stage.stg_ord_go;
+      assign obs_if.tc_wr[s]  = u_dut.g_stage[s].u_stage.stg_tc_wr;
+`else
+      assign obs_if.ord_go[s] = 1'b0;
+      assign obs_if.tc_wr[s]  = 1'b0;
+`endif
+    end else begin : g_unused
+      assign obs_if.mem_en[s] = '0;
+      assign obs_if.ord_go[s] = 1'b0;
+      assign obs_if.tc_wr[s]  = 1'b0;
+    end
   end
+  assign obs_if.hold  = u_dut.g_stage[0].u_stage.slot_hold;
+  assign obs_if.phase = u_dut.g_stage[0].u_stage.slot_phase;
 
 `ifdef KMAP_ZONAL_TABLES
   `include "zonal_tables.svh"
@@ -215,10 +230,9 @@ module tb_top;
   function automatic kmap_prog zonal_prog();
     kmap_prog p = new();
     bit [7:0] lz[16];
-    bit [31:0] meter_ctl = (1 << CTL_MTR_EN) | (SRC_CONT << CTL_MTR_SRC_LO);
-    bit [31:0] fw_count = 1 << CTL_CNT_EN;
-    bit [31:0] fw_state = fw_count | (1 << CTL_SFU0_EN) | (SRC_HASH << CTL_SFU0_SRC_LO);
-    bit [31:0] port_count = (1 << CTL_CNT_EN) | (SRC_CONT << CTL_CNT_SRC_LO);
+    bit [31:0] meter_ctl = ctl_mtr(SRC_CONT);
+    bit [31:0] fw_count = ctl_cnt(SRC_IMM);
+    bit [31:0] port_count = ctl_cnt(SRC_CONT);
 
     p.prs_start = ST_ETH | (12 << 8);
     p.prs_pace = 4 | (62 << 8);
@@ -313,6 +327,10 @@ module tb_top;
     p.act_ctl[ZN_VLAN][1] = meter_ctl;
     p.def_instr[ZN_VLAN] = zn_prep('0, 0);
     p.def_ctl[ZN_VLAN] = meter_ctl;
+    p.tlane[ZN_VLAN] = zn_vlan_lanes();
+    p.seq_idx[ZN_VLAN] = cont_b(2) << IDXC_MTR_LO;
+    p.mtr_ctl[ZN_VLAN] = (cont_b(7) << MTRC_DST_LO) | (8'h7F << MTRC_PRE_LO);
+    p.meter_profile(ZN_VLAN, 0, ZN_MTR_CIR_M, ZN_MTR_CIR_X, ZN_MTR_PIR_M, ZN_MTR_PIR_X, ZN_MTR_CBS, ZN_MTR_PBS, 1, 0);
 
     // stage 1, L2 on destination MAC and the received VID
     p.seq_ctrl[ZN_L2] = 1 << SEQC_XEN;
@@ -369,9 +387,18 @@ module tb_top;
     p.instr[ZN_FW][ZN_FW_I_DENY] = zn_drop(ZN_RSN_DENY);
     p.act_ctl[ZN_FW][ZN_FW_I_ACL] = fw_count;
     p.act_ctl[ZN_FW][ZN_FW_I_DENY] = fw_count;
-    p.act_ctl[ZN_FW][ZN_FW_I_OPEN] = fw_state | (ZN_SFU_OPEN << CTL_SFU0_PROG_LO);
-    p.act_ctl[ZN_FW][ZN_FW_I_CHECK] = fw_state | (ZN_SFU_CHECK << CTL_SFU0_PROG_LO);
-    p.def_ctl[ZN_FW] = (1 << CTL_CNT_EN) | (SRC_ZERO << CTL_CNT_SRC_LO);
+    p.act_ctl[ZN_FW][ZN_FW_I_OPEN] = fw_count | ctl_sfu(0, SRC_HASH, ZN_SFU_OPEN);
+    p.act_ctl[ZN_FW][ZN_FW_I_CHECK] = fw_count | ctl_sfu(0, SRC_HASH, ZN_SFU_CHECK);
+    p.def_ctl[ZN_FW] = ctl_cnt(SRC_ZERO);
+    p.tlane[ZN_FW] = zn_fw_lanes();
+
+    // open counts SYNs in the flow's cell, check returns cell == 0 into B9
+    p.sfu_program(ZN_FW, 0, ZN_SFU_OPEN,
+                  sfu_pctl_of(0, SBK_CONST, 0, 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NONE, 7'h7F),
+                  sfu_pexp_of(SOP_KEEP, 0, SOP_SADD, 1), 1);
+    p.sfu_program(ZN_FW, 0, ZN_SFU_CHECK,
+                  sfu_pctl_of(0, SBK_CONST, 0, 0, SPR_EQ, 0, 1, SPR_FALSE, 0, 0, SRS_PRED, cont_b(9)),
+                  sfu_pexp_of(SOP_KEEP, 0, SOP_KEEP, 0), 0);
 
     // stage 4, red and closed-flow drops, counters per ingress port
     p.seq_ctrl[ZN_POLICE] = 1 << SEQC_XEN;
@@ -386,71 +413,8 @@ module tb_top;
     p.act_ctl[ZN_POLICE][ZN_POLICE_I_RED] = port_count;
     p.act_ctl[ZN_POLICE][ZN_POLICE_I_STATE] = port_count;
     p.def_ctl[ZN_POLICE] = port_count;
+    p.seq_idx[ZN_POLICE] = cont_b(2) << IDXC_CNT_LO;
     return p;
-  endfunction
-
-  // registers of the zonal program outside kmap_prog, written into the shadow before the commit
-  function automatic void zonal_regs(ref int unsigned addr[$], ref int unsigned data[$]);
-    tlane_t vlan_lane = zn_vlan_lanes();
-    tlane_t fw_lane = zn_fw_lanes();
-    int unsigned b;
-    bit [31:0] open_ctl;
-    bit [31:0] check_ctl;
-    addr.delete();
-    data.delete();
-
-    // VLAN pop lanes and the meter per ingress port
-    b = RGN_STAGE0 + RGN_STAGE_STRIDE * ZN_VLAN;
-    for (int w = 0; w < 3; w++) begin
-      addr.push_back(b + KX_TLANE + 4 * w);
-      data.push_back(zn_lane_word(vlan_lane, w));
-    end
-    addr.push_back(b + SEQ_IDX);
-    data.push_back(cont_b(2) << IDXC_MTR_LO);
-    addr.push_back(b + MTR_CTL);
-    data.push_back((cont_b(7) << MTRC_DST_LO) | (8'h7F << MTRC_PRE_LO));
-    addr.push_back(b + MTR_CIR);
-    data.push_back(ZN_MTR_CIR_M | (ZN_MTR_CIR_X << MTRR_EXP_LO) | (1 << MTRR_BYTES));
-    addr.push_back(b + MTR_PIR);
-    data.push_back(ZN_MTR_PIR_M | (ZN_MTR_PIR_X << MTRR_EXP_LO));
-    addr.push_back(b + MTR_CBS);
-    data.push_back(ZN_MTR_CBS);
-    addr.push_back(b + MTR_PBS);
-    data.push_back(ZN_MTR_PBS);
-
-    // firewall lanes and the two stateful programs of ALU 0: open counts SYNs, check returns cell == 0
-    b = RGN_STAGE0 + RGN_STAGE_STRIDE * ZN_FW;
-    for (int w = 0; w < 3; w++) begin
-      addr.push_back(b + KX_TLANE + 4 * w);
-      data.push_back(zn_lane_word(fw_lane, w));
-    end
-    open_ctl = (SBK_CONST << SFUP_BKIND_LO) | (SPR_TRUE << SFUP_P0OP_LO) | (SPR_FALSE << SFUP_P1OP_LO) |
-               (SRS_NONE << SFUP_RSEL_LO) | (7'h7F << SFUP_RDST_LO);
-    check_ctl = (SBK_CONST << SFUP_BKIND_LO) | (SPR_EQ << SFUP_P0OP_LO) | (1 << SFUP_P0RHS) |
-                (SPR_FALSE << SFUP_P1OP_LO) | (SRS_PRED << SFUP_RSEL_LO) | (cont_b(9) << SFUP_RDST_LO);
-    addr.push_back(b + SFU_PCTL + SFU_PROG_STRIDE * ZN_SFU_OPEN);
-    data.push_back(open_ctl);
-    addr.push_back(b + SFU_PEXP + SFU_PROG_STRIDE * ZN_SFU_OPEN);
-    data.push_back((SOP_SADD | (1 << SFUE_X)) << SFUE_W);
-    addr.push_back(b + SFU_PK + SFU_PROG_STRIDE * ZN_SFU_OPEN);
-    data.push_back(1);
-    addr.push_back(b + SFU_PCTL + SFU_PROG_STRIDE * ZN_SFU_CHECK);
-    data.push_back(check_ctl);
-    addr.push_back(b + SFU_PEXP + SFU_PROG_STRIDE * ZN_SFU_CHECK);
-    data.push_back(0);
-    addr.push_back(b + SFU_PK + SFU_PROG_STRIDE * ZN_SFU_CHECK);
-    data.push_back(0);
-
-    // port counters
-    b = RGN_STAGE0 + RGN_STAGE_STRIDE * ZN_POLICE;
-    addr.push_back(b + SEQ_IDX);
-    data.push_back(cont_b(2) << IDXC_CNT_LO);
-  endfunction
-
-  function automatic int unsigned zn_lane_word(tlane_t lane, int w);
-    int unsigned v = 0;
-    for (int j = 4 * w; j < 4 * w + 4 && j < 10; j++) v |= lane[j] << (8 * (j % 4));
-    return v;
   endfunction
 
   function automatic tlane_t zn_vlan_lanes();
@@ -559,8 +523,7 @@ module tb_top;
   // an entry with a counter index in its immediates, in the first free way
   task automatic add_entry_counted(int s, bit [127:0] key, int instr, int count_index);
     int idx[4];
-    bit [182:0] word = entry_word(key, drv.active.key_bytes(s), 0, instr);
-    word[MU_EXT_LO+EXT_CNT_LO+:EXT_CNT_W] = count_index[EXT_CNT_W-1:0];
+    bit [182:0] word = entry_word_imm(key, drv.active.key_bytes(s), imm_of(0, 0, 0, count_index), instr);
     drv.entry_slots(s, key, idx);
     for (int w = 0; w < 4; w++)
       if (drv.active.way_unit(s, w) >= 0 && !drv.tocc[s][w][idx[w]]) begin
@@ -570,56 +533,15 @@ module tb_top;
     kmap_log::error($sformatf("no free way for a counted entry in stage %0d", s));
   endtask
 
-  // The reference model applies an ordered command when the testbench says
-  // so. These helpers run only while no header is in flight, so the model
-  // applies the command right after its CMD write.
-  task automatic ordered_cmd(input int tgt, input int op, input int view, input int stage, input int unit,
-                             input int index, input bit [767:0] data, input int n_words,
-                             output bit [767:0] rdata, output int st);
-    int word;
-    int v;
-    rdata = '0;
-    if (sb.pend.size() != 0 || src.q.size() != 0 || src.busy)
-      kmap_log::error($sformatf("ordered command with %0d headers in flight", sb.pend.size() + src.q.size()));
-    if (op == OP_WRITE || op == OP_WRITE_RAW)
-      for (int w = 0; w < n_words; w++) drv.wr(REG_STAGING + 4 * w, data[32*w+:32]);
-    word = tgt | (op << CMD_OP_LO) | (view << CMD_VIEW) | (stage << CMD_STAGE_LO) | (unit << CMD_UNIT_LO) |
-           (index << CMD_INDEX_LO);
-    drv.wr(REG_CMD, word, RESP_OKAY);
-    if (km_ordered_apply() != 1) kmap_log::error($sformatf("model holds no ordered command after %08h", word));
-    drv.wait_cmd(st);
-    if (!st[ST_CMD_DONE] || st[ST_CMD_REFUSED])
-      kmap_log::error($sformatf("command %08h ended with status %08h", word, st));
-    if (op == OP_READ || op == OP_READ_RAW)
-      for (int w = 0; w < n_words; w++) begin
-        drv.rd(REG_RDATA + 4 * w, v);
-        rdata[32*w+:32] = v;
-      end
-    drv.wr(REG_STATUS, (1 << ST_CMD_DONE) | (1 << ST_CMD_SBE) | (1 << ST_CMD_DBE));
-  endtask
-
-  task automatic tern_write(int s, int entry, bit [79:0] value, bit [79:0] mask, int instr, bit [47:0] imm);
-    bit [767:0] d = '0;
-    bit [767:0] r;
-    int st;
-    d[TCS_VAL_LO+:80] = value;
-    d[TCS_MASK_LO+:80] = mask;
-    d[TCS_VALID] = 1'b1;
-    d[TCS_INSTR_LO+:5] = instr[4:0];
-    d[TCS_EXT_LO+:48] = imm;
-    ordered_cmd(TGT_TERN, OP_WRITE, 0, s, 0, entry, d, 12, r, st);
-  endtask
-
   task automatic zonal_install();
     kmap_prog p = drv.active;
-    bit [47:0] imm;
 
     // VLAN
     for (int i = 0; i < ZN_PUSH_N; i++) begin
       drv.mem_write(ZN_VLAN, p.ad_unit(ZN_VLAN, 0), i, {167'h0, 4'h0, ZN_PUSH_VID[i]});
       add_entry(ZN_VLAN, vlan_key(p, ZN_PUSH_PORT[i]), 0, i);
     end
-    for (int i = 0; i < ZN_POP_N; i++) tern_write(ZN_VLAN, i, pop_tern(ZN_POP_PORT[i]), 80'hFF, 1, 0);
+    for (int i = 0; i < ZN_POP_N; i++) drv.tern_write(ZN_VLAN, i, tern_data(pop_tern(ZN_POP_PORT[i]), 80'hFF, 0, 0, 1, 1, 0));
 
     // L2 and L3
     for (int i = 0; i < ZN_L2_N; i++) begin
@@ -636,25 +558,16 @@ module tb_top;
     for (int i = 0; i < ZN_ACL_N; i++)
       add_entry_counted(ZN_FW, acl_key(p, ZN_ACL_SIP[i], ZN_ACL_DIP[i], ZN_ACL_PROTO[i], ZN_ACL_SPORT[i],
                                        ZN_ACL_DPORT[i]), ZN_FW_I_ACL, ZN_ACL_COUNT_BASE + i);
-    for (int r = 0; r < ZN_FW_N; r++) begin
-      imm = '0;
-      imm[EXT_CNT_LO+:EXT_CNT_W] = r + 1;
-      tern_write(ZN_FW, r, fw_tern(r, 0), fw_tern(r, 1), ZN_FW_INSTR[r], imm);
-    end
+    for (int r = 0; r < ZN_FW_N; r++)
+      drv.tern_write(ZN_FW, r, tern_data(fw_tern(r, 0), fw_tern(r, 1), 0, 0, 1, ZN_FW_INSTR[r], imm_of(0, 0, 0, r + 1)));
 
     // red headers, and closed flows whatever their color
     add_entry(ZN_POLICE, police_key(p, 0, COLOR_RED, 0), ZN_POLICE_I_RED, 0);
     for (int c = COLOR_GREEN; c <= COLOR_RED; c++) add_entry(ZN_POLICE, police_key(p, 0, c, 1), ZN_POLICE_I_STATE, 0);
   endtask
 
-  // program, the registers kmap_prog does not hold, one commit, then the tables
   task automatic zonal_setup();
-    int unsigned addr[$];
-    int unsigned data[$];
-    drv.load(zonal_prog());
-    zonal_regs(addr, data);
-    foreach (addr[i]) drv.wr(addr[i], data[i], RESP_OKAY);
-    drv.commit();
+    drv.install_program(zonal_prog());
     zonal_install();
   endtask
 
@@ -809,6 +722,7 @@ module tb_top;
 
   task automatic drain();
     do @(negedge clk); while (src.q.size() != 0 || src.busy || sb.pend.size() != 0 || sb.in_state != 0);
+    for (int i = 0; i < 4000 && sb.ord_busy(); i++) @(negedge clk);
     wait_cycles(20);
   endtask
 
@@ -822,6 +736,7 @@ module tb_top;
 
   task automatic finish_test();
     drain();
+    sb.final_check();
     drv.sync_check();
     check(sb.n_in == sb.n_out + sb.n_lost, $sformatf("%0d headers accepted, %0d emitted, %0d lost in a reset",
                                                      sb.n_in, sb.n_out, sb.n_lost));
@@ -869,7 +784,11 @@ module tb_top;
       "throughput_all": t_throughput_all();
       "zonal_load10": t_zonal_load("zonal_load10", 10);
       "zonal_load100": t_zonal_load("zonal_load100", 1);
-      default: kmap_log::error($sformatf("unknown test %s", test_name));
+      default: begin
+        bit found;
+        feature_test(test_name, found);
+        if (!found) kmap_log::error($sformatf("unknown test %s", test_name));
+      end
     endcase
     finish_test();
   end
