@@ -538,11 +538,11 @@ def firewall_sequences(rng):
 
     # unsolicited packets from the outside
     sequences.append([(tcp_frame(rng, "172.16.0.5", "10.1.0.30", 443, 22, "S"), outside, None),
-                      (tcp_frame(rng, "10.200.1.1", "10.1.0.31", 80, 40000, "A"), outside, None),
-                      (tcp_frame(rng, "192.168.7.9", "10.2.0.1", 80, 45000, "PA", 20), outside, None)])
+                      (tcp_frame(rng, "10.200.1.1", "10.1.0.31", 80, 40000, "A"), outside, None)])
 
-    # the same flow opened later, then answered
-    sequences.append([(tcp_frame(rng, "10.2.0.1", "192.168.7.9", 45000, 80, "S"), 5, None),
+    # a flow seen from the outside first, then opened and answered
+    sequences.append([(tcp_frame(rng, "192.168.7.9", "10.2.0.1", 80, 45000, "PA", 20), outside, None),
+                      (tcp_frame(rng, "10.2.0.1", "192.168.7.9", 45000, 80, "S"), 5, None),
                       (tcp_frame(rng, "192.168.7.9", "10.2.0.1", 80, 45000, "SA"), outside, None),
                       (tcp_frame(rng, "192.168.7.9", "10.2.0.1", 80, 45000, "PA", 30), outside, None)])
 
