@@ -328,7 +328,7 @@ task automatic zonal_state_check(string path);
       check(word == {peek[3], peek[2], peek[1], peek[0]},
             $sformatf("stage %0d meter %0d reads %032h, model %08h%08h%08h%08h", stage, index, word, peek[3], peek[2],
                       peek[1], peek[0]));
-      check(word[MTRW_TC_LO+:32] == v0 && word[MTRW_TP_LO+:32] == v1 && word[MTRW_TIME_LO+:32] == v2 &&
+      check(word[MTRW_TC_LO+:32] == v0 && word[MTRW_TP_LO+:32] == v1 && word[MTRW_PROF_LO-1:MTRW_TIME_LO] == v2 &&
             word[MTRW_PROF_LO+:MTRW_PROF_W] == 0, $sformatf("stage %0d meter %0d reads %032h, generator Tc %0d Tp %0d T %0d",
                                                             stage, index, word, v0, v1, v2));
       n_meter++;

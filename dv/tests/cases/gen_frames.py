@@ -80,10 +80,10 @@ METER_STAGE = 0
 FW_STAGE = 3
 COUNT_STAGE = 4
 
-# policing, one byte-mode meter per ingress port, all on profile 0
-MTR_CIR_M, MTR_CIR_X = 3277, 10
-MTR_PIR_M, MTR_PIR_X = 3277, 9
+# policing, one byte-mode meter per ingress port, all on profile 0, about 100 and 200 Mb/s in 512 ns quanta
+MTR_CIR_M, MTR_PIR_M, MTR_X = 1638, 3277, 9
 MTR_CBS, MTR_PBS = 3000, 6000
+MTR_TIME_BITS = 56
 
 L2_MAP = {(mac, vid): (pm, q) for mac, vid, pm, q in reversed(L2)}
 PUSH_MAP = dict(PUSH)
@@ -199,13 +199,21 @@ class ZonalState:
     # two-rate three-color meter, color blind, byte mode
     def meter(self, index, ts, flen):
         level_c, level_p, last = self.meters.get(index, (0, 0, 0))
-        now = ts & 0xFFFFFFFF
-        elapsed = (now - last) & 0xFFFFFFFF
-        if elapsed >= 1 << 24:
-            level_c, level_p = 256 * MTR_CBS, 256 * MTR_PBS
+        time_mask = (1 << MTR_TIME_BITS) - 1
+        now = ts & time_mask
+        elapsed = (now - last) & time_mask
+
+        # whole quanta, none for a timestamp older than the meter time
+        if elapsed >> (MTR_TIME_BITS - 1):
+            quanta = 0
+        elif elapsed >> 32:
+            quanta, last = ((1 << 32) - 1) >> MTR_X, now
         else:
-            level_c = min(level_c + ((elapsed * MTR_CIR_M) >> MTR_CIR_X), 256 * MTR_CBS)
-            level_p = min(level_p + ((elapsed * MTR_PIR_M) >> MTR_PIR_X), 256 * MTR_PBS)
+            quanta = elapsed >> MTR_X
+            last = (last + (quanta << MTR_X)) & time_mask
+        level_c = min(level_c + quanta * MTR_CIR_M, 256 * MTR_CBS)
+        level_p = min(level_p + quanta * MTR_PIR_M, 256 * MTR_PBS)
+
         size = 256 * flen
         if level_p < size:
             color = 2
@@ -216,7 +224,7 @@ class ZonalState:
             color = 0
             level_c -= size
             level_p -= size
-        self.meters[index] = (level_c, level_p, now)
+        self.meters[index] = (level_c, level_p, last)
         return color
 
     # returns drop, reason and the state verdict of the check rule
@@ -641,8 +649,7 @@ def write_tables(path):
     lines.append(sv_array("logic [4:0]", "ZN_FW_INSTR", "ZN_FW_N", 5, [r[5] for r in FW_RULES]))
 
     # policing
-    for name, value in (("CIR_M", MTR_CIR_M), ("CIR_X", MTR_CIR_X), ("PIR_M", MTR_PIR_M), ("PIR_X", MTR_PIR_X),
-                        ("CBS", MTR_CBS), ("PBS", MTR_PBS)):
+    for name, value in (("CIR_M", MTR_CIR_M), ("PIR_M", MTR_PIR_M), ("X", MTR_X), ("CBS", MTR_CBS), ("PBS", MTR_PBS)):
         lines.append("localparam int ZN_MTR_%s = %d;\n" % (name, value))
 
     with open(path, "w") as out:
