@@ -5,7 +5,9 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below came with a failing case, and
 each changed the design. A second reading of the plan added the cases C1 to
 C5. The last column names the test that covers the case, or says that the test
-does not exist yet.
+does not exist yet. The plan of the ternary, stateful, meter, counter and power
+features was reviewed the same way before their design, which gave the cases
+N1 to N19.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +27,9 @@ does not exist yet.
      - Key loaded at the end of stage cycle 1 only when the table applies,
        compare in cycle 2, encode and select in cycle 3, entry writes at slot
        boundaries.
-     - Not built yet: the ternary blocks are a later unit.
+     - ``tcam_unit`` test (writes at every cycle offset against lookups),
+       the ``make formal`` atomicity proof on ``kmap_tcam``, and the
+       ``tern_torn`` top-level test.
    * - R2
      - Two packets on neighbouring cells of one register word, one slot apart:
        the second wrote back the word it read before the first one's update,
@@ -36,8 +40,8 @@ does not exist yet.
      - ``rmw_unit`` test (back-to-back headers on one cell and on the
        neighbouring cells of one word, with 32-bit and paired cells, and
        commands on the same and neighbouring cells), and the ``make formal``
-       proof on two words of two cells. The top-level test waits for the
-       unit to be placed in the stage.
+       proof on two words of two cells, and the ``sfu_neighbour`` top-level
+       test.
    * - R3
      - Stateful, meter and counter memories were enabled by the action, whose
        instruction word arrives too late to address them in cycle 6.
@@ -45,7 +49,8 @@ does not exist yet.
      - A per-epoch flop table of action controls, indexed by instruction
        number and read in cycle 5.
      - The scoreboard compares every memory enable with the model in every
-       top-level test. The stateful users of the controls are not built yet.
+       top-level test, and ``sidefx_random`` mixes actions with and without
+       stateful, meter and counter use.
    * - R4
      - A double-bit error in the winning action data word is found in cycle 8,
        too late to read another action, and an instruction word error and the
@@ -62,7 +67,7 @@ does not exist yet.
      - The whole word is taken as zero and its address is logged.
      - ``rmw_unit`` test: a planted double-bit error is met by a header,
        then every cell of the word is read by commands and reads zero except
-       the one the header wrote.
+       the one the header wrote, and the ``sfu_dbe`` top-level test.
    * - R6
      - A commit that moved a unit from register array to exact way let an old
        and a new packet read the same single-port unit in one cycle.
@@ -138,3 +143,136 @@ does not exist yet.
        slot follows only when the smaller of that and the window, plus the
        growth, exceeds 128 bytes.
      - Parser's own testbench (pacing cases).
+   * - N1
+     - A register, meter, counter or ternary command reached its stage a few
+       cycles after the write to ``CMD`` and could act ahead of headers
+       accepted before the write that had not reached the stage yet, outside
+       the ordering window the plan promised.
+     - high
+     - The window is stated from the stage's point of view: a command comes
+       after every header that had reached stage cycle 6 (cycle 2 for a
+       ternary entry) when the write was accepted.
+     - The scoreboard checks every observed placement against this window in
+       the ``tern_torn``, ``sfu_same_cell``, ``cnt_clear`` and ``sfu_starve``
+       tests.
+   * - N2
+     - A ternary write landing at the end of a held odd cycle let a header
+       frozen in cycle 3 combine the old compare with the new result.
+     - high
+     - Ternary writes land only at the end of an odd cycle that is not held.
+     - ``tcam_unit`` (hold cycles) and the ``make formal`` atomicity proof.
+   * - N3
+     - A memory unit command to a unit in a read-modify-write role used its
+       odd cycle, which is that unit's write-back cycle, and bypassed the
+       ordering.
+     - high
+     - Such a command completes with zero data and no access. The unit is
+       reached through the ordered commands only.
+     - No test yet.
+   * - N4
+     - A cancelled operation writing back the word it read erased the update
+       of the live operation one slot ahead of it.
+     - high
+     - A cancelled operation writes back the word it works on after
+       forwarding, unchanged. Commands are never cancelled.
+     - ``rmw_unit`` (cancelled operations between live ones) and ``rmw_dbe``.
+   * - N5
+     - After a commit that moved a client to another unit, a write-back of
+       the old unit could be forwarded to an operation on the new one.
+     - high
+     - Forwarding compares the unit number as well as the word address, and
+       the write-back registers age by slot.
+     - ``rmw_unit``. No top-level commit re-roles a read-modify-write unit
+       yet.
+   * - N6
+     - The meter dropped the fraction of its credit at every update, so a
+       slow meter flooded with packets never refilled.
+     - high
+     - Credit is given in whole quanta of ``2^x`` ns and the time ``T``
+       advances only by the credited quanta.
+     - ``mtr_unit`` (headers closer than one quantum) and the model's self-
+       test.
+   * - N7
+     - The meter kept 32 bits of time, so an idle time just over 4.29 s
+       looked short.
+     - high
+     - ``T`` has 56 bits and an elapsed time of ``2^32`` ns or more is
+       credited as ``2^32 - 1`` ns.
+     - ``mtr_unit`` (idle time over ``2^32`` ns), ``mtr_wrap``.
+   * - N8
+     - The rule that 16.7 ms of idle time fills the buckets ignored the rate,
+       so a slow policer passed traffic above its contract.
+     - high
+     - The shortcut is gone, and the credit is always rate times time, capped
+       at the burst.
+     - ``mtr_unit``, ``mtr_wrap``.
+   * - N9
+     - A timestamp older than ``T``, from another port, looked like a very
+       long idle time and refilled the buckets.
+     - high
+     - The elapsed time is signed, and a negative one earns nothing and keeps
+       ``T``.
+     - ``mtr_unit`` (timestamps older than ``T``).
+   * - N10
+     - A bypassed stage was to gate its action engine, which also carries the
+       PHV to the stage output.
+     - high
+     - The carriage of the PHV through every stage cycle belongs to bank 0.
+     - Not met yet, see the known issues.
+   * - N11
+     - It was open whether headers whose read word is replaced by forwarding
+       also count the error found in that read, and whether a read-only
+       command supplies a word.
+     - medium
+     - Errors count only when the read supplies the word, and only an
+       operation that writes back supplies a word.
+     - ``rmw_unit`` (planted errors under back-to-back traffic) and the
+       ``make formal`` proof with read errors.
+   * - N12
+     - An operation within two slots of a raw write uses the raw data bits
+       unchecked, so the outcome of a planted error depends on the placement.
+     - medium
+     - None in this version. The specification states the rule, and tests
+       leave two slots after a raw write.
+     - Not tested, stated in the specification.
+   * - N13
+     - The error handling of a normal write's own read was not stated.
+     - medium
+     - A normal write and a clearing read check their read as a header does
+       and report it in ``cmd_sbe`` and ``cmd_dbe``.
+     - ``rmw_unit`` and the model's self-test.
+   * - N14
+     - Six uncorrectable lookups can meet in one stage cycle, more than a
+       2-bit count carries.
+     - medium
+     - ``stg_err_dbe`` is 3 bits per stage.
+     - ``err_pair``.
+   * - N15
+     - ``PWR_RMW`` was undefined for cancelled operations and for operations
+       without a unit.
+     - medium
+     - It counts unit reads of read-modify-write operations.
+     - ``zonal_load10`` and ``zonal_load100``.
+   * - N16
+     - Ternary entries had no reset value, so an unwritten entry could hit
+       after reset.
+     - medium
+     - Every entry resets to zero, which is invalid.
+     - ``tcam_unit`` (reset in mid-traffic).
+   * - N17
+     - The forwarding rule read as if only one write-back were in flight.
+     - low
+     - The rule names the write-backs of the two preceding slots.
+     - ``rmw_unit``, ``make formal``.
+   * - N18
+     - The memory-enable rule did not name the default action's own stateful,
+       meter and counter operations.
+     - low
+     - The enable table names them.
+     - ``sidefx_random``.
+   * - N19
+     - The PHV that operand B of a stateful program and the pre-color
+       container read was not stated.
+     - low
+     - Both read the PHV as the stage received the header.
+     - ``mtr_unit``, ``rmw_unit``.
