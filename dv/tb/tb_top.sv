@@ -328,7 +328,7 @@ module tb_top;
     p.tlane[ZN_VLAN] = zn_vlan_lanes();
     p.seq_idx[ZN_VLAN] = cont_b(2) << IDXC_MTR_LO;
     p.mtr_ctl[ZN_VLAN] = (cont_b(7) << MTRC_DST_LO) | (8'h7F << MTRC_PRE_LO);
-    p.meter_profile(ZN_VLAN, 0, ZN_MTR_CIR_M, ZN_MTR_X, ZN_MTR_PIR_M, 0, ZN_MTR_CBS, ZN_MTR_PBS, 1, 0);
+    p.meter_profile(ZN_VLAN, 0, ZN_MTR_CIR_M, ZN_MTR_PIR_M, ZN_MTR_X, ZN_MTR_CBS, ZN_MTR_PBS, 1, 0);
 
     // stage 1, L2 on destination MAC and the received VID
     p.seq_ctrl[ZN_L2] = 1 << SEQC_XEN;
