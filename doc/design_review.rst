@@ -25,7 +25,10 @@ does not exist yet.
      - Key loaded at the end of stage cycle 1 only when the table applies,
        compare in cycle 2, encode and select in cycle 3, entry writes at slot
        boundaries.
-     - Not built yet: the ternary blocks are a later unit.
+     - ``tern_torn`` top-level test: entry writes every 16 cycles to entries
+       that back-to-back headers hit, each write's landing slot taken from
+       ``stg_tc_wr`` and checked against the model. ``sidefx_random`` checks
+       the ternary block enables with gateways that skip the table.
    * - R2
      - Two packets on neighbouring cells of one register word, one slot apart:
        the second wrote back the word it read before the first one's update,
@@ -33,7 +36,8 @@ does not exist yet.
      - high
      - Forwarding compares word addresses and carries the whole word, each
        operation replaces only its own cell.
-     - Not built yet: the stateful ALUs are a later unit.
+     - ``sfu_neighbour`` top-level test (32-bit and paired 16-bit cells, with
+       control-plane writes to the neighbours) and ``sfu_same_cell``.
    * - R3
      - Stateful, meter and counter memories were enabled by the action, whose
        instruction word arrives too late to address them in cycle 6.
@@ -41,7 +45,9 @@ does not exist yet.
      - A per-epoch flop table of action controls, indexed by instruction
        number and read in cycle 5.
      - The scoreboard compares every memory enable with the model in every
-       top-level test. The stateful users of the controls are not built yet.
+       top-level test, including the write-backs of stage cycle 11.
+       ``sidefx_random`` mixes actions with and without side effects under
+       random traffic and backpressure.
    * - R4
      - A double-bit error in the winning action data word is found in cycle 8,
        too late to read another action, and an instruction word error and the
@@ -50,13 +56,16 @@ does not exist yet.
      - The stage default action is held in per-epoch flops and substituted in
        cycle 9, and the bank copy moves words raw so that a bad word stays
        bad.
-     - ``errors`` top-level test.
+     - ``errors`` top-level test (instruction word and commit copy) and
+       ``rmw_dbe`` (action data with stateful, meter and counter operations
+       cancelled).
    * - R5
      - A double-bit error in a register word zeroed only the addressed cell and
        sealed the corruption of its neighbours with fresh check bits.
      - high
      - The whole word is taken as zero and its address is logged.
-     - Not built yet: register memories are a later unit.
+     - ``sfu_dbe`` top-level test, which reads every cell of the word after a
+       header and after a control-plane read.
    * - R6
      - A commit that moved a unit from register array to exact way let an old
        and a new packet read the same single-port unit in one cycle.
@@ -112,8 +121,8 @@ does not exist yet.
      - medium
      - The memory unit word gained a 48-bit field for entry immediates (three
        512x64 macros per unit), so the key keeps the whole payload.
-     - ``zonal`` top-level test uses immediates beside the key. A 128-bit key
-       test does not exist yet.
+     - ``xkey128`` top-level test, whose 128-bit keys select their own action
+       data through the immediates.
    * - C4
      - The default action that replaces a faulty action could not perform its
        own counter or stateful operation, because their words were never
@@ -121,8 +130,8 @@ does not exist yet.
      - medium
      - A default action substituted after an error runs its header edits and
        next-table choice only, and no stateful, meter or counter operation.
-     - ``errors`` top-level test for the edits. The stateful part is not
-       built yet.
+     - ``errors`` top-level test for the edits, ``rmw_dbe`` for the
+       cancelled operations.
    * - C5
      - A program declaring 32 bytes of growth put an empty slot after every
        97-byte frame, although it parsed only 54 bytes, and cut the input

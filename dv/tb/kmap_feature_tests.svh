@@ -398,8 +398,8 @@ function automatic kmap_prog sfu_prog(int s, int alu, int cell_cont, bit pair);
     p.sfu_program(s, alu, 0, sfu_pctl_of(0, SBK_CONT, cont_w(1), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW,
                                          cont_w(2)), sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 0), 32'h10);
   end else begin
-    // low half: add B while below B, else subtract K; high half: saturating add K while B is not zero
-    p.sfu_program(s, alu, 0, sfu_pctl_of(1, SBK_CONT, cont_w(1), 0, SPR_LTU, 0, 0, SPR_NE, 1, 0, SRS_NEW,
+    // low half: add B while below B, else subtract K; high half: saturating add K unless B equals K
+    p.sfu_program(s, alu, 0, sfu_pctl_of(1, SBK_CONT, cont_w(1), 0, SPR_LTU, 0, 0, SPR_NE, 1, 1, SRS_NEW,
                                          cont_w(2)), sfu_pexp_of(SOP_ADD, 0, SOP_SUB, 1, SOP_KEEP, 0, SOP_SADD, 1),
                   32'h0003_0007);
   end
