@@ -11,7 +11,7 @@ MACROS := $(SRAM_V)/RM_IHPSG13_1P_512x64_c2_bm_bist.v $(SRAM_V)/RM_IHPSG13_1P_64
 
 TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang elab test synth model clean
+.PHONY: all lint lint-verilator lint-slang elab test synth model formal clean
 
 all: lint test elab
 
@@ -36,18 +36,21 @@ synth:
 	yosys -l $(BUILD)/synth/synth.log -c syn/synth.tcl
 
 include dv/unit/secded/secded.mk
+include dv/unit/pwr/pwr.mk
+include dv/unit/rmw/rmw.mk
 include dv/model/model.mk
 include dv/unit.mk
 include dv/tests.mk
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
-RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TESTS)))
+RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TESTS)))
 
 # every listed known issue may fail without failing the run
 test: $(RESULTS)
 	@pass=0; fail=0; unexpected=0; \
 	for t in $(TESTS); do \
-	  r=$$(cat $(BUILD)/test/$$t.result 2>/dev/null); \
+	  r=$$(cat $(TEST_DIR)/$$t.result 2>/dev/null); \
 	  if [ "$$r" = PASS ]; then pass=$$((pass+1)); echo "  pass  $$t"; \
 	  else fail=$$((fail+1)); \
 	    if grep -qx "$$t" dv/known_failures.txt; then echo "  FAIL  $$t (known issue)"; \

@@ -36,8 +36,11 @@ does not exist yet.
      - high
      - Forwarding compares word addresses and carries the whole word, each
        operation replaces only its own cell.
-     - ``sfu_neighbour`` top-level test (32-bit and paired 16-bit cells, with
-       control-plane writes to the neighbours) and ``sfu_same_cell``.
+     - ``rmw_unit`` test (back-to-back headers on one cell and on the
+       neighbouring cells of one word, with 32-bit and paired cells, and
+       commands on the same and neighbouring cells), the ``make formal``
+       proof on two words of two cells, and the ``sfu_neighbour`` and
+       ``sfu_same_cell`` top-level tests.
    * - R3
      - Stateful, meter and counter memories were enabled by the action, whose
        instruction word arrives too late to address them in cycle 6.
@@ -64,8 +67,10 @@ does not exist yet.
        sealed the corruption of its neighbours with fresh check bits.
      - high
      - The whole word is taken as zero and its address is logged.
-     - ``sfu_dbe`` top-level test, which reads every cell of the word after a
-       header and after a control-plane read.
+     - ``rmw_unit`` test: a planted double-bit error is met by a header,
+       then every cell of the word is read by commands and reads zero except
+       the one the header wrote. The ``sfu_dbe`` top-level test does the same
+       after a header and after a control-plane read.
    * - R6
      - A commit that moved a unit from register array to exact way let an old
        and a new packet read the same single-port unit in one cycle.

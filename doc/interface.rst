@@ -98,7 +98,10 @@ following holds, and then that slot accepts no header:
 - the previous slot accepted a header with
   ``min(window length, PRS_PACE.max_parse) + PRS_PACE.max_growth > 128``;
 - the slot is one of the five empty slots of a commit that changes a memory
-  unit role (see `Program and commit`_).
+  unit role (see `Program and commit`_);
+- a register, meter or counter command has found no free slot in its stage
+  within 64 slots, and this is the first slot after its request that would
+  otherwise accept a header (see `Ordered operations`_).
 
 ``s_axis_tready`` is high in the odd cycle after a first beat without
 ``tlast``. If ``s_axis_tvalid`` is low in that cycle, the header is dropped
@@ -939,7 +942,11 @@ A normal read returns the corrected data and sets ``cmd_sbe`` or ``cmd_dbe``.
 A raw read returns the stored bits uncorrected and counts nothing. A raw write
 stores the given bits, so a test can plant an error. A memory unit word or
 instruction word access takes its memory's spare cycle, and a lookup beside a
-write sees the whole old or the whole new word, which one is free.
+write sees the whole old or the whole new word, which one is free. A memory
+unit word command to a unit whose role in the active epoch is 7 to 10 is not
+performed. It completes with zero data, sets neither ``cmd_sbe`` nor
+``cmd_dbe`` and changes nothing, because such a unit is reached only with the
+``REG``, ``METER`` and ``COUNT`` targets.
 
 Ternary entries, register cells, meters and counters are ordered operations
 (see `Ordered operations`_). A ternary entry read in 128-entry mode returns zero
@@ -955,7 +962,7 @@ new check bits, and a read that clears writes the counts back as zero. A raw
 read returns the stored word after every earlier operation has written it, and
 a raw write stores the given bits. An operation that follows a raw write on the
 same word within two slots uses its data bits as written, without checking
-them, and a raw read there returns those data bits with new check bits. A
+them, and a raw read there returns the word as the raw write gave it. A
 command that only reads writes nothing back, so an error it finds stays in the
 word for the next operation to find.
 
@@ -1320,6 +1327,8 @@ Each stage counts its activity in ``PWR_*`` registers of its region. They are
 status, not program: one copy, read at either view's address, and cleared by a
 write of any value to the shadow view's address, which a commit in progress
 refuses like any shadow write. They count up to 2\ :sup:`32` - 1 and stay there.
+A counter that is cleared in a cycle in which it also counts reads zero
+afterwards, so the count of that cycle is lost. Reset clears every counter.
 
 .. list-table::
    :header-rows: 1
@@ -1353,9 +1362,11 @@ engine, 4 the stateful, meter and counter pipeline, 5 the configuration and
 ternary entry flops, 6 the instruction memory path, and 7 the activity
 counters. The carriage of the PHV through every stage cycle, up to and
 including the stage output register, belongs to bank 0. A bank is gated in
-every cycle in which none of its registers can change. A bypassed stage gates banks 1 to 4 and 6 while headers pass through
-it. The gated counts depend on the implementation and are not predicted by the
-reference model.
+every cycle in which none of its registers can change. A bypassed stage gates
+banks 1 to 4 and 6 while headers pass through it. ``PWR_GATED[7]`` is not
+itself in bank 7. It counts the cycles in which no other activity counter of
+the stage changes or is cleared. The gated counts depend on the implementation
+and are not predicted by the reference model.
 
 Known limits of this version
 ----------------------------

@@ -12,21 +12,10 @@ Features not built
 
    * - feature
      - reason and effect
-   * - ternary blocks (``kmap_tcam``)
-     - Not written yet. ``SEQ_CTRL.ten`` has no effect, the ternary table
-       never hits, ``KX_TLANE`` is unmapped and ``TGT_TERN`` commands are
-       refused.
-   * - stateful ALUs (``kmap_sfu``)
-     - Not written yet. The register roles 7 and 8, the stateful fields of
-       ``ACT_CTL`` and ``TGT_REG`` commands have no effect or are refused.
-   * - meters and counters (``kmap_mtr``)
-     - Not written yet. Roles 9 and 10, the meter and counter fields of
-       ``ACT_CTL`` and their commands have no effect or are refused.
-   * - clock gating and activity counters (``kmap_pwr``)
-     - Not written yet. ``kmap_icg`` exists but no register bank is gated,
-       so power does not yet scale with traffic.
-   * - ordered control-plane operations and the 64-slot bubble
-     - They belong to the stateful, meter and counter units.
+   * - clock gating (``kmap_pwr``)
+     - Every stage has its clock gates and activity counters, but no register
+       bank is clocked from its gate yet and banks 0, 1, 3 and 6 are held
+       open, so power does not yet scale with traffic.
 
 Targets
 -------
@@ -39,8 +28,8 @@ Targets
    * - 20,000 back-to-back 64-byte frames at one header every two cycles with
        an exact entry written every 16 cycles
      - Met with an exact table applied in every stage (``throughput`` test).
-       The ternary and stateful tables of the requirement are not built, so
-       they are not applied.
+       The test does not yet apply the ternary and stateful tables of the
+       requirement.
    * - fixed latency of at most 160 cycles
      - 130 cycles for every header (``latency`` and every other test with
        ``m_axis_tready`` high).
@@ -70,14 +59,15 @@ Verification
        level. The 30-row mutant table is drawn (``dv/mutants``). The rows of
        the parser and the SECDED coder, whose own tests pass, run in CI. The
        other rows run with ``make mutants`` outside CI, and only one of them
-       had been run (killed). No SymbiYosys proof is written, because both
-       required proofs concern units not built (the stateful forwarding loop
-       and the ternary entry write).
+       had been run (killed). The rows of the stateful units (m33 to m36)
+       run in CI against ``rmw_unit`` and are killed. ``make formal`` proves
+       the stateful forwarding loop, unbounded, in about six minutes, and is
+       not in CI. The ternary entry write proof is not written.
    * - corner cases of the requirements
-     - The register index hit by consecutive packets and the meter buckets
-       across a timestamp wrap are not tested, because their units are not
-       built. The cuckoo move, the bypass commit under traffic and the
-       double-bit error in action data are tested.
+     - The register index hit by consecutive packets is tested in the
+       ``rmw_unit`` test only. The meter buckets across a timestamp wrap are
+       not yet tested at the top level. The cuckoo move, the bypass commit
+       under traffic and the double-bit error in action data are tested.
    * - header in the first cycle after reset
      - The ``reset`` test checks that no header is taken while ``STATUS``
        still reports the sweep and that one is taken after it, not the exact

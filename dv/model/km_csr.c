@@ -7,6 +7,7 @@
 #define KM_SLVERR 2
 
 km_state km;
+int km_stages = KM_STAGES;
 
 void km_reset(void)
 {
@@ -22,6 +23,12 @@ void km_reset(void)
     /* the sweep writes every word of every memory once */
     for (s = 0; s < KM_STAGES; s++)
         km_pwr_add(s, KM_PWR_MEMEN, KM_UNITS * KM_MU_DEPTH + KM_IMEM_DEPTH);
+}
+
+void km_init(int stages)
+{
+    km_stages = (stages >= 1 && stages <= KM_STAGES) ? stages : KM_STAGES;
+    km_reset();
 }
 
 void km_set_sweep_done(int done)
@@ -281,7 +288,7 @@ static uint32_t *km_stage_reg(km_stage_regs *regs, int offset, uint32_t *mask)
             *mask = 0x031F0FFFu;
             return &regs->mtr_cir[prof];
         case 0x4:
-            *mask = 0x001F0FFFu;
+            *mask = 0x00000FFFu;
             return &regs->mtr_pir[prof];
         case 0x8:
             *mask = 0xFFFFFFu;
@@ -304,7 +311,7 @@ static uint32_t *km_program_reg(int addr, int bank, uint32_t *mask)
         return km_prs_reg(&prog->prs, offset, mask);
     if (addr >= 0x2000 && addr < 0x3000)
         return km_dep_reg(&prog->dep, offset, mask);
-    if (addr >= 0x4000 && addr < 0xC000)
+    if (addr >= 0x4000 && addr < 0x4000 + 0x1000 * km_stages)
         return km_stage_reg(&prog->stg[(addr - 0x4000) >> 12], offset, mask);
     return NULL;
 }
@@ -460,6 +467,8 @@ static int km_command(uint32_t value)
         legal = 1;
         break;
     }
+    if (target != 3 && stage >= km_stages)
+        legal = 0;
     if (km.commit_busy || !km.sweep_done || km.ordered_pending || !legal) {
         km_refuse(KM_ST_CMD_REFUSED);
         return KM_SLVERR;

@@ -877,7 +877,9 @@ void km_packet(const unsigned char *in_bytes, int win_len, int port, int frame_l
     km.pkt_in++;
 
     km_run_parser(prog, km.epoch, &win, port, frame_len, (uint64_t)ts, gap, &hdr);
-    for (s = 0; s < KM_STAGES; s++) {
+    for (s = km_stages; s < KM_STAGES; s++)
+        memset(&mem_en[4 * s], 0, 4 * sizeof(mem_en[0]));
+    for (s = 0; s < km_stages; s++) {
         uint32_t enables[4] = {0, 0, 0, 0};
         km_run_stage(s, prog, &hdr, enables);
         memcpy(&mem_en[4 * s], enables, sizeof(enables));

@@ -1,8 +1,7 @@
-module kmap_em #(
-    parameter integer STAGE = 0
-) (
+module kmap_em (
     clk,
     rst_n,
+    stg_id,
     slot_phase,
     slot_hold,
     prs_epoch,
@@ -32,13 +31,24 @@ module kmap_em #(
     seq_epoch_c2,
     seq_ad_rd_c6,
     seq_ad_ptr_c6,
+    seq_ad_tern_c6,
     seq_epoch_c6,
+    rmw_men,
+    rmw_wen,
+    rmw_addr,
+    rmw_wdata,
+    rmw_epoch,
     em_xhit_c5,
     em_xdbe_c5,
     em_xinstr_c5,
     em_xext_c5,
     em_ad_c9,
     em_ad_dbe_c9,
+    em_rmw_word,
+    em_rmw_has_b0,
+    em_rmw_has_b1,
+    em_rmw_unit_b0,
+    em_rmw_unit_b1,
     em_sweep_done,
     em_roles_diff,
     em_mem_en,
@@ -53,6 +63,8 @@ module kmap_em #(
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
+  // exact lookup and action data word, one flag each
+  localparam integer EM_GROUP_W = 2;
   localparam integer N_WAY = 4;
   localparam integer CRC_W = 32;
   localparam integer WAY_HI_LO = 16;
@@ -70,12 +82,12 @@ module kmap_em #(
   localparam integer EMC_W = 37;
   localparam [EMC_KB_W-1:0] KEY_BYTES_MAX = XKEY_LANES[EMC_KB_W-1:0];
 
-  localparam [3:0] CFG_REGION = RGN_STAGE0[15:12] + STAGE[3:0];
   localparam [8:0] WORD_ROLES = EM_ROLES[10:2];
   localparam [8:0] WORD_CTRL = EM_CTRL[10:2];
 
   input wire clk;
   input wire rst_n;
+  input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
   input wire prs_epoch;
@@ -111,18 +123,29 @@ module kmap_em #(
   input wire seq_epoch_c2;
   input wire seq_ad_rd_c6;
   input wire [AD_PTR_W-1:0] seq_ad_ptr_c6;
+  input wire seq_ad_tern_c6;
   input wire seq_epoch_c6;
+  input wire [N_RMW-1:0] rmw_men;
+  input wire [N_RMW-1:0] rmw_wen;
+  input wire [N_RMW*MU_AW-1:0] rmw_addr;
+  input wire [N_RMW*MU_W-1:0] rmw_wdata;
+  input wire [N_RMW-1:0] rmw_epoch;
   output reg em_xhit_c5;
   output reg em_xdbe_c5;
   output reg [INSTR_W-1:0] em_xinstr_c5;
   output reg [MU_EXT_W-1:0] em_xext_c5;
   output reg [MU_PAY_W-1:0] em_ad_c9;
   output reg em_ad_dbe_c9;
+  output reg [N_RMW*MU_W-1:0] em_rmw_word;
+  output wire [N_RMW-1:0] em_rmw_has_b0;
+  output wire [N_RMW-1:0] em_rmw_has_b1;
+  output wire [N_RMW*UNIT_W-1:0] em_rmw_unit_b0;
+  output wire [N_RMW*UNIT_W-1:0] em_rmw_unit_b1;
   output reg em_sweep_done;
   output wire em_roles_diff;
   output wire [N_UNIT-1:0] em_mem_en;
   output reg [ERR_CNT_W-1:0] em_err_sbe;
-  output reg [ERR_DBE_W-1:0] em_err_dbe;
+  output reg [EM_GROUP_W-1:0] em_err_dbe;
   output reg [ERR_LOC_W-1:0] em_err_loc;
 
   // lowest unit holding a role
@@ -162,6 +185,20 @@ module kmap_em #(
     end
   endfunction
 
+  // number of the unit in a one-hot set
+  function [UNIT_W-1:0] em_unit_num;
+    input [N_UNIT-1:0] onehot;
+    integer unit;
+    begin
+      em_unit_num = {UNIT_W{1'b0}};
+      for (unit = 0; unit < N_UNIT; unit = unit + 1) begin
+        if (onehot[unit]) begin
+          em_unit_num = em_unit_num | unit[UNIT_W-1:0];
+        end
+      end
+    end
+  endfunction
+
   // compared key bytes, 0 and values over 16 mean all
   function [XKEY_W-1:0] em_key_mask;
     input [EMC_KB_W-1:0] key_bytes;
@@ -190,7 +227,7 @@ module kmap_em #(
   reg [31:0] em_cfg_value;
 
   // program access
-  assign em_cfg_match = csr_cfg_addr[13:10] == CFG_REGION;
+  assign em_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
   assign em_cfg_view = csr_cfg_addr[VIEW_BIT-2];
   assign em_cfg_word = csr_cfg_addr[8:0];
   assign em_active = prs_epoch ? em_bank1_q : em_bank0_q;
@@ -262,6 +299,42 @@ module kmap_em #(
   assign em_kmask_b0 = em_key_mask(em_bank0_q[EMC_KB_LO+:EMC_KB_W]);
   assign em_kmask_b1 = em_key_mask(em_bank1_q[EMC_KB_LO+:EMC_KB_W]);
 
+  // read-modify-write clients, each served by the lowest unit with its role
+  wire [N_RMW*N_UNIT-1:0] em_rmw_units_b0;
+  wire [N_RMW*N_UNIT-1:0] em_rmw_units_b1;
+  wire [N_UNIT-1:0] em_rmw_role_act;
+
+  genvar client;
+  generate
+    for (client = 0; client < N_RMW; client = client + 1) begin : g_client
+      localparam [ROLE_W-1:0] CLIENT_ROLE = ROLE_REG0 + client;
+      assign em_rmw_units_b0[N_UNIT*client+:N_UNIT] = em_first_of(
+          em_bank0_q[EMC_ROLES_LO+:ROLES_W], CLIENT_ROLE
+      );
+      assign em_rmw_units_b1[N_UNIT*client+:N_UNIT] = em_first_of(
+          em_bank1_q[EMC_ROLES_LO+:ROLES_W], CLIENT_ROLE
+      );
+      assign em_rmw_has_b0[client] = |em_rmw_units_b0[N_UNIT*client+:N_UNIT];
+      assign em_rmw_has_b1[client] = |em_rmw_units_b1[N_UNIT*client+:N_UNIT];
+      assign em_rmw_unit_b0[UNIT_W*client+:UNIT_W] = em_unit_num(
+          em_rmw_units_b0[N_UNIT*client+:N_UNIT]
+      );
+      assign em_rmw_unit_b1[UNIT_W*client+:UNIT_W] = em_unit_num(
+          em_rmw_units_b1[N_UNIT*client+:N_UNIT]
+      );
+    end
+  endgenerate
+
+  // units in a read-modify-write role of the active epoch take no spare-cycle command
+  genvar role_unit;
+  generate
+    for (role_unit = 0; role_unit < N_UNIT; role_unit = role_unit + 1) begin : g_rmw_role
+      wire [ROLE_W-1:0] role;
+      assign role = em_active[EMC_ROLES_LO+ROLE_W*role_unit+:ROLE_W];
+      assign em_rmw_role_act[role_unit] = (role >= ROLE_REG0) && (role <= ROLE_COUNT);
+    end
+  endgenerate
+
   // initialization sweep
   reg [MU_AW-1:0] em_sweep_addr;
   reg em_sweep_armed;
@@ -291,14 +364,18 @@ module kmap_em #(
   wire em_cmd_wr;
   wire em_cmd_raw;
   wire [N_UNIT-1:0] em_cmd_unit;
+  wire em_cmd_blocked;
+  wire [N_UNIT-1:0] em_cmd_port;
   wire [MU_CHK_W-1:0] em_cmd_chk;
   wire [MU_W-1:0] em_cmd_word;
 
-  assign em_cmd_mine = csr_tbl_req && csr_tbl_tgt == TGT_MEM && csr_tbl_stage == STAGE[2:0];
-  assign em_cmd_go   = em_cmd_pend & slot_phase & ~slot_hold & em_sweep_done;
-  assign em_cmd_wr   = csr_tbl_op == OP_WRITE || csr_tbl_op == OP_WRITE_RAW;
-  assign em_cmd_raw  = csr_tbl_op == OP_READ_RAW || csr_tbl_op == OP_WRITE_RAW;
+  assign em_cmd_mine = csr_tbl_req && csr_tbl_tgt == TGT_MEM && csr_tbl_stage == stg_id;
+  assign em_cmd_go = em_cmd_pend & slot_phase & ~slot_hold & em_sweep_done;
+  assign em_cmd_wr = csr_tbl_op == OP_WRITE || csr_tbl_op == OP_WRITE_RAW;
+  assign em_cmd_raw = csr_tbl_op == OP_READ_RAW || csr_tbl_op == OP_WRITE_RAW;
   assign em_cmd_unit = {{(N_UNIT - 1) {1'b0}}, 1'b1} << csr_tbl_unit;
+  assign em_cmd_blocked = |(em_cmd_unit & em_rmw_role_act);
+  assign em_cmd_port = em_cmd_unit & ~em_rmw_role_act;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,21 +420,42 @@ module kmap_em #(
   assign em_roles_c6 = seq_epoch_c6 ? em_bank1_q[EMC_ROLES_LO+:ROLES_W] :
       em_bank0_q[EMC_ROLES_LO+:ROLES_W];
   assign em_ad_unit_c6 = em_nth_of(
-      em_roles_c6, ROLE_XAD, seq_ad_ptr_c6[MU_AW+:AD_RANK_W]
+      em_roles_c6, seq_ad_tern_c6 ? ROLE_TAD : ROLE_XAD, seq_ad_ptr_c6[MU_AW+:AD_RANK_W]
   ) & {N_UNIT{seq_ad_rd_c6}};
 
   assign em_pkt_way = ~slot_phase & seq_xapply_c2;
   assign em_pkt_ad = ~slot_phase & seq_ad_rd_c6;
 
+  // client accesses, each to its unit in the bank of the access
+  reg [N_RMW*N_UNIT-1:0] em_rmw_bind;
+  reg [N_UNIT-1:0] em_rmw_req_units;
+  reg [N_UNIT-1:0] em_rmw_wr_units;
+  integer bind_client;
+
+  always @* begin
+    em_rmw_req_units = {N_UNIT{1'b0}};
+    em_rmw_wr_units  = {N_UNIT{1'b0}};
+    for (bind_client = 0; bind_client < N_RMW; bind_client = bind_client + 1) begin
+      em_rmw_bind[N_UNIT*bind_client+:N_UNIT] = rmw_epoch[bind_client] ?
+          em_rmw_units_b1[N_UNIT*bind_client+:N_UNIT] :
+          em_rmw_units_b0[N_UNIT*bind_client+:N_UNIT];
+      em_rmw_req_units = em_rmw_req_units |
+          (em_rmw_bind[N_UNIT*bind_client+:N_UNIT] & {N_UNIT{rmw_men[bind_client]}});
+      em_rmw_wr_units = em_rmw_wr_units | (em_rmw_bind[N_UNIT*bind_client+:N_UNIT] &
+          {N_UNIT{rmw_men[bind_client] & rmw_wen[bind_client]}});
+    end
+  end
+
   // memory unit ports
   reg [N_UNIT-1:0] em_men;
   reg [N_UNIT-1:0] em_wen;
   reg [N_UNIT*MU_AW-1:0] em_addr;
-  wire [MU_W-1:0] em_wdata;
+  reg [N_UNIT*MU_W-1:0] em_wdata;
   wire [N_UNIT*MU_W-1:0] em_rdata;
   reg [MU_AW-1:0] em_port_way_addr;
   integer unit_port;
   integer way_port;
+  integer client_port;
 
   always @* begin
     for (unit_port = 0; unit_port < N_UNIT; unit_port = unit_port + 1) begin
@@ -368,9 +466,12 @@ module kmap_em #(
         end
       end
 
-      em_men[unit_port] = ~slot_hold & (em_sweep_on | (em_cmd_go & em_cmd_unit[unit_port]) |
-          (em_pkt_way & em_way_units_c2[unit_port]) | (em_pkt_ad & em_ad_unit_c6[unit_port]));
-      em_wen[unit_port] = em_sweep_on | (em_cmd_go & em_cmd_wr & em_cmd_unit[unit_port]);
+      em_men[unit_port] = ~slot_hold & (em_sweep_on | (em_cmd_go & em_cmd_port[unit_port]) |
+          (em_pkt_way & em_way_units_c2[unit_port]) | (em_pkt_ad & em_ad_unit_c6[unit_port]) |
+          em_rmw_req_units[unit_port]);
+      em_wen[unit_port] = em_sweep_on | (em_cmd_go & em_cmd_wr & em_cmd_port[unit_port]) |
+          em_rmw_wr_units[unit_port];
+      em_wdata[MU_W*unit_port+:MU_W] = em_sweep_on ? {MU_W{1'b0}} : em_cmd_word;
       if (em_sweep_on) begin
         em_addr[MU_AW*unit_port+:MU_AW] = em_sweep_addr;
       end else if (slot_phase) begin
@@ -380,10 +481,15 @@ module kmap_em #(
       end else begin
         em_addr[MU_AW*unit_port+:MU_AW] = em_port_way_addr;
       end
+      for (client_port = 0; client_port < N_RMW; client_port = client_port + 1) begin
+        if (!em_sweep_on && rmw_men[client_port] && em_rmw_bind[N_UNIT*client_port+unit_port]) begin
+          em_addr[MU_AW*unit_port+:MU_AW] = rmw_addr[MU_AW*client_port+:MU_AW];
+          em_wdata[MU_W*unit_port+:MU_W]  = rmw_wdata[MU_W*client_port+:MU_W];
+        end
+      end
     end
   end
 
-  assign em_wdata  = em_sweep_on ? {MU_W{1'b0}} : em_cmd_word;
   assign em_mem_en = em_men;
 
   genvar unit_index;
@@ -397,7 +503,7 @@ module kmap_em #(
           .sram_men  (em_men[unit_index]),
           .sram_wen  (em_wen[unit_index]),
           .sram_addr (em_addr[MU_AW*unit_index+:MU_AW]),
-          .sram_wdata(em_wdata),
+          .sram_wdata(em_wdata[MU_W*unit_index+:MU_W]),
           .sram_rdata(em_rdata[MU_W*unit_index+:MU_W])
       );
     end
@@ -421,6 +527,35 @@ module kmap_em #(
     for (unit_load = 0; unit_load < N_UNIT; unit_load = unit_load + 1) begin
       if (em_rd_q[unit_load] && !slot_hold) begin
         em_word_q[MU_W*unit_load+:MU_W] <= em_rdata[MU_W*unit_load+:MU_W];
+      end
+    end
+  end
+
+  // a client word stays in its unit register until the client reads again
+  reg [N_RMW*N_UNIT-1:0] em_rmw_sel_q;
+  integer sel_client;
+  integer word_client;
+  integer word_unit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_rmw_sel_q <= {(N_RMW * N_UNIT) {1'b0}};
+    end else if (!slot_hold) begin
+      for (sel_client = 0; sel_client < N_RMW; sel_client = sel_client + 1) begin
+        if (rmw_men[sel_client] && !rmw_wen[sel_client]) begin
+          em_rmw_sel_q[N_UNIT*sel_client+:N_UNIT] <= em_rmw_bind[N_UNIT*sel_client+:N_UNIT];
+        end
+      end
+    end
+  end
+
+  always @* begin
+    for (word_client = 0; word_client < N_RMW; word_client = word_client + 1) begin
+      em_rmw_word[MU_W*word_client+:MU_W] = {MU_W{1'b0}};
+      for (word_unit = 0; word_unit < N_UNIT; word_unit = word_unit + 1) begin
+        em_rmw_word[MU_W*word_client+:MU_W] = em_rmw_word[MU_W*word_client+:MU_W] |
+            ({MU_W{em_rmw_sel_q[N_UNIT*word_client+word_unit]}} &
+            em_word_q[MU_W*word_unit+:MU_W]);
       end
     end
   end
@@ -591,7 +726,7 @@ module kmap_em #(
   );
 
   assign em_word_ad  = ~slot_phase & (|em_ad_unit_c8);
-  assign em_word_cmd = slot_phase & em_cmd_rd_c2;
+  assign em_word_cmd = slot_phase & em_cmd_rd_c2 & ~em_cmd_blocked;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -617,7 +752,7 @@ module kmap_em #(
     end
   end
 
-  assign em_cmd_done = em_word_cmd & ~slot_hold;
+  assign em_cmd_done = slot_phase & em_cmd_rd_c2 & ~slot_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -627,9 +762,9 @@ module kmap_em #(
       em_tbl_word <= {MU_W{1'b0}};
     end else begin
       em_tbl_ack <= (em_cmd_go & em_cmd_wr) | em_cmd_done;
-      em_tbl_sbe <= em_cmd_done & ~em_cmd_raw & em_word_sbe;
-      em_tbl_dbe <= em_cmd_done & ~em_cmd_raw & em_word_dbe;
-      if (!em_cmd_done) begin
+      em_tbl_sbe <= em_cmd_done & em_word_cmd & ~em_cmd_raw & em_word_sbe;
+      em_tbl_dbe <= em_cmd_done & em_word_cmd & ~em_cmd_raw & em_word_dbe;
+      if (!em_cmd_done || em_cmd_blocked) begin
         em_tbl_word <= {MU_W{1'b0}};
       end else if (em_cmd_raw) begin
         em_tbl_word <= em_word;
@@ -647,7 +782,7 @@ module kmap_em #(
   reg [N_UNIT*MU_AW-1:0] em_unit_addr;
   reg [N_WAY:0] em_rep_sbe_q;
   reg [N_UNIT-1:0] em_rep_dbe_q;
-  reg [ERR_DBE_W-1:0] em_rep_group_q;
+  reg [EM_GROUP_W-1:0] em_rep_group_q;
   reg [N_UNIT*MU_AW-1:0] em_rep_addr_q;
   reg [ERR_CNT_W-1:0] em_sbe_count;
   reg [ERR_LOC_W-1:0] em_loc;
@@ -684,11 +819,11 @@ module kmap_em #(
     if (!rst_n) begin
       em_rep_sbe_q   <= {(N_WAY + 1) {1'b0}};
       em_rep_dbe_q   <= {N_UNIT{1'b0}};
-      em_rep_group_q <= {ERR_DBE_W{1'b0}};
+      em_rep_group_q <= {EM_GROUP_W{1'b0}};
     end else if (slot_hold) begin
       em_rep_sbe_q   <= {(N_WAY + 1) {1'b0}};
       em_rep_dbe_q   <= {N_UNIT{1'b0}};
-      em_rep_group_q <= {ERR_DBE_W{1'b0}};
+      em_rep_group_q <= {EM_GROUP_W{1'b0}};
     end else begin
       em_rep_sbe_q   <= {em_word_counted & em_word_sbe, em_way_sbe_c4};
       em_rep_dbe_q   <= em_dbe_units;
@@ -719,7 +854,7 @@ module kmap_em #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       em_err_sbe <= {ERR_CNT_W{1'b0}};
-      em_err_dbe <= {ERR_DBE_W{1'b0}};
+      em_err_dbe <= {EM_GROUP_W{1'b0}};
       em_err_loc <= {ERR_LOC_W{1'b0}};
     end else begin
       em_err_sbe <= em_sbe_count;
