@@ -28,7 +28,7 @@ function automatic kmap_prog ft_prog();
   p.fmap[cont_h(16)] = fmap_entry(0, MDB_FLEN, 1);
   p.fmap[cont_w(16)] = fmap_entry(0, MDB_TS + 4, 1);
   p.dep_order[0] = 8'h80;
-  for (int s = 0; s < N_STAGE; s++)
+  for (int s = 0; s < STAGES; s++)
     for (int j = 0; j < 16; j++) p.xlane[s][j] = LANE_ZERO;
   return p;
 endfunction
@@ -126,7 +126,7 @@ endtask
 
 task automatic ft_quiet_checks();
   drain();
-  for (int s = 0; s < 2 && s < N_STAGE; s++) drv.pwr_check(s);
+  for (int s = 0; s < 2 && s < STAGES; s++) drv.pwr_check(s);
   drv.sync_check();
 endtask
 

@@ -1029,7 +1029,7 @@ package kmap_tb_pkg;
       if (live) begin
         in_monitor(c);
         if (checking && moving && !obs.phase_q && iv.valid_q && !iv.ready_q && in_state == 0) withheld.push_back(pc);
-        for (int s = 0; s < N_STAGE; s++) begin
+        for (int s = 0; s < STAGES; s++) begin
           if ((obs.ord_go_q[s] || obs.tc_wr_q[s]) && !moving)
             kmap_log::error($sformatf("stage %0d places a command in held cycle %0d", s, c));
           if (obs.ord_go_q[s]) ord_place(s, pc, 0);
@@ -1194,7 +1194,7 @@ package kmap_tb_pkg;
       end else if (lat < LATENCY) kmap_log::error($sformatf("header %0d latency %0d under backpressure", h.index, lat));
 
       // enables of stage cycles 2, 6 and 11
-      for (int s = 0; s < N_STAGE; s++) begin
+      for (int s = 0; s < STAGES; s++) begin
         at = h.pacc + LAT_PRS + LAT_STAGE * s;
         expect_en(s, at + 2, me[4*s][10:0] & ~(11'h1 << MEN_IMEM), 0);
         expect_en(s, at + 6, me[4*s+1][8:0], 0);
@@ -1252,7 +1252,7 @@ package kmap_tb_pkg;
       bit found;
       if (memcheck) begin
         n_memchk++;
-        for (int s = 0; s < N_STAGE; s++) begin
+        for (int s = 0; s < STAGES; s++) begin
           e = exp_hdr[s][k] | exp_cmd[s][k];
           o = obs_en[s][k];
           if ((exp_hdr[s][k] & exp_cmd[s][k]) != '0)
@@ -1700,7 +1700,7 @@ package kmap_tb_pkg;
       wr(REG_COMMIT, 1, RESP_OKAY);
       sb.flip_pending = 1;
       sb.commit_cycle = bus.last_aw_cycle;
-      for (int s = 0; s < N_STAGE; s++)
+      for (int s = 0; s < STAGES; s++)
         sb.expect_float(s, MEN_IMEM, 2 * N_INSTR, 0, "commit copy", sb.pc_of(bus.last_aw_cycle));
     endtask
 
