@@ -29,7 +29,10 @@ N1 to N19.
        boundaries.
      - ``tcam_unit`` test (writes at every cycle offset against lookups),
        the ``make formal`` atomicity proof on ``kmap_tcam``, and the
-       ``tern_torn`` top-level test.
+       ``tern_torn`` top-level test: entry writes every 16 cycles to entries
+       that back-to-back headers hit, each write's landing slot taken from
+       ``stg_tc_wr`` and checked against the model. ``sidefx_random`` checks
+       the ternary block enables with gateways that skip the table.
    * - R2
      - Two packets on neighbouring cells of one register word, one slot apart:
        the second wrote back the word it read before the first one's update,
@@ -39,9 +42,9 @@ N1 to N19.
        operation replaces only its own cell.
      - ``rmw_unit`` test (back-to-back headers on one cell and on the
        neighbouring cells of one word, with 32-bit and paired cells, and
-       commands on the same and neighbouring cells), and the ``make formal``
-       proof on two words of two cells, and the ``sfu_neighbour`` top-level
-       test.
+       commands on the same and neighbouring cells), the ``make formal``
+       proof on two words of two cells, and the ``sfu_neighbour`` and
+       ``sfu_same_cell`` top-level tests.
    * - R3
      - Stateful, meter and counter memories were enabled by the action, whose
        instruction word arrives too late to address them in cycle 6.
@@ -49,8 +52,9 @@ N1 to N19.
      - A per-epoch flop table of action controls, indexed by instruction
        number and read in cycle 5.
      - The scoreboard compares every memory enable with the model in every
-       top-level test, and ``sidefx_random`` mixes actions with and without
-       stateful, meter and counter use.
+       top-level test, including the write-backs of stage cycle 11.
+       ``sidefx_random`` mixes actions with and without side effects under
+       random traffic and backpressure.
    * - R4
      - A double-bit error in the winning action data word is found in cycle 8,
        too late to read another action, and an instruction word error and the
@@ -59,7 +63,9 @@ N1 to N19.
      - The stage default action is held in per-epoch flops and substituted in
        cycle 9, and the bank copy moves words raw so that a bad word stays
        bad.
-     - ``errors`` top-level test.
+     - ``errors`` top-level test (instruction word and commit copy) and
+       ``rmw_dbe`` (action data with stateful, meter and counter operations
+       cancelled).
    * - R5
      - A double-bit error in a register word zeroed only the addressed cell and
        sealed the corruption of its neighbours with fresh check bits.
@@ -67,7 +73,8 @@ N1 to N19.
      - The whole word is taken as zero and its address is logged.
      - ``rmw_unit`` test: a planted double-bit error is met by a header,
        then every cell of the word is read by commands and reads zero except
-       the one the header wrote, and the ``sfu_dbe`` top-level test.
+       the one the header wrote. The ``sfu_dbe`` top-level test does the same
+       after a header and after a control-plane read.
    * - R6
      - A commit that moved a unit from register array to exact way let an old
        and a new packet read the same single-port unit in one cycle.
@@ -123,8 +130,8 @@ N1 to N19.
      - medium
      - The memory unit word gained a 48-bit field for entry immediates (three
        512x64 macros per unit), so the key keeps the whole payload.
-     - ``zonal`` top-level test uses immediates beside the key. A 128-bit key
-       test does not exist yet.
+     - ``xkey128`` top-level test, whose 128-bit keys select their own action
+       data through the immediates.
    * - C4
      - The default action that replaces a faulty action could not perform its
        own counter or stateful operation, because their words were never
@@ -132,8 +139,8 @@ N1 to N19.
      - medium
      - A default action substituted after an error runs its header edits and
        next-table choice only, and no stateful, meter or counter operation.
-     - ``errors`` top-level test for the edits. The stateful part is not
-       built yet.
+     - ``errors`` top-level test for the edits, ``rmw_dbe`` for the
+       cancelled operations.
    * - C5
      - A program declaring 32 bytes of growth put an empty slot after every
        97-byte frame, although it parsed only 54 bytes, and cut the input

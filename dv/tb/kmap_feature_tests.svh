@@ -28,7 +28,7 @@ function automatic kmap_prog ft_prog();
   p.fmap[cont_h(16)] = fmap_entry(0, MDB_FLEN, 1);
   p.fmap[cont_w(16)] = fmap_entry(0, MDB_TS + 4, 1);
   p.dep_order[0] = 8'h80;
-  for (int s = 0; s < N_STAGE; s++)
+  for (int s = 0; s < STAGES; s++)
     for (int j = 0; j < 16; j++) p.xlane[s][j] = LANE_ZERO;
   return p;
 endfunction
@@ -126,7 +126,7 @@ endtask
 
 task automatic ft_quiet_checks();
   drain();
-  for (int s = 0; s < 2 && s < N_STAGE; s++) drv.pwr_check(s);
+  for (int s = 0; s < 2 && s < STAGES; s++) drv.pwr_check(s);
   drv.sync_check();
 endtask
 
@@ -398,8 +398,8 @@ function automatic kmap_prog sfu_prog(int s, int alu, int cell_cont, bit pair);
     p.sfu_program(s, alu, 0, sfu_pctl_of(0, SBK_CONT, cont_w(1), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW,
                                          cont_w(2)), sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 0), 32'h10);
   end else begin
-    // low half: add B while below B, else subtract K; high half: saturating add K while B is not zero
-    p.sfu_program(s, alu, 0, sfu_pctl_of(1, SBK_CONT, cont_w(1), 0, SPR_LTU, 0, 0, SPR_NE, 1, 0, SRS_NEW,
+    // low half: add B while below B, else subtract K; high half: saturating add K unless B equals K
+    p.sfu_program(s, alu, 0, sfu_pctl_of(1, SBK_CONT, cont_w(1), 0, SPR_LTU, 0, 0, SPR_NE, 1, 1, SRS_NEW,
                                          cont_w(2)), sfu_pexp_of(SOP_ADD, 0, SOP_SUB, 1, SOP_KEEP, 0, SOP_SADD, 1),
                   32'h0003_0007);
   end
