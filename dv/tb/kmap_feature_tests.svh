@@ -929,11 +929,20 @@ task automatic timed_cmd(input int unsigned target, input bit sweep_done, input 
                                                bus.last_aw_cycle));
 endtask
 
+// acceptance cycle of the first header after a reset, n0 headers having been counted before it
+task automatic wait_first_header(input int n0, output int unsigned acc);
+  while (sb.n_in == n0) @(negedge clk);
+  acc = 0;
+  foreach (sb.pend[j]) if (sb.pend[j].index == n0) acc = sb.pend[j].acc;
+endtask
+
 // a header and a control access in the first cycle after each reset ends and after each sweep ends
 task automatic t_reset_first();
   int unsigned released;
   int unsigned first_ar;
   int unsigned sweep_len = 0;
+  int unsigned first_hdr;
+  int n0;
   int resp;
   int v;
   kmap_frame f;
@@ -951,6 +960,7 @@ task automatic t_reset_first();
     km_reset();
     km_set_sweep_done(0);
     drv.reset_state();
+    n0 = sb.n_in;
     wait_cycles(3);
 
     // a read waits on the port and two headers on the input while the reset ends
@@ -981,10 +991,10 @@ task automatic t_reset_first();
         km_set_sweep_done(resp == RESP_OKAY);
         model = km_axil_write(REG_CMD, PARSER_READ);
         check(model == resp, $sformatf("command answered %0d, model %0d", resp, model));
-        check(resp == RESP_OKAY || sb.n_in == 0, "command refused after the first header was taken");
+        check(resp == RESP_OKAY || sb.n_in == n0, "command refused after the first header was taken");
       end while (resp != RESP_OKAY);
-      while (sb.n_in == 0) @(negedge clk);
-      sweep_len = sb.first_acc - released;
+      wait_first_header(n0, first_hdr);
+      sweep_len = first_hdr - released;
       km_set_sweep_done(1);
       sb.sweep_seen();
     end else begin
@@ -992,15 +1002,15 @@ task automatic t_reset_first();
       timed_cmd(released + sweep_len, 1, RESP_OKAY);
       bus.drain_posted();
       sb.sweep_seen();
-      while (sb.n_in == 0) @(negedge clk);
-      check(sb.first_acc == released + sweep_len, $sformatf("first header taken %0d cycles after the release, %0d before",
-                                                            sb.first_acc - released, sweep_len));
+      wait_first_header(n0, first_hdr);
+      check(first_hdr == released + sweep_len, $sformatf("first header taken %0d cycles after the release, %0d before",
+                                                         first_hdr - released, sweep_len));
     end
     wait_cycles(4);
-    check(sb.n_in == 2 && sb.last_acc == sb.first_acc + 2, $sformatf("%0d headers taken, the second in cycle %0d",
-                                                                     sb.n_in, sb.last_acc));
+    check(sb.n_in == n0 + 2 && sb.last_acc == first_hdr + 2, $sformatf("%0d headers taken, the second in cycle %0d",
+                                                                       sb.n_in - n0, sb.last_acc));
     $display("reset_first: reset %0d, read %0d cycles and header %0d cycles after the release", r,
-             first_ar - released, sb.first_acc - released);
+             first_ar - released, first_hdr - released);
     drv.wait_cmd(v);
     drv.wr(REG_STATUS, 32'h3F0, RESP_OKAY);
     drain();

@@ -934,6 +934,12 @@ package kmap_tb_pkg;
     // ordered commands and the model writes held behind one the model has not applied
     kmap_ord ords[$];
     held_write_t held[$];
+
+    // A placement can come before the port's write response, and so before the driver
+    // knows the command. It waits here for a few cycles.
+    int early_stage[$];
+    int unsigned early_pc[$];
+    bit early_tern[$];
     int n_placed = 0;
     int unsigned places[$];
     int unsigned last_place = 0;
@@ -990,6 +996,9 @@ package kmap_tb_pkg;
       floats.delete();
       ords.delete();
       held.delete();
+      early_stage.delete();
+      early_pc.delete();
+      early_tern.delete();
       withheld.delete();
       clear_rings();
     endfunction
@@ -1037,6 +1046,13 @@ package kmap_tb_pkg;
         end
         out_monitor(c);
         ord_advance(next_index());
+        if (early_pc.size() > 0 && pc > early_pc[0] + 64) begin
+          kmap_log::error($sformatf("stage %0d %s in cycle %0d with no command waiting", early_stage[0],
+                                    early_tern[0] ? "stg_tc_wr" : "stg_ord_go", early_pc[0]));
+          void'(early_stage.pop_front());
+          void'(early_pc.pop_front());
+          void'(early_tern.pop_front());
+        end
       end
       skip_step = 0;
       if (moving) pc++;
@@ -1363,6 +1379,7 @@ package kmap_tb_pkg;
         end
       if (in_state == 1 && cur.acc < aw_cycle && r.lower == n_in) r.lower = n_in + 1;
       ords.push_back(r);
+      while (early_pc.size() > 0) ord_place(early_stage.pop_front(), early_pc.pop_front(), early_tern.pop_front());
     endfunction
 
     // A command without a placement signal changes nothing that a header reads, so it
@@ -1383,8 +1400,9 @@ package kmap_tb_pkg;
         i++;
       end
       if (i == ords.size()) begin
-        kmap_log::error($sformatf("stage %0d %s in cycle %0d with no command waiting", s,
-                                  tern ? "stg_tc_wr" : "stg_ord_go", p));
+        early_stage.push_back(s);
+        early_pc.push_back(p);
+        early_tern.push_back(tern);
         return;
       end
       r = ords[i];
@@ -1394,7 +1412,9 @@ package kmap_tb_pkg;
       r.placed = 1;
       r.pc_place = p;
 
-      // a ternary write lands at the end of the odd cycle, before the compare of the next slot
+      // A ternary write lands at the end of the odd cycle, before the compare of the next slot.
+      // The header in the slot of a register, meter or counter command does not use its
+      // memory, so the window check leaves it out.
       at = tern ? p + 1 : p;
       r.bound = n_in;
       foreach (pend[j])
@@ -1404,9 +1424,13 @@ package kmap_tb_pkg;
         end
       if (p <= r.pc_write)
         kmap_log::error($sformatf("command placed in cycle %0d, written in cycle %0d", p, r.pc_write));
-      if (r.bound < r.lower)
-        kmap_log::error($sformatf("command placed before header %0d, which was accepted before its CMD write",
-                                  r.bound));
+      foreach (pend[j])
+        if (pend[j].index < r.lower && pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) >= at + !tern) begin
+          kmap_log::error($sformatf({"stage %0d command tgt %0d written in cycle %0d placed in cycle %0d, ahead of ",
+                                     "header %0d accepted in cycle %0d before the CMD write"}, s, r.tgt, r.pc_write,
+                                    p, pend[j].index, pend[j].pacc));
+          break;
+        end
       if (obs_odd[p%RING] != tern)
         kmap_log::error($sformatf("stage %0d %s in an %s cycle", s, tern ? "stg_tc_wr" : "stg_ord_go",
                                   tern ? "even" : "odd"));

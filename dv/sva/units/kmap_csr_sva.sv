@@ -36,16 +36,22 @@ module kmap_csr_sva #(
   localparam [2:0] CM_SETTLE = 3'd4;
   localparam [2:0] CM_WAIT_COPY = 3'd5;
 
-  // an indirect command waits at most for one odd cycle and a read pipeline
-  localparam logic [3:0] ACK_LIMIT = 4'd8;
+  // A memory, instruction or parser command waits at most for one odd cycle and a read
+  // pipeline. An ordered command waits for an idle slot, at most 160 slots that are not held,
+  // and then for its write-back.
+  localparam logic [9:0] ACK_LIMIT = 10'd8;
+  localparam logic [9:0] ORD_ACK_LIMIT = 10'd336;
 
   logic tbl_open;
-  logic [3:0] tbl_age;
+  logic [9:0] tbl_age;
+  logic tbl_ordered;
   logic any_ack;
   logic [2:0] cm_next;
   logic [7:0] drain_age;
 
   assign any_ack = prs_tbl_ack || (stg_tbl_ack != '0);
+  assign tbl_ordered = csr_tbl_tgt == TGT_TERN || csr_tbl_tgt == TGT_REG || csr_tbl_tgt == TGT_METER ||
+      csr_tbl_tgt == TGT_COUNT;
   assign cm_next = (csr_cm_state == CM_WAIT_COPY) ? CM_IDLE : csr_cm_state + 3'd1;
 
   // open command and its age in cycles that are not held
@@ -60,7 +66,7 @@ module kmap_csr_sva #(
       end else if (any_ack) begin
         tbl_open <= 1'b0;
       end
-      if (tbl_open && !slot_hold && !any_ack) tbl_age <= tbl_age + 4'd1;
+      if (tbl_open && !slot_hold && !any_ack) tbl_age <= tbl_age + 10'd1;
     end
   end
 
@@ -88,8 +94,9 @@ module kmap_csr_sva #(
   a_tbl_ack_stage :
   assert property (@(posedge clk) disable iff (!rst_n) stg_tbl_ack != '0 |->
                    stg_tbl_ack == (STAGES'(1) << csr_tbl_stage) &&
-                   (csr_tbl_tgt == TGT_MEM || csr_tbl_tgt == TGT_INSTR));
-  a_tbl_ack_bound : assert property (@(posedge clk) disable iff (!rst_n) tbl_open |-> tbl_age < ACK_LIMIT);
+                   (csr_tbl_tgt == TGT_MEM || csr_tbl_tgt == TGT_INSTR || tbl_ordered));
+  a_tbl_ack_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_open |-> tbl_age < (tbl_ordered ? ORD_ACK_LIMIT : ACK_LIMIT));
   a_tbl_busy_open : assert property (@(posedge clk) disable iff (!rst_n) tbl_open |-> csr_cmd_busy);
 
   // command fields held from the request to the acknowledge
