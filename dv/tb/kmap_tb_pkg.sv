@@ -1414,7 +1414,8 @@ package kmap_tb_pkg;
 
       // A ternary write lands at the end of the odd cycle, before the compare of the next slot.
       // The header in the slot of a register, meter or counter command does not use its
-      // memory, so the window check leaves it out.
+      // memory, so the window check leaves it out. The window opens at the headers that had
+      // reached the command's stage cycle when the CMD write was accepted.
       at = tern ? p + 1 : p;
       r.bound = n_in;
       foreach (pend[j])
@@ -1425,9 +1426,10 @@ package kmap_tb_pkg;
       if (p <= r.pc_write)
         kmap_log::error($sformatf("command placed in cycle %0d, written in cycle %0d", p, r.pc_write));
       foreach (pend[j])
-        if (pend[j].index < r.lower && pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) >= at + !tern) begin
+        if (pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) <= r.pc_write &&
+            pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) >= at + !tern) begin
           kmap_log::error($sformatf({"stage %0d command tgt %0d written in cycle %0d placed in cycle %0d, ahead of ",
-                                     "header %0d accepted in cycle %0d before the CMD write"}, s, r.tgt, r.pc_write,
+                                     "header %0d accepted in cycle %0d, which had reached the stage"}, s, r.tgt, r.pc_write,
                                     p, pend[j].index, pend[j].pacc));
           break;
         end

@@ -46,8 +46,9 @@ The RTL is Verilog-2005 for IHP SG13G2 at 96 MHz.
 - Two program epochs with commit between two headers, SECDED on every SRAM word
   with error counters, log and interrupt.
 
-The activity counters count, but no register bank is clocked from its gate
-yet. The known issues are listed in
+The clock gates and activity counters of every stage are in place, but the
+register banks are not yet clocked from their gates, so power does not yet
+scale with traffic. The known issues are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Layout
@@ -64,30 +65,26 @@ yet. The known issues are listed in
 ## Use
 
 The test command is `bash .ci/run`. It installs tshark and scapy when they
-are missing, then runs `make lint`, `make elab`, the mutant rows of the units
-that have their own tests (`make mutants MUTANTS="prs_unit secded pwr_unit rmw_unit tcam_unit mtr_unit"`) and
-`make -j test`.
+are missing, then runs `make lint`, `make elab`, `make formal`, the mutant rows
+of the units that have their own tests (`make mutants MUTANTS="prs_unit secded
+pwr_unit rmw_unit tcam_unit mtr_unit"`) and `make -j test`.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build |
-| `make test` | unit and top-level tests, ending with a line of passed and failed counts |
-| `make test STAGES=2` | the top-level tests on a two-stage build (`build/tb2`, results in `build/test2`), for quick runs |
 | `make elab` | Yosys reads the synthesis build and checks for latches, loops, undriven and multiply driven nets |
+| `make formal` | SymbiYosys proofs on small sizes: the read-modify-write forwarding loop equals sequential update (`kmap_rmw`), ternary entry writes are atomic (`kmap_tcam`) |
+| `make test` | unit and top-level tests, ending with a line of passed and failed counts; the tests listed in `dv/known_failures.txt` may fail without failing the run |
+| `make test STAGES=2` | the top-level tests on a two-stage build (`build/tb2`, results in `build/test2`) |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test (top-level tests on the two-stage build) |
 | `make synth` | synthesis with the IHP SG13G2 cells and OpenSTA timing, unit by unit (`SYN_UNITS`), not in CI |
-| `make formal` | SymbiYosys proofs at small sizes (ternary entry write atomicity), not in CI |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test |
-| `make formal` | SymbiYosys proofs at small sizes (the stateful forwarding loop), not in CI |
+| `make frames` | rebuilds the zonal frames, their expectations and tables with scapy (`dv/tests/cases/gen_frames.py`) |
 
 The top-level testbench is built with Verilator at `-O1` (`TB_OPT`), with
-`kmap_stage` kept as one model for all stages (`dv/tb/kmap_tb.vlt`) and one
-compile job per core (`TB_JOBS`). On a shared machine with `TB_JOBS=2` the
-full build took 1,685 s and the two-stage build 521 s (`make testbench`).
-
-The top-level tests adapt to the stage count. In the two-stage build the zonal
-test compares with the reference model only, because the scapy expectations
-need its five stages, and `frames_check` and the unit tests run in the full
-build only.
+`kmap_stage` kept as one model for all stages (`dv/tb/kmap_tb.vlt`). The
+top-level tests adapt to the stage count. In the two-stage build the zonal
+program keeps its first two stages, its test compares with the reference model
+only, and `frames_check` and the unit tests run in the full build only.
 
 ## Measured results
 
