@@ -983,7 +983,8 @@ task automatic t_reset_first();
     bus.at_negedge();
 
     // The first reset measures the sweep from the first header taken. Later resets put a command
-    // write two cycles before that slot, which must be refused, and one in it, which must be taken.
+    // write in the slot before the one before it, which must be refused because the input was
+    // still closed a slot later, and one in that first slot, which must be taken.
     if (sweep_len == 0) begin
       do begin
         int model;
@@ -998,7 +999,7 @@ task automatic t_reset_first();
       km_set_sweep_done(1);
       sb.sweep_seen();
     end else begin
-      timed_cmd(released + sweep_len - 2, 0, RESP_SLVERR);
+      timed_cmd(released + sweep_len - 4, 0, RESP_SLVERR);
       timed_cmd(released + sweep_len, 1, RESP_OKAY);
       bus.drain_posted();
       sb.sweep_seen();
