@@ -64,20 +64,34 @@ Verification
        the stateful forwarding loop, unbounded, in about six minutes, and is
        not in CI. The ternary entry write proof is not written.
    * - corner cases of the requirements
-     - The register index hit by consecutive packets is tested in the
-       ``rmw_unit`` test only. The meter buckets across a timestamp wrap are
-       not yet tested at the top level. The cuckoo move, the bypass commit
-       under traffic and the double-bit error in action data are tested.
-   * - header in the first cycle after reset
-     - The ``reset`` test checks that no header is taken while ``STATUS``
-       still reports the sweep and that one is taken after it, not the exact
-       first cycle.
-   * - exact key of 128 bits
-     - No test yet fills the whole payload with the key while the entry
-       selects its own action data through the immediate field.
-   * - command memory enables
-     - The scoreboard checks the enables of headers, not those of commands
-       in odd cycles.
+     - Every one has a top-level test: ``sfu_same_cell`` for the register
+       index hit by consecutive packets, ``cuckoo``, ``commit``, ``mtr_wrap``
+       for the meter buckets across the wrap of the time, and ``rmw_dbe`` for
+       the double-bit error in action data. The ones that fail are listed
+       below.
+   * - ordering window of commands
+     - ``tern_torn``, ``sfu_same_cell``, ``sfu_neighbour`` and
+       ``sidefx_random`` fail. A ternary write or a register command lands in
+       its stage within a few cycles of the ``CMD`` write, ahead of headers
+       accepted before the write that have not yet reached the stage. In
+       ``tern_torn`` a write lands six cycles after its ``CMD`` write, before
+       the compare of a header accepted 17 cycles before the write.
+   * - first cycle after the sweep
+     - ``reset_first`` fails. A command written four cycles before the first
+       slot in which the input takes a waiting header is accepted, so the
+       input opens at least one slot after the sweep has ended. The control
+       port takes its first access in the first cycle after the reset ends.
+   * - ``PWR_MEMEN``
+     - Every new top-level test that reads the activity counters fails. The
+       hardware count leaves out the enables of the initialization sweep
+       (4,160 per stage), which the specification and the model count.
+   * - meter
+     - ``mtr_wrap``, ``mtr_b2b``, ``rmw_dbe`` and ``sidefx_random`` fail on
+       meter colors and times. ``kmap_mtr_meter`` implements the earlier
+       meter definition and names ``MTR_ELAPSED_W``, which the include files
+       no longer define, so the testbench does not build from this tree. The
+       tests were run with that constant added to a copy of the include
+       file outside the tree.
    * - ``ERR_LOG`` overflow
      - The reference model has no cycles. It sets the overflow bit for every
        later lookup with an error, while the hardware leaves it clear for two
