@@ -37,24 +37,12 @@ Targets
      - Not measured. It needs the clock gating unit, a gate-level test and
        OpenSTA power analysis.
    * - 96 MHz at the slow corner
-     - Met before layout, unit by unit. ``make synth`` synthesizes and times
-       each unit alone, because a flat synthesis does not fit in memory.
-       ``make synth SYN_UNITS=kmap_dep`` gives a worst setup slack of
-       +1.802 ns with the per-unit slot copies (it was -0.287 ns on buffer
-       chains from the ``slot_phase`` input), in 67 minutes on a loaded
-       machine. The stage, parser and control unit met the clock in runs
-       made before the slot copies and the stage number input, and have not
-       been run again since.
-   * - 96 MHz in the meter unit
-     - ``make synth SYN_UNITS=kmap_mtr`` misses the clock by 0.132 ns from
-       register to register, with a total negative slack of 1.365 ns. The
-       failing paths run in cycle 9 from the forwarding select through the
-       low word of the elapsed time, the shift by the exponent and the
-       partial products into the 3:2 tree. The mapper rebuilds the prefix
-       adder of the elapsed time as a slower carry chain, because its own
-       estimate of the path is below the clock period. The paths from the
-       ``seq_md_c8`` port meet the clock with 1.443 ns to spare. An OpenSTA
-       report on the same netlist gives cycle 10 of the meter 1.29 ns.
+     - Not closed. ``make synth`` synthesizes and times each unit alone,
+       because a flat synthesis does not fit in memory. The stage, parser and
+       control unit meet the clock, the deparser misses it by 0.287 ns on
+       buffer chains that the mapper built on the ``slot_phase`` input, so
+       ``make synth`` ends with a failure. One full run takes about 105
+       minutes.
    * - layout (``make pnr``) and the gate-level test
      - Not run. The flow configuration is not written yet.
 
@@ -68,46 +56,50 @@ Verification
      - state
    * - coverage, formal and mutant runs in CI
      - Not in CI. The requirements add them once every unit runs at the top
-       level. The mutant table is drawn (``dv/mutants``), 30 rows at first and
-       three more for the meter unit. The rows of
-       the parser, the SECDED coder and the meter unit, whose own tests pass,
-       run in CI. The
+       level. The 30-row mutant table is drawn (``dv/mutants``). The rows of
+       the parser and the SECDED coder, whose own tests pass, run in CI. The
        other rows run with ``make mutants`` outside CI, and only one of them
        had been run (killed). The rows of the stateful units (m33 to m36)
        run in CI against ``rmw_unit`` and are killed. ``make formal`` proves
        the stateful forwarding loop, unbounded, in about six minutes, and is
        not in CI. The ternary entry write proof is not written.
    * - corner cases of the requirements
-     - The register index hit by consecutive packets is tested in the
-       ``rmw_unit`` test only. The meter buckets across a timestamp wrap are
-       not yet tested at the top level. The cuckoo move, the bypass commit
-       under traffic and the double-bit error in action data are tested.
-   * - header in the first cycle after reset
-     - The ``reset`` test checks that no header is taken while ``STATUS``
-       still reports the sweep and that one is taken after it, not the exact
-       first cycle.
-   * - exact key of 128 bits
-     - No test yet fills the whole payload with the key while the entry
-       selects its own action data through the immediate field.
-   * - command memory enables
-     - The scoreboard checks the enables of headers, not those of commands
-       in odd cycles.
+     - Every one has a top-level test: ``sfu_same_cell`` for the register
+       index hit by consecutive packets, ``cuckoo``, ``commit``, ``mtr_wrap``
+       for the meter buckets across the wrap of the time, and ``rmw_dbe`` for
+       the double-bit error in action data. The ones that fail are listed
+       below.
+   * - ordering window of commands
+     - ``tern_torn``, ``sfu_same_cell``, ``sfu_neighbour`` and
+       ``sidefx_random`` fail. A ternary write or a register command lands in
+       its stage within a few cycles of the ``CMD`` write, ahead of headers
+       accepted before the write that have not yet reached the stage. In
+       ``tern_torn`` a write lands six cycles after its ``CMD`` write, before
+       the compare of a header accepted 17 cycles before the write.
+   * - first cycle after the sweep
+     - ``reset_first`` fails. A command written four cycles before the first
+       slot in which the input takes a waiting header is accepted, so the
+       input opens at least one slot after the sweep has ended. The control
+       port takes its first access in the first cycle after the reset ends.
+   * - ``PWR_MEMEN``
+     - Every new top-level test that reads the activity counters fails. The
+       hardware count leaves out the enables of the initialization sweep
+       (4,160 per stage), which the specification and the model count.
+   * - meter
+     - ``mtr_wrap``, ``mtr_b2b``, ``rmw_dbe`` and ``sidefx_random`` fail on
+       meter colors and times. ``kmap_mtr_meter`` implements the earlier
+       meter definition and names ``MTR_ELAPSED_W``, which the include files
+       no longer define, so the testbench does not build from this tree. The
+       tests were run with that constant added to a copy of the include
+       file outside the tree.
+   * - ``ERR_LOG`` overflow
+     - The reference model has no cycles. It sets the overflow bit for every
+       later lookup with an error, while the hardware leaves it clear for two
+       lookups of one stage in one cycle, so tests keep planted errors apart.
    * - CI time
-     - Over the ten-minute aim. On a shared machine with two compile jobs,
-       ``make testbench`` took 1,685 s for eight stages and
-       ``make testbench STAGES=2`` took 521 s, both with ``kmap_stage`` kept
-       as one model and ``-O1`` (588 s for two stages with the stages
-       inlined). With a built testbench, ``make -j2 test`` took
-       8 min 51 s for two stages and 14 min 39 s for eight, where ``cuckoo``
-       and ``throughput`` take about 270 s each. The build time is set by the
-       generated C++ of the parser, the deparser and the stage, so the aim of
-       four minutes for a full build is not met. Build options were not
-       compared under equal load.
-   * - reduced build
-     - ``make test STAGES=2`` runs the 13 top-level tests. The zonal test
-       compares with the reference model only (the scapy expectations need
-       five stages), and ``frames_check``, ``prs_unit``, ``secded`` and
-       ``model`` run in the full build only.
+     - The top-level testbench takes about 15 minutes to compile on eight
+       cores, because the generated C++ of the eight stages is large, so
+       ``.ci/run`` takes about 25 minutes and exceeds the ten-minute aim.
 
 Area
 ----
