@@ -78,7 +78,7 @@ module kmap_mtr_sva (
       pend <= 1'b0;
     end else begin
       if (pend && slot_phase && !slot_hold) slots <= slots + 1;
-      if (mtr_bubble_req) bubbles <= bubbles + 1;
+      if (mtr_bubble_req && !slot_hold) bubbles <= bubbles + 1;
     end
   end
 
@@ -90,7 +90,8 @@ module kmap_mtr_sva (
 
   // a bubble only for a waiting command, once
   a_bubble_pend : assert property (@(posedge clk) disable iff (!rst_n) mtr_bubble_req |-> pend);
-  a_bubble_once : assert property (@(posedge clk) disable iff (!rst_n) mtr_bubble_req |-> bubbles == 0);
+  a_bubble_once :
+  assert property (@(posedge clk) disable iff (!rst_n) mtr_bubble_req && !slot_hold |-> bubbles == 0);
 
   // memory: nothing in a held cycle, reads even, writes odd
   a_men_hold : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> mtr_rmw_men == '0);

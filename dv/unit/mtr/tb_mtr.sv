@@ -752,7 +752,8 @@ module tb_mtr;
 
     check_answer();
     check_errors();
-    if (mtr_bubble_req) begin
+    // the request stays up through held cycles, the input takes it in the first cycle that is not held
+    if (mtr_bubble_req && !slot_hold) begin
       expect_that(cmd_busy && !cmd.foreign && cmd.bubbles == 0, "bubble request");
       if (cmd_busy) cmd.bubbles++;
       if (bubble_delay < 0) bubble_delay = $urandom_range(bubble_max_delay);
