@@ -1125,6 +1125,17 @@ module tb_prs;
     end
   endtask
 
+  // every step takes a one-byte header and no entry accepts, so parsing runs out of steps
+  task automatic load_deep();
+    cfg_write(int'(PRS_START), 32'd0);
+    cfg_write(int'(PRS_PACE), {16'd0, 8'd128, 8'd0});
+    cfg_write(int'(PRS_IPV4), 32'd0);
+    cfg_write(int'(PRS_HLEN), 32'h0000_0101);
+    for (int s = 0; s < N_PSTEP; s++)
+      for (int e = 0; e < N_PENT; e++)
+        entry_write(s, e, 8'd0, 32'd0, 8'd0, 32'd0, (e == 0) ? {8'd0, 1'b1, 1'b0, 1'b1, 5'd1, 8'd0} : 24'd0);
+  endtask
+
   // traffic
   function automatic Stim new_stim(int idle);
     Stim s;
@@ -1318,6 +1329,15 @@ module tb_prs;
       send_gaps(3);
       wait_traffic();
     end
+
+    // a graph that never accepts, so every long enough header is over depth
+    hold_percent = 0;
+    load_deep();
+    wait_control();
+    commit(1'b0, 1'b0);
+    check_maps();
+    send_random(40);
+    wait_traffic();
 
     // a commit under traffic that changes a role, with back to back headers
     hold_percent = 0;
