@@ -23,8 +23,11 @@ Features not built
      - Not written yet. Roles 9 and 10, the meter and counter fields of
        ``ACT_CTL`` and their commands have no effect or are refused.
    * - clock gating and activity counters (``kmap_pwr``)
-     - Not written yet. ``kmap_icg`` exists but no register bank is gated,
-       so power does not yet scale with traffic.
+     - ``kmap_pwr`` has its own test (``pwr_unit``) but is not yet placed in
+       ``kmap_stage``, so the ``PWR_*`` registers are unmapped. ``kmap_kx``
+       (banks 1 and 5) and ``kmap_act`` (banks 3 and 5) take gated clocks,
+       which ``kmap_stage`` does not connect yet. The other banks of the
+       gating plan (microarchitecture, Gating plan) are still on ``clk``.
    * - ordered control-plane operations and the 64-slot bubble
      - They belong to the stateful, meter and counter units.
 

@@ -480,8 +480,9 @@ out. ``slot_hold`` is ``dep_hold``.
 Stage unit ports
 ~~~~~~~~~~~~~~~~
 
-Every stage unit has the parameter ``STAGE`` and the ports ``clk``,
-``rst_n``, ``slot_phase``, ``slot_hold`` and ``prs_epoch``. Units with
+Every stage unit has the parameter ``STAGE`` and the ports ``clk`` (``kmap_kx``
+has only its bank clocks), ``rst_n``, ``slot_phase``, ``slot_hold`` and
+``prs_epoch``. Units with
 registers take ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_addr``,
 ``csr_cfg_wdata`` and ``csr_cfg_copy`` and answer with ``<unit>_cfg_rdata``
 and ``<unit>_cfg_hit``. ``kmap_em`` and ``kmap_act`` take the ``csr_tbl_*``
@@ -495,8 +496,10 @@ inputs and answer with ``<unit>_tbl_ack``, ``<unit>_tbl_rdata``,
      - inputs
      - outputs
    * - ``kmap_kx``
-     - ``stg_vld_i``, ``stg_phv_i``, ``stg_md_i``
-     - ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``
+     - ``gclk_match``, ``gclk_cfg`` (instead of ``clk``), ``stg_vld_i``,
+       ``stg_phv_i``, ``stg_md_i``, ``seq_active_c1``
+     - ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``, ``kx_match_en``,
+       ``kx_cfg_en``
    * - ``kmap_seq``
      - ``stg_vld_i``, ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``,
        ``em_xhit_c5``, ``em_xdbe_c5``, ``em_xinstr_c5``, ``em_xext_c5``,
@@ -516,12 +519,13 @@ inputs and answer with ``<unit>_tbl_ack``, ``<unit>_tbl_rdata``,
        ``em_roles_diff``, ``em_mem_en[7:0]``, ``em_err_sbe[3:0]``,
        ``em_err_dbe[1:0]``, ``em_err_loc[12:0]``
    * - ``kmap_act``
-     - ``seq_instr_c5``, ``seq_epoch_c5``, ``seq_ins_rd_c6``,
-       ``seq_instr_c6``, ``seq_epoch_c6``, the ``seq_*_c8`` group,
-       ``em_ad_c9``, ``em_ad_dbe_c9``
+     - ``gclk_act``, ``gclk_cfg``, ``seq_instr_c5``, ``seq_epoch_c5``,
+       ``seq_ins_rd_c6``, ``seq_instr_c6``, ``seq_epoch_c6``, the
+       ``seq_*_c8`` group, ``em_ad_c9``, ``em_ad_dbe_c9``
      - ``act_ctl_c5``, ``act_vld_o``, ``act_phv_o``, ``act_hv_o``,
        ``act_md_o``, ``act_sweep_done``, ``act_copy_busy``, ``act_mem_en``,
-       ``act_err_sbe``, ``act_err_dbe``, ``act_err_loc[12:0]``
+       ``act_err_sbe``, ``act_err_dbe``, ``act_err_loc[12:0]``,
+       ``act_vliw_en``, ``act_cfg_en``
 
 ``seq_ad_rd_c6`` is set for a hit whose controls set ``ad_en``. ``kmap_em``
 finds the action data unit from the pointer and its roles, and returns zero
@@ -765,3 +769,131 @@ top) or a clear. ``PWR_GATED[7]`` changes in exactly the cycles in which bank 7
 is gated, so it is a flop on ``clk``. The read answer is registered like every
 other unit's, and a read returns the count before the edge that ends the
 strobe cycle.
+
+Gating plan
+~~~~~~~~~~~
+
+Every register of a stage belongs to one bank. A bank's enable is the OR of
+the load conditions of its registers, each with ``!slot_hold``, plus, for a
+control flop that is cleared by the next slot, the flop itself, so that it can
+return to zero. Each register keeps its own load condition inside the bank,
+because the bank opens for the loads of its other registers too. A header
+that is dropped or meets a bypassed stage, or whose next-table number names a
+later stage, makes ``seq_active_c1`` low (the sequencer's active flag, valid in
+cycles 0 and 1). Banks 1 to 4 and 6 then see no load, so a bypassed stage
+keeps them gated while headers pass, and only bank 0 runs for them.
+
+Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
+``slot_phase && !slot_hold`` (the end of a slot) and ``strobe`` is
+``(csr_cfg_wr || csr_cfg_rd)`` for the unit's own region.
+
+.. list-table:: Stage banks
+   :header-rows: 1
+
+   * - bank
+     - registers
+     - enable
+   * - 0 carriage
+     - ``seq``: ``seq_vld_c2`` to ``seq_vld_c8``, ``seq_phv``, ``seq_hv``,
+       ``seq_md`` of cycles 2, 4, 6 and 8, ``seq_run``, ``seq_xapply``,
+       ``seq_hit`` and ``seq_ntbl`` of cycles 2 to 8. ``act_vliw``:
+       ``vliw_vld_c10``, ``vliw_phv_c10``, ``vliw_hv_c10``, ``vliw_md_c10``,
+       ``act_vld_o``, ``act_phv_o``, ``act_hv_o``, ``act_md_o``
+     - ``odd && (stg_vld_i || seq_vld_c2 || seq_vld_c4 || seq_vld_c6 ||
+       seq_vld_c8 || vliw_vld_c10 || act_vld_o)``
+   * - 1 match path
+     - ``kx``: ``kx_vld_c1``, ``kx_epoch_c1``, ``kx_xkey_c1``,
+       ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``. ``seq``:
+       ``seq_cond_c1``. ``em``: ``em_look_c3``, ``em_epoch_c3``,
+       ``em_look_c4``, ``em_key_c4``, ``em_kmask_c4``, ``em_ways_c4``,
+       ``em_way_addr_c4``, ``em_rd_q``, ``em_word_q``, ``em_xhit_c5``,
+       ``em_xdbe_c5``, ``em_xinstr_c5``, ``em_xext_c5``
+     - ``kx_match_en || (even && seq_active_c1) || (!slot_hold &&
+       (|(em_men & ~em_wen) || |em_rd_q)) || (odd && em_look_c3) ||
+       (even && (em_look_c4 || em_xhit_c5 || em_xdbe_c5))``
+   * - 2 ternary key
+     - ``tc`` key register, match vector and result registers
+     - ``tc_key_en``
+   * - 3 action engine
+     - ``em``: ``em_ad_unit_c7``, ``em_ad_unit_c8``, ``em_ad_addr_c8``,
+       ``em_ad_c9``, ``em_ad_dbe_c9``. ``act_vliw`` and its 96
+       ``kmap_act_alu``: ``alu_act_c10``, ``alu_opc_c10``, ``alu_opa_c10``,
+       ``alu_opb_c10``, ``alu_wr_c11``, ``alu_res_c11``
+     - ``act_vliw_en || (!slot_hold && (|em_ad_unit_c6 || |em_ad_unit_c7 ||
+       |em_ad_unit_c8)) || (even && seq_vld_c8 && seq_run_c8)``
+   * - 4 read-modify-write
+     - the four ``kmap_rmw`` pipelines and the update registers of ``sfu``
+       and ``mtr``
+     - ``sfu_bank_en || mtr_bank_en``
+   * - 5 configuration
+     - both program banks of ``kx``, ``seq``, ``em``, ``act``, ``tc``,
+       ``sfu`` and ``mtr``, every ``<unit>_cfg_hit`` and ``<unit>_cfg_rdata``,
+       the ternary entries
+     - ``csr_cfg_copy || strobe || <unit>_cfg_hit`` of every unit, and
+       ``tc_ent_en``
+   * - 6 instruction path
+     - ``seq``: ``seq_ins_rd_c6``, ``seq_instr_c6``, ``seq_epoch_c6``,
+       ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``. ``act_imem``: the read pipeline
+       (``imem_rd_q`` to ``imem_word_q``), the sweep, copy and command
+       state, ``act_tbl_ack``, ``act_err_*``
+     - ``(odd && (seq_hit_c5 || seq_ins_rd_c6)) || (!slot_hold && (imem_men
+       || imem_rd_q || imem_raw_vld)) || csr_cfg_copy || act_copy_busy ||
+       !act_sweep_done || imem_cmd_mine || act_tbl_ack || imem_ack_rd ||
+       act_err_sbe || act_err_dbe``
+   * - 7 counters
+     - the activity counters of ``kmap_pwr``
+     - inside ``kmap_pwr``
+
+The few flops that must see every cycle stay on ``clk``: the memory sweep
+and command handshake of ``em``, the error report registers of ``em`` and
+``kmap_stage``, and ``PWR_GATED[7]``.
+
+``kmap_kx`` and ``kmap_act`` are gated today. ``kx`` takes ``gclk_match`` and
+``gclk_cfg`` and drives ``kx_match_en`` and ``kx_cfg_en``. It loads its key
+registers only for ``seq_active_c1``, a new input from the sequencer, so the
+key and hashes of an inactive header are not computed (no unit reads them).
+``act`` takes ``gclk_act`` and ``gclk_cfg`` and drives ``act_vliw_en`` and
+``act_cfg_en``. The engine enable uses two flops on ``clk``, ``vliw_run_c10``
+and ``vliw_run_c11``, that mark a running header in the ALU registers of
+cycles 10 and 11:
+
+- ``kx_match_en = !slot_hold && (slot_phase ? kx_vld_c1 : seq_active_c1 ||
+  kx_vld_c1)``
+- ``act_vliw_en = !slot_hold && (slot_phase ? vliw_run_c9 || vliw_run_c10 :
+  vliw_run_c10 || vliw_run_c11)``
+- ``<unit>_cfg_en = csr_cfg_copy || strobe || <unit>_cfg_hit``
+
+In ``kmap_stage``, ``pwr_gclk[BANK_MATCH]`` drives ``gclk_match``,
+``pwr_gclk[BANK_ACT]`` drives ``gclk_act`` and ``pwr_gclk[BANK_CFG]`` drives
+both ``gclk_cfg``. ``pwr_bank_en`` takes ``kx_match_en`` in bit 1,
+``act_vliw_en`` in bit 3 and ``kx_cfg_en || act_cfg_en`` in bit 5, each ORed
+with the enables of the registers that join the bank later. Until then the
+other registers of those banks stay on ``clk`` and are not counted.
+
+The parser and deparser get their own ``kmap_pwr`` with ``COUNTERS = 0``.
+In the parser, bank 0 holds the input capture (``in_*_c1``, ``in_*_c2``), the
+eight step registers (``stp_*``), the extraction (``ext_*``) and the checksum
+(``csum_*``), enabled at each step's phase by the valid bit entering or
+leaving it. Bank 1 holds the program and the parser entries, enabled like a
+stage's bank 5 and by an entry write. The slot, flip, blank and pace flops of
+``kmap_prs_in`` stay on ``clk``. In the deparser, bank 0 holds the carriage
+(``dep_phv_*``), ``plan``, ``xbar``, ``csum`` and ``dsc`` registers, enabled
+by ``load_even`` or ``load_odd`` with ``dep_vld_q`` and the valid bits of
+``plan``, and bank 1 holds the program. The output buffer and ``dep_hold``
+stay on ``clk``, because they follow ``m_axis_tready`` in every cycle.
+
+Open points:
+
+- One gate for the whole carriage opens at every slot end at which any of its
+  seven slot registers holds a header, about six slot ends per header. At 10%
+  load that is about 60% of slot ends, against 10% with one gate per slot
+  register. Bank 0 should therefore get one ``kmap_icg`` per slot register,
+  ``PWR_GATED[0]`` counting the cycles in which all of them are closed.
+- ``em_ad_c9`` is zeroed by a hit without ``ad_en``, so its enable needs
+  ``seq_run_c8`` (or a flop of its own) in ``em``.
+- The sequencer must export ``seq_active_c1`` for ``kx``, and ``act_cancel_c9``
+  and the merge of the stateful and meter results join bank 0 with
+  ``act_phv_o``.
+- The flops of the gated banks are not yet checked for a change while their
+  bank is closed. A bound checker per bank, as for the counter bank, would
+  catch an enable that misses a load.

@@ -2,6 +2,8 @@ module kmap_act #(
     parameter integer STAGE = 0
 ) (
     clk,
+    gclk_act,
+    gclk_cfg,
     rst_n,
     slot_phase,
     slot_hold,
@@ -49,6 +51,8 @@ module kmap_act #(
     act_phv_o,
     act_hv_o,
     act_md_o,
+    act_vliw_en,
+    act_cfg_en,
     act_mem_en,
     act_err_sbe,
     act_err_dbe,
@@ -73,6 +77,8 @@ module kmap_act #(
   localparam [8:0] WORD_ACT_CTL = ACT_CTL[10:2];
 
   input wire clk;
+  input wire gclk_act;
+  input wire gclk_cfg;
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
@@ -126,6 +132,8 @@ module kmap_act #(
   output wire [PHV_W-1:0] act_phv_o;
   output wire [N_HDR-1:0] act_hv_o;
   output wire [MD_W-1:0] act_md_o;
+  output wire act_vliw_en;
+  output wire act_cfg_en;
   output wire act_mem_en;
   output wire act_err_sbe;
   output wire act_err_dbe;
@@ -163,7 +171,10 @@ module kmap_act #(
       (csr_cfg_wr & act_cfg_match & ~act_cfg_view & act_cfg_known);
   assign act_shadow_load = csr_cfg_copy ? act_active : act_shadow_next;
 
-  always @(posedge clk or negedge rst_n) begin
+  // the answer registers return to zero in the cycle after a hit
+  assign act_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & act_cfg_match) | act_cfg_hit;
+
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       act_bank0_q <= {ACC_W{1'b0}};
       act_bank1_q <= {ACC_W{1'b0}};
@@ -176,7 +187,7 @@ module kmap_act #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       act_cfg_hit   <= 1'b0;
       act_cfg_rdata <= 32'd0;
@@ -253,6 +264,7 @@ module kmap_act #(
 
   kmap_act_vliw u_vliw (
       .clk             (clk),
+      .gclk_act        (gclk_act),
       .rst_n           (rst_n),
       .slot_phase      (slot_phase),
       .slot_hold       (slot_hold),
@@ -273,7 +285,8 @@ module kmap_act #(
       .act_vld_o       (act_vld_o),
       .act_phv_o       (act_phv_o),
       .act_hv_o        (act_hv_o),
-      .act_md_o        (act_md_o)
+      .act_md_o        (act_md_o),
+      .act_vliw_en     (act_vliw_en)
   );
 
 endmodule

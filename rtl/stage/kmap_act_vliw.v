@@ -1,5 +1,6 @@
 module kmap_act_vliw (
     clk,
+    gclk_act,
     rst_n,
     slot_phase,
     slot_hold,
@@ -20,7 +21,8 @@ module kmap_act_vliw (
     act_vld_o,
     act_phv_o,
     act_hv_o,
-    act_md_o
+    act_md_o,
+    act_vliw_en
 );
 
   // the shared figures are included whole, each module uses a few
@@ -32,6 +34,7 @@ module kmap_act_vliw (
   localparam integer AD_W = MU_PAY_W;
 
   input wire clk;
+  input wire gclk_act;
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
@@ -53,6 +56,7 @@ module kmap_act_vliw (
   output reg [PHV_W-1:0] act_phv_o;
   output reg [N_HDR-1:0] act_hv_o;
   output reg [MD_W-1:0] act_md_o;
+  output wire act_vliw_en;
 
   // cycle 9: hit or default action
   wire vliw_run_c9;
@@ -193,7 +197,7 @@ module kmap_act_vliw (
         kmap_act_alu #(
             .WIDTH(8)
         ) u_alu (
-            .clk        (clk),
+            .clk        (gclk_act),
             .rst_n      (rst_n),
             .slot_phase (slot_phase),
             .slot_hold  (slot_hold),
@@ -211,7 +215,7 @@ module kmap_act_vliw (
         kmap_act_alu #(
             .WIDTH(16)
         ) u_alu (
-            .clk        (clk),
+            .clk        (gclk_act),
             .rst_n      (rst_n),
             .slot_phase (slot_phase),
             .slot_hold  (slot_hold),
@@ -229,7 +233,7 @@ module kmap_act_vliw (
         kmap_act_alu #(
             .WIDTH(32)
         ) u_alu (
-            .clk        (clk),
+            .clk        (gclk_act),
             .rst_n      (rst_n),
             .slot_phase (slot_phase),
             .slot_hold  (slot_hold),
@@ -246,6 +250,26 @@ module kmap_act_vliw (
       end
     end
   endgenerate
+
+  // engine bank: a running header in the alu registers of cycle 10 or 11
+  reg vliw_run_c10;
+  reg vliw_run_c11;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vliw_run_c10 <= 1'b0;
+      vliw_run_c11 <= 1'b0;
+    end else if (!slot_hold) begin
+      if (slot_phase) begin
+        vliw_run_c10 <= vliw_run_c9;
+      end else begin
+        vliw_run_c11 <= vliw_run_c10;
+      end
+    end
+  end
+
+  assign act_vliw_en = ~slot_hold &
+      (slot_phase ? vliw_run_c9 | vliw_run_c10 : vliw_run_c10 | vliw_run_c11);
 
   // slot register, cycles 10 and 11
   reg vliw_vld_c10;

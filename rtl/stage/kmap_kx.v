@@ -1,7 +1,8 @@
 module kmap_kx #(
     parameter integer STAGE = 0
 ) (
-    clk,
+    gclk_match,
+    gclk_cfg,
     rst_n,
     slot_phase,
     slot_hold,
@@ -16,9 +17,12 @@ module kmap_kx #(
     stg_vld_i,
     stg_phv_i,
     stg_md_i,
+    seq_active_c1,
     kx_xkey_c2,
     kx_hash0_c2,
-    kx_hash1_c2
+    kx_hash1_c2,
+    kx_match_en,
+    kx_cfg_en
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -48,7 +52,8 @@ module kmap_kx #(
 
   localparam [N_POLY*CRC_W-1:0] KX_POLYS = {POLY_CRC32Q, POLY_CRC32K, POLY_CRC32C, POLY_CRC32};
 
-  input wire clk;
+  input wire gclk_match;
+  input wire gclk_cfg;
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
@@ -60,15 +65,19 @@ module kmap_kx #(
   input wire csr_cfg_copy;
   output reg [31:0] kx_cfg_rdata;
   output reg kx_cfg_hit;
+  // verilator lint_off UNUSEDSIGNAL
+  // the sequencer's active flag already holds the valid and drop bits, and
+  // only the epoch steers the key
   input wire stg_vld_i;
   input wire [PHV_W-1:0] stg_phv_i;
-  // verilator lint_off UNUSEDSIGNAL
-  // only the epoch and drop bits steer the key
   input wire [MD_W-1:0] stg_md_i;
   // verilator lint_on UNUSEDSIGNAL
+  input wire seq_active_c1;
   output reg [XKEY_W-1:0] kx_xkey_c2;
   output reg [CRC_W-1:0] kx_hash0_c2;
   output reg [CRC_W-1:0] kx_hash1_c2;
+  output wire kx_match_en;
+  output wire kx_cfg_en;
 
   // crc column of one key bit. A seed acts like the top 32 key bits, so its
   // columns are those of key bits 96 to 127.
@@ -135,10 +144,13 @@ module kmap_kx #(
     end
   end
 
-  assign kx_shadow_en   = csr_cfg_copy | (csr_cfg_wr & kx_cfg_match & ~kx_cfg_view & kx_cfg_known);
+  assign kx_shadow_en = csr_cfg_copy | (csr_cfg_wr & kx_cfg_match & ~kx_cfg_view & kx_cfg_known);
   assign kx_shadow_load = csr_cfg_copy ? kx_active : kx_shadow_next;
 
-  always @(posedge clk or negedge rst_n) begin
+  // the answer registers return to zero in the cycle after a hit
+  assign kx_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & kx_cfg_match) | kx_cfg_hit;
+
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       kx_bank0_q <= {KXC_W{1'b0}};
       kx_bank1_q <= {KXC_W{1'b0}};
@@ -151,7 +163,7 @@ module kmap_kx #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       kx_cfg_hit   <= 1'b0;
       kx_cfg_rdata <= 32'd0;
@@ -181,21 +193,24 @@ module kmap_kx #(
     end
   end
 
-  assign kx_load_c0 = stg_vld_i & ~stg_md_i[MD_DROP] & ~slot_phase & ~slot_hold;
+  assign kx_load_c0 = seq_active_c1 & ~slot_phase & ~slot_hold;
 
   reg kx_vld_c1;
   reg kx_epoch_c1;
   reg [XKEY_W-1:0] kx_xkey_c1;
 
-  always @(posedge clk or negedge rst_n) begin
+  // match bank, open only for headers that are active in this stage
+  assign kx_match_en = ~slot_hold & (slot_phase ? kx_vld_c1 : seq_active_c1 | kx_vld_c1);
+
+  always @(posedge gclk_match or negedge rst_n) begin
     if (!rst_n) begin
       kx_vld_c1 <= 1'b0;
     end else if (!slot_hold && !slot_phase) begin
-      kx_vld_c1 <= stg_vld_i & ~stg_md_i[MD_DROP];
+      kx_vld_c1 <= seq_active_c1;
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_match) begin
     if (kx_load_c0) begin
       kx_epoch_c1 <= kx_epoch_c0;
       kx_xkey_c1  <= kx_xkey_c0;
@@ -268,7 +283,7 @@ module kmap_kx #(
 
   assign kx_load_c1  = kx_vld_c1 & slot_phase & ~slot_hold;
 
-  always @(posedge clk) begin
+  always @(posedge gclk_match) begin
     if (kx_load_c1) begin
       kx_xkey_c2  <= kx_xkey_c1;
       kx_hash0_c2 <= kx_hash0_c1;

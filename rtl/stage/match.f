@@ -1,3 +1,4 @@
 rtl/stage/kmap_stage.v
 rtl/stage/kmap_kx.v
 rtl/stage/kmap_em.v
+rtl/stage/kmap_pwr.v
