@@ -524,9 +524,9 @@ top level connects every port by name.
 Stage unit ports
 ~~~~~~~~~~~~~~~~
 
-Every stage unit has the ports ``clk``, ``rst_n``, ``stg_id``, ``slot_phase``,
-``slot_hold`` and ``prs_epoch``, its slot signals from its own copy in
-``kmap_stage``. Units with
+Every stage unit has the ports ``clk`` (``kmap_kx`` has only its bank
+clocks), ``rst_n``, ``stg_id``, ``slot_phase``, ``slot_hold`` and
+``prs_epoch``, its slot signals from its own copy in ``kmap_stage``. Units with
 registers take ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_addr``,
 ``csr_cfg_wdata`` and ``csr_cfg_copy`` and answer with ``<unit>_cfg_rdata``
 and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` and
@@ -540,15 +540,16 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
      - inputs
      - outputs
    * - ``kmap_kx``
-     - ``stg_vld_i``, ``stg_phv_i``, ``stg_md_i``
+     - ``gclk_match``, ``gclk_cfg`` (instead of ``clk``), ``stg_vld_i``,
+       ``stg_phv_i``, ``stg_md_i``, ``seq_active_c1``
      - ``kx_xkey_c1``, ``kx_tkey_c1``, ``kx_xkey_c2``, ``kx_hash0_c2``,
-       ``kx_hash1_c2``
+       ``kx_hash1_c2``, ``kx_match_en``, ``kx_cfg_en``
    * - ``kmap_seq``
      - ``stg_vld_i``, ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``,
        ``kx_hash0_c2``, ``kx_hash1_c2``, ``em_xhit_c5``, ``em_xdbe_c5``,
        ``em_xinstr_c5``, ``em_xext_c5``, ``tc_hit_c5``, ``tc_instr_c5``,
        ``tc_ext_c5``, ``act_ctl_c5``
-     - ``seq_tapply_c1``, ``seq_tepoch_c1``, ``seq_xapply_c2``,
+     - ``seq_active_c1``, ``seq_tapply_c1``, ``seq_tepoch_c1``, ``seq_xapply_c2``,
        ``seq_epoch_c2``, ``seq_instr_c5``, ``seq_epoch_c5``,
        ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``, ``seq_ad_tern_c6``,
        ``seq_epoch_c6``, ``seq_rmw_req_c6``, ``seq_rmw_idx_c6``,
@@ -567,8 +568,9 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
        ``em_sweep_done``, ``em_roles_diff``, ``em_mem_en[7:0]``,
        ``em_err_sbe[3:0]``, ``em_err_dbe``, ``em_err_loc[12:0]``
    * - ``kmap_act``
-     - ``seq_instr_c5``, ``seq_epoch_c5``, ``seq_ins_rd_c6``,
-       ``seq_instr_c6``, ``seq_epoch_c6``, the ``seq_*_c8`` group,
+     - ``gclk_act``, ``gclk_cfg``, ``seq_instr_c5``, ``seq_epoch_c5``,
+       ``seq_ins_rd_c6``, ``seq_instr_c6``, ``seq_epoch_c6``, the
+       ``seq_*_c8`` group,
        ``em_ad_c9``, ``em_ad_dbe_c9``, ``sfu_res_vld_c11``,
        ``sfu_res_cont_c11``, ``sfu_res_val_c11``, ``mtr_col_vld_c11``,
        ``mtr_col_cont_c11``, ``mtr_col_c11``, ``sfu_pkt_dbe_c11``,
@@ -576,7 +578,7 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
      - ``act_ctl_c5``, ``act_cancel_c9``, ``act_vld_o``, ``act_phv_o``,
        ``act_hv_o``, ``act_md_o``, ``act_sweep_done``, ``act_copy_busy``,
        ``act_mem_en``, ``act_err_sbe``, ``act_err_dbe``,
-       ``act_err_loc[12:0]``
+       ``act_err_loc[12:0]``, ``act_vliw_en``, ``act_cfg_en``
    * - ``kmap_tcam``
      - ``kx_tkey_c1``, ``kx_xkey_c1``, ``seq_tapply_c1``, ``seq_tepoch_c1``
      - ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``, ``tc_mem_en``,
@@ -872,11 +874,16 @@ is gated, so it is a flop on ``clk``. The read answer is registered like every
 other unit's, and a read returns the count before the edge that ends the
 strobe cycle.
 
-In a stage, the bank enables come from the units that export them: bank 2 is
-``tc_key_en``, bank 4 is ``sfu_bank_en | mtr_bank_en`` and bank 5 is
-``tc_ent_en`` with every configuration write strobe and copy. Banks 0, 1, 3
-and 6 are held open and no register is clocked from ``pwr_gclk`` yet, so their
-gated counts stay zero. The stage drives the events as follows: ``pwr_ev_slot``
+In a stage, the bank enables come from the units that export them. Bank 1 is
+``kx_match_en``, bank 2 is ``tc_key_en``, bank 3 is ``act_vliw_en``, bank 4
+is ``sfu_bank_en | mtr_bank_en`` and bank 5 is ``kx_cfg_en | act_cfg_en |
+tc_ent_en`` with every configuration write strobe and copy. Banks 0 and 6 are
+held open, so their gated counts stay zero. The key crossbar runs on
+``pwr_gclk[1]`` and ``pwr_gclk[5]``, and the ALU registers of the action engine
+on ``pwr_gclk[3]``. Every other register of the stage is still on ``clk``,
+including those that the gating plan below places in banks 1 to 5, so banks 2
+and 4 are counted from their enables but clock nothing yet. The stage drives
+the events as follows: ``pwr_ev_slot``
 at the end of every slot with ``stg_vld_i``, ``pwr_ev_xlook`` with
 ``seq_xapply_c2`` in cycle 2, ``pwr_ev_tlook`` with ``tc_mem_en``,
 ``pwr_ev_rmw`` as the number of client reads (``rmw_men`` without
@@ -900,3 +907,130 @@ over the cap and over the take (``kmap_mtr_bucket``), from which the color
 and the new levels are selected. Every meter adder is a Kogge-Stone prefix
 adder (``kmap_mtr_add``), because the synthesis flow builds ripple carries
 from the ``+`` operator.
+
+Gating plan
+~~~~~~~~~~~
+
+Every register of a stage belongs to one bank. A bank's enable is the OR of
+the load conditions of its registers, each with ``!slot_hold``, plus, for a
+control flop that is cleared by the next slot, the flop itself, so that it can
+return to zero. Each register keeps its own load condition inside the bank,
+because the bank opens for the loads of its other registers too. A header
+that is dropped or meets a bypassed stage, or whose next-table number names a
+later stage, makes ``seq_active_c1`` low (the sequencer's active flag, valid in
+cycles 0 and 1). Banks 1 to 4 and 6 then see no load, so a bypassed stage
+keeps them gated while headers pass, and only bank 0 runs for them.
+
+Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
+``slot_phase && !slot_hold`` (the end of a slot) and ``strobe`` is
+``(csr_cfg_wr || csr_cfg_rd)`` for the unit's own region.
+
+.. list-table:: Stage banks
+   :header-rows: 1
+
+   * - bank
+     - registers
+     - enable
+   * - 0 carriage
+     - ``seq``: ``seq_vld_c2`` to ``seq_vld_c8``, ``seq_phv``, ``seq_hv``,
+       ``seq_md`` of cycles 2, 4, 6 and 8, ``seq_run``, ``seq_xapply``,
+       ``seq_hit`` and ``seq_ntbl`` of cycles 2 to 8. ``act_vliw``:
+       ``vliw_vld_c10``, ``vliw_phv_c10``, ``vliw_hv_c10``, ``vliw_md_c10``,
+       ``act_vld_o``, ``act_phv_o``, ``act_hv_o``, ``act_md_o``
+     - ``odd && (stg_vld_i || seq_vld_c2 || seq_vld_c4 || seq_vld_c6 ||
+       seq_vld_c8 || vliw_vld_c10 || act_vld_o)``
+   * - 1 match path
+     - ``kx``: ``kx_vld_c1``, ``kx_epoch_c1``, ``kx_xkey_c1``,
+       ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``. ``seq``:
+       ``seq_cond_c1``. ``em``: ``em_look_c3``, ``em_epoch_c3``,
+       ``em_look_c4``, ``em_key_c4``, ``em_kmask_c4``, ``em_ways_c4``,
+       ``em_way_addr_c4``, ``em_rd_q``, ``em_word_q``, ``em_xhit_c5``,
+       ``em_xdbe_c5``, ``em_xinstr_c5``, ``em_xext_c5``
+     - ``kx_match_en || (even && seq_active_c1) || (!slot_hold &&
+       (|(em_men & ~em_wen) || |em_rd_q)) || (odd && em_look_c3) ||
+       (even && (em_look_c4 || em_xhit_c5 || em_xdbe_c5))``
+   * - 2 ternary key
+     - ``tc`` key register, match vector and result registers
+     - ``tc_key_en``
+   * - 3 action engine
+     - ``em``: ``em_ad_unit_c7``, ``em_ad_unit_c8``, ``em_ad_addr_c8``,
+       ``em_ad_c9``, ``em_ad_dbe_c9``. ``act_vliw`` and its 96
+       ``kmap_act_alu``: ``alu_act_c10``, ``alu_opc_c10``, ``alu_opa_c10``,
+       ``alu_opb_c10``, ``alu_wr_c11``, ``alu_res_c11``
+     - ``act_vliw_en || (!slot_hold && (|em_ad_unit_c6 || |em_ad_unit_c7 ||
+       |em_ad_unit_c8)) || (even && seq_vld_c8 && seq_run_c8)``
+   * - 4 read-modify-write
+     - the four ``kmap_rmw`` pipelines and the update registers of ``sfu``
+       and ``mtr``
+     - ``sfu_bank_en || mtr_bank_en``
+   * - 5 configuration
+     - both program banks of ``kx``, ``seq``, ``em``, ``act``, ``tc``,
+       ``sfu`` and ``mtr``, every ``<unit>_cfg_hit`` and ``<unit>_cfg_rdata``,
+       the ternary entries
+     - ``csr_cfg_copy || strobe || <unit>_cfg_hit`` of every unit, and
+       ``tc_ent_en``
+   * - 6 instruction path
+     - ``seq``: ``seq_ins_rd_c6``, ``seq_instr_c6``, ``seq_epoch_c6``,
+       ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``. ``act_imem``: the read pipeline
+       (``imem_rd_q`` to ``imem_word_q``), the sweep, copy and command
+       state, ``act_tbl_ack``, ``act_err_*``
+     - ``(odd && (seq_hit_c5 || seq_ins_rd_c6)) || (!slot_hold && (imem_men
+       || imem_rd_q || imem_raw_vld)) || csr_cfg_copy || act_copy_busy ||
+       !act_sweep_done || imem_cmd_mine || act_tbl_ack || imem_ack_rd ||
+       act_err_sbe || act_err_dbe``
+   * - 7 counters
+     - the activity counters of ``kmap_pwr``
+     - inside ``kmap_pwr``
+
+The few flops that must see every cycle stay on ``clk``: the memory sweep
+and command handshake of ``em``, the error report registers of ``em`` and
+``kmap_stage``, and ``PWR_GATED[7]``.
+
+``kmap_kx`` and ``kmap_act`` are gated. ``kx`` takes ``gclk_match`` and
+``gclk_cfg`` and drives ``kx_match_en`` and ``kx_cfg_en``. It loads its key
+registers only for ``seq_active_c1``, which the sequencer exports, so the
+key and hashes of an inactive header are not computed (no unit reads them).
+``act`` takes ``gclk_act`` and ``gclk_cfg`` and drives ``act_vliw_en`` and
+``act_cfg_en``. Only the 96 ``kmap_act_alu`` run on ``gclk_act``. The slot
+registers of ``act_vliw`` (``vliw_*_c10`` and the stage output register) are
+the carriage of bank 0 and stay on ``clk``, and the merge of the stateful
+result and the meter color is combinational into ``act_phv_o``, so a header
+that meets a bypassed stage still passes while bank 3 stays gated. The engine
+enable uses two flops on ``clk``, ``vliw_run_c10`` and ``vliw_run_c11``, that
+mark a running header in the ALU registers of cycles 10 and 11:
+
+- ``kx_match_en = !slot_hold && (slot_phase ? kx_vld_c1 : seq_active_c1 ||
+  kx_vld_c1)``
+- ``act_vliw_en = !slot_hold && (slot_phase ? vliw_run_c9 || vliw_run_c10 :
+  vliw_run_c10 || vliw_run_c11)``
+- ``<unit>_cfg_en = csr_cfg_copy || strobe || <unit>_cfg_hit``
+
+In ``kmap_stage``, ``pwr_gclk[BANK_MATCH]`` drives ``gclk_match``,
+``pwr_gclk[BANK_ACT]`` drives ``gclk_act`` and ``pwr_gclk[BANK_CFG]`` drives
+both ``gclk_cfg``. The enables of the other registers of banks 1, 3 and 5
+join ``pwr_bank_en`` when those registers move to the gated clocks.
+
+The parser and deparser get their own ``kmap_pwr`` with ``COUNTERS = 0``.
+In the parser, bank 0 holds the input capture (``in_*_c1``, ``in_*_c2``), the
+eight step registers (``stp_*``), the extraction (``ext_*``) and the checksum
+(``csum_*``), enabled at each step's phase by the valid bit entering or
+leaving it. Bank 1 holds the program and the parser entries, enabled like a
+stage's bank 5 and by an entry write. The slot, flip, blank and pace flops of
+``kmap_prs_in`` stay on ``clk``. In the deparser, bank 0 holds the carriage
+(``dep_phv_*``), ``plan``, ``xbar``, ``csum`` and ``dsc`` registers, enabled
+by ``load_even`` or ``load_odd`` with ``dep_vld_q`` and the valid bits of
+``plan``, and bank 1 holds the program. The output buffer and ``dep_hold``
+stay on ``clk``, because they follow ``m_axis_tready`` in every cycle.
+
+Open points:
+
+- One gate for the whole carriage opens at every slot end at which any of its
+  seven slot registers holds a header, about six slot ends per header. At 10%
+  load that is about 60% of slot ends, against 10% with one gate per slot
+  register. Bank 0 should therefore get one ``kmap_icg`` per slot register,
+  ``PWR_GATED[0]`` counting the cycles in which all of them are closed.
+- ``em_ad_c9`` is zeroed by a hit without ``ad_en``, so its enable needs
+  ``seq_run_c8`` (or a flop of its own) in ``em``.
+- The flops of the gated banks are not yet checked for a change while their
+  bank is closed. A bound checker per bank, as for the counter bank, would
+  catch an enable that misses a load.

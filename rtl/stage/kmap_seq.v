@@ -20,6 +20,7 @@ module kmap_seq (
     kx_hash1_c2,
     seq_xapply_c2,
     seq_epoch_c2,
+    seq_active_c1,
     seq_tapply_c1,
     seq_tepoch_c1,
     em_xhit_c5,
@@ -127,6 +128,7 @@ module kmap_seq (
   // verilator lint_on UNUSEDSIGNAL
   output reg seq_xapply_c2;
   output wire seq_epoch_c2;
+  output wire seq_active_c1;
   output wire seq_tapply_c1;
   output wire seq_tepoch_c1;
   input wire em_xhit_c5;
@@ -337,7 +339,6 @@ module kmap_seq (
   wire [1:0] seq_apply_c1;
   wire [3:0] seq_ntbl_in_c1;
   reg seq_gate_c1;
-  wire seq_active_c1;
   wire seq_skip_c1;
   wire seq_run_c1;
   wire seq_xapply_c1;

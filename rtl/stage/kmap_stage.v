@@ -209,6 +209,15 @@ module kmap_stage (
   wire sfu_bank_en;
   wire mtr_bank_en;
 
+  // clock banks
+  wire seq_active_c1;
+  wire kx_match_en;
+  wire kx_cfg_en;
+  wire act_vliw_en;
+  wire act_cfg_en;
+  wire [N_PWR_BANK-1:0] pwr_bank_en;
+  wire [N_PWR_BANK-1:0] pwr_gclk;
+
   // carriage and resolved action
   wire seq_vld_c8;
   wire [PHV_W-1:0] seq_phv_c8;
@@ -319,7 +328,8 @@ module kmap_stage (
   );
 
   kmap_kx u_kx (
-      .clk          (clk),
+      .gclk_match   (pwr_gclk[BANK_MATCH]),
+      .gclk_cfg     (pwr_gclk[BANK_CFG]),
       .rst_n        (rst_n),
       .stg_id       (stg_id),
       .slot_phase   (kx_slot_phase),
@@ -335,11 +345,14 @@ module kmap_stage (
       .stg_vld_i    (stg_vld_i),
       .stg_phv_i    (stg_phv_i),
       .stg_md_i     (stg_md_i),
+      .seq_active_c1(seq_active_c1),
       .kx_xkey_c1   (kx_xkey_c1),
       .kx_tkey_c1   (kx_tkey_c1),
       .kx_xkey_c2   (kx_xkey_c2),
       .kx_hash0_c2  (kx_hash0_c2),
-      .kx_hash1_c2  (kx_hash1_c2)
+      .kx_hash1_c2  (kx_hash1_c2),
+      .kx_match_en  (kx_match_en),
+      .kx_cfg_en    (kx_cfg_en)
   );
 
   kmap_em u_em (
@@ -423,6 +436,7 @@ module kmap_stage (
       .kx_hash1_c2     (kx_hash1_c2),
       .seq_xapply_c2   (seq_xapply_c2),
       .seq_epoch_c2    (seq_epoch_c2),
+      .seq_active_c1   (seq_active_c1),
       .seq_tapply_c1   (seq_tapply_c1),
       .seq_tepoch_c1   (seq_tepoch_c1),
       .em_xhit_c5      (em_xhit_c5),
@@ -458,6 +472,8 @@ module kmap_stage (
 
   kmap_act u_act (
       .clk             (clk),
+      .gclk_act        (pwr_gclk[BANK_ACT]),
+      .gclk_cfg        (pwr_gclk[BANK_CFG]),
       .rst_n           (rst_n),
       .stg_id          (stg_id),
       .slot_phase      (act_slot_phase),
@@ -515,6 +531,8 @@ module kmap_stage (
       .act_phv_o       (stg_phv_o),
       .act_hv_o        (stg_hv_o),
       .act_md_o        (stg_md_o),
+      .act_vliw_en     (act_vliw_en),
+      .act_cfg_en      (act_cfg_en),
       .act_mem_en      (act_mem_en),
       .act_err_sbe     (act_err_sbe),
       .act_err_dbe     (act_err_dbe),
@@ -616,13 +634,18 @@ module kmap_stage (
       .mtr_bank_en(mtr_bank_en)
   );
 
-  // Clock banks. Banks whose registers are not yet on a gated clock are held
-  // open, so their gated count stays zero, and bank 7 is the counters' own.
-  wire [N_PWR_BANK-1:0] pwr_bank_en;
-  // verilator lint_off UNUSEDSIGNAL
-  // no bank is clocked from its gate yet
-  wire [N_PWR_BANK-1:0] pwr_gclk;
-  // verilator lint_on UNUSEDSIGNAL
+  // Bank 0 (the carriage) and bank 6 are held open because their registers are
+  // still on clk. Bank 7 is the counters' own and opens inside kmap_pwr.
+  assign pwr_bank_en[BANK_PHV]   = 1'b1;
+  assign pwr_bank_en[BANK_MATCH] = kx_match_en;
+  assign pwr_bank_en[BANK_TKEY]  = tc_key_en;
+  assign pwr_bank_en[BANK_ACT]   = act_vliw_en;
+  assign pwr_bank_en[BANK_RMW]   = sfu_bank_en | mtr_bank_en;
+  assign pwr_bank_en[BANK_CFG]   = kx_cfg_en | act_cfg_en | tc_ent_en | csr_cfg_wr | csr_cfg_copy;
+  assign pwr_bank_en[BANK_IMEM]  = 1'b1;
+  assign pwr_bank_en[BANK_CNT]   = 1'b0;
+
+  // activity events, the sweep enables count nothing
   wire pwr_ev_slot;
   wire pwr_ev_xlook;
   wire pwr_ev_tlook;
@@ -631,17 +654,7 @@ module kmap_stage (
   integer rmw_client;
   integer memen_bit;
 
-  assign pwr_bank_en[BANK_PHV] = 1'b1;
-  assign pwr_bank_en[BANK_MATCH] = 1'b1;
-  assign pwr_bank_en[BANK_TKEY] = tc_key_en;
-  assign pwr_bank_en[BANK_ACT] = 1'b1;
-  assign pwr_bank_en[BANK_RMW] = sfu_bank_en | mtr_bank_en;
-  assign pwr_bank_en[BANK_CFG] = tc_ent_en | csr_cfg_wr | csr_cfg_copy;
-  assign pwr_bank_en[BANK_IMEM] = 1'b1;
-  assign pwr_bank_en[BANK_CNT] = 1'b0;
-
-  // activity events, the sweep enables count nothing
-  assign pwr_ev_slot = stg_vld_i & slot_phase & ~slot_hold;
+  assign pwr_ev_slot  = stg_vld_i & slot_phase & ~slot_hold;
   assign pwr_ev_xlook = seq_xapply_c2 & ~slot_phase & ~slot_hold;
   assign pwr_ev_tlook = |tc_mem_en;
 
