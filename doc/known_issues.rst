@@ -13,9 +13,12 @@ Features not built
    * - feature
      - reason and effect
    * - clock gating (``kmap_pwr``)
-     - Every stage has its clock gates and activity counters, but no register
-       bank is clocked from its gate yet and banks 0, 1, 3 and 6 are held
-       open, so power does not yet scale with traffic.
+     - Only the key crossbar (banks 1 and 5) and the ALU registers of the
+       action engine (bank 3) are clocked from their gates, so a bypassed
+       stage gates those registers while headers pass. Every other register
+       is still on ``clk``. Banks 0 and 6 are held open, and banks 2 and 4 are
+       counted from their enables but clock no register yet, so power does
+       not yet scale with traffic and a bypassed stage does not gate bank 6.
 
 Targets
 -------

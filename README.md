@@ -46,8 +46,9 @@ The RTL is Verilog-2005 for IHP SG13G2 at 96 MHz.
 - Two program epochs with commit between two headers, SECDED on every SRAM word
   with error counters, log and interrupt.
 
-The activity counters count, but no register bank is clocked from its gate
-yet. The known issues are listed in
+The activity counters count, but only the key crossbar and the ALU registers
+of the action engine are clocked from their gates so far. The known issues are
+listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Layout
