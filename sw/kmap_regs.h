@@ -45,6 +45,9 @@
 #define KMAP_CMD_TGT_INSTR       1u
 #define KMAP_CMD_TGT_TERN        2u
 #define KMAP_CMD_TGT_PARSER      3u
+#define KMAP_CMD_TGT_REG         4u
+#define KMAP_CMD_TGT_METER       5u
+#define KMAP_CMD_TGT_COUNT       6u
 #define KMAP_CMD_OP_READ         0u
 #define KMAP_CMD_OP_WRITE        1u
 #define KMAP_CMD_OP_READ_RAW     2u
@@ -104,6 +107,38 @@
 #define KMAP_EM_ROLES            0x200u
 #define KMAP_EM_CTRL             0x204u
 #define KMAP_ACT_CTL(i)          (0x300u + 4u * (unsigned)(i))
+#define KMAP_KX_TLANE(w)         (0x010u + 4u * (unsigned)(w))
+#define KMAP_SEQ_IDX             0x124u
+#define KMAP_TC_CTRL             0x400u
+#define KMAP_SFU_PCTL(a, p)      (0x500u + 0x40u * (unsigned)(a) + 0x10u * (unsigned)(p))
+#define KMAP_SFU_PEXP(a, p)      (0x504u + 0x40u * (unsigned)(a) + 0x10u * (unsigned)(p))
+#define KMAP_SFU_PK(a, p)        (0x508u + 0x40u * (unsigned)(a) + 0x10u * (unsigned)(p))
+#define KMAP_MTR_CIR(p)          (0x600u + 0x10u * (unsigned)(p))
+#define KMAP_MTR_PIR(p)          (0x604u + 0x10u * (unsigned)(p))
+#define KMAP_MTR_CBS(p)          (0x608u + 0x10u * (unsigned)(p))
+#define KMAP_MTR_PBS(p)          (0x60Cu + 0x10u * (unsigned)(p))
+#define KMAP_MTR_CTL             0x680u
+#define KMAP_PWR_SLOTS           0x700u
+#define KMAP_PWR_XLOOK           0x704u
+#define KMAP_PWR_TLOOK           0x708u
+#define KMAP_PWR_RMW             0x70Cu
+#define KMAP_PWR_MEMEN           0x710u
+#define KMAP_PWR_GATED(b)        (0x720u + 4u * (unsigned)(b))
+
+/* action control word, ACT_CTL and SEQ_DEF_CTL */
+#define KMAP_CTL_NTBL(n)         ((unsigned)(n) & 0xFu)
+#define KMAP_CTL_AD_EN           (1u << 4)
+#define KMAP_CTL_SFU_EN(a)       (1u << (5 + (unsigned)(a)))
+#define KMAP_CTL_SFU_SRC(a, src) (((unsigned)(src) & 0x3u) << (7 + 2 * (unsigned)(a)))
+#define KMAP_CTL_MTR_EN          (1u << 11)
+#define KMAP_CTL_MTR_SRC(src)    (((unsigned)(src) & 0x3u) << 12)
+#define KMAP_CTL_CNT_EN          (1u << 14)
+#define KMAP_CTL_CNT_SRC(src)    (((unsigned)(src) & 0x3u) << 15)
+#define KMAP_CTL_SFU_PROG(a, p)  (((unsigned)(p) & 0x3u) << (17 + 2 * (unsigned)(a)))
+#define KMAP_SRC_IMM             0u
+#define KMAP_SRC_HASH            1u
+#define KMAP_SRC_CONT            2u
+#define KMAP_SRC_ZERO            3u
 
 #define KMAP_SEQ_CTRL_BYPASS     (1u << 0)
 #define KMAP_SEQ_CTRL_XEN        (1u << 1)
@@ -114,6 +149,10 @@
 #define KMAP_ROLE_NONE           0u
 #define KMAP_ROLE_WAY(w)         (1u + (unsigned)(w))
 #define KMAP_ROLE_XAD            5u
+#define KMAP_ROLE_TAD            6u
+#define KMAP_ROLE_REG(a)         (7u + (unsigned)(a))
+#define KMAP_ROLE_METER          9u
+#define KMAP_ROLE_COUNT          10u
 
 /* drop reasons */
 #define KMAP_RSN_RUNT            0x01u

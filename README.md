@@ -92,24 +92,26 @@ only, and `frames_check` and the unit tests run in the full build only.
 | --- | --- | --- |
 | latency, first input beat to first output beat | 130 cycles for every header, against a limit of 160 | `make test` (`latency`, and every test with `m_axis_tready` high) |
 | throughput, 64-byte frames with an exact entry written every 16 cycles | 20,000 headers accepted in 40,000 cycles, exact table applied in every stage | `make test` (`throughput`) |
-| zonal program on scapy-built frames | 314 frames agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make test` (`zonal`, `frames_check`) |
+| zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped by the firewall and the policer) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make test` (`zonal`, `frames_check`) |
+| proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` |
+
+The target with every table applied in every stage (`throughput_all`) and the
+power target are not met yet, see the known issues.
 
 Synthesis and timing at the slow corner (1.08 V, 125 C) with the IHP SG13G2
 cells, before layout and with an ideal clock, at 96 MHz. A flat synthesis of
 the whole design does not fit in the memory of the build machine, so each unit
-was synthesized alone, one `make synth SYN_UNITS=<unit>` run each. The
-deparser row is from a run after the slot copies were added, the other rows
-are from runs before it and before the stage number became an input.
+was synthesized alone, one `make synth SYN_UNITS=<unit>` run each. The stage,
+parser and control unit rows are from runs before the ternary, stateful, meter
+and power units were added and before the stage number became an input.
 
 | unit | cells | area (um2) | worst setup slack (ns) |
 | --- | --- | --- | --- |
-| `kmap_stage` (one of eight) | 342,203 | 8.79 M | +1.074 |
+| `kmap_stage` (one of eight, without its new units) | 342,203 | 8.79 M | +1.074 |
+| `kmap_mtr` (in every stage) | 34,753 | 0.51 M | -0.132 |
 | `kmap_prs` | 759,861 | 10.99 M | +0.579 |
 | `kmap_dep` | 533,382 | 6.15 M | +1.802 |
 | `kmap_csr` | 15,606 | 0.33 M | +3.265 |
 
-The deparser's earlier failing paths (-0.287 ns) were buffer chains from the
-`slot_phase` input port. Every unit now registers its own slot phase and hold,
-so those paths start at a local flop. The deparser's worst path now runs from
-the `dep_md_i` input through buffer chains into the descriptor registers. No
-layout (`make pnr`) has been run.
+The meter misses the clock on its cycle-9 arithmetic, listed as a known issue.
+No layout (`make pnr`) has been run.
