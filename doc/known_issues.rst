@@ -42,9 +42,11 @@ Targets
    * - 20,000 back-to-back 64-byte frames at one header every two cycles with
        an exact entry written every 16 cycles, every stage applying an exact,
        a ternary and a stateful table
-     - ``throughput`` applies an exact table in every stage.
-       ``throughput_all`` applies all three tables in every stage. See the
-       test list below for their state.
+     - Met. ``throughput_all`` sends 20,000 back-to-back 64-byte headers
+       with an exact entry written every 16 cycles while every stage applies
+       an exact, a ternary and a stateful table, and checks every header
+       against the model with no slot lost. ``throughput`` does the same
+       with the exact table alone.
    * - fixed latency of at most 160 cycles
      - 130 cycles for every header, checked on every header of every test
        with ``m_axis_tready`` high.
@@ -69,33 +71,50 @@ Targets
 Failing tests
 -------------
 
-Each test below fails and is listed in ``dv/known_failures.txt``, so it does
-not fail ``make test``. The causes were found in the two-stage build before
-the last fixes, and each names what is still to be done.
+Each test below fails in the eight-stage build and is listed in
+``dv/known_failures.txt``, so it does not fail ``make test``. The figures are
+from one ``make -j8 test`` run on a clean clone. Five of them (``zonal``,
+``random``, ``reset``, ``cuckoo``, ``errors``) passed before the units of this
+version were added, so they are regressions. The cause of each is not yet
+fixed.
 
 .. list-table::
    :header-rows: 1
 
    * - test
-     - reason
-   * - ``tern_torn``, ``sfu_same_cell``, ``sfu_neighbour``, ``sidefx_random``
-     - Written against the first ordering window, in which a command came
-       after every header accepted before the write to ``CMD``. The design
-       review changed the window to the headers that had reached the
-       command's stage, and the scoreboard's window check now follows it, but
-       these tests have not been run since.
-   * - ``tern_modes``, ``tern_prio``, ``xkey128``, ``sfu_dbe``, ``sfu_starve``,
-       ``cnt_clear``
-     - They failed only on ``PWR_MEMEN``, which the model counted from reset
-       and the hardware from the end of the sweep. The specification and the
-       model now count from the end of the sweep. Not run since.
-   * - ``mtr_wrap``, ``mtr_b2b``, ``rmw_dbe``
-     - They failed on the earlier meter arithmetic, since replaced in the
-       RTL, the model and the unit test. Not run since at the top level.
+     - observed
+   * - ``random``, ``reset``, ``reset_first``, ``sidefx_random``
+     - Every output header carries the byte 0x56 where the model expects a
+       computed value (bytes 22 and 26 of the zonal headers, byte 96 in
+       ``sidefx_random``). All four start from a random initial state
+       (``+verilator+rand+reset+2``) and the tests with a zero initial state
+       pass, so some register that reaches the output is used before it is
+       written or reset. This is a data corruption after reset and blocks a
+       release.
+   * - ``zonal``
+     - All 417 frames agree with the model and the scapy expectations, and
+       ``frames_check`` passes. The final check of counters and register
+       cells could not parse the lines of five fields of the generated
+       state file. The parse was corrected after the run, which has not been
+       repeated.
+   * - ``cuckoo``
+     - Frames of moved flows miss (portmap 0) after the moves. Whether the
+       test or the design is at fault has not been found. The test installs
+       the zonal program, whose L2 table moved from stage 1 to stage 1 of a
+       new stage order with a VLAN stage ahead of it.
+   * - ``errors``
+     - After two commits the last frame's descriptor has the error flag but
+       not the miss portmap 0x03FF that the test expects, which is the L2
+       miss portmap of the earlier zonal program.
+   * - ``zonal_load10``, ``zonal_load100``
+     - The bypassed stages 5 to 7 report bank 6 gated in no cycle, because
+       bank 6 is held open (see Features). The activity counters that the
+       model predicts agree.
    * - ``reset_first``
-     - The input opens one slot after the sweep has ended, while a command
-       written in that slot is already accepted. The specification does not
-       yet state the cycle in which each of them opens.
+     - Besides the byte above, the input opens one slot after the sweep has
+       ended, while a command written in that slot is already accepted. The
+       specification does not yet state the cycle in which each of them
+       opens.
 
 Verification
 ------------
@@ -124,11 +143,13 @@ Verification
        a register, meter or counter unit's role under traffic, and none sends
        a memory unit command to a unit in such a role.
    * - CI time
-     - Over the ten-minute aim. With two compile jobs on a loaded machine
-       the eight-stage testbench took 1,685 s to build before the new units
-       and the two-stage one 1,995 s after them. One file of generated C++
-       dominates the build. ``.ci/run`` also runs the unit mutants and the
-       proofs.
+     - Over the ten-minute aim, and the four-minute aim for the testbench
+       build is missed after two attempts (``-O1`` and one model for all
+       stages). On a clean clone with other builds running, ``make -j8 test``
+       took 3,807 s, of which 3,480 s were the eight-stage testbench build,
+       mostly one file of generated C++ compiled alone. ``.ci/run`` also runs
+       lint, elaboration, the proofs and the unit mutants (the mutants beside
+       the testbench build).
 
 Area
 ----
