@@ -100,8 +100,8 @@ fixed.
    * - ``cuckoo``
      - Frames of moved flows miss (portmap 0) after the moves. Whether the
        test or the design is at fault has not been found. The test installs
-       the zonal program, whose L2 table moved from stage 1 to stage 1 of a
-       new stage order with a VLAN stage ahead of it.
+       the zonal program, which now has a VLAN stage with ternary entries and
+       a meter ahead of its L2 stage.
    * - ``errors``
      - After two commits the last frame's descriptor has the error flag but
        not the miss portmap 0x03FF that the test expects, which is the L2
