@@ -349,6 +349,14 @@ static void km_staging_bits(uint32_t *dest, int nbits)
         dest[words - 1] &= (1u << (nbits & 31)) - 1;
 }
 
+/* register, meter and counter units are reached only by the ordered targets */
+static int km_rmw_role(int stage, int unit)
+{
+    int role = (int)((km.bank[km.epoch].stg[stage].roles >> (4 * unit)) & 0xFu);
+
+    return role >= KM_ROLE_REG0 && role <= KM_ROLE_COUNT;
+}
+
 static void km_cmd_mem(int op, int stage, int unit, int index)
 {
     uint32_t *stored = km.mem[stage][unit][index];
@@ -481,7 +489,10 @@ static int km_command(uint32_t value)
         return KM_OKAY;
     }
 
-    if (target == KM_TGT_MEM) {
+    if (target == KM_TGT_MEM && km_rmw_role(stage, unit)) {
+        if (op == 0 || op == 2)
+            memset(km.rdata, 0, sizeof(km.rdata));
+    } else if (target == KM_TGT_MEM) {
         km_pwr_add(stage, KM_PWR_MEMEN, 1);
         km_cmd_mem(op, stage, unit, index);
     } else if (target == KM_TGT_INSTR) {

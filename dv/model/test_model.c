@@ -1453,12 +1453,12 @@ static void test_cancel(void)
     check_value((run_desc[1] >> 6) & 1u, 1, "error flag");
 
     /* a cancelled operation writes back the corrected word after a single-bit error */
-    command(CMD(0, 2, 0, 5, 3, 3));
+    ordered(CMD(6, 2, 0, 5, 0, 3), "raw counter read");
     for (i = 0; i < 24; i++)
         words[i] = rd(0x0C0 + 4 * i);
     words[1] ^= 0x10u;
     staging(words, 24);
-    command(CMD(0, 3, 0, 5, 3, 3));
+    ordered(CMD(6, 3, 0, 5, 0, 3), "raw counter write");
     wr(0x200, 0);
     run(bytes, 64, 0);
     km_mem_peek(5, 3, 3, after);
@@ -1596,6 +1596,58 @@ static void test_ordered_and_activity(void)
     check_value(km_reg_peek(0, 0, 10), 0x1234u, "queued command took effect");
 }
 
+/* memory unit commands to a unit in a register, meter or counter role */
+
+static void test_rmw_memcmd(void)
+{
+    unsigned int words[24];
+    unsigned int status;
+    int i;
+
+    km_reset();
+    wr(STAGE(0, 0x200), (7u << 4) | (9u << 8) | (10u << 12));
+    commit();
+    memset(words, 0, sizeof(words));
+    words[0] = 0x5A5A0001u;
+    staging(words, 1);
+    ordered(CMD(4, 1, 0, 0, 0, 6), "register write cell 6");
+    wr(STAGE(0, 0x710), 0);
+    wr(0x008, 0x3F0u);
+
+    /* normal and raw writes change nothing, reads return zero */
+    for (i = 0; i < 24; i++)
+        words[i] = 0xFFFFFFFFu;
+    staging(words, 24);
+    command(CMD(0, 1, 0, 0, 1, 1));
+    command(CMD(0, 3, 0, 0, 1, 1));
+    command(CMD(0, 3, 0, 0, 3, 1));
+    check_value(km_reg_peek(0, 0, 6), 0x5A5A0001u, "cell 6 after memory writes to its unit");
+    check_value(km_reg_peek(0, 0, 7), 0, "cell 7 after memory writes to its unit");
+    command(CMD(0, 0, 0, 0, 1, 1));
+    check_value(rd(0x0C0 + 8), 0, "memory read of a register unit");
+    command(CMD(0, 2, 0, 0, 2, 0));
+    check_value(rd(0x0C0), 0, "raw memory read of a meter unit");
+    status = rd(0x008);
+    check((status & 0x10u) && !(status & 0xC0u), "status after the commands");
+    check_value(rd(STAGE(0, 0x710)), 0, "PWR_MEMEN without an access");
+
+    /* an unused unit is accessed */
+    command(CMD(0, 1, 0, 0, 4, 1));
+    command(CMD(0, 0, 0, 0, 4, 1));
+    check_value(rd(0x0C0 + 8), 0xFFFFFFFFu, "memory read of an unused unit");
+    check_value(rd(STAGE(0, 0x710)), 2, "PWR_MEMEN of two accesses");
+
+    /* the role of the active epoch decides */
+    wr(STAGE(0, 0x200), 7u << 16);
+    command(CMD(0, 0, 0, 0, 1, 1));
+    check_value(rd(0x0C0 + 8), 0, "shadow role does not open a register unit");
+    commit();
+    command(CMD(0, 0, 0, 0, 1, 1));
+    check_value(rd(0x0C0 + 8), 0x5A5A0001u, "register unit read after it lost its role");
+    command(CMD(0, 0, 0, 0, 4, 1));
+    check_value(rd(0x0C0 + 8), 0, "unused unit read after it became a register unit");
+}
+
 /* hash and zero index sources, and a gateway skip that runs nothing */
 
 static void test_index_sources(void)
@@ -1675,6 +1727,7 @@ int main(void)
     test_cancel();
     test_index_sources();
     test_ordered_and_activity();
+    test_rmw_memcmd();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }
