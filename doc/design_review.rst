@@ -175,7 +175,12 @@ N1 to N19.
      - high
      - Such a command completes with zero data and no access. The unit is
        reached through the ordered commands only.
-     - No test yet.
+     - ``rmw_memcmd`` top-level test: reads, writes, raw reads and raw
+       writes of the memory unit target to both register units, the meter
+       unit and the counter unit of a stage while headers update them, each
+       checked for completion without error, zero data and no memory enable,
+       then every cell, meter and counter compared with the model, also
+       after a commit that moves the counters to another unit.
    * - N4
      - A cancelled operation writing back the word it read erased the update
        of the live operation one slot ahead of it.
@@ -189,8 +194,11 @@ N1 to N19.
      - high
      - Forwarding compares the unit number as well as the word address, and
        the write-back registers age by slot.
-     - ``rmw_unit``. No top-level commit re-roles a read-modify-write unit
-       yet.
+     - ``rmw_unit``, and the ``rmw_rerole`` top-level test: two commits
+       under back-to-back headers on one register cell move both register
+       arrays and the counters to other units (one of them the old register
+       unit) and back, with every header and the final cells compared with
+       the model.
    * - N6
      - The meter dropped the fraction of its credit at every update, so a
        slow meter flooded with packets never refilled.

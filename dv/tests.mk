@@ -1,7 +1,7 @@
 TB_TESTS := smoke regs zonal alu random latency gap reset commit cuckoo errors err_pair throughput throughput_all \
 	zonal_load10 zonal_load100 \
 	tern_torn tern_modes tern_prio xkey128 sfu_same_cell sfu_neighbour sfu_dbe sfu_starve mtr_wrap mtr_b2b \
-	cnt_clear rmw_dbe sidefx_random reset_first
+	cnt_clear rmw_dbe sidefx_random reset_first rmw_memcmd rmw_rerole
 
 # STAGES=2 builds a reduced pipeline into build/tb2 and runs the top-level
 # tests alone into build/test2. The unit tests and frames_check (the tshark
@@ -25,7 +25,7 @@ TB_RTL_F ?= rtl/kmap.f
 TB_SV := dv/tb/kmap_tb.vlt dv/pcap/kmap_pcap_pkg.sv dv/tb/kmap_tb_pkg.sv dv/tb/kmap_axis_if.sv dv/tb/kmap_axil_if.sv \
 	dv/tb/kmap_obs_if.sv dv/sva/kmap_top_sva.sv dv/sva/kmap_top_bind.sv dv/tb/tb_top.sv
 TB_C := $(abspath $(wildcard dv/model/km_*.c) $(wildcard dv/pcap/kp_*.c dv/pcap/kmap_pcap.c))
-TB_DEPS := $(TB_SV) dv/tb/kmap_tests.svh dv/tb/kmap_feature_tests.svh dv/tb/kmap_target_tests.svh \
+TB_DEPS := $(TB_SV) dv/tb/kmap_tests.svh dv/tb/kmap_feature_tests.svh dv/tb/kmap_target_tests.svh dv/tb/kmap_rmw_tests.svh \
 	$(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v rtl/*/*.f dv/tests/cases/zonal_tables.svh \
 	dv/sva/units/*) $(TB_RTL_F)
 TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONAL_TABLES)

@@ -1037,6 +1037,6 @@ task automatic feature_test(input string name, output bit found);
     "rmw_dbe": t_rmw_dbe();
     "sidefx_random": t_sidefx_random();
     "reset_first": t_reset_first();
-    default: found = 0;
+    default: rmw_test(name, found);
   endcase
 endtask

@@ -1082,3 +1082,4 @@ task automatic t_throughput();
 endtask
 
 `include "kmap_feature_tests.svh"
+`include "kmap_rmw_tests.svh"
