@@ -198,7 +198,9 @@ N1 to N19.
        under back-to-back headers on one register cell move both register
        arrays and the counters to other units (one of them the old register
        unit) and back, with every header and the final cells compared with
-       the model.
+       the model. At the top level the five empty slots of a role change
+       keep the two epochs' operations out of forwarding range, so only
+       ``rmw_unit`` reaches the unit comparison itself.
    * - N6
      - The meter dropped the fraction of its credit at every update, so a
        slow meter flooded with packets never refilled.
