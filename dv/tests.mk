@@ -25,7 +25,7 @@ TB_RTL_F ?= rtl/kmap.f
 TB_SV := dv/tb/kmap_tb.vlt dv/pcap/kmap_pcap_pkg.sv dv/tb/kmap_tb_pkg.sv dv/tb/kmap_axis_if.sv dv/tb/kmap_axil_if.sv \
 	dv/tb/kmap_obs_if.sv dv/sva/kmap_top_sva.sv dv/sva/kmap_top_bind.sv dv/tb/tb_top.sv
 TB_C := $(abspath $(wildcard dv/model/km_*.c) $(wildcard dv/pcap/kp_*.c dv/pcap/kmap_pcap.c))
-TB_DEPS := $(TB_SV) dv/tb/kmap_tests.svh dv/tb/kmap_feature_tests.svh dv/tb/kmap_target_tests.svh \
+TB_DEPS := $(TB_SV) dv/tb/kmap_bench.svh dv/tb/kmap_tests.svh dv/tb/kmap_feature_tests.svh dv/tb/kmap_target_tests.svh \
 	$(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v rtl/*/*.f dv/tests/cases/zonal_tables.svh \
 	dv/sva/units/*) $(TB_RTL_F)
 TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONAL_TABLES)
