@@ -11,7 +11,7 @@ MACROS := $(SRAM_V)/RM_IHPSG13_1P_512x64_c2_bm_bist.v $(SRAM_V)/RM_IHPSG13_1P_64
 
 TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang elab test synth model formal clean
+.PHONY: all lint lint-verilator lint-slang elab test synth power model formal clean
 
 all: lint test elab
 
@@ -34,6 +34,18 @@ elab:
 synth:
 	@mkdir -p $(BUILD)/synth
 	yosys -l $(BUILD)/synth/synth.log -c syn/synth.tcl
+
+# power: the stage netlist of make synth with the activity counts of the two
+# zonal load tests, which must have run first
+POWER_NETLIST ?= build/syn/kmap_stage.v
+POWER_LOGS ?= $(TEST_DIR)/zonal_load10.log $(TEST_DIR)/zonal_load100.log
+# register toggles per cycle in which the register's clock runs
+POWER_DATA_ACTIVITY ?= 0.1
+
+power:
+	@mkdir -p $(BUILD)/power
+	set -o pipefail; POWER_NETLIST=$(POWER_NETLIST) POWER_LOGS="$(POWER_LOGS)" \
+	  POWER_DATA_ACTIVITY=$(POWER_DATA_ACTIVITY) sta -no_init -no_splash -exit syn/power.tcl | tee $(BUILD)/power/power.log
 
 include dv/unit/secded/secded.mk
 include dv/unit/pwr/pwr.mk

@@ -1,0 +1,267 @@
+set pdk [expr {[info exists ::env(PDK_ROOT)] ? $::env(PDK_ROOT) : "/opt/pdk"}]
+set netlist $::env(POWER_NETLIST)
+set logs $::env(POWER_LOGS)
+set data_activity $::env(POWER_DATA_ACTIVITY)
+set n_stage 8
+set columns {slots xlook tlook rmw memen gated0 gated1 gated2 gated3 gated4 gated5 gated6 gated7}
+
+proc fail {msg} {
+  puts "power: $msg"
+  exit 1
+}
+
+proc clamp {value} {
+  return [expr {min(1.0, max(0.0, $value))}]
+}
+
+# activity table of one zonal_load log
+proc read_counts {path} {
+  global n_stage columns
+  if {![file readable $path]} {
+    fail "no test log $path"
+  }
+  set test [file rootname [file tail $path]]
+  set header "$test: stage bypass [join $columns]"
+  set cycles 0
+  set seen_header 0
+  set rows [dict create]
+  set file [open $path]
+  while {[gets $file line] >= 0} {
+    if {[string first "$test: " $line] != 0} {
+      continue
+    }
+    set fields [string range $line [string length "$test: "] end]
+    if {[regexp {^activity over ([0-9]+) cycles$} $fields -> count] && !$cycles} {
+      set cycles $count
+    } elseif {[regsub -all {\s+} $line " "] eq $header && $cycles && !$seen_header} {
+      set seen_header 1
+    } elseif {$seen_header && [regexp {^[ 0-9]+$} $fields] && [llength $fields] == 15 \
+                && [lindex $fields 0] < $n_stage && ![dict exists $rows [lindex $fields 0]]} {
+      dict set rows [lindex $fields 0] [lrange $fields 1 end]
+    } else {
+      close $file
+      fail "$path: cannot parse \"$line\""
+    }
+  }
+  close $file
+  if {!$cycles || [dict size $rows] != $n_stage} {
+    fail "$path: no activity table of $n_stage stages"
+  }
+  return [list $test $cycles $rows]
+}
+
+# the logs are read first, so that a missing one fails at once
+set runs {}
+foreach path $logs {
+  lappend runs [read_counts $path]
+}
+if {[llength $runs] != 2} {
+  fail "POWER_LOGS names [llength $runs] logs, not the low and the full load"
+}
+if {![file readable $netlist]} {
+  fail "no netlist $netlist"
+}
+
+# typical corner
+read_liberty $pdk/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+foreach macro {RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist} {
+  read_liberty $pdk/ihp-sg13g2/libs.ref/sg13g2_sram/lib/${macro}_typ_1p20V_25C.lib
+}
+read_verilog $netlist
+link_design kmap_stage
+read_sdc [file join [file dirname [info script]] kmap.sdc]
+
+# register outputs, gated clocks and the registers behind each
+set reg_names [dict create]
+foreach reg [get_cells [all_registers -cells] -filter "ref_name !~ RM_IHPSG13_*"] {
+  dict set reg_names [get_full_name $reg] 1
+}
+set banks {}
+foreach icg [get_cells -hier -filter "ref_name == sg13g2_lgcp_1"] {
+  set name [get_full_name $icg]
+  if {![regexp {g_bank\[([0-9]+)\]} $name -> bank]} {
+    fail "clock gate $name belongs to no bank"
+  }
+  set gclk [get_pins -of_objects $icg -filter "direction == output"]
+  set loads [get_pins -of_objects [get_nets -of_objects $gclk] -filter "direction == input"]
+  set regs [get_cells -of_objects $loads]
+  foreach reg $regs {
+    if {![dict exists $reg_names [get_full_name $reg]]} {
+      fail "bank $bank clock reaches [get_full_name $reg], which is not a register"
+    }
+  }
+  lappend banks $bank $gclk [get_pins -of_objects $regs -filter "direction == output"]
+}
+
+# macros grouped into memories by their wrapper instance
+set mem_names {}
+set macros [get_cells -hier -filter "ref_name =~ RM_IHPSG13_*"]
+foreach macro $macros {
+  set name [get_full_name $macro]
+  if {![regsub {\.g_slice\[[0-9]+\]\..*$} $name "" memory]} {
+    fail "macro $name is not a slice of a memory"
+  }
+  dict set mem_names $memory 1
+}
+set n_mem [dict size $mem_names]
+if {!$n_mem} {
+  fail "no SRAM macro in $netlist"
+}
+set mem_en [get_pins -of_objects $macros -filter "lib_pin_name == A_MEN"]
+set mem_wen [get_pins -of_objects $macros -filter "lib_pin_name == A_WEN"]
+set mem_ren [get_pins -of_objects $macros -filter "lib_pin_name == A_REN"]
+
+# OpenSTA carries no activity through a macro, so the read data nets are cut
+# from the macro outputs and their loads take the read activity as roots
+set read_loads {}
+foreach pin [get_pins -of_objects $macros -filter "direction == output"] {
+  set net [get_nets -quiet -of_objects $pin]
+  if {$net ne ""} {
+    foreach load [get_pins -of_objects $net -filter "direction == input"] {
+      lappend read_loads $load
+    }
+    disconnect_pin $net $pin
+  }
+}
+
+# tie cells would otherwise start at the default input activity
+foreach {ref duty} {sg13g2_tiehi 1 sg13g2_tielo 0} {
+  set ties [get_pins -quiet -of_objects [get_cells -quiet -hier -filter "ref_name == $ref"]]
+  if {[llength $ties]} {
+    set_power_activity -pins $ties -activity 0 -duty $duty
+  }
+}
+
+# input port classes
+set carriage {}
+set control {}
+set id_bits {}
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  switch -regexp -- $name {
+    {^clk$} {}
+    {^rst_n$} {
+      set_case_analysis 1 $port
+    }
+    {^slot_hold_next$} {
+      set_case_analysis 0 $port
+    }
+    {^prs_epoch$} {
+      set_power_activity -input_ports $port -activity 0 -duty 0.5
+    }
+    {^stg_id\[[0-9]\]$} {
+      regexp {\[([0-9])\]} $name -> bit
+      lappend id_bits $bit $port
+    }
+    {^stg_vld_i$} {
+      set vld $port
+    }
+    {^stg_} {
+      lappend carriage $port
+    }
+    {^csr_} {
+      lappend control $port
+    }
+    default {
+      fail "input port $name has no activity class"
+    }
+  }
+}
+set_power_activity -input_ports $control -activity 0 -duty 0
+
+proc dynamic_power {} {
+  sta::redirect_string_begin
+  report_power -format json -digits 6
+  set json [sta::redirect_string_end]
+  set power {}
+  foreach group {Sequential Combinational Clock Macro Total} {
+    if {![regexp "\"$group\": \{\[^\}\]*\"internal\": (\[-0-9.e+\]+),\[^\}\]*\"switching\": (\[-0-9.e+\]+)" \
+            $json -> internal switching]} {
+      fail "report_power gave no $group power"
+    }
+    lappend power [expr {$internal + $switching}]
+  }
+  return $power
+}
+
+# one stage at one load
+proc stage_power {stage cycles counts} {
+  global banks id_bits carriage vld data_activity n_mem
+  global mem_en mem_wen mem_ren read_loads
+  lassign $counts bypass slots xlook tlook rmw memen
+  foreach {bit port} $id_bits {
+    set_case_analysis [expr {($stage >> $bit) & 1}] $port
+  }
+
+  # a bank clock pulses in every cycle in which its gate is open
+  foreach {bank gclk outputs} $banks {
+    set open [clamp [expr {1.0 - double([lindex $counts [expr {6 + $bank}]]) / $cycles}]]
+    set_power_activity -pins $gclk -activity [expr {2.0 * $open}] -duty [expr {0.5 * $open}]
+    set_power_activity -pins $outputs -activity [expr {$data_activity * $open}] -duty 0.5
+  }
+
+  # the header vector changes once for every slot that carries a header
+  set load [clamp [expr {2.0 * $slots / $cycles}]]
+  set_power_activity -input_ports $carriage -activity [expr {$data_activity * $load}] -duty 0.5
+  set_power_activity -input_ports $vld -activity [expr {$data_activity * $load}] -duty $load
+
+  # memory enables shared evenly by the memories, writes taken as one per stateful read
+  set enabled [clamp [expr {double($memen) / ($n_mem * $cycles)}]]
+  set writes [expr {$memen ? [clamp [expr {double($rmw) / $memen}]] : 0.0}]
+  set_power_activity -pins $mem_en -activity [clamp [expr {2.0 * $enabled}]] -duty $enabled
+  set_power_activity -pins $mem_wen -activity [expr {2.0 * $enabled * $writes}] -duty $writes
+  set_power_activity -pins $mem_ren -activity [expr {2.0 * $enabled * $writes}] -duty [expr {1.0 - $writes}]
+  set_power_activity -pins $read_loads -activity [expr {$data_activity * $enabled * (1.0 - $writes)}] -duty 0.5
+
+  return [dynamic_power]
+}
+
+# pins whose annotation never reached the propagation, from the last run
+proc unapplied {} {
+  global banks read_loads
+  set pins $read_loads
+  foreach {bank gclk outputs} $banks {
+    set pins [concat $pins $gclk $outputs]
+  }
+  set missed 0
+  foreach pin $pins {
+    if {[lindex [get_property $pin activity] 2] ne "user"} {
+      incr missed
+    }
+  }
+  return [list $missed [llength $pins]]
+}
+
+set totals {}
+puts [format "%-14s %5s %6s %10s %10s %10s %10s %10s" test stage bypass sequential combinational clock macro total]
+foreach run $runs {
+  lassign $run test cycles rows
+  set sum {0 0 0 0 0}
+  for {set stage 0} {$stage < $n_stage} {incr stage} {
+    set counts [dict get $rows $stage]
+    set power [stage_power $stage $cycles $counts]
+    set line [format "%-14s %5d %6d" $test $stage [lindex $counts 0]]
+    set next {}
+    foreach value $power total $sum {
+      append line [format " %10.3f" [expr {$value * 1e3}]]
+      lappend next [expr {$total + $value}]
+    }
+    set sum $next
+    puts $line
+  }
+  set line [format "%-14s %5s %6s" $test all ""]
+  foreach value $sum {
+    append line [format " %10.3f" [expr {$value * 1e3}]]
+  }
+  puts $line
+  lappend totals $test [lindex $sum end]
+}
+
+lassign [unapplied] missed annotated
+if {$missed} {
+  fail "$missed of $annotated annotated pins kept a propagated activity"
+}
+
+lassign $totals low_test low full_test full
+puts [format "power: %s %.1f mW, %s %.1f mW, ratio %.1f%% (dynamic, mW, typical corner, data activity %s)" \
+        $low_test [expr {$low * 1e3}] $full_test [expr {$full * 1e3}] [expr {100.0 * $low / $full}] $data_activity]
