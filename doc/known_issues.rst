@@ -51,10 +51,16 @@ Targets
      - 130 cycles for every header, checked on every header of every test
        with ``m_axis_tready`` high.
    * - dynamic power at 10% load at most 30% of full load
-     - Not measured. ``zonal_load10`` and ``zonal_load100`` print the
-       activity counters and gated cycles per bank as the input, but no
-       gate-level simulation or OpenSTA power analysis has been run, and most
-       banks are not yet gated.
+     - Not measured. The gate-level top-level test cannot supply the
+       activity, because the flat top level does not synthesize in the memory
+       of the build machine. ``make power`` estimates the target instead with
+       OpenSTA ``report_power`` on the ``kmap_stage`` netlist at the typical
+       corner, once for each stage at each load, from the activity counters
+       and gated cycles that ``zonal_load10`` and ``zonal_load100`` print for
+       every stage. It has not been run, because the ``kmap_stage`` synthesis
+       of this version was ended twice by the build machine running out of
+       memory while other builds ran. Only banks 1, 3 and 5 are clocked from
+       their gates, so the target is not expected to be met yet.
    * - 96 MHz at the slow corner
      - ``make synth`` synthesizes and times each unit alone, because a flat
        synthesis does not fit in memory. ``make synth SYN_UNITS=kmap_dep``
@@ -62,9 +68,12 @@ Targets
        SYN_UNITS=kmap_mtr`` misses by 0.132 ns (total negative slack
        1.365 ns) after two restructurings of the meter arithmetic, on paths
        in stage cycle 9 from the forwarding select through the elapsed time,
-       the shift by the exponent and the partial products. The stage with its
-       new units, the parser and the control unit have not been synthesized
-       since the ternary, stateful, meter and power units were added.
+       the shift by the exponent and the partial products. ``make synth
+       SYN_UNITS=kmap_csr`` gives +3.265 ns. The stage with its new units and
+       the parser have not been synthesized since the ternary, stateful, meter
+       and power units were added. The stage run of this version was ended
+       twice by the build machine running out of memory while other builds
+       ran.
    * - layout (``make pnr``) and the gate-level test
      - Not run. The flow configuration is not written yet.
 

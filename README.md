@@ -78,6 +78,7 @@ pwr_unit rmw_unit tcam_unit mtr_unit"`) and `make -j test`.
 | `make test STAGES=2` | the top-level tests on a two-stage build (`build/tb2`, results in `build/test2`) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test (top-level tests on the two-stage build) |
 | `make synth` | synthesis with the IHP SG13G2 cells and OpenSTA timing, unit by unit (`SYN_UNITS`), not in CI |
+| `make power` | OpenSTA power of the eight stages at 10% and full load, from the `kmap_stage` netlist of `make synth` and the logs of `zonal_load10` and `zonal_load100`, not in CI |
 | `make frames` | rebuilds the zonal frames, their expectations and tables with scapy (`dv/tests/cases/gen_frames.py`) |
 
 The top-level testbench is built with Verilator at `-O1` (`TB_OPT`), with
@@ -100,12 +101,28 @@ The power target is not measured yet, and nine top-level tests fail, among them
 a corruption of output bytes after a random initial state. Both are in the
 known issues.
 
+The power target is to be estimated by `make power`, because the gate-level
+top-level test cannot run while the flat top level does not synthesize. It runs
+OpenSTA `report_power` at the typical corner (1.20 V, 25 C) on the `kmap_stage`
+netlist of `make synth`, once for each stage at each load, and adds up the
+dynamic power of the eight stages. The activity of a stage comes from the
+counters that `zonal_load10` and `zonal_load100` print for it. A gated bank
+clock toggles in the cycles in which its gate was open, the registers on it
+toggle 0.1 times in each such cycle (`POWER_DATA_ACTIVITY`), the memory enables
+are shared evenly by the stage's memories, and the header vector inputs change
+with the stage's slot count. Registers still on the free-running clock keep the
+activity that OpenSTA propagates from these. The estimate has no clock tree,
+wiring or glitch power and leaves out the parser, deparser and control unit. It
+has no figure yet, because the `kmap_stage` synthesis of this version has not
+completed on the build machine.
+
 Synthesis and timing at the slow corner (1.08 V, 125 C) with the IHP SG13G2
 cells, before layout and with an ideal clock, at 96 MHz. A flat synthesis of
 the whole design does not fit in the memory of the build machine, so each unit
-was synthesized alone, one `make synth SYN_UNITS=<unit>` run each. The stage,
-parser and control unit rows are from runs before the ternary, stateful, meter
-and power units were added and before the stage number became an input.
+was synthesized alone, one `make synth SYN_UNITS=<unit>` run each. The stage
+and parser rows are from runs before the ternary, stateful, meter and power
+units were added and before the stage number became an input. The control unit
+row is from `make synth SYN_UNITS=kmap_csr` on this version.
 
 | unit | cells | area (um2) | worst setup slack (ns) |
 | --- | --- | --- | --- |
@@ -113,7 +130,7 @@ and power units were added and before the stage number became an input.
 | `kmap_mtr` (in every stage) | 34,753 | 0.51 M | -0.132 |
 | `kmap_prs` | 759,861 | 10.99 M | +0.579 |
 | `kmap_dep` | 533,382 | 6.15 M | +1.802 |
-| `kmap_csr` | 15,606 | 0.33 M | +3.265 |
+| `kmap_csr` | 15,689 | 0.33 M | +3.265 |
 
 The meter misses the clock on its cycle-9 arithmetic, listed as a known issue.
 No layout (`make pnr`) has been run.
