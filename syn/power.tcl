@@ -71,7 +71,7 @@ read_verilog $netlist
 link_design kmap_stage
 read_sdc [file join [file dirname [info script]] kmap.sdc]
 
-# register outputs, gated clocks and the registers behind each
+# gated clocks and the register outputs behind each
 set reg_names [dict create]
 foreach reg [get_cells [all_registers -cells] -filter "ref_name !~ RM_IHPSG13_*"] {
   dict set reg_names [get_full_name $reg] 1
@@ -193,7 +193,9 @@ proc stage_power {stage cycles counts} {
     set_case_analysis [expr {($stage >> $bit) & 1}] $port
   }
 
-  # a bank clock pulses in every cycle in which its gate is open
+  # OpenSTA would derive a gated clock from the propagated duty of the enable
+  # logic and never lowers a register's output activity for a gated clock, so
+  # both are set from the gated cycles. A bank clock pulses in every open cycle.
   foreach {bank gclk outputs} $banks {
     set open [clamp [expr {1.0 - double([lindex $counts [expr {6 + $bank}]]) / $cycles}]]
     set_power_activity -pins $gclk -activity [expr {2.0 * $open}] -duty [expr {0.5 * $open}]
@@ -233,6 +235,7 @@ proc unapplied {} {
 }
 
 set totals {}
+puts "dynamic power (mW)"
 puts [format "%-14s %5s %6s %10s %10s %10s %10s %10s" test stage bypass sequential combinational clock macro total]
 foreach run $runs {
   lassign $run test cycles rows
@@ -263,5 +266,5 @@ if {$missed} {
 }
 
 lassign $totals low_test low full_test full
-puts [format "power: %s %.1f mW, %s %.1f mW, ratio %.1f%% (dynamic, mW, typical corner, data activity %s)" \
+puts [format "power: %s %.1f mW, %s %.1f mW, ratio %.1f%% (typical corner, data activity %s)" \
         $low_test [expr {$low * 1e3}] $full_test [expr {$full * 1e3}] [expr {100.0 * $low / $full}] $data_activity]
