@@ -1005,6 +1005,13 @@ mark a running header in the ALU registers of cycles 10 and 11:
   vliw_run_c10 || vliw_run_c11)``
 - ``<unit>_cfg_en = csr_cfg_copy || strobe || <unit>_cfg_hit``
 
+The merge takes a container from its ALU only when both ``alu_wr_c11`` and
+``vliw_run_c11`` are set, so the ALU registers are read only for a header
+that clocked them. In a stage where no header runs an action (a bypassed one,
+for example), bank 3 never opens, and a simulation that starts from a random
+state with the reset already low gives its flops neither a clock nor a reset
+edge.
+
 In ``kmap_stage``, ``pwr_gclk[BANK_MATCH]`` drives ``gclk_match``,
 ``pwr_gclk[BANK_ACT]`` drives ``gclk_act`` and ``pwr_gclk[BANK_CFG]`` drives
 both ``gclk_cfg``. The enables of the other registers of banks 1, 3 and 5

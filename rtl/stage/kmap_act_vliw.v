@@ -201,11 +201,37 @@ module kmap_act_vliw (
     end
   endgenerate
 
+  // engine bank: a running header in the alu registers of cycle 10 or 11
+  reg vliw_run_c10;
+  reg vliw_run_c11;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vliw_run_c10 <= 1'b0;
+      vliw_run_c11 <= 1'b0;
+    end else if (!slot_hold) begin
+      if (slot_phase) begin
+        vliw_run_c10 <= vliw_run_c9;
+      end else begin
+        vliw_run_c11 <= vliw_run_c10;
+      end
+    end
+  end
+
+  assign act_vliw_en = ~slot_hold &
+      (slot_phase ? vliw_run_c9 | vliw_run_c10 : vliw_run_c10 | vliw_run_c11);
+
   // one alu per container, merged into the vector in cycle 11
   wire [ PHV_W-1:0] vliw_res_c11;
   wire [N_CONT-1:0] vliw_wr_c11;
+  wire [N_CONT-1:0] vliw_take_c11;
   wire [ PHV_W-1:0] vliw_phv_c11;
   reg  [ PHV_W-1:0] vliw_phv_c10;
+
+  // The alu registers sit on the engine bank, which opens only around a
+  // running header and may have missed the reset edge. A header that runs no
+  // action therefore takes no alu result, whatever those registers hold.
+  assign vliw_take_c11 = vliw_wr_c11 & {N_CONT{vliw_run_c11}};
 
   generate
     for (cont = 0; cont < N_CONT; cont = cont + 1) begin : g_alu
@@ -232,7 +258,7 @@ module kmap_act_vliw (
             .alu_wr_c11 (vliw_wr_c11[cont])
         );
 
-        assign vliw_phv_c11[PHV_B_LO+8*cont+:8] = vliw_wr_c11[cont] ?
+        assign vliw_phv_c11[PHV_B_LO+8*cont+:8] = vliw_take_c11[cont] ?
             vliw_res_c11[PHV_B_LO+8*cont+:8] : vliw_phv_c10[PHV_B_LO+8*cont+:8];
       end else if (cont < CONT_W_BASE) begin : g_half
         kmap_act_alu #(
@@ -250,7 +276,7 @@ module kmap_act_vliw (
             .alu_wr_c11 (vliw_wr_c11[cont])
         );
 
-        assign vliw_phv_c11[PHV_H_LO+16*(cont-CONT_H_BASE)+:16] = vliw_wr_c11[cont] ?
+        assign vliw_phv_c11[PHV_H_LO+16*(cont-CONT_H_BASE)+:16] = vliw_take_c11[cont] ?
             vliw_res_c11[PHV_H_LO+16*(cont-CONT_H_BASE)+:16] : vliw_phv_c10[PHV_H_LO+16*(cont-CONT_H_BASE)+:16];
       end else begin : g_word
         kmap_act_alu #(
@@ -268,31 +294,11 @@ module kmap_act_vliw (
             .alu_wr_c11 (vliw_wr_c11[cont])
         );
 
-        assign vliw_phv_c11[PHV_W_LO+32*(cont-CONT_W_BASE)+:32] = vliw_wr_c11[cont] ?
+        assign vliw_phv_c11[PHV_W_LO+32*(cont-CONT_W_BASE)+:32] = vliw_take_c11[cont] ?
             vliw_res_c11[PHV_W_LO+32*(cont-CONT_W_BASE)+:32] : vliw_phv_c10[PHV_W_LO+32*(cont-CONT_W_BASE)+:32];
       end
     end
   endgenerate
-
-  // engine bank: a running header in the alu registers of cycle 10 or 11
-  reg vliw_run_c10;
-  reg vliw_run_c11;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vliw_run_c10 <= 1'b0;
-      vliw_run_c11 <= 1'b0;
-    end else if (!slot_hold) begin
-      if (slot_phase) begin
-        vliw_run_c10 <= vliw_run_c9;
-      end else begin
-        vliw_run_c11 <= vliw_run_c10;
-      end
-    end
-  end
-
-  assign act_vliw_en = ~slot_hold &
-      (slot_phase ? vliw_run_c9 | vliw_run_c10 : vliw_run_c10 | vliw_run_c11);
 
   // slot register, cycles 10 and 11
   reg vliw_vld_c10;

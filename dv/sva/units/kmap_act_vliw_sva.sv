@@ -15,6 +15,10 @@ module kmap_act_vliw_sva (
     input logic [511:0] vliw_ins_c9,
     input logic [127:0] vliw_ad_c9,
     input logic [132:0] vliw_md_c9,
+    input logic         vliw_vld_c10,
+    input logic         vliw_run_c11,
+    input logic [1791:0] vliw_phv_c10,
+    input logic [1791:0] vliw_phv_c11,
     input logic         act_vld_o
 );
 
@@ -41,5 +45,10 @@ module kmap_act_vliw_sva (
   a_vld_slot :
   assert property (@(posedge clk) disable iff (!rst_n) !(slot_phase && !slot_hold) |=> $stable(act_vld_o));
   a_run_vld : assert property (@(posedge clk) disable iff (!rst_n) vliw_run_c9 |-> seq_vld_c8);
+
+  // a header that runs no action takes nothing from the alu registers
+  a_idle_no_alu :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_phase && vliw_vld_c10 && !vliw_run_c11 |->
+                   vliw_phv_c11 == vliw_phv_c10);
 
 endmodule
