@@ -88,9 +88,15 @@ fixed.
        computed value (bytes 22 and 26 of the zonal headers, byte 96 in
        ``sidefx_random``). All four start from a random initial state
        (``+verilator+rand+reset+2``) and the tests with a zero initial state
-       pass, so some register that reaches the output is used before it is
-       written or reset. This is a data corruption after reset and blocks a
-       release.
+       pass. In a stage where no header runs an action (stages 5 to 7 of the
+       zonal program), the ALU registers of the action engine (bank 3) get
+       neither a clock nor a reset edge, so a random ``alu_wr_c11`` lets the
+       never-written ``alu_res_c11`` into every header that passes. The merge
+       now takes an ALU result only with ``vliw_run_c11``. A standalone run
+       of ``kmap_act_vliw`` and ``kmap_icg``, with the reset low from time
+       zero and no header running, changed the headers on 4 of 12 seeds
+       before the change and on none after it. The eight-stage and reduced
+       top-level runs have not been repeated, so the tests stay listed.
    * - ``zonal``
      - All 417 frames agree with the model and the scapy expectations, and
        ``frames_check`` passes. The final check of counters and register
