@@ -1283,9 +1283,13 @@ While ``rst_n`` is low no port accepts a transfer, ``m_axis_tvalid`` and
 ``rst_n`` passes a two-flop synchronizer, so the reset ends inside the block on
 the second rising edge of ``clk`` at which ``rst_n`` is high. The control port
 accepts register accesses from the cycle after that edge. The memories are then
-swept with zero words, which are invalid entries with correct check bits.
-``STATUS.sweep_done`` sets when the sweep ends, and only then does
-``s_axis_tready`` rise and are indirect commands accepted.
+swept with zero words, which are invalid entries with correct check bits. The
+sweep takes the same number of cycles after every reset, and
+``STATUS.sweep_done`` sets when it ends. A ``CMD`` write is refused if its
+address handshake falls before the cycle in which the sweep ends, and the
+sweep refuses none from that cycle on. ``s_axis_tready`` stays low until two
+cycles after that cycle and rises first in it, so the command path opens one
+slot ahead of the input.
 
 Memory enables
 --------------

@@ -916,6 +916,7 @@ task automatic t_sidefx_random();
 endtask
 
 localparam int PARSER_READ = TGT_PARSER | (OP_READ << CMD_OP_LO);
+localparam int RST_CMD_LEAD = 2;
 
 // a command write whose address handshake falls in cycle target, its response checked when it comes
 task automatic timed_cmd(input int unsigned target, input bit sweep_done, input int want);
@@ -982,26 +983,36 @@ task automatic t_reset_first();
           $sformatf("first read after reset returned %08h", axil_if.rdata_q));
     bus.at_negedge();
 
-    // The first reset measures the sweep from the first header taken. Later resets put a command
-    // write in the slot before the one before it, which must be refused because the input was
-    // still closed a slot later, and one in that first slot, which must be taken.
+    // The command path opens in the cycle in which the sweep ends, and the input
+    // two cycles later. The first reset measures the sweep from the first header
+    // taken and checks every probe against it. The second puts a command in the
+    // cycle before the sweep ends, which must be refused, and the third one in
+    // that cycle, which must be taken.
     if (sweep_len == 0) begin
+      int unsigned probe_aw[$];
+      int probe_resp[$];
       do begin
         int model;
         bus.write_bus(REG_CMD, PARSER_READ, resp);
+        probe_aw.push_back(bus.last_aw_cycle);
+        probe_resp.push_back(resp);
         km_set_sweep_done(resp == RESP_OKAY);
         model = km_axil_write(REG_CMD, PARSER_READ);
         check(model == resp, $sformatf("command answered %0d, model %0d", resp, model));
-        check(resp == RESP_OKAY || sb.n_in == n0, "command refused after the first header was taken");
       end while (resp != RESP_OKAY);
       wait_first_header(n0, first_hdr);
       sweep_len = first_hdr - released;
+      foreach (probe_aw[i])
+        check(probe_resp[i] == ((probe_aw[i] + RST_CMD_LEAD >= first_hdr) ? RESP_OKAY : RESP_SLVERR),
+              $sformatf("command in cycle %0d answered %0d, the first header was taken in cycle %0d", probe_aw[i],
+                        probe_resp[i], first_hdr));
       km_set_sweep_done(1);
       sb.sweep_seen();
     end else begin
-      timed_cmd(released + sweep_len - 4, 0, RESP_SLVERR);
-      timed_cmd(released + sweep_len, 1, RESP_OKAY);
+      if (r == 1) timed_cmd(released + sweep_len - RST_CMD_LEAD - 1, 0, RESP_SLVERR);
+      else timed_cmd(released + sweep_len - RST_CMD_LEAD, 1, RESP_OKAY);
       bus.drain_posted();
+      km_set_sweep_done(1);
       sb.sweep_seen();
       wait_first_header(n0, first_hdr);
       check(first_hdr == released + sweep_len, $sformatf("first header taken %0d cycles after the release, %0d before",

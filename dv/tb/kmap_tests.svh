@@ -9,7 +9,9 @@ function automatic kmap_frame flow_frame(bit [47:0] mac, int id);
   kmap_frame f = make_frame(mac, 48'h0200_0000_ee01, 0, 0, 0, 16'h0806, 0, 0, 0, 0, 0, 5, 28);
   f.port = 5;
   f.tag = id + 1;
-  ts_now += 1000;
+  // 60 bytes every 6 us stays below the committed rate of the zonal meter
+  // (about 100 Mb/s), so the policer of stage 4 drops no flow frame
+  ts_now += 6000;
   f.ts = ts_now;
   return f;
 endfunction
