@@ -1287,9 +1287,10 @@ swept with zero words, which are invalid entries with correct check bits. The
 sweep takes the same number of cycles after every reset, and
 ``STATUS.sweep_done`` sets when it ends. A ``CMD`` write is refused if its
 address handshake falls before the cycle in which the sweep ends, and the
-sweep refuses none from that cycle on. ``s_axis_tready`` stays low until two
-cycles after that cycle and rises first in it, so the command path opens one
-slot ahead of the input.
+sweep refuses none from that cycle on. ``s_axis_tready`` stays low until three
+cycles after that cycle and rises first in it. The sweep ends in the second
+cycle of a slot, so the input opens one whole slot after the slot in which the
+command path opens.
 
 Memory enables
 --------------

@@ -916,7 +916,7 @@ task automatic t_sidefx_random();
 endtask
 
 localparam int PARSER_READ = TGT_PARSER | (OP_READ << CMD_OP_LO);
-localparam int RST_CMD_LEAD = 2;
+localparam int RST_CMD_LEAD = 3;
 
 // a command write whose address handshake falls in cycle target, its response checked when it comes
 task automatic timed_cmd(input int unsigned target, input bit sweep_done, input int want);
@@ -984,7 +984,7 @@ task automatic t_reset_first();
     bus.at_negedge();
 
     // The command path opens in the cycle in which the sweep ends, and the input
-    // two cycles later. The first reset measures the sweep from the first header
+    // three cycles later. The first reset measures the sweep from the first header
     // taken and checks every probe against it. The second puts a command in the
     // cycle before the sweep ends, which must be refused, and the third one in
     // that cycle, which must be taken.

@@ -312,8 +312,12 @@ task automatic zonal_state_check(string path);
     v0 = 0;
     v1 = 0;
     v2 = 0;
-    n_field = $sscanf(line, "%s %d %d %d %d %d", kind, stage, index, v0, v1, v2);
-    if (kind == "count" && n_field >= 5) begin
+    // Verilator's $sscanf returns -1 when a line ends before the format, so
+    // each kind is read with a format of exactly its own field count
+    if ($sscanf(line, "%s", kind) != 1) kind = "";
+    if (kind == "meter") n_field = $sscanf(line, "%s %d %d %d %d %d", kind, stage, index, v0, v1, v2);
+    else n_field = $sscanf(line, "%s %d %d %d %d", kind, stage, index, v0, v1);
+    if (kind == "count" && n_field == 5) begin
       drv.count_read(stage, index, 0, packets, octets, st);
       km_count_peek(stage, index, peek);
       check({octets, packets} == {peek[3], peek[2], peek[1], peek[0]},
@@ -322,7 +326,7 @@ task automatic zonal_state_check(string path);
       check(packets == v0 && octets == v1, $sformatf("stage %0d counter %0d reads %0d packets %0d bytes, generator %0d %0d",
                                                      stage, index, packets, octets, v0, v1));
       n_count++;
-    end else if (kind == "reg" && n_field >= 5) begin
+    end else if (kind == "reg" && n_field == 5) begin
       drv.reg_read(stage, index, int'(v0), cell_value, st);
       check(cell_value == km_reg_peek(stage, index, int'(v0)),
             $sformatf("stage %0d ALU %0d cell %0d reads %08h, model %08h", stage, index, v0, cell_value,
