@@ -73,10 +73,17 @@ Failing tests
 
 Each test below fails in the eight-stage build and is listed in
 ``dv/known_failures.txt``, so it does not fail ``make test``. The figures are
-from one ``make -j8 test`` run on a clean clone. Five of them (``zonal``,
-``random``, ``reset``, ``cuckoo``, ``errors``) passed before the units of this
-version were added, so they are regressions. The cause of each is not yet
-fixed.
+from one ``make -j8 test`` run on a clean clone, and from single runs of a
+five-stage build (``make STAGES=5 build/tb5/Vtb_top``) where a row says so.
+Three of them (``zonal``, ``random``, ``reset``) passed before the units of
+this version were added, so they are regressions.
+
+``cuckoo`` and ``errors`` also failed in that run. Their flow frames were
+1 us apart on one ingress port, above the rates of the zonal meter of stage
+0, so many were red and dropped by stage 4, and a dropped header's portmap
+is zero. The flow frames are now 6 us apart, below the committed rate, and
+both tests pass on the five-stage build. They have not been run on the
+eight-stage build since.
 
 .. list-table::
    :header-rows: 1
@@ -93,28 +100,29 @@ fixed.
        release.
    * - ``zonal``
      - All 417 frames agree with the model and the scapy expectations, and
-       ``frames_check`` passes. The final check of counters and register
-       cells could not parse the lines of five fields of the generated
-       state file. The parse was corrected after the run, which has not been
-       repeated.
-   * - ``cuckoo``
-     - Frames of moved flows miss (portmap 0) after the moves. Whether the
-       test or the design is at fault has not been found. The test installs
-       the zonal program, which now has a VLAN stage with ternary entries and
-       a meter ahead of its L2 stage.
-   * - ``errors``
-     - After two commits the last frame's descriptor has the error flag but
-       not the miss portmap 0x03FF that the test expects, which is the L2
-       miss portmap of the earlier zonal program.
+       ``frames_check`` passes. The check of counters and register cells
+       rejected every line of five fields of the state file, because
+       Verilator's ``$sscanf`` returns -1, not 5, when a line ends before a
+       six-field format. Each line kind is now read with its own format. On
+       a five-stage build before that change, with the state file's lines
+       of five fields padded with a sixth, the test passes (22 counters, 20
+       cells and 10 meters agree with the model and the generator). The
+       changed test has not been run yet.
    * - ``zonal_load10``, ``zonal_load100``
      - The bypassed stages 5 to 7 report bank 6 gated in no cycle, because
        bank 6 is held open (see Features). The activity counters that the
        model predicts agree.
    * - ``reset_first``
-     - Besides the byte above, the input opens one slot after the sweep has
-       ended, while a command written in that slot is already accepted. The
-       specification does not yet state the cycle in which each of them
-       opens.
+     - Besides the byte above, a command written in the cycle before the
+       end of the sweep must be refused and one in that cycle accepted, with
+       the input opening three cycles later, as the interface specification
+       now states (Reset and initialization). On a five-stage build with a
+       zero initial state, the first header is taken 519 cycles after the
+       release after each of three resets, and a command three cycles before
+       the first header is accepted where the earlier version of the test
+       expected a refusal. The test now expects the command path three
+       cycles ahead of the input and a refusal four cycles ahead, and has not
+       been run with that change.
 
 Verification
 ------------

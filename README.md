@@ -96,7 +96,7 @@ only, and `frames_check` and the unit tests run in the full build only.
 | zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped by the firewall and the policer) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make test` (`zonal` frame checks, `frames_check`) |
 | proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` |
 
-The power target is not measured yet, and nine top-level tests fail, among them
+The power target is not measured yet, and seven top-level tests fail, among them
 a corruption of output bytes after a random initial state. Both are in the
 known issues.
 
