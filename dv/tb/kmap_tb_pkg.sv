@@ -1536,6 +1536,10 @@ package kmap_tb_pkg;
     endfunction
 
     // unit serving an ordered command in the active program, -1 for none or a ternary entry
+    function bit rmw_role(bit [3:0] role);
+      return role inside {ROLE_REG0, ROLE_REG0 + 1, ROLE_METER, ROLE_COUNT};
+    endfunction
+
     function int rmw_unit(int tgt, int stage, int alu);
       int role;
       case (tgt)
@@ -1556,7 +1560,9 @@ package kmap_tb_pkg;
       sb.close_floats("memory command");
       sb.close_floats("instruction command");
       case (tgt)
-        TGT_MEM: sb.expect_float(stage, word[CMD_UNIT_LO+:3], 1, 1, "memory command", lo);
+        // a unit in a register, meter or counter role completes the command without an access
+        TGT_MEM: if (!rmw_role(active.roles[stage][4*word[CMD_UNIT_LO+:3]+:4]))
+            sb.expect_float(stage, word[CMD_UNIT_LO+:3], 1, 1, "memory command", lo);
         TGT_INSTR: sb.expect_float(stage, MEN_IMEM, 1, 1, "instruction command", lo);
         TGT_TERN, TGT_REG, TGT_METER, TGT_COUNT: sb.ord_issue(word, aw_cycle, rmw_unit(tgt, stage, word[CMD_UNIT_LO]));
         default: ;
