@@ -1,8 +1,6 @@
-// The class is included inside tb_top, so the tests reach clk, rst_n, the test
-// name and the zonal tables by their module names. Verilator builds each class
-// method as a C++ function of its own, while the tasks of a module are inlined
-// into the initial block that calls them, which made one file of generated C++
-// take most of the build.
+// The tests are class methods because Verilator inlines module tasks into the
+// initial block that calls them, and that one function took most of the build.
+// The class is included inside tb_top, so it reaches clk and rst_n by name.
 class kmap_bench;
   virtual kmap_axis_if in_if;
   virtual kmap_axis_if out_if;
