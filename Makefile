@@ -11,7 +11,7 @@ MACROS := $(SRAM_V)/RM_IHPSG13_1P_512x64_c2_bm_bist.v $(SRAM_V)/RM_IHPSG13_1P_64
 
 TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang elab test synth model formal clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage synth model formal clean
 
 all: lint test elab
 
@@ -35,6 +35,7 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	yosys -l $(BUILD)/synth/synth.log -c syn/synth.tcl
 
+include dv/coverage/coverage.mk
 include dv/unit/secded/secded.mk
 include dv/unit/pwr/pwr.mk
 include dv/unit/rmw/rmw.mk
@@ -60,6 +61,23 @@ test: $(RESULTS)
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$unexpected -eq 0 ]
+
+# coverage: merges the coverage files of the top-level tests and of the unit
+# tests, which it also runs in a reduced build, and reports the line and branch
+# points of rtl/ per file and the cover points. It fails
+# when a run left no coverage file, and on a total of line and branch points
+# below 90% or a missed cover point unless that miss (total, or the point's
+# module.name) is listed in dv/coverage/known_misses.txt, each of which has its
+# reason in doc/known_issues.rst.
+COV_UNITS := prs_unit secded pwr_unit rmw_unit tcam_unit mtr_unit
+COV_FILES := $(foreach t,$(TB_TESTS),$(TEST_DIR)/$(t).cov.dat) $(foreach t,$(COV_UNITS),$(BUILD)/test/$(t).cov.dat)
+
+coverage: $(RESULTS) $(foreach t,$(COV_UNITS),$(BUILD)/test/$(t).result)
+	@test "$(COVERAGE)" = 1 || { echo "coverage: needs COVERAGE=1"; exit 1; }
+	@for f in $(COV_FILES); do test -s $$f || { echo "coverage: missing $$f, the run crashed or was built with COVERAGE=0"; exit 1; }; done
+	verilator_coverage -write $(TEST_DIR)/coverage.dat $(COV_FILES)
+	python3 dv/coverage/report.py --data $(TEST_DIR)/coverage.dat --exclusions dv/coverage/exclusions.txt \
+	  --known dv/coverage/known_misses.txt --cover $(COV_SV) -- $(wildcard rtl/*/*.v)
 
 clean:
 	rm -rf $(BUILD)

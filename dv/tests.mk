@@ -23,16 +23,16 @@ TB_OPT ?= -O1
 TB_BIN := $(TB_BUILD)/Vtb_top
 TB_RTL_F ?= rtl/kmap.f
 TB_SV := dv/tb/kmap_tb.vlt dv/pcap/kmap_pcap_pkg.sv dv/tb/kmap_tb_pkg.sv dv/tb/kmap_axis_if.sv dv/tb/kmap_axil_if.sv \
-	dv/tb/kmap_obs_if.sv dv/sva/kmap_top_sva.sv dv/sva/kmap_top_bind.sv dv/tb/tb_top.sv
+	dv/tb/kmap_obs_if.sv dv/sva/kmap_top_sva.sv dv/sva/kmap_top_bind.sv $(COV_SV) dv/tb/tb_top.sv
 TB_C := $(abspath $(wildcard dv/model/km_*.c) $(wildcard dv/pcap/kp_*.c dv/pcap/kmap_pcap.c))
-TB_DEPS := $(TB_SV) dv/tb/kmap_tests.svh dv/tb/kmap_feature_tests.svh dv/tb/kmap_target_tests.svh \
+TB_DEPS := $(TB_SV) $(COV_VLT) dv/tb/kmap_tests.svh dv/tb/kmap_feature_tests.svh dv/tb/kmap_target_tests.svh \
 	$(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v rtl/*/*.f dv/tests/cases/zonal_tables.svh \
 	dv/sva/units/*) $(TB_RTL_F)
 TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONAL_TABLES)
 TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique -j $(TB_JOBS) --output-groups 0 \
 	--timescale 1ns/1ps --top-module tb_top --Mdir $(TB_BUILD) -o Vtb_top +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests/cases \
 	$(TB_DEFINES) +define+KMAP_STAGES=$(STAGES) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/pcap" \
-	-MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=$(TB_OPT) OPT_GLOBAL=-O2"
+	-MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=$(TB_OPT) OPT_GLOBAL=-O2" $(COV_VFLAGS)
 
 TEST_SEED ?= 1
 CASES := dv/tests/cases
@@ -59,8 +59,8 @@ testbench: $(TB_BIN)
 
 # a failing test writes FAIL and leaves make running
 $(TEST_DIR)/%.result: $(TB_BIN)
-	@mkdir -p $(TEST_DIR)
-	@if $(TB_BIN) +test=$* +verilator+seed+$(TEST_SEED) +verilator+error+limit+1000 $(TEST_ARGS_$*) \
+	@mkdir -p $(TEST_DIR) && rm -f $(TEST_DIR)/$*.cov.dat
+	@if $(TB_BIN) +test=$* +verilator+seed+$(TEST_SEED) +verilator+error+limit+1000 $(TEST_ARGS_$*) $(call cov_run,$(TEST_DIR)/$*) \
 	  > $(TEST_DIR)/$*.log 2>&1 && grep -q "^TEST $* PASS" $(TEST_DIR)/$*.log && \
 	  ! grep -q "^\[[0-9]*\] %Error" $(TEST_DIR)/$*.log; then echo PASS > $@; else echo FAIL > $@; fi
 	@echo "$*: $$(cat $@)"

@@ -14,9 +14,9 @@ $(BUILD)/test/prs_unit.result: $(PRS_UNIT_SRCS) $(ZONAL_CASES) $(wildcard rtl/pr
 	@if [ ! -f $(PRS_UNIT_RTL_F) ]; then \
 	  echo "missing $(PRS_UNIT_RTL_F)" > $(BUILD)/test/prs_unit.log; \
 	elif verilator --binary --timing -j 2 -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -CFLAGS -O1 \
-	    -Irtl/include -Mdir $(PRS_UNIT_DIR) --top-module tb_prs -f $(PRS_UNIT_RTL_F) $(PRS_UNIT_SRCS) \
+	    -Irtl/include -Mdir $(PRS_UNIT_DIR) --top-module tb_prs -f $(PRS_UNIT_RTL_F) $(PRS_UNIT_SRCS) $(COV_UNIT) \
 	    > $(PRS_UNIT_DIR)/build.log 2>&1; then \
-	  $(PRS_UNIT_BIN) +frames=dv/tests/cases/zonal_in.pcap +sidecar=dv/tests/cases/zonal_in.txt \
+	  $(PRS_UNIT_BIN) +frames=dv/tests/cases/zonal_in.pcap +sidecar=dv/tests/cases/zonal_in.txt $(call cov_run,$(BUILD)/test/prs_unit) \
 	    > $(BUILD)/test/prs_unit.log 2>&1; \
 	else \
 	  cp $(PRS_UNIT_DIR)/build.log $(BUILD)/test/prs_unit.log; \

@@ -57,7 +57,7 @@ def run_test(copy, test, timeout):
     top = test not in BINARY
     target = "%s/%s.result" % (TOP_RESULTS if top else "build/test", test)
     result = os.path.join(copy, target)
-    command = ["make", "-C", copy, target] + (["STAGES=" + TOP_STAGES] if top else [])
+    command = ["make", "-C", copy, target, "COVERAGE=0"] + (["STAGES=" + TOP_STAGES] if top else [])
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     with open(os.path.join(copy, "make.log"), "a") as log:
         try:

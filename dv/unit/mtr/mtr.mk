@@ -13,9 +13,9 @@ $(BUILD)/test/mtr_unit.result: $(MTR_UNIT_SRCS) $(MTR_UNIT_RTL_F) $(wildcard rtl
 	@rm -f $@
 	@if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME --x-initial unique \
 	    -CFLAGS -O1 -Irtl/include -Mdir $(MTR_UNIT_DIR) --top-module tb_mtr $(addprefix -f ,$(MTR_UNIT_RTL_F)) \
-	    $(MTR_UNIT_SRCS) > $(MTR_UNIT_DIR)/build.log 2>&1; then \
+	    $(MTR_UNIT_SRCS) $(COV_UNIT) > $(MTR_UNIT_DIR)/build.log 2>&1; then \
 	  $(MTR_UNIT_BIN) +seed=$(MTR_UNIT_SEED) +verilator+seed+$(MTR_UNIT_SEED) +verilator+rand+reset+2 \
-	    +verilator+error+limit+1000 > $(BUILD)/test/mtr_unit.log 2>&1; \
+	    +verilator+error+limit+1000 $(call cov_run,$(BUILD)/test/mtr_unit) > $(BUILD)/test/mtr_unit.log 2>&1; \
 	else \
 	  cp $(MTR_UNIT_DIR)/build.log $(BUILD)/test/mtr_unit.log; \
 	fi; \

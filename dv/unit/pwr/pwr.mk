@@ -10,9 +10,9 @@ $(BUILD)/test/pwr_unit.result: $(PWR_UNIT_SRCS) $(PWR_UNIT_RTL) $(wildcard rtl/i
 	@mkdir -p $(BUILD)/test $(PWR_UNIT_DIR)
 	@rm -f $@
 	@if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -CFLAGS -O1 \
-	    -Irtl/include -Mdir $(PWR_UNIT_DIR) --top-module tb_pwr $(PWR_UNIT_RTL) $(PWR_UNIT_SRCS) \
+	    -Irtl/include -Mdir $(PWR_UNIT_DIR) --top-module tb_pwr $(PWR_UNIT_RTL) $(PWR_UNIT_SRCS) $(COV_UNIT) \
 	    > $(PWR_UNIT_DIR)/build.log 2>&1; then \
-	  $(PWR_UNIT_BIN) > $(BUILD)/test/pwr_unit.log 2>&1; \
+	  $(PWR_UNIT_BIN) $(call cov_run,$(BUILD)/test/pwr_unit) > $(BUILD)/test/pwr_unit.log 2>&1; \
 	else \
 	  cp $(PWR_UNIT_DIR)/build.log $(BUILD)/test/pwr_unit.log; \
 	fi; \

@@ -15,8 +15,8 @@ $(BUILD)/test/rmw_unit.result: dv/unit/rmw/tb_rmw.sv $(RMW_UNIT_SVA) $(RMW_UNIT_
 	  echo "missing $(RMW_UNIT_RTL_F)" > $(BUILD)/test/rmw_unit.log; \
 	elif verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -CFLAGS -O1 \
 	    --timescale 1ns/1ps -Irtl/include -Mdir $(RMW_UNIT_DIR) --top-module tb_rmw $(RMW_UNIT_RTL) \
-	    -f $(RMW_UNIT_RTL_F) $(RMW_UNIT_SVA) dv/unit/rmw/tb_rmw.sv > $(RMW_UNIT_DIR)/build.log 2>&1; then \
-	  $(RMW_UNIT_BIN) +verilator+seed+$(RMW_UNIT_SEED) +verilator+rand+reset+2 > $(BUILD)/test/rmw_unit.log 2>&1; \
+	    -f $(RMW_UNIT_RTL_F) $(RMW_UNIT_SVA) dv/unit/rmw/tb_rmw.sv $(COV_UNIT) > $(RMW_UNIT_DIR)/build.log 2>&1; then \
+	  $(RMW_UNIT_BIN) +verilator+seed+$(RMW_UNIT_SEED) +verilator+rand+reset+2 $(call cov_run,$(BUILD)/test/rmw_unit) > $(BUILD)/test/rmw_unit.log 2>&1; \
 	else \
 	  cp $(RMW_UNIT_DIR)/build.log $(BUILD)/test/rmw_unit.log; \
 	fi; \

@@ -10,9 +10,9 @@ $(BUILD)/test/tcam_unit.result: $(TCAM_UNIT_SRCS) $(wildcard rtl/include/*.vh)
 	@mkdir -p $(BUILD)/test $(TCAM_UNIT_DIR)
 	@rm -f $@
 	@if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -CFLAGS -O1 \
-	    -Irtl/include -Mdir $(TCAM_UNIT_DIR) --top-module tb_tcam $(TCAM_UNIT_SRCS) \
+	    -Irtl/include -Mdir $(TCAM_UNIT_DIR) --top-module tb_tcam $(TCAM_UNIT_SRCS) $(COV_UNIT) \
 	    > $(TCAM_UNIT_DIR)/build.log 2>&1; then \
-	  $(TCAM_UNIT_BIN) +verilator+rand+reset+2 > $(BUILD)/test/tcam_unit.log 2>&1; \
+	  $(TCAM_UNIT_BIN) +verilator+rand+reset+2 $(call cov_run,$(BUILD)/test/tcam_unit) > $(BUILD)/test/tcam_unit.log 2>&1; \
 	else \
 	  cp $(TCAM_UNIT_DIR)/build.log $(BUILD)/test/tcam_unit.log; \
 	fi; \

@@ -1,0 +1,211 @@
+Test plan
+=========
+
+Every feature of the interface specification is exercised by self-checking
+tests and shown to have happened by cover points. The top-level tests are the
+``+test=`` names of the testbench (listed in ``dv/tests.mk``) and compare every
+output header, descriptor and register read with the C reference model. The
+unit tests run one unit against its own model or an independent computation.
+
+Cover points are SystemVerilog ``cover property`` statements in modules under
+``dv/sva/cov``, bound to the ports and internal signals of the design by
+``dv/sva/cov/kmap_cov_bind.sv``. A point is named by its coverage module and
+label (``kmap_seq_cov.c_tern_beats_exact``). It counts as hit when any instance
+of the module hits it in any run, so a point of a stage is hit by any stage.
+Signals that hold for a whole slot are sampled in the cycle of their stage
+cycle suffix.
+
+Coverage
+--------
+
+``make coverage`` merges the coverage file of every run of ``make test`` and
+reports, per file of ``rtl/``, the line and branch points that Verilator
+places (one per block and one per arm of each ``if`` and ``case``) and the
+cover points. Points of the testbench and checkers are switched off in
+``dv/coverage/coverage.vlt``. The target is 90% of the line and branch points
+of ``rtl/`` taken together, after the exclusions of
+``dv/coverage/exclusions.txt``, and every cover point hit. A miss fails the
+target unless it is listed in ``dv/coverage/known_misses.txt`` and explained in
+the known issues.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - feature
+     - tests
+     - cover points
+   * - parser
+     - ``smoke``, ``zonal``, ``gap``, ``random``, ``prs_unit``
+     - ``kmap_prs_cov``: ``c_two_beats``, ``c_drop_runt``, ``c_drop_depth``,
+       ``c_drop_nomatch``, ``c_drop_gap``
+   * - key crossbar and hashes
+     - ``xkey128``, ``zonal``, ``cuckoo``
+     - ``kmap_kx_cov.c_poly_other``
+   * - exact tables and cuckoo moves
+     - ``cuckoo``, ``xkey128``, ``throughput``, ``throughput_all``
+     - ``kmap_em_cov``: ``c_hit_way0`` to ``c_hit_way3``,
+       ``c_write_beside_lookup``, ``c_client_beside_lookup``;
+       ``kmap_csr_cov.c_cmd_mem_write``
+   * - ternary tables
+     - ``tern_torn``, ``tern_modes``, ``tern_prio``, ``throughput_all``,
+       ``tcam_unit``
+     - ``kmap_tcam_cov``: ``c_hit_single``, ``c_hit_chained``,
+       ``c_write_beside_lookup``; ``kmap_csr_cov.c_cmd_tern``
+   * - gateway and sequencing
+     - ``zonal``, ``tern_prio``, ``random``, ``commit``
+     - ``kmap_seq_cov``: ``c_bypass``, ``c_ntbl_jump``, ``c_gate_skip``,
+       ``c_tern_beats_exact``, ``c_exact_beats_tern``
+   * - VLIW actions
+     - ``alu``, ``random``, ``zonal``, ``sidefx_random``
+     - ``kmap_top_cov``: ``c_out_grow``, ``c_out_shrink``,
+       ``c_out_program_drop``, ``c_out_mirror``, ``c_out_mcast``;
+       ``kmap_stage_cov.c_cancel``
+   * - stateful ALUs
+     - ``sfu_same_cell``, ``sfu_neighbour``, ``sfu_starve``, ``sidefx_random``,
+       ``rmw_unit``
+     - ``kmap_rmw_cov``: ``c_near_register``, ``c_far_register``;
+       ``kmap_stage_cov.c_sfu_both``
+   * - meters
+     - ``mtr_wrap``, ``mtr_b2b``, ``zonal``, ``mtr_unit``
+     - ``kmap_stage_cov``: ``c_meter_yellow``, ``c_meter_red``;
+       ``kmap_mtr_meter_cov``: ``c_stamp_behind``, ``c_long_idle``,
+       ``c_peak_full``, ``c_full_after_wrap``, ``c_pre_red``;
+       ``kmap_rmw_cov``: ``c_near_meter``, ``c_far_meter``
+   * - counters
+     - ``cnt_clear``, ``mtr_b2b``, ``zonal``, ``mtr_unit``
+     - ``kmap_rmw_cov``: ``c_near_counter``, ``c_far_counter``;
+       ``kmap_csr_cov.c_cmd_count_read``
+   * - ordered commands
+     - ``sfu_same_cell``, ``sfu_starve``, ``cnt_clear``, ``tern_torn``,
+       ``rmw_unit``
+     - ``kmap_rmw_cov``: ``c_cmd_forwarded``, ``c_cmd_bubble``;
+       ``kmap_prs_cov.c_bubble_traffic``; ``kmap_csr_cov``:
+       ``c_cmd_reg_read``, ``c_cmd_meter_write``, ``c_cmd_refused``
+   * - commit and epochs
+     - ``commit``, ``errors``, ``zonal_load10``, ``zonal_load100``
+     - ``kmap_prs_cov``: ``c_flip_between``, ``c_flip_roles``;
+       ``kmap_csr_cov``: ``c_commit_waits_cmd``, ``c_commit_waits_copy``,
+       ``c_commit_held``, ``c_commit_refused``
+   * - deparser
+     - ``zonal``, ``frames_check``, ``alu``, ``random``
+     - ``kmap_dep_obuf_cov.c_out_three_beats``; ``kmap_top_cov``:
+       ``c_out_drop``, ``c_out_oversize``
+   * - errors and SECDED
+     - ``errors``, ``err_pair``, ``sfu_dbe``, ``rmw_dbe``, ``secded``
+     - ``kmap_stage_cov``: ``c_dbe_way``, ``c_dbe_action_data``,
+       ``c_dbe_instruction``, ``c_dbe_register``, ``c_dbe_meter``,
+       ``c_dbe_counter``, ``c_dbe_cmd_read``, ``c_sbe_way_or_data``,
+       ``c_sbe_stateful``, ``c_pkt_dbe_stateful``, ``c_pkt_dbe_meter``;
+       ``kmap_seq_cov.c_dbe_tern_decides``; ``kmap_top_cov``:
+       ``c_out_error``, ``c_irq``
+   * - clock gating and activity counters
+     - ``zonal_load10``, ``zonal_load100``, ``pwr_unit``
+     - ``kmap_stage_cov.c_gated_pass``, ``kmap_seq_cov.c_bypass``
+   * - reset and sweep
+     - ``reset``, ``reset_first``, ``random``
+     - ``kmap_top_cov``: ``c_reset_traffic``, ``c_reset_access``;
+       ``kmap_csr_cov.c_cmd_after_sweep``
+   * - flow control
+     - ``gap``, ``latency``, ``throughput``, ``throughput_all``, ``random``
+     - ``kmap_top_cov``: ``c_out_stall``, ``c_axil_both``;
+       ``kmap_dep_obuf_cov.c_hold``; ``kmap_stage_cov.c_held_slot``
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - point
+     - case
+   * - ``kmap_prs_cov.c_two_beats``
+     - a header of two input beats is accepted
+   * - ``kmap_prs_cov.c_drop_runt``, ``c_drop_depth``, ``c_drop_nomatch``,
+       ``c_drop_gap``
+     - the parser drops a header for each of its reasons
+   * - ``kmap_prs_cov.c_flip_between``
+     - a commit flips the epoch within eight cycles after one header and
+       sixteen before the next
+   * - ``kmap_prs_cov.c_flip_roles``
+     - a commit changes memory unit roles, so the input leaves empty slots
+   * - ``kmap_prs_cov.c_bubble_traffic``
+     - an ordered command takes an empty slot while headers are offered
+   * - ``kmap_kx_cov.c_poly_other``
+     - a hash unit uses a polynomial other than CRC-32
+   * - ``kmap_em_cov.c_hit_way0`` to ``c_hit_way3``
+     - a header hits in each cuckoo way
+   * - ``kmap_em_cov.c_write_beside_lookup``
+     - an entry write takes the spare cycle of a slot whose header looks up
+   * - ``kmap_em_cov.c_client_beside_lookup``
+     - a stateful, meter or counter access runs in the cycle of a lookup
+   * - ``kmap_tcam_cov.c_hit_single``, ``c_hit_chained``
+     - a ternary hit in 80-bit and in chained 160-bit mode
+   * - ``kmap_tcam_cov.c_write_beside_lookup``
+     - a ternary entry write while a lookup is in flight
+   * - ``kmap_seq_cov.c_bypass``
+     - a live header passes a bypassed stage
+   * - ``kmap_seq_cov.c_ntbl_jump``
+     - a header passes a stage that its next-table number skips
+   * - ``kmap_seq_cov.c_gate_skip``
+     - a false gateway skips the stage's tables
+   * - ``kmap_seq_cov.c_tern_beats_exact``, ``c_exact_beats_tern``
+     - both tables hit and each wins by priority
+   * - ``kmap_seq_cov.c_dbe_tern_decides``
+     - a way with a double-bit error leaves a ternary hit to decide
+   * - ``kmap_rmw_cov.c_near_*``, ``c_far_*`` (register, meter, counter)
+     - a header's read-modify-write forwards from the previous slot, or from
+       the slot before it
+   * - ``kmap_rmw_cov.c_cmd_forwarded``
+     - a control-plane access to a word that a header has just written
+   * - ``kmap_rmw_cov.c_cmd_bubble``
+     - a waiting command asks the input for an empty slot
+   * - ``kmap_stage_cov.c_dbe_*``
+     - a double-bit error in a way word, action data word, instruction word,
+       register, meter and counter word, and in a control-plane read
+   * - ``kmap_stage_cov.c_sbe_way_or_data``, ``c_sbe_stateful``
+     - a corrected error in a lookup and in a read-modify-write word
+   * - ``kmap_stage_cov.c_pkt_dbe_stateful``, ``c_pkt_dbe_meter``
+     - a header's stateful or meter operation meets a double-bit error
+   * - ``kmap_stage_cov.c_sfu_both``
+     - both stateful ALUs return a result for one header
+   * - ``kmap_stage_cov.c_meter_yellow``, ``c_meter_red``
+     - meter colors
+   * - ``kmap_stage_cov.c_cancel``
+     - a conditional action cancels its side effects
+   * - ``kmap_stage_cov.c_gated_pass``
+     - a header passes while the key, ternary key and ALU banks are closed
+   * - ``kmap_stage_cov.c_held_slot``
+     - a stage is held with a header in it
+   * - ``kmap_mtr_meter_cov.c_stamp_behind``, ``c_long_idle``
+     - a timestamp behind the meter's time, and an idle time past the
+       product range
+   * - ``kmap_mtr_meter_cov.c_peak_full``, ``c_full_after_wrap``
+     - the peak bucket at its cap, and at its cap after either of the above
+   * - ``kmap_mtr_meter_cov.c_pre_red``
+     - a header pre-colored red
+   * - ``kmap_csr_cov.c_cmd_*``
+     - commands to exact memory, ternary, register, meter and counter targets,
+       and a refused command
+   * - ``kmap_csr_cov.c_commit_waits_cmd``, ``c_commit_waits_copy``
+     - a commit waits for a command, and for the shadow copy
+   * - ``kmap_csr_cov.c_commit_held``, ``c_commit_refused``
+     - a commit in progress while the pipeline is held, and a refused commit
+       or shadow write
+   * - ``kmap_csr_cov.c_cmd_after_sweep``
+     - a command within four cycles of the end of the sweep
+   * - ``kmap_dep_obuf_cov.c_out_three_beats``, ``c_hold``
+     - an output header of three beats, and the hold of a full output buffer
+   * - ``kmap_top_cov.c_out_*``
+     - descriptors with drop, oversize and program drop reasons, mirror,
+       error, multicast, and a positive and negative length delta
+   * - ``kmap_top_cov.c_out_stall``, ``c_axil_both``, ``c_irq``
+     - output backpressure, a control write and read in one cycle, the
+       interrupt
+   * - ``kmap_top_cov.c_reset_traffic``, ``c_reset_access``
+     - reset entered with traffic in flight, and a control access in the
+       first cycle after it

@@ -1,0 +1,18 @@
+bind kmap_top kmap_top_cov u_top_cov (.*);
+bind kmap_prs kmap_prs_cov u_prs_cov (.*);
+bind kmap_stage kmap_stage_cov u_stage_cov (.*);
+bind kmap_kx kmap_kx_cov u_kx_cov (
+    .clk(gclk_match),
+    .*
+);
+// bit 0 of the sequencer program is the stage bypass
+bind kmap_seq kmap_seq_cov u_seq_cov (
+    .seq_bypass_c1(seq_prog_c0[0]),
+    .*
+);
+bind kmap_em kmap_em_cov u_em_cov (.*);
+bind kmap_tcam kmap_tcam_cov u_tc_cov (.*);
+bind kmap_rmw kmap_rmw_cov #(.CLIENT(CLIENT)) u_rmw_cov (.*);
+bind kmap_mtr_meter kmap_mtr_meter_cov u_meter_cov (.*);
+bind kmap_csr kmap_csr_cov u_csr_cov (.*);
+bind kmap_dep_obuf kmap_dep_obuf_cov u_obuf_cov (.*);

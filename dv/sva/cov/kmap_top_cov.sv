@@ -1,0 +1,64 @@
+module kmap_top_cov (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_axis_tvalid,
+    input logic         s_axis_tready,
+    input logic         s_axis_tlast,
+    input logic         m_axis_tvalid,
+    input logic         m_axis_tready,
+    input logic         m_axis_tlast,
+    input logic [127:0] m_axis_tuser,
+    input logic         s_axil_awvalid,
+    input logic         s_axil_awready,
+    input logic         s_axil_wvalid,
+    input logic         s_axil_arvalid,
+    input logic         s_axil_arready,
+    input logic         s_axil_bvalid,
+    input logic         s_axil_bready,
+    input logic         s_axil_rvalid,
+    input logic         s_axil_rready,
+    input logic         irq
+);
+
+  `include "kmap_defs.vh"
+
+  logic        first_out;
+  logic [ 8:0] delta;
+
+  assign delta = m_axis_tuser[DSC_DELTA_LO+:DSC_DELTA_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) first_out <= 1'b1;
+    else if (m_axis_tvalid && m_axis_tready) first_out <= m_axis_tlast;
+  end
+
+  // descriptor
+  c_out_drop : cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && first_out && m_axis_tuser[DSC_DROP]);
+  c_out_oversize :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && first_out && m_axis_tuser[DSC_DROP] &&
+                  m_axis_tuser[DSC_REASON_LO+:DSC_REASON_W] == RSN_OVERSIZE);
+  c_out_program_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && first_out && m_axis_tuser[DSC_DROP] &&
+                  m_axis_tuser[DSC_REASON_LO+:DSC_REASON_W] == RSN_PROGRAM);
+  c_out_mirror :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && first_out && m_axis_tuser[DSC_MIRROR]);
+  c_out_error : cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && first_out && m_axis_tuser[DSC_ERR]);
+  c_out_mcast :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && first_out &&
+                  m_axis_tuser[DSC_MCAST_LO+:DSC_MCAST_W] != '0);
+  c_out_grow :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && first_out && !delta[8] && delta != '0);
+  c_out_shrink : cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && first_out && delta[8]);
+
+  // output and input flow control
+  c_out_stall : cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
+
+  // control port
+  c_axil_both : cover property (@(posedge clk) disable iff (!rst_n) s_axil_awvalid && s_axil_arvalid);
+  c_irq : cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+
+  // reset under traffic and the first cycles after it
+  c_reset_traffic : cover property (@(posedge clk) $fell(rst_n) && $past(s_axis_tvalid || m_axis_tvalid));
+  c_reset_access : cover property (@(posedge clk) $rose(rst_n) ##[0:1] (s_axil_awvalid || s_axil_arvalid));
+
+endmodule

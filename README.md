@@ -58,7 +58,7 @@ scale with traffic. The known issues are listed in
 | `rtl/` | RTL, one module per file, `.f` file lists (`rtl/kmap.f` is the whole design) |
 | `rtl/include/` | shared localparam include files |
 | `dv/` | SystemVerilog testbench, bound checkers, C reference model, unit testbenches, test inputs (`dv/tests/cases/`) |
-| `doc/` | interface specification, microarchitecture, design review, known issues |
+| `doc/` | interface specification, microarchitecture, design review, test plan, known issues |
 | `syn/` | Yosys elaboration and synthesis scripts |
 | `sw/` | C register header |
 
@@ -67,7 +67,7 @@ scale with traffic. The known issues are listed in
 The test command is `bash .ci/run`. It installs tshark and scapy when they
 are missing, then runs `make lint`, `make elab`, `make formal`, the mutant rows
 of the units that have their own tests (`make mutants MUTANTS="prs_unit secded
-pwr_unit rmw_unit tcam_unit mtr_unit"`) and `make -j test`.
+pwr_unit rmw_unit tcam_unit mtr_unit"`), `make -j test` and `make coverage`.
 
 | target | what it does |
 | --- | --- |
@@ -76,6 +76,7 @@ pwr_unit rmw_unit tcam_unit mtr_unit"`) and `make -j test`.
 | `make formal` | SymbiYosys proofs on small sizes: the read-modify-write forwarding loop equals sequential update (`kmap_rmw`), ternary entry writes are atomic (`kmap_tcam`) |
 | `make test` | unit and top-level tests, ending with a line of passed and failed counts; the tests listed in `dv/known_failures.txt` may fail without failing the run |
 | `make test STAGES=2` | the top-level tests on a two-stage build (`build/tb2`, results in `build/test2`) |
+| `make coverage` | runs the tests as `make test` does and the unit tests, merges their coverage with `verilator_coverage`, and prints the line and branch points of each `rtl/` file, the total against the 90% target, and the cover points of the test plan (`doc/test_plan.rst`) hit and missed; `COVERAGE=0` builds without coverage |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test (top-level tests on the two-stage build) |
 | `make synth` | synthesis with the IHP SG13G2 cells and OpenSTA timing, unit by unit (`SYN_UNITS`), not in CI |
 | `make frames` | rebuilds the zonal frames, their expectations and tables with scapy (`dv/tests/cases/gen_frames.py`) |
