@@ -63,12 +63,12 @@ test: $(RESULTS)
 	[ $$unexpected -eq 0 ]
 
 # coverage: merges the coverage files of the top-level tests and of the unit
-# tests, which it also runs in a reduced build, and reports the line and branch
-# points of rtl/ per file and the cover points. It fails
-# when a run left no coverage file, and on a total of line and branch points
-# below 90% or a missed cover point unless that miss (total, or the point's
-# module.name) is listed in dv/coverage/known_misses.txt, each of which has its
-# reason in doc/known_issues.rst.
+# tests, which it runs with STAGES=2 too, and reports the line and branch points
+# of rtl/ per file and the cover points. It fails when a run left no coverage
+# file, and on a total of line and branch points below 90% or a missed cover
+# point unless that miss (total, or the point's module.name) is listed in
+# dv/coverage/known_misses.txt, each of which has its reason in
+# doc/known_issues.rst.
 COV_UNITS := prs_unit secded pwr_unit rmw_unit tcam_unit mtr_unit
 COV_FILES := $(foreach t,$(TB_TESTS),$(TEST_DIR)/$(t).cov.dat) $(foreach t,$(COV_UNITS),$(BUILD)/test/$(t).cov.dat)
 

@@ -124,8 +124,25 @@ Verification
 
    * - item
      - state
-   * - coverage in CI
-     - Not built. No line, branch or cover point figure has been measured.
+   * - coverage in CI (``make coverage``)
+     - Not measured on the top level. The 80 cover points of the test plan
+       are bound and elaborate in the two-stage testbench, but its coverage
+       build was stopped before it finished, so no top-level line, branch or cover point figure exists and
+       ``dv/coverage/known_misses.txt`` is still empty. A first full run is
+       expected to miss points and to fail ``make coverage`` until its misses
+       are recorded there. The unit tests alone (``secded``, ``pwr_unit``,
+       ``rmw_unit``, ``tcam_unit``, ``mtr_unit``) reach 169 of 169 line and
+       264 of 264 branch points of the files they build, after excluding the
+       constant functions of the SECDED coder (evaluated at elaboration), and
+       hit 16 of the 80 cover points. Coverage grows the generated C++ of the
+       two-stage testbench from 95.3 MB in 106 files to 118.0 MB in 131
+       files, with the largest file, which bounds the build time, almost
+       unchanged (14.01 MB and 14.06 MB). The meter unit testbench takes
+       2 min 58 s of processor time to build with coverage and 2 min 37 s
+       without, and runs in 0.5 s either way. The top-level build and run
+       times with and without coverage have not been compared, so coverage
+       stays in the one testbench build of ``make test`` (``COVERAGE=0``
+       leaves it out).
    * - mutants in CI
      - The rows of the units with their own tests (parser, SECDED coder,
        ``kmap_pwr``, ``kmap_rmw`` and ``kmap_sfu``, ``kmap_tcam``,

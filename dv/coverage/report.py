@@ -21,7 +21,8 @@ def read_points(path):
             count = int(match.group(2))
             kind = fields.get("t")
             if kind == "user":
-                module = fields["page"].split("/", 1)[1]
+                # a module specialized by its parameters carries a suffix (kmap_rmw_cov__C1)
+                module = fields["page"].split("/", 1)[1].split("__", 1)[0]
                 users["%s.%s" % (module, fields["o"])] += count
             elif kind in ("line", "branch"):
                 key = (fields["f"], int(fields["l"]), fields["n"], kind, fields["o"], fields.get("S", ""))
