@@ -130,11 +130,14 @@ Verification
        build was stopped before it finished, so no top-level line, branch or cover point figure exists and
        ``dv/coverage/known_misses.txt`` is still empty. A first full run is
        expected to miss points and to fail ``make coverage`` until its misses
-       are recorded there. The unit tests alone (``secded``, ``pwr_unit``,
-       ``rmw_unit``, ``tcam_unit``, ``mtr_unit``) reach 169 of 169 line and
-       264 of 264 branch points of the files they build, after excluding the
-       constant functions of the SECDED coder (evaluated at elaboration), and
-       hit 16 of the 80 cover points. Coverage grows the generated C++ of the
+       are recorded there. The unit tests alone (``prs_unit``, ``secded``,
+       ``pwr_unit``, ``rmw_unit``, ``tcam_unit``, ``mtr_unit``) reach 215 of
+       216 line and 445 of 452 branch points (98.8%) of the 21 files they
+       build, after excluding the constant functions of the SECDED coder
+       (evaluated at elaboration), and hit 23 of the 80 cover points. Of the
+       points of their own units they miss only
+       ``kmap_prs_cov.c_bubble_traffic``, because the parser testbench asks
+       for no empty slot. Coverage grows the generated C++ of the
        two-stage testbench from 95.3 MB in 106 files to 118.0 MB in 131
        files, with the largest file, which bounds the build time, almost
        unchanged (14.01 MB and 14.06 MB). The meter unit testbench takes
