@@ -156,6 +156,12 @@ localparam integer BANK_CFG = 5;
 localparam integer BANK_IMEM = 6;
 localparam integer BANK_CNT = 7;
 
+// gates of the stage carriage (bank 0), one per slot register
+localparam integer N_CARRIAGE = 6;
+localparam integer N_SEQ_SLOT = 4;
+localparam integer CARRIAGE_SEQ = 0;
+localparam integer CARRIAGE_ACT = 4;
+
 // fields of SEQ_IDX and MTR_CTL
 localparam integer IDXC_SFU0_LO = 0;
 localparam integer IDXC_SFU1_LO = 8;

@@ -1,7 +1,8 @@
 module kmap_pwr #(
     parameter integer BANKS = 8,
     parameter integer COUNTERS = 1,
-    parameter integer COUNT_W = 32
+    parameter integer COUNT_W = 32,
+    parameter integer CARRIAGE = 1
 ) (
     clk,
     rst_n,
@@ -15,6 +16,8 @@ module kmap_pwr #(
     pwr_bank_en,
     pwr_test_en,
     pwr_gclk,
+    pwr_carriage_en,
+    pwr_carriage_gclk,
     pwr_ev_slot,
     pwr_ev_xlook,
     pwr_ev_tlook,
@@ -48,9 +51,9 @@ module kmap_pwr #(
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   input wire clk;
+  input wire rst_n;
   // verilator lint_off UNUSEDSIGNAL
   // a clear takes no data, and without counters only the gates are used
-  input wire rst_n;
   input wire [2:0] stg_id;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
@@ -59,9 +62,14 @@ module kmap_pwr #(
   // verilator lint_on UNUSEDSIGNAL
   output wire [31:0] pwr_cfg_rdata;
   output wire pwr_cfg_hit;
+  // verilator lint_off UNUSEDSIGNAL
+  // a split carriage leaves the enable of bank 0 unused, a single one its own gate enables
   input wire [BANKS-1:0] pwr_bank_en;
+  input wire [CARRIAGE-1:0] pwr_carriage_en;
+  // verilator lint_on UNUSEDSIGNAL
   input wire pwr_test_en;
   output wire [BANKS-1:0] pwr_gclk;
+  output wire [CARRIAGE-1:0] pwr_carriage_gclk;
   // verilator lint_off UNUSEDSIGNAL
   input wire pwr_ev_slot;
   input wire pwr_ev_xlook;
@@ -71,6 +79,7 @@ module kmap_pwr #(
   // verilator lint_on UNUSEDSIGNAL
 
   wire [BANKS-1:0] pwr_gate_en;
+  wire [BANKS-1:0] pwr_open;
   // verilator lint_off UNUSEDSIGNAL
   // also read by the bound checker, and unused without counters
   wire pwr_count_en;
@@ -78,22 +87,54 @@ module kmap_pwr #(
   wire [N_COUNT*COUNT_W-1:0] pwr_counts;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Every gate is open in reset, so that each gated flop also sees a clock
+  // edge while rst_n is low. A reset that starts without a falling edge of
+  // rst_n (power-up in simulation) then still clears it.
+  wire pwr_reset_open;
+
+  assign pwr_reset_open = ~rst_n;
+
   // bank gates
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       if (COUNTERS != 0 && bank == BANK_OWN) begin : g_own
-        assign pwr_gate_en[bank] = pwr_bank_en[bank] | pwr_count_en;
+        assign pwr_gate_en[bank] = pwr_bank_en[bank] | pwr_count_en | pwr_reset_open;
       end else begin : g_unit
-        assign pwr_gate_en[bank] = pwr_bank_en[bank];
+        assign pwr_gate_en[bank] = pwr_bank_en[bank] | pwr_reset_open;
       end
 
-      kmap_icg u_icg (
-          .clk        (clk),
-          .icg_en     (pwr_gate_en[bank]),
-          .icg_test_en(pwr_test_en),
-          .icg_gclk   (pwr_gclk[bank])
-      );
+      if (CARRIAGE > 1 && bank == 0) begin : g_split
+        assign pwr_gclk[bank] = 1'b0;
+        assign pwr_open[bank] = (|pwr_carriage_en) | pwr_reset_open;
+      end else begin : g_gate
+        assign pwr_open[bank] = pwr_gate_en[bank];
+
+        kmap_icg u_icg (
+            .clk        (clk),
+            .icg_en     (pwr_gate_en[bank]),
+            .icg_test_en(pwr_test_en),
+            .icg_gclk   (pwr_gclk[bank])
+        );
+      end
+    end
+  endgenerate
+
+  // Bank 0 split into one gate per slot register, so a header opens only the
+  // registers it passes through. Bank 0 counts as gated when all are closed.
+  genvar carry;
+  generate
+    if (CARRIAGE > 1) begin : g_carriage
+      for (carry = 0; carry < CARRIAGE; carry = carry + 1) begin : g_carry
+        kmap_icg u_icg (
+            .clk        (clk),
+            .icg_en     (pwr_carriage_en[carry] | pwr_reset_open),
+            .icg_test_en(pwr_test_en),
+            .icg_gclk   (pwr_carriage_gclk[carry])
+        );
+      end
+    end else begin : g_whole
+      assign pwr_carriage_gclk = pwr_gclk[0];
     end
   endgenerate
 
@@ -164,7 +205,7 @@ module kmap_pwr #(
         inc[INC_W*CNT_MEMEN+:INC_W] = pwr_ev_memen;
         for (gated = 0; gated < BANK_OWN; gated = gated + 1) begin
           inc[INC_W*(CNT_GATED+gated)+:INC_W] = {
-            {(INC_W - 1) {1'b0}}, ~(pwr_gate_en[gated] | pwr_test_en)
+            {(INC_W - 1) {1'b0}}, ~(pwr_open[gated] | pwr_test_en)
           };
         end
       end

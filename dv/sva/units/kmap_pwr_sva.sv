@@ -1,6 +1,7 @@
 module kmap_pwr_sva #(
     parameter integer BANKS = 8,
-    parameter integer COUNT_W = 32
+    parameter integer COUNT_W = 32,
+    parameter integer CARRIAGE = 1
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -8,6 +9,9 @@ module kmap_pwr_sva #(
     input logic                   pwr_test_en,
     input logic [      BANKS-1:0] pwr_gate_en,
     input logic [      BANKS-1:0] pwr_gclk,
+    input logic [      BANKS-1:0] pwr_open,
+    input logic [   CARRIAGE-1:0] pwr_carriage_en,
+    input logic [   CARRIAGE-1:0] pwr_carriage_gclk,
     input logic [           12:0] pwr_clear,
     input logic [13*COUNT_W-1:0] pwr_counts
 );
@@ -21,8 +25,21 @@ module kmap_pwr_sva #(
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     a_gated : assert property (@(posedge pwr_gclk[bank]) pwr_gate_en[bank] || pwr_test_en);
     if (bank != BANK_OWN) begin : g_unit
-      a_enable : assert property (@(posedge clk) pwr_gate_en[bank] == pwr_bank_en[bank]);
+      a_enable : assert property (@(posedge clk) pwr_gate_en[bank] == (pwr_bank_en[bank] || !rst_n));
     end
+  end
+
+  // every gate is open in reset
+  a_reset_open : assert property (@(posedge clk) !rst_n |-> pwr_gate_en == '1);
+
+  // a split carriage: each gate pulses only when enabled, and bank 0 is open when any is
+  if (CARRIAGE > 1) begin : g_carriage
+    for (genvar carry = 0; carry < CARRIAGE; carry++) begin : g_carry
+      a_carry_gated :
+      assert property (@(posedge pwr_carriage_gclk[carry]) pwr_carriage_en[carry] || pwr_test_en || !rst_n);
+    end
+    a_split_open :
+    assert property (@(posedge clk) disable iff (!rst_n) pwr_open[0] == |pwr_carriage_en);
   end
 
   // the counter bank changes only on a pulse of its own clock

@@ -7,7 +7,9 @@ module tb_pwr;
   localparam int N_GCOUNT = N_COUNT - 1;
   localparam int BANK_OWN = N_PWR_BANK - 1;
   localparam int NARROW_W = 5;
-  localparam int N_DUT = 2;
+  localparam int N_DUT = 3;
+  localparam int SPLIT = 3;
+  localparam int DUT_SPLIT = 2;
   localparam int CYCLES = 40_000;
   localparam int RESET_AT = 17_000;
   localparam int RESET_LEN = 4;
@@ -50,6 +52,7 @@ module tb_pwr;
   logic [13:0] csr_cfg_addr = '0;
   logic [31:0] csr_cfg_wdata = '0;
   logic [N_PWR_BANK-1:0] pwr_bank_en = '0;
+  logic [SPLIT-1:0] pwr_carriage_en = '0;
   logic pwr_test_en = 1'b0;
   logic pwr_ev_slot = 1'b0;
   logic pwr_ev_xlook = 1'b0;
@@ -60,6 +63,8 @@ module tb_pwr;
   logic [31:0] cfg_rdata[N_DUT];
   logic cfg_hit[N_DUT];
   logic [N_PWR_BANK-1:0] gclk[N_DUT];
+  logic whole_gclk[DUT_SPLIT];
+  logic [SPLIT-1:0] carriage_gclk;
 
   kmap_pwr u_wide (
       .clk          (clk),
@@ -74,6 +79,8 @@ module tb_pwr;
       .pwr_bank_en  (pwr_bank_en),
       .pwr_test_en  (pwr_test_en),
       .pwr_gclk     (gclk[0]),
+      .pwr_carriage_en(1'b0),
+      .pwr_carriage_gclk(whole_gclk[0]),
       .pwr_ev_slot  (pwr_ev_slot),
       .pwr_ev_xlook (pwr_ev_xlook),
       .pwr_ev_tlook (pwr_ev_tlook),
@@ -97,6 +104,33 @@ module tb_pwr;
       .pwr_bank_en  (pwr_bank_en),
       .pwr_test_en  (pwr_test_en),
       .pwr_gclk     (gclk[1]),
+      .pwr_carriage_en(1'b0),
+      .pwr_carriage_gclk(whole_gclk[1]),
+      .pwr_ev_slot  (pwr_ev_slot),
+      .pwr_ev_xlook (pwr_ev_xlook),
+      .pwr_ev_tlook (pwr_ev_tlook),
+      .pwr_ev_rmw   (pwr_ev_rmw),
+      .pwr_ev_memen (pwr_ev_memen)
+  );
+
+  // bank 0 split into carriage gates, counted as gated when all are closed
+  kmap_pwr #(
+      .CARRIAGE(SPLIT)
+  ) u_split (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .stg_id       (STAGE),
+      .csr_cfg_wr   (csr_cfg_wr),
+      .csr_cfg_rd   (csr_cfg_rd),
+      .csr_cfg_addr (csr_cfg_addr),
+      .csr_cfg_wdata(csr_cfg_wdata),
+      .pwr_cfg_rdata(cfg_rdata[DUT_SPLIT]),
+      .pwr_cfg_hit  (cfg_hit[DUT_SPLIT]),
+      .pwr_bank_en  (pwr_bank_en),
+      .pwr_test_en  (pwr_test_en),
+      .pwr_gclk     (gclk[DUT_SPLIT]),
+      .pwr_carriage_en(pwr_carriage_en),
+      .pwr_carriage_gclk(carriage_gclk),
       .pwr_ev_slot  (pwr_ev_slot),
       .pwr_ev_xlook (pwr_ev_xlook),
       .pwr_ev_tlook (pwr_ev_tlook),
@@ -110,8 +144,11 @@ module tb_pwr;
   longint unsigned model[N_DUT][N_COUNT];
   longint unsigned top[N_DUT];
   bit [N_PWR_BANK-1:0] expect_pulse[N_DUT];
+  bit [SPLIT-1:0] expect_carriage;
   int unsigned pulses[N_DUT][N_PWR_BANK];
   int unsigned expect_pulses[N_DUT][N_PWR_BANK];
+  int unsigned carriage_pulses[SPLIT];
+  int unsigned expect_carriage_pulses[SPLIT];
 
   int errors = 0;
   int checks = 0;
@@ -125,6 +162,8 @@ module tb_pwr;
   int seen_own_gated = 0;
   int seen_own_open = 0;
   int seen_after_reset = 0;
+  int seen_split_gated = 0;
+  int seen_split_partly = 0;
 
   function automatic void expect_that(bit condition, string what);
     checks++;
@@ -149,6 +188,9 @@ module tb_pwr;
       always @(posedge gclk[dut][bank]) pulses[dut][bank]++;
     end
   end
+  for (genvar carry = 0; carry < SPLIT; carry++) begin : g_carry
+    always @(posedge carriage_gclk[carry]) carriage_pulses[carry]++;
+  end
 
   // one cycle of the model, from the inputs held over the cycle
   function automatic void model_cycle(bit in_reset, int clear);
@@ -162,13 +204,21 @@ module tb_pwr;
     for (int bank = 0; bank < BANK_OWN; bank++) inc[5+bank] = !(pwr_bank_en[bank] || pwr_test_en);
 
     for (int dut = 0; dut < N_DUT; dut++) begin
+      inc[5] = (dut == DUT_SPLIT) ? !(|pwr_carriage_en || pwr_test_en) : !(pwr_bank_en[0] || pwr_test_en);
       own_change = (clear >= 0 && clear < N_GCOUNT);
       for (int count = 0; count < N_GCOUNT; count++) begin
         if (inc[count] != 0 && model[dut][count] != top[dut]) own_change = 1'b1;
       end
-      expect_pulse[dut] = pwr_bank_en | {N_PWR_BANK{pwr_test_en}};
-      expect_pulse[dut][BANK_OWN] = pwr_bank_en[BANK_OWN] || pwr_test_en || own_change;
+      // every gate is open in reset
+      expect_pulse[dut] = pwr_bank_en | {N_PWR_BANK{pwr_test_en || in_reset}};
+      expect_pulse[dut][BANK_OWN] = pwr_bank_en[BANK_OWN] || pwr_test_en || in_reset || own_change;
       inc[5+BANK_OWN] = !expect_pulse[dut][BANK_OWN];
+      if (dut == DUT_SPLIT) begin
+        expect_pulse[dut][0] = 1'b0;
+        expect_carriage = pwr_carriage_en | {SPLIT{pwr_test_en || in_reset}};
+        if (!in_reset && !pwr_test_en && pwr_carriage_en == '0 && pwr_bank_en[0]) seen_split_gated++;
+        if (!in_reset && !pwr_test_en && pwr_carriage_en != '0 && !(&pwr_carriage_en)) seen_split_partly++;
+      end
       if (dut == 0) begin
         if (expect_pulse[0][BANK_OWN]) seen_own_open++;
         else seen_own_gated++;
@@ -205,6 +255,9 @@ module tb_pwr;
     for (int bank = 0; bank < N_PWR_BANK; bank++) begin
       pwr_bank_en[bank] = ($urandom_range(0, 4) == 0);
     end
+    for (int carry = 0; carry < SPLIT; carry++) begin
+      pwr_carriage_en[carry] = ($urandom_range(0, 5) == 0);
+    end
 
     // quiet windows, where only the counter bank decides its own gate
     if ((cycle / 500) % 4 == 3) begin
@@ -214,6 +267,7 @@ module tb_pwr;
       pwr_ev_rmw = '0;
       pwr_ev_memen = '0;
       pwr_bank_en = '1;
+      pwr_carriage_en = '1;
     end
     pwr_bank_en[BANK_OWN] = ($urandom_range(0, 15) == 0);
     pwr_test_en = ((cycle / 700) % 9 == 4);
@@ -267,13 +321,21 @@ module tb_pwr;
 
     top[0] = 64'hFFFF_FFFF;
     top[1] = (64'd1 << NARROW_W) - 1;
+    top[DUT_SPLIT] = 64'hFFFF_FFFF;
     for (int dut = 0; dut < N_DUT; dut++) begin
       for (int count = 0; count < N_COUNT; count++) model[dut][count] = 0;
       for (int bank = 0; bank < N_PWR_BANK; bank++) expect_pulses[dut][bank] = 0;
     end
+    for (int carry = 0; carry < SPLIT; carry++) expect_carriage_pulses[carry] = 0;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // the gates are open in the first reset too, whose cycles the model does not step
+    for (int dut = 0; dut < N_DUT; dut++) begin
+      for (int bank = 0; bank < N_PWR_BANK; bank++) pulses[dut][bank] = 0;
+    end
+    for (int carry = 0; carry < SPLIT; carry++) carriage_pulses[carry] = 0;
     first_after_reset = 1'b1;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -314,6 +376,16 @@ module tb_pwr;
           end
           if (expect_pulse[dut][bank]) expect_pulses[dut][bank]++;
         end
+        if (dut < DUT_SPLIT) begin
+          expect_that(whole_gclk[dut] == gclk[dut][0], $sformatf("dut %0d carriage clock is not bank 0", dut));
+        end else begin
+          for (int carry = 0; carry < SPLIT; carry++) begin
+            expect_that(carriage_gclk[carry] == expect_carriage[carry],
+                        $sformatf("carriage gate %0d clock %0b, expected %0b", carry, carriage_gclk[carry],
+                                  expect_carriage[carry]));
+            if (expect_carriage[carry]) expect_carriage_pulses[carry]++;
+          end
+        end
         if (!in_reset) begin
           expect_that(cfg_hit[dut] == hit, $sformatf("dut %0d hit %0b at %h", dut, cfg_hit[dut],
                                                      {csr_cfg_addr, 2'b00}));
@@ -353,6 +425,9 @@ module tb_pwr;
             if (expect_pulse[dut][bank]) expect_pulses[dut][bank]++;
           end
         end
+        for (int carry = 0; carry < SPLIT; carry++) begin
+          if (expect_carriage[carry]) expect_carriage_pulses[carry]++;
+        end
         @(negedge clk);
       end
     end
@@ -367,6 +442,14 @@ module tb_pwr;
       end
     end
 
+    for (int carry = 0; carry < SPLIT; carry++) begin
+      expect_that(carriage_pulses[carry] == expect_carriage_pulses[carry],
+                  $sformatf("carriage gate %0d pulses %0d, expected %0d", carry, carriage_pulses[carry],
+                            expect_carriage_pulses[carry]));
+    end
+
+    expect_that(seen_split_gated > 1000, "split carriage closed while the bank 0 enable was high");
+    expect_that(seen_split_partly > 1000, "split carriage partly open");
     expect_that(seen_clear_inc > 10, "a clear met an increment of its counter");
     expect_that(seen_saturate >= N_COUNT, "every narrow counter reached the top");
     expect_that(seen_memen_cross > 0, "an enable count stepped past the top");
