@@ -2,6 +2,9 @@ module kmap_act (
     clk,
     gclk_act,
     gclk_cfg,
+    gclk_imem,
+    gclk_slot10,
+    gclk_out,
     rst_n,
     stg_id,
     slot_phase,
@@ -61,6 +64,8 @@ module kmap_act (
     act_md_o,
     act_vliw_en,
     act_cfg_en,
+    act_imem_en,
+    act_slot_en,
     act_mem_en,
     act_err_sbe,
     act_err_dbe,
@@ -87,6 +92,9 @@ module kmap_act (
   input wire clk;
   input wire gclk_act;
   input wire gclk_cfg;
+  input wire gclk_imem;
+  input wire gclk_slot10;
+  input wire gclk_out;
   input wire rst_n;
   input wire [2:0] stg_id;
   input wire slot_phase;
@@ -152,6 +160,8 @@ module kmap_act (
   output wire [MD_W-1:0] act_md_o;
   output wire act_vliw_en;
   output wire act_cfg_en;
+  output wire act_imem_en;
+  output wire [1:0] act_slot_en;
   output wire act_mem_en;
   output wire act_err_sbe;
   output wire act_err_dbe;
@@ -245,6 +255,7 @@ module kmap_act (
 
   kmap_act_imem u_imem_port (
       .clk           (clk),
+      .gclk_imem     (gclk_imem),
       .rst_n         (rst_n),
       .stg_id        (stg_id),
       .slot_phase    (slot_phase),
@@ -276,12 +287,15 @@ module kmap_act (
       .imem_dbe_c9   (imem_dbe_c9),
       .act_err_sbe   (act_err_sbe),
       .act_err_dbe   (act_err_dbe),
-      .act_err_loc   (act_err_loc)
+      .act_err_loc   (act_err_loc),
+      .imem_bank_en  (act_imem_en)
   );
 
   kmap_act_vliw u_vliw (
       .clk             (clk),
       .gclk_act        (gclk_act),
+      .gclk_slot10     (gclk_slot10),
+      .gclk_out        (gclk_out),
       .rst_n           (rst_n),
       .slot_phase      (slot_phase),
       .slot_hold       (slot_hold),
@@ -312,7 +326,8 @@ module kmap_act (
       .act_phv_o       (act_phv_o),
       .act_hv_o        (act_hv_o),
       .act_md_o        (act_md_o),
-      .act_vliw_en     (act_vliw_en)
+      .act_vliw_en     (act_vliw_en),
+      .vliw_slot_en    (act_slot_en)
   );
 
 endmodule

@@ -1,5 +1,6 @@
 module kmap_act_imem (
     clk,
+    gclk_imem,
     rst_n,
     stg_id,
     slot_phase,
@@ -31,7 +32,8 @@ module kmap_act_imem (
     imem_dbe_c9,
     act_err_sbe,
     act_err_dbe,
-    act_err_loc
+    act_err_loc,
+    imem_bank_en
 );
 
   // the shared figures are included whole, each module uses a few
@@ -49,7 +51,11 @@ module kmap_act_imem (
   localparam [1:0] RD_RAW = 2'd2;
   localparam [1:0] RD_COPY = 2'd3;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // the free clock only serves the bound checker
   input wire clk;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire gclk_imem;
   input wire rst_n;
   input wire [2:0] stg_id;
   input wire slot_phase;
@@ -86,6 +92,7 @@ module kmap_act_imem (
   output reg act_err_sbe;
   output reg act_err_dbe;
   output reg [ERR_LOC_W-1:0] act_err_loc;
+  output wire imem_bank_en;
 
   // command capture
   reg  imem_cmd_pend;
@@ -151,7 +158,7 @@ module kmap_act_imem (
   end
 
   // sweep, copy and command state
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_imem or negedge rst_n) begin
     if (!rst_n) begin
       act_sweep_done <= 1'b0;
       imem_sweep_armed <= 1'b0;
@@ -199,7 +206,7 @@ module kmap_act_imem (
   reg [1:0] imem_raw_src;
   reg [IMEM_AW-1:0] imem_raw_addr;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_imem or negedge rst_n) begin
     if (!rst_n) begin
       imem_rd_q <= 1'b0;
       imem_rd_src_q <= RD_PKT;
@@ -221,7 +228,7 @@ module kmap_act_imem (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_imem) begin
     if (!slot_hold && imem_rd_q) begin
       imem_raw_q <= imem_rdata;
     end
@@ -254,13 +261,13 @@ module kmap_act_imem (
   reg imem_sbe_q;
   reg imem_dbe_q;
 
-  always @(posedge clk) begin
+  always @(posedge gclk_imem) begin
     if (!slot_hold && imem_to_word) begin
       imem_word_q <= (imem_raw_src == RD_RAW) ? imem_raw_q : {{INS_CHK_W{1'b0}}, imem_fixed};
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_imem or negedge rst_n) begin
     if (!rst_n) begin
       imem_sbe_q  <= 1'b0;
       imem_dbe_q  <= 1'b0;
@@ -289,6 +296,11 @@ module kmap_act_imem (
       {STAGING_W{1'b0}};
   assign act_tbl_sbe = imem_ack_rd & imem_sbe_q;
   assign act_tbl_dbe = imem_ack_rd & imem_dbe_q;
+
+  // clock bank enable
+  assign imem_bank_en = ~act_sweep_done | csr_cfg_copy | act_copy_busy | imem_cmd_mine | imem_men |
+      (~slot_hold & (imem_rd_q | imem_raw_vld)) | imem_ack_rd | act_tbl_ack | act_err_sbe |
+      act_err_dbe;
 
   assign imem_word_c9 = imem_word_q[INS_W-1:0];
   assign imem_dbe_c9 = imem_dbe_q;

@@ -1,6 +1,8 @@
 module kmap_act_vliw (
     clk,
     gclk_act,
+    gclk_slot10,
+    gclk_out,
     rst_n,
     slot_phase,
     slot_hold,
@@ -31,7 +33,8 @@ module kmap_act_vliw (
     act_phv_o,
     act_hv_o,
     act_md_o,
-    act_vliw_en
+    act_vliw_en,
+    vliw_slot_en
 );
 
   // the shared figures are included whole, each module uses a few
@@ -46,6 +49,8 @@ module kmap_act_vliw (
 
   input wire clk;
   input wire gclk_act;
+  input wire gclk_slot10;
+  input wire gclk_out;
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
@@ -77,6 +82,7 @@ module kmap_act_vliw (
   output reg [N_HDR-1:0] act_hv_o;
   output reg [MD_W-1:0] act_md_o;
   output wire act_vliw_en;
+  output wire [1:0] vliw_slot_en;
 
   // cycle 9: hit or default action
   wire vliw_run_c9;
@@ -299,7 +305,7 @@ module kmap_act_vliw (
   reg [N_HDR-1:0] vliw_hv_c10;
   reg [MD_W-1:0] vliw_md_c10;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_slot10 or negedge rst_n) begin
     if (!rst_n) begin
       vliw_vld_c10 <= 1'b0;
     end else if (slot_phase && !slot_hold) begin
@@ -307,7 +313,7 @@ module kmap_act_vliw (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_slot10) begin
     if (slot_phase && !slot_hold && seq_vld_c8) begin
       vliw_phv_c10 <= seq_phv_c8;
       vliw_hv_c10  <= vliw_hv_c9;
@@ -345,7 +351,7 @@ module kmap_act_vliw (
   end
 
   // stage output register
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_out or negedge rst_n) begin
     if (!rst_n) begin
       act_vld_o <= 1'b0;
     end else if (slot_phase && !slot_hold) begin
@@ -353,12 +359,17 @@ module kmap_act_vliw (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_out) begin
     if (slot_phase && !slot_hold && vliw_vld_c10) begin
       act_phv_o <= vliw_merge_c11;
       act_hv_o  <= vliw_hv_c10;
       act_md_o  <= vliw_md_c11;
     end
   end
+
+  // carriage gates, cycle 10 and the output
+  assign vliw_slot_en = {2{slot_phase & ~slot_hold}} & {
+    vliw_vld_c10 | act_vld_o, seq_vld_c8 | vliw_vld_c10
+  };
 
 endmodule

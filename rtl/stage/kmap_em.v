@@ -1,5 +1,7 @@
 module kmap_em (
     clk,
+    gclk_match,
+    gclk_act,
     rst_n,
     stg_id,
     slot_phase,
@@ -54,7 +56,9 @@ module kmap_em (
     em_mem_en,
     em_err_sbe,
     em_err_dbe,
-    em_err_loc
+    em_err_loc,
+    em_match_en,
+    em_ad_en
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -86,6 +90,8 @@ module kmap_em (
   localparam [8:0] WORD_CTRL = EM_CTRL[10:2];
 
   input wire clk;
+  input wire gclk_match;
+  input wire gclk_act;
   input wire rst_n;
   input wire [2:0] stg_id;
   input wire slot_phase;
@@ -147,6 +153,8 @@ module kmap_em (
   output reg [ERR_CNT_W-1:0] em_err_sbe;
   output reg [EM_GROUP_W-1:0] em_err_dbe;
   output reg [ERR_LOC_W-1:0] em_err_loc;
+  output wire em_match_en;
+  output wire em_ad_en;
 
   // lowest unit holding a role
   function [N_UNIT-1:0] em_first_of;
@@ -515,7 +523,7 @@ module kmap_em (
   reg [N_UNIT*MU_W-1:0] em_word_q;
   integer unit_load;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_match or negedge rst_n) begin
     if (!rst_n) begin
       em_rd_q <= {N_UNIT{1'b0}};
     end else if (!slot_hold) begin
@@ -523,7 +531,7 @@ module kmap_em (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_match) begin
     for (unit_load = 0; unit_load < N_UNIT; unit_load = unit_load + 1) begin
       if (em_rd_q[unit_load] && !slot_hold) begin
         em_word_q[MU_W*unit_load+:MU_W] <= em_rdata[MU_W*unit_load+:MU_W];
@@ -537,7 +545,7 @@ module kmap_em (
   integer word_client;
   integer word_unit;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_match or negedge rst_n) begin
     if (!rst_n) begin
       em_rmw_sel_q <= {(N_RMW * N_UNIT) {1'b0}};
     end else if (!slot_hold) begin
@@ -569,7 +577,7 @@ module kmap_em (
   reg [N_WAY*N_UNIT-1:0] em_ways_c4;
   reg [N_WAY*MU_AW-1:0] em_way_addr_c4;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_match or negedge rst_n) begin
     if (!rst_n) begin
       em_look_c3  <= 1'b0;
       em_epoch_c3 <= 1'b0;
@@ -585,7 +593,7 @@ module kmap_em (
   end
 
   // key and hashes are still held by kx in cycle 3
-  always @(posedge clk) begin
+  always @(posedge gclk_match) begin
     if (em_look_c3 && slot_phase && !slot_hold) begin
       em_key_c4      <= kx_xkey_c2;
       em_kmask_c4    <= em_epoch_c3 ? em_kmask_b1 : em_kmask_b0;
@@ -652,7 +660,7 @@ module kmap_em (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_match or negedge rst_n) begin
     if (!rst_n) begin
       em_xhit_c5 <= 1'b0;
       em_xdbe_c5 <= 1'b0;
@@ -662,7 +670,7 @@ module kmap_em (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_match) begin
     if (em_look_c4 && !slot_phase && !slot_hold) begin
       em_xinstr_c5 <= em_win_instr_c4;
       em_xext_c5   <= em_win_ext_c4;
@@ -674,7 +682,7 @@ module kmap_em (
   reg [N_UNIT-1:0] em_ad_unit_c8;
   reg [ MU_AW-1:0] em_ad_addr_c8;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_act or negedge rst_n) begin
     if (!rst_n) begin
       em_ad_unit_c7 <= {N_UNIT{1'b0}};
       em_ad_unit_c8 <= {N_UNIT{1'b0}};
@@ -687,7 +695,7 @@ module kmap_em (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_act) begin
     if ((|em_ad_unit_c7) && slot_phase && !slot_hold) begin
       em_ad_addr_c8 <= seq_ad_ptr_c6[MU_AW-1:0];
     end
@@ -728,15 +736,29 @@ module kmap_em (
   assign em_word_ad  = ~slot_phase & (|em_ad_unit_c8);
   assign em_word_cmd = slot_phase & em_cmd_rd_c2 & ~em_cmd_blocked;
 
-  always @(posedge clk or negedge rst_n) begin
+  // The word returns to zero in the slot after one that read it, so an
+  // action without action data still sees zeros. em_ad_vld_c9 marks a word.
+  reg em_ad_vld_c9;
+
+  always @(posedge gclk_act or negedge rst_n) begin
     if (!rst_n) begin
+      em_ad_vld_c9 <= 1'b0;
       em_ad_c9     <= {MU_PAY_W{1'b0}};
       em_ad_dbe_c9 <= 1'b0;
-    end else if (!slot_phase && !slot_hold) begin
+    end else if (!slot_phase && !slot_hold && (em_word_ad || em_ad_vld_c9)) begin
+      em_ad_vld_c9 <= em_word_ad;
       em_ad_c9     <= em_word_ad ? em_word_fixed[MU_PAY_W-1:0] : {MU_PAY_W{1'b0}};
       em_ad_dbe_c9 <= em_word_ad & em_word_dbe;
     end
   end
+
+  // clock bank enables
+  assign em_match_en = ~slot_hold & (
+      (~slot_phase & (seq_xapply_c2 | em_look_c3 | em_look_c4 | em_xhit_c5 | em_xdbe_c5)) |
+      (slot_phase & (em_look_c3 | em_look_c4)) | (|(em_men & ~em_wen)) | (|em_rd_q) |
+      (|(rmw_men & ~rmw_wen)));
+  assign em_ad_en = ~slot_hold & (slot_phase ? (|em_ad_unit_c7) | (|em_ad_unit_c8) :
+      (|em_ad_unit_c6) | (|em_ad_unit_c7) | (|em_ad_unit_c8) | em_ad_vld_c9);
 
   // command read and answer
   reg [MU_W-1:0] em_tbl_word;

@@ -1,5 +1,11 @@
 module kmap_seq (
     clk,
+    gclk_slot2,
+    gclk_slot4,
+    gclk_slot6,
+    gclk_slot8,
+    gclk_match,
+    gclk_imem,
     rst_n,
     stg_id,
     slot_phase,
@@ -51,7 +57,10 @@ module kmap_seq (
     seq_ntbl_c8,
     seq_def_instr_c8,
     seq_def_ad_c8,
-    seq_def_ntbl_c8
+    seq_def_ntbl_c8,
+    seq_slot_en,
+    seq_match_en,
+    seq_imem_en
 );
 
   // the shared figures are included whole, each module uses a few
@@ -105,6 +114,12 @@ module kmap_seq (
   localparam [8:0] WORD_IDX = SEQ_IDX[10:2];
 
   input wire clk;
+  input wire gclk_slot2;
+  input wire gclk_slot4;
+  input wire gclk_slot6;
+  input wire gclk_slot8;
+  input wire gclk_match;
+  input wire gclk_imem;
   input wire rst_n;
   input wire [2:0] stg_id;
   input wire slot_phase;
@@ -166,6 +181,9 @@ module kmap_seq (
   output wire [INS_W-1:0] seq_def_instr_c8;
   output wire [AD_W-1:0] seq_def_ad_c8;
   output wire [CTL_NTBL_W-1:0] seq_def_ntbl_c8;
+  output wire [N_SEQ_SLOT-1:0] seq_slot_en;
+  output wire seq_match_en;
+  output wire seq_imem_en;
 
   // verilator lint_off UNUSEDSIGNAL
   // the default ad_en is kept for readback only
@@ -326,10 +344,11 @@ module kmap_seq (
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
+  // every use of the conditions is qualified by seq_active_c1
+  always @(posedge gclk_match or negedge rst_n) begin
     if (!rst_n) begin
       seq_cond_c1 <= {N_GW{1'b0}};
-    end else if (!slot_hold && !slot_phase) begin
+    end else if (!slot_hold && !slot_phase && seq_active_c1) begin
       seq_cond_c1 <= seq_cond_c0;
     end
   end
@@ -397,21 +416,35 @@ module kmap_seq (
   assign seq_slot_end = slot_phase & ~slot_hold;
   assign seq_epoch_c2 = seq_md_c2[MD_EPOCH];
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_slot2 or negedge rst_n) begin
     if (!rst_n) begin
       seq_vld_c2 <= 1'b0;
       seq_run_c2 <= 1'b0;
       seq_xapply_c2 <= 1'b0;
       seq_tapply_c2 <= 1'b0;
-      seq_vld_c4 <= 1'b0;
-      seq_run_c4 <= 1'b0;
-      seq_xapply_c4 <= 1'b0;
-      seq_tapply_c4 <= 1'b0;
     end else if (seq_slot_end) begin
       seq_vld_c2 <= stg_vld_i;
       seq_run_c2 <= seq_run_c1;
       seq_xapply_c2 <= seq_xapply_c1;
       seq_tapply_c2 <= seq_tapply_run_c1;
+    end
+  end
+
+  always @(posedge gclk_slot2) begin
+    if (seq_slot_end && stg_vld_i) begin
+      seq_phv_c2 <= stg_phv_i;
+      seq_hv_c2  <= stg_hv_i;
+      seq_md_c2  <= seq_md_c1;
+    end
+  end
+
+  always @(posedge gclk_slot4 or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_vld_c4 <= 1'b0;
+      seq_run_c4 <= 1'b0;
+      seq_xapply_c4 <= 1'b0;
+      seq_tapply_c4 <= 1'b0;
+    end else if (seq_slot_end) begin
       seq_vld_c4 <= seq_vld_c2;
       seq_run_c4 <= seq_run_c2;
       seq_xapply_c4 <= seq_xapply_c2;
@@ -419,17 +452,16 @@ module kmap_seq (
     end
   end
 
-  always @(posedge clk) begin
-    if (seq_slot_end && stg_vld_i) begin
-      seq_phv_c2 <= stg_phv_i;
-      seq_hv_c2  <= stg_hv_i;
-      seq_md_c2  <= seq_md_c1;
-    end
+  always @(posedge gclk_slot4) begin
     if (seq_slot_end && seq_vld_c2) begin
       seq_phv_c4 <= seq_phv_c2;
       seq_hv_c4  <= seq_hv_c2;
       seq_md_c4  <= seq_md_c2;
     end
+  end
+
+  // hash indexes of the stateful, meter and counter requests
+  always @(posedge gclk_match) begin
     if (seq_slot_end && seq_run_c2) begin
       seq_hidx0_c4 <= kx_hash0_c2[HASH_IDX_LO+:RMW_IDX_W];
       seq_hidx1_c4 <= kx_hash1_c2[HASH_IDX_LO+:RMW_IDX_W];
@@ -469,7 +501,7 @@ module kmap_seq (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_match) begin
     if (!slot_phase && !slot_hold && seq_run_c4) begin
       seq_cidx_c5 <= seq_cidx_c4;
     end
@@ -577,32 +609,37 @@ module kmap_seq (
   reg [N_HDR-1:0] seq_hv_c6;
   reg [MD_W-1:0] seq_md_c6;
 
-  always @(posedge clk or negedge rst_n) begin
+  // instruction and action data reads of a hit
+  always @(posedge gclk_imem or negedge rst_n) begin
     if (!rst_n) begin
-      seq_ad_rd_c6 <= 1'b0;
-      seq_ad_ptr_c6 <= {EXT_AD_W{1'b0}};
+      seq_ad_rd_c6   <= 1'b0;
+      seq_ad_ptr_c6  <= {EXT_AD_W{1'b0}};
       seq_ad_tern_c6 <= 1'b0;
-      seq_epoch_c6 <= 1'b0;
-      seq_ins_rd_c6 <= 1'b0;
-      seq_instr_c6 <= 5'd0;
-      seq_rmw_req_c6 <= {N_RMW{1'b0}};
-      seq_vld_c6 <= 1'b0;
-      seq_run_c6 <= 1'b0;
-      seq_hit_c6 <= 1'b0;
-      seq_ntbl_c6 <= {CTL_NTBL_W{1'b0}};
-      seq_vld_c8 <= 1'b0;
-      seq_run_c8 <= 1'b0;
-      seq_hit_c8 <= 1'b0;
-      seq_ntbl_c8 <= {CTL_NTBL_W{1'b0}};
+      seq_ins_rd_c6  <= 1'b0;
+      seq_instr_c6   <= 5'd0;
     end else if (seq_slot_end) begin
-      seq_ad_rd_c6   <= seq_hit_c5 & seq_ctl_c5[CTL_AD_EN];
-      seq_ins_rd_c6  <= seq_hit_c5;
-      seq_rmw_req_c6 <= seq_rmw_en_c5;
+      seq_ad_rd_c6  <= seq_hit_c5 & seq_ctl_c5[CTL_AD_EN];
+      seq_ins_rd_c6 <= seq_hit_c5;
       if (seq_hit_c5) begin
         seq_ad_ptr_c6  <= seq_ext_c5[EXT_AD_LO+:EXT_AD_W];
         seq_ad_tern_c6 <= seq_tern_c5;
         seq_instr_c6   <= seq_instr_c5;
       end
+    end
+  end
+
+  // The epoch of cycle 6 stays with the carriage, because the default
+  // action's stateful, meter and counter requests use it without a hit.
+  always @(posedge gclk_slot6 or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_epoch_c6 <= 1'b0;
+      seq_rmw_req_c6 <= {N_RMW{1'b0}};
+      seq_vld_c6 <= 1'b0;
+      seq_run_c6 <= 1'b0;
+      seq_hit_c6 <= 1'b0;
+      seq_ntbl_c6 <= {CTL_NTBL_W{1'b0}};
+    end else if (seq_slot_end) begin
+      seq_rmw_req_c6 <= seq_rmw_en_c5;
       if (seq_run_c4) begin
         seq_epoch_c6 <= seq_epoch_c5;
       end
@@ -610,23 +647,14 @@ module kmap_seq (
       seq_run_c6  <= seq_run_c4;
       seq_hit_c6  <= seq_hit_c5;
       seq_ntbl_c6 <= seq_ntbl_c5;
-      seq_vld_c8  <= seq_vld_c6;
-      seq_run_c8  <= seq_run_c6;
-      seq_hit_c8  <= seq_hit_c6;
-      seq_ntbl_c8 <= seq_ntbl_c6;
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_slot6) begin
     if (seq_slot_end && seq_vld_c4) begin
       seq_phv_c6 <= seq_phv_c4;
       seq_hv_c6  <= seq_hv_c4;
       seq_md_c6  <= seq_md_c5;
-    end
-    if (seq_slot_end && seq_vld_c6) begin
-      seq_phv_c8 <= seq_phv_c6;
-      seq_hv_c8  <= seq_hv_c6;
-      seq_md_c8  <= seq_md_c6;
     end
     if (seq_slot_end && (|seq_rmw_en_c5)) begin
       seq_rmw_idx_c6 <= seq_rmw_idx_c5;
@@ -635,6 +663,35 @@ module kmap_seq (
       };
     end
   end
+
+  always @(posedge gclk_slot8 or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_vld_c8  <= 1'b0;
+      seq_run_c8  <= 1'b0;
+      seq_hit_c8  <= 1'b0;
+      seq_ntbl_c8 <= {CTL_NTBL_W{1'b0}};
+    end else if (seq_slot_end) begin
+      seq_vld_c8  <= seq_vld_c6;
+      seq_run_c8  <= seq_run_c6;
+      seq_hit_c8  <= seq_hit_c6;
+      seq_ntbl_c8 <= seq_ntbl_c6;
+    end
+  end
+
+  always @(posedge gclk_slot8) begin
+    if (seq_slot_end && seq_vld_c6) begin
+      seq_phv_c8 <= seq_phv_c6;
+      seq_hv_c8  <= seq_hv_c6;
+      seq_md_c8  <= seq_md_c6;
+    end
+  end
+
+  // clock bank enables
+  assign seq_slot_en = {N_SEQ_SLOT{seq_slot_end}} & {
+    seq_vld_c6 | seq_vld_c8, seq_vld_c4 | seq_vld_c6, seq_vld_c2 | seq_vld_c4, stg_vld_i | seq_vld_c2
+  };
+  assign seq_match_en = ~slot_hold & (slot_phase ? seq_run_c2 : seq_active_c1 | seq_run_c4);
+  assign seq_imem_en = seq_slot_end & (seq_hit_c5 | seq_ins_rd_c6);
 
   // default action of the packet epoch
   wire seq_epoch_c8;

@@ -215,8 +215,17 @@ module kmap_stage (
   wire kx_cfg_en;
   wire act_vliw_en;
   wire act_cfg_en;
+  wire [N_SEQ_SLOT-1:0] seq_slot_en;
+  wire seq_match_en;
+  wire seq_imem_en;
+  wire em_match_en;
+  wire em_ad_en;
+  wire act_imem_en;
+  wire [N_CARRIAGE-CARRIAGE_ACT-1:0] act_slot_en;
   wire [N_PWR_BANK-1:0] pwr_bank_en;
   wire [N_PWR_BANK-1:0] pwr_gclk;
+  wire [N_CARRIAGE-1:0] pwr_carriage_en;
+  wire [N_CARRIAGE-1:0] pwr_carriage_gclk;
 
   // carriage and resolved action
   wire seq_vld_c8;
@@ -357,6 +366,8 @@ module kmap_stage (
 
   kmap_em u_em (
       .clk           (clk),
+      .gclk_match    (pwr_gclk[BANK_MATCH]),
+      .gclk_act      (pwr_gclk[BANK_ACT]),
       .rst_n         (rst_n),
       .stg_id        (stg_id),
       .slot_phase    (slot_phase),
@@ -411,11 +422,19 @@ module kmap_stage (
       .em_mem_en     (em_mem_en),
       .em_err_sbe    (em_err_sbe),
       .em_err_dbe    (em_err_dbe),
-      .em_err_loc    (em_err_loc)
+      .em_err_loc    (em_err_loc),
+      .em_match_en   (em_match_en),
+      .em_ad_en      (em_ad_en)
   );
 
   kmap_seq u_seq (
       .clk             (clk),
+      .gclk_slot2      (pwr_carriage_gclk[CARRIAGE_SEQ]),
+      .gclk_slot4      (pwr_carriage_gclk[CARRIAGE_SEQ+1]),
+      .gclk_slot6      (pwr_carriage_gclk[CARRIAGE_SEQ+2]),
+      .gclk_slot8      (pwr_carriage_gclk[CARRIAGE_SEQ+3]),
+      .gclk_match      (pwr_gclk[BANK_MATCH]),
+      .gclk_imem       (pwr_gclk[BANK_IMEM]),
       .rst_n           (rst_n),
       .stg_id          (stg_id),
       .slot_phase      (seq_slot_phase),
@@ -467,13 +486,19 @@ module kmap_stage (
       .seq_ntbl_c8     (seq_ntbl_c8),
       .seq_def_instr_c8(seq_def_instr_c8),
       .seq_def_ad_c8   (seq_def_ad_c8),
-      .seq_def_ntbl_c8 (seq_def_ntbl_c8)
+      .seq_def_ntbl_c8 (seq_def_ntbl_c8),
+      .seq_slot_en     (seq_slot_en),
+      .seq_match_en    (seq_match_en),
+      .seq_imem_en     (seq_imem_en)
   );
 
   kmap_act u_act (
       .clk             (clk),
       .gclk_act        (pwr_gclk[BANK_ACT]),
       .gclk_cfg        (pwr_gclk[BANK_CFG]),
+      .gclk_imem       (pwr_gclk[BANK_IMEM]),
+      .gclk_slot10     (pwr_carriage_gclk[CARRIAGE_ACT]),
+      .gclk_out        (pwr_carriage_gclk[CARRIAGE_ACT+1]),
       .rst_n           (rst_n),
       .stg_id          (stg_id),
       .slot_phase      (act_slot_phase),
@@ -533,6 +558,8 @@ module kmap_stage (
       .act_md_o        (stg_md_o),
       .act_vliw_en     (act_vliw_en),
       .act_cfg_en      (act_cfg_en),
+      .act_imem_en     (act_imem_en),
+      .act_slot_en     (act_slot_en),
       .act_mem_en      (act_mem_en),
       .act_err_sbe     (act_err_sbe),
       .act_err_dbe     (act_err_dbe),
@@ -541,6 +568,7 @@ module kmap_stage (
 
   kmap_tcam u_tc (
       .clk(clk),
+      .gclk_key(pwr_gclk[BANK_TKEY]),
       .rst_n(rst_n),
       .slot_phase(tc_slot_phase),
       .slot_hold(tc_slot_hold),
@@ -634,16 +662,17 @@ module kmap_stage (
       .mtr_bank_en(mtr_bank_en)
   );
 
-  // Bank 0 (the carriage) and bank 6 are held open because their registers are
-  // still on clk. Bank 7 is the counters' own and opens inside kmap_pwr.
-  assign pwr_bank_en[BANK_PHV]   = 1'b1;
-  assign pwr_bank_en[BANK_MATCH] = kx_match_en;
-  assign pwr_bank_en[BANK_TKEY]  = tc_key_en;
-  assign pwr_bank_en[BANK_ACT]   = act_vliw_en;
-  assign pwr_bank_en[BANK_RMW]   = sfu_bank_en | mtr_bank_en;
-  assign pwr_bank_en[BANK_CFG]   = kx_cfg_en | act_cfg_en | tc_ent_en | csr_cfg_wr | csr_cfg_copy;
-  assign pwr_bank_en[BANK_IMEM]  = 1'b1;
-  assign pwr_bank_en[BANK_CNT]   = 1'b0;
+  // Bank 0 runs on the carriage gates, one per slot register. Bank 7 is the
+  // counters' own and opens inside kmap_pwr.
+  assign pwr_carriage_en = {act_slot_en, seq_slot_en};
+  assign pwr_bank_en[BANK_PHV] = |pwr_carriage_en;
+  assign pwr_bank_en[BANK_MATCH] = kx_match_en | seq_match_en | em_match_en;
+  assign pwr_bank_en[BANK_TKEY] = tc_key_en;
+  assign pwr_bank_en[BANK_ACT] = act_vliw_en | em_ad_en;
+  assign pwr_bank_en[BANK_RMW] = sfu_bank_en | mtr_bank_en;
+  assign pwr_bank_en[BANK_CFG] = kx_cfg_en | act_cfg_en | tc_ent_en | csr_cfg_wr | csr_cfg_copy;
+  assign pwr_bank_en[BANK_IMEM] = seq_imem_en | act_imem_en;
+  assign pwr_bank_en[BANK_CNT] = 1'b0;
 
   // activity events, the sweep enables count nothing
   wire pwr_ev_slot;
@@ -671,7 +700,9 @@ module kmap_stage (
     end
   end
 
-  kmap_pwr u_pwr (
+  kmap_pwr #(
+      .CARRIAGE(N_CARRIAGE)
+  ) u_pwr (
       .clk(clk),
       .rst_n(rst_n),
       .stg_id(stg_id),
@@ -684,6 +715,8 @@ module kmap_stage (
       .pwr_bank_en(pwr_bank_en),
       .pwr_test_en(1'b0),
       .pwr_gclk(pwr_gclk),
+      .pwr_carriage_en(pwr_carriage_en),
+      .pwr_carriage_gclk(pwr_carriage_gclk),
       .pwr_ev_slot(pwr_ev_slot),
       .pwr_ev_xlook(pwr_ev_xlook),
       .pwr_ev_tlook(pwr_ev_tlook),

@@ -3,6 +3,7 @@ module kmap_tcam #(
     parameter integer KEY_W = 80
 ) (
     clk,
+    gclk_key,
     rst_n,
     slot_phase,
     slot_hold,
@@ -65,6 +66,7 @@ module kmap_tcam #(
   localparam [8:0] WORD_CTRL = TC_CTRL[10:2];
 
   input wire clk;
+  input wire gclk_key;
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
@@ -297,7 +299,7 @@ module kmap_tcam #(
   assign tc_chain_c1 = seq_tepoch_c1 ? tc_bank1_q : tc_bank0_q;
   assign tc_key_load = seq_tapply_c1 & slot_phase & ~slot_hold;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_key or negedge rst_n) begin
     if (!rst_n) begin
       tc_look_q <= 1'b0;
     end else if (slot_phase && !slot_hold) begin
@@ -305,7 +307,7 @@ module kmap_tcam #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_key) begin
     if (tc_key_load) begin
       tc_chain_q <= tc_chain_c1;
       tc_key0_q  <= kx_tkey_c1;
@@ -337,7 +339,7 @@ module kmap_tcam #(
   assign tc_match_load = tc_look_q & ~slot_phase & ~slot_hold;
   assign tc_mem_en = {N_TBLK{tc_match_load}};
 
-  always @(posedge clk) begin
+  always @(posedge gclk_key) begin
     if (tc_match_load) begin
       tc_match_q <= tc_match_c2;
     end
@@ -366,7 +368,7 @@ module kmap_tcam #(
 
   assign tc_sel_load = tc_look_q & slot_phase & ~slot_hold;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_key or negedge rst_n) begin
     if (!rst_n) begin
       tc_hit_c5 <= 1'b0;
     end else if (slot_phase && !slot_hold) begin
@@ -374,13 +376,15 @@ module kmap_tcam #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_key) begin
     if (tc_sel_load) begin
       tc_instr_c5 <= tc_win_c3[INSTR_W-1:0];
       tc_ext_c5   <= tc_win_c3[INSTR_W+:MU_EXT_W];
     end
   end
 
-  assign tc_key_en = tc_key_load | tc_match_load | tc_sel_load;
+  // a hit flag left by the last lookup clears at the next slot end
+  assign tc_key_en = tc_key_load | tc_match_load | tc_sel_load |
+      (tc_hit_c5 & slot_phase & ~slot_hold);
 
 endmodule

@@ -86,6 +86,7 @@ module kmap_tcam_formal (
       .KEY_W(KEY_W)
   ) u_tc (
       .clk(clk),
+      .gclk_key(clk),
       .rst_n(rst_n),
       .slot_phase(slot_phase),
       .slot_hold(slot_hold),

@@ -54,9 +54,20 @@ module tb_tcam;
   logic tc_wr_go;
   logic tc_key_en;
   logic tc_ent_en;
+  logic gclk_key;
+
+  // The key registers run on their own gate, so a load missing from tc_key_en
+  // shows in the results. The gate is open in reset, as in the stage.
+  kmap_icg u_key_gate (
+      .clk        (clk),
+      .icg_en     (tc_key_en || !rst_n),
+      .icg_test_en(1'b0),
+      .icg_gclk   (gclk_key)
+  );
 
   kmap_tcam u_tc (
       .clk(clk),
+      .gclk_key(gclk_key),
       .rst_n(rst_n),
       .slot_phase(slot_phase),
       .slot_hold(slot_hold),
@@ -466,7 +477,8 @@ module tb_tcam;
     expect_that(tc_mem_en == (compare ? 2'b11 : 2'b00), $sformatf("mem_en %b", tc_mem_en));
     expect_that(tc_wr_go == (go && write), $sformatf("wr_go %0b", tc_wr_go));
     expect_that(tc_ent_en == (go && write), $sformatf("ent_en %0b", tc_ent_en));
-    expect_that(tc_key_en == (load || compare || select), $sformatf("key_en %0b", tc_key_en));
+    expect_that(tc_key_en == (load || compare || select || (m_hit && slot_phase && !slot_hold)),
+                $sformatf("key_en %0b", tc_key_en));
     expect_that(tc_tbl_ack == m_ack, $sformatf("ack %0b, expected %0b", tc_tbl_ack, m_ack));
     expect_that(tc_tbl_rdata == m_rdata, $sformatf("rdata %h, expected %h", tc_tbl_rdata, m_rdata));
     expect_that(!tc_tbl_sbe && !tc_tbl_dbe, "sbe or dbe set");
