@@ -19,7 +19,18 @@ module kmap_act_imem_sva (
     input logic       imem_to_word,
     input logic [1:0] imem_raw_src,
     input logic       act_tbl_ack,
-    input logic       imem_dbe_c9
+    input logic       imem_dbe_c9,
+    input logic       imem_bank_en,
+    input logic       imem_rd_q,
+    input logic       imem_raw_vld,
+    input logic [5:0] imem_raw_addr,
+    input logic       imem_sbe_q,
+    input logic       imem_dbe_q,
+    input logic       imem_ack_rd,
+    input logic [5:0] imem_sweep_addr,
+    input logic [4:0] imem_copy_index,
+    input logic       act_err_sbe,
+    input logic       act_err_dbe
 );
 
   localparam [1:0] RD_PKT = 2'd0;
@@ -52,5 +63,17 @@ module kmap_act_imem_sva (
   a_cmd_wr_ack : assert property (@(posedge clk) disable iff (!rst_n) imem_cmd_go && imem_cmd_wr |=> act_tbl_ack);
   a_ack_pulse : assert property (@(posedge clk) disable iff (!rst_n) act_tbl_ack |=> !act_tbl_ack);
   a_sweep_final : assert property (@(posedge clk) disable iff (!rst_n) act_sweep_done |=> act_sweep_done);
+
+  // instruction path registers hold while their bank is closed
+  a_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) !imem_bank_en |=>
+                   $stable(imem_rd_q) && $stable(imem_raw_vld) && $stable(imem_raw_addr) && $stable(imem_sbe_q) &&
+                   $stable(imem_dbe_q) && $stable(imem_ack_rd) && $stable(act_tbl_ack) && $stable(imem_sweep_addr) &&
+                   $stable(imem_copy_index) && $stable(act_copy_busy) && $stable(imem_cmd_pend) &&
+                   $stable(act_err_sbe) && $stable(act_err_dbe));
+
+  // the instruction memory reads in an even cycle only for a hit
+  a_men_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) imem_men && !slot_phase && act_sweep_done |-> seq_ins_rd_c6);
 
 endmodule

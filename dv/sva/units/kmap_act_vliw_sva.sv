@@ -15,7 +15,16 @@ module kmap_act_vliw_sva (
     input logic [511:0] vliw_ins_c9,
     input logic [127:0] vliw_ad_c9,
     input logic [132:0] vliw_md_c9,
-    input logic         act_vld_o
+    input logic         act_vld_o,
+    input logic         act_vliw_en,
+    input logic [  1:0] vliw_slot_en,
+    input logic         vliw_vld_c10,
+    input logic [132:0] vliw_md_c10,
+    input logic [ 31:0] vliw_hv_c10,
+    input logic [ 95:0] vliw_wr_c11,
+    input logic [1791:0] vliw_res_c11,
+    input logic [132:0] act_md_o,
+    input logic [1791:0] act_phv_o
 );
 
   `include "kmap_defs.vh"
@@ -41,5 +50,15 @@ module kmap_act_vliw_sva (
   a_vld_slot :
   assert property (@(posedge clk) disable iff (!rst_n) !(slot_phase && !slot_hold) |=> $stable(act_vld_o));
   a_run_vld : assert property (@(posedge clk) disable iff (!rst_n) vliw_run_c9 |-> seq_vld_c8);
+
+  // carriage and engine registers hold while their gates are closed
+  a_slot_c10 :
+  assert property (@(posedge clk) disable iff (!rst_n) !vliw_slot_en[0] |=>
+                   $stable(vliw_vld_c10) && $stable(vliw_md_c10) && $stable(vliw_hv_c10));
+  a_slot_out :
+  assert property (@(posedge clk) disable iff (!rst_n) !vliw_slot_en[1] |=>
+                   $stable(act_vld_o) && $stable(act_md_o) && $stable(act_phv_o));
+  a_alu_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) !act_vliw_en |=> $stable(vliw_wr_c11) && $stable(vliw_res_c11));
 
 endmodule

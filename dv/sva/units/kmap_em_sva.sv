@@ -22,7 +22,21 @@ module kmap_em_sva (
     input logic [  7:0] em_rmw_wr_units,
     input logic         em_tbl_ack,
     input logic         em_xhit_c5,
-    input logic         em_xdbe_c5
+    input logic         em_xdbe_c5,
+    input logic         em_match_en,
+    input logic         em_ad_en,
+    input logic [  7:0] em_rd_q,
+    input logic [ 31:0] em_rmw_sel_q,
+    input logic         em_look_c3,
+    input logic         em_look_c4,
+    input logic [127:0] em_key_c4,
+    input logic [  4:0] em_xinstr_c5,
+    input logic [  7:0] em_ad_unit_c7,
+    input logic [  7:0] em_ad_unit_c8,
+    input logic [  8:0] em_ad_addr_c8,
+    input logic         em_ad_vld_c9,
+    input logic [127:0] em_ad_c9,
+    input logic         em_ad_dbe_c9
 );
 
   logic [7:0] way_req;
@@ -81,5 +95,19 @@ module kmap_em_sva (
 
   // a double-bit error in a way word never hits
   a_dbe_no_hit : assert property (@(posedge clk) disable iff (!rst_n) em_xdbe_c5 |-> !em_xhit_c5);
+
+  // match and action data registers hold while their part of the bank enable is low
+  a_match_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) !em_match_en |=>
+                   $stable(em_rd_q) && $stable(em_rmw_sel_q) && $stable(em_look_c3) && $stable(em_look_c4) &&
+                   $stable(em_key_c4) && $stable(em_xhit_c5) && $stable(em_xdbe_c5) && $stable(em_xinstr_c5));
+  a_ad_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) !em_ad_en |=>
+                   $stable(em_ad_unit_c7) && $stable(em_ad_unit_c8) && $stable(em_ad_addr_c8) &&
+                   $stable(em_ad_vld_c9) && $stable(em_ad_c9) && $stable(em_ad_dbe_c9));
+
+  // action data is zero in every slot that read none
+  a_ad_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !em_ad_vld_c9 |-> em_ad_c9 == '0 && !em_ad_dbe_c9);
 
 endmodule

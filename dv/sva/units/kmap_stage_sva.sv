@@ -18,8 +18,87 @@ module kmap_stage_sva (
     input logic          seq_vld_c8,
     input logic          seq_run_c8,
     input logic          seq_hit_c8,
-    input logic          em_ad_dbe_c9
+    input logic          em_ad_dbe_c9,
+    input logic [   2:0] stg_id,
+    input logic          csr_tbl_req,
+    input logic [   2:0] csr_tbl_stage,
+    input logic          csr_cfg_copy,
+    input logic          stg_copy_busy,
+    input logic          stg_sweep_done,
+    input logic          stg_ord_go,
+    input logic          stg_bubble_req,
+    input logic          seq_active_c1,
+    input logic [   7:0] pwr_bank_en,
+    input logic [   5:0] pwr_carriage_en,
+    input logic [ 127:0] kx_xkey_c2,
+    input logic [  31:0] kx_hash0_c2,
+    input logic [  31:0] kx_hash1_c2,
+    input logic          em_xhit_c5,
+    input logic [   4:0] em_xinstr_c5,
+    input logic          tc_hit_c5,
+    input logic [   4:0] tc_instr_c5,
+    input logic [ 127:0] em_ad_c9,
+    input logic [   4:0] seq_instr_c6,
+    input logic [  10:0] seq_ad_ptr_c6,
+    input logic [ 132:0] seq_md_c8
 );
+
+  `include "kmap_regs.vh"
+
+  // registers of a closed bank hold
+  a_bank_match :
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_bank_en[BANK_MATCH] |=>
+                   $stable(kx_xkey_c2) && $stable(kx_hash0_c2) && $stable(kx_hash1_c2) &&
+                   $stable(em_xhit_c5) && $stable(em_xinstr_c5));
+  a_bank_tkey :
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_bank_en[BANK_TKEY] |=>
+                   $stable(tc_hit_c5) && $stable(tc_instr_c5));
+  a_bank_act :
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_bank_en[BANK_ACT] |=>
+                   $stable(em_ad_c9) && $stable(em_ad_dbe_c9));
+  a_bank_imem :
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_bank_en[BANK_IMEM] |=>
+                   $stable(seq_ins_rd_c6) && $stable(seq_ad_rd_c6) && $stable(seq_instr_c6) &&
+                   $stable(seq_ad_ptr_c6));
+  a_carriage_c8 :
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_carriage_en[CARRIAGE_SEQ+3] |=>
+                   $stable(seq_vld_c8) && $stable(seq_run_c8) && $stable(seq_hit_c8) && $stable(seq_md_c8));
+  a_carriage_out :
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_carriage_en[CARRIAGE_ACT+1] |=>
+                   $stable(stg_vld_o) && $stable(stg_hv_o) && $stable(stg_md_o));
+  a_bank0_or :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_bank_en[BANK_PHV] == |pwr_carriage_en);
+
+  // A stage without an active header or control-plane work for QUIET cycles
+  // keeps its match, ternary, action, read-modify-write and instruction banks
+  // closed. A bypassed stage never has an active header.
+  localparam int QUIET = 16;
+  localparam logic [7:0] IDLE_BANKS = 8'((1 << BANK_MATCH) | (1 << BANK_TKEY) | (1 << BANK_ACT) |
+                                         (1 << BANK_RMW) | (1 << BANK_IMEM));
+
+  logic cmd_open;
+  logic busy;
+  int quiet_count;
+
+  assign busy = seq_active_c1 || (csr_tbl_req && csr_tbl_stage == stg_id) || cmd_open || csr_cfg_copy ||
+      stg_copy_busy || !stg_sweep_done || stg_ord_go || stg_bubble_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_open <= 1'b0;
+      quiet_count <= 0;
+    end else begin
+      // commands are issued one at a time, so a new request ends the last one
+      if (csr_tbl_req) cmd_open <= csr_tbl_stage == stg_id;
+      else if (stg_tbl_ack) cmd_open <= 1'b0;
+      if (busy) quiet_count <= 0;
+      else if (quiet_count < QUIET) quiet_count <= quiet_count + 1;
+    end
+  end
+
+  a_quiet_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_count == QUIET |-> (pwr_bank_en & IDLE_BANKS) == '0)
+  else $error("banks %02h open in a quiet stage", pwr_bank_en & IDLE_BANKS);
 
   logic [1:0] warm = 2'd0;
 

@@ -28,7 +28,10 @@ module kmap_tcam_sva #(
     input logic [              1:0] tc_mem_en,
     input logic                     tc_hit_c5,
     input logic [              4:0] tc_instr_c5,
-    input logic [             47:0] tc_ext_c5
+    input logic [             47:0] tc_ext_c5,
+    input logic                     tc_key_en,
+    input logic                     tc_look_q,
+    input logic [      2*DEPTH-1:0] tc_match_q
 );
 
   localparam int N_ENT = 2 * DEPTH;
@@ -134,5 +137,16 @@ module kmap_tcam_sva #(
                    tc_hit_c5 == ref_hit_q && (!ref_hit_q || {tc_ext_c5, tc_instr_c5} == ref_res_q));
   a_miss :
   assert property (@(posedge clk) disable iff (!rst_n) step_odd && !applied_q |=> !tc_hit_c5);
+
+  // key, match and result registers hold while the key bank is closed
+  a_key_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) !tc_key_en |=>
+                   $stable(tc_look_q) && $stable(tc_chain_q) && $stable(tc_key0_q) && $stable(tc_key1_q) &&
+                   $stable(tc_match_q) && $stable(tc_hit_c5) && $stable(tc_instr_c5) && $stable(tc_ext_c5));
+
+  // the blocks compare only for a header that applies the table
+  a_mem_look : assert property (@(posedge clk) disable iff (!rst_n) tc_mem_en != '0 |-> tc_look_q);
+  a_look_apply :
+  assert property (@(posedge clk) disable iff (!rst_n) step_odd && !seq_tapply_c1 |=> !tc_look_q);
 
 endmodule
