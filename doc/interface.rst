@@ -1374,8 +1374,10 @@ crossbar, hashes, way registers), 2 the ternary key and compare, 3 the action
 engine, 4 the stateful, meter and counter pipeline, 5 the configuration and
 ternary entry flops, 6 the instruction memory path, and 7 the activity
 counters. The carriage of the PHV through every stage cycle, up to and
-including the stage output register, belongs to bank 0. A bank is gated in
-every cycle in which none of its registers can change. A bypassed stage gates
+including the stage output register, belongs to bank 0, which has one clock
+gate per slot register. ``PWR_GATED[0]`` counts the cycles in which all of
+them are closed. A bank is gated in every cycle in which none of its registers
+can change. A bypassed stage gates
 banks 1 to 4 and 6 while headers pass through it. ``PWR_GATED[7]`` is not
 itself in bank 7. It counts the cycles in which no other activity counter of
 the stage changes or is cleared. The gated counts depend on the implementation

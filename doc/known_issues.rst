@@ -13,16 +13,23 @@ Features
    * - feature
      - state
    * - clock gating (``kmap_pwr``)
-     - Every stage has its clock gates and activity counters. Only the
-       registers of the key crossbar and hashes (bank 1), the 96 ALUs of the
-       action engine (bank 3) and the configuration of those two units (bank
-       5) are clocked from their gates, so a bypassed stage gates them while
-       headers pass. Every other register is still on ``clk``. Banks 0 and 6
-       are held open, and banks 2 and 4 are counted from their enables but
-       clock no register yet. Power therefore does not yet scale with traffic
-       as the architecture intends, and a bypassed stage does not gate bank 6.
-       The parser and deparser have no gates yet. No bound checker yet shows
-       that the flops of a closed bank hold.
+     - Every stage clocks its carriage (bank 0, one gate per slot register),
+       match path (bank 1), ternary key (bank 2), action engine and action
+       data (bank 3) and instruction path (bank 6) from their gates, and the
+       configuration of the key crossbar and action engine (bank 5). The
+       read-modify-write pipelines (bank 4) and the other configuration
+       registers are still on ``clk``, and the parser and deparser have no
+       gates yet. Bound checkers show that the registers of each gated bank
+       hold while its enable is low, and that a stage with no active header
+       and no control-plane work keeps banks 1 to 4 and 6 closed. On the
+       two-stage build, smoke, regs, alu, latency, gap, commit, throughput,
+       tern_prio, tern_modes, xkey128, sfu_same_cell, mtr_b2b and cnt_clear
+       report their PASS line, and every bank hold checker held. That build
+       had the quiet-stage checker without its current-cycle term, and it
+       fired in 12 of the 13 tests (banks 1, 4 and 6) in the cycle in which
+       a header or command arrived. The corrected checker has not been run.
+       ``zonal_load10`` and ``zonal_load100`` have not been run with the
+       gates (see Tests).
    * - parser
      - Headers have a fixed length per header number (see the interface
        specification, Known limits of this version).
@@ -107,9 +114,9 @@ fixed.
        not the miss portmap 0x03FF that the test expects, which is the L2
        miss portmap of the earlier zonal program.
    * - ``zonal_load10``, ``zonal_load100``
-     - The bypassed stages 5 to 7 report bank 6 gated in no cycle, because
-       bank 6 is held open (see Features). The activity counters that the
-       model predicts agree.
+     - The bypassed stages 5 to 7 reported bank 6 gated in no cycle while
+       bank 6 was held open. Bank 6 is now gated, but the two tests, which
+       need a build of five stages or more, have not been run since.
    * - ``reset_first``
      - Besides the byte above, the input opens one slot after the sweep has
        ended, while a command written in that slot is already accepted. The

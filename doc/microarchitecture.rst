@@ -545,7 +545,9 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
      - ``kx_xkey_c1``, ``kx_tkey_c1``, ``kx_xkey_c2``, ``kx_hash0_c2``,
        ``kx_hash1_c2``, ``kx_match_en``, ``kx_cfg_en``
    * - ``kmap_seq``
-     - ``stg_vld_i``, ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``,
+     - ``gclk_slot2``, ``gclk_slot4``, ``gclk_slot6``, ``gclk_slot8``,
+       ``gclk_match``, ``gclk_imem``, ``stg_vld_i``, ``stg_phv_i``,
+       ``stg_hv_i``, ``stg_md_i``,
        ``kx_hash0_c2``, ``kx_hash1_c2``, ``em_xhit_c5``, ``em_xdbe_c5``,
        ``em_xinstr_c5``, ``em_xext_c5``, ``tc_hit_c5``, ``tc_instr_c5``,
        ``tc_ext_c5``, ``act_ctl_c5``
@@ -556,9 +558,10 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
        ``seq_sfu_prog_c6``, ``seq_ins_rd_c6``, ``seq_instr_c6``,
        ``seq_vld_c8``, ``seq_phv_c8``, ``seq_hv_c8``, ``seq_md_c8``,
        ``seq_run_c8``, ``seq_hit_c8``, ``seq_ntbl_c8``,
-       ``seq_def_instr_c8``, ``seq_def_ad_c8``, ``seq_def_ntbl_c8``
+       ``seq_def_instr_c8``, ``seq_def_ad_c8``, ``seq_def_ntbl_c8``,
+       ``seq_slot_en[3:0]``, ``seq_match_en``, ``seq_imem_en``
    * - ``kmap_em``
-     - ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``, ``seq_xapply_c2``,
+     - ``gclk_match``, ``gclk_act``, ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``, ``seq_xapply_c2``,
        ``seq_epoch_c2``, ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``,
        ``seq_ad_tern_c6``, ``seq_epoch_c6``, ``rmw_men``, ``rmw_wen``,
        ``rmw_addr``, ``rmw_wdata``, ``rmw_epoch``
@@ -566,9 +569,11 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
        ``em_ad_c9``, ``em_ad_dbe_c9``, ``em_rmw_word``, ``em_rmw_has_b0``,
        ``em_rmw_has_b1``, ``em_rmw_unit_b0``, ``em_rmw_unit_b1``,
        ``em_sweep_done``, ``em_roles_diff``, ``em_mem_en[7:0]``,
-       ``em_err_sbe[3:0]``, ``em_err_dbe``, ``em_err_loc[12:0]``
+       ``em_err_sbe[3:0]``, ``em_err_dbe``, ``em_err_loc[12:0]``,
+       ``em_match_en``, ``em_ad_en``
    * - ``kmap_act``
-     - ``gclk_act``, ``gclk_cfg``, ``seq_instr_c5``, ``seq_epoch_c5``,
+     - ``gclk_act``, ``gclk_cfg``, ``gclk_imem``, ``gclk_slot10``,
+       ``gclk_out``, ``seq_instr_c5``, ``seq_epoch_c5``,
        ``seq_ins_rd_c6``, ``seq_instr_c6``, ``seq_epoch_c6``, the
        ``seq_*_c8`` group,
        ``em_ad_c9``, ``em_ad_dbe_c9``, ``sfu_res_vld_c11``,
@@ -578,9 +583,10 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
      - ``act_ctl_c5``, ``act_cancel_c9``, ``act_vld_o``, ``act_phv_o``,
        ``act_hv_o``, ``act_md_o``, ``act_sweep_done``, ``act_copy_busy``,
        ``act_mem_en``, ``act_err_sbe``, ``act_err_dbe``,
-       ``act_err_loc[12:0]``, ``act_vliw_en``, ``act_cfg_en``
+       ``act_err_loc[12:0]``, ``act_vliw_en``, ``act_cfg_en``,
+       ``act_imem_en``, ``act_slot_en[1:0]``
    * - ``kmap_tcam``
-     - ``kx_tkey_c1``, ``kx_xkey_c1``, ``seq_tapply_c1``, ``seq_tepoch_c1``
+     - ``gclk_key``, ``kx_tkey_c1``, ``kx_xkey_c1``, ``seq_tapply_c1``, ``seq_tepoch_c1``
      - ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``, ``tc_mem_en``,
        ``tc_wr_go``, ``tc_key_en``, ``tc_ent_en``
    * - ``kmap_sfu``
@@ -792,7 +798,10 @@ units compute the enable of each bank as the OR of every register load enable
 of that bank in the cycle, with the hold already in it, and clock the bank's
 registers with ``pwr_gclk[b]`` instead of ``clk``. The latch of the gate is open
 while ``clk`` is low, so a bank enable has the timing of a flop's load enable:
-the enable of a cycle decides the rising edge that ends it.
+the enable of a cycle decides the rising edge that ends it. Every gate is also
+open while ``rst_n`` is low, so every gated flop sees clock edges in reset.
+Simulation needs this, because a reset that is already low at time zero has
+no falling edge to clear the flops of a closed bank.
 
 .. list-table:: ``kmap_pwr`` parameters
    :header-rows: 1
@@ -810,6 +819,11 @@ the enable of a cycle decides the rising edge that ends it.
    * - ``COUNT_W``
      - 32
      - counter width, smaller only in the unit testbench
+   * - ``CARRIAGE``
+     - 1
+     - number of gates of bank 0. Above 1, bank 0 is clocked only by
+       ``pwr_carriage_gclk``, ``pwr_bank_en[0]`` is not used and
+       ``pwr_gclk[0]`` stays low
 
 .. list-table:: ``kmap_pwr`` ports
    :header-rows: 1
@@ -846,6 +860,15 @@ the enable of a cycle decides the rising edge that ends it.
      - out
      - ``BANKS``
      - gated clock of each bank
+   * - ``pwr_carriage_en``
+     - in
+     - ``CARRIAGE``
+     - enable of each gate of bank 0, used when ``CARRIAGE`` is above 1
+   * - ``pwr_carriage_gclk``
+     - out
+     - ``CARRIAGE``
+     - gated clock of each gate of bank 0, ``pwr_gclk[0]`` when
+       ``CARRIAGE`` is 1
    * - ``pwr_ev_slot``
      - in
      - 1
@@ -865,7 +888,8 @@ the enable of a cycle decides the rising edge that ends it.
 
 An event is counted at the end of the cycle in which it is high, and the units
 drive events already qualified with the hold. A bank counts as gated in a cycle
-in which its enable and ``pwr_test_en`` are both low. The counters of
+in which its enable and ``pwr_test_en`` are both low, and a split bank 0 in a
+cycle in which every ``pwr_carriage_en`` bit is low. The counters of
 ``PWR_SLOTS`` to ``PWR_GATED[6]`` are bank 7 and load together on
 ``pwr_gclk[7]``, whose enable is ``pwr_bank_en[7]`` (tied low in a stage) or a
 change of one of them (an event or a gated bank while the counter is below the
@@ -874,16 +898,31 @@ is gated, so it is a flop on ``clk``. The read answer is registered like every
 other unit's, and a read returns the count before the edge that ends the
 strobe cycle.
 
-In a stage, the bank enables come from the units that export them. Bank 1 is
-``kx_match_en``, bank 2 is ``tc_key_en``, bank 3 is ``act_vliw_en``, bank 4
-is ``sfu_bank_en | mtr_bank_en`` and bank 5 is ``kx_cfg_en | act_cfg_en |
-tc_ent_en`` with every configuration write strobe and copy. Banks 0 and 6 are
-held open, so their gated counts stay zero. The key crossbar runs on
-``pwr_gclk[1]`` and ``pwr_gclk[5]``, and the ALU registers of the action engine
-on ``pwr_gclk[3]``. Every other register of the stage is still on ``clk``,
-including those that the gating plan below places in banks 1 to 5, so banks 2
-and 4 are counted from their enables but clock nothing yet. The stage drives
-the events as follows: ``pwr_ev_slot``
+In a stage, ``kmap_pwr`` has ``CARRIAGE`` = ``N_CARRIAGE`` (6), and the bank
+enables are the OR of the parts that the units export:
+
+.. list-table:: Stage bank enables
+   :header-rows: 1
+
+   * - bank
+     - ``pwr_bank_en`` or ``pwr_carriage_en``
+   * - 0
+     - ``pwr_carriage_en = {act_slot_en, seq_slot_en}``, one gate per slot
+       register (cycles 2, 4, 6, 8, 10 and the stage output)
+   * - 1
+     - ``kx_match_en | seq_match_en | em_match_en``
+   * - 2
+     - ``tc_key_en``
+   * - 3
+     - ``act_vliw_en | em_ad_en``
+   * - 4
+     - ``sfu_bank_en | mtr_bank_en``
+   * - 5
+     - ``kx_cfg_en | act_cfg_en | tc_ent_en | csr_cfg_wr | csr_cfg_copy``
+   * - 6
+     - ``seq_imem_en | act_imem_en``
+
+The stage drives the events as follows: ``pwr_ev_slot``
 at the end of every slot with ``stg_vld_i``, ``pwr_ev_xlook`` with
 ``seq_xapply_c2`` in cycle 2, ``pwr_ev_tlook`` with ``tc_mem_en``,
 ``pwr_ev_rmw`` as the number of client reads (``rmw_men`` without
@@ -931,34 +970,57 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
    * - bank
      - registers
      - enable
-   * - 0 carriage
-     - ``seq``: ``seq_vld_c2`` to ``seq_vld_c8``, ``seq_phv``, ``seq_hv``,
-       ``seq_md`` of cycles 2, 4, 6 and 8, ``seq_run``, ``seq_xapply``,
-       ``seq_hit`` and ``seq_ntbl`` of cycles 2 to 8. ``act_vliw``:
-       ``vliw_vld_c10``, ``vliw_phv_c10``, ``vliw_hv_c10``, ``vliw_md_c10``,
-       ``act_vld_o``, ``act_phv_o``, ``act_hv_o``, ``act_md_o``
-     - ``odd && (stg_vld_i || seq_vld_c2 || seq_vld_c4 || seq_vld_c6 ||
-       seq_vld_c8 || vliw_vld_c10 || act_vld_o)``
+   * - 0 carriage, gate of cycle 2
+     - ``seq``: ``seq_vld_c2``, ``seq_run_c2``, ``seq_xapply_c2``,
+       ``seq_tapply_c2``, ``seq_phv_c2``, ``seq_hv_c2``, ``seq_md_c2``
+     - ``odd && (stg_vld_i || seq_vld_c2)``
+   * - 0 carriage, gate of cycle 4
+     - ``seq``: the same set of cycle 4
+     - ``odd && (seq_vld_c2 || seq_vld_c4)``
+   * - 0 carriage, gate of cycle 6
+     - ``seq``: ``seq_vld_c6``, ``seq_run_c6``, ``seq_hit_c6``,
+       ``seq_ntbl_c6``, ``seq_phv_c6``, ``seq_hv_c6``, ``seq_md_c6``,
+       ``seq_epoch_c6``, ``seq_rmw_req_c6``, ``seq_rmw_idx_c6``,
+       ``seq_sfu_prog_c6``
+     - ``odd && (seq_vld_c4 || seq_vld_c6)``
+   * - 0 carriage, gate of cycle 8
+     - ``seq``: ``seq_vld_c8``, ``seq_run_c8``, ``seq_hit_c8``,
+       ``seq_ntbl_c8``, ``seq_phv_c8``, ``seq_hv_c8``, ``seq_md_c8``
+     - ``odd && (seq_vld_c6 || seq_vld_c8)``
+   * - 0 carriage, gate of cycle 10
+     - ``act_vliw``: ``vliw_vld_c10``, ``vliw_phv_c10``, ``vliw_hv_c10``,
+       ``vliw_md_c10``
+     - ``odd && (seq_vld_c8 || vliw_vld_c10)``
+   * - 0 carriage, output gate
+     - ``act_vliw``: ``act_vld_o``, ``act_phv_o``, ``act_hv_o``,
+       ``act_md_o``
+     - ``odd && (vliw_vld_c10 || act_vld_o)``
    * - 1 match path
      - ``kx``: ``kx_vld_c1``, ``kx_epoch_c1``, ``kx_xkey_c1``,
        ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``. ``seq``:
-       ``seq_cond_c1``. ``em``: ``em_look_c3``, ``em_epoch_c3``,
-       ``em_look_c4``, ``em_key_c4``, ``em_kmask_c4``, ``em_ways_c4``,
-       ``em_way_addr_c4``, ``em_rd_q``, ``em_word_q``, ``em_xhit_c5``,
+       ``seq_cond_c1``, ``seq_hidx0_c4``, ``seq_hidx1_c4``, ``seq_cidx_c5``.
+       ``em``: ``em_look_c3``, ``em_epoch_c3``, ``em_look_c4``,
+       ``em_key_c4``, ``em_kmask_c4``, ``em_ways_c4``, ``em_way_addr_c4``,
+       ``em_rd_q``, ``em_word_q``, ``em_rmw_sel_q``, ``em_xhit_c5``,
        ``em_xdbe_c5``, ``em_xinstr_c5``, ``em_xext_c5``
-     - ``kx_match_en || (even && seq_active_c1) || (!slot_hold &&
-       (|(em_men & ~em_wen) || |em_rd_q)) || (odd && em_look_c3) ||
-       (even && (em_look_c4 || em_xhit_c5 || em_xdbe_c5))``
+     - ``kx_match_en``, and ``seq_match_en = !slot_hold && (slot_phase ?
+       seq_run_c2 : seq_active_c1 || seq_run_c4)``, and ``em_match_en =
+       (even && (seq_xapply_c2 || em_look_c3 || em_look_c4 || em_xhit_c5 ||
+       em_xdbe_c5)) || (odd && (em_look_c3 || em_look_c4)) || (!slot_hold &&
+       (|(em_men & ~em_wen) || |em_rd_q || |(rmw_men & ~rmw_wen)))``
    * - 2 ternary key
-     - ``tc`` key register, match vector and result registers
-     - ``tc_key_en``
+     - ``tc``: ``tc_look_q``, ``tc_chain_q``, ``tc_key0_q``, ``tc_key1_q``,
+       ``tc_match_q``, ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``
+     - ``tc_key_en = (odd && (seq_tapply_c1 || tc_look_q || tc_hit_c5)) ||
+       (even && tc_look_q)``
    * - 3 action engine
      - ``em``: ``em_ad_unit_c7``, ``em_ad_unit_c8``, ``em_ad_addr_c8``,
-       ``em_ad_c9``, ``em_ad_dbe_c9``. ``act_vliw`` and its 96
-       ``kmap_act_alu``: ``alu_act_c10``, ``alu_opc_c10``, ``alu_opa_c10``,
-       ``alu_opb_c10``, ``alu_wr_c11``, ``alu_res_c11``
-     - ``act_vliw_en || (!slot_hold && (|em_ad_unit_c6 || |em_ad_unit_c7 ||
-       |em_ad_unit_c8)) || (even && seq_vld_c8 && seq_run_c8)``
+       ``em_ad_vld_c9``, ``em_ad_c9``, ``em_ad_dbe_c9``. ``act_vliw`` and its
+       96 ``kmap_act_alu``: ``alu_act_c10``, ``alu_opc_c10``,
+       ``alu_opa_c10``, ``alu_opb_c10``, ``alu_wr_c11``, ``alu_res_c11``
+     - ``act_vliw_en``, and ``em_ad_en = (odd && (|em_ad_unit_c7 ||
+       |em_ad_unit_c8)) || (even && (|em_ad_unit_c6 || |em_ad_unit_c7 ||
+       |em_ad_unit_c8 || em_ad_vld_c9))``
    * - 4 read-modify-write
      - the four ``kmap_rmw`` pipelines and the update registers of ``sfu``
        and ``mtr``
@@ -970,34 +1032,29 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
      - ``csr_cfg_copy || strobe || <unit>_cfg_hit`` of every unit, and
        ``tc_ent_en``
    * - 6 instruction path
-     - ``seq``: ``seq_ins_rd_c6``, ``seq_instr_c6``, ``seq_epoch_c6``,
-       ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``. ``act_imem``: the read pipeline
-       (``imem_rd_q`` to ``imem_word_q``), the sweep, copy and command
-       state, ``act_tbl_ack``, ``act_err_*``
-     - ``(odd && (seq_hit_c5 || seq_ins_rd_c6)) || (!slot_hold && (imem_men
-       || imem_rd_q || imem_raw_vld)) || csr_cfg_copy || act_copy_busy ||
-       !act_sweep_done || imem_cmd_mine || act_tbl_ack || imem_ack_rd ||
-       act_err_sbe || act_err_dbe``
+     - ``seq``: ``seq_ins_rd_c6``, ``seq_instr_c6``, ``seq_ad_rd_c6``,
+       ``seq_ad_ptr_c6``, ``seq_ad_tern_c6``. ``act_imem``: the read
+       pipeline (``imem_rd_q`` to ``imem_word_q``), the sweep, copy and
+       command state, ``act_tbl_ack``, ``act_err_*``
+     - ``seq_imem_en = odd && (seq_hit_c5 || seq_ins_rd_c6)``, and
+       ``act_imem_en = !act_sweep_done || csr_cfg_copy || act_copy_busy ||
+       imem_cmd_mine || imem_men || (!slot_hold && (imem_rd_q ||
+       imem_raw_vld)) || imem_ack_rd || act_tbl_ack || act_err_sbe ||
+       act_err_dbe``
    * - 7 counters
      - the activity counters of ``kmap_pwr``
      - inside ``kmap_pwr``
 
 The few flops that must see every cycle stay on ``clk``: the memory sweep
 and command handshake of ``em``, the error report registers of ``em`` and
-``kmap_stage``, and ``PWR_GATED[7]``.
+``kmap_stage``, the two engine flags of ``act_vliw`` and ``PWR_GATED[7]``.
 
-``kmap_kx`` and ``kmap_act`` are gated. ``kx`` takes ``gclk_match`` and
-``gclk_cfg`` and drives ``kx_match_en`` and ``kx_cfg_en``. It loads its key
-registers only for ``seq_active_c1``, which the sequencer exports, so the
-key and hashes of an inactive header are not computed (no unit reads them).
-``act`` takes ``gclk_act`` and ``gclk_cfg`` and drives ``act_vliw_en`` and
-``act_cfg_en``. Only the 96 ``kmap_act_alu`` run on ``gclk_act``. The slot
-registers of ``act_vliw`` (``vliw_*_c10`` and the stage output register) are
-the carriage of bank 0 and stay on ``clk``, and the merge of the stateful
-result and the meter color is combinational into ``act_phv_o``, so a header
-that meets a bypassed stage still passes while bank 3 stays gated. The engine
-enable uses two flops on ``clk``, ``vliw_run_c10`` and ``vliw_run_c11``, that
-mark a running header in the ALU registers of cycles 10 and 11:
+``kx`` loads its key registers only for ``seq_active_c1``, so the key and
+hashes of an inactive header are not computed (no unit reads them). The
+engine enable uses the flags ``vliw_run_c10`` and ``vliw_run_c11``, which
+mark a running header in the ALU registers of cycles 10 and 11. The merge of
+the stateful result and the meter color is combinational into ``act_phv_o``,
+so a header that meets a bypassed stage passes while bank 3 stays gated.
 
 - ``kx_match_en = !slot_hold && (slot_phase ? kx_vld_c1 : seq_active_c1 ||
   kx_vld_c1)``
@@ -1005,10 +1062,41 @@ mark a running header in the ALU registers of cycles 10 and 11:
   vliw_run_c10 || vliw_run_c11)``
 - ``<unit>_cfg_en = csr_cfg_copy || strobe || <unit>_cfg_hit``
 
-In ``kmap_stage``, ``pwr_gclk[BANK_MATCH]`` drives ``gclk_match``,
-``pwr_gclk[BANK_ACT]`` drives ``gclk_act`` and ``pwr_gclk[BANK_CFG]`` drives
-both ``gclk_cfg``. The enables of the other registers of banks 1, 3 and 5
-join ``pwr_bank_en`` when those registers move to the gated clocks.
+Banks 0 to 3 and 6 clock every register listed above. Of bank 5 only the
+configuration of ``kx`` and ``act`` is on its gate, and bank 4 is counted from
+its enable but clocks no register yet.
+
+The table differs from the first plan in these points, each found while
+placing the registers:
+
+- ``seq_epoch_c6`` is in the gate of cycle 6, not in bank 6. A header that
+  misses runs the default action, whose stateful, meter and counter requests
+  read their unit binding with ``seq_epoch_c6``, so the flop must load for
+  every running header and not only for a hit.
+- The match enable of ``em`` needs ``seq_xapply_c2`` in the even cycle, which
+  loads ``em_look_c3`` when the program has no way unit and no read is made,
+  and ``em_look_c3`` and ``em_look_c4`` in both phases, so that both flags
+  return to zero. Client reads also load ``em_rmw_sel_q``.
+- ``tc_hit_c5`` loads in every odd cycle, so ``tc_key_en`` also opens in the
+  odd cycle after a hit, to clear it when the next header does not apply the
+  table.
+- ``em_ad_c9`` returns to zero in the slot after one that read action data,
+  marked by its own flop ``em_ad_vld_c9``, instead of in every even cycle.
+  An action without action data therefore still reads zeros, and bank 3 needs
+  no term from the carriage (``seq_run_c8``).
+- The hash and container indexes of the stateful, meter and counter requests
+  (``seq_hidx*_c4``, ``seq_cidx_c5``) and the gateway conditions load only
+  for a header that runs, so they are in bank 1. ``seq_cond_c1`` loads only
+  with ``seq_active_c1``, because every use of it is qualified by that flag.
+
+A checker bound in each unit (``kmap_seq_sva``, ``kmap_em_sva``,
+``kmap_tcam_sva``, ``kmap_act_imem_sva``, ``kmap_act_vliw_sva``) asserts that
+the registers of every bank the unit exports an enable for hold in a cycle in
+which the unit's own part of that enable is low, which is stronger than the
+bank's OR. ``kmap_stage_sva`` asserts the same on the stage's bank enables
+for the registers between units, and that a stage with no active header and
+no command, copy, sweep, ordered operation or bubble for 16 cycles keeps
+banks 1 to 4 and 6 closed.
 
 The parser and deparser get their own ``kmap_pwr`` with ``COUNTERS = 0``.
 In the parser, bank 0 holds the input capture (``in_*_c1``, ``in_*_c2``), the
@@ -1022,15 +1110,11 @@ by ``load_even`` or ``load_odd`` with ``dep_vld_q`` and the valid bits of
 ``plan``, and bank 1 holds the program. The output buffer and ``dep_hold``
 stay on ``clk``, because they follow ``m_axis_tready`` in every cycle.
 
-Open points:
+Each carriage gate opens at the slot end at which a header enters its
+register and at the one at which it leaves, where the valid flag returns to
+zero. Back-to-back headers share these edges. A bypassed stage clocks its six carriage gates for every
+header like an active one, because the fixed latency takes every header
+through every slot register.
 
-- One gate for the whole carriage opens at every slot end at which any of its
-  seven slot registers holds a header, about six slot ends per header. At 10%
-  load that is about 60% of slot ends, against 10% with one gate per slot
-  register. Bank 0 should therefore get one ``kmap_icg`` per slot register,
-  ``PWR_GATED[0]`` counting the cycles in which all of them are closed.
-- ``em_ad_c9`` is zeroed by a hit without ``ad_en``, so its enable needs
-  ``seq_run_c8`` (or a flop of its own) in ``em``.
-- The flops of the gated banks are not yet checked for a change while their
-  bank is closed. A bound checker per bank, as for the counter bank, would
-  catch an enable that misses a load.
+Open point: the registers of banks 4 and 5 outside ``kx`` and ``act`` are
+still on ``clk``.

@@ -97,7 +97,8 @@ module kmap_stage_sva (
   end
 
   a_quiet_banks :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet_count == QUIET |-> (pwr_bank_en & IDLE_BANKS) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_count == QUIET && !busy |->
+                   (pwr_bank_en & IDLE_BANKS) == '0)
   else $error("banks %02h open in a quiet stage", pwr_bank_en & IDLE_BANKS);
 
   logic [1:0] warm = 2'd0;
