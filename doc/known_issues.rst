@@ -26,8 +26,10 @@ Features
        tern_prio, tern_modes, xkey128, sfu_same_cell, mtr_b2b and cnt_clear
        report their PASS line, and every bank hold checker held. That build
        had the quiet-stage checker without its current-cycle term, and it
-       fired in 12 of the 13 tests (banks 1, 4 and 6) in the cycle in which
-       a header or command arrived. The corrected checker has not been run.
+       fired in 12 of the 13 tests with bank 1, 4 or 6 open. A header or
+       command that arrives in the checked cycle opens banks 1 and 6 in that
+       cycle, which the corrected checker admits. The bank 4 cases have not
+       been traced, and the corrected checker has not been run.
        ``zonal_load10`` and ``zonal_load100`` have not been run with the
        gates (see Tests).
    * - parser
