@@ -312,7 +312,7 @@ task automatic zonal_state_check(string path);
     v0 = 0;
     v1 = 0;
     v2 = 0;
-    // Verilator's $sscanf returns -1 when a line ends before the format, so
+    // $sscanf returns -1 in this simulator when a line ends before the format, so
     // each kind is read with a format of exactly its own field count
     if ($sscanf(line, "%s", kind) != 1) kind = "";
     if (kind == "meter") n_field = $sscanf(line, "%s %d %d %d %d %d", kind, stage, index, v0, v1, v2);
