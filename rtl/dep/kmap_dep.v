@@ -32,6 +32,7 @@ module kmap_dep (
   // shared definitions, not every one is used here
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
+  `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam integer CFG_AW = 14;
@@ -48,6 +49,11 @@ module kmap_dep (
   localparam integer HALF_W = N_POS * 4;
   localparam integer DATA_W = N_POS * 8;
   localparam integer N_VLD = LAT_DEP + 2;
+
+  // clock banks
+  localparam integer N_DEP_BANK = 2;
+  localparam integer DEP_BANK_PIPE = 0;
+  localparam integer DEP_BANK_CFG = 1;
 
   input wire clk;
   input wire rst_n;
@@ -142,6 +148,16 @@ module kmap_dep (
   wire load_even = ~slot_hold & ~slot_phase;
   wire load_odd = ~slot_hold & slot_phase;
 
+  // clock banks
+  wire dep_cfg_en;
+  wire [N_DEP_BANK-1:0] dep_bank_en;
+  wire [N_DEP_BANK-1:0] dep_gclk;
+  wire gclk_pipe;
+  wire gclk_cfg;
+
+  assign gclk_pipe = dep_gclk[DEP_BANK_PIPE];
+  assign gclk_cfg  = dep_gclk[DEP_BANK_CFG];
+
   // program registers
   wire dep_csum_b0;
   wire dep_csum_b1;
@@ -151,7 +167,7 @@ module kmap_dep (
   wire [N_DSC_SEL*SEL_W-1:0] dep_dsc_b1;
 
   kmap_dep_cfg u_cfg (
-      .clk          (clk),
+      .clk          (gclk_cfg),
       .rst_n        (rst_n),
       .prs_epoch    (prs_epoch),
       .csr_cfg_wr   (csr_cfg_wr),
@@ -161,6 +177,7 @@ module kmap_dep (
       .csr_cfg_copy (csr_cfg_copy),
       .dep_cfg_rdata(dep_cfg_rdata),
       .dep_cfg_hit  (dep_cfg_hit),
+      .dep_cfg_en   (dep_cfg_en),
       .dep_csum_b0  (dep_csum_b0),
       .dep_csum_b1  (dep_csum_b1),
       .dep_order_b0 (dep_order_b0),
@@ -172,7 +189,7 @@ module kmap_dep (
   // packet valid per cycle, every register holds its packet for one slot
   reg [N_VLD-1:1] dep_vld_q;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_pipe or negedge rst_n) begin
     if (!rst_n) begin
       dep_vld_q <= {N_VLD - 1{1'b0}};
     end else begin
@@ -199,7 +216,7 @@ module kmap_dep (
   reg [PHV_W-1:0] dep_phv_c4;
   reg [PHV_W-1:0] dep_phv_c6;
 
-  always @(posedge clk) begin
+  always @(posedge gclk_pipe) begin
     if (load_odd && dep_vld_q[1]) dep_phv_c2 <= dep_phv_i;
     if (load_odd && dep_vld_q[3]) dep_phv_c4 <= dep_phv_c2;
     if (load_odd && dep_vld_q[5]) dep_phv_c6 <= dep_phv_c4;
@@ -218,7 +235,7 @@ module kmap_dep (
   wire [SUM_W-1:0] dep_ip_sum_c5;
 
   kmap_dep_plan u_plan (
-      .clk            (clk),
+      .clk            (gclk_pipe),
       .slot_phase     (plan_slot_phase),
       .slot_hold      (plan_slot_hold),
       .dep_vld_i      (dep_vld_i),
@@ -253,7 +270,7 @@ module kmap_dep (
   wire [BEAT_W-1:0] dep_last_c11;
 
   kmap_dep_dsc u_dsc (
-      .clk         (clk),
+      .clk         (gclk_pipe),
       .slot_phase  (dsc_slot_phase),
       .slot_hold   (dsc_slot_hold),
       .dep_vld_i   (dep_vld_i),
@@ -276,7 +293,7 @@ module kmap_dep (
   wire [HALF_W-1:0] dep_xbar_hi_c8;
 
   kmap_dep_xbar u_xbar (
-      .clk            (clk),
+      .clk            (gclk_pipe),
       .slot_phase     (xbar_slot_phase),
       .slot_hold      (xbar_slot_hold),
       .dep_vld_c5     (dep_vld_q[5]),
@@ -297,7 +314,7 @@ module kmap_dep (
   wire [DATA_W-1:0] dep_data_c11;
 
   kmap_dep_csum u_csum (
-      .clk            (clk),
+      .clk            (gclk_pipe),
       .slot_phase     (csum_slot_phase),
       .slot_hold      (csum_slot_hold),
       .dep_vld_c6     (dep_vld_q[6]),
@@ -335,5 +352,37 @@ module kmap_dep (
       .dep_pkt_out  (dep_pkt_out),
       .dep_pkt_drop (dep_pkt_drop)
   );
+
+  // Every pipeline register loads only beside one of the valid bits, and the
+  // output buffer and the hold stay on the free clock to follow m_axis_tready.
+  assign dep_bank_en[DEP_BANK_PIPE] = ~slot_hold & (dep_vld_i | (|dep_vld_q));
+  assign dep_bank_en[DEP_BANK_CFG]  = dep_cfg_en;
+
+  // without counters the gate unit gives no register answer
+  // verilator lint_off PINCONNECTEMPTY
+  kmap_pwr #(
+      .BANKS   (N_DEP_BANK),
+      .COUNTERS(0)
+  ) u_pwr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .stg_id       (3'd0),
+      .csr_cfg_wr   (1'b0),
+      .csr_cfg_rd   (1'b0),
+      .csr_cfg_addr ({CFG_AW{1'b0}}),
+      .csr_cfg_wdata({DW{1'b0}}),
+      .pwr_cfg_rdata(),
+      .pwr_cfg_hit  (),
+      .pwr_bank_en  (dep_bank_en),
+      // the top has no scan test enable, so every gate follows its enable
+      .pwr_test_en  (1'b0),
+      .pwr_gclk     (dep_gclk),
+      .pwr_ev_slot  (1'b0),
+      .pwr_ev_xlook (1'b0),
+      .pwr_ev_tlook (1'b0),
+      .pwr_ev_rmw   ({PWR_RMW_W{1'b0}}),
+      .pwr_ev_memen ({PWR_MEMEN_W{1'b0}})
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
 endmodule

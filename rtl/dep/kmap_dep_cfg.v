@@ -9,6 +9,7 @@ module kmap_dep_cfg (
     csr_cfg_copy,
     dep_cfg_rdata,
     dep_cfg_hit,
+    dep_cfg_en,
     dep_csum_b0,
     dep_csum_b1,
     dep_order_b0,
@@ -58,6 +59,7 @@ module kmap_dep_cfg (
   input wire csr_cfg_copy;
   output reg [DW-1:0] dep_cfg_rdata;
   output reg dep_cfg_hit;
+  output wire dep_cfg_en;
   output reg dep_csum_b0;
   output reg dep_csum_b1;
   output wire [N_ORDER*SEL_W-1:0] dep_order_b0;
@@ -102,6 +104,9 @@ module kmap_dep_cfg (
   assign cfg_copy_to_b0 = csr_cfg_copy & prs_epoch;
   assign cfg_copy_to_b1 = csr_cfg_copy & ~prs_epoch;
   assign cfg_rd_bank = cfg_active_view ? prs_epoch : ~prs_epoch;
+
+  // the answer registers return to zero in the cycle after a hit
+  assign dep_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & cfg_rgn) | dep_cfg_hit;
 
   // control
   always @(posedge clk or negedge rst_n) begin

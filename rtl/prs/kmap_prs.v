@@ -65,6 +65,11 @@ module kmap_prs (
   localparam integer UNIT_W = 3;
   localparam integer LOOK_W = 32;
 
+  // clock banks
+  localparam integer N_PRS_BANK = 2;
+  localparam integer PRS_BANK_PIPE = 0;
+  localparam integer PRS_BANK_CFG = 1;
+
   // parser entry in the staging vector
   localparam integer SG_STATE_VAL = 0;
   localparam integer SG_LOOK_VAL = 32;
@@ -167,6 +172,22 @@ module kmap_prs (
   wire [N_LINK*HDR_W-1:0] link_iphdr;
 
   wire [MD_IPSUM_W-1:0] csum_sum_c21;
+  wire ext_vld_c19;
+  wire ext_vld_c20;
+
+  // clock banks
+  wire in_bank_en;
+  wire [N_PSTEP-1:0] stp_bank_en;
+  wire ext_bank_en;
+  wire csum_bank_en;
+  wire prs_cfg_en;
+  wire [N_PRS_BANK-1:0] prs_bank_en;
+  wire [N_PRS_BANK-1:0] prs_gclk;
+  wire gclk_pipe;
+  wire gclk_cfg;
+
+  assign gclk_pipe = prs_gclk[PRS_BANK_PIPE];
+  assign gclk_cfg  = prs_gclk[PRS_BANK_CFG];
 
   // table access
   wire tbl_mine;
@@ -180,7 +201,7 @@ module kmap_prs (
   reg tbl_busy_q;
 
   kmap_prs_cfg u_cfg (
-      .clk          (clk),
+      .clk          (gclk_cfg),
       .rst_n        (rst_n),
       .prs_epoch    (prs_epoch),
       .csr_cfg_wr   (csr_cfg_wr),
@@ -190,6 +211,7 @@ module kmap_prs (
       .csr_cfg_copy (csr_cfg_copy),
       .prs_cfg_rdata(prs_cfg_rdata),
       .prs_cfg_hit  (prs_cfg_hit),
+      .prs_cfg_en   (prs_cfg_en),
       .cfg_start_b0 (cfg_start_b0),
       .cfg_start_b1 (cfg_start_b1),
       .cfg_pace_b0  (cfg_pace_b0),
@@ -204,6 +226,7 @@ module kmap_prs (
 
   kmap_prs_in u_in (
       .clk           (clk),
+      .gclk_pipe     (gclk_pipe),
       .rst_n         (rst_n),
       .slot_phase    (slot_phase),
       .slot_hold     (slot_hold),
@@ -231,7 +254,8 @@ module kmap_prs (
       .in_state_c2   (link_state[0+:PST_W]),
       .in_la_c2      (link_la[0+:LA_W]),
       .in_drop_c2    (link_drop[0]),
-      .in_rsn_c2     (link_rsn[0+:8])
+      .in_rsn_c2     (link_rsn[0+:8]),
+      .in_bank_en    (in_bank_en)
   );
 
   // step 0 starts at position 0 with nothing found
@@ -267,7 +291,7 @@ module kmap_prs (
   assign tbl_rd_data[SG_RES+:32] = {{(32 - PRES_W) {1'b0}}, tbl_rd_sel[2*PKEY_W+:PRES_W]};
   assign tbl_rd_data[STAGING_W-1:SG_RES+32] = {(STAGING_W - SG_RES - 32) {1'b0}};
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       tbl_busy_q <= 1'b0;
       prs_tbl_ack <= 1'b0;
@@ -288,7 +312,8 @@ module kmap_prs (
     for (k = 0; k < N_PSTEP; k = k + 1) begin : g_step
       localparam [UNIT_W-1:0] STEP = k;
       kmap_prs_step u_step (
-          .clk         (clk),
+          .gclk_pipe   (gclk_pipe),
+          .gclk_cfg    (gclk_cfg),
           .rst_n       (rst_n),
           .slot_phase  (slot_phase),
           .slot_hold   (slot_hold),
@@ -335,14 +360,15 @@ module kmap_prs (
           .stp_hstart_o(link_hstart[(k+1)*HS_W+:HS_W]),
           .stp_hvld_o  (link_hvld[(k+1)*N_HDR+:N_HDR]),
           .stp_ipf_o   (link_ipf[k+1]),
-          .stp_iphdr_o (link_iphdr[(k+1)*HDR_W+:HDR_W])
+          .stp_iphdr_o (link_iphdr[(k+1)*HDR_W+:HDR_W]),
+          .stp_bank_en (stp_bank_en[k])
       );
     end
   endgenerate
 
   // extraction, cycles 18 to 21
   kmap_prs_ext u_ext (
-      .clk           (clk),
+      .clk           (gclk_pipe),
       .rst_n         (rst_n),
       .slot_phase    (slot_phase),
       .slot_hold     (slot_hold),
@@ -365,24 +391,63 @@ module kmap_prs (
       .ext_ipf_c18   (link_ipf[N_PSTEP]),
       .ext_iphdr_c18 (link_iphdr[N_PSTEP*HDR_W+:HDR_W]),
       .csum_sum_c21  (csum_sum_c21),
+      .ext_vld_c19   (ext_vld_c19),
+      .ext_vld_c20   (ext_vld_c20),
       .prs_vld_o     (prs_vld_o),
       .prs_phv_o     (prs_phv_o),
       .prs_hv_o      (prs_hv_o),
-      .prs_md_o      (prs_md_o)
+      .prs_md_o      (prs_md_o),
+      .ext_bank_en   (ext_bank_en)
   );
 
   kmap_prs_csum u_csum (
-      .clk            (clk),
+      .clk            (gclk_pipe),
       .slot_phase     (slot_phase),
       .slot_hold      (slot_hold),
       .prs_hlen_b0    (prs_hlen_b0),
       .prs_hlen_b1    (prs_hlen_b1),
       .csum_vld_c18   (link_vld[N_PSTEP]),
+      .csum_vld_c19   (ext_vld_c19),
+      .csum_vld_c20   (ext_vld_c20),
       .csum_ep_c18    (link_ep[N_PSTEP]),
       .csum_win_c18   (link_win[N_PSTEP*WIN_W+:WIN_W]),
       .csum_hstart_c18(link_hstart[N_PSTEP*HS_W+:HS_W]),
       .csum_iphdr_c18 (link_iphdr[N_PSTEP*HDR_W+:HDR_W]),
-      .csum_sum_c21   (csum_sum_c21)
+      .csum_sum_c21   (csum_sum_c21),
+      .csum_bank_en   (csum_bank_en)
   );
+
+  // The pipeline bank opens for a header in the input capture, a step, the
+  // extraction or the checksum, and the program bank for a register access,
+  // an entry command or a commit copy.
+  assign prs_bank_en[PRS_BANK_PIPE] = in_bank_en | (|stp_bank_en) | ext_bank_en | csum_bank_en;
+  assign prs_bank_en[PRS_BANK_CFG] = prs_cfg_en | csr_cfg_copy | tbl_mine | tbl_busy_q | prs_tbl_ack;
+
+  // without counters the gate unit gives no register answer
+  // verilator lint_off PINCONNECTEMPTY
+  kmap_pwr #(
+      .BANKS   (N_PRS_BANK),
+      .COUNTERS(0)
+  ) u_pwr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .stg_id       (3'd0),
+      .csr_cfg_wr   (1'b0),
+      .csr_cfg_rd   (1'b0),
+      .csr_cfg_addr ({CFG_AW{1'b0}}),
+      .csr_cfg_wdata({DW{1'b0}}),
+      .pwr_cfg_rdata(),
+      .pwr_cfg_hit  (),
+      .pwr_bank_en  (prs_bank_en),
+      // the top has no scan test enable, so every gate follows its enable
+      .pwr_test_en  (1'b0),
+      .pwr_gclk     (prs_gclk),
+      .pwr_ev_slot  (1'b0),
+      .pwr_ev_xlook (1'b0),
+      .pwr_ev_tlook (1'b0),
+      .pwr_ev_rmw   ({PWR_RMW_W{1'b0}}),
+      .pwr_ev_memen ({PWR_MEMEN_W{1'b0}})
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
 endmodule

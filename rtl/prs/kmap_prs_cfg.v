@@ -9,6 +9,7 @@ module kmap_prs_cfg (
     csr_cfg_copy,
     prs_cfg_rdata,
     prs_cfg_hit,
+    prs_cfg_en,
     cfg_start_b0,
     cfg_start_b1,
     cfg_pace_b0,
@@ -65,6 +66,7 @@ module kmap_prs_cfg (
   input wire csr_cfg_copy;
   output reg [DW-1:0] prs_cfg_rdata;
   output reg prs_cfg_hit;
+  output wire prs_cfg_en;
 
   output reg [START_W-1:0] cfg_start_b0;
   output reg [START_W-1:0] cfg_start_b1;
@@ -118,6 +120,9 @@ module kmap_prs_cfg (
   assign cfg_wr_b1 = cfg_wr & ~prs_epoch;
   assign cfg_copy_to_b0 = csr_cfg_copy & prs_epoch;
   assign cfg_copy_to_b1 = csr_cfg_copy & ~prs_epoch;
+
+  // the answer registers return to zero in the cycle after a hit
+  assign prs_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & cfg_rgn) | prs_cfg_hit;
 
   // single registers
   always @(posedge clk or negedge rst_n) begin

@@ -5,11 +5,14 @@ module kmap_prs_csum (
     prs_hlen_b0,
     prs_hlen_b1,
     csum_vld_c18,
+    csum_vld_c19,
+    csum_vld_c20,
     csum_ep_c18,
     csum_win_c18,
     csum_hstart_c18,
     csum_iphdr_c18,
-    csum_sum_c21
+    csum_sum_c21,
+    csum_bank_en
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -35,11 +38,14 @@ module kmap_prs_csum (
   input wire [N_HDR*HLEN_W-1:0] prs_hlen_b0;
   input wire [N_HDR*HLEN_W-1:0] prs_hlen_b1;
   input wire csum_vld_c18;
+  input wire csum_vld_c19;
+  input wire csum_vld_c20;
   input wire csum_ep_c18;
   input wire [WIN_W-1:0] csum_win_c18;
   input wire [N_HDR*POS_W-1:0] csum_hstart_c18;
   input wire [HDR_W-1:0] csum_iphdr_c18;
   output wire [SUM_W-1:0] csum_sum_c21;
+  output wire csum_bank_en;
 
   wire [N_HDR*HLEN_W-1:0] csum_hlen_c18;
   wire [N_HDR*8-1:0] csum_hlen_pad_c18;
@@ -130,7 +136,7 @@ module kmap_prs_csum (
   end
 
   always @(posedge clk) begin
-    if (!slot_hold && slot_phase) begin
+    if (!slot_hold && slot_phase && csum_vld_c19) begin
       csum_part_c20 <= csum_part_c19;
       csum_odd_c20  <= csum_odd_c19;
     end
@@ -144,7 +150,7 @@ module kmap_prs_csum (
   end
 
   always @(posedge clk) begin
-    if (!slot_hold && !slot_phase) begin
+    if (!slot_hold && !slot_phase && csum_vld_c20) begin
       csum_total_c21 <= csum_total_c20;
       csum_odd_c21   <= csum_odd_c20;
     end
@@ -155,5 +161,8 @@ module kmap_prs_csum (
       {{(2 * SUM_W + 1 - TOTAL_W) {1'b0}}, csum_total_c21[TOTAL_W-1:SUM_W]};
   assign csum_ones_c21 = csum_fold_c21[SUM_W-1:0] + {{(SUM_W - 1) {1'b0}}, csum_fold_c21[SUM_W]};
   assign csum_sum_c21 = csum_odd_c21 ? {csum_ones_c21[7:0], csum_ones_c21[15:8]} : csum_ones_c21;
+
+  // checksum bank, on the valid bits of the extraction
+  assign csum_bank_en = ~slot_hold & (slot_phase ? csum_vld_c19 : csum_vld_c18 | csum_vld_c20);
 
 endmodule

@@ -22,10 +22,13 @@ module kmap_prs_ext (
     ext_ipf_c18,
     ext_iphdr_c18,
     csum_sum_c21,
+    ext_vld_c19,
+    ext_vld_c20,
     prs_vld_o,
     prs_phv_o,
     prs_hv_o,
-    prs_md_o
+    prs_md_o,
+    ext_bank_en
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -74,11 +77,14 @@ module kmap_prs_ext (
   input wire ext_ipf_c18;
   input wire [HDR_W-1:0] ext_iphdr_c18;
   input wire [MD_IPSUM_W-1:0] csum_sum_c21;
+  output reg ext_vld_c19;
+  output reg ext_vld_c20;
 
   output reg prs_vld_o;
   output reg [PHV_W-1:0] prs_phv_o;
   output reg [N_HDR-1:0] prs_hv_o;
   output reg [MD_W-1:0] prs_md_o;
+  output wire ext_bank_en;
 
   // final header check and drop decision
   wire [POS_W:0] ext_next_c18;
@@ -93,7 +99,6 @@ module kmap_prs_ext (
   wire [N_CONT*ADDR_W-1:0] ext_addr_c18;
   wire [PHV_BYTES-1:0] ext_ok_c18;
 
-  reg ext_vld_c19;
   reg ext_ep_c19;
   reg [IN_TUSER_W-1:0] ext_tu_c19;
   reg ext_drop_c19;
@@ -109,7 +114,6 @@ module kmap_prs_ext (
   wire [PHV_BYTES*N_CAND*8-1:0] ext_cand_c19;
   wire [N_CONT*SEL_W-1:0] ext_sel_c19;
 
-  reg ext_vld_c20;
   reg ext_ep_c20;
   reg [IN_TUSER_W-1:0] ext_tu_c20;
   reg ext_drop_c20;
@@ -297,5 +301,9 @@ module kmap_prs_ext (
       prs_md_o  <= ext_md_c21;
     end
   end
+
+  // extraction bank
+  assign ext_bank_en = ~slot_hold & (slot_phase ? ext_vld_c19 | ext_vld_c20 | prs_vld_o :
+      ext_vld_c18 | ext_vld_c19);
 
 endmodule

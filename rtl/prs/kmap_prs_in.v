@@ -1,5 +1,6 @@
 module kmap_prs_in (
     clk,
+    gclk_pipe,
     rst_n,
     slot_phase,
     slot_hold,
@@ -27,7 +28,8 @@ module kmap_prs_in (
     in_state_c2,
     in_la_c2,
     in_drop_c2,
-    in_rsn_c2
+    in_rsn_c2,
+    in_bank_en
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -53,6 +55,7 @@ module kmap_prs_in (
   localparam [PACE_FIELD_W-1:0] WIN_BYTES_8 = 8'd128;
 
   input wire clk;
+  input wire gclk_pipe;
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
@@ -88,6 +91,7 @@ module kmap_prs_in (
   output reg [LA_W-1:0] in_la_c2;
   output reg in_drop_c2;
   output reg [7:0] in_rsn_c2;
+  output wire in_bank_en;
 
   reg in_open_q;
   reg in_skip_q;
@@ -212,18 +216,22 @@ module kmap_prs_in (
     end
   end
 
-  // first beat
-  always @(posedge clk or negedge rst_n) begin
+  // first beat, the last flag is read only beside the valid bit
+  always @(posedge gclk_pipe or negedge rst_n) begin
     if (!rst_n) begin
       in_vld_c1  <= 1'b0;
       in_last_c1 <= 1'b0;
-    end else if (!slot_hold && !slot_phase) begin
-      in_vld_c1  <= in_first_c0;
-      in_last_c1 <= s_axis_tlast;
+    end else begin
+      if (!slot_hold && !slot_phase) begin
+        in_vld_c1 <= in_first_c0;
+      end
+      if (in_first_c0) begin
+        in_last_c1 <= s_axis_tlast;
+      end
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_pipe) begin
     if (in_first_c0) begin
       in_ep_c1 <= prs_epoch;
       in_beat_c1 <= s_axis_tdata & in_keep_mask;
@@ -233,7 +241,7 @@ module kmap_prs_in (
   end
 
   // second beat and step 0 start
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_pipe or negedge rst_n) begin
     if (!rst_n) begin
       in_vld_c2 <= 1'b0;
     end else if (!slot_hold && slot_phase) begin
@@ -241,7 +249,7 @@ module kmap_prs_in (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_pipe) begin
     if (!slot_hold && slot_phase && in_vld_c1) begin
       in_ep_c2 <= in_ep_c1;
       in_win_c2 <= {(in_second_c1 ? (s_axis_tdata & in_keep_mask) : {AXIS_W{1'b0}}), in_beat_c1};
@@ -252,5 +260,8 @@ module kmap_prs_in (
       in_rsn_c2 <= in_gap_c1 ? RSN_GAP : RSN_NONE;
     end
   end
+
+  // capture bank, the slot, flip, blank and pace flops above stay on the free clock
+  assign in_bank_en = ~slot_hold & (slot_phase ? in_vld_c1 | in_vld_c2 : in_first_c0 | in_vld_c1);
 
 endmodule

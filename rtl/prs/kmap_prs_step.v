@@ -1,5 +1,6 @@
 module kmap_prs_step (
-    clk,
+    gclk_pipe,
+    gclk_cfg,
     rst_n,
     slot_phase,
     slot_hold,
@@ -46,7 +47,8 @@ module kmap_prs_step (
     stp_hstart_o,
     stp_hvld_o,
     stp_ipf_o,
-    stp_iphdr_o
+    stp_iphdr_o,
+    stp_bank_en
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -70,7 +72,8 @@ module kmap_prs_step (
   localparam integer LOOK_BYTES = 4;
   localparam [POS_W:0] WIN_END = 9'd128;
 
-  input wire clk;
+  input wire gclk_pipe;
+  input wire gclk_cfg;
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
@@ -122,6 +125,7 @@ module kmap_prs_step (
   output reg [N_HDR-1:0] stp_hvld_o;
   output reg stp_ipf_o;
   output reg [HDR_W-1:0] stp_iphdr_o;
+  output wire stp_bank_en;
 
   wire [N_PENT*ENT_W-1:0] stp_ent_b0;
   wire [N_PENT*ENT_W-1:0] stp_ent_b1;
@@ -169,7 +173,7 @@ module kmap_prs_step (
       reg [ENT_W-1:0] b0_q;
       reg [ENT_W-1:0] b1_q;
 
-      always @(posedge clk or negedge rst_n) begin
+      always @(posedge gclk_cfg or negedge rst_n) begin
         if (!rst_n) begin
           b0_q <= {ENT_W{1'b0}};
           b1_q <= {ENT_W{1'b0}};
@@ -209,7 +213,7 @@ module kmap_prs_step (
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_pipe or negedge rst_n) begin
     if (!rst_n) begin
       stp_act_c1 <= 1'b0;
     end else if (!slot_hold && !slot_phase) begin
@@ -217,7 +221,7 @@ module kmap_prs_step (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_pipe) begin
     if (!slot_hold && !slot_phase && stp_vld_i) begin
       stp_drop_c1 <= stp_drop_i | stp_fail_c0;
       stp_rsn_c1  <= ~stp_fail_c0 ? stp_rsn_i : (stp_runt_c0 ? RSN_RUNT : RSN_DEPTH);
@@ -279,7 +283,7 @@ module kmap_prs_step (
   assign stp_nomatch_c1 = stp_act_c1 & ~stp_any_c1;
 
   // next step
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_pipe or negedge rst_n) begin
     if (!rst_n) begin
       stp_vld_o <= 1'b0;
     end else if (!slot_hold && slot_phase) begin
@@ -287,7 +291,7 @@ module kmap_prs_step (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_pipe) begin
     if (!slot_hold && slot_phase && stp_vld_i) begin
       stp_ep_o <= stp_ep_i;
       stp_win_o <= stp_win_i;
@@ -314,5 +318,8 @@ module kmap_prs_step (
       end
     end
   end
+
+  // pipeline bank, opened by the header entering or leaving the step
+  assign stp_bank_en = ~slot_hold & (stp_vld_i | (slot_phase ? stp_vld_o : stp_act_c1));
 
 endmodule

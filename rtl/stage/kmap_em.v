@@ -1,5 +1,6 @@
 module kmap_em (
     clk,
+    gclk_cfg,
     rst_n,
     stg_id,
     slot_phase,
@@ -12,6 +13,7 @@ module kmap_em (
     csr_cfg_copy,
     em_cfg_rdata,
     em_cfg_hit,
+    em_cfg_en,
     csr_tbl_req,
     csr_tbl_tgt,
     csr_tbl_op,
@@ -86,6 +88,7 @@ module kmap_em (
   localparam [8:0] WORD_CTRL = EM_CTRL[10:2];
 
   input wire clk;
+  input wire gclk_cfg;
   input wire rst_n;
   input wire [2:0] stg_id;
   input wire slot_phase;
@@ -98,6 +101,7 @@ module kmap_em (
   input wire csr_cfg_copy;
   output reg [31:0] em_cfg_rdata;
   output reg em_cfg_hit;
+  output wire em_cfg_en;
   input wire csr_tbl_req;
   input wire [2:0] csr_tbl_tgt;
   input wire [1:0] csr_tbl_op;
@@ -249,10 +253,13 @@ module kmap_em (
     end
   end
 
-  assign em_shadow_en   = csr_cfg_copy | (csr_cfg_wr & em_cfg_match & ~em_cfg_view & em_cfg_known);
+  assign em_shadow_en = csr_cfg_copy | (csr_cfg_wr & em_cfg_match & ~em_cfg_view & em_cfg_known);
   assign em_shadow_load = csr_cfg_copy ? em_active : em_shadow_next;
 
-  always @(posedge clk or negedge rst_n) begin
+  // the answer registers return to zero in the cycle after a hit
+  assign em_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & em_cfg_match) | em_cfg_hit;
+
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       em_bank0_q <= {EMC_W{1'b0}};
       em_bank1_q <= {EMC_W{1'b0}};
@@ -265,7 +272,7 @@ module kmap_em (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       em_cfg_hit   <= 1'b0;
       em_cfg_rdata <= 32'd0;

@@ -1,5 +1,7 @@
 module kmap_mtr (
     clk,
+    gclk_rmw,
+    gclk_cfg,
     rst_n,
     stg_id,
     slot_phase,
@@ -49,7 +51,8 @@ module kmap_mtr (
     mtr_err_loc,
     mtr_bubble_req,
     mtr_ord_go,
-    mtr_bank_en
+    mtr_bank_en,
+    mtr_cfg_en
 );
 
   // the shared figures are included whole, each module uses a few
@@ -89,6 +92,8 @@ module kmap_mtr (
   localparam [1:0] PREG_CBS = MTR_CBS[3:2];
 
   input wire clk;
+  input wire gclk_rmw;
+  input wire gclk_cfg;
   input wire rst_n;
   input wire [2:0] stg_id;
   input wire slot_phase;
@@ -142,6 +147,7 @@ module kmap_mtr (
   output wire mtr_bubble_req;
   output wire [N_CLIENT-1:0] mtr_ord_go;
   output wire mtr_bank_en;
+  output wire mtr_cfg_en;
 
   // profile banks
   reg [MTC_W-1:0] mtr_bank0_q;
@@ -221,7 +227,10 @@ module kmap_mtr (
       (csr_cfg_wr & mtr_cfg_match & ~mtr_cfg_view & mtr_cfg_known);
   assign mtr_shadow_load = csr_cfg_copy ? mtr_active : mtr_shadow_next;
 
-  always @(posedge clk or negedge rst_n) begin
+  // the answer registers return to zero in the cycle after a hit
+  assign mtr_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & mtr_cfg_match) | mtr_cfg_hit;
+
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       mtr_bank0_q <= {MTC_W{1'b0}};
       mtr_bank1_q <= {MTC_W{1'b0}};
@@ -234,7 +243,7 @@ module kmap_mtr (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       mtr_cfg_hit   <= 1'b0;
       mtr_cfg_rdata <= 32'd0;
@@ -266,6 +275,7 @@ module kmap_mtr (
       .IDX_W (MTR_IDX_W)
   ) u_rmw_mtr (
       .clk            (clk),
+      .gclk_rmw       (gclk_rmw),
       .rst_n          (rst_n),
       .slot_phase     (slot_phase),
       .slot_hold      (slot_hold),
@@ -316,6 +326,7 @@ module kmap_mtr (
       .IDX_W (CNT_IDX_W)
   ) u_rmw_cnt (
       .clk            (clk),
+      .gclk_rmw       (gclk_rmw),
       .rst_n          (rst_n),
       .slot_phase     (slot_phase),
       .slot_hold      (slot_hold),
@@ -372,7 +383,7 @@ module kmap_mtr (
   reg mtr_req_c7;
   reg mtr_epoch_c9;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
       mtr_req_c7 <= 1'b0;
     end else if (!slot_phase && !slot_hold) begin
@@ -380,7 +391,7 @@ module kmap_mtr (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_rmw) begin
     if (mtr_req_c7 && !slot_phase && !slot_hold) begin
       mtr_epoch_c9 <= seq_md_c8[MD_EPOCH];
     end
@@ -433,7 +444,7 @@ module kmap_mtr (
   wire [MU_PAY_W-1:0] count_cell_c10;
 
   kmap_mtr_meter u_meter (
-      .clk            (clk),
+      .clk            (gclk_rmw),
       .slot_phase     (slot_phase),
       .slot_hold      (slot_hold),
       .mtr_req_c7     (mtr_req_c7),
@@ -453,7 +464,7 @@ module kmap_mtr (
   );
 
   kmap_mtr_count u_count (
-      .clk           (clk),
+      .clk           (gclk_rmw),
       .slot_phase    (slot_phase),
       .slot_hold     (slot_hold),
       .rmw_op_c9     (mtr_op_c9[CL_CNT]),
@@ -474,7 +485,7 @@ module kmap_mtr (
   assign mtr_load_c10 = ~slot_phase & ~slot_hold &
       ((|mtr_op_c10) | mtr_col_vld_c11 | mtr_pkt_dbe_c11);
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
       mtr_op_c10 <= {N_CLIENT{1'b0}};
       mtr_cancel_c10 <= 1'b0;
@@ -484,14 +495,14 @@ module kmap_mtr (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_rmw) begin
     if (mtr_load_c9 && mtr_op_c9[CL_MTR]) begin
       mtr_dst_c10 <= mtr_prog_c9[MTC_DST_LO+:CONT_SEL_W];
     end
   end
 
   // container numbers above 95 take no color
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
       mtr_col_vld_c11 <= 1'b0;
       mtr_pkt_dbe_c11 <= 1'b0;
@@ -502,7 +513,7 @@ module kmap_mtr (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_rmw) begin
     if (mtr_load_c10 && mtr_op_c10[CL_MTR]) begin
       mtr_col_cont_c11 <= mtr_dst_c10;
       mtr_col_c11 <= meter_color_c10;

@@ -7,6 +7,7 @@ module kmap_rmw #(
     parameter integer CHK_W   = 9
 ) (
     clk,
+    gclk_rmw,
     rst_n,
     slot_phase,
     slot_hold,
@@ -77,7 +78,11 @@ module kmap_rmw #(
   localparam integer WAIT_W = 7;
   localparam [WAIT_W-1:0] WAIT_LIMIT = 7'd64;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // the free clock is read only by the bound checker
   input wire clk;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire gclk_rmw;
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
@@ -172,7 +177,7 @@ module kmap_rmw #(
   assign rmw_wait_slot = rmw_step & rmw_cmd_pend & seq_req_c6;
   assign rmw_ord_go = rmw_cmd_go;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
       rmw_cmd_pend <= 1'b0;
     end else if (rmw_cmd_mine) begin
@@ -185,7 +190,7 @@ module kmap_rmw #(
   // the count stops at the limit, so a command asks for one bubble only. The
   // request stays up through held cycles, so the input sees it in a cycle
   // that is not held.
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
       rmw_wait_q <= {WAIT_W{1'b0}};
       rmw_bubble_req <= 1'b0;
@@ -210,7 +215,7 @@ module kmap_rmw #(
   reg [UNIT_W-1:0] rmw_unit_c7;
   reg [IDX_W-1:0] rmw_idx_c7;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
       rmw_vld_c7  <= 1'b0;
       rmw_hdr_c7  <= 1'b0;
@@ -224,7 +229,7 @@ module kmap_rmw #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_rmw) begin
     if (rmw_go_c6) begin
       rmw_epoch_c7 <= rmw_epoch_c6;
       rmw_unit_c7  <= rmw_unit_c6;
@@ -263,7 +268,7 @@ module kmap_rmw #(
   reg [DATA_W-1:0] rmw_data_c9;
   reg [CHK_W-1:0] rmw_chk_c9;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
       rmw_vld_c9  <= 1'b0;
       rmw_hdr_c9  <= 1'b0;
@@ -282,7 +287,7 @@ module kmap_rmw #(
   end
 
   // raw commands keep the stored bits as they are
-  always @(posedge clk) begin
+  always @(posedge gclk_rmw) begin
     if (rmw_load_c8) begin
       rmw_epoch_c9 <= rmw_epoch_c7;
       rmw_unit_c9  <= rmw_unit_c7;
@@ -361,7 +366,7 @@ module kmap_rmw #(
   assign rmw_counted_c9 = rmw_hdr_c9 | (rmw_vld_c9 & ~rmw_hdr_c9 & rmw_cmd_counted);
   assign rmw_report_c9 = rmw_slot_end & rmw_used_c9 & rmw_counted_c9;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
       rmw_keep_c10 <= 1'b0;
       rmw_pkt_dbe_c10 <= 1'b0;
@@ -377,7 +382,7 @@ module kmap_rmw #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
       rmw_err_sbe <= 1'b0;
       rmw_err_dbe <= 1'b0;
@@ -434,7 +439,7 @@ module kmap_rmw #(
   assign rmw_load_c10   = rmw_step & rmw_vld_c9;
   assign rmw_load_c12   = rmw_step & rmw_wb_vld;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
       rmw_wb_vld <= 1'b0;
       rmw_wb_wr  <= 1'b0;
@@ -449,7 +454,7 @@ module kmap_rmw #(
   end
 
   // a raw read passes the stored bits on for its answer and is never forwarded
-  always @(posedge clk) begin
+  always @(posedge gclk_rmw) begin
     if (rmw_load_c10) begin
       rmw_wb_epoch <= rmw_epoch_c9;
       rmw_wb_unit  <= rmw_unit_c9;
@@ -499,7 +504,7 @@ module kmap_rmw #(
   // command answer
   reg [WORD_W-1:0] rmw_ans_word;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
       rmw_tbl_ack  <= 1'b0;
       rmw_tbl_sbe  <= 1'b0;

@@ -1,5 +1,6 @@
 module kmap_seq (
     clk,
+    gclk_cfg,
     rst_n,
     stg_id,
     slot_phase,
@@ -12,6 +13,7 @@ module kmap_seq (
     csr_cfg_copy,
     seq_cfg_rdata,
     seq_cfg_hit,
+    seq_cfg_en,
     stg_vld_i,
     stg_phv_i,
     stg_hv_i,
@@ -105,6 +107,7 @@ module kmap_seq (
   localparam [8:0] WORD_IDX = SEQ_IDX[10:2];
 
   input wire clk;
+  input wire gclk_cfg;
   input wire rst_n;
   input wire [2:0] stg_id;
   input wire slot_phase;
@@ -117,6 +120,7 @@ module kmap_seq (
   input wire csr_cfg_copy;
   output reg [31:0] seq_cfg_rdata;
   output reg seq_cfg_hit;
+  output wire seq_cfg_en;
   input wire stg_vld_i;
   input wire [PHV_W-1:0] stg_phv_i;
   input wire [N_HDR-1:0] stg_hv_i;
@@ -248,8 +252,11 @@ module kmap_seq (
       (csr_cfg_wr & seq_cfg_match & ~seq_cfg_view & seq_cfg_known);
   assign seq_shadow_load = csr_cfg_copy ? seq_active : seq_shadow_next;
 
+  // the answer registers return to zero in the cycle after a hit
+  assign seq_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & seq_cfg_match) | seq_cfg_hit;
+
   // SEQ_CTRL resets to bypass in both banks
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       seq_bank0_q <= {{(SQC_W - 1) {1'b0}}, 1'b1} << (SQC_CTRL_LO + SEQC_BYPASS);
       seq_bank1_q <= {{(SQC_W - 1) {1'b0}}, 1'b1} << (SQC_CTRL_LO + SEQC_BYPASS);
@@ -262,7 +269,7 @@ module kmap_seq (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       seq_cfg_hit   <= 1'b0;
       seq_cfg_rdata <= 32'd0;

@@ -1,5 +1,7 @@
 module kmap_sfu (
     clk,
+    gclk_rmw,
+    gclk_cfg,
     rst_n,
     slot_phase,
     slot_hold,
@@ -51,7 +53,8 @@ module kmap_sfu (
     sfu_err_loc,
     sfu_bubble_req,
     sfu_ord_go,
-    sfu_bank_en
+    sfu_bank_en,
+    sfu_cfg_en
 );
 
   // the shared figures are included whole, each module uses a few
@@ -81,6 +84,8 @@ module kmap_sfu (
   localparam [1:0] REG_PK = 2'd2;
 
   input wire clk;
+  input wire gclk_rmw;
+  input wire gclk_cfg;
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
@@ -133,6 +138,7 @@ module kmap_sfu (
   output wire sfu_bubble_req;
   output wire sfu_ord_go;
   output wire sfu_bank_en;
+  output wire sfu_cfg_en;
 
   // programs, one bank per epoch
   reg [SFC_W-1:0] sfu_bank0_q;
@@ -189,7 +195,10 @@ module kmap_sfu (
       (csr_cfg_wr & sfu_cfg_match & ~sfu_cfg_view & sfu_cfg_known);
   assign sfu_shadow_load = csr_cfg_copy ? sfu_active : sfu_shadow_next;
 
-  always @(posedge clk or negedge rst_n) begin
+  // the answer registers return to zero in the cycle after a hit
+  assign sfu_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & sfu_cfg_match) | sfu_cfg_hit;
+
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       sfu_bank0_q <= {SFC_W{1'b0}};
       sfu_bank1_q <= {SFC_W{1'b0}};
@@ -202,7 +211,7 @@ module kmap_sfu (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       sfu_cfg_hit   <= 1'b0;
       sfu_cfg_rdata <= 32'd0;
@@ -246,7 +255,7 @@ module kmap_sfu (
       wire [SFU_CELL_W-1:0] upd_c10;
 
       // program number and epoch, carried from cycle 6 to cycle 9
-      always @(posedge clk or negedge rst_n) begin
+      always @(posedge gclk_rmw or negedge rst_n) begin
         if (!rst_n) begin
           req_c7 <= 1'b0;
           req_c9 <= 1'b0;
@@ -256,7 +265,7 @@ module kmap_sfu (
         end
       end
 
-      always @(posedge clk) begin
+      always @(posedge gclk_rmw) begin
         if (sfu_step && seq_rmw_req_c6[alu]) begin
           epoch_c7 <= seq_epoch_c6;
           prog_c7  <= seq_sfu_prog_c6[PROG_SEL_W*alu+:PROG_SEL_W];
@@ -277,6 +286,7 @@ module kmap_sfu (
           .IDX_W (SFU_IDX_W)
       ) u_rmw (
           .clk            (clk),
+          .gclk_rmw       (gclk_rmw),
           .rst_n          (rst_n),
           .slot_phase     (slot_phase),
           .slot_hold      (slot_hold),
@@ -322,7 +332,7 @@ module kmap_sfu (
       );
 
       kmap_sfu_alu u_alu (
-          .clk             (clk),
+          .clk             (gclk_rmw),
           .rst_n           (rst_n),
           .slot_phase      (slot_phase),
           .slot_hold       (slot_hold),
@@ -345,7 +355,7 @@ module kmap_sfu (
   endgenerate
 
   // a double-bit error of either operation flags the header
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
       sfu_pkt_dbe_c11 <= 1'b0;
     end else if (sfu_step) begin

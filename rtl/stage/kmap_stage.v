@@ -215,6 +215,11 @@ module kmap_stage (
   wire kx_cfg_en;
   wire act_vliw_en;
   wire act_cfg_en;
+  wire seq_cfg_en;
+  wire em_cfg_en;
+  wire tc_cfg_en;
+  wire sfu_cfg_en;
+  wire mtr_cfg_en;
   wire [N_PWR_BANK-1:0] pwr_bank_en;
   wire [N_PWR_BANK-1:0] pwr_gclk;
 
@@ -357,6 +362,7 @@ module kmap_stage (
 
   kmap_em u_em (
       .clk           (clk),
+      .gclk_cfg      (pwr_gclk[BANK_CFG]),
       .rst_n         (rst_n),
       .stg_id        (stg_id),
       .slot_phase    (slot_phase),
@@ -369,6 +375,7 @@ module kmap_stage (
       .csr_cfg_copy  (csr_cfg_copy),
       .em_cfg_rdata  (em_cfg_rdata),
       .em_cfg_hit    (em_cfg_hit),
+      .em_cfg_en     (em_cfg_en),
       .csr_tbl_req   (csr_tbl_req),
       .csr_tbl_tgt   (csr_tbl_tgt),
       .csr_tbl_op    (csr_tbl_op),
@@ -416,6 +423,7 @@ module kmap_stage (
 
   kmap_seq u_seq (
       .clk             (clk),
+      .gclk_cfg        (pwr_gclk[BANK_CFG]),
       .rst_n           (rst_n),
       .stg_id          (stg_id),
       .slot_phase      (seq_slot_phase),
@@ -428,6 +436,7 @@ module kmap_stage (
       .csr_cfg_copy    (csr_cfg_copy),
       .seq_cfg_rdata   (seq_cfg_rdata),
       .seq_cfg_hit     (seq_cfg_hit),
+      .seq_cfg_en      (seq_cfg_en),
       .stg_vld_i       (stg_vld_i),
       .stg_phv_i       (stg_phv_i),
       .stg_hv_i        (stg_hv_i),
@@ -541,6 +550,7 @@ module kmap_stage (
 
   kmap_tcam u_tc (
       .clk(clk),
+      .gclk_cfg(pwr_gclk[BANK_CFG]),
       .rst_n(rst_n),
       .slot_phase(tc_slot_phase),
       .slot_hold(tc_slot_hold),
@@ -553,6 +563,7 @@ module kmap_stage (
       .csr_cfg_copy(csr_cfg_copy),
       .tc_cfg_rdata(tc_cfg_rdata),
       .tc_cfg_hit(tc_cfg_hit),
+      .tc_cfg_en(tc_cfg_en),
       .csr_tbl_req(csr_tbl_req),
       .csr_tbl_tgt(csr_tbl_tgt),
       .csr_tbl_op(csr_tbl_op),
@@ -580,6 +591,8 @@ module kmap_stage (
 
   kmap_mtr u_mtr (
       .clk(clk),
+      .gclk_rmw(pwr_gclk[BANK_RMW]),
+      .gclk_cfg(pwr_gclk[BANK_CFG]),
       .rst_n(rst_n),
       .stg_id(stg_id),
       .slot_phase(mtr_slot_phase),
@@ -631,19 +644,21 @@ module kmap_stage (
       .mtr_err_loc(rmw_err_loc[ERR_LOC_W*RMW_MTR+:2*ERR_LOC_W]),
       .mtr_bubble_req(mtr_bubble_req),
       .mtr_ord_go(mtr_ord_go),
-      .mtr_bank_en(mtr_bank_en)
+      .mtr_bank_en(mtr_bank_en),
+      .mtr_cfg_en(mtr_cfg_en)
   );
 
   // Bank 0 (the carriage) and bank 6 are held open because their registers are
   // still on clk. Bank 7 is the counters' own and opens inside kmap_pwr.
-  assign pwr_bank_en[BANK_PHV]   = 1'b1;
+  assign pwr_bank_en[BANK_PHV] = 1'b1;
   assign pwr_bank_en[BANK_MATCH] = kx_match_en;
-  assign pwr_bank_en[BANK_TKEY]  = tc_key_en;
-  assign pwr_bank_en[BANK_ACT]   = act_vliw_en;
-  assign pwr_bank_en[BANK_RMW]   = sfu_bank_en | mtr_bank_en;
-  assign pwr_bank_en[BANK_CFG]   = kx_cfg_en | act_cfg_en | tc_ent_en | csr_cfg_wr | csr_cfg_copy;
-  assign pwr_bank_en[BANK_IMEM]  = 1'b1;
-  assign pwr_bank_en[BANK_CNT]   = 1'b0;
+  assign pwr_bank_en[BANK_TKEY] = tc_key_en;
+  assign pwr_bank_en[BANK_ACT] = act_vliw_en;
+  assign pwr_bank_en[BANK_RMW] = sfu_bank_en | mtr_bank_en;
+  assign pwr_bank_en[BANK_CFG]   = kx_cfg_en | seq_cfg_en | em_cfg_en | act_cfg_en | tc_cfg_en |
+      tc_ent_en | sfu_cfg_en | mtr_cfg_en;
+  assign pwr_bank_en[BANK_IMEM] = 1'b1;
+  assign pwr_bank_en[BANK_CNT] = 1'b0;
 
   // activity events, the sweep enables count nothing
   wire pwr_ev_slot;
@@ -693,6 +708,8 @@ module kmap_stage (
 
   kmap_sfu u_sfu (
       .clk(clk),
+      .gclk_rmw(pwr_gclk[BANK_RMW]),
+      .gclk_cfg(pwr_gclk[BANK_CFG]),
       .rst_n(rst_n),
       .slot_phase(sfu_slot_phase),
       .slot_hold(sfu_slot_hold),
@@ -744,7 +761,8 @@ module kmap_stage (
       .sfu_err_loc(rmw_err_loc[ERR_LOC_W*RMW_SFU0+:2*ERR_LOC_W]),
       .sfu_bubble_req(sfu_bubble_req),
       .sfu_ord_go(sfu_ord_go),
-      .sfu_bank_en(sfu_bank_en)
+      .sfu_bank_en(sfu_bank_en),
+      .sfu_cfg_en(sfu_cfg_en)
   );
 
   // answers to the control plane

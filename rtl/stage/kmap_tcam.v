@@ -3,6 +3,7 @@ module kmap_tcam #(
     parameter integer KEY_W = 80
 ) (
     clk,
+    gclk_cfg,
     rst_n,
     slot_phase,
     slot_hold,
@@ -15,6 +16,7 @@ module kmap_tcam #(
     csr_cfg_copy,
     tc_cfg_rdata,
     tc_cfg_hit,
+    tc_cfg_en,
     csr_tbl_req,
     csr_tbl_tgt,
     csr_tbl_op,
@@ -65,6 +67,7 @@ module kmap_tcam #(
   localparam [8:0] WORD_CTRL = TC_CTRL[10:2];
 
   input wire clk;
+  input wire gclk_cfg;
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
@@ -77,6 +80,7 @@ module kmap_tcam #(
   input wire csr_cfg_copy;
   output reg [31:0] tc_cfg_rdata;
   output reg tc_cfg_hit;
+  output wire tc_cfg_en;
   input wire csr_tbl_req;
   input wire [2:0] csr_tbl_tgt;
   input wire [1:0] csr_tbl_op;
@@ -133,10 +137,13 @@ module kmap_tcam #(
     tc_cfg_value[TCC_CHAIN] = tc_cfg_view ? tc_active : tc_shadow;
   end
 
-  assign tc_shadow_en   = csr_cfg_copy | (csr_cfg_wr & tc_cfg_match & ~tc_cfg_view & tc_cfg_known);
+  assign tc_shadow_en = csr_cfg_copy | (csr_cfg_wr & tc_cfg_match & ~tc_cfg_view & tc_cfg_known);
   assign tc_shadow_load = csr_cfg_copy ? tc_active : csr_cfg_wdata[TCC_CHAIN];
 
-  always @(posedge clk or negedge rst_n) begin
+  // the answer registers return to zero in the cycle after a hit
+  assign tc_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & tc_cfg_match) | tc_cfg_hit;
+
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       tc_bank0_q <= 1'b0;
       tc_bank1_q <= 1'b0;
@@ -149,7 +156,7 @@ module kmap_tcam #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       tc_cfg_hit   <= 1'b0;
       tc_cfg_rdata <= 32'd0;
@@ -216,7 +223,7 @@ module kmap_tcam #(
 
       assign tc_ent_wr[ent] = tc_wr_go & (tc_cmd_low == NUMBER || (tc_active && tc_cmd_high == NUMBER));
 
-      always @(posedge clk or negedge rst_n) begin
+      always @(posedge gclk_cfg or negedge rst_n) begin
         if (!rst_n) begin
           tc_value_q[KEY_W*ent+:KEY_W] <= {KEY_W{1'b0}};
           tc_mask_q[KEY_W*ent+:KEY_W]  <= {KEY_W{1'b0}};

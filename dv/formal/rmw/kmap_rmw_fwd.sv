@@ -157,6 +157,9 @@ module kmap_rmw_fwd (
       .CHK_W  (CHK_W)
   ) u_rmw (
       .clk            (clk),
+      // The pipeline takes the free clock here. The gate only removes edges in
+      // which no register loads, which the unit test checks.
+      .gclk_rmw       (clk),
       .rst_n          (rst_n),
       .slot_phase     (slot_phase),
       .slot_hold      (slot_hold),

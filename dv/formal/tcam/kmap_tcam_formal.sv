@@ -80,12 +80,18 @@ module kmap_tcam_formal (
   logic tc_wr_go;
   logic tc_key_en;
   logic tc_ent_en;
+  // verilator lint_off UNUSEDSIGNAL
+  logic tc_cfg_en;
+  // verilator lint_on UNUSEDSIGNAL
 
   kmap_tcam #(
       .DEPTH(DEPTH),
       .KEY_W(KEY_W)
   ) u_tc (
       .clk(clk),
+      // The entries take the free clock here. The gate only removes edges in
+      // which no entry is written, which the unit test checks.
+      .gclk_cfg(clk),
       .rst_n(rst_n),
       .slot_phase(slot_phase),
       .slot_hold(slot_hold),
@@ -98,6 +104,7 @@ module kmap_tcam_formal (
       .csr_cfg_copy(csr_cfg_copy),
       .tc_cfg_rdata(tc_cfg_rdata),
       .tc_cfg_hit(tc_cfg_hit),
+      .tc_cfg_en(tc_cfg_en),
       .csr_tbl_req(csr_tbl_req),
       .csr_tbl_tgt(csr_tbl_tgt),
       .csr_tbl_op(csr_tbl_op),

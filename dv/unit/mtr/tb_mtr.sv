@@ -127,12 +127,32 @@ module tb_mtr;
   logic mtr_bubble_req;
   logic [N_CL-1:0] mtr_ord_go;
   logic mtr_bank_en;
+  logic mtr_cfg_en;
+  wire gclk_rmw;
+  wire gclk_cfg;
+
+  // both clocks go through the stage's gates, so an enable that misses a load fails the test
+  kmap_icg u_icg_rmw (
+      .clk        (clk),
+      .icg_en     (mtr_bank_en),
+      .icg_test_en(1'b0),
+      .icg_gclk   (gclk_rmw)
+  );
+
+  kmap_icg u_icg_cfg (
+      .clk        (clk),
+      .icg_en     (mtr_cfg_en),
+      .icg_test_en(1'b0),
+      .icg_gclk   (gclk_cfg)
+  );
 
   assign em_rmw_unit_b0 = {UNIT_B0[CL_CNT], UNIT_B0[CL_MTR]};
   assign em_rmw_unit_b1 = {UNIT_B1[CL_CNT], UNIT_B1[CL_MTR]};
 
   kmap_mtr u_mtr (
       .clk(clk),
+      .gclk_rmw(gclk_rmw),
+      .gclk_cfg(gclk_cfg),
       .rst_n(rst_n),
       .stg_id(STG),
       .slot_phase(slot_phase),
@@ -182,7 +202,8 @@ module tb_mtr;
       .mtr_err_loc(mtr_err_loc),
       .mtr_bubble_req(mtr_bubble_req),
       .mtr_ord_go(mtr_ord_go),
-      .mtr_bank_en(mtr_bank_en)
+      .mtr_bank_en(mtr_bank_en),
+      .mtr_cfg_en(mtr_cfg_en)
   );
 
   // Memory units stand in for kmap_em, one per client and bank, because the

@@ -301,9 +301,29 @@ module tb_rmw;
   wire sfu_bubble_req;
   wire sfu_ord_go;
   wire sfu_bank_en;
+  wire sfu_cfg_en;
+  wire gclk_rmw;
+  wire gclk_cfg;
+
+  // both clocks go through the stage's gates, so an enable that misses a load fails the test
+  kmap_icg u_icg_rmw (
+      .clk        (clk),
+      .icg_en     (sfu_bank_en),
+      .icg_test_en(1'b0),
+      .icg_gclk   (gclk_rmw)
+  );
+
+  kmap_icg u_icg_cfg (
+      .clk        (clk),
+      .icg_en     (sfu_cfg_en),
+      .icg_test_en(1'b0),
+      .icg_gclk   (gclk_cfg)
+  );
 
   kmap_sfu u_sfu (
       .clk             (clk),
+      .gclk_rmw        (gclk_rmw),
+      .gclk_cfg        (gclk_cfg),
       .rst_n           (rst_n),
       .slot_phase      (slot_phase),
       .slot_hold       (slot_hold),
@@ -355,7 +375,8 @@ module tb_rmw;
       .sfu_err_loc     (sfu_err_loc),
       .sfu_bubble_req  (sfu_bubble_req),
       .sfu_ord_go      (sfu_ord_go),
-      .sfu_bank_en     (sfu_bank_en)
+      .sfu_bank_en     (sfu_bank_en),
+      .sfu_cfg_en      (sfu_cfg_en)
   );
 
   // one register unit per ALU in place of the exact-match unit routing, swept

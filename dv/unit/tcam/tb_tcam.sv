@@ -54,9 +54,20 @@ module tb_tcam;
   logic tc_wr_go;
   logic tc_key_en;
   logic tc_ent_en;
+  logic tc_cfg_en;
+  wire gclk_cfg;
+
+  // program and entries on the stage's configuration gate
+  kmap_icg u_icg_cfg (
+      .clk        (clk),
+      .icg_en     (tc_cfg_en | tc_ent_en),
+      .icg_test_en(1'b0),
+      .icg_gclk   (gclk_cfg)
+  );
 
   kmap_tcam u_tc (
       .clk(clk),
+      .gclk_cfg(gclk_cfg),
       .rst_n(rst_n),
       .slot_phase(slot_phase),
       .slot_hold(slot_hold),
@@ -69,6 +80,7 @@ module tb_tcam;
       .csr_cfg_copy(csr_cfg_copy),
       .tc_cfg_rdata(tc_cfg_rdata),
       .tc_cfg_hit(tc_cfg_hit),
+      .tc_cfg_en(tc_cfg_en),
       .csr_tbl_req(csr_tbl_req),
       .csr_tbl_tgt(csr_tbl_tgt),
       .csr_tbl_op(csr_tbl_op),
