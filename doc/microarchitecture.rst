@@ -18,6 +18,7 @@ Hierarchy
      u_csr        kmap_csr
      u_prs        kmap_prs
        u_slot     kmap_slot
+       u_pwr      kmap_pwr       (two banks, no counters)
      g_stage[s].u_stage   kmap_stage   (stg_id tied to s)
        u_slot, u_slot_kx, u_slot_seq, u_slot_act   kmap_slot
        u_kx       kmap_kx
@@ -31,6 +32,7 @@ Hierarchy
      u_dep        kmap_dep
        u_slot, u_slot_plan, u_slot_dsc, u_slot_xbar, u_slot_csum,
        u_slot_obuf   kmap_slot
+       u_pwr      kmap_pwr       (two banks, no counters)
 
 Support modules: ``kmap_sram_sp`` (single-port SRAM wrapper), ``kmap_icg``
 (clock gate around ``sg13g2_lgcp_1``), ``kmap_rst_sync``, ``kmap_secded_enc``,
@@ -525,7 +527,8 @@ Stage unit ports
 ~~~~~~~~~~~~~~~~
 
 Every stage unit has the ports ``clk`` (``kmap_kx`` has only its bank
-clocks), ``rst_n``, ``stg_id``, ``slot_phase``, ``slot_hold`` and
+clocks, and in ``kmap_sfu`` and ``kmap_mtr`` it serves only the bound
+checkers), ``rst_n``, ``stg_id``, ``slot_phase``, ``slot_hold`` and
 ``prs_epoch``, its slot signals from its own copy in ``kmap_stage``. Units with
 registers take ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_addr``,
 ``csr_cfg_wdata`` and ``csr_cfg_copy`` and answer with ``<unit>_cfg_rdata``
@@ -545,7 +548,7 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
      - ``kx_xkey_c1``, ``kx_tkey_c1``, ``kx_xkey_c2``, ``kx_hash0_c2``,
        ``kx_hash1_c2``, ``kx_match_en``, ``kx_cfg_en``
    * - ``kmap_seq``
-     - ``stg_vld_i``, ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``,
+     - ``gclk_cfg``, ``stg_vld_i``, ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``,
        ``kx_hash0_c2``, ``kx_hash1_c2``, ``em_xhit_c5``, ``em_xdbe_c5``,
        ``em_xinstr_c5``, ``em_xext_c5``, ``tc_hit_c5``, ``tc_instr_c5``,
        ``tc_ext_c5``, ``act_ctl_c5``
@@ -556,9 +559,10 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
        ``seq_sfu_prog_c6``, ``seq_ins_rd_c6``, ``seq_instr_c6``,
        ``seq_vld_c8``, ``seq_phv_c8``, ``seq_hv_c8``, ``seq_md_c8``,
        ``seq_run_c8``, ``seq_hit_c8``, ``seq_ntbl_c8``,
-       ``seq_def_instr_c8``, ``seq_def_ad_c8``, ``seq_def_ntbl_c8``
+       ``seq_def_instr_c8``, ``seq_def_ad_c8``, ``seq_def_ntbl_c8``,
+       ``seq_cfg_en``
    * - ``kmap_em``
-     - ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``, ``seq_xapply_c2``,
+     - ``gclk_cfg``, ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``, ``seq_xapply_c2``,
        ``seq_epoch_c2``, ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``,
        ``seq_ad_tern_c6``, ``seq_epoch_c6``, ``rmw_men``, ``rmw_wen``,
        ``rmw_addr``, ``rmw_wdata``, ``rmw_epoch``
@@ -566,7 +570,8 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
        ``em_ad_c9``, ``em_ad_dbe_c9``, ``em_rmw_word``, ``em_rmw_has_b0``,
        ``em_rmw_has_b1``, ``em_rmw_unit_b0``, ``em_rmw_unit_b1``,
        ``em_sweep_done``, ``em_roles_diff``, ``em_mem_en[7:0]``,
-       ``em_err_sbe[3:0]``, ``em_err_dbe``, ``em_err_loc[12:0]``
+       ``em_err_sbe[3:0]``, ``em_err_dbe``, ``em_err_loc[12:0]``,
+       ``em_cfg_en``
    * - ``kmap_act``
      - ``gclk_act``, ``gclk_cfg``, ``seq_instr_c5``, ``seq_epoch_c5``,
        ``seq_ins_rd_c6``, ``seq_instr_c6``, ``seq_epoch_c6``, the
@@ -580,11 +585,12 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
        ``act_mem_en``, ``act_err_sbe``, ``act_err_dbe``,
        ``act_err_loc[12:0]``, ``act_vliw_en``, ``act_cfg_en``
    * - ``kmap_tcam``
-     - ``kx_tkey_c1``, ``kx_xkey_c1``, ``seq_tapply_c1``, ``seq_tepoch_c1``
+     - ``gclk_cfg``, ``kx_tkey_c1``, ``kx_xkey_c1``, ``seq_tapply_c1``,
+       ``seq_tepoch_c1``
      - ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``, ``tc_mem_en``,
-       ``tc_wr_go``, ``tc_key_en``, ``tc_ent_en``
+       ``tc_wr_go``, ``tc_key_en``, ``tc_ent_en``, ``tc_cfg_en``
    * - ``kmap_sfu``
-     - ``seq_rmw_req_c6[1:0]``, ``seq_rmw_idx_c6`` (clients 0 and 1),
+     - ``gclk_rmw``, ``gclk_cfg``, ``seq_rmw_req_c6[1:0]``, ``seq_rmw_idx_c6`` (clients 0 and 1),
        ``seq_sfu_prog_c6``, ``seq_epoch_c6``, ``seq_phv_c8``, ``seq_md_c8``,
        ``em_ad_c9``, ``act_cancel_c9``, the ``em_rmw_*`` outputs of clients 0
        and 1
@@ -593,9 +599,9 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
        ``rmw_*`` inputs of ``kmap_em``), ``sfu_res_vld_c11``,
        ``sfu_res_cont_c11``, ``sfu_res_val_c11``, ``sfu_pkt_dbe_c11``,
        ``sfu_err_sbe[1:0]``, ``sfu_err_dbe[1:0]``, ``sfu_err_loc``,
-       ``sfu_bubble_req``, ``sfu_ord_go``, ``sfu_bank_en``
+       ``sfu_bubble_req``, ``sfu_ord_go``, ``sfu_bank_en``, ``sfu_cfg_en``
    * - ``kmap_mtr``
-     - ``seq_rmw_req_c6[3:2]``, ``seq_rmw_idx_c6`` (clients 2 and 3, bits
+     - ``gclk_rmw``, ``gclk_cfg``, ``seq_rmw_req_c6[3:2]``, ``seq_rmw_idx_c6`` (clients 2 and 3, bits
        ``[8:0]``), ``seq_epoch_c6``, ``seq_phv_c8``, ``seq_md_c8``,
        ``act_cancel_c9``, the ``em_rmw_*`` outputs of clients 2 and 3
      - ``mtr_rmw_men``, ``mtr_rmw_wen``, ``mtr_rmw_addr``,
@@ -603,7 +609,8 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
        ``rmw_*`` inputs of ``kmap_em``), ``mtr_col_vld_c11``,
        ``mtr_col_cont_c11``, ``mtr_col_c11``, ``mtr_pkt_dbe_c11``,
        ``mtr_err_sbe[1:0]``, ``mtr_err_dbe[1:0]``, ``mtr_err_loc``,
-       ``mtr_bubble_req``, ``mtr_ord_go[1:0]``, ``mtr_bank_en``
+       ``mtr_bubble_req``, ``mtr_ord_go[1:0]``, ``mtr_bank_en``,
+       ``mtr_cfg_en``
 
 ``seq_ad_rd_c6`` is set for a hit whose controls set ``ad_en``. ``kmap_em``
 finds the action data unit from the pointer and its roles, and returns zero
@@ -771,6 +778,9 @@ clock gating unit the ternary unit reports two enables.
    * - ``tc_ent_en``
      - 1
      - an entry is written at the end of this cycle, the same as ``tc_wr_go``
+   * - ``tc_cfg_en``
+     - 1
+     - the program bank or the answer registers can load in this cycle
 
 The parameters ``DEPTH`` (64) and ``KEY_W`` (80) of ``kmap_tcam`` only shrink
 the blocks for the formal proof of write atomicity. The staging fields then
@@ -781,13 +791,15 @@ meter and counter) and ``CLIENT`` (the client number, which names its command
 target). It carries the whole 183 data bits of a word, replaces only the
 operation's cell, and keeps the data bits above the 128-bit payload as read.
 The client's update logic sees the operand word in cycle 9 and returns the new
-payload in cycle 10, combinationally from its own cycle-9 register.
+payload in cycle 10, combinationally from its own cycle-9 register. Every
+register of ``kmap_rmw`` runs on ``gclk_rmw``, and its ``clk`` input serves
+only the bound checker.
 
 Clock gating and activity counters
 ----------------------------------
 
-Every stage has one ``kmap_pwr`` (``u_pwr``), and the parser and deparser will
-each have one without counters. It owns one ``kmap_icg`` per clock bank. The
+Every stage has one ``kmap_pwr`` (``u_pwr``), and the parser and deparser
+each have one with two banks and no counters. It owns one ``kmap_icg`` per clock bank. The
 units compute the enable of each bank as the OR of every register load enable
 of that bank in the cycle, with the hold already in it, and clock the bank's
 registers with ``pwr_gclk[b]`` instead of ``clk``. The latch of the gate is open
@@ -876,13 +888,15 @@ strobe cycle.
 
 In a stage, the bank enables come from the units that export them. Bank 1 is
 ``kx_match_en``, bank 2 is ``tc_key_en``, bank 3 is ``act_vliw_en``, bank 4
-is ``sfu_bank_en | mtr_bank_en`` and bank 5 is ``kx_cfg_en | act_cfg_en |
-tc_ent_en`` with every configuration write strobe and copy. Banks 0 and 6 are
-held open, so their gated counts stay zero. The key crossbar runs on
-``pwr_gclk[1]`` and ``pwr_gclk[5]``, and the ALU registers of the action engine
-on ``pwr_gclk[3]``. Every other register of the stage is still on ``clk``,
-including those that the gating plan below places in banks 1 to 5, so banks 2
-and 4 are counted from their enables but clock nothing yet. The stage drives
+is ``sfu_bank_en | mtr_bank_en`` and bank 5 is the OR of the seven
+``<unit>_cfg_en`` and ``tc_ent_en``. Banks 0 and 6 are held open, so their
+gated counts stay zero. The key crossbar runs on ``pwr_gclk[1]``, the ALU
+registers of the action engine on ``pwr_gclk[3]``, the read-modify-write
+pipelines and the update registers of ``sfu`` and ``mtr`` on
+``pwr_gclk[4]``, and the program banks, the answer registers and the ternary
+entries on ``pwr_gclk[5]``. Every other register of the stage is still on
+``clk``, including those that the gating plan below places in banks 1 and 3,
+so bank 2 is counted from its enable but clocks nothing yet. The stage drives
 the events as follows: ``pwr_ev_slot``
 at the end of every slot with ``stg_vld_i``, ``pwr_ev_xlook`` with
 ``seq_xapply_c2`` in cycle 2, ``pwr_ev_tlook`` with ``tc_mem_en``,
@@ -960,15 +974,18 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
      - ``act_vliw_en || (!slot_hold && (|em_ad_unit_c6 || |em_ad_unit_c7 ||
        |em_ad_unit_c8)) || (even && seq_vld_c8 && seq_run_c8)``
    * - 4 read-modify-write
-     - the four ``kmap_rmw`` pipelines and the update registers of ``sfu``
-       and ``mtr``
+     - every register of the four ``kmap_rmw`` (command, wait and bubble
+       flops, operation registers of cycles 7 to 12, forwarding registers,
+       answer and error report). ``sfu``: ``req_c7`` to ``prog_c9`` of each
+       ALU, the registers of ``kmap_sfu_alu``, ``sfu_pkt_dbe_c11``.
+       ``mtr``: ``mtr_req_c7`` to ``mtr_col_c11``, the registers of
+       ``kmap_mtr_meter`` and ``kmap_mtr_count``
      - ``sfu_bank_en || mtr_bank_en``
    * - 5 configuration
      - both program banks of ``kx``, ``seq``, ``em``, ``act``, ``tc``,
        ``sfu`` and ``mtr``, every ``<unit>_cfg_hit`` and ``<unit>_cfg_rdata``,
        the ternary entries
-     - ``csr_cfg_copy || strobe || <unit>_cfg_hit`` of every unit, and
-       ``tc_ent_en``
+     - ``<unit>_cfg_en`` of every unit, and ``tc_ent_en``
    * - 6 instruction path
      - ``seq``: ``seq_ins_rd_c6``, ``seq_instr_c6``, ``seq_epoch_c6``,
        ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``. ``act_imem``: the read pipeline
@@ -1005,22 +1022,163 @@ mark a running header in the ALU registers of cycles 10 and 11:
   vliw_run_c10 || vliw_run_c11)``
 - ``<unit>_cfg_en = csr_cfg_copy || strobe || <unit>_cfg_hit``
 
-In ``kmap_stage``, ``pwr_gclk[BANK_MATCH]`` drives ``gclk_match``,
-``pwr_gclk[BANK_ACT]`` drives ``gclk_act`` and ``pwr_gclk[BANK_CFG]`` drives
-both ``gclk_cfg``. The enables of the other registers of banks 1, 3 and 5
-join ``pwr_bank_en`` when those registers move to the gated clocks.
+Each ``kmap_rmw`` drives ``rmw_bank_en``. Its terms follow the loads of the
+pipeline: a command for the client (``rmw_cmd_mine``) and its start
+(``rmw_cmd_go``), a slot in which a waiting command meets a header
+(``rmw_wait_slot``), a raised bubble request, the even cycle of a slot while
+an operation or a write-back sits in cycle 6, 7, 9, 11 or 12 (``rmw_go_c6``,
+``rmw_vld_c7``, ``rmw_vld_c9``, ``rmw_wb_vld``, ``rmw_old_wr``), the odd cycle
+while ``rmw_vld_c9``, ``rmw_wb_cmd``, ``rmw_keep_c10`` or ``rmw_pkt_dbe_c10``
+is set, and the cycle of an error report or acknowledge and the one after it.
+An ordered command and a counter clear (a read with the view bit) run through
+the same registers as a header's operation, and a bubble is asked for only
+while a command waits, so the same terms cover them. The forwarding registers
+(``rmw_wb_*``, ``rmw_old_*``) load only in even cycles in which ``rmw_vld_c9``
+or ``rmw_wb_vld`` is set. Reset is asynchronous and needs no edge. The units
+add their own terms:
 
-The parser and deparser get their own ``kmap_pwr`` with ``COUNTERS = 0``.
-In the parser, bank 0 holds the input capture (``in_*_c1``, ``in_*_c2``), the
-eight step registers (``stp_*``), the extraction (``ext_*``) and the checksum
-(``csum_*``), enabled at each step's phase by the valid bit entering or
-leaving it. Bank 1 holds the program and the parser entries, enabled like a
-stage's bank 5 and by an entry write. The slot, flip, blank and pace flops of
-``kmap_prs_in`` stay on ``clk``. In the deparser, bank 0 holds the carriage
-(``dep_phv_*``), ``plan``, ``xbar``, ``csum`` and ``dsc`` registers, enabled
-by ``load_even`` or ``load_odd`` with ``dep_vld_q`` and the valid bits of
-``plan``, and bank 1 holds the program. The output buffer and ``dep_hold``
-stay on ``clk``, because they follow ``m_axis_tready`` in every cycle.
+- ``sfu_bank_en`` is the OR of both ``rmw_bank_en``, of each ALU's
+  ``alu_bank_en`` (the odd cycle of ``rmw_op_c9`` or ``alu_vld_c10``, the
+  even cycle of ``alu_vld_c10`` or ``alu_res_vld_c11``), of the even cycles
+  of ``seq_rmw_req_c6``, ``req_c7`` or ``req_c9`` of each ALU, and of the even
+  cycle of ``sfu_pkt_dbe_c11`` or a cycle-10 double-bit error.
+- ``mtr_bank_en`` is the OR of both ``rmw_bank_en``, of ``mtr_load_c9`` and
+  ``mtr_load_c10``, and of the even cycles of ``seq_rmw_req_c6[2]`` or
+  ``mtr_req_c7``. The meter and counter registers of cycle 10 load with
+  ``rmw_op_c9`` in the odd cycle, which ``mtr_load_c9`` holds.
+
+In ``kmap_stage``, ``pwr_gclk[BANK_MATCH]`` drives ``gclk_match``,
+``pwr_gclk[BANK_ACT]`` drives ``gclk_act``, ``pwr_gclk[BANK_RMW]`` drives
+``gclk_rmw`` of ``sfu`` and ``mtr``, and ``pwr_gclk[BANK_CFG]`` drives every
+``gclk_cfg``. A unit with registers on ``gclk_cfg`` drives its own
+``<unit>_cfg_en``, so a write to another unit's region no longer opens bank
+5. The enables of the other registers of banks 1 and 3 join ``pwr_bank_en``
+when those registers move to the gated clocks.
+
+The parser and deparser each hold a ``kmap_pwr`` with ``BANKS = 2`` and
+``COUNTERS = 0`` (``u_pwr`` of ``kmap_prs`` and of ``kmap_dep``), whose
+bank 0 is the pipeline and bank 1 the program. The top level has no scan test
+enable, so ``pwr_test_en`` is tied low and every gate follows its enable.
+
+.. list-table:: Parser and deparser banks
+   :header-rows: 1
+
+   * - bank
+     - registers
+     - enable
+   * - parser 0
+     - ``kmap_prs_in``: ``in_vld_c1``, ``in_last_c1``, ``in_ep_c1``,
+       ``in_beat_c1``, ``in_tu_c1``, ``in_pace0_c1`` and every ``in_*_c2``.
+       The eight ``kmap_prs_step`` pipelines (``stp_*_c1``, ``stp_*_o``),
+       ``kmap_prs_ext`` (``ext_*_c19``, ``ext_*_c20``, ``prs_*_o``) and
+       ``kmap_prs_csum`` (``csum_*_c19`` to ``csum_*_c21``)
+     - ``in_bank_en || stp_bank_en[0..7] || ext_bank_en || csum_bank_en``
+   * - parser 1
+     - the program of ``kmap_prs_cfg`` (both banks), ``prs_cfg_hit``,
+       ``prs_cfg_rdata``, both banks of the entries of every step,
+       ``tbl_busy_q``, ``prs_tbl_ack``, ``prs_tbl_rdata``
+     - ``prs_cfg_en || csr_cfg_copy || tbl_mine || tbl_busy_q ||
+       prs_tbl_ack``
+   * - deparser 0
+     - ``dep_vld_q``, ``dep_phv_c2`` to ``dep_phv_c6``, every register of
+       ``kmap_dep_plan``, ``kmap_dep_dsc``, ``kmap_dep_xbar`` and
+       ``kmap_dep_csum``
+     - ``!slot_hold && (dep_vld_i || |dep_vld_q)``
+   * - deparser 1
+     - the program of ``kmap_dep_cfg`` (both banks), ``dep_cfg_hit``,
+       ``dep_cfg_rdata``
+     - ``dep_cfg_en``
+
+Each parser section opens bank 0 in the phase in which its valid bit enters or
+leaves a register: ``in_bank_en`` is ``in_first_c0 || in_vld_c1`` in the even
+cycle and ``in_vld_c1 || in_vld_c2`` in the odd one, ``stp_bank_en`` of a
+step is ``stp_vld_i || stp_act_c1`` even and ``stp_vld_i || stp_vld_o`` odd,
+``ext_bank_en`` is ``ext_vld_c18 || ext_vld_c19`` even
+and ``ext_vld_c19 || ext_vld_c20 || prs_vld_o`` odd, and ``csum_bank_en`` is
+``csum_vld_c18 || csum_vld_c20`` even and ``csum_vld_c19`` odd, each without
+the hold. The slot, flip, blank and pace flops of ``kmap_prs_in``
+(``in_open_q``, ``in_skip_q``, ``in_pace_q``, ``in_arm_q``, ``in_bubble_q``,
+``in_blank_q``, ``prs_epoch``, ``prs_flip_ack``, ``prs_pkt_in``) stay on
+``clk``, because they follow the input and the commit in every cycle. In the
+deparser, the output buffer, ``dep_hold`` and the slot copies stay on
+``clk``, because they follow ``m_axis_tready`` in every cycle. The deparser
+enable is one term for the whole pipeline, because a header keeps one of the
+valid bits set from its arrival to the output buffer.
+
+Three registers changed their load condition so that it lies inside the
+bank, and none of them changes what a header sees:
+
+- ``in_last_c1`` loaded ``s_axis_tlast`` at every even cycle, but it is read
+  only beside ``in_vld_c1``. It now loads with a first beat.
+- ``csum_part_c20`` and ``csum_total_c21`` of the parser checksum loaded at
+  every slot. They now load beside ``ext_vld_c19`` and ``ext_vld_c20``,
+  which ``kmap_prs_ext`` exports for this, instead of opening bank 0 at
+  every slot.
+
+The plan placed only the program and the entries in parser bank 1. The table
+answer registers of the parser (``tbl_busy_q``, ``prs_tbl_ack`` and the
+768-bit ``prs_tbl_rdata``) joined it, because on ``clk`` they would load at
+every cycle for nothing.
+
+Bound checkers (``kmap_bank_sva``, bound in ``kmap_units_bind.sv``) check
+that a register of a closed bank keeps its value. The check uses the enable of
+the register's own unit, which is narrower than the bank enable, so it fails
+as soon as a unit leaves out one of its loads, even in cycles in which another
+unit opens the bank.
+
+.. list-table:: Bank checkers
+   :header-rows: 1
+
+   * - bank
+     - enable
+     - registers checked
+   * - stage 4
+     - ``rmw_bank_en`` of each ``kmap_rmw``
+     - ``rmw_cmd_pend``, ``rmw_wait_q``, ``rmw_bubble_req``, ``rmw_vld_c7``,
+       ``rmw_idx_c7``, ``rmw_vld_c9``, ``rmw_data_c9``, ``rmw_wb_vld``,
+       ``rmw_wb_wr``, ``rmw_wb_addr``, ``rmw_wb_data``, ``rmw_old_wr``,
+       ``rmw_old_data``, ``rmw_tbl_ack``, ``rmw_ans_word``, ``rmw_err_dbe``
+   * - stage 4
+     - ``sfu_bank_en``
+     - ``sfu_pkt_dbe_c11``, ``sfu_res_vld_c11``, ``sfu_res_cont_c11``,
+       ``sfu_res_val_c11``
+   * - stage 4
+     - ``mtr_bank_en``
+     - ``mtr_req_c7``, ``mtr_epoch_c9``, ``mtr_op_c10``, ``mtr_cancel_c10``,
+       ``mtr_dst_c10``, ``mtr_col_vld_c11``, ``mtr_col_cont_c11``,
+       ``mtr_col_c11``, ``mtr_pkt_dbe_c11``
+   * - stage 5
+     - ``<unit>_cfg_en`` of ``seq``, ``em``, ``tc``, ``sfu`` and ``mtr``
+     - ``<unit>_bank0_q``, ``<unit>_bank1_q``, ``<unit>_cfg_hit``,
+       ``<unit>_cfg_rdata``
+   * - stage 5
+     - ``tc_ent_en``
+     - ``tc_value_q``, ``tc_mask_q``, ``tc_valid_q``, ``tc_res_q``
+   * - parser 0
+     - ``prs_bank_en[0]``
+     - ``link_vld``, ``link_ep``, ``link_win``, ``link_state``,
+       ``link_drop``, ``ext_vld_c19``, ``ext_vld_c20``, ``csum_sum_c21``,
+       ``prs_vld_o``, ``prs_phv_o``, ``prs_md_o``
+   * - parser 1
+     - ``prs_bank_en[1]``
+     - ``prs_fmap_b0``, ``prs_fmap_b1``, ``prs_hlen_b0``, ``prs_hlen_b1``,
+       ``prs_cfg_hit``, ``prs_cfg_rdata``, ``tbl_busy_q``, ``prs_tbl_ack``,
+       ``prs_tbl_rdata``
+   * - deparser 0
+     - ``dep_bank_en[0]``
+     - ``dep_vld_q``, ``dep_phv_c2``, ``dep_phv_c6``, ``dep_total_c4``,
+       ``dep_byte_vld_c5``, ``dep_xbar_lo_c7``, ``dep_xbar_hi_c8``,
+       ``dep_dsc_c11``, ``dep_data_c11``
+   * - deparser 1
+     - ``dep_bank_en[1]``
+     - ``dep_csum_b0``, ``dep_csum_b1``, ``dep_order_b0``, ``dep_order_b1``,
+       ``dep_dsc_b0``, ``dep_dsc_b1``, ``dep_cfg_hit``, ``dep_cfg_rdata``
+
+``kmap_rmw_gate_sva``, bound in ``kmap_stage``, checks that bank 4 stays
+closed while the stage's headers apply nothing, as in a bypassed stage. Its
+enable may be high only within 20 unheld cycles after ``seq_active_c1``, or
+from a stateful, meter or counter command for the stage until 8 unheld cycles
+after its acknowledge. A bubble is asked for only while such a command waits.
 
 Open points:
 
@@ -1031,6 +1189,5 @@ Open points:
   ``PWR_GATED[0]`` counting the cycles in which all of them are closed.
 - ``em_ad_c9`` is zeroed by a hit without ``ad_en``, so its enable needs
   ``seq_run_c8`` (or a flop of its own) in ``em``.
-- The flops of the gated banks are not yet checked for a change while their
-  bank is closed. A bound checker per bank, as for the counter bank, would
-  catch an enable that misses a load.
+- Banks 1 and 3 of the stage still leave registers of their plan on
+  ``clk``, and the checkers above do not yet cover banks 0 to 3 and 6.

@@ -13,6 +13,8 @@ dv/sva/units/kmap_dep_obuf_sva.sv
 dv/sva/units/kmap_slot_sva.sv
 dv/sva/units/kmap_rmw_sva.sv
 dv/sva/units/kmap_sfu_sva.sv
+dv/sva/units/kmap_bank_sva.sv
+dv/sva/units/kmap_rmw_gate_sva.sv
 dv/sva/units/kmap_units_bind.sv
 dv/sva/units/kmap_pwr_bind.sv
 dv/sva/units/kmap_sfu_bind.sv

@@ -3,7 +3,8 @@ TESTS += mtr_unit
 MTR_UNIT_DIR := $(BUILD)/unit/mtr
 MTR_UNIT_BIN := $(MTR_UNIT_DIR)/Vtb_mtr
 MTR_UNIT_RTL_F := rtl/lib/lib.f rtl/stage/rmw.f
-MTR_UNIT_SRCS := dv/sva/units/kmap_mtr_sva.sv dv/sva/units/kmap_mtr_bind.sv dv/unit/mtr/tb_mtr.sv
+MTR_UNIT_SRCS := dv/sva/units/kmap_mtr_sva.sv dv/sva/units/kmap_mtr_bind.sv dv/sva/units/kmap_bank_sva.sv \
+	dv/sva/units/kmap_units_bind.sv dv/unit/mtr/tb_mtr.sv
 MTR_UNIT_SEED ?= 1
 
 # the build runs inside the result rule, so a design that does not compile is a FAIL and make goes on
