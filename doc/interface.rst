@@ -1379,7 +1379,8 @@ every cycle in which none of its registers can change. A bypassed stage gates
 banks 1 to 4 and 6 while headers pass through it. ``PWR_GATED[7]`` is not
 itself in bank 7. It counts the cycles in which no other activity counter of
 the stage changes or is cleared. The gated counts depend on the implementation
-and are not predicted by the reference model.
+and are not predicted by the reference model. The parser and deparser gate
+their own pipeline and program registers but have no activity counters.
 
 Known limits of this version
 ----------------------------

@@ -1026,8 +1026,8 @@ Each ``kmap_rmw`` drives ``rmw_bank_en``. Its terms follow the loads of the
 pipeline: a command for the client (``rmw_cmd_mine``) and its start
 (``rmw_cmd_go``), a slot in which a waiting command meets a header
 (``rmw_wait_slot``), a raised bubble request, the even cycle of a slot while
-an operation or a write-back sits in cycle 6, 7, 9, 11 or 12 (``rmw_go_c6``,
-``rmw_vld_c7``, ``rmw_vld_c9``, ``rmw_wb_vld``, ``rmw_old_wr``), the odd cycle
+an operation or a write-back is in flight (``rmw_go_c6``, ``rmw_vld_c7``,
+``rmw_vld_c9``, ``rmw_wb_vld``, ``rmw_old_wr``), the odd cycle
 while ``rmw_vld_c9``, ``rmw_wb_cmd``, ``rmw_keep_c10`` or ``rmw_pkt_dbe_c10``
 is set, and the cycle of an error report or acknowledge and the one after it.
 An ordered command and a counter clear (a read with the view bit) run through
@@ -1041,7 +1041,7 @@ add their own terms:
   ``alu_bank_en`` (the odd cycle of ``rmw_op_c9`` or ``alu_vld_c10``, the
   even cycle of ``alu_vld_c10`` or ``alu_res_vld_c11``), of the even cycles
   of ``seq_rmw_req_c6``, ``req_c7`` or ``req_c9`` of each ALU, and of the even
-  cycle of ``sfu_pkt_dbe_c11`` or a cycle-10 double-bit error.
+  cycle of ``sfu_pkt_dbe_c11`` or of a set ``rmw_pkt_dbe_c10``.
 - ``mtr_bank_en`` is the OR of both ``rmw_bank_en``, of ``mtr_load_c9`` and
   ``mtr_load_c10``, and of the even cycles of ``seq_rmw_req_c6[2]`` or
   ``mtr_req_c7``. The meter and counter registers of cycle 10 load with
