@@ -13,16 +13,27 @@ Features
    * - feature
      - state
    * - clock gating (``kmap_pwr``)
-     - Every stage has its clock gates and activity counters. Only the
-       registers of the key crossbar and hashes (bank 1), the 96 ALUs of the
-       action engine (bank 3) and the configuration of those two units (bank
-       5) are clocked from their gates, so a bypassed stage gates them while
-       headers pass. Every other register is still on ``clk``. Banks 0 and 6
-       are held open, and banks 2 and 4 are counted from their enables but
-       clock no register yet. Power therefore does not yet scale with traffic
-       as the architecture intends, and a bypassed stage does not gate bank 6.
-       The parser and deparser have no gates yet. No bound checker yet shows
-       that the flops of a closed bank hold.
+     - Every stage has its clock gates and activity counters, and the parser
+       and deparser have two gates each without counters. Clocked from their
+       gates are the key crossbar and hashes (bank 1), the 96 ALUs of the
+       action engine (bank 3), the four read-modify-write pipelines with the
+       update registers of the stateful, meter and counter units (bank 4),
+       the program banks, answer registers and ternary entries of every
+       stage unit (bank 5), and the pipelines and programs of the parser and
+       deparser. A bypassed stage gates banks 1, 3 and 4 while headers pass.
+       The carriage (bank 0), the ternary key (bank 2), the instruction path
+       (bank 6) and the remaining match and action registers of banks 1 and
+       3 are still on ``clk``. Banks 0 and 6 are held open, bank 2 is counted
+       from its enable but clocks nothing, and a bypassed stage does not gate
+       bank 6. Bound checkers show that the registers of the gated banks hold
+       while their unit's enable is low, and that bank 4 stays closed while
+       the stage's headers apply nothing. With these changes ``make
+       lint``, ``make elab``, ``make formal`` (both proofs, which clock the
+       gated registers from ``clk``), ``prs_unit``, ``pwr_unit``,
+       ``rmw_unit``, ``mtr_unit`` and ``tcam_unit`` passed. The last three
+       clock their units through ``kmap_icg`` from the exported enables and
+       run the bank checkers. The top-level tests have not yet been run on
+       the gated banks 4 and 5, the parser or the deparser.
    * - parser
      - Headers have a fixed length per header number (see the interface
        specification, Known limits of this version).
