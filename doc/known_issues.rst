@@ -32,8 +32,17 @@ Features
        gated registers from ``clk``), ``prs_unit``, ``pwr_unit``,
        ``rmw_unit``, ``mtr_unit`` and ``tcam_unit`` passed. The last three
        clock their units through ``kmap_icg`` from the exported enables and
-       run the bank checkers. The top-level tests have not yet been run on
-       the gated banks 4 and 5, the parser or the deparser.
+       run the bank checkers. On the two-stage testbench (seed 1) ``smoke``,
+       ``alu``, ``latency``, ``gap``, ``commit``, ``xkey128``,
+       ``sfu_same_cell``, ``sfu_neighbour``, ``sfu_starve``, ``mtr_b2b``,
+       ``mtr_wrap``, ``cnt_clear`` and ``rmw_dbe`` passed. ``regs`` fails,
+       because the active ``SEQ_CTRL`` reads 0 instead of its reset value 1.
+       The testbench holds ``rst_n`` low from time zero without a falling
+       edge, so an asynchronously reset flop takes its reset value only at
+       its first clock edge, which a closed gate never gives. The sequencer
+       program bank, now on bank 5, therefore keeps its initial value. The
+       testbench reset needs a falling edge. ``throughput``, ``tern_prio``
+       and ``tern_modes`` had not finished when this was written.
    * - parser
      - Headers have a fixed length per header number (see the interface
        specification, Known limits of this version).
