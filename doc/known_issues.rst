@@ -33,7 +33,8 @@ Features
        ``rmw_unit``, ``mtr_unit`` and ``tcam_unit`` passed. The last three
        clock their units through ``kmap_icg`` from the exported enables and
        run the bank checkers. On the two-stage testbench (seed 1) ``smoke``,
-       ``alu``, ``latency``, ``gap``, ``commit``, ``xkey128``,
+       ``alu``, ``latency``, ``gap``, ``commit``, ``throughput``,
+       ``tern_prio``, ``tern_modes``, ``xkey128``,
        ``sfu_same_cell``, ``sfu_neighbour``, ``sfu_starve``, ``mtr_b2b``,
        ``mtr_wrap``, ``cnt_clear`` and ``rmw_dbe`` passed. ``regs`` fails,
        because the active ``SEQ_CTRL`` reads 0 instead of its reset value 1.
@@ -41,8 +42,7 @@ Features
        edge, so an asynchronously reset flop takes its reset value only at
        its first clock edge, which a closed gate never gives. The sequencer
        program bank, now on bank 5, therefore keeps its initial value. The
-       testbench reset needs a falling edge. ``throughput``, ``tern_prio``
-       and ``tern_modes`` had not finished when this was written.
+       testbench reset needs a falling edge.
    * - parser
      - Headers have a fixed length per header number (see the interface
        specification, Known limits of this version).
