@@ -13,25 +13,21 @@ Features
    * - feature
      - state
    * - clock gating (``kmap_pwr``)
-     - Every stage clocks its carriage (bank 0, one gate per slot register),
-       match path (bank 1), ternary key (bank 2), action engine and action
-       data (bank 3) and instruction path (bank 6) from their gates, and the
-       configuration of the key crossbar and action engine (bank 5). The
-       read-modify-write pipelines (bank 4) and the other configuration
-       registers are still on ``clk``, and the parser and deparser have no
-       gates yet. Bound checkers show that the registers of each gated bank
-       hold while its enable is low, and that a stage with no active header
-       and no control-plane work keeps banks 1 to 4 and 6 closed. On the
-       two-stage build, smoke, regs, alu, latency, gap, commit, throughput,
-       tern_prio, tern_modes, xkey128, sfu_same_cell, mtr_b2b and cnt_clear
-       report their PASS line, and every bank hold checker held. That build
-       had the quiet-stage checker without its current-cycle term, and it
-       fired in 12 of the 13 tests with bank 1, 4 or 6 open. A header or
-       command that arrives in the checked cycle opens banks 1 and 6 in that
-       cycle, which the corrected checker admits. The bank 4 cases have not
-       been traced, and the corrected checker has not been run.
-       ``zonal_load10`` and ``zonal_load100`` have not been run with the
-       gates (see Tests).
+     - Every register of a stage is clocked from one of its gates: the
+       carriage with one gate per slot register (bank 0), the match path
+       (bank 1), the ternary key (bank 2), the action engine and action data
+       (bank 3), the read-modify-write pipelines with the update registers of
+       the stateful, meter and counter units (bank 4), the program banks,
+       answer registers and ternary entries (bank 5) and the instruction path
+       (bank 6), except the few flops that must see every cycle (memory sweep
+       and command handshake, error reports). The parser and deparser each
+       have two gates, pipeline and program. Bound checkers show that the
+       registers of each gated bank hold while its enable is low, that a stage
+       with no active header and no control-plane work keeps banks 1 to 4 and
+       6 closed, and that bank 4 stays closed while the stage's headers apply
+       nothing. The gates of banks 0 to 3 and 6 and those of banks 4 and 5,
+       the parser and the deparser were each run on their own two-stage build
+       before they were merged (see Tests for the merged runs).
    * - parser
      - Headers have a fixed length per header number (see the interface
        specification, Known limits of this version).

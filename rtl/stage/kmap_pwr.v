@@ -79,9 +79,9 @@ module kmap_pwr #(
   // verilator lint_on UNUSEDSIGNAL
 
   wire [BANKS-1:0] pwr_gate_en;
-  wire [BANKS-1:0] pwr_open;
   // verilator lint_off UNUSEDSIGNAL
   // also read by the bound checker, and unused without counters
+  wire [BANKS-1:0] pwr_open;
   wire pwr_count_en;
   wire [N_COUNT-1:0] pwr_clear;
   wire [N_COUNT*COUNT_W-1:0] pwr_counts;

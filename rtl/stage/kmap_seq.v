@@ -6,6 +6,7 @@ module kmap_seq (
     gclk_slot8,
     gclk_match,
     gclk_imem,
+    gclk_cfg,
     rst_n,
     stg_id,
     slot_phase,
@@ -18,6 +19,7 @@ module kmap_seq (
     csr_cfg_copy,
     seq_cfg_rdata,
     seq_cfg_hit,
+    seq_cfg_en,
     stg_vld_i,
     stg_phv_i,
     stg_hv_i,
@@ -113,13 +115,17 @@ module kmap_seq (
   localparam [8:0] WORD_DEF_AD = SEQ_DEF_AD[10:2];
   localparam [8:0] WORD_IDX = SEQ_IDX[10:2];
 
+  // verilator lint_off UNUSEDSIGNAL
+  // the free clock is read only by the bound checker
   input wire clk;
+  // verilator lint_on UNUSEDSIGNAL
   input wire gclk_slot2;
   input wire gclk_slot4;
   input wire gclk_slot6;
   input wire gclk_slot8;
   input wire gclk_match;
   input wire gclk_imem;
+  input wire gclk_cfg;
   input wire rst_n;
   input wire [2:0] stg_id;
   input wire slot_phase;
@@ -132,6 +138,7 @@ module kmap_seq (
   input wire csr_cfg_copy;
   output reg [31:0] seq_cfg_rdata;
   output reg seq_cfg_hit;
+  output wire seq_cfg_en;
   input wire stg_vld_i;
   input wire [PHV_W-1:0] stg_phv_i;
   input wire [N_HDR-1:0] stg_hv_i;
@@ -266,8 +273,11 @@ module kmap_seq (
       (csr_cfg_wr & seq_cfg_match & ~seq_cfg_view & seq_cfg_known);
   assign seq_shadow_load = csr_cfg_copy ? seq_active : seq_shadow_next;
 
+  // the answer registers return to zero in the cycle after a hit
+  assign seq_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & seq_cfg_match) | seq_cfg_hit;
+
   // SEQ_CTRL resets to bypass in both banks
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       seq_bank0_q <= {{(SQC_W - 1) {1'b0}}, 1'b1} << (SQC_CTRL_LO + SEQC_BYPASS);
       seq_bank1_q <= {{(SQC_W - 1) {1'b0}}, 1'b1} << (SQC_CTRL_LO + SEQC_BYPASS);
@@ -280,7 +290,7 @@ module kmap_seq (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
       seq_cfg_hit   <= 1'b0;
       seq_cfg_rdata <= 32'd0;

@@ -222,6 +222,11 @@ module kmap_stage (
   wire em_ad_en;
   wire act_imem_en;
   wire [N_CARRIAGE-CARRIAGE_ACT-1:0] act_slot_en;
+  wire seq_cfg_en;
+  wire em_cfg_en;
+  wire tc_cfg_en;
+  wire sfu_cfg_en;
+  wire mtr_cfg_en;
   wire [N_PWR_BANK-1:0] pwr_bank_en;
   wire [N_PWR_BANK-1:0] pwr_gclk;
   wire [N_CARRIAGE-1:0] pwr_carriage_en;
@@ -368,6 +373,7 @@ module kmap_stage (
       .clk           (clk),
       .gclk_match    (pwr_gclk[BANK_MATCH]),
       .gclk_act      (pwr_gclk[BANK_ACT]),
+      .gclk_cfg      (pwr_gclk[BANK_CFG]),
       .rst_n         (rst_n),
       .stg_id        (stg_id),
       .slot_phase    (slot_phase),
@@ -380,6 +386,7 @@ module kmap_stage (
       .csr_cfg_copy  (csr_cfg_copy),
       .em_cfg_rdata  (em_cfg_rdata),
       .em_cfg_hit    (em_cfg_hit),
+      .em_cfg_en     (em_cfg_en),
       .csr_tbl_req   (csr_tbl_req),
       .csr_tbl_tgt   (csr_tbl_tgt),
       .csr_tbl_op    (csr_tbl_op),
@@ -435,6 +442,7 @@ module kmap_stage (
       .gclk_slot8      (pwr_carriage_gclk[CARRIAGE_SEQ+3]),
       .gclk_match      (pwr_gclk[BANK_MATCH]),
       .gclk_imem       (pwr_gclk[BANK_IMEM]),
+      .gclk_cfg        (pwr_gclk[BANK_CFG]),
       .rst_n           (rst_n),
       .stg_id          (stg_id),
       .slot_phase      (seq_slot_phase),
@@ -447,6 +455,7 @@ module kmap_stage (
       .csr_cfg_copy    (csr_cfg_copy),
       .seq_cfg_rdata   (seq_cfg_rdata),
       .seq_cfg_hit     (seq_cfg_hit),
+      .seq_cfg_en      (seq_cfg_en),
       .stg_vld_i       (stg_vld_i),
       .stg_phv_i       (stg_phv_i),
       .stg_hv_i        (stg_hv_i),
@@ -569,6 +578,7 @@ module kmap_stage (
   kmap_tcam u_tc (
       .clk(clk),
       .gclk_key(pwr_gclk[BANK_TKEY]),
+      .gclk_cfg(pwr_gclk[BANK_CFG]),
       .rst_n(rst_n),
       .slot_phase(tc_slot_phase),
       .slot_hold(tc_slot_hold),
@@ -581,6 +591,7 @@ module kmap_stage (
       .csr_cfg_copy(csr_cfg_copy),
       .tc_cfg_rdata(tc_cfg_rdata),
       .tc_cfg_hit(tc_cfg_hit),
+      .tc_cfg_en(tc_cfg_en),
       .csr_tbl_req(csr_tbl_req),
       .csr_tbl_tgt(csr_tbl_tgt),
       .csr_tbl_op(csr_tbl_op),
@@ -608,6 +619,8 @@ module kmap_stage (
 
   kmap_mtr u_mtr (
       .clk(clk),
+      .gclk_rmw(pwr_gclk[BANK_RMW]),
+      .gclk_cfg(pwr_gclk[BANK_CFG]),
       .rst_n(rst_n),
       .stg_id(stg_id),
       .slot_phase(mtr_slot_phase),
@@ -659,7 +672,8 @@ module kmap_stage (
       .mtr_err_loc(rmw_err_loc[ERR_LOC_W*RMW_MTR+:2*ERR_LOC_W]),
       .mtr_bubble_req(mtr_bubble_req),
       .mtr_ord_go(mtr_ord_go),
-      .mtr_bank_en(mtr_bank_en)
+      .mtr_bank_en(mtr_bank_en),
+      .mtr_cfg_en(mtr_cfg_en)
   );
 
   // Bank 0 runs on the carriage gates, one per slot register. Bank 7 is the
@@ -670,7 +684,8 @@ module kmap_stage (
   assign pwr_bank_en[BANK_TKEY] = tc_key_en;
   assign pwr_bank_en[BANK_ACT] = act_vliw_en | em_ad_en;
   assign pwr_bank_en[BANK_RMW] = sfu_bank_en | mtr_bank_en;
-  assign pwr_bank_en[BANK_CFG] = kx_cfg_en | act_cfg_en | tc_ent_en | csr_cfg_wr | csr_cfg_copy;
+  assign pwr_bank_en[BANK_CFG] = kx_cfg_en | seq_cfg_en | em_cfg_en | act_cfg_en | tc_cfg_en |
+      tc_ent_en | sfu_cfg_en | mtr_cfg_en;
   assign pwr_bank_en[BANK_IMEM] = seq_imem_en | act_imem_en;
   assign pwr_bank_en[BANK_CNT] = 1'b0;
 
@@ -726,6 +741,8 @@ module kmap_stage (
 
   kmap_sfu u_sfu (
       .clk(clk),
+      .gclk_rmw(pwr_gclk[BANK_RMW]),
+      .gclk_cfg(pwr_gclk[BANK_CFG]),
       .rst_n(rst_n),
       .slot_phase(sfu_slot_phase),
       .slot_hold(sfu_slot_hold),
@@ -777,7 +794,8 @@ module kmap_stage (
       .sfu_err_loc(rmw_err_loc[ERR_LOC_W*RMW_SFU0+:2*ERR_LOC_W]),
       .sfu_bubble_req(sfu_bubble_req),
       .sfu_ord_go(sfu_ord_go),
-      .sfu_bank_en(sfu_bank_en)
+      .sfu_bank_en(sfu_bank_en),
+      .sfu_cfg_en(sfu_cfg_en)
   );
 
   // answers to the control plane
