@@ -74,11 +74,20 @@ Targets
        1.365 ns) after two restructurings of the meter arithmetic, on paths
        in stage cycle 9 from the forwarding select through the elapsed time,
        the shift by the exponent and the partial products. ``make synth
-       SYN_UNITS=kmap_csr`` gives +3.265 ns. The stage with its new units and
-       the parser have not been synthesized since the ternary, stateful, meter
-       and power units were added. The stage run of this version was ended
-       twice by the build machine running out of memory while other builds
-       ran.
+       SYN_UNITS=kmap_csr`` gives +3.265 ns. ``make synth
+       SYN_UNITS=kmap_stage``, run once on the stage as it was before its
+       remaining banks were gated, misses by 3.513 ns (total negative slack
+       227.401 ns, 13.09 M um2, 23% of it flops). The worst path runs from
+       ``tc_match_q`` through the lowest-match select of ``kmap_tcam`` to
+       ``tc_ext_c5``, mapped as a chain of about forty OR gates. ``kmap_tcam``
+       synthesized alone (``make synth SYN_UNITS=kmap_tcam``) meets the clock
+       on the same logic, so the flattened stage maps the select differently,
+       and the RTL select needs a structure that the mapper cannot turn into
+       a chain. The second group runs from the ``prs_epoch`` input through
+       the memory enable count into the activity counters of ``kmap_pwr``
+       (-1.014 ns), whose increment is formed from stage inputs in the same
+       cycle. The parser has not been synthesized since the parser gates were
+       added.
    * - layout (``make pnr``) and the gate-level test
      - Not run. The flow configuration is not written yet.
 

@@ -45,11 +45,12 @@ The RTL is Verilog-2005 for IHP SG13G2 at 96 MHz.
   checksum, length delta and descriptor.
 - Two program epochs with commit between two headers, SECDED on every SRAM word
   with error counters, log and interrupt.
+- Clock gates in eight banks per stage (the carriage with one gate per slot
+  register) and two each in the parser and deparser, opened only by the loads
+  of their registers, so a bypassed stage clocks only the slot registers its
+  headers pass through, and activity counters per stage.
 
-The clock gates and activity counters of every stage are in place, but the
-register banks are not yet clocked from their gates, so power does not yet
-scale with traffic. The known issues are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+The known issues are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Layout
 
