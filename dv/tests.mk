@@ -18,7 +18,9 @@ TEST_DIR := $(BUILD)/test$(STAGES)
 endif
 
 TB_JOBS ?= $(shell nproc)
-# optimization of the generated model, the largest share of the build
+# optimization of the generated model, the largest share of the build. The
+# cold code (construction and the coverage point table, one function of 40,000
+# lines) is compiled at -O0: at -O1 that one function took over 40 minutes.
 TB_OPT ?= -O1
 TB_BIN := $(TB_BUILD)/Vtb_top
 TB_RTL_F ?= rtl/kmap.f
@@ -38,7 +40,7 @@ TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-init
 	-j $(TB_JOBS) --output-groups 0 \
 	--timescale 1ns/1ps --top-module tb_top --Mdir $(TB_BUILD) -o Vtb_top +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests/cases \
 	$(TB_DEFINES) +define+KMAP_STAGES=$(STAGES) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/pcap" \
-	-MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=$(TB_OPT) OPT_GLOBAL=-O2" $(COV_VFLAGS)
+	-MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2" $(COV_VFLAGS)
 
 TEST_SEED ?= 1
 CASES := dv/tests/cases
