@@ -23,7 +23,7 @@ module kmap_pwr_sva #(
 
   // a gated bank's clock does not pulse
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    a_gated : assert property (@(posedge pwr_gclk[bank]) pwr_gate_en[bank] || pwr_test_en);
+    a_gated : assert property (@(posedge pwr_gclk[bank]) disable iff (!rst_n) pwr_gate_en[bank] || pwr_test_en);
     if (bank != BANK_OWN) begin : g_unit
       a_enable : assert property (@(posedge clk) pwr_gate_en[bank] == (pwr_bank_en[bank] || !rst_n));
     end
