@@ -75,19 +75,22 @@ Targets
        in stage cycle 9 from the forwarding select through the elapsed time,
        the shift by the exponent and the partial products. ``make synth
        SYN_UNITS=kmap_csr`` gives +3.265 ns. ``make synth
-       SYN_UNITS=kmap_stage``, run once on the stage as it was before its
-       remaining banks were gated, misses by 3.513 ns (total negative slack
-       227.401 ns, 13.09 M um2, 23% of it flops). The worst path runs from
-       ``tc_match_q`` through the lowest-match select of ``kmap_tcam`` to
-       ``tc_ext_c5``, mapped as a chain of about forty OR gates. ``kmap_tcam``
-       synthesized alone (``make synth SYN_UNITS=kmap_tcam``) meets the clock
-       on the same logic, so the flattened stage maps the select differently,
-       and the RTL select needs a structure that the mapper cannot turn into
-       a chain. The second group runs from the ``prs_epoch`` input through
-       the memory enable count into the activity counters of ``kmap_pwr``
-       (-1.014 ns), whose increment is formed from stage inputs in the same
-       cycle. The parser has not been synthesized since the parser gates were
-       added.
+       SYN_UNITS=kmap_stage`` on the stage with every bank gated gives
+       628,997 cells and 13.11 M um2 (23% of it flops) and misses by
+       1.758 ns (total negative slack 115.198 ns) in two groups. The first
+       runs from the ``prs_epoch`` input through the memory enable count into
+       the activity counters of ``kmap_pwr`` (-1.758 ns), whose increment is
+       formed from stage inputs in the same cycle and added with a ripple
+       carry. The second runs from ``tc_match_q`` through the lowest-match
+       select of ``kmap_tcam`` to ``tc_ext_c5`` (-1.618 ns), mapped as a chain
+       of OR gates. ``kmap_tcam`` synthesized alone (``make synth
+       SYN_UNITS=kmap_tcam``) meets the clock on the same logic, so the
+       select needs a structure that the mapper cannot turn into a chain in
+       the flattened stage. An earlier run, before the remaining banks were
+       gated, missed by 3.513 ns on the same select. This is the first
+       attempt at timing the stage with its new units, and neither path has
+       been changed yet. The parser has not been synthesized since the parser
+       gates were added.
    * - layout (``make pnr``) and the gate-level test
      - Not run. The flow configuration is not written yet.
 
@@ -95,18 +98,10 @@ Failing tests
 -------------
 
 Each test below fails in the eight-stage build and is listed in
-``dv/known_failures.txt``, so it does not fail ``make test``. The figures are
-from one ``make -j8 test`` run on a clean clone, and from single runs of a
-five-stage build (``make STAGES=5 build/tb5/Vtb_top``) where a row says so.
-Three of them (``zonal``, ``random``, ``reset``) passed before the units of
-this version were added, so they are regressions.
-
-``cuckoo`` and ``errors`` also failed in that run. Their flow frames were
-1 us apart on one ingress port, above the rates of the zonal meter of stage
-0, so many were red and dropped by stage 4, and a dropped header's portmap
-is zero. The flow frames are now 6 us apart, below the committed rate, and
-both tests pass on the five-stage build. They have not been run on the
-eight-stage build since.
+``dv/known_failures.txt``, so it does not fail ``make test``. The results are
+from one run of ``.ci/run`` on a clean clone, in which the other 36 tests of
+``make test`` passed (among them ``zonal``, ``cuckoo``, ``errors``,
+``zonal_load10`` and ``zonal_load100``, which failed before).
 
 .. list-table::
    :header-rows: 1
@@ -114,44 +109,31 @@ eight-stage build since.
    * - test
      - observed
    * - ``random``, ``reset``, ``reset_first``, ``sidefx_random``
-     - Every output header carries the byte 0x56 where the model expects a
-       computed value (bytes 22 and 26 of the zonal headers, byte 96 in
-       ``sidefx_random``). All four start from a random initial state
-       (``+verilator+rand+reset+2``) and the tests with a zero initial state
-       pass. In a stage where no header runs an action (stages 5 to 7 of the
-       zonal program), the ALU registers of the action engine (bank 3) get
-       neither a clock nor a reset edge, so a random ``alu_wr_c11`` lets the
-       never-written ``alu_res_c11`` into every header that passes. The merge
-       now takes an ALU result only with ``vliw_run_c11``. A standalone run
-       of ``kmap_act_vliw`` and ``kmap_icg``, with the reset low from time
-       zero and no header running, changed the headers on 4 of 12 seeds
-       before the change and on none after it. The eight-stage and reduced
-       top-level runs have not been repeated, so the tests stay listed.
-   * - ``zonal``
-     - All 417 frames agree with the model and the scapy expectations, and
-       ``frames_check`` passes. The check of counters and register cells
-       rejected every line of five fields of the state file, because
-       Verilator's ``$sscanf`` returns -1, not 5, when a line ends before a
-       six-field format. Each line kind is now read with its own format. On
-       a five-stage build before that change, with the state file's lines
-       of five fields padded with a sixth, the test passes (22 counters, 20
-       cells and 10 meters agree with the model and the generator). The
-       changed test has not been run yet.
-   * - ``zonal_load10``, ``zonal_load100``
-     - The bypassed stages 5 to 7 reported bank 6 gated in no cycle while
-       bank 6 was held open. Bank 6 is now gated, but the two tests, which
-       need a build of five stages or more, have not been run since.
+     - Every header agrees with the model, so the constant byte that the
+       earlier version put in the output after a random initial state is
+       gone. Its cause was a simulation artifact: with the reset low from
+       time zero, a flop on a gated clock that never opens saw neither a
+       clock nor a reset edge and kept its random value (``alu_wr_c11`` of
+       an action engine ALU in a stage where no header runs an action).
+       The testbench is now built with ``--x-initial-edge``, every gate is
+       open during reset, and the merge takes an ALU result only with
+       ``vliw_run_c11``. All four tests report the gated-clock assertion of
+       ``kmap_pwr_sva`` at time zero, where the initial edges of the random
+       start reach it. The assertion is now disabled in reset, which has
+       not been run. ``random`` (27 times, stages 2 and 4, banks 1, 3 and 4)
+       and ``sidefx_random`` (once, stage 0, bank 4) also report
+       ``a_quiet_banks`` of ``kmap_stage_sva``: a bank open in a stage that
+       the checker considers quiet. Whether the checker or a bank enable is
+       wrong has not been found.
    * - ``reset_first``
-     - Besides the byte above, a command written in the cycle before the
-       end of the sweep must be refused and one in that cycle accepted, with
-       the input opening three cycles later, as the interface specification
-       now states (Reset and initialization). On a five-stage build with a
-       zero initial state, the first header is taken 519 cycles after the
-       release after each of three resets, and a command three cycles before
-       the first header is accepted where the earlier version of the test
-       expected a refusal. The test now expects the command path three
-       cycles ahead of the input and a refusal four cycles ahead, and has not
-       been run with that change.
+     - The test expects a command written four cycles before the first
+       header after a reset to be refused (the command path opens three
+       cycles ahead of the input, as the interface specification states in
+       Reset and initialization). The first reset of the run accepted such
+       a command (``write 0010 <= 00000003 response 0, expected 2``), while
+       the first header came 519 cycles after the release after each of
+       the three resets. Whether the test or the acceptance cycle is wrong
+       has not been found.
 
 Verification
 ------------
@@ -162,27 +144,17 @@ Verification
    * - item
      - state
    * - coverage in CI (``make coverage``)
-     - Not measured on the top level. The 80 cover points of the test plan
-       are bound and elaborate in the two-stage testbench, but its coverage
-       build was stopped before it finished, so no top-level line, branch or cover point figure exists and
-       ``dv/coverage/known_misses.txt`` is still empty. A first full run is
-       expected to miss points and to fail ``make coverage`` until its misses
-       are recorded there. The unit tests alone (``prs_unit``, ``secded``,
-       ``pwr_unit``, ``rmw_unit``, ``tcam_unit``, ``mtr_unit``) reach 215 of
-       216 line and 445 of 452 branch points (98.8%) of the 21 files they
-       build, after excluding the constant functions of the SECDED coder
-       (evaluated at elaboration), and hit 23 of the 80 cover points. Of the
-       points of their own units they miss only
-       ``kmap_prs_cov.c_bubble_traffic``, because the parser testbench asks
-       for no empty slot. Coverage grows the generated C++ of the
-       two-stage testbench from 95.3 MB in 106 files to 118.0 MB in 131
-       files, with the largest file, which bounds the build time, almost
-       unchanged (14.01 MB and 14.06 MB). The meter unit testbench takes
-       2 min 58 s of processor time to build with coverage and 2 min 37 s
-       without, and runs in 0.5 s either way. The top-level build and run
-       times with and without coverage have not been compared, so coverage
-       stays in the one testbench build of ``make test`` (``COVERAGE=0``
-       leaves it out).
+     - In the run of ``.ci/run`` above, the top-level and unit tests reach
+       592 of 597 line and 1,085 of 1,098 branch points of ``rtl/`` (98.9%),
+       against the 90% target, with the points of the SECDED constant
+       functions excluded (evaluated at elaboration). Verilator places one
+       line point per block and one branch point per arm of each ``if`` and
+       ``case``. 78 of the 80 cover points of the test plan are hit. The two
+       misses are listed in ``dv/coverage/known_misses.txt``:
+       ``kmap_stage_cov.c_sbe_stateful`` (no test produced a single-bit error
+       in a register, meter or counter word) and ``kmap_top_cov.c_axil_both``
+       (no test raised a write and a read address of the control port in the
+       same cycle). Each needs a test of its own.
    * - mutants in CI
      - The rows of the units with their own tests (parser, SECDED coder,
        ``kmap_pwr``, ``kmap_rmw`` and ``kmap_sfu``, ``kmap_tcam``,
@@ -196,9 +168,14 @@ Verification
        cells, and that ``kmap_tcam`` entry writes are atomic on two entries
        of 4-bit keys. It runs in CI.
    * - read-modify-write unit re-roled by a commit
-     - Covered by the unit test only. No top-level test commits a change of
-       a register, meter or counter unit's role under traffic, and none sends
-       a memory unit command to a unit in such a role.
+     - ``rmw_memcmd`` sends memory unit commands to units in a register,
+       meter or counter role under traffic and checks that they complete
+       with zero data and no access. ``rmw_rerole`` commits a change of those
+       roles under traffic, twice, and checks every header and cell. A role
+       change empties the input for five slots at the flip, so at the top
+       level no operation of the old epoch comes within forwarding range of
+       one of the new epoch, and the unit-number compare of the forwarding is
+       reached by ``rmw_unit`` only.
    * - CI time
      - Over the ten-minute aim, and the four-minute aim for the testbench
        build is missed after two attempts (``-O1`` and one model for all

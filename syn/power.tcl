@@ -79,7 +79,11 @@ foreach reg [get_cells [all_registers -cells] -filter "ref_name !~ RM_IHPSG13_*"
 set banks {}
 foreach icg [get_cells -hier -filter "ref_name == sg13g2_lgcp_1"] {
   set name [get_full_name $icg]
-  if {![regexp {g_bank\[([0-9]+)\]} $name -> bank]} {
+  # The carriage gates of bank 0 are counted together, as gated only when all
+  # are closed, so each takes the open fraction of the whole bank (an upper bound).
+  if {[regexp {g_carriage\.g_carry\[} $name]} {
+    set bank 0
+  } elseif {![regexp {g_bank\[([0-9]+)\]} $name -> bank]} {
     fail "clock gate $name belongs to no bank"
   }
   set gclk [get_pins -of_objects $icg -filter "direction == output"]

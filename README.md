@@ -98,10 +98,14 @@ only, and `frames_check` and the unit tests run in the full build only.
 | throughput with every table, 64-byte frames with an exact entry written every 16 cycles | 20,000 headers accepted back to back, exact, ternary and stateful tables applied in every stage, no slot lost | `make test` (`throughput_all`) |
 | zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped by the firewall and the policer) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make test` (`zonal` frame checks, `frames_check`) |
 | proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` |
+| clock gating, zonal program at 10% and full load | the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle at both loads, and only their carriage gates open for headers | `make test` (`zonal_load10`, `zonal_load100`) |
+| coverage | 98.9% of the line and branch points of `rtl/` (592 of 597 lines, 1,085 of 1,098 branches), 78 of the 80 cover points of the test plan | `make coverage` |
 
-The power target is not measured yet, and seven top-level tests fail, among them
-a corruption of output bytes after a random initial state. Both are in the
-known issues.
+Four top-level tests fail (`random`, `reset`, `reset_first`, `sidefx_random`).
+Their headers agree with the model, and they fail on checker reports and on the
+cycle in which commands are first accepted after a reset. These, the two missed
+cover points and the power target, which is not measured, are in the known
+issues.
 
 The power target is to be estimated by `make power`, because the gate-level
 top-level test cannot run while the flat top level does not synthesize. It runs
@@ -121,18 +125,19 @@ completed on the build machine.
 Synthesis and timing at the slow corner (1.08 V, 125 C) with the IHP SG13G2
 cells, before layout and with an ideal clock, at 96 MHz. A flat synthesis of
 the whole design does not fit in the memory of the build machine, so each unit
-was synthesized alone, one `make synth SYN_UNITS=<unit>` run each. The stage
-and parser rows are from runs before the ternary, stateful, meter and power
-units were added and before the stage number became an input. The control unit
-row is from `make synth SYN_UNITS=kmap_csr` on this version.
+was synthesized alone, one `make synth SYN_UNITS=<unit>` run each. The parser
+row is from a run before the ternary, stateful, meter and power units were
+added. The stage and control unit rows are from `make synth
+SYN_UNITS=kmap_stage` and `make synth SYN_UNITS=kmap_csr` on this version.
 
 | unit | cells | area (um2) | worst setup slack (ns) |
 | --- | --- | --- | --- |
-| `kmap_stage` (one of eight, without its new units) | 342,203 | 8.79 M | +1.074 |
+| `kmap_stage` (one of eight) | 628,997 | 13.11 M | -1.758 |
 | `kmap_mtr` (in every stage) | 34,753 | 0.51 M | -0.132 |
 | `kmap_prs` | 759,861 | 10.99 M | +0.579 |
 | `kmap_dep` | 533,382 | 6.15 M | +1.802 |
 | `kmap_csr` | 15,689 | 0.33 M | +3.265 |
 
-The meter misses the clock on its cycle-9 arithmetic, listed as a known issue.
+The stage misses the clock on its activity counters and its ternary lowest-match
+select, and the meter on its cycle-9 arithmetic, all listed as known issues.
 No layout (`make pnr`) has been run.
