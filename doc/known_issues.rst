@@ -177,13 +177,15 @@ Verification
        one of the new epoch, and the unit-number compare of the forwarding is
        reached by ``rmw_unit`` only.
    * - CI time
-     - Over the ten-minute aim, and the four-minute aim for the testbench
-       build is missed after two attempts (``-O1`` and one model for all
-       stages). On a clean clone with other builds running, ``make -j8 test``
-       took 3,807 s, of which 3,480 s were the eight-stage testbench build,
-       mostly one file of generated C++ compiled alone. ``.ci/run`` also runs
-       lint, elaboration, the proofs and the unit mutants (the mutants beside
-       the testbench build).
+     - Over the ten-minute aim. One run of ``.ci/run`` on a clean clone,
+       with a synthesis running beside it, took 2,676 s. Of that, the
+       eight-stage testbench build with coverage took 632 s (3,480 s in the
+       previous version, before the tests became class methods and the cold
+       code was compiled at ``-O0``), and the unit mutant rows, which build a
+       unit testbench each, ran beside the build and the tests and ended
+       last. That run failed only on the two cover point misses, which were
+       then listed, so the final commit has not been run through
+       ``.ci/run`` as a whole.
 
 Area
 ----
