@@ -62,10 +62,10 @@ Targets
        OpenSTA ``report_power`` on the ``kmap_stage`` netlist at the typical
        corner, once for each stage at each load, from the activity counters
        and gated cycles that ``zonal_load10`` and ``zonal_load100`` print for
-       every stage. It has not been run, because the ``kmap_stage`` synthesis
-       of this version was ended twice by the build machine running out of
-       memory while other builds ran. Only banks 1, 3 and 5 are clocked from
-       their gates, so the target is not expected to be met yet.
+       every stage. Its first run on this version's netlist and test logs
+       takes about three minutes for each of the sixteen cases and had
+       finished one (stage 0 at 10% load, 107.7 mW) when this list was
+       written, so there is no ratio yet.
    * - 96 MHz at the slow corner
      - ``make synth`` synthesizes and times each unit alone, because a flat
        synthesis does not fit in memory. ``make synth SYN_UNITS=kmap_dep``

@@ -116,11 +116,13 @@ counters that `zonal_load10` and `zonal_load100` print for it. A gated bank
 clock toggles in the cycles in which its gate was open, the registers on it
 toggle 0.1 times in each such cycle (`POWER_DATA_ACTIVITY`), the memory enables
 are shared evenly by the stage's memories, and the header vector inputs change
-with the stage's slot count. Registers still on the free-running clock keep the
+with the stage's slot count. Registers on the free-running clock keep the
 activity that OpenSTA propagates from these. The estimate has no clock tree,
 wiring or glitch power and leaves out the parser, deparser and control unit. It
-has no figure yet, because the `kmap_stage` synthesis of this version has not
-completed on the build machine.
+has no figure yet. Its first run on the stage netlist of this version takes
+about three minutes for each of the sixteen stage and load cases and was not
+complete when these results were written. The gates of the carriage are counted
+together, so each of them takes the open fraction of the whole carriage.
 
 Synthesis and timing at the slow corner (1.08 V, 125 C) with the IHP SG13G2
 cells, before layout and with an ideal clock, at 96 MHz. A flat synthesis of
