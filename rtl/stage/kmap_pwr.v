@@ -149,11 +149,14 @@ module kmap_pwr #(
       reg [31:0] cfg_rdata_q;
       reg cfg_hit_q;
       reg [N_GCOUNT*INC_W-1:0] inc;
+      reg [N_GCOUNT*INC_W-1:0] inc_q;
+      reg [N_COUNT-1:0] clear_q;
       reg [N_GCOUNT*COUNT_W-1:0] next;
       reg [N_GCOUNT-1:0] change;
       reg [COUNT_W:0] sum;
       reg [N_GCOUNT*COUNT_W-1:0] count_q;
       wire own_inc;
+      reg own_inc_q;
       reg [COUNT_W-1:0] own_q;
       integer rd;
       integer gated;
@@ -210,13 +213,28 @@ module kmap_pwr #(
         end
       end
 
+      // The events and clears of a cycle are registered on the free clock and
+      // reach the counters one cycle later. The events come from the stage
+      // inputs through its memory enables, too late for an add in the same cycle.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          inc_q     <= {N_GCOUNT * INC_W{1'b0}};
+          own_inc_q <= 1'b0;
+          clear_q   <= {N_COUNT{1'b0}};
+        end else begin
+          inc_q     <= inc;
+          own_inc_q <= own_inc;
+          clear_q   <= pwr_clear;
+        end
+      end
+
       // saturating add, and a clear wins over the increment of its cycle
       always @* begin
         for (add = 0; add < N_GCOUNT; add = add + 1) begin
           sum = {1'b0, count_q[COUNT_W*add+:COUNT_W]} +
-              {{(COUNT_W + 1 - INC_W) {1'b0}}, inc[INC_W*add+:INC_W]};
-          change[add] = (|inc[INC_W*add+:INC_W]) & (count_q[COUNT_W*add+:COUNT_W] != COUNT_MAX);
-          if (pwr_clear[add]) begin
+              {{(COUNT_W + 1 - INC_W) {1'b0}}, inc_q[INC_W*add+:INC_W]};
+          change[add] = (|inc_q[INC_W*add+:INC_W]) & (count_q[COUNT_W*add+:COUNT_W] != COUNT_MAX);
+          if (clear_q[add]) begin
             next[COUNT_W*add+:COUNT_W] = {COUNT_W{1'b0}};
           end else if (sum[COUNT_W]) begin
             next[COUNT_W*add+:COUNT_W] = COUNT_MAX;
@@ -226,7 +244,7 @@ module kmap_pwr #(
         end
       end
 
-      assign pwr_count_en = |(change | pwr_clear[N_GCOUNT-1:0]);
+      assign pwr_count_en = |(change | clear_q[N_GCOUNT-1:0]);
 
       // counter bank, loaded whole because an unchanged counter's next value is its own
       always @(posedge pwr_gclk[BANK_OWN] or negedge rst_n) begin
@@ -244,9 +262,9 @@ module kmap_pwr #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           own_q <= {COUNT_W{1'b0}};
-        end else if (pwr_clear[CNT_OWN]) begin
+        end else if (clear_q[CNT_OWN]) begin
           own_q <= {COUNT_W{1'b0}};
-        end else if (own_inc && own_q != COUNT_MAX) begin
+        end else if (own_inc_q && own_q != COUNT_MAX) begin
           own_q <= own_q + 1'b1;
         end
       end

@@ -352,26 +352,36 @@ module kmap_tcam #(
     end
   end
 
-  // cycle 3: lowest matching entry and its result
-  reg [N_ENT-1:0] tc_seen_c3;
-  reg [N_ENT-1:0] tc_first_c3;
-  reg [RES_W-1:0] tc_win_c3;
+  // cycle 3: lowest matching entry and its result, from a tree of pairs in
+  // which the lower half wins
+  localparam integer LEVELS = $clog2(N_ENT);
+  localparam integer LEAVES = 1 << LEVELS;
+
+  wire [2*LEAVES-1:1] tc_node_vld;
+  wire [2*LEAVES*RES_W-1:RES_W] tc_node_res;
+  wire [RES_W-1:0] tc_win_c3;
   wire tc_sel_load;
-  integer span;
-  integer pick;
+  genvar node;
 
-  always @* begin
-    tc_seen_c3 = tc_match_q;
-    for (span = 1; span < N_ENT; span = span << 1) begin
-      tc_seen_c3 = tc_seen_c3 | (tc_seen_c3 << span);
+  generate
+    for (node = 0; node < LEAVES; node = node + 1) begin : g_leaf
+      if (node < N_ENT) begin : g_entry
+        assign tc_node_vld[LEAVES+node] = tc_match_q[node];
+        assign tc_node_res[RES_W*(LEAVES+node)+:RES_W] = tc_res_q[RES_W*node+:RES_W];
+      end else begin : g_empty
+        assign tc_node_vld[LEAVES+node] = 1'b0;
+        assign tc_node_res[RES_W*(LEAVES+node)+:RES_W] = {RES_W{1'b0}};
+      end
     end
-    tc_first_c3 = tc_match_q & ~(tc_seen_c3 << 1);
 
-    tc_win_c3   = {RES_W{1'b0}};
-    for (pick = 0; pick < N_ENT; pick = pick + 1) begin
-      tc_win_c3 = tc_win_c3 | ({RES_W{tc_first_c3[pick]}} & tc_res_q[RES_W*pick+:RES_W]);
+    for (node = 1; node < LEAVES; node = node + 1) begin : g_pair
+      assign tc_node_vld[node] = tc_node_vld[2*node] | tc_node_vld[2*node+1];
+      assign tc_node_res[RES_W*node+:RES_W] = tc_node_vld[2*node] ?
+          tc_node_res[RES_W*(2*node)+:RES_W] : tc_node_res[RES_W*(2*node+1)+:RES_W];
     end
-  end
+  endgenerate
+
+  assign tc_win_c3   = tc_node_res[RES_W+:RES_W];
 
   assign tc_sel_load = tc_look_q & slot_phase & ~slot_hold;
 
@@ -379,7 +389,7 @@ module kmap_tcam #(
     if (!rst_n) begin
       tc_hit_c5 <= 1'b0;
     end else if (slot_phase && !slot_hold) begin
-      tc_hit_c5 <= tc_look_q & (|tc_match_q);
+      tc_hit_c5 <= tc_look_q & tc_node_vld[1];
     end
   end
 
