@@ -1,23 +1,32 @@
 module kmap_pwr_sva #(
     parameter integer BANKS = 8,
+    parameter integer COUNTERS = 1,
     parameter integer COUNT_W = 32,
-    parameter integer CARRIAGE = 1
+    parameter integer CARRIAGE = 1,
+    parameter integer RMW_W = 3,
+    parameter integer MEMEN_W = 4
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [      BANKS-1:0] pwr_bank_en,
-    input logic                   pwr_test_en,
-    input logic [      BANKS-1:0] pwr_gate_en,
-    input logic [      BANKS-1:0] pwr_gclk,
-    input logic [      BANKS-1:0] pwr_open,
-    input logic [   CARRIAGE-1:0] pwr_carriage_en,
-    input logic [   CARRIAGE-1:0] pwr_carriage_gclk,
-    input logic [           12:0] pwr_clear,
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [     BANKS-1:0] pwr_bank_en,
+    input logic                  pwr_test_en,
+    input logic [     BANKS-1:0] pwr_gate_en,
+    input logic [     BANKS-1:0] pwr_gclk,
+    input logic [     BANKS-1:0] pwr_open,
+    input logic [  CARRIAGE-1:0] pwr_carriage_en,
+    input logic [  CARRIAGE-1:0] pwr_carriage_gclk,
+    input logic                  pwr_ev_slot,
+    input logic                  pwr_ev_xlook,
+    input logic                  pwr_ev_tlook,
+    input logic [     RMW_W-1:0] pwr_ev_rmw,
+    input logic [   MEMEN_W-1:0] pwr_ev_memen,
+    input logic [          12:0] pwr_clear,
     input logic [13*COUNT_W-1:0] pwr_counts
 );
 
   localparam int N_COUNT = 13;
   localparam int N_GCOUNT = N_COUNT - 1;
+  localparam int N_EVENT = 5;
   localparam int BANK_OWN = BANKS - 1;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
@@ -42,23 +51,78 @@ module kmap_pwr_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) pwr_open[0] == |pwr_carriage_en);
   end
 
-  // the counter bank changes only on a pulse of its own clock
-  a_own_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pwr_gate_en[BANK_OWN] || pwr_test_en) |=>
-                   $stable(pwr_counts[N_GCOUNT*COUNT_W-1:0]));
+  if (COUNTERS != 0) begin : g_count
+    logic [MEMEN_W-1:0] inc[N_COUNT];
+    logic [MEMEN_W-1:0] inc_q[N_COUNT];
+    logic [N_COUNT-1:0] clear_q;
+    logic [COUNT_W-1:0] expect_q[N_COUNT];
+    logic [N_COUNT-1:0] check_q;
+    logic own_pulse_q;
 
-  // counters rise, clear to zero and stay at the top
-  for (genvar count = 0; count < N_COUNT; count++) begin : g_count
-    a_rise :
-    assert property (@(posedge clk) disable iff (!rst_n) !pwr_clear[count] |=>
-                     pwr_counts[COUNT_W*count+:COUNT_W] >= $past(pwr_counts[COUNT_W*count+:COUNT_W]));
-    a_clear :
-    assert property (@(posedge clk) disable iff (!rst_n) pwr_clear[count] |=>
-                     pwr_counts[COUNT_W*count+:COUNT_W] == '0);
-    a_saturate :
+    // events of the cycle, one per counter
+    always_comb begin
+      inc[0] = MEMEN_W'(pwr_ev_slot);
+      inc[1] = MEMEN_W'(pwr_ev_xlook);
+      inc[2] = MEMEN_W'(pwr_ev_tlook);
+      inc[3] = MEMEN_W'(pwr_ev_rmw);
+      inc[4] = pwr_ev_memen;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        inc[N_EVENT+bank] = MEMEN_W'(!(pwr_open[bank] || pwr_test_en));
+      end
+    end
+
+    // the counters take the events and clears of the cycle before
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        inc_q   <= '{default: '0};
+        clear_q <= '0;
+      end else begin
+        inc_q   <= inc;
+        clear_q <= pwr_clear;
+      end
+    end
+
+    // toggles on every pulse of the counter bank clock
+    always_ff @(posedge pwr_gclk[BANK_OWN] or negedge rst_n) begin
+      if (!rst_n) own_pulse_q <= 1'b0;
+      else own_pulse_q <= !own_pulse_q;
+    end
+
+    // the counter bank changes only on a pulse of its own clock
+    a_own_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     !pwr_clear[count] && pwr_counts[COUNT_W*count+:COUNT_W] == COUNT_MAX |=>
-                     pwr_counts[COUNT_W*count+:COUNT_W] == COUNT_MAX);
+                     $changed(pwr_counts[N_GCOUNT*COUNT_W-1:0]) |-> $changed(own_pulse_q));
+
+    // the value each counter must take at the next edge, unless the clear of the cycle before zeroes it
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        check_q <= '0;
+      end else begin
+        for (int count = 0; count < N_COUNT; count++) begin
+          logic [COUNT_W:0] sum;
+          sum = {1'b0, pwr_counts[COUNT_W*count+:COUNT_W]} + (COUNT_W + 1)'(inc_q[count]);
+          expect_q[count] <= sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
+          check_q[count]  <= !clear_q[count];
+        end
+      end
+    end
+
+    // counters step by the registered events, clear to zero and stay at the top
+    for (genvar count = 0; count < N_COUNT; count++) begin : g_step
+      a_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       check_q[count] |-> pwr_counts[COUNT_W*count+:COUNT_W] == expect_q[count]);
+      a_rise :
+      assert property (@(posedge clk) disable iff (!rst_n) !pwr_clear[count] |=> ##1
+                       pwr_counts[COUNT_W*count+:COUNT_W] >= $past(pwr_counts[COUNT_W*count+:COUNT_W]));
+      a_clear :
+      assert property (@(posedge clk) disable iff (!rst_n) pwr_clear[count] |=> ##1
+                       pwr_counts[COUNT_W*count+:COUNT_W] == '0);
+      a_saturate :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       !pwr_clear[count] ##1 pwr_counts[COUNT_W*count+:COUNT_W] == COUNT_MAX |=>
+                       pwr_counts[COUNT_W*count+:COUNT_W] == COUNT_MAX);
+    end
   end
 
 endmodule

@@ -140,8 +140,10 @@ module tb_pwr;
 
   always #5 clk = ~clk;
 
-  // model state
+  // model state, with the events and the clear that reach the counters in the next cycle
   longint unsigned model[N_DUT][N_COUNT];
+  longint unsigned pending[N_DUT][N_COUNT];
+  int pending_clear;
   longint unsigned top[N_DUT];
   bit [N_PWR_BANK-1:0] expect_pulse[N_DUT];
   bit [SPLIT-1:0] expect_carriage;
@@ -155,6 +157,7 @@ module tb_pwr;
 
   // what the run reached, so that no check passes by never firing
   int seen_clear_inc = 0;
+  int seen_read_after_clear = 0;
   int seen_saturate = 0;
   int seen_memen_cross = 0;
   int seen_read_hit = 0;
@@ -192,7 +195,9 @@ module tb_pwr;
     always @(posedge carriage_gclk[carry]) carriage_pulses[carry]++;
   end
 
-  // one cycle of the model, from the inputs held over the cycle
+  // One cycle of the model, from the inputs held over the cycle. The counters
+  // take the events and the clear of the cycle before, and the bank gate opens
+  // for them, so a clear still discards the events of its own cycle.
   function automatic void model_cycle(bit in_reset, int clear);
     longint unsigned inc[N_COUNT];
     bit own_change;
@@ -205,9 +210,9 @@ module tb_pwr;
 
     for (int dut = 0; dut < N_DUT; dut++) begin
       inc[5] = (dut == DUT_SPLIT) ? !(|pwr_carriage_en || pwr_test_en) : !(pwr_bank_en[0] || pwr_test_en);
-      own_change = (clear >= 0 && clear < N_GCOUNT);
+      own_change = (pending_clear >= 0 && pending_clear < N_GCOUNT);
       for (int count = 0; count < N_GCOUNT; count++) begin
-        if (inc[count] != 0 && model[dut][count] != top[dut]) own_change = 1'b1;
+        if (pending[dut][count] != 0 && model[dut][count] != top[dut]) own_change = 1'b1;
       end
       // every gate is open in reset
       expect_pulse[dut] = pwr_bank_en | {N_PWR_BANK{pwr_test_en || in_reset}};
@@ -225,24 +230,29 @@ module tb_pwr;
       end
 
       if (in_reset) begin
-        for (int count = 0; count < N_COUNT; count++) model[dut][count] = 0;
+        for (int count = 0; count < N_COUNT; count++) begin
+          model[dut][count] = 0;
+          pending[dut][count] = 0;
+        end
         continue;
       end
       for (int count = 0; count < N_COUNT; count++) begin
-        if (count == clear) begin
-          if (inc[count] != 0) seen_clear_inc++;
+        if (count == pending_clear) begin
+          if (pending[dut][count] != 0) seen_clear_inc++;
           model[dut][count] = 0;
-        end else if (model[dut][count] + inc[count] >= top[dut]) begin
+        end else if (model[dut][count] + pending[dut][count] >= top[dut]) begin
           if (dut == 1 && model[dut][count] != top[dut]) begin
             seen_saturate++;
-            if (count == 4 && model[dut][count] + inc[count] > top[dut]) seen_memen_cross++;
+            if (count == 4 && model[dut][count] + pending[dut][count] > top[dut]) seen_memen_cross++;
           end
           model[dut][count] = top[dut];
         end else begin
-          model[dut][count] += inc[count];
+          model[dut][count] += pending[dut][count];
         end
+        pending[dut][count] = inc[count];
       end
     end
+    pending_clear = in_reset ? -1 : clear;
   endfunction
 
   // random inputs for the next cycle, biased toward long gated runs
@@ -288,9 +298,15 @@ module tb_pwr;
     csr_cfg_rd = 1'b0;
     kind = $urandom_range(0, 15);
     if (first_after_reset) kind = 0;
+    count = $urandom_range(0, N_COUNT - 1);
+
+    // often read the counter cleared in the cycle before, which still shows its old count
+    if (pending_clear >= 0 && $urandom_range(0, 1)) begin
+      kind = 0;
+      count = pending_clear;
+    end
     if (kind > 5) return;
 
-    count = $urandom_range(0, N_COUNT - 1);
     view = $urandom_range(0, 1);
     address = RGN_STAGE0 + RGN_STAGE_STRIDE * STAGE + (view ? VIEW_ACTIVE : 16'h0) + OFFSETS[count];
     if (kind == 5) begin
@@ -327,6 +343,10 @@ module tb_pwr;
       for (int bank = 0; bank < N_PWR_BANK; bank++) expect_pulses[dut][bank] = 0;
     end
     for (int carry = 0; carry < SPLIT; carry++) expect_carriage_pulses[carry] = 0;
+    for (int dut = 0; dut < N_DUT; dut++) begin
+      for (int count = 0; count < N_COUNT; count++) pending[dut][count] = 0;
+    end
+    pending_clear = -1;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -363,6 +383,7 @@ module tb_pwr;
       for (int dut = 0; dut < N_DUT; dut++) begin
         expect_rdata[dut] = (read >= 0) ? 32'(model[dut][read]) : 32'd0;
       end
+      if (read >= 0 && read == pending_clear && expect_rdata[0] != 0) seen_read_after_clear++;
       model_cycle(in_reset, clear);
 
       @(posedge clk);
@@ -451,6 +472,7 @@ module tb_pwr;
     expect_that(seen_split_gated > 1000, "split carriage closed while the bank 0 enable was high");
     expect_that(seen_split_partly > 1000, "split carriage partly open");
     expect_that(seen_clear_inc > 10, "a clear met an increment of its counter");
+    expect_that(seen_read_after_clear > 100, "reads in the cycle after a clear returned the old count");
     expect_that(seen_saturate >= N_COUNT, "every narrow counter reached the top");
     expect_that(seen_memen_cross > 0, "an enable count stepped past the top");
     expect_that(seen_read_hit > 100, "reads returned counts");
@@ -458,8 +480,9 @@ module tb_pwr;
     expect_that(seen_own_gated > 1000 && seen_own_open > 1000, "counter bank both gated and open");
     expect_that(seen_after_reset == 2, "reads in the first cycle after each reset");
 
-    $display("checks %0d, errors %0d, clears on increments %0d, saturations %0d, counter bank gated %0d of %0d",
-             checks, errors, seen_clear_inc, seen_saturate, seen_own_gated, seen_own_gated + seen_own_open);
+    $display("checks %0d, errors %0d, clears on increments %0d, reads after clears %0d, saturations %0d, counter bank gated %0d of %0d",
+             checks, errors, seen_clear_inc, seen_read_after_clear, seen_saturate, seen_own_gated,
+             seen_own_gated + seen_own_open);
     if (errors == 0) $display("TEST pwr_unit PASS");
     else $display("TEST pwr_unit FAIL");
     $finish;
