@@ -1345,8 +1345,13 @@ write of any value to the shadow view's address, which a commit in progress
 refuses like any shadow write. They count up to 2\ :sup:`32` - 1 and stay there.
 Reset clears them, and they count from the end of the initialization sweep, so
 the sweep's own enables are not counted.
-A counter that is cleared in a cycle in which it also counts reads zero
-afterwards, so the count of that cycle is lost. Reset clears every counter.
+
+A counter shows an event or a clear from the second cycle after the one in
+which it occurs, and a read returns the value that the counter shows in the
+cycle in which the stage takes the read. A read issued before the write
+response of a clear to the same counter can therefore return the count from
+before the clear. A counter that is cleared in a cycle in which it also counts
+reads zero afterwards, so the count of that cycle is lost.
 
 .. list-table::
    :header-rows: 1

@@ -896,17 +896,26 @@ no falling edge to clear the flops of a closed bank.
      - 4
      - memory unit and instruction memory enables in this cycle, 0 to 9
 
-An event is counted at the end of the cycle in which it is high, and the units
-drive events already qualified with the hold. A bank counts as gated in a cycle
-in which its enable and ``pwr_test_en`` are both low, and a split bank 0 in a
-cycle in which every ``pwr_carriage_en`` bit is low. The counters of
-``PWR_SLOTS`` to ``PWR_GATED[6]`` are bank 7 and load together on
-``pwr_gclk[7]``, whose enable is ``pwr_bank_en[7]`` (tied low in a stage) or a
-change of one of them (an event or a gated bank while the counter is below the
-top) or a clear. ``PWR_GATED[7]`` changes in exactly the cycles in which bank 7
-is gated, so it is a flop on ``clk``. The read answer is registered like every
-other unit's, and a read returns the count before the edge that ends the
-strobe cycle.
+The units drive events already qualified with the hold. A bank counts as gated
+in a cycle in which its enable and ``pwr_test_en`` are both low, and a split
+bank 0 in a cycle in which every ``pwr_carriage_en`` bit is low. The events of
+a cycle (``inc_q``, and ``own_inc_q`` for ``PWR_GATED[7]``) and the clears
+(``clear_q``) are registered on ``clk`` at its end and reach the counters at
+the end of the next cycle. The memory enable count is formed from the stage
+inputs late in the cycle, too late for the 32-bit saturating add to follow it
+within one cycle at 96 MHz and the slow corner, so the add starts from flops.
+An event and a clear of the same cycle still reach the counter together, where
+the clear wins, so a clear discards the events of its own cycle and no other.
+
+The counters of ``PWR_SLOTS`` to ``PWR_GATED[6]`` are bank 7 and load together
+on ``pwr_gclk[7]``, whose enable is ``pwr_bank_en[7]`` (tied low in a stage),
+a registered clear of one of them, or a registered event or gated bank of one
+that is below the top. ``PWR_GATED[7]`` counts the cycles in which that enable
+is low, one cycle late like the others, and is a flop on ``clk``. The read
+answer is registered like every other unit's. A read returns the count held in
+its strobe cycle (``csr_cfg_rd`` high), which includes the events of every
+cycle up to two before the strobe, and a counter cleared by a strobe in cycle
+``t`` reads zero from cycle ``t + 2``.
 
 In a stage, ``kmap_pwr`` has ``CARRIAGE`` = ``N_CARRIAGE`` (6), and the bank
 enables are the OR of the parts that the units export:
