@@ -55,8 +55,7 @@ module kmap_pwr_sva #(
     logic [MEMEN_W-1:0] inc[N_COUNT];
     logic [MEMEN_W-1:0] inc_q[N_COUNT];
     logic [N_COUNT-1:0] clear_q;
-    logic [COUNT_W-1:0] expect_q[N_COUNT];
-    logic [N_COUNT-1:0] check_q;
+    logic [COUNT_W-1:0] step_q[N_COUNT];
     logic own_pulse_q;
 
     // events of the cycle, one per counter
@@ -93,25 +92,20 @@ module kmap_pwr_sva #(
     assert property (@(posedge clk) disable iff (!rst_n)
                      $changed(pwr_counts[N_GCOUNT*COUNT_W-1:0]) |-> $changed(own_pulse_q));
 
-    // the value each counter must take at the next edge, unless the clear of the cycle before zeroes it
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        check_q <= '0;
-      end else begin
-        for (int count = 0; count < N_COUNT; count++) begin
-          logic [COUNT_W:0] sum;
-          sum = {1'b0, pwr_counts[COUNT_W*count+:COUNT_W]} + (COUNT_W + 1)'(inc_q[count]);
-          expect_q[count] <= sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
-          check_q[count]  <= !clear_q[count];
-        end
+    // each counter plus its registered events, saturated
+    always_ff @(posedge clk) begin
+      for (int count = 0; count < N_COUNT; count++) begin
+        logic [COUNT_W:0] sum;
+        sum = {1'b0, pwr_counts[COUNT_W*count+:COUNT_W]} + (COUNT_W + 1)'(inc_q[count]);
+        step_q[count] <= sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
       end
     end
 
     // counters step by the registered events, clear to zero and stay at the top
     for (genvar count = 0; count < N_COUNT; count++) begin : g_step
       a_count :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       check_q[count] |-> pwr_counts[COUNT_W*count+:COUNT_W] == expect_q[count]);
+      assert property (@(posedge clk) disable iff (!rst_n) !clear_q[count] |=>
+                       pwr_counts[COUNT_W*count+:COUNT_W] == step_q[count]);
       a_rise :
       assert property (@(posedge clk) disable iff (!rst_n) !pwr_clear[count] |=> ##1
                        pwr_counts[COUNT_W*count+:COUNT_W] >= $past(pwr_counts[COUNT_W*count+:COUNT_W]));
