@@ -199,6 +199,8 @@ module kmap_csr #(
   wire csr_acc_wr_c1;
   wire [AXIL_AW-1:0] csr_acc_addr_c1;
   wire [AXIL_DW-1:0] csr_acc_wdata_c1;
+  wire csr_acc_swept_c1;
+  wire csr_sweep_end;
 
   // access decode
   wire [RGN_W-1:0] csr_rgn_c1;
@@ -341,6 +343,8 @@ module kmap_csr #(
       .csr_acc_wr_c1   (csr_acc_wr_c1),
       .csr_acc_addr_c1 (csr_acc_addr_c1),
       .csr_acc_wdata_c1(csr_acc_wdata_c1),
+      .csr_acc_swept_c1(csr_acc_swept_c1),
+      .csr_sweep_end   (csr_sweep_end),
       .csr_rsp_vld_c3  (csr_rsp_vld_c3),
       .csr_rsp_wr_c3   (csr_rsp_wr_c3),
       .csr_rsp_err_c3  (csr_rsp_fail_c3),
@@ -428,7 +432,7 @@ module kmap_csr #(
   assign csr_new_active_wr_c1 = csr_new_view_c1 &&
       ((csr_new_tgt_c1 == TGT_INSTR) || (csr_new_tgt_c1 == TGT_PARSER)) &&
       ((csr_new_op_c1 == OP_WRITE) || (csr_new_op_c1 == OP_WRITE_RAW));
-  assign csr_cmd_accept_c1 = csr_wr_cmd_c1 & ~csr_cmd_busy & ~csr_commit_busy & csr_sweep_done &
+  assign csr_cmd_accept_c1 = csr_wr_cmd_c1 & ~csr_cmd_busy & ~csr_commit_busy & csr_acc_swept_c1 &
       csr_new_tgt_ok_c1 & ~csr_new_active_wr_c1;
   assign csr_cmd_refuse_c1 = csr_wr_cmd_c1 & ~csr_cmd_accept_c1;
 
@@ -675,11 +679,14 @@ module kmap_csr #(
     end
   end
 
+  // sweep end
+  assign csr_sweep_end = &stg_sweep_done;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_sweep_done <= 1'b0;
     end else begin
-      csr_sweep_done <= &stg_sweep_done;
+      csr_sweep_done <= csr_sweep_end;
     end
   end
 

@@ -24,6 +24,8 @@ module kmap_csr_axil (
     csr_acc_wr_c1,
     csr_acc_addr_c1,
     csr_acc_wdata_c1,
+    csr_acc_swept_c1,
+    csr_sweep_end,
     csr_rsp_vld_c3,
     csr_rsp_wr_c3,
     csr_rsp_err_c3,
@@ -72,6 +74,9 @@ module kmap_csr_axil (
   output reg csr_acc_wr_c1;
   output reg [AXIL_AW-1:0] csr_acc_addr_c1;
   output reg [AXIL_DW-1:0] csr_acc_wdata_c1;
+  output reg csr_acc_swept_c1;
+
+  input wire csr_sweep_end;
 
   input wire csr_rsp_vld_c3;
   input wire csr_rsp_wr_c3;
@@ -80,6 +85,7 @@ module kmap_csr_axil (
 
   reg csr_aw_full;
   reg [AXIL_AW-1:0] csr_aw_addr;
+  reg csr_aw_swept;
   reg csr_w_full;
   reg [AXIL_DW-1:0] csr_w_data;
   reg csr_ar_full;
@@ -164,6 +170,17 @@ module kmap_csr_axil (
     end
   end
 
+  // A write is marked with the sweep state of its address handshake cycle,
+  // because the command refusal rule counts from that cycle and the write can
+  // wait in the register for its data or for a read.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_aw_swept <= 1'b0;
+    end else if (csr_aw_take) begin
+      csr_aw_swept <= csr_sweep_end;
+    end
+  end
+
   // issued access
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,12 +188,14 @@ module kmap_csr_axil (
       csr_acc_wr_c1    <= 1'b0;
       csr_acc_addr_c1  <= {AXIL_AW{1'b0}};
       csr_acc_wdata_c1 <= {AXIL_DW{1'b0}};
+      csr_acc_swept_c1 <= 1'b0;
     end else begin
       csr_acc_vld_c1 <= csr_grant_wr | csr_grant_rd;
       if (csr_grant_wr) begin
         csr_acc_wr_c1    <= 1'b1;
         csr_acc_addr_c1  <= csr_aw_addr;
         csr_acc_wdata_c1 <= csr_w_data;
+        csr_acc_swept_c1 <= csr_aw_swept;
       end else if (csr_grant_rd) begin
         csr_acc_wr_c1   <= 1'b0;
         csr_acc_addr_c1 <= csr_ar_addr;
