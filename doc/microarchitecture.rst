@@ -1114,7 +1114,9 @@ which the unit's own part of that enable is low, which is stronger than the
 bank's OR. ``kmap_stage_sva`` asserts the same on the stage's bank enables
 for the registers between units, and that a stage with no active header and
 no command, copy, sweep, ordered operation or bubble for 16 cycles keeps
-banks 1 to 4 and 6 closed.
+banks 1 to 4 and 6 closed. Held cycles are not counted, because a header that
+the hold freezes between stage cycles 1 and 11 opens the banks of its later
+cycles when the hold ends.
 
 Each ``kmap_rmw`` drives ``rmw_bank_en``. Its terms follow the loads of the
 pipeline: a command for the client (``rmw_cmd_mine``) and its start

@@ -71,7 +71,9 @@ module kmap_stage_sva (
 
   // A stage without an active header or control-plane work for QUIET cycles
   // keeps its match, ternary, action, read-modify-write and instruction banks
-  // closed. A bypassed stage never has an active header.
+  // closed. A bypassed stage never has an active header. Held cycles are not
+  // counted, because the hold freezes a header between stage cycles 1 and 11,
+  // and it opens the banks of its later cycles once the hold ends.
   localparam int QUIET = 16;
   localparam logic [7:0] IDLE_BANKS = 8'((1 << BANK_MATCH) | (1 << BANK_TKEY) | (1 << BANK_ACT) |
                                          (1 << BANK_RMW) | (1 << BANK_IMEM));
@@ -92,7 +94,7 @@ module kmap_stage_sva (
       if (csr_tbl_req) cmd_open <= csr_tbl_stage == stg_id;
       else if (stg_tbl_ack) cmd_open <= 1'b0;
       if (busy) quiet_count <= 0;
-      else if (quiet_count < QUIET) quiet_count <= quiet_count + 1;
+      else if (!slot_hold && quiet_count < QUIET) quiet_count <= quiet_count + 1;
     end
   end
 
