@@ -148,6 +148,13 @@ module tb_top;
     end
   end
 
+  // Assertions are off in time zero, where the initial edges of a random start
+  // reach the checkers before the reset has cleared the reset synchronizer.
+  initial begin
+    $assertoff;
+    #1 $asserton;
+  end
+
   initial begin
     km_init(STAGES);
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
