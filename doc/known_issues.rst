@@ -97,43 +97,25 @@ Targets
 Failing tests
 -------------
 
-Each test below fails in the eight-stage build and is listed in
-``dv/known_failures.txt``, so it does not fail ``make test``. The results are
-from one run of ``.ci/run`` on a clean clone, in which the other 36 tests of
-``make test`` passed (among them ``zonal``, ``cuckoo``, ``errors``,
-``zonal_load10`` and ``zonal_load100``, which failed before).
+The test below fails in the eight-stage build and is listed in
+``dv/known_failures.txt``, so it does not fail ``make test``. ``random``,
+``reset``, ``reset_first`` and ``sidefx_random`` passed in an eight-stage build
+of this version, run with seed 1 and the arguments of ``dv/tests.mk``, as did
+``smoke``, ``alu``, ``latency``, ``gap`` and ``commit``. The other tests were
+not run on this version.
 
 .. list-table::
    :header-rows: 1
 
    * - test
      - observed
-   * - ``random``, ``reset``, ``reset_first``, ``sidefx_random``
-     - Every header agrees with the model, so the constant byte that the
-       earlier version put in the output after a random initial state is
-       gone. Its cause was a simulation artifact: with the reset low from
-       time zero, a flop on a gated clock that never opens saw neither a
-       clock nor a reset edge and kept its random value (``alu_wr_c11`` of
-       an action engine ALU in a stage where no header runs an action).
-       The testbench is now built with ``--x-initial-edge``, every gate is
-       open during reset, and the merge takes an ALU result only with
-       ``vliw_run_c11``. All four tests report the gated-clock assertion of
-       ``kmap_pwr_sva`` at time zero, where the initial edges of the random
-       start reach it. The assertion is now disabled in reset, which has
-       not been run. ``random`` (27 times, stages 2 and 4, banks 1, 3 and 4)
-       and ``sidefx_random`` (once, stage 0, bank 4) also report
-       ``a_quiet_banks`` of ``kmap_stage_sva``: a bank open in a stage that
-       the checker considers quiet. Whether the checker or a bank enable is
-       wrong has not been found.
-   * - ``reset_first``
-     - The test expects a command written four cycles before the first
-       header after a reset to be refused (the command path opens three
-       cycles ahead of the input, as the interface specification states in
-       Reset and initialization). The first reset of the run accepted such
-       a command (``write 0010 <= 00000003 response 0, expected 2``), while
-       the first header came 519 cycles after the release after each of
-       the three resets. Whether the test or the acceptance cycle is wrong
-       has not been found.
+   * - ``zonal_load10``
+     - Every header agrees with the model, but ``a_rise`` and ``a_clear`` of
+       ``kmap_pwr_sva`` fail 144 times, on the memory-enable and gated-cycle
+       counters of every stage. The activity counters now take the events and clears of a cycle
+       one cycle later, and the two assertions still expect a clear to show
+       in the next cycle. ``zonal_load100`` was not run and uses the same
+       checker.
 
 Verification
 ------------

@@ -101,11 +101,10 @@ only, and `frames_check` and the unit tests run in the full build only.
 | clock gating, zonal program at 10% and full load | the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle at both loads, and only their carriage gates open for headers | `make test` (`zonal_load10`, `zonal_load100`) |
 | coverage | 98.9% of the line and branch points of `rtl/` (592 of 597 lines, 1,085 of 1,098 branches), 78 of the 80 cover points of the test plan | `make coverage` |
 
-Four top-level tests fail (`random`, `reset`, `reset_first`, `sidefx_random`).
-Their headers agree with the model, and they fail on checker reports and on the
-cycle in which commands are first accepted after a reset. These, the two missed
-cover points and the power target, which is not measured, are in the known
-issues.
+One top-level test fails (`zonal_load10`) on two activity counter assertions
+that do not yet follow the counters' extra cycle, while its headers agree with
+the model. It, the two missed cover points and the power target, which is not
+measured, are in the known issues.
 
 The power target is to be estimated by `make power`, because the gate-level
 top-level test cannot run while the flat top level does not synthesize. It runs
