@@ -242,10 +242,9 @@ module kmap_sfu (
       reg req_c7;
       reg req_c9;
       reg epoch_c7;
-      reg epoch_c9;
       reg [PROG_SEL_W-1:0] prog_c7;
-      reg [PROG_SEL_W-1:0] prog_c9;
-      wire [PG_W-1:0] prog_word;
+      wire [PG_W-1:0] prog_next_c8;
+      reg [PG_W-1:0] prog_word_c9;
       wire op_c9;
       wire [SFU_CELL_W-1:0] cell_c9;
       // verilator lint_off UNUSEDSIGNAL
@@ -254,7 +253,7 @@ module kmap_sfu (
       // verilator lint_on UNUSEDSIGNAL
       wire [SFU_CELL_W-1:0] upd_c10;
 
-      // program number and epoch, carried from cycle 6 to cycle 9
+      // program number and epoch from cycle 6, program word in cycle 9
       always @(posedge gclk_rmw or negedge rst_n) begin
         if (!rst_n) begin
           req_c7 <= 1'b0;
@@ -271,14 +270,19 @@ module kmap_sfu (
           prog_c7  <= seq_sfu_prog_c6[PROG_SEL_W*alu+:PROG_SEL_W];
         end
         if (sfu_step && req_c7) begin
-          epoch_c9 <= epoch_c7;
-          prog_c9  <= prog_c7;
+          prog_word_c9 <= prog_next_c8;
         end
       end
 
+      // The word is selected a cycle ahead and registered, because the epoch
+      // select fans out to every bit of it and the ALU needs the whole of
+      // cycle 9. The bank of a header's epoch is not written while the header
+      // is in flight, so the early select reads the same word.
+      assign prog_next_c8 = epoch_c7 ?
+          sfu_bank1_q[PG_W*(N_SFU_PROG*alu+{30'd0, prog_c7})+:PG_W] :
+          sfu_bank0_q[PG_W*(N_SFU_PROG*alu+{30'd0, prog_c7})+:PG_W];
+
       assign sfu_prog_en[alu] = sfu_step & (seq_rmw_req_c6[alu] | req_c7 | req_c9);
-      assign prog_word = epoch_c9 ? sfu_bank1_q[PG_W*(N_SFU_PROG*alu+{30'd0, prog_c9})+:PG_W] :
-          sfu_bank0_q[PG_W*(N_SFU_PROG*alu+{30'd0, prog_c9})+:PG_W];
 
       kmap_rmw #(
           .CLIENT(alu),
@@ -339,9 +343,9 @@ module kmap_sfu (
           .rmw_op_c9       (op_c9),
           .rmw_cell_c9     (cell_c9),
           .act_cancel_c9   (act_cancel_c9),
-          .alu_pctl_c9     (prog_word[PG_PCTL_LO+:SFUP_PCTL_W]),
-          .alu_pexp_c9     (prog_word[PG_PEXP_LO+:32]),
-          .alu_k_c9        (prog_word[PG_K_LO+:SFU_CELL_W]),
+          .alu_pctl_c9     (prog_word_c9[PG_PCTL_LO+:SFUP_PCTL_W]),
+          .alu_pexp_c9     (prog_word_c9[PG_PEXP_LO+:32]),
+          .alu_k_c9        (prog_word_c9[PG_K_LO+:SFU_CELL_W]),
           .seq_phv_c8      (seq_phv_c8),
           .seq_md_c8       (seq_md_c8),
           .em_ad_c9        (em_ad_c9),
