@@ -646,8 +646,10 @@ access.
    * - 2
      - ``tc`` compares both blocks (even), match vector registered
    * - 3
-     - ``tc`` priority encode and result select (odd), result registered,
-       entry writes land at the end of this or any other odd cycle
+     - ``tc`` selects the lowest matching entry's result through a tree of
+       pairs, seven levels of two-way selects in which the lower half wins
+       (odd), result registered, entry writes land at the end of this or any
+       other odd cycle
    * - 5
      - ``seq`` resolves exact and ternary results and builds the four client
        requests with their indexes
@@ -657,7 +659,9 @@ access.
    * - 7
      - read word registered in ``kmap_em``
    * - 8
-     - ``rmw`` corrects the word, zeroes it on a double-bit error, registered
+     - ``rmw`` corrects the word, zeroes it on a double-bit error, registered,
+       and ``sfu`` selects each ALU's program word by epoch and program number,
+       registered as ``prog_word_c9``
    * - 9
      - ``rmw`` selects the newest of the word read and the two write-backs
        still in flight to the same word address, and the client computes its
@@ -1043,7 +1047,7 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
    * - 4 read-modify-write
      - every register of the four ``kmap_rmw`` (command, wait and bubble
        flops, operation registers of cycles 7 to 12, forwarding registers,
-       answer and error report). ``sfu``: ``req_c7`` to ``prog_c9`` of each
+       answer and error report). ``sfu``: ``req_c7`` to ``prog_word_c9`` of each
        ALU, the registers of ``kmap_sfu_alu``, ``sfu_pkt_dbe_c11``.
        ``mtr``: ``mtr_req_c7`` to ``mtr_col_c11``, the registers of
        ``kmap_mtr_meter`` and ``kmap_mtr_count``
