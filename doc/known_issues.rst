@@ -150,11 +150,24 @@ Verification
        functions excluded (evaluated at elaboration). Verilator places one
        line point per block and one branch point per arm of each ``if`` and
        ``case``. 78 of the 80 cover points of the test plan are hit. The two
-       misses are listed in ``dv/coverage/known_misses.txt``:
-       ``kmap_stage_cov.c_sbe_stateful`` (no test produced a single-bit error
-       in a register, meter or counter word) and ``kmap_top_cov.c_axil_both``
-       (no test raised a write and a read address of the control port in the
-       same cycle). Each needs a test of its own.
+       that run missed are now reached in the two-stage build by tests of
+       their own: ``kmap_stage_cov.c_sbe_stateful`` by ``sbe_stateful`` (32
+       cycles with a corrected register, meter or counter error) and
+       ``kmap_top_cov.c_axil_both`` by ``axil_both`` (600 cycles with a write
+       and a read address presented together), so
+       ``dv/coverage/known_misses.txt`` lists no point. ``make coverage`` has
+       not been run again on either build since.
+   * - control write and read in one cycle
+     - The interface specification does not state which of a write and a read
+       presented in the same cycle takes effect first. ``axil_both`` accepts
+       the old or the new value for a read of the address being written and
+       checks everything else exactly. In two-stage runs the address and data
+       handshakes of both were taken in the first cycle, and which one took
+       effect first depended on the earlier accesses of the run, not on the
+       pair. With seed 1 all 101 such reads returned the old value. An
+       earlier version of the test, which never delayed W, returned the new
+       value in all 103 such reads. Once a pair whose W came late had been
+       served read first, every later pair was served read first too.
    * - mutants in CI
      - The rows of the units with their own tests (parser, SECDED coder,
        ``kmap_pwr``, ``kmap_rmw`` and ``kmap_sfu``, ``kmap_tcam``,

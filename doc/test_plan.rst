@@ -95,7 +95,8 @@ Features
      - ``kmap_dep_obuf_cov.c_out_three_beats``; ``kmap_top_cov``:
        ``c_out_drop``, ``c_out_oversize``
    * - errors and SECDED
-     - ``errors``, ``err_pair``, ``sfu_dbe``, ``rmw_dbe``, ``secded``
+     - ``errors``, ``err_pair``, ``sfu_dbe``, ``rmw_dbe``, ``sbe_stateful``,
+       ``secded``
      - ``kmap_stage_cov``: ``c_dbe_way``, ``c_dbe_action_data``,
        ``c_dbe_instruction``, ``c_dbe_register``, ``c_dbe_meter``,
        ``c_dbe_counter``, ``c_dbe_cmd_read``, ``c_sbe_way_or_data``,
@@ -110,7 +111,8 @@ Features
      - ``kmap_top_cov``: ``c_reset_traffic``, ``c_reset_access``;
        ``kmap_csr_cov.c_cmd_after_sweep``
    * - flow control
-     - ``gap``, ``latency``, ``throughput``, ``throughput_all``, ``random``
+     - ``gap``, ``latency``, ``throughput``, ``throughput_all``, ``random``,
+       ``axil_both``
      - ``kmap_top_cov``: ``c_out_stall``, ``c_axil_both``;
        ``kmap_dep_obuf_cov.c_hold``; ``kmap_stage_cov.c_held_slot``
 

@@ -1,7 +1,7 @@
 TB_TESTS := smoke regs zonal alu random latency gap reset commit cuckoo errors err_pair throughput throughput_all \
 	zonal_load10 zonal_load100 \
 	tern_torn tern_modes tern_prio xkey128 sfu_same_cell sfu_neighbour sfu_dbe sfu_starve mtr_wrap mtr_b2b \
-	cnt_clear rmw_dbe sidefx_random reset_first rmw_memcmd rmw_rerole
+	cnt_clear rmw_dbe sidefx_random reset_first rmw_memcmd rmw_rerole sbe_stateful axil_both
 
 # STAGES=2 builds a reduced pipeline into build/tb2 and runs the top-level
 # tests alone into build/test2. The unit tests and frames_check (the tshark

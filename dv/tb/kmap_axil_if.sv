@@ -32,6 +32,9 @@ interface kmap_axil_if (
   logic [31:0] rdata_q;
   logic        irq_q;
 
+  // cycles in which a write address and a read address are both presented
+  int unsigned both_valid_cycles = 0;
+
   always @(posedge clk) begin
     cycle     <= cycle + 1;
     aw_fire_q <= awvalid && awready;
@@ -43,5 +46,6 @@ interface kmap_axil_if (
     rresp_q   <= rresp;
     rdata_q   <= rdata;
     irq_q     <= irq;
+    if (rst_n && awvalid && arvalid) both_valid_cycles <= both_valid_cycles + 1;
   end
 endinterface

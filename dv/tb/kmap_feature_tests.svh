@@ -1048,6 +1048,7 @@ task automatic feature_test(input string name, output bit found);
     "rmw_dbe": t_rmw_dbe();
     "sidefx_random": t_sidefx_random();
     "reset_first": t_reset_first();
+    "axil_both": t_axil_both();
     default: rmw_test(name, found);
   endcase
 endtask

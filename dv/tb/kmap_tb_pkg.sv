@@ -25,6 +25,8 @@ package kmap_tb_pkg;
   import "DPI-C" function void km_meter_peek(input int stage, input int index, output int unsigned words[4]);
   import "DPI-C" function void km_count_peek(input int stage, input int index, output int unsigned words[4]);
   import "DPI-C" function void km_tern_peek(input int stage, input int entry, output int unsigned words[12]);
+  import "DPI-C" function void km_mem_peek(input int stage, input int unit, input int index,
+                                           output int unsigned word[6]);
   import "DPI-C" function int km_pwr_exact(input int stage, input int offset);
 
   localparam int RESP_OKAY = 0;
@@ -389,6 +391,9 @@ package kmap_tb_pkg;
     int unsigned last_aw_cycle = 0;
     int unsigned last_start = 0;
     int unsigned last_b_cycle = 0;
+    int unsigned last_w_cycle = 0;
+    int unsigned last_ar_cycle = 0;
+    int unsigned last_r_cycle = 0;
 
     function new(virtual kmap_axil_if v);
       vif = v;
@@ -500,6 +505,70 @@ package kmap_tb_pkg;
       do @(negedge vif.clk); while (!vif.b_fire_q);
       last_b_cycle = vif.cycle;
       resp = vif.bresp_q;
+      last_neg = $realtime;
+    endtask
+
+    // A write and a read whose address valids rise in the same cycle. W follows after w_delay
+    // cycles, and bready and rready rise after their own delays, before or after the responses.
+    task write_read_bus(input int waddr, input int wdata, input int raddr, input int w_delay, input int b_delay,
+                        input int r_delay, output int bresp, output int rdata, output int rresp);
+      bit w_sent = (w_delay == 0);
+      bit b_done = 0;
+      bit r_done = 0;
+      int n = 0;
+      drain_posted();
+      sync();
+      last_start = vif.cycle;
+      vif.awvalid = 1'b1;
+      vif.awaddr = waddr[15:0];
+      vif.wvalid = w_sent;
+      vif.wdata = wdata;
+      vif.wstrb = 4'hF;
+      vif.arvalid = 1'b1;
+      vif.araddr = raddr[15:0];
+      vif.bready = (b_delay == 0);
+      vif.rready = (r_delay == 0);
+      bresp = -1;
+      rresp = -1;
+      rdata = 0;
+      while (!(b_done && r_done) && n < 200) begin
+        @(negedge vif.clk);
+        n++;
+        if (vif.aw_fire_q) begin
+          last_aw_cycle = vif.cycle;
+          vif.awvalid = 1'b0;
+        end
+        if (vif.w_fire_q) begin
+          last_w_cycle = vif.cycle;
+          vif.wvalid = 1'b0;
+        end
+        if (vif.ar_fire_q) begin
+          last_ar_cycle = vif.cycle;
+          vif.arvalid = 1'b0;
+        end
+        if (vif.b_fire_q) begin
+          b_done = 1;
+          bresp = vif.bresp_q;
+          last_b_cycle = vif.cycle;
+        end
+        if (vif.r_fire_q) begin
+          r_done = 1;
+          rdata = vif.rdata_q;
+          rresp = vif.rresp_q;
+          last_r_cycle = vif.cycle;
+        end
+        if (!w_sent && n >= w_delay) begin
+          vif.wvalid = 1'b1;
+          w_sent = 1;
+        end
+        if (n >= b_delay) vif.bready = 1'b1;
+        if (n >= r_delay) vif.rready = 1'b1;
+      end
+      if (!(b_done && r_done)) begin
+        kmap_log::error($sformatf("write %04h and read %04h together: %s after %0d cycles", waddr, raddr,
+                                  b_done ? "no read data" : r_done ? "no write response" : "no response", n));
+        idle_bus();
+      end
       last_neg = $realtime;
     endtask
 

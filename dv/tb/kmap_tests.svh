@@ -158,6 +158,102 @@ task automatic t_regs();
     end
 endtask
 
+// Control writes and reads presented in the same cycle. No order is defined between the two, so a
+// read of the address being written may return the old or the new value.
+task automatic t_axil_both();
+  int unsigned writable[$];
+  int unsigned readable[$];
+  int unsigned b;
+  int unsigned both0;
+  int n_pair = 600;
+  int n_same = 0;
+  int n_old = 0;
+  int n_new = 0;
+  int n_slverr = 0;
+  int v;
+  start();
+
+  // registers, staging words, write-one-to-clear and clearing registers, shadow and active views,
+  // read-only and unmapped addresses
+  writable = '{REG_IRQ_ENABLE, REG_STAGING, REG_STAGING + 20, REG_STAGING + 92, REG_ERR_SBE, REG_ERR_DBE,
+               REG_ERR_LOG, REG_STATUS, REG_IRQ_STATUS, REG_COMMIT, REG_ID, REG_RDATA + 8, REG_PKT_IN, 16'h0014,
+               16'h3000, 16'hC000, RGN_PRS + PRS_PACE, RGN_PRS + PRS_FMAP + 28, RGN_PRS + VIEW_ACTIVE + PRS_PACE,
+               RGN_DEP + DEP_CTRL};
+  for (int s = 0; s < STAGES; s++) begin
+    b = RGN_STAGE0 + RGN_STAGE_STRIDE * s;
+    writable.push_back(b + KX_SEED0);
+    writable.push_back(b + SEQ_GW0_MASK);
+    writable.push_back(b + SEQ_DEF_AD + 4);
+    writable.push_back(b + ACT_CTL + 12);
+    writable.push_back(b + VIEW_ACTIVE + KX_SEED0);
+  end
+  if (STAGES < N_STAGE) writable.push_back(RGN_STAGE0 + RGN_STAGE_STRIDE * STAGES + KX_SEED0);
+  readable = writable;
+  readable.push_back(REG_VERSION);
+  readable.push_back(REG_CMD);
+  readable.push_back(REG_PKT_OUT);
+  readable.push_back(RGN_DEP + VIEW_ACTIVE + DEP_CTRL);
+  readable.push_back(RGN_STAGE0 + VIEW_ACTIVE + SEQ_CTRL);
+
+  both0 = axil_if.both_valid_cycles;
+  for (int i = 0; i < n_pair; i++) begin
+    int waddr = writable[$urandom_range(writable.size() - 1)];
+    int wdata = $urandom();
+    int raddr = ($urandom_range(2) == 0) ? waddr : readable[$urandom_range(readable.size() - 1)];
+    int old_data;
+    int new_data;
+    int old_resp;
+    int new_resp;
+    int want_b;
+    int bresp;
+    int rdata;
+    int rresp;
+    int w_delay = $urandom_range(3) ? 0 : $urandom_range(4, 1);
+
+    // a commit is never started here, so COMMIT is written with bit 0 clear
+    if (waddr == REG_COMMIT) wdata[0] = 1'b0;
+
+    old_resp = km_axil_read(raddr, old_data);
+    want_b = sb.model_write(waddr, wdata, -1);
+    new_resp = km_axil_read(raddr, new_data);
+    bus.write_read_bus(waddr, wdata, raddr, w_delay, $urandom_range(3) ? $urandom_range(4) : $urandom_range(12),
+                       $urandom_range(3) ? $urandom_range(4) : $urandom_range(12), bresp, rdata, rresp);
+    if (bresp == RESP_SLVERR) n_slverr++;
+    check(bresp == want_b, $sformatf("write %04h <= %08h beside read %04h: response %0d, model %0d", waddr, wdata,
+                                     raddr, bresp, want_b));
+    check(old_resp == new_resp, $sformatf("model answers read %04h with %0d before and %0d after the write %04h", raddr,
+                                          old_resp, new_resp, waddr));
+    check(rresp == new_resp, $sformatf("read %04h beside write %04h: response %0d, model %0d", raddr, waddr, rresp,
+                                       new_resp));
+    if (raddr == waddr && old_data != new_data) begin
+      n_same++;
+      if (rdata == old_data || rdata == new_data)
+        kmap_log::note($sformatf({"read %04h beside its own write returned the %s value, handshakes after the ",
+                                  "valids: AW %0d, W %0d, AR %0d, B %0d, R %0d"}, raddr,
+                                 (rdata == old_data) ? "old" : "new", bus.last_aw_cycle - bus.last_start,
+                                 bus.last_w_cycle - bus.last_start, bus.last_ar_cycle - bus.last_start,
+                                 bus.last_b_cycle - bus.last_start, bus.last_r_cycle - bus.last_start));
+      if (rdata == old_data) n_old++;
+      else if (rdata == new_data) n_new++;
+      else
+        kmap_log::error($sformatf("read %04h beside its own write of %08h = %08h, old %08h, new %08h", raddr,
+                                  wdata, rdata, old_data, new_data));
+    end else begin
+      check(old_data == new_data, $sformatf("model: write %04h changes the read of %04h", waddr, raddr));
+      check(rdata == new_data, $sformatf("read %04h beside write %04h <= %08h = %08h, model %08h", raddr, waddr,
+                                         wdata, rdata, new_data));
+    end
+    wait_cycles($urandom_range(3) ? 0 : $urandom_range(3));
+  end
+  check(axil_if.both_valid_cycles - both0 >= n_pair, $sformatf("%0d pairs presented together in only %0d cycles",
+                                                               n_pair, axil_if.both_valid_cycles - both0));
+
+  // every written address holds what the model holds
+  foreach (writable[i]) drv.rd(writable[i], v, 1);
+  $display("axil_both: %0d pairs, %0d error responses, %0d reads of the address being written, %0d old and %0d new",
+           n_pair, n_slverr, n_same, n_old, n_new);
+endtask
+
 // zonal frames from the generated pcap, or built here without it
 task automatic t_zonal();
   string in_pcap;
