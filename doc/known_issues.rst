@@ -140,16 +140,10 @@ Verification
        ``dv/coverage/known_misses.txt`` lists no point. ``make coverage`` has
        not been run again on either build since.
    * - control write and read in one cycle
-     - The interface specification does not state which of a write and a read
-       presented in the same cycle takes effect first. ``axil_both`` accepts
-       the old or the new value for a read of the address being written and
-       checks everything else exactly. In two-stage runs the address and data
-       handshakes of both were taken in the first cycle, and which one took
-       effect first depended on the earlier accesses of the run, not on the
-       pair. With seed 1 all 101 such reads returned the old value. An
-       earlier version of the test, which never delayed W, returned the new
-       value in all 103 such reads. Once a pair whose W came late had been
-       served read first, every later pair was served read first too.
+     - The interface specification (Registers) states the order of a write
+       and a read ready in the same cycle. ``axil_both`` does not predict it:
+       it accepts the old or the new value for a read of the address being
+       written and checks every other response and read value exactly.
    * - mutants in CI
      - The rows of the units with their own tests (parser, SECDED coder,
        ``kmap_pwr``, ``kmap_rmw`` and ``kmap_sfu``, ``kmap_tcam``,
