@@ -1042,9 +1042,9 @@ valid and every header is dropped as ``NOMATCH``.
 
 The control port serves one access at a time. A write is ready to be served
 when its address and its data have both arrived, and a read when its address
-has. When a write and a read are both ready in the same cycle, the one of the
-other kind than the access served last goes first, and the write goes first if
-the last access served was a read. A read of an address that a write in the
+has. When a write and a read are both ready in the same cycle, the write goes
+first if the access served last was a read, and the read goes first otherwise,
+also before the first access after reset. A read of an address that a write in the
 same cycle changes can therefore return the old or the new value.
 
 .. list-table:: Regions
