@@ -68,8 +68,12 @@ Targets
        written, so there is no ratio yet.
    * - 96 MHz at the slow corner
      - ``make synth`` synthesizes and times each unit alone, because a flat
-       synthesis does not fit in memory. ``make synth SYN_UNITS=kmap_dep``
-       gives +1.802 ns with the per-unit slot copies. ``make synth
+       synthesis does not fit in memory. With their pipeline and program
+       gates, ``make synth SYN_UNITS=kmap_prs`` gives +0.917 ns, on the entry
+       bank select of a parse step driven by the epoch bit of the step before,
+       and ``make synth SYN_UNITS=kmap_dep`` gives +1.608 ns, from the epoch
+       bit of ``dep_md_i`` through the descriptor field select. The gate
+       enables of both units have more than 6 ns of slack. ``make synth
        SYN_UNITS=kmap_mtr`` misses by 0.132 ns (total negative slack
        1.365 ns) after two restructurings of the meter arithmetic, on paths
        in stage cycle 9 from the forwarding select through the elapsed time,
@@ -89,8 +93,7 @@ Targets
        the flattened stage. An earlier run, before the remaining banks were
        gated, missed by 3.513 ns on the same select. This is the first
        attempt at timing the stage with its new units, and neither path has
-       been changed yet. The parser has not been synthesized since the parser
-       gates were added.
+       been changed yet.
    * - layout (``make pnr``) and the gate-level test
      - Not run. The flow configuration is not written yet.
 

@@ -127,17 +127,19 @@ together, so each of them takes the open fraction of the whole carriage.
 Synthesis and timing at the slow corner (1.08 V, 125 C) with the IHP SG13G2
 cells, before layout and with an ideal clock, at 96 MHz. A flat synthesis of
 the whole design does not fit in the memory of the build machine, so each unit
-was synthesized alone, one `make synth SYN_UNITS=<unit>` run each. The parser
-row is from a run before the ternary, stateful, meter and power units were
-added. The stage and control unit rows are from `make synth
-SYN_UNITS=kmap_stage` and `make synth SYN_UNITS=kmap_csr` on this version.
+was synthesized alone, one `make synth SYN_UNITS=<unit>` run each. The rows
+are from `make synth SYN_UNITS=kmap_stage`, `make synth SYN_UNITS=kmap_prs`,
+`make synth SYN_UNITS=kmap_dep` and `make synth SYN_UNITS=kmap_csr` on this
+version, the parser and deparser with their pipeline and program clock gates.
+Both meet the clock, and their worst paths start at a packet's epoch
+bit and run through the selection of the epoch's program bank.
 
 | unit | cells | area (um2) | worst setup slack (ns) |
 | --- | --- | --- | --- |
 | `kmap_stage` (one of eight) | 628,997 | 13.11 M | -1.758 |
 | `kmap_mtr` (in every stage) | 34,753 | 0.51 M | -0.132 |
-| `kmap_prs` | 759,861 | 10.99 M | +0.579 |
-| `kmap_dep` | 533,382 | 6.15 M | +1.802 |
+| `kmap_prs` | 760,962 | 11.00 M | +0.917 |
+| `kmap_dep` | 529,780 | 6.11 M | +1.608 |
 | `kmap_csr` | 15,689 | 0.33 M | +3.265 |
 
 The stage misses the clock on its activity counters and its ternary lowest-match
