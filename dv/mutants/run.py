@@ -5,6 +5,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
 WORK = "build/mutants"
@@ -51,6 +52,14 @@ def copy_tree(target):
             os.rename(destination + ".new", destination)
         elif not same(name, destination):
             shutil.copy(name, destination)
+
+
+def build_seconds(copy, test):
+    # the testbench build writes its own time, the unit builds none
+    path = os.path.join(copy, os.path.dirname(BINARY.get(test, TOP_BINARY)), "build.time")
+    if not os.path.exists(path):
+        return None
+    return int(open(path).read().split()[-2])
 
 
 def run_test(copy, test, timeout):
@@ -107,10 +116,12 @@ def apply(row, copy):
 
 def write_summary(rows):
     with open(os.path.join(WORK, "summary.tsv"), "w") as summary:
-        summary.write("id\tfile\tline\tclass\ttest\tstatus\n")
+        summary.write("id\tfile\tline\tclass\ttest\tstatus\tbuild_s\ttotal_s\n")
         for row in rows:
             status_file = os.path.join(WORK, row["id"], "status")
-            status = open(status_file).read().strip() if os.path.exists(status_file) else "not run"
+            status = "not run\t\t"
+            if os.path.exists(status_file):
+                status = open(status_file).read().strip("\n")
             summary.write("%s\t%s\t%d\t%s\t%s\t%s\n" % (row["id"], row["file"], row["line"], row["class"],
                                                       row["test"], status))
 
@@ -119,6 +130,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("select", nargs="*", help="mutant ids or test names, every row if none")
     parser.add_argument("--timeout", type=int, default=2400, help="seconds per build and test")
+    parser.add_argument("--apply", action="store_true", help="make the mutated copies only, for an equivalence proof")
     args = parser.parse_args()
 
     rows = read_table()
@@ -132,17 +144,28 @@ def main():
         shutil.rmtree(copy, ignore_errors=True)
         os.makedirs(copy)
         copy_tree(copy)
+        start = time.time()
+        if args.apply:
+            if not apply(row, copy):
+                sys.exit("%s: line gone" % row["id"])
+            continue
         if not apply(row, copy):
             status = "line gone"
         elif not baseline(row["test"], args.timeout, known):
             status = "not run"
         else:
+            start = time.time()
             status = run_test(copy, row["test"], args.timeout)
+        total = int(time.time() - start)
+        build = build_seconds(copy, row["test"])
         with open(os.path.join(copy, "status"), "w") as out:
-            out.write(status + "\n")
+            out.write("%s\t%s\t%d\n" % (status, "" if build is None else build, total))
         counts["not run" if status == "line gone" else status] += 1
-        print("%s  %-9s %-10s %s:%d" % (row["id"], row["test"], status, row["file"], row["line"]), flush=True)
+        print("%s  %-9s %-10s %s:%d  %s s build, %d s in all" % (row["id"], row["test"], status, row["file"], row["line"],
+                                                                "-" if build is None else build, total), flush=True)
         write_summary(rows)
+    if args.apply:
+        return
     write_summary(rows)
 
     if counts["not run"]:

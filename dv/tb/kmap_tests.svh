@@ -219,7 +219,7 @@ task automatic t_zonal();
 
   // The generator's expectations and the table coverage need the five stages of
   // the zonal program, so a reduced build compares with the reference model only.
-  if (STAGES < ZN_STAGES) $display("zonal: %0d stages, generator expectations not compared", STAGES);
+  if (STAGES < ZN_STAGES) $display("zonal: %0d stages, generator expectations and state not compared", STAGES);
 
   // descriptors against the generator's own expectation
   if (STAGES >= ZN_STAGES && $value$plusargs("expect=%s", exp_side)) begin
@@ -317,22 +317,25 @@ task automatic zonal_state_check(string path);
     if ($sscanf(line, "%s", kind) != 1) kind = "";
     if (kind == "meter") n_field = $sscanf(line, "%s %d %d %d %d %d", kind, stage, index, v0, v1, v2);
     else n_field = $sscanf(line, "%s %d %d %d %d", kind, stage, index, v0, v1);
+    // a reduced build reads back the stages it has and compares them with the model only
+    if (n_field >= 5 && stage >= STAGES) continue;
     if (kind == "count" && n_field == 5) begin
       drv.count_read(stage, index, 0, packets, octets, st);
       km_count_peek(stage, index, peek);
       check({octets, packets} == {peek[3], peek[2], peek[1], peek[0]},
             $sformatf("stage %0d counter %0d reads %0d packets %0d bytes, model %0d packets %0d bytes", stage, index,
                       packets, octets, {peek[1], peek[0]}, {peek[3], peek[2]}));
-      check(packets == v0 && octets == v1, $sformatf("stage %0d counter %0d reads %0d packets %0d bytes, generator %0d %0d",
-                                                     stage, index, packets, octets, v0, v1));
+      check(STAGES < ZN_STAGES || packets == v0 && octets == v1,
+            $sformatf("stage %0d counter %0d reads %0d packets %0d bytes, generator %0d %0d", stage, index, packets,
+                      octets, v0, v1));
       n_count++;
     end else if (kind == "reg" && n_field == 5) begin
       drv.reg_read(stage, index, int'(v0), cell_value, st);
       check(cell_value == km_reg_peek(stage, index, int'(v0)),
             $sformatf("stage %0d ALU %0d cell %0d reads %08h, model %08h", stage, index, v0, cell_value,
                       km_reg_peek(stage, index, int'(v0))));
-      check(cell_value == v1, $sformatf("stage %0d ALU %0d cell %0d reads %08h, generator %08h", stage, index, v0,
-                                        cell_value, v1));
+      check(STAGES < ZN_STAGES || cell_value == v1,
+            $sformatf("stage %0d ALU %0d cell %0d reads %08h, generator %08h", stage, index, v0, cell_value, v1));
       n_reg++;
     end else if (kind == "meter" && n_field == 6) begin
       drv.meter_read(stage, index, word, st);
@@ -340,7 +343,8 @@ task automatic zonal_state_check(string path);
       check(word == {peek[3], peek[2], peek[1], peek[0]},
             $sformatf("stage %0d meter %0d reads %032h, model %08h%08h%08h%08h", stage, index, word, peek[3], peek[2],
                       peek[1], peek[0]));
-      check(word[MTRW_TC_LO+:32] == v0 && word[MTRW_TP_LO+:32] == v1 && word[MTRW_PROF_LO-1:MTRW_TIME_LO] == v2 &&
+      check(STAGES < ZN_STAGES ||
+            word[MTRW_TC_LO+:32] == v0 && word[MTRW_TP_LO+:32] == v1 && word[MTRW_PROF_LO-1:MTRW_TIME_LO] == v2 &&
             word[MTRW_PROF_LO+:MTRW_PROF_W] == 0, $sformatf("stage %0d meter %0d reads %032h, generator Tc %0d Tp %0d T %0d",
                                                             stage, index, word, v0, v1, v2));
       n_meter++;
@@ -348,7 +352,9 @@ task automatic zonal_state_check(string path);
   end
   $fclose(fd);
   $display("zonal: %0d counters, %0d stateful cells and %0d meters read back", n_count, n_reg, n_meter);
-  check(n_count > 0 && n_reg > 0 && n_meter > 0, {"no counter, cell or meter listed in ", path});
+  if (STAGES >= ZN_STAGES)
+    check(n_count > 0 && n_reg > 0 && n_meter > 0, {"no counter, cell or meter listed in ", path});
+  else check(n_meter > 0, {"no meter of the built stages listed in ", path});
 endtask
 
 // arithmetic program: random slots covering every opcode, width and operand kind
@@ -658,7 +664,10 @@ task automatic t_commit();
   drv.wr(REG_CMD, TGT_MEM | (OP_READ << CMD_OP_LO), RESP_SLVERR);
   drv.rd(REG_STATUS, v, 1);
   check(v[ST_CMD_REFUSED] && !v[ST_SWEEP_DONE], $sformatf("STATUS %08h after a command during the sweep", v));
+  drv.rd(REG_IRQ_STATUS, v, 1);
+  check(v[IRQ_REFUSED], $sformatf("IRQ_STATUS %08h after a refused command alone", v));
   drv.wr(REG_STATUS, 1 << ST_CMD_REFUSED, RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 1 << IRQ_REFUSED, RESP_OKAY);
   drv.wait_sweep();
 
   zonal_setup();
@@ -685,9 +694,11 @@ task automatic t_commit();
   check(sb.flip_index < 0 || sb.flip_gap == 2, $sformatf("flip without a role change left a gap of %0d cycles",
                                                          sb.flip_gap));
 
-  // full traffic, stage 3 (the last stage of a reduced build) goes to bypass
+  // full traffic, stage 3 (the last stage of a reduced build) goes to bypass. Stage 0 also drops the port
+  // from its exact key, so a header keyed with the lanes of the wrong epoch gets the wrong VLAN action.
   p1 = p0.clone();
   p1.seq_ctrl[bypass_stage] = 1;
+  p1.xlane[0][0] = LANE_ZERO;
   sb.flip_index = -1;
   drv.install_program(p1);
   check(sb.flip_index >= 0, "no header carried the new epoch");
