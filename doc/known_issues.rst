@@ -156,12 +156,55 @@ Verification
        (no test raised a write and a read address of the control port in the
        same cycle). Each needs a test of its own.
    * - mutants in CI
-     - The rows of the units with their own tests (parser, SECDED coder,
+     - The 18 rows of the units with their own tests (parser, SECDED coder,
        ``kmap_pwr``, ``kmap_rmw`` and ``kmap_sfu``, ``kmap_tcam``,
-       ``kmap_mtr``) run in CI and are killed. The 22 rows of the stage,
-       control, deparser and top-level units run with ``make mutants`` on the
-       two-stage build outside CI and have not been run, because every row
-       builds its own testbench, about 30 minutes on this machine.
+       ``kmap_mtr``) run in CI and are killed. The 22 top-level rows (m01 to
+       m18 and m25 to m30) run outside CI, each on its own two-stage
+       testbench build. Seven of them have been run (see Top-level mutant
+       rows below), and m13 is proved equivalent. On the shared build
+       machine at two jobs, a row took about 5 minutes to build at
+       ``TB_OPT=-O0`` (13 minutes at the default ``-O1``) and up to 8.5
+       minutes to run its test at ``-O0`` (``commit``). A row that stops
+       the pipeline runs to the 400,000-cycle watchdog, which took 10
+       minutes at ``-O1``. At the
+       simulation speed of the ``-O0`` runs (about 0.5 us of simulated time
+       per second) it would take over two hours, past the 40-minute limit
+       of ``dv/mutants/run.py``, so such rows are to be built at ``-O1``.
+       The 22 rows, with the baseline build and runs, take about four hours
+       in a row. That is not within reason for a CI that aims at half an
+       hour. They belong in a target outside the per-landing CI, run
+       nightly or before a release with ``make mutants MUTANTS="..."`` and
+       spread over several machines, since every row is independent. A
+       landing could still run the rows of the units it touches.
+   * - mutant m13 (deparser drop length) survives
+     - Equivalent. ``make mutants-equiv`` proves with eqy (sat strategy)
+       that ``kmap_dep_dsc`` with the mutation equals the design. The
+       descriptor takes the output length and the length delta only for a
+       header that is not dropped, so the length that the mutant gives a
+       dropped header is never used.
+   * - mutant m15 (exact hit flag reset value) survives
+     - Waived. The flag is reloaded in the first even cycle after reset,
+       because it opens the match bank's clock itself, while the memory
+       sweep still runs and before any header can enter. Its only readers
+       take it with a running header. The one visible difference is one
+       more open cycle of bank 1 after reset, which only the gated-cycle
+       counter of that bank shows, and the model does not predict the
+       gated-cycle counters.
+   * - mutant m05 (commit settle count) survives
+     - Waived. It shortens the settle state of the commit sequence from two
+       cycles to one. The sequence then waits for the instruction bank
+       copies, and every stage raises its copy busy flag in the cycle after
+       the copy pulse, so the commit still ends when the last copy does and
+       no register, response or interrupt changes. It is equivalent only in
+       the design's context, so eqy on ``kmap_csr`` alone cannot prove it.
+   * - mutants m09 and m11 (output buffer) not run
+     - Both name ``random``, which fails without any mutant in the
+       two-stage build too, so ``dv/mutants/run.py`` reports them as not run
+       until ``random`` passes. Every header agrees with the model there.
+       The run fails on 25 checkers of the stage, control and deparser
+       units that report once or a few times at time zero, where the random
+       initial state reaches them, and on one ``a_quiet_banks`` report
+       (stage 0, banks 1 to 4 and 6, at 107 us).
    * - formal
      - ``make formal`` proves, unbounded (abc pdr), that the forwarding loop
        of ``kmap_rmw`` equals sequential update on two words of two 2-bit
@@ -186,6 +229,104 @@ Verification
        last. That run failed only on the two cover point misses, which were
        then listed, so the final commit has not been run through
        ``.ci/run`` as a whole.
+
+Top-level mutant rows
+---------------------
+
+The rows below were run with ``make mutants MUTANTS="<id>" TB_JOBS=2
+TB_OPT=-O0``, one row at a time, on the shared build machine (m29 at the
+default ``TB_OPT=-O1``). Build and test times are wall-clock seconds of the
+mutated copy. Rows m02, m04 and m17 name a test other than the one first
+drawn, for the reasons given below the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - line
+     - test
+     - result
+     - build (s)
+     - test (s)
+   * - m04
+     - ``kmap_act_vliw.v:116``
+     - ``errors``
+     - killed, by ``a_default_on_dbe`` of ``kmap_act_vliw_sva`` and the
+       descriptor error flag against the model
+     - 357
+     - 189
+   * - m05
+     - ``kmap_csr.v:663``
+     - ``regs``
+     - survived (waived, see above)
+     - 343
+     - 87
+   * - m15
+     - ``kmap_em.v:672``
+     - ``zonal``
+     - survived (waived, see above)
+     - 316
+     - 183
+   * - m17
+     - ``kmap_kx.v:204``
+     - ``commit``
+     - killed, by 32 headers and descriptors against the model after the bypass
+       commit
+     - 307
+     - 505
+   * - m18
+     - ``kmap_kx.v:282``
+     - ``zonal``
+     - killed, by the descriptors against the model from the first header on
+     - 290
+     - 195
+   * - m26
+     - ``kmap_seq.v:649``
+     - ``zonal``
+     - killed, by ``a_hit_vld`` and ``a_ins_hit`` of ``kmap_seq_sva`` right
+       after reset
+     - 317
+     - 5
+   * - m29
+     - ``kmap_slot.v:10``
+     - ``latency``
+     - killed, by the cycle watchdog after 400,000 cycles with no header taken
+     - 765
+     - 582
+
+The other top-level rows have not been run. m13 is proved equivalent
+instead (``make mutants-equiv``, 50 s).
+
+The test column of three rows was changed and ``commit`` was strengthened,
+each for a row that its first test cannot kill, and ``zonal`` was mended for
+the two-stage build:
+
+* m04 (``kmap_act_vliw``, error flag of a substituted default action) names
+  ``errors`` instead of ``alu``. ``alu`` injects no memory error, so the
+  default action is never substituted and the flag is never set.
+* m02 (``kmap_act_imem``, instruction bank copy) names ``commit`` instead of
+  ``alu``. ``alu`` rewrites every instruction word before each commit, so a
+  missing copy leaves no trace, while ``commit`` has commits that rewrite no
+  instruction. The row has not been run.
+* m17 (``kmap_kx``, epoch of the key lanes) names ``commit`` instead of
+  ``zonal``. The zonal program is committed before any traffic, and the copy
+  after a commit makes both program banks equal, so the bank a header reads
+  matters only between a flip and the end of the copy. ``commit`` now also
+  changes the exact key lanes of stage 0 in its bypass commit under full
+  traffic.
+* m06 (``kmap_csr``, refusal interrupt) stays on ``commit``, which now reads
+  ``IRQ_STATUS`` after a command refused during the sweep, a refusal that
+  comes alone. The other refusals of the test come with a refused shadow
+  write, which sets the interrupt bit with or without the mutant. The row
+  has not been run.
+* ``zonal`` in the two-stage build reads back only the state of the stages
+  it has and compares it with the model only, as it does the headers. It
+  failed without any mutant before, on reads of stages 3 and 4.
+
+Every row of the table runs its test in the two-stage build, and none of the
+mutated lines sits in a stage that this build lacks: the zonal program keeps
+its exact, ternary and meter tables in stage 0 and its exact table with action
+data in stage 1.
 
 Area
 ----

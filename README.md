@@ -78,7 +78,8 @@ pwr_unit rmw_unit tcam_unit mtr_unit"`), `make -j test` and `make coverage`.
 | `make test` | unit and top-level tests, ending with a line of passed and failed counts; the tests listed in `dv/known_failures.txt` may fail without failing the run |
 | `make test STAGES=2` | the top-level tests on a two-stage build (`build/tb2`, results in `build/test2`) |
 | `make coverage` | runs the tests as `make test` does and the unit tests, merges their coverage with `verilator_coverage`, and prints the line and branch points of each `rtl/` file, the total against the 90% target, and the cover points of the test plan (`doc/test_plan.rst`) hit and missed; `COVERAGE=0` builds without coverage |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test (top-level tests on the two-stage build) |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test (top-level tests on the two-stage build, built with `TB_JOBS` jobs at `TB_OPT`); the times of each row go to `build/mutants/summary.tsv` |
+| `make mutants-equiv` | eqy proofs that the rows in `MUTANTS_EQUIV` (`dv/mutants/mutants.mk`) are equivalent to the design, not in CI |
 | `make synth` | synthesis with the IHP SG13G2 cells and OpenSTA timing, unit by unit (`SYN_UNITS`), not in CI |
 | `make power` | OpenSTA power of the eight stages at 10% and full load, from the `kmap_stage` netlist of `make synth` and the logs of `zonal_load10` and `zonal_load100`, not in CI |
 | `make frames` | rebuilds the zonal frames, their expectations and tables with scapy (`dv/tests/cases/gen_frames.py`) |
@@ -98,6 +99,8 @@ only, and `frames_check` and the unit tests run in the full build only.
 | throughput with every table, 64-byte frames with an exact entry written every 16 cycles | 20,000 headers accepted back to back, exact, ternary and stateful tables applied in every stage, no slot lost | `make test` (`throughput_all`) |
 | zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped by the firewall and the policer) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make test` (`zonal` frame checks, `frames_check`) |
 | proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` |
+| mutants of the units with their own tests | the 18 rows killed | `.ci/run` (`make mutants MUTANTS="prs_unit secded pwr_unit rmw_unit tcam_unit mtr_unit"`) |
+| mutants of the top level, two-stage build | 7 of the 22 rows run: 5 killed (m04, m17, m18, m26, m29), 2 survived and waived (m05, m15); m13 proved equivalent; 14 rows not run (see the known issues) | `make mutants MUTANTS="<id>" TB_JOBS=2 TB_OPT=-O0` for each row (m29 at `-O1`); `make mutants-equiv` |
 | clock gating, zonal program at 10% and full load | the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle at both loads, and only their carriage gates open for headers | `make test` (`zonal_load10`, `zonal_load100`) |
 | coverage | 98.9% of the line and branch points of `rtl/` (592 of 597 lines, 1,085 of 1,098 branches), 78 of the 80 cover points of the test plan | `make coverage` |
 
