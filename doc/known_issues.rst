@@ -163,8 +163,8 @@ Verification
        per second) it would take over two hours, past the 40-minute limit
        of ``dv/mutants/run.py``, so such rows are to be built at ``-O1``.
        The 22 rows, with the baseline build and runs, take about four hours
-       in a row. That is not within reason for a CI that aims at half an
-       hour. They belong in a target outside the per-landing CI, run
+       in a row. That is not within reason for a CI that aims at ten
+       minutes. They belong in a target outside the per-landing CI, run
        nightly or before a release with ``make mutants MUTANTS="..."`` and
        spread over several machines, since every row is independent. A
        landing could still run the rows of the units it touches.
@@ -248,7 +248,7 @@ drawn, for the reasons given below the table.
      - 357
      - 189
    * - m05
-     - ``kmap_csr.v:663``
+     - ``kmap_csr.v:667``
      - ``regs``
      - survived (waived, see above)
      - 343
