@@ -79,46 +79,43 @@ Targets
        in stage cycle 9 from the forwarding select through the elapsed time,
        the shift by the exponent and the partial products. ``make synth
        SYN_UNITS=kmap_csr`` gives +3.265 ns. ``make synth
-       SYN_UNITS=kmap_stage`` on the stage with every bank gated gives
-       628,997 cells and 13.11 M um2 (23% of it flops) and misses by
-       1.758 ns (total negative slack 115.198 ns) in two groups. The first
-       runs from the ``prs_epoch`` input through the memory enable count into
-       the activity counters of ``kmap_pwr`` (-1.758 ns), whose increment is
-       formed from stage inputs in the same cycle and added with a ripple
-       carry. The second runs from ``tc_match_q`` through the lowest-match
-       select of ``kmap_tcam`` to ``tc_ext_c5`` (-1.618 ns), mapped as a chain
-       of OR gates. ``kmap_tcam`` synthesized alone (``make synth
-       SYN_UNITS=kmap_tcam``) meets the clock on the same logic, so the
-       select needs a structure that the mapper cannot turn into a chain in
-       the flattened stage. An earlier run, before the remaining banks were
-       gated, missed by 3.513 ns on the same select. This is the first
-       attempt at timing the stage with its new units, and neither path has
-       been changed yet.
+       SYN_UNITS=kmap_stage`` gives 629,241 cells and 13.15 M um2 (23% of it
+       flops) and misses by 0.390 ns (total negative slack 7.494 ns), all on
+       the update operands of the stateful ALUs (``alu_x_c10`` of
+       ``kmap_sfu_alu``). That path starts at a bit of the ALU's registered
+       program word (``prog_word_c9``), which steers about a hundred operand
+       selects, and the synthesis flow buffers that net as a chain of eleven
+       single buffers of fanout ten, 5.2 ns of the 10.4 ns path. A buffer
+       tree, as layout would build it, takes three levels. The same report
+       lists maximum slew violations on the address, enable and read enable
+       pins of the instruction memory and memory unit macros, whose drivers
+       each reach many macros through the same kind of chain. This is the
+       second attempt at the stage. The first (628,997 cells, -1.758 ns,
+       total negative slack 115.198 ns) failed on the activity counters of
+       ``kmap_pwr``, whose 32-bit add followed the memory enable count from
+       the stage inputs in the same cycle, and on the lowest-match select of
+       ``kmap_tcam``, which the flattened stage mapped as a chain of OR
+       gates. Both were changed, the events of the activity counters now
+       registered before the add and the select built as a tree of two-way
+       selects, and neither path fails now. A run in between, on the same
+       version without the stateful ALU change, missed by 1.368 ns (total
+       58.796 ns) on the same operands, then driven by the epoch bit of the
+       program select through a chain of sixteen buffers. The program word
+       is now selected a cycle earlier and registered. Neither the flow's
+       buffering nor the operand select fanout has been changed further.
    * - layout (``make pnr``) and the gate-level test
      - Not run. The flow configuration is not written yet.
 
 Failing tests
 -------------
 
-The test below fails in the eight-stage build and is listed in
-``dv/known_failures.txt``, so it does not fail ``make test``. ``random``,
-``reset``, ``reset_first`` and ``sidefx_random`` passed in an eight-stage build
-of this version, run with seed 1 and the arguments of ``dv/tests.mk``, as did
-``smoke``, ``alu``, ``latency``, ``gap`` and ``commit``. The other tests were
-not run on this version.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - observed
-   * - ``zonal_load10``
-     - Every header agrees with the model, but ``a_rise`` and ``a_clear`` of
-       ``kmap_pwr_sva`` fail 144 times, on the memory-enable and gated-cycle
-       counters of every stage. The activity counters now take the events and clears of a cycle
-       one cycle later, and the two assertions still expect a clear to show
-       in the next cycle. ``zonal_load100`` was not run and uses the same
-       checker.
+No test is listed in ``dv/known_failures.txt``. In an eight-stage build of this
+version, taken before the last changes to the ``commit``, ``zonal`` and
+``axil_both`` tests, ``random``, ``reset``, ``reset_first``,
+``sidefx_random``, ``sbe_stateful``, ``axil_both``, ``zonal``,
+``zonal_load10``, ``zonal_load100``, ``throughput_all``, ``regs``,
+``errors``, ``smoke``, ``commit`` and ``cuckoo`` passed with seed 1 and the
+arguments of ``dv/tests.mk``.
 
 Verification
 ------------
@@ -190,13 +187,11 @@ Verification
        no register, response or interrupt changes. It is equivalent only in
        the design's context, so eqy on ``kmap_csr`` alone cannot prove it.
    * - mutants m09 and m11 (output buffer) not run
-     - Both name ``random``, which fails without any mutant in the
-       two-stage build too, so ``dv/mutants/run.py`` reports them as not run
-       until ``random`` passes. Every header agrees with the model there.
-       The run fails on 25 checkers of the stage, control and deparser
-       units that report once or a few times at time zero, where the random
-       initial state reaches them, and on one ``a_quiet_banks`` report
-       (stage 0, banks 1 to 4 and 6, at 107 us).
+     - Both name ``random``, which failed without any mutant in the two-stage
+       build when they were due, on checkers reached at time zero by the
+       random initial state and on ``a_quiet_banks``. Both checker faults
+       have since been fixed and ``random`` passes in the eight-stage build,
+       but the two rows have not been run.
    * - formal
      - ``make formal`` proves, unbounded (abc pdr), that the forwarding loop
        of ``kmap_rmw`` equals sequential update on two words of two 2-bit

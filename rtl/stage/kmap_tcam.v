@@ -357,8 +357,8 @@ module kmap_tcam #(
   localparam integer LEVELS = $clog2(N_ENT);
   localparam integer LEAVES = 1 << LEVELS;
 
-  wire [2*LEAVES-1:1] tc_node_vld;
-  wire [2*LEAVES*RES_W-1:RES_W] tc_node_res;
+  wire [2*LEAVES-1:1] tc_node_vld_c3;
+  wire [2*LEAVES*RES_W-1:RES_W] tc_node_res_c3;
   wire [RES_W-1:0] tc_win_c3;
   wire tc_sel_load;
   genvar node;
@@ -366,22 +366,22 @@ module kmap_tcam #(
   generate
     for (node = 0; node < LEAVES; node = node + 1) begin : g_leaf
       if (node < N_ENT) begin : g_entry
-        assign tc_node_vld[LEAVES+node] = tc_match_q[node];
-        assign tc_node_res[RES_W*(LEAVES+node)+:RES_W] = tc_res_q[RES_W*node+:RES_W];
+        assign tc_node_vld_c3[LEAVES+node] = tc_match_q[node];
+        assign tc_node_res_c3[RES_W*(LEAVES+node)+:RES_W] = tc_res_q[RES_W*node+:RES_W];
       end else begin : g_empty
-        assign tc_node_vld[LEAVES+node] = 1'b0;
-        assign tc_node_res[RES_W*(LEAVES+node)+:RES_W] = {RES_W{1'b0}};
+        assign tc_node_vld_c3[LEAVES+node] = 1'b0;
+        assign tc_node_res_c3[RES_W*(LEAVES+node)+:RES_W] = {RES_W{1'b0}};
       end
     end
 
     for (node = 1; node < LEAVES; node = node + 1) begin : g_pair
-      assign tc_node_vld[node] = tc_node_vld[2*node] | tc_node_vld[2*node+1];
-      assign tc_node_res[RES_W*node+:RES_W] = tc_node_vld[2*node] ?
-          tc_node_res[RES_W*(2*node)+:RES_W] : tc_node_res[RES_W*(2*node+1)+:RES_W];
+      assign tc_node_vld_c3[node] = tc_node_vld_c3[2*node] | tc_node_vld_c3[2*node+1];
+      assign tc_node_res_c3[RES_W*node+:RES_W] = tc_node_vld_c3[2*node] ?
+          tc_node_res_c3[RES_W*(2*node)+:RES_W] : tc_node_res_c3[RES_W*(2*node+1)+:RES_W];
     end
   endgenerate
 
-  assign tc_win_c3   = tc_node_res[RES_W+:RES_W];
+  assign tc_win_c3   = tc_node_res_c3[RES_W+:RES_W];
 
   assign tc_sel_load = tc_look_q & slot_phase & ~slot_hold;
 
@@ -389,7 +389,7 @@ module kmap_tcam #(
     if (!rst_n) begin
       tc_hit_c5 <= 1'b0;
     end else if (slot_phase && !slot_hold) begin
-      tc_hit_c5 <= tc_look_q & tc_node_vld[1];
+      tc_hit_c5 <= tc_look_q & tc_node_vld_c3[1];
     end
   end
 

@@ -104,10 +104,8 @@ only, and `frames_check` and the unit tests run in the full build only.
 | clock gating, zonal program at 10% and full load | the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle at both loads, and only their carriage gates open for headers | `make test` (`zonal_load10`, `zonal_load100`) |
 | coverage | 98.9% of the line and branch points of `rtl/` (592 of 597 lines, 1,085 of 1,098 branches), 78 of the 80 cover points of the test plan | `make coverage` |
 
-One top-level test fails (`zonal_load10`) on two activity counter assertions
-that do not yet follow the counters' extra cycle, while its headers agree with
-the model. It, the two missed cover points and the power target, which is not
-measured, are in the known issues.
+No test is listed as a known failure. The misses of the clock and the power
+target are in the known issues.
 
 The power target is to be estimated by `make power`, because the gate-level
 top-level test cannot run while the flat top level does not synthesize. It runs
@@ -138,12 +136,14 @@ bit and run through the selection of the epoch's program bank.
 
 | unit | cells | area (um2) | worst setup slack (ns) |
 | --- | --- | --- | --- |
-| `kmap_stage` (one of eight) | 628,997 | 13.11 M | -1.758 |
+| `kmap_stage` (one of eight) | 629,241 | 13.15 M | -0.390 |
 | `kmap_mtr` (in every stage) | 34,753 | 0.51 M | -0.132 |
 | `kmap_prs` | 760,962 | 11.00 M | +0.917 |
 | `kmap_dep` | 529,780 | 6.11 M | +1.608 |
 | `kmap_csr` | 15,689 | 0.33 M | +3.265 |
 
-The stage misses the clock on its activity counters and its ternary lowest-match
-select, and the meter on its cycle-9 arithmetic, all listed as known issues.
+The stage misses the clock by 0.390 ns on the operand selects of its stateful
+ALUs, where a high-fanout program word bit is buffered by the synthesis flow as
+a chain of single buffers, and the meter alone by 0.132 ns on its cycle-9
+arithmetic, both listed as known issues.
 No layout (`make pnr`) has been run.
