@@ -80,9 +80,10 @@ Targets
        the shift by the exponent and the partial products. ``make synth
        SYN_UNITS=kmap_csr`` gives +3.265 ns. ``make synth
        SYN_UNITS=kmap_stage`` gives 629,241 cells and 13.15 M um2 (23% of it
-       flops) and misses by 0.390 ns (total negative slack 7.494 ns), all on
-       the update operands of the stateful ALUs (``alu_x_c10`` of
-       ``kmap_sfu_alu``). That path starts at a bit of the ALU's registered
+       flops) and misses by 0.390 ns (total negative slack 7.494 ns) at 32
+       endpoints, all update operands of the stateful ALUs (``alu_x_c10`` of
+       ``kmap_sfu_alu``). The meter paths that miss in ``kmap_mtr`` alone
+       meet the clock in this run. That path starts at a bit of the ALU's registered
        program word (``prog_word_c9``), which steers about a hundred operand
        selects, and the synthesis flow buffers that net as a chain of eleven
        single buffers of fanout ten, 5.2 ns of the 10.4 ns path. A buffer
