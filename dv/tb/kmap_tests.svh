@@ -158,19 +158,47 @@ task automatic t_regs();
     end
 endtask
 
-// Control writes and reads presented in the same cycle. No order is defined between the two, so a
-// read of the address being written may return the old or the new value.
+// Control writes and reads presented in the same cycle. The bus monitor ranks each access by the cycle
+// in which it became ready, and a read of the address being written must return the value of that order.
 task automatic t_axil_both();
   int unsigned writable[$];
   int unsigned readable[$];
   int unsigned b;
   int unsigned both0;
+  int unsigned tie_write0;
+  int unsigned tie_read0;
   int n_pair = 600;
+  int n_min_order = 20;
+  int n_min_same = 10;
   int n_same = 0;
   int n_old = 0;
   int n_new = 0;
   int n_slverr = 0;
+  int n_tie_write_first = 0;
+  int n_tie_read_first = 0;
+  int n_read_early = 0;
   int v;
+
+  // a write and a read of one register as the first access after reset, at once and a few cycles later
+  for (int r = 0; r < 2; r++) begin
+    int wdata = 32'h1F;
+    int bresp;
+    int rdata;
+    int rresp;
+    int unsigned tie0;
+    hw_reset();
+    if (r == 1) wait_cycles(5);
+    tie0 = axil_if.tie_read_first;
+    void'(sb.model_write(REG_IRQ_ENABLE, wdata, RESP_OKAY));
+    bus.write_read_bus(REG_IRQ_ENABLE, wdata, REG_IRQ_ENABLE, 0, 0, 0, bresp, rdata, rresp);
+    check(bresp == RESP_OKAY && rresp == RESP_OKAY, $sformatf("first access after reset: responses %0d and %0d",
+                                                              bresp, rresp));
+    check(axil_if.tie_read_first == tie0 + 1, "first access after reset: write and read not ready in one cycle");
+    check(rdata == 0, $sformatf("IRQ_ENABLE read beside its first write after reset = %08h, expected 0 (read first)",
+                                rdata));
+    drv.wait_sweep();
+    drv.rd(REG_IRQ_ENABLE, v, 1);
+  end
   start();
 
   // registers, staging words, write-one-to-clear and clearing registers, shadow and active views,
@@ -196,6 +224,8 @@ task automatic t_axil_both();
   readable.push_back(RGN_STAGE0 + VIEW_ACTIVE + SEQ_CTRL);
 
   both0 = axil_if.both_valid_cycles;
+  tie_write0 = axil_if.tie_write_first;
+  tie_read0 = axil_if.tie_read_first;
   for (int i = 0; i < n_pair; i++) begin
     int waddr = writable[$urandom_range(writable.size() - 1)];
     int wdata = $urandom();
@@ -209,15 +239,32 @@ task automatic t_axil_both();
     int rdata;
     int rresp;
     int w_delay = $urandom_range(3) ? 0 : $urandom_range(4, 1);
+    int lone = $urandom_range(7);
+    int unsigned ties;
+    bit write_first;
+    bit tie;
 
     // a commit is never started here, so COMMIT is written with bit 0 clear
     if (waddr == REG_COMMIT) wdata[0] = 1'b0;
 
+    // a lone read or write between pairs sets the kind served last
+    if (lone < 2) begin
+      drv.rd(readable[$urandom_range(readable.size() - 1)], v, 1);
+    end else if (lone == 2) begin
+      int lone_addr = writable[$urandom_range(writable.size() - 1)];
+      int lone_data = $urandom();
+      if (lone_addr == REG_COMMIT) lone_data[0] = 1'b0;
+      drv.wr(lone_addr, lone_data);
+    end
+
+    ties = axil_if.tie_write_first + axil_if.tie_read_first;
     old_resp = km_axil_read(raddr, old_data);
     want_b = sb.model_write(waddr, wdata, -1);
     new_resp = km_axil_read(raddr, new_data);
     bus.write_read_bus(waddr, wdata, raddr, w_delay, $urandom_range(3) ? $urandom_range(4) : $urandom_range(12),
                        $urandom_range(3) ? $urandom_range(4) : $urandom_range(12), bresp, rdata, rresp);
+    write_first = axil_if.write_rank < axil_if.read_rank;
+    tie = axil_if.tie_write_first + axil_if.tie_read_first != ties;
     if (bresp == RESP_SLVERR) n_slverr++;
     check(bresp == want_b, $sformatf("write %04h <= %08h beside read %04h: response %0d, model %0d", waddr, wdata,
                                      raddr, bresp, want_b));
@@ -227,17 +274,18 @@ task automatic t_axil_both();
                                        new_resp));
     if (raddr == waddr && old_data != new_data) begin
       n_same++;
-      if (rdata == old_data || rdata == new_data)
-        kmap_log::note($sformatf({"read %04h beside its own write returned the %s value, handshakes after the ",
-                                  "valids: AW %0d, W %0d, AR %0d, B %0d, R %0d"}, raddr,
-                                 (rdata == old_data) ? "old" : "new", bus.last_aw_cycle - bus.last_start,
-                                 bus.last_w_cycle - bus.last_start, bus.last_ar_cycle - bus.last_start,
-                                 bus.last_b_cycle - bus.last_start, bus.last_r_cycle - bus.last_start));
+      if (tie && write_first) n_tie_write_first++;
+      else if (tie) n_tie_read_first++;
+      else if (!write_first) n_read_early++;
       if (rdata == old_data) n_old++;
       else if (rdata == new_data) n_new++;
-      else
-        kmap_log::error($sformatf("read %04h beside its own write of %08h = %08h, old %08h, new %08h", raddr,
-                                  wdata, rdata, old_data, new_data));
+      check(rdata == (write_first ? new_data : old_data),
+            $sformatf({"read %04h beside its own write of %08h = %08h, old %08h, new %08h, expected the %s value ",
+                       "(%s ready first), handshakes after the valids: AW %0d, W %0d, AR %0d, B %0d, R %0d"}, raddr,
+                      wdata, rdata, old_data, new_data, write_first ? "new" : "old", write_first ? "write" : "read",
+                      bus.last_aw_cycle - bus.last_start, bus.last_w_cycle - bus.last_start,
+                      bus.last_ar_cycle - bus.last_start, bus.last_b_cycle - bus.last_start,
+                      bus.last_r_cycle - bus.last_start));
     end else begin
       check(old_data == new_data, $sformatf("model: write %04h changes the read of %04h", waddr, raddr));
       check(rdata == new_data, $sformatf("read %04h beside write %04h <= %08h = %08h, model %08h", raddr, waddr,
@@ -248,10 +296,22 @@ task automatic t_axil_both();
   check(axil_if.both_valid_cycles - both0 >= n_pair, $sformatf("%0d pairs presented together in only %0d cycles",
                                                                n_pair, axil_if.both_valid_cycles - both0));
 
+  // both orders, of any pair ready together and of reads of the address being written
+  check(axil_if.tie_write_first - tie_write0 >= n_min_order && axil_if.tie_read_first - tie_read0 >= n_min_order,
+        $sformatf("write and read ready together %0d times write first and %0d times read first, %0d each expected",
+                  axil_if.tie_write_first - tie_write0, axil_if.tie_read_first - tie_read0, n_min_order));
+  check(n_tie_write_first >= n_min_same && n_tie_read_first >= n_min_same && n_read_early >= n_min_same,
+        $sformatf({"reads of the address being written: %0d ready with the write and served after it, %0d ready ",
+                   "with it and served before, %0d ready before it, %0d each expected"}, n_tie_write_first,
+                  n_tie_read_first, n_read_early, n_min_same));
+
   // every written address holds what the model holds
   foreach (writable[i]) drv.rd(writable[i], v, 1);
-  $display("axil_both: %0d pairs, %0d error responses, %0d reads of the address being written, %0d old and %0d new",
-           n_pair, n_slverr, n_same, n_old, n_new);
+  $display($sformatf({"axil_both: %0d pairs, %0d error responses, %0d ready together write first and %0d read ",
+                      "first, %0d reads of the address being written (%0d tied write first, %0d tied read first, ",
+                      "%0d read ready first), %0d old and %0d new"}, n_pair, n_slverr,
+                     axil_if.tie_write_first - tie_write0, axil_if.tie_read_first - tie_read0, n_same,
+                     n_tie_write_first, n_tie_read_first, n_read_early, n_old, n_new));
 endtask
 
 // zonal frames from the generated pcap, or built here without it
