@@ -141,12 +141,17 @@ Verification
        ``kmap_top_cov.c_axil_both`` by ``axil_both`` (600 cycles with a write
        and a read address presented together), so
        ``dv/coverage/known_misses.txt`` lists no point. ``make coverage`` has
-       not been run again on either build since.
-   * - control write and read in one cycle
-     - The interface specification (Registers) states the order of a write
-       and a read ready in the same cycle. ``axil_both`` does not predict it:
-       it accepts the old or the new value for a read of the address being
-       written and checks every other response and read value exactly.
+       not been run again on either build since. ``kmap_top_cov`` has since
+       gained ``c_axil_write_first`` and ``c_axil_read_first``, which have
+       not been collected yet. ``axil_both`` checks its own count of both
+       orders.
+   * - control access delayed by a pending response
+     - The interface specification (Registers) defines when a control access
+       is ready and which of a write and a read ready in the same cycle goes
+       first. It does not say whether a ready access waits while the response
+       of an earlier access has not been accepted. ``axil_both`` presents each write and read pair only
+       after every earlier response has been accepted, so that case is not
+       tested.
    * - mutants in CI
      - The rows of the units with their own tests (parser, SECDED coder,
        ``kmap_pwr``, ``kmap_rmw`` and ``kmap_sfu``, ``kmap_tcam``,

@@ -113,7 +113,8 @@ Features
    * - flow control
      - ``gap``, ``latency``, ``throughput``, ``throughput_all``, ``random``,
        ``axil_both``
-     - ``kmap_top_cov``: ``c_out_stall``, ``c_axil_both``;
+     - ``kmap_top_cov``: ``c_out_stall``, ``c_axil_both``,
+       ``c_axil_write_first``, ``c_axil_read_first``;
        ``kmap_dep_obuf_cov.c_hold``; ``kmap_stage_cov.c_held_slot``
 
 Cover points
@@ -208,6 +209,9 @@ Cover points
    * - ``kmap_top_cov.c_out_stall``, ``c_axil_both``, ``c_irq``
      - output backpressure, a control write and read in one cycle, the
        interrupt
+   * - ``kmap_top_cov.c_axil_write_first``, ``c_axil_read_first``
+     - a control write and read ready in the same cycle, served write first
+       and read first
    * - ``kmap_top_cov.c_reset_traffic``, ``c_reset_access``
      - reset entered with traffic in flight, and a control access in the
        first cycle after it

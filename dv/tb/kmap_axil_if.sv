@@ -104,7 +104,4 @@ interface kmap_axil_if (
       end
     end
   end
-
-  c_tie_write_first : cover property (@(posedge clk) write_ready && read_ready && last_served_read);
-  c_tie_read_first : cover property (@(posedge clk) write_ready && read_ready && !last_served_read);
 endinterface

@@ -11,6 +11,7 @@ module kmap_top_cov (
     input logic         s_axil_awvalid,
     input logic         s_axil_awready,
     input logic         s_axil_wvalid,
+    input logic         s_axil_wready,
     input logic         s_axil_arvalid,
     input logic         s_axil_arready,
     input logic         s_axil_bvalid,
@@ -22,14 +23,34 @@ module kmap_top_cov (
 
   `include "kmap_defs.vh"
 
-  logic        first_out;
-  logic [ 8:0] delta;
+  logic               first_out;
+  logic        [ 8:0] delta;
+  logic signed [ 3:0] write_skew;
+  logic               write_ready;
+  logic               read_ready;
+  logic               last_read;
 
   assign delta = m_axis_tuser[DSC_DELTA_LO+:DSC_DELTA_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) first_out <= 1'b1;
     else if (m_axis_tvalid && m_axis_tready) first_out <= m_axis_tlast;
+  end
+
+  // a write is ready with the later of its address and data handshakes
+  assign write_ready = s_axil_awvalid && s_axil_awready && (s_axil_wvalid && s_axil_wready || write_skew < 0) ||
+                       s_axil_wvalid && s_axil_wready && write_skew > 0;
+  assign read_ready = s_axil_arvalid && s_axil_arready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_skew <= '0;
+      last_read  <= 1'b0;
+    end else begin
+      write_skew <= write_skew + (s_axil_awvalid && s_axil_awready) - (s_axil_wvalid && s_axil_wready);
+      if (read_ready && !write_ready) last_read <= 1'b1;
+      else if (write_ready && !read_ready) last_read <= 1'b0;
+    end
   end
 
   // descriptor
@@ -55,6 +76,8 @@ module kmap_top_cov (
 
   // control port
   c_axil_both : cover property (@(posedge clk) disable iff (!rst_n) s_axil_awvalid && s_axil_arvalid);
+  c_axil_write_first : cover property (@(posedge clk) disable iff (!rst_n) write_ready && read_ready && last_read);
+  c_axil_read_first : cover property (@(posedge clk) disable iff (!rst_n) write_ready && read_ready && !last_read);
   c_irq : cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
 
   // reset under traffic and the first cycles after it
