@@ -1040,9 +1040,14 @@ Register addresses are byte addresses. Every register is 32 bits and resets to
 zero unless stated, so after reset every stage is bypassed, no parser entry is
 valid and every header is dropped as ``NOMATCH``.
 
-The control port serves one access at a time. A write is ready to be served
-when its address and its data have both arrived, and a read when its address
-has. When a write and a read are both ready in the same cycle, the write goes
+The control port serves one access at a time and holds at most one write and
+one read that wait to be served. Up to four responses of each kind can be owed,
+counted from the cycle in which an access is served to the handshake of its
+response. A write is ready to be served when its address and its data have both
+arrived and fewer than four write responses are owed, and a read when its
+address has arrived and fewer than four read responses are owed. A ready
+access is served in the cycle in which it becomes ready, unless an access of
+the other kind is served in that cycle. When a write and a read are both ready in the same cycle, the write goes
 first if the access served last was a read, and the read goes first otherwise,
 also before the first access after reset. A read of an address that a write in the
 same cycle changes can therefore return the old or the new value.

@@ -83,8 +83,8 @@ Targets
        flops) and misses by 0.390 ns (total negative slack 7.494 ns) at 32
        endpoints, all update operands of the stateful ALUs (``alu_x_c10`` of
        ``kmap_sfu_alu``). The meter paths that miss in ``kmap_mtr`` alone
-       meet the clock in this run. That path starts at a bit of the ALU's registered
-       program word (``prog_word_c9``), which steers about a hundred operand
+       meet the clock in this run. The failing path starts at a bit of the
+       ALU's registered program word (``prog_word_c9``), which steers about a hundred operand
        selects, and the synthesis flow buffers that net as a chain of eleven
        single buffers of fanout ten, 5.2 ns of the 10.4 ns path. A buffer
        tree, as layout would build it, takes three levels. The same report
@@ -143,13 +143,11 @@ Verification
        gained ``c_axil_write_first`` and ``c_axil_read_first``, which have
        not been collected yet. ``axil_both`` checks its own count of both
        orders.
-   * - control access delayed by a pending response
-     - The interface specification (Registers) defines when a control access
-       is ready and which of a write and a read ready in the same cycle goes
-       first. It does not say whether a ready access waits while the response
-       of an earlier access has not been accepted. ``axil_both`` presents each write and read pair only
-       after every earlier response has been accepted, so that case is not
-       tested.
+   * - control access delayed by owed responses
+     - The interface specification (Registers) states that an access waits
+       while four responses of its kind are owed. ``axil_both`` presents each
+       write and read pair only after every earlier response has been
+       accepted, so that wait is not tested there.
    * - mutants in CI
      - The 18 rows of the units with their own tests (parser, SECDED coder,
        ``kmap_pwr``, ``kmap_rmw`` and ``kmap_sfu``, ``kmap_tcam``,
