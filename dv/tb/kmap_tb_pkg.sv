@@ -37,7 +37,10 @@ package kmap_tb_pkg;
   `define KMAP_STAGES 8
 `endif
   localparam int STAGES = `KMAP_STAGES;
-  localparam int LATENCY = LAT_PRS + STAGES * LAT_STAGE + LAT_DEP + LAT_OUT;
+  // figures of the interface specification, not of the design's include files
+  localparam int LATENCY_SPEC = 130;
+  localparam int LATENCY_PER_STAGE = 12;
+  localparam int LATENCY = LATENCY_SPEC - LATENCY_PER_STAGE * (8 - STAGES);
 
   class kmap_log;
     static int n_err = 0;
