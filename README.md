@@ -97,7 +97,7 @@ only, and `frames_check` and the unit tests run in the full build only.
 | latency, first input beat to first output beat | 130 cycles for every header, against a limit of 160 | `make test` (`latency`, and every test with `m_axis_tready` high) |
 | throughput, 64-byte frames with an exact entry written every 16 cycles | 20,000 headers accepted in 40,000 cycles, exact table applied in every stage | `make test` (`throughput`) |
 | throughput with every table, 64-byte frames with an exact entry written every 16 cycles | 20,000 headers accepted back to back, exact, ternary and stateful tables applied in every stage, no slot lost | `make test` (`throughput_all`) |
-| zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped by the firewall and the policer) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make test` (`zonal` frame checks, `frames_check`) |
+| zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped: 33 by the firewall, 30 by the policer and 17 by the parser as runts) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make test` (`zonal` frame checks, `frames_check`) |
 | proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` |
 | mutants of the units with their own tests | the 18 rows killed | `.ci/run` (`make mutants MUTANTS="prs_unit secded pwr_unit rmw_unit tcam_unit mtr_unit"`) |
 | mutants of the top level, two-stage build | 7 of the 22 rows run: 5 killed (m04, m17, m18, m26, m29), 2 survived and waived (m05, m15); m13 proved equivalent; 14 rows not run (see the known issues) | `make mutants MUTANTS="<id>" TB_JOBS=2 TB_OPT=-O0` for each row (m29 at `-O1`); `make mutants-equiv` |
