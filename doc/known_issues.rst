@@ -12,29 +12,17 @@ Features
 
    * - feature
      - state
-   * - clock gating (``kmap_pwr``)
-     - Every register of a stage is clocked from one of its gates: the
-       carriage with one gate per slot register (bank 0), the match path
-       (bank 1), the ternary key (bank 2), the action engine and action data
-       (bank 3), the read-modify-write pipelines with the update registers of
-       the stateful, meter and counter units (bank 4), the program banks,
-       answer registers and ternary entries (bank 5) and the instruction path
-       (bank 6), except the few flops that must see every cycle (memory sweep
-       and command handshake, error reports). The parser and deparser each
-       have two gates, pipeline and program. Bound checkers show that the
-       registers of each gated bank hold while its enable is low, that a stage
-       with no active header and no control-plane work keeps banks 1 to 4 and
-       6 closed, and that bank 4 stays closed while the stage's headers apply
-       nothing. The gates of banks 0 to 3 and 6 and those of banks 4 and 5,
-       the parser and the deparser were each run on their own two-stage build
-       before they were merged (see Tests for the merged runs).
+   * - clock gating of the activity counters (``kmap_pwr``)
+     - A stage has eight clock gate banks (0 to 7), and bank 7 holds the
+       activity counters. ``PWR_GATED[7]`` reads 0 in
+       every stage at both loads in ``zonal_load10`` and ``zonal_load100``.
+       The enable of the counter bank rises in every cycle in which any other
+       bank is gated, because each gated cycle changes a ``PWR_GATED``
+       counter, so bank 7 never closes while any bank is gated. This is a
+       known weakness of the activity counters' own power.
    * - parser
      - Headers have a fixed length per header number (see the interface
        specification, Known limits of this version).
-   * - raw write beside traffic
-     - An operation within two slots of a raw write to the same register,
-       meter or counter word uses the raw data bits unchecked. The reference
-       model checks them, so tests leave two slots after a raw write.
 
 Targets
 -------
@@ -67,43 +55,48 @@ Targets
        finished one (stage 0 at 10% load, 107.7 mW) when this list was
        written, so there is no ratio yet.
    * - 96 MHz at the slow corner
-     - ``make synth`` synthesizes and times each unit alone, because a flat
-       synthesis does not fit in memory. With their pipeline and program
-       gates, ``make synth SYN_UNITS=kmap_prs`` gives +0.917 ns, on the entry
-       bank select of a parse step driven by the epoch bit of the step before,
-       and ``make synth SYN_UNITS=kmap_dep`` gives +1.608 ns, from the epoch
-       bit of ``dep_md_i`` through the descriptor field select. The gate
-       enables of both units have more than 6 ns of slack. ``make synth
+     - Not met. ``make synth SYN_UNITS=kmap_stage`` misses by 0.390 ns (total
+       negative slack 7.494 ns) at 32 endpoints, all update operands of the
+       stateful ALUs (``alu_x_c10`` of ``kmap_sfu_alu``). The failing path
+       starts at a bit of the program word register ``prog_word_c9`` of
+       ``kmap_sfu`` (one per ALU), which feeds about a hundred operand
+       selects in ``kmap_sfu_alu``. The synthesis flow buffers that net as a
+       chain of eleven single buffers of fanout ten, 5.2 ns of the 10.4 ns
+       path, where a buffer tree, as layout would build it, takes three
+       levels. The meter paths that miss in ``kmap_mtr`` alone meet the clock
+       in this run. The same report lists maximum slew violations on the
+       address, enable and read enable pins of the instruction memory and
+       memory unit macros, whose drivers each reach many macros through the
+       same kind of chain. Neither the flow's buffering nor the operand select
+       fanout has been changed.
+
+       Earlier runs of the stage failed on three other paths, each changed
+       since. The 32-bit add of the ``kmap_pwr`` activity counters followed
+       the memory enable count from the stage inputs in the same cycle, and
+       its events are now registered before the add. The lowest-match select
+       of ``kmap_tcam`` was mapped in the flattened stage as a chain of OR
+       gates and is now a tree of two-way selects. The same ALU operands were
+       driven by the epoch bit of the program select through a chain of
+       sixteen buffers, and the program word is now selected in stage cycle 8
+       and registered.
+
+       ``make synth`` synthesizes and times each unit alone, because a flat
+       synthesis does not fit in memory, and the slack of each unit is in
+       the synthesis table of the README (Measured results). With their
+       pipeline and program gates, the parser (``make synth
+       SYN_UNITS=kmap_prs``) meets the clock on the entry bank select of a
+       parse step driven by the epoch bit of the step before, and the
+       deparser (``make synth SYN_UNITS=kmap_dep``) on the path from the
+       epoch bit of ``dep_md_i`` through the descriptor field select. The
+       gate enables of both units have more than 6 ns of slack. ``make synth
        SYN_UNITS=kmap_mtr`` misses by 0.132 ns (total negative slack
-       1.365 ns) after two restructurings of the meter arithmetic, on paths
-       in stage cycle 9 from the forwarding select through the elapsed time,
-       the shift by the exponent and the partial products. ``make synth
-       SYN_UNITS=kmap_csr`` gives +3.265 ns. ``make synth
-       SYN_UNITS=kmap_stage`` gives 629,241 cells and 13.15 M um2 (23% of it
-       flops) and misses by 0.390 ns (total negative slack 7.494 ns) at 32
-       endpoints, all update operands of the stateful ALUs (``alu_x_c10`` of
-       ``kmap_sfu_alu``). The meter paths that miss in ``kmap_mtr`` alone
-       meet the clock in this run. The failing path starts at a bit of the
-       ALU's registered program word (``prog_word_c9``), which steers about a hundred operand
-       selects, and the synthesis flow buffers that net as a chain of eleven
-       single buffers of fanout ten, 5.2 ns of the 10.4 ns path. A buffer
-       tree, as layout would build it, takes three levels. The same report
-       lists maximum slew violations on the address, enable and read enable
-       pins of the instruction memory and memory unit macros, whose drivers
-       each reach many macros through the same kind of chain. This is the
-       second attempt at the stage. The first (628,997 cells, -1.758 ns,
-       total negative slack 115.198 ns) failed on the activity counters of
-       ``kmap_pwr``, whose 32-bit add followed the memory enable count from
-       the stage inputs in the same cycle, and on the lowest-match select of
-       ``kmap_tcam``, which the flattened stage mapped as a chain of OR
-       gates. Both were changed, the events of the activity counters now
-       registered before the add and the select built as a tree of two-way
-       selects, and neither path fails now. A run in between, on the same
-       version without the stateful ALU change, missed by 1.368 ns (total
-       58.796 ns) on the same operands, then driven by the epoch bit of the
-       program select through a chain of sixteen buffers. The program word
-       is now selected a cycle earlier and registered. Neither the flow's
-       buffering nor the operand select fanout has been changed further.
+       1.365 ns) on paths in stage cycle 9 from the forwarding select through
+       the elapsed time, the shift by the exponent and the partial products,
+       and ``make synth SYN_UNITS=kmap_csr`` meets the clock. Both of these
+       runs were made on earlier versions of their units, before the changes
+       to ``kmap_mtr.v`` and ``kmap_rmw.v`` for the clock gates of the stage
+       and to ``kmap_csr.v`` and ``kmap_csr_axil.v`` for the command refusal
+       after reset, and neither has been repeated.
    * - layout (``make pnr``) and the gate-level test
      - Not run. The flow configuration is not written yet.
 
@@ -148,14 +141,20 @@ Verification
        while four responses of its kind are owed. ``axil_both`` presents each
        write and read pair only after every earlier response has been
        accepted, so that wait is not tested there.
+   * - raw write beside traffic
+     - The interface specification (Indirect table access) defines that an
+       operation within two slots after a raw write to the same register,
+       meter or counter word uses the raw data bits unchecked. The reference
+       model checks those bits, so the tests leave two slots after every raw
+       write and that case is not tested.
    * - mutants in CI
      - The 18 rows of the units with their own tests (parser, SECDED coder,
        ``kmap_pwr``, ``kmap_rmw`` and ``kmap_sfu``, ``kmap_tcam``,
-       ``kmap_mtr``) run in CI and are killed. The 22 top-level rows (m01 to
+       ``kmap_mtr``) run in CI and are killed. The 24 top-level rows (m01 to
        m18 and m25 to m30) run outside CI, each on its own two-stage
-       testbench build. Seven of them have been run (see Top-level mutant
-       rows below), and m13 is proved equivalent. On the shared build
-       machine at two jobs, a row took about 5 minutes to build at
+       testbench build. Of them 7 have been run, 5 killed and 2 waived (see
+       Top-level mutant rows below), m13 is proved equivalent and 16 have not
+       been run. At two jobs, a row took about 5 minutes to build at
        ``TB_OPT=-O0`` (13 minutes at the default ``-O1``) and up to 8.5
        minutes to run its test at ``-O0`` (``commit``). A row that stops
        the pipeline runs to the 400,000-cycle watchdog, which took 10
@@ -163,12 +162,10 @@ Verification
        simulation speed of the ``-O0`` runs (about 0.5 us of simulated time
        per second) it would take over two hours, past the 40-minute limit
        of ``dv/mutants/run.py``, so such rows are to be built at ``-O1``.
-       The 22 rows, with the baseline build and runs, take about four hours
-       in a row. That is not within reason for a CI that aims at ten
-       minutes. They belong in a target outside the per-landing CI, run
-       nightly or before a release with ``make mutants MUTANTS="..."`` and
-       spread over several machines, since every row is independent. A
-       landing could still run the rows of the units it touches.
+       The 24 rows, with the baseline build and runs, take over four hours
+       in a row, far past the ten-minute aim of CI. They are run with
+       ``make mutants MUTANTS="..."`` outside CI, and because every row is
+       independent, they can be spread over several machines.
    * - mutant m13 (deparser drop length) survives
      - Equivalent. ``make mutants-equiv`` proves with eqy (sat strategy)
        that ``kmap_dep_dsc`` with the mutation equals the design. The
@@ -191,11 +188,8 @@ Verification
        no register, response or interrupt changes. It is equivalent only in
        the design's context, so eqy on ``kmap_csr`` alone cannot prove it.
    * - mutants m09 and m11 (output buffer) not run
-     - Both name ``random``, which failed without any mutant in the two-stage
-       build when they were due, on checkers reached at time zero by the
-       random initial state and on ``a_quiet_banks``. Both checker faults
-       have since been fixed and ``random`` passes in the eight-stage build,
-       but the two rows have not been run.
+     - Both name ``random``, which passes without a mutant in the
+       eight-stage build (see Failing tests). The two rows have not been run.
    * - formal
      - ``make formal`` proves, unbounded (abc pdr), that the forwarding loop
        of ``kmap_rmw`` equals sequential update on two words of two 2-bit
@@ -225,9 +219,8 @@ Top-level mutant rows
 ---------------------
 
 The rows below were run with ``make mutants MUTANTS="<id>" TB_JOBS=2
-TB_OPT=-O0``, one row at a time, on the shared build machine (m29 at the
-default ``TB_OPT=-O1``). Build and test times are wall-clock seconds of the
-mutated copy. Rows m02, m04 and m17 name a test other than the one first
+TB_OPT=-O0``, one row at a time (m29 at the default ``TB_OPT=-O1``). Build
+and test times are wall-clock seconds of the mutated copy. Rows m02, m04 and m17 name a test other than the one first
 drawn, for the reasons given below the table.
 
 .. list-table::
@@ -288,9 +281,8 @@ drawn, for the reasons given below the table.
 The other top-level rows have not been run. m13 is proved equivalent
 instead (``make mutants-equiv``, 50 s).
 
-The test column of three rows was changed and ``commit`` was strengthened,
-each for a row that its first test cannot kill, and ``zonal`` was mended for
-the two-stage build:
+The first test of each of m02, m04 and m17 cannot kill it, and m06 relies on
+a case of ``commit`` that the other refusals of that test do not give:
 
 * m04 (``kmap_act_vliw``, error flag of a substituted default action) names
   ``errors`` instead of ``alu``. ``alu`` injects no memory error, so the
@@ -302,17 +294,16 @@ the two-stage build:
 * m17 (``kmap_kx``, epoch of the key lanes) names ``commit`` instead of
   ``zonal``. The zonal program is committed before any traffic, and the copy
   after a commit makes both program banks equal, so the bank a header reads
-  matters only between a flip and the end of the copy. ``commit`` now also
+  matters only between a flip and the end of the copy. ``commit`` also
   changes the exact key lanes of stage 0 in its bypass commit under full
   traffic.
-* m06 (``kmap_csr``, refusal interrupt) stays on ``commit``, which now reads
+* m06 (``kmap_csr``, refusal interrupt) stays on ``commit``, which reads
   ``IRQ_STATUS`` after a command refused during the sweep, a refusal that
   comes alone. The other refusals of the test come with a refused shadow
   write, which sets the interrupt bit with or without the mutant. The row
   has not been run.
 * ``zonal`` in the two-stage build reads back only the state of the stages
-  it has and compares it with the model only, as it does the headers. It
-  failed without any mutant before, on reads of stages 3 and 4.
+  it has and compares it with the model only, as it does the headers.
 
 Every row of the table runs its test in the two-stage build, and none of the
 mutated lines sits in a stage that this build lacks: the zonal program keeps
@@ -322,8 +313,8 @@ data in stage 1.
 Area
 ----
 
-A generic synthesis gives about 350,000 gates for the action engine of one
-stage and about 900,000 cells for the deparser, mostly byte and operand
-crossbars. The requirement of one ALU per container fixes most of the action
-engine. The deparser crossbar may be reduced in a later revision. The meter
-unit is 34,753 cells (0.513 M um2, ``make synth SYN_UNITS=kmap_mtr``).
+The action engine of a stage and the deparser are mostly byte and operand
+crossbars. Their units' cell counts, from ``make synth SYN_UNITS=kmap_stage``
+and ``make synth SYN_UNITS=kmap_dep``, are in the synthesis table of the README
+(Measured results). The requirement of one ALU per container fixes most of the action engine. The
+deparser crossbar may be reduced in a later revision.

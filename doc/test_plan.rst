@@ -2,7 +2,8 @@ Test plan
 =========
 
 Every feature of the interface specification is exercised by self-checking
-tests and shown to have happened by cover points. The top-level tests are the
+tests and shown to have happened by cover points, except the cases listed
+in Known issues. The top-level tests are the
 ``+test=`` names of the testbench (listed in ``dv/tests.mk``) and compare every
 output header, descriptor and register read with the C reference model. The
 unit tests run one unit against its own model or an independent computation.
@@ -81,12 +82,13 @@ Features
        ``kmap_csr_cov.c_cmd_count_read``
    * - ordered commands
      - ``sfu_same_cell``, ``sfu_starve``, ``cnt_clear``, ``tern_torn``,
-       ``rmw_unit``
+       ``rmw_memcmd``, ``rmw_unit``
      - ``kmap_rmw_cov``: ``c_cmd_forwarded``, ``c_cmd_bubble``;
        ``kmap_prs_cov.c_bubble_traffic``; ``kmap_csr_cov``:
        ``c_cmd_reg_read``, ``c_cmd_meter_write``, ``c_cmd_refused``
    * - commit and epochs
-     - ``commit``, ``errors``, ``zonal_load10``, ``zonal_load100``
+     - ``commit``, ``errors``, ``zonal_load10``, ``zonal_load100``,
+       ``rmw_rerole``
      - ``kmap_prs_cov``: ``c_flip_between``, ``c_flip_roles``;
        ``kmap_csr_cov``: ``c_commit_waits_cmd``, ``c_commit_waits_copy``,
        ``c_commit_held``, ``c_commit_refused``
@@ -110,12 +112,14 @@ Features
      - ``reset``, ``reset_first``, ``random``
      - ``kmap_top_cov``: ``c_reset_traffic``, ``c_reset_access``;
        ``kmap_csr_cov.c_cmd_after_sweep``
+   * - control port registers, order of a write and a read
+     - ``regs``, ``axil_both``
+     - ``kmap_top_cov``: ``c_axil_both``, ``c_axil_write_first``,
+       ``c_axil_read_first``
    * - flow control
-     - ``gap``, ``latency``, ``throughput``, ``throughput_all``, ``random``,
-       ``axil_both``
-     - ``kmap_top_cov``: ``c_out_stall``, ``c_axil_both``,
-       ``c_axil_write_first``, ``c_axil_read_first``;
-       ``kmap_dep_obuf_cov.c_hold``; ``kmap_stage_cov.c_held_slot``
+     - ``gap``, ``latency``, ``throughput``, ``throughput_all``, ``random``
+     - ``kmap_top_cov.c_out_stall``, ``kmap_dep_obuf_cov.c_hold``,
+       ``kmap_stage_cov.c_held_slot``
 
 Cover points
 ------------

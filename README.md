@@ -6,7 +6,7 @@ a 512-bit AXI4-Stream, parses them into a 1,792-bit packet header vector, runs
 the vector through eight stages of exact and ternary tables, VLIW actions,
 stateful ALUs, meters and counters, and
 emits the edited header with a 128-bit descriptor, at one header every two
-cycles and a fixed latency of 130 cycles. A 32-bit AXI4-Lite port programs it.
+cycles and a fixed latency (see Measured results). A 32-bit AXI4-Lite port programs it.
 The RTL is Verilog-2005 for IHP SG13G2 at 96 MHz.
 
 ```
@@ -50,7 +50,8 @@ The RTL is Verilog-2005 for IHP SG13G2 at 96 MHz.
   of their registers, so a bypassed stage clocks only the slot registers its
   headers pass through, and activity counters per stage.
 
-The known issues are listed in [doc/known_issues.rst](doc/known_issues.rst).
+The features not yet complete and the targets not yet met are listed in
+[Known issues](doc/known_issues.rst).
 
 ## Layout
 
@@ -68,17 +69,17 @@ The known issues are listed in [doc/known_issues.rst](doc/known_issues.rst).
 The test command is `bash .ci/run`. It installs tshark and scapy when they
 are missing, then runs `make lint`, `make elab`, `make formal`, the mutant rows
 of the units that have their own tests (`make mutants MUTANTS="prs_unit secded
-pwr_unit rmw_unit tcam_unit mtr_unit"`), `make -j test` and `make coverage`.
+pwr_unit rmw_unit tcam_unit mtr_unit"`), `make -j "$(nproc)" test` and `make coverage`.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build |
 | `make elab` | Yosys reads the synthesis build and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs on small sizes: the read-modify-write forwarding loop equals sequential update (`kmap_rmw`), ternary entry writes are atomic (`kmap_tcam`) |
-| `make test` | unit and top-level tests, ending with a line of passed and failed counts; the tests listed in `dv/known_failures.txt` may fail without failing the run |
+| `make test` | unit and top-level tests, ending with a line of passed and failed counts. The tests listed in `dv/known_failures.txt` may fail without failing the run. |
 | `make test STAGES=2` | the top-level tests on a two-stage build (`build/tb2`, results in `build/test2`) |
-| `make coverage` | runs the tests as `make test` does and the unit tests, merges their coverage with `verilator_coverage`, and prints the line and branch points of each `rtl/` file, the total against the 90% target, and the cover points of the test plan (`doc/test_plan.rst`) hit and missed; `COVERAGE=0` builds without coverage |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test (top-level tests on the two-stage build, built with `TB_JOBS` jobs at `TB_OPT`); the times of each row go to `build/mutants/summary.tsv` |
+| `make coverage` | runs the tests as `make test` does and the unit tests, merges their coverage with `verilator_coverage`, and prints the line and branch points of each `rtl/` file, the total against the 90% target, and the cover points of the test plan hit and missed. Any build with `COVERAGE=0` is made without coverage. |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test (top-level tests on the two-stage build, built with `TB_JOBS` jobs at `TB_OPT`), and writes the times of each row to `build/mutants/summary.tsv` |
 | `make mutants-equiv` | eqy proofs that the rows in `MUTANTS_EQUIV` (`dv/mutants/mutants.mk`) are equivalent to the design, not in CI |
 | `make synth` | synthesis with the IHP SG13G2 cells and OpenSTA timing, unit by unit (`SYN_UNITS`), not in CI |
 | `make power` | OpenSTA power of the eight stages at 10% and full load, from the `kmap_stage` netlist of `make synth` and the logs of `zonal_load10` and `zonal_load100`, not in CI |
@@ -100,7 +101,7 @@ only, and `frames_check` and the unit tests run in the full build only.
 | zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped: 33 by the firewall, 30 by the policer and 17 by the parser as runts) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make test` (`zonal` frame checks, `frames_check`) |
 | proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` |
 | mutants of the units with their own tests | the 18 rows killed | `.ci/run` (`make mutants MUTANTS="prs_unit secded pwr_unit rmw_unit tcam_unit mtr_unit"`) |
-| mutants of the top level, two-stage build | 7 of the 22 rows run: 5 killed (m04, m17, m18, m26, m29), 2 survived and waived (m05, m15); m13 proved equivalent; 14 rows not run (see the known issues) | `make mutants MUTANTS="<id>" TB_JOBS=2 TB_OPT=-O0` for each row (m29 at `-O1`); `make mutants-equiv` |
+| mutants of the top level, two-stage build | 24 rows (m01 to m18 and m25 to m30). Of the 7 run, 5 were killed (m04, m17, m18, m26, m29) and 2 survived and are waived (m05, m15). m13 is proved equivalent, and the other 16 have not been run (see Known issues). | `make mutants MUTANTS="<id>" TB_JOBS=2 TB_OPT=-O0` for each row (m29 at `-O1`), and `make mutants-equiv` for m13 |
 | clock gating, zonal program at 10% and full load | the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle at both loads, and only their carriage gates open for headers | `make test` (`zonal_load10`, `zonal_load100`) |
 | coverage | 98.9% of the line and branch points of `rtl/` (592 of 597 lines, 1,085 of 1,098 branches), 78 of the 80 cover points of the test plan | `make coverage` |
 
@@ -127,12 +128,19 @@ together, so each of them takes the open fraction of the whole carriage.
 Synthesis and timing at the slow corner (1.08 V, 125 C) with the IHP SG13G2
 cells, before layout and with an ideal clock, at 96 MHz. A flat synthesis of
 the whole design does not fit in the memory of the build machine, so each unit
-was synthesized alone, one `make synth SYN_UNITS=<unit>` run each. The rows
-are from `make synth SYN_UNITS=kmap_stage`, `make synth SYN_UNITS=kmap_prs`,
-`make synth SYN_UNITS=kmap_dep` and `make synth SYN_UNITS=kmap_csr` on this
+was synthesized alone, one `make synth SYN_UNITS=<unit>` run each. The rows of
+`kmap_stage`, `kmap_prs` and `kmap_dep` are from `make synth SYN_UNITS=kmap_stage`,
+`make synth SYN_UNITS=kmap_prs` and `make synth SYN_UNITS=kmap_dep` on this
 version, the parser and deparser with their pipeline and program clock gates.
-Both meet the clock, and their worst paths start at a packet's epoch
-bit and run through the selection of the epoch's program bank.
+The rows of `kmap_mtr` (`make synth SYN_UNITS=kmap_mtr`) and `kmap_csr`
+(`make synth SYN_UNITS=kmap_csr`) are from runs on earlier versions of those
+units. `kmap_mtr.v` and `kmap_rmw.v` have since been changed for the clock
+gates of the stage, and `kmap_csr.v` and `kmap_csr_axil.v` for the command
+refusal after reset, and neither run has been repeated. The parser and the
+deparser meet the clock. The worst path of the parser starts at the epoch bit
+of a parse step and runs through the entry bank select of the next step, and
+that of the deparser starts at the epoch bit of `dep_md_i` and runs through the
+descriptor field select.
 
 | unit | cells | area (um2) | worst setup slack (ns) |
 | --- | --- | --- | --- |
@@ -142,8 +150,7 @@ bit and run through the selection of the epoch's program bank.
 | `kmap_dep` | 529,780 | 6.11 M | +1.608 |
 | `kmap_csr` | 15,689 | 0.33 M | +3.265 |
 
-The stage misses the clock by 0.390 ns on the operand selects of its stateful
-ALUs, where a high-fanout program word bit is buffered by the synthesis flow as
-a chain of single buffers, and the meter alone by 0.132 ns on its cycle-9
-arithmetic, both listed as known issues.
+The stage misses the clock on the operand selects of its stateful ALUs, and
+the meter run on its cycle-9 arithmetic. Both are described in Known issues
+(Targets, 96 MHz at the slow corner).
 No layout (`make pnr`) has been run.
