@@ -89,14 +89,14 @@ Targets
        deparser (``make synth SYN_UNITS=kmap_dep``) on the path from the
        epoch bit of ``dep_md_i`` through the descriptor field select. The
        gate enables of both units have more than 6 ns of slack. ``make synth
-       SYN_UNITS=kmap_mtr`` misses by 0.132 ns (total negative slack
-       1.365 ns) on paths in stage cycle 9 from the forwarding select through
-       the elapsed time, the shift by the exponent and the partial products,
-       and ``make synth SYN_UNITS=kmap_csr`` meets the clock. Both of these
-       runs were made on earlier versions of their units, before the changes
-       to ``kmap_mtr.v`` and ``kmap_rmw.v`` for the clock gates of the stage
-       and to ``kmap_csr.v`` and ``kmap_csr_axil.v`` for the command refusal
-       after reset, and neither has been repeated.
+       SYN_UNITS=kmap_mtr`` misses by 0.022 ns (total negative slack
+       0.025 ns) on a path in stage cycle 9 from the read address of the
+       meter's read-modify-write pipeline through the forwarding select and
+       the meter arithmetic to ``meter_pfirst_c10``, and ``make synth
+       SYN_UNITS=kmap_csr`` meets the clock. Runs of ``kmap_mtr`` alone
+       before the constraints gave its gated clock ports the clock timed
+       only its port paths, and an earlier version of the meter missed by
+       0.132 ns.
    * - layout (``make pnr``) and the gate-level test
      - Not run. The flow configuration is not written yet.
 

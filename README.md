@@ -128,29 +128,24 @@ together, so each of them takes the open fraction of the whole carriage.
 Synthesis and timing at the slow corner (1.08 V, 125 C) with the IHP SG13G2
 cells, before layout and with an ideal clock, at 96 MHz. A flat synthesis of
 the whole design does not fit in the memory of the build machine, so each unit
-was synthesized alone, one `make synth SYN_UNITS=<unit>` run each. The rows of
-`kmap_stage`, `kmap_prs` and `kmap_dep` are from `make synth SYN_UNITS=kmap_stage`,
-`make synth SYN_UNITS=kmap_prs` and `make synth SYN_UNITS=kmap_dep` on this
-version, the parser and deparser with their pipeline and program clock gates.
-The rows of `kmap_mtr` (`make synth SYN_UNITS=kmap_mtr`) and `kmap_csr`
-(`make synth SYN_UNITS=kmap_csr`) are from runs on earlier versions of those
-units. `kmap_mtr.v` and `kmap_rmw.v` have since been changed for the clock
-gates of the stage, and `kmap_csr.v` and `kmap_csr_axil.v` for the command
-refusal after reset, and neither run has been repeated. The parser and the
-deparser meet the clock. The worst path of the parser starts at the epoch bit
-of a parse step and runs through the entry bank select of the next step, and
-that of the deparser starts at the epoch bit of `dep_md_i` and runs through the
+was synthesized alone, one `make synth SYN_UNITS=<unit>` run each, on this
+version. A unit timed alone takes its gated clock inputs (`gclk_*`) as the
+clock. The parser and the deparser meet the clock with their pipeline and
+program clock gates. The worst path of the parser starts at the epoch bit of a
+parse step and runs through the entry bank select of the next step, and that
+of the deparser starts at the epoch bit of `dep_md_i` and runs through the
 descriptor field select.
 
 | unit | cells | area (um2) | worst setup slack (ns) |
 | --- | --- | --- | --- |
 | `kmap_stage` (one of eight) | 629,241 | 13.15 M | -0.390 |
-| `kmap_mtr` (in every stage) | 34,753 | 0.51 M | -0.132 |
+| `kmap_mtr` (in every stage) | 34,656 | 0.51 M | -0.022 |
 | `kmap_prs` | 760,962 | 11.00 M | +0.917 |
 | `kmap_dep` | 529,780 | 6.11 M | +1.608 |
-| `kmap_csr` | 15,689 | 0.33 M | +3.265 |
+| `kmap_csr` | 15,682 | 0.33 M | +3.265 |
 
 The stage misses the clock on the operand selects of its stateful ALUs, and
-the meter run on its cycle-9 arithmetic. Both are described in Known issues
+the meter alone on its cycle-9 arithmetic, which meets the clock in the stage
+run. Both are described in Known issues
 (Targets, 96 MHz at the slow corner).
 No layout (`make pnr`) has been run.
