@@ -41,11 +41,30 @@ POWER_NETLIST ?= build/syn/kmap_stage.v
 POWER_LOGS ?= $(TEST_DIR)/zonal_load10.log $(TEST_DIR)/zonal_load100.log
 # register toggles per cycle in which the register's clock runs
 POWER_DATA_ACTIVITY ?= 0.1
+# stages split over POWER_JOBS sta processes, run with make -j
+POWER_STAGES ?= 0 1 2 3 4 5 6 7
+POWER_JOBS ?= 1
+POWER_MEM_GB ?= 4
+POWER_PARTS := $(addprefix $(BUILD)/power/part,$(addsuffix .log,$(shell seq 0 $$(( $(POWER_JOBS) - 1 )))))
 
-power:
+# Each sta process holds about 3 GB once the netlist is linked, so a part
+# starts only with POWER_MEM_GB available, and later parts wait two minutes
+# each for the earlier ones to grow first.
+$(BUILD)/power/part%.log: FORCE
 	@mkdir -p $(BUILD)/power
-	set -o pipefail; POWER_NETLIST=$(POWER_NETLIST) POWER_LOGS="$(POWER_LOGS)" \
-	  POWER_DATA_ACTIVITY=$(POWER_DATA_ACTIVITY) sta -no_init -no_splash -exit syn/power.tcl | tee $(BUILD)/power/power.log
+	@sleep $$(( $* * 120 )); \
+	while [ $$(free -g | awk '/^Mem:/ {print $$7}') -lt $(POWER_MEM_GB) ]; do sleep 30; done
+	stages=; n=0; for s in $(POWER_STAGES); do \
+	  [ $$(( n % $(POWER_JOBS) )) -eq $* ] && stages="$$stages $$s"; n=$$(( n + 1 )); done; \
+	POWER_NETLIST=$(POWER_NETLIST) POWER_LOGS="$(POWER_LOGS)" POWER_DATA_ACTIVITY=$(POWER_DATA_ACTIVITY) \
+	  POWER_STAGES="$$stages" sta -no_init -no_splash -exit syn/power.tcl > $@.tmp
+	@mv $@.tmp $@
+
+FORCE:
+
+power: $(POWER_PARTS)
+	set -o pipefail; POWER_LOGS="$(POWER_LOGS)" POWER_PARTS="$(POWER_PARTS)" \
+	  POWER_DATA_ACTIVITY=$(POWER_DATA_ACTIVITY) sta -no_init -no_splash -exit syn/power_sum.tcl | tee $(BUILD)/power/power.log
 
 include dv/coverage/coverage.mk
 include dv/unit/secded/secded.mk

@@ -3,6 +3,7 @@ set netlist $::env(POWER_NETLIST)
 set logs $::env(POWER_LOGS)
 set data_activity $::env(POWER_DATA_ACTIVITY)
 set n_stage 8
+set stages [expr {[info exists ::env(POWER_STAGES)] ? $::env(POWER_STAGES) : "0 1 2 3 4 5 6 7"}]
 set columns {slots xlook tlook rmw memen gated0 gated1 gated2 gated3 gated4 gated5 gated6 gated7}
 
 proc fail {msg} {
@@ -12,6 +13,12 @@ proc fail {msg} {
 
 proc clamp {value} {
   return [expr {min(1.0, max(0.0, $value))}]
+}
+
+foreach stage $stages {
+  if {![string is integer -strict $stage] || $stage < 0 || $stage >= $n_stage} {
+    fail "POWER_STAGES names $stage, not a stage"
+  }
 }
 
 # activity table of one zonal_load log
@@ -47,7 +54,18 @@ proc read_counts {path} {
   if {!$cycles || [dict size $rows] != $n_stage} {
     fail "$path: no activity table of $n_stage stages"
   }
-  return [list $test $cycles $rows]
+
+  # Each counter runs from its clear to its read, some hundred cycles more than
+  # the run, with every gate but the counters' own closed in the extra cycles.
+  # The longest gated count (an idle bank of a bypassed stage, which the test
+  # checks to be gated throughout) is taken as that window.
+  set window $cycles
+  dict for {stage counts} $rows {
+    foreach gated [lrange $counts 6 end] {
+      set window [expr {max($window, $gated)}]
+    }
+  }
+  return [list $test $cycles $window $rows]
 }
 
 # the logs are read first, so that a missing one fails at once
@@ -87,14 +105,14 @@ foreach icg [get_cells -hier -filter "ref_name == sg13g2_lgcp_1"] {
     fail "clock gate $name belongs to no bank"
   }
   set gclk [get_pins -of_objects $icg -filter "direction == output"]
-  set loads [get_pins -of_objects [get_nets -of_objects $gclk] -filter "direction == input"]
-  set regs [get_cells -of_objects $loads]
+  set clocks [get_pins -of_objects [get_nets -of_objects $gclk] -filter "direction == input"]
+  set regs [get_cells -of_objects $clocks]
   foreach reg $regs {
     if {![dict exists $reg_names [get_full_name $reg]]} {
       fail "bank $bank clock reaches [get_full_name $reg], which is not a register"
     }
   }
-  lappend banks $bank $gclk [get_pins -of_objects $regs -filter "direction == output"]
+  lappend banks $bank $gclk $clocks [get_pins -of_objects $regs -filter "direction == output"]
 }
 
 # macros grouped into memories by their wrapper instance
@@ -189,7 +207,7 @@ proc dynamic_power {} {
 }
 
 # one stage at one load
-proc stage_power {stage cycles counts} {
+proc stage_power {stage cycles window counts} {
   global banks id_bits carriage vld data_activity n_mem
   global mem_en mem_wen mem_ren read_loads
   lassign $counts bypass slots xlook tlook rmw memen
@@ -197,12 +215,23 @@ proc stage_power {stage cycles counts} {
     set_case_analysis [expr {($stage >> $bit) & 1}] $port
   }
 
+  # A carriage gate opens in the slot in which a header enters its register and
+  # in the one in which it leaves, so twice per header at low load and once at
+  # full load. Bank 0 counts the cycles in which any of them is open, which is
+  # also a bound for each.
+  set carriage_open [expr {min(2.0 * $slots, double($window - [lindex $counts 6]))}]
+
   # OpenSTA would derive a gated clock from the propagated duty of the enable
   # logic and never lowers a register's output activity for a gated clock, so
-  # both are set from the gated cycles. A bank clock pulses in every open cycle.
-  foreach {bank gclk outputs} $banks {
-    set open [clamp [expr {1.0 - double([lindex $counts [expr {6 + $bank}]]) / $cycles}]]
-    set_power_activity -pins $gclk -activity [expr {2.0 * $open}] -duty [expr {0.5 * $open}]
+  # the gate output, the register clock pins and the register outputs are all
+  # set from the open cycles. A bank clock pulses in every open cycle.
+  foreach {bank gclk clocks outputs} $banks {
+    if {$bank == 0} {
+      set open [clamp [expr {$carriage_open / $cycles}]]
+    } else {
+      set open [clamp [expr {double($window - [lindex $counts [expr {6 + $bank}]]) / $cycles}]]
+    }
+    set_power_activity -pins [concat $gclk $clocks] -activity [expr {2.0 * $open}] -duty [expr {0.5 * $open}]
     set_power_activity -pins $outputs -activity [expr {$data_activity * $open}] -duty 0.5
   }
 
@@ -222,12 +251,12 @@ proc stage_power {stage cycles counts} {
   return [dynamic_power]
 }
 
-# pins whose annotation never reached the propagation, from the last run
+# annotated pins whose activity did not come from the annotation
 proc unapplied {} {
   global banks read_loads
   set pins $read_loads
-  foreach {bank gclk outputs} $banks {
-    set pins [concat $pins $gclk $outputs]
+  foreach {bank gclk clocks outputs} $banks {
+    set pins [concat $pins $gclk $clocks $outputs]
   }
   set missed 0
   foreach pin $pins {
@@ -238,37 +267,21 @@ proc unapplied {} {
   return [list $missed [llength $pins]]
 }
 
-set totals {}
 puts "dynamic power (mW)"
 puts [format "%-14s %5s %6s %10s %10s %10s %10s %10s" test stage bypass sequential combinational clock macro total]
 foreach run $runs {
-  lassign $run test cycles rows
-  set sum {0 0 0 0 0}
-  for {set stage 0} {$stage < $n_stage} {incr stage} {
+  lassign $run test cycles window rows
+  foreach stage $stages {
     set counts [dict get $rows $stage]
-    set power [stage_power $stage $cycles $counts]
-    set line [format "%-14s %5d %6d" $test $stage [lindex $counts 0]]
-    set next {}
-    foreach value $power total $sum {
-      append line [format " %10.3f" [expr {$value * 1e3}]]
-      lappend next [expr {$total + $value}]
+    set power [stage_power $stage $cycles $window $counts]
+    lassign [unapplied] missed annotated
+    if {$missed} {
+      fail "$test stage $stage: $missed of $annotated annotated pins kept a propagated activity"
     }
-    set sum $next
+    set line [format "%-14s %5d %6d" $test $stage [lindex $counts 0]]
+    foreach value $power {
+      append line [format " %10.3f" [expr {$value * 1e3}]]
+    }
     puts $line
   }
-  set line [format "%-14s %5s %6s" $test all ""]
-  foreach value $sum {
-    append line [format " %10.3f" [expr {$value * 1e3}]]
-  }
-  puts $line
-  lappend totals $test [lindex $sum end]
 }
-
-lassign [unapplied] missed annotated
-if {$missed} {
-  fail "$missed of $annotated annotated pins kept a propagated activity"
-}
-
-lassign $totals low_test low full_test full
-puts [format "power: %s %.1f mW, %s %.1f mW, ratio %.1f%% (typical corner, data activity %s)" \
-        $low_test [expr {$low * 1e3}] $full_test [expr {$full * 1e3}] [expr {100.0 * $low / $full}] $data_activity]
