@@ -56,16 +56,23 @@ Targets
      - 130 cycles for every header, checked on every header of every test
        with ``m_axis_tready`` high.
    * - dynamic power at 10% load at most 30% of full load
-     - Not measured. The gate-level top-level test cannot supply the
-       activity, because the flat top level does not synthesize in the memory
+     - Not met by the estimate (36.9%), and not measured as the target
+       states, because the gate-level top-level test cannot supply the
+       activity while the flat top level does not synthesize in the memory
        of the build machine. ``make power`` estimates the target instead with
        OpenSTA ``report_power`` on the ``kmap_stage`` netlist at the typical
        corner, once for each stage at each load, from the activity counters
        and gated cycles that ``zonal_load10`` and ``zonal_load100`` print for
-       every stage. Its first run on this version's netlist and test logs
-       takes about three minutes for each of the sixteen cases and had
-       finished one (stage 0 at 10% load, 107.7 mW) when this list was
-       written, so there is no ratio yet.
+       every stage. Each gated clock and the clock pin of every register
+       behind it carry the open fraction of their gate, with the gated clock
+       nets at the ideal clock's zero transition. On a stage netlist of
+       630,104 cells from ``make synth SYN_UNITS=kmap_stage`` and the logs of
+       this version's tests, the eight stages take 666.9 mW at 10% load and
+       1,806.5 mW at full load. A bypassed stage takes 52.1 mW and 99.5 mW,
+       an active stage 94.8 to 106.0 mW and 281.0 to 321.2 mW. Of the
+       low-load power, the registers clocked in every cycle (1,188 in each
+       stage) and the combinational logic of the bypassed stages (28.7 mW
+       each) do not follow the traffic.
    * - 96 MHz at the slow corner
      - ``make synth`` synthesizes and times each unit alone, because a flat
        synthesis does not fit in memory. With their pipeline and program

@@ -115,6 +115,15 @@ foreach icg [get_cells -hier -filter "ref_name == sg13g2_lgcp_1"] {
   lappend banks $bank $gclk $clocks [get_pins -of_objects $regs -filter "direction == output"]
 }
 
+# The gated clock nets are not buffered before layout, so their slews run to
+# tens of nanoseconds, and OpenSTA limits the activity of any pin to one
+# transition per slew. They get the ideal clock's zero transition instead, as
+# the clock tree would give them edges of the clock's own.
+foreach {bank gclk clocks outputs} $banks {
+  set_assigned_transition -rise -fall 0 [concat $gclk $clocks]
+}
+set period [expr {[get_property [get_clocks clk] period] * 1e-9}]
+
 # macros grouped into memories by their wrapper instance
 set mem_names {}
 set macros [get_cells -hier -filter "ref_name =~ RM_IHPSG13_*"]
@@ -209,7 +218,8 @@ proc dynamic_power {} {
 # one stage at one load
 proc stage_power {stage cycles window counts} {
   global banks id_bits carriage vld data_activity n_mem
-  global mem_en mem_wen mem_ren read_loads
+  global mem_en mem_wen mem_ren read_loads annotated
+  set annotated {}
   lassign $counts bypass slots xlook tlook rmw memen
   foreach {bit port} $id_bits {
     set_case_analysis [expr {($stage >> $bit) & 1}] $port
@@ -233,6 +243,7 @@ proc stage_power {stage cycles window counts} {
     }
     set_power_activity -pins [concat $gclk $clocks] -activity [expr {2.0 * $open}] -duty [expr {0.5 * $open}]
     set_power_activity -pins $outputs -activity [expr {$data_activity * $open}] -duty 0.5
+    lappend annotated [concat $gclk $clocks] [expr {2.0 * $open}] $outputs [expr {$data_activity * $open}]
   }
 
   # the header vector changes once for every slot that carries a header
@@ -247,24 +258,26 @@ proc stage_power {stage cycles window counts} {
   set_power_activity -pins $mem_wen -activity [expr {2.0 * $enabled * $writes}] -duty $writes
   set_power_activity -pins $mem_ren -activity [expr {2.0 * $enabled * $writes}] -duty [expr {1.0 - $writes}]
   set_power_activity -pins $read_loads -activity [expr {$data_activity * $enabled * (1.0 - $writes)}] -duty 0.5
+  lappend annotated $read_loads [expr {$data_activity * $enabled * (1.0 - $writes)}]
 
   return [dynamic_power]
 }
 
-# annotated pins whose activity did not come from the annotation
+# annotated pins whose activity is not the annotation, or was cut down
 proc unapplied {} {
-  global banks read_loads
-  set pins $read_loads
-  foreach {bank gclk clocks outputs} $banks {
-    set pins [concat $pins $gclk $clocks $outputs]
-  }
+  global annotated period
   set missed 0
-  foreach pin $pins {
-    if {[lindex [get_property $pin activity] 2] ne "user"} {
-      incr missed
+  set pins 0
+  foreach {group activity} $annotated {
+    foreach pin $group {
+      lassign [get_property $pin activity] density duty origin
+      if {$origin ne "user" || $density * $period < 0.999 * $activity} {
+        incr missed
+      }
     }
+    incr pins [llength $group]
   }
-  return [list $missed [llength $pins]]
+  return [list $missed $pins]
 }
 
 puts "dynamic power (mW)"
@@ -274,9 +287,9 @@ foreach run $runs {
   foreach stage $stages {
     set counts [dict get $rows $stage]
     set power [stage_power $stage $cycles $window $counts]
-    lassign [unapplied] missed annotated
+    lassign [unapplied] missed checked
     if {$missed} {
-      fail "$test stage $stage: $missed of $annotated annotated pins kept a propagated activity"
+      fail "$test stage $stage: $missed of $checked annotated pins kept another activity"
     }
     set line [format "%-14s %5d %6d" $test $stage [lindex $counts 0]]
     foreach value $power {

@@ -80,7 +80,7 @@ pwr_unit rmw_unit tcam_unit mtr_unit"`), `make -j test` and `make coverage`.
 | `make coverage` | runs the tests as `make test` does and the unit tests, merges their coverage with `verilator_coverage`, and prints the line and branch points of each `rtl/` file, the total against the 90% target, and the cover points of the test plan (`doc/test_plan.rst`) hit and missed; `COVERAGE=0` builds without coverage |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test (top-level tests on the two-stage build) |
 | `make synth` | synthesis with the IHP SG13G2 cells and OpenSTA timing, unit by unit (`SYN_UNITS`), not in CI |
-| `make power` | OpenSTA power of the eight stages at 10% and full load, from the `kmap_stage` netlist of `make synth` and the logs of `zonal_load10` and `zonal_load100`, not in CI |
+| `make power` | OpenSTA power of the eight stages at 10% and full load, from the `kmap_stage` netlist of `make synth` and the logs of `zonal_load10` and `zonal_load100`, split over `POWER_JOBS` sta processes run with `make -j`, not in CI |
 | `make frames` | rebuilds the zonal frames, their expectations and tables with scapy (`dv/tests/cases/gen_frames.py`) |
 
 The top-level testbench is built with Verilator at `-O1` (`TB_OPT`), with
@@ -99,29 +99,66 @@ only, and `frames_check` and the unit tests run in the full build only.
 | zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped by the firewall and the policer) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make test` (`zonal` frame checks, `frames_check`) |
 | proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` |
 | clock gating, zonal program at 10% and full load | the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle at both loads, and only their carriage gates open for headers | `make test` (`zonal_load10`, `zonal_load100`) |
+| dynamic power of the zonal program, 10% against full load, estimated at the typical corner | 666.9 mW against 1,806.5 mW (36.9%), target at most 30% | `make power` |
 | coverage | 98.9% of the line and branch points of `rtl/` (592 of 597 lines, 1,085 of 1,098 branches), 78 of the 80 cover points of the test plan | `make coverage` |
 
 One top-level test fails (`zonal_load10`) on two activity counter assertions
 that do not yet follow the counters' extra cycle, while its headers agree with
-the model. It, the two missed cover points and the power target, which is not
-measured, are in the known issues.
+the model. It, the two missed cover points and the power target, which the
+estimate below misses, are in the known issues.
 
-The power target is to be estimated by `make power`, because the gate-level
-top-level test cannot run while the flat top level does not synthesize. It runs
-OpenSTA `report_power` at the typical corner (1.20 V, 25 C) on the `kmap_stage`
-netlist of `make synth`, once for each stage at each load, and adds up the
-dynamic power of the eight stages. The activity of a stage comes from the
-counters that `zonal_load10` and `zonal_load100` print for it. A gated bank
-clock toggles in the cycles in which its gate was open, the registers on it
-toggle 0.1 times in each such cycle (`POWER_DATA_ACTIVITY`), the memory enables
-are shared evenly by the stage's memories, and the header vector inputs change
-with the stage's slot count. Registers on the free-running clock keep the
-activity that OpenSTA propagates from these. The estimate has no clock tree,
-wiring or glitch power and leaves out the parser, deparser and control unit. It
-has no figure yet. Its first run on the stage netlist of this version takes
-about three minutes for each of the sixteen stage and load cases and was not
-complete when these results were written. The gates of the carriage are counted
-together, so each of them takes the open fraction of the whole carriage.
+The power target is estimated by `make power`, because the gate-level top-level
+test cannot run while the flat top level does not synthesize. It runs OpenSTA
+`report_power` at the typical corner (1.20 V, 25 C) on the `kmap_stage` netlist
+of `make synth`, once for each stage at each load, and adds up the dynamic power
+of the eight stages. The activity of a stage comes from the counters that
+`zonal_load10` and `zonal_load100` print for it. A gated bank clock pulses in
+every cycle in which its gate was open. That activity is set on the gate output
+and on the clock pin of every register behind it, and the registers toggle 0.1
+times in each such cycle (`POWER_DATA_ACTIVITY`). The counters run from their
+clear to their read, 622 cycles longer than the test's run, with the gates
+closed in the extra cycles, so a bank's open cycles are that window (the count
+of an idle bank of a bypassed stage) less its gated cycles. A carriage gate
+opens when a header enters its slot register and again when it leaves, and
+bank 0 counts the cycles in which any of the six is open, so each gate takes
+twice the slot count or the open cycles of bank 0, whichever is less. The
+memory enables are shared evenly by the stage's memories, and the header vector
+inputs change with the stage's slot count. Registers on the free-running clock
+keep the activity that OpenSTA propagates from these. The gated clock nets are
+not buffered before layout, and OpenSTA limits the activity of a pin to one
+transition per slew, so they are given the ideal clock's zero transition. After
+every case the script checks that each annotated pin, register clock pins
+included, carries its annotation in full. The estimate has no clock tree,
+wiring or glitch power and leaves out the parser, deparser and control unit.
+`make -j4 power POWER_JOBS=4` splits the stages over four sta processes of
+about 2.5 GB each, started two minutes apart and each only with `POWER_MEM_GB`
+(4 GB) available. The run below, on a stage netlist of 630,104 cells from
+`make synth SYN_UNITS=kmap_stage`, took 25 minutes that way.
+
+| stage | program | sequential, 10% load (mW) | total, 10% load (mW) | sequential, full load (mW) | total, full load (mW) |
+| --- | --- | --- | --- | --- | --- |
+| 0 | active | 43.7 | 103.8 | 131.0 | 300.4 |
+| 1 | active | 37.7 | 101.9 | 106.4 | 292.3 |
+| 2 | active | 35.3 | 94.8 | 105.2 | 281.0 |
+| 3 | active | 43.2 | 104.1 | 130.9 | 312.9 |
+| 4 | active | 43.4 | 106.0 | 133.4 | 321.2 |
+| 5 | bypassed | 20.5 | 52.1 | 49.2 | 99.5 |
+| 6 | bypassed | 20.5 | 52.1 | 49.2 | 99.5 |
+| 7 | bypassed | 20.5 | 52.1 | 49.2 | 99.5 |
+| all eight | | 264.7 | 666.9 | 754.4 | 1,806.5 |
+
+The 10% load takes 36.9% of the full-load power, so the estimate misses the
+target of at most 30%. A bypassed stage's sequential power follows its carriage
+gates, open in 10% of the cycles at 10% load and 49% at full load. Its memory
+power stays at 2.07 mW with no memory enabled, from the clock pins (0.35 pJ a
+cycle each in the Liberty model) and input pins of the idle macros, while an active stage's memory power grows from 6.4 to
+7.9 mW at 10% load to 34 to 56 mW at full load with its enables. Much of the
+low-load power does not follow the traffic. Every stage has 1,188 registers
+clocked in every cycle (804 on the free-running clock, 566 of them the table
+read-data registers of the exact and ternary units, and the 384 activity
+counter registers of bank 7). At about 5.3 uW each (`report_power -instances`
+on a sample) they take some 6 mW per stage at either load. The combinational
+power of a bypassed stage is still 28.7 mW at 10% load.
 
 Synthesis and timing at the slow corner (1.08 V, 125 C) with the IHP SG13G2
 cells, before layout and with an ideal clock, at 96 MHz. A flat synthesis of
