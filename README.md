@@ -82,7 +82,7 @@ pwr_unit rmw_unit tcam_unit mtr_unit"`), `make -j "$(nproc)" test` and `make cov
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test (top-level tests on the two-stage build, built with `TB_JOBS` jobs at `TB_OPT`), and writes the times of each row to `build/mutants/summary.tsv` |
 | `make mutants-equiv` | eqy proofs that the rows in `MUTANTS_EQUIV` (`dv/mutants/mutants.mk`) are equivalent to the design, not in CI |
 | `make synth` | synthesis with the IHP SG13G2 cells and OpenSTA timing, unit by unit (`SYN_UNITS`), not in CI |
-| `make power` | OpenSTA power of the eight stages at 10% and full load, from the `kmap_stage` netlist of `make synth` and the logs of `zonal_load10` and `zonal_load100`, not in CI |
+| `make power` | OpenSTA power of the eight stages at 10% and full load, from the `kmap_stage` netlist of `make synth` and the logs of `zonal_load10` and `zonal_load100`, split over `POWER_JOBS` sta processes run with `make -j`, not in CI |
 | `make frames` | rebuilds the zonal frames, their expectations and tables with scapy (`dv/tests/cases/gen_frames.py`) |
 
 The top-level testbench is built with Verilator at `-O1` (`TB_OPT`), with
@@ -103,27 +103,62 @@ only, and `frames_check` and the unit tests run in the full build only.
 | mutants of the units with their own tests | the 18 rows killed | `.ci/run` (`make mutants MUTANTS="prs_unit secded pwr_unit rmw_unit tcam_unit mtr_unit"`) |
 | mutants of the top level, two-stage build | 24 rows (m01 to m18 and m25 to m30). Of the 7 run, 5 were killed (m04, m17, m18, m26, m29) and 2 survived and are waived (m05, m15). m13 is proved equivalent, and the other 16 have not been run (see Known issues). | `make mutants MUTANTS="<id>" TB_JOBS=2 TB_OPT=-O0` for each row (m29 at `-O1`), and `make mutants-equiv` for m13 |
 | clock gating, zonal program at 10% and full load | the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle at both loads, and only their carriage gates open for headers | `make test` (`zonal_load10`, `zonal_load100`) |
+| dynamic power of the zonal program, 10% against full load, estimated at the typical corner | 666.9 mW against 1,806.5 mW (36.9%), target at most 30% | `make power` |
 | coverage | 98.9% of the line and branch points of `rtl/` (592 of 597 lines, 1,085 of 1,098 branches), 78 of the 80 cover points of the test plan | `make coverage` |
 
 No test is listed as a known failure. The misses of the clock and the power
 target are in the known issues.
 
-The power target is to be estimated by `make power`, because the gate-level
-top-level test cannot run while the flat top level does not synthesize. It runs
-OpenSTA `report_power` at the typical corner (1.20 V, 25 C) on the `kmap_stage`
-netlist of `make synth`, once for each stage at each load, and adds up the
-dynamic power of the eight stages. The activity of a stage comes from the
-counters that `zonal_load10` and `zonal_load100` print for it. A gated bank
-clock toggles in the cycles in which its gate was open, the registers on it
-toggle 0.1 times in each such cycle (`POWER_DATA_ACTIVITY`), the memory enables
-are shared evenly by the stage's memories, and the header vector inputs change
-with the stage's slot count. Registers on the free-running clock keep the
-activity that OpenSTA propagates from these. The estimate has no clock tree,
-wiring or glitch power and leaves out the parser, deparser and control unit. It
-has no figure yet. Its first run on the stage netlist of this version takes
-about three minutes for each of the sixteen stage and load cases and was not
-complete when these results were written. The gates of the carriage are counted
-together, so each of them takes the open fraction of the whole carriage.
+The power target is estimated by `make power`, because the gate-level top-level
+test cannot run while the flat top level does not synthesize. It runs OpenSTA
+`report_power` at the typical corner (1.20 V, 25 C) on the `kmap_stage` netlist
+of `make synth`, once for each stage at each load, and adds up the dynamic power
+of the eight stages. The activity of a stage comes from the counters that
+`zonal_load10` and `zonal_load100` print for it. A gated bank clock pulses in
+every cycle in which its gate was open. That activity is set on the gate output
+and on the clock pin of every register behind it, and the registers toggle 0.1
+times in each such cycle (`POWER_DATA_ACTIVITY`). The counters run from their
+clear to their read, 622 cycles longer than the test's run, with the gates
+closed in the extra cycles, so a bank's open cycles are that window (the count
+of an idle bank of a bypassed stage) less its gated cycles. A carriage gate
+opens when a header enters its slot register and again when it leaves, and
+bank 0 counts the cycles in which any of the six is open, so each gate takes
+twice the slot count or the open cycles of bank 0, whichever is less. The
+memory enables are shared evenly by the stage's memories, and the header vector
+inputs change with the stage's slot count. Registers on the free-running clock
+keep the activity that OpenSTA propagates from these. The gated clock nets are
+not buffered before layout, and OpenSTA limits the activity of a pin to one
+transition per slew, so they are given the ideal clock's zero transition. After
+every case the script checks that each annotated pin, register clock pins
+included, carries its annotation in full. The estimate has no clock tree,
+wiring or glitch power and leaves out the parser, deparser and control unit.
+`make -j4 power POWER_JOBS=4` splits the stages over four sta processes of
+about 2.5 GB each.
+
+| stage | program | sequential, 10% load (mW) | total, 10% load (mW) | sequential, full load (mW) | total, full load (mW) |
+| --- | --- | --- | --- | --- | --- |
+| 0 | active | 43.7 | 103.8 | 131.0 | 300.4 |
+| 1 | active | 37.7 | 101.9 | 106.4 | 292.3 |
+| 2 | active | 35.3 | 94.8 | 105.2 | 281.0 |
+| 3 | active | 43.2 | 104.1 | 130.9 | 312.9 |
+| 4 | active | 43.4 | 106.0 | 133.4 | 321.2 |
+| 5 | bypassed | 20.5 | 52.1 | 49.2 | 99.5 |
+| 6 | bypassed | 20.5 | 52.1 | 49.2 | 99.5 |
+| 7 | bypassed | 20.5 | 52.1 | 49.2 | 99.5 |
+| all eight | | 264.7 | 666.9 | 754.4 | 1,806.5 |
+
+The 10% load takes 36.9% of the full-load power, so the estimate misses the
+target of at most 30%. A bypassed stage's sequential power follows its carriage
+gates, open in 10% of the cycles at 10% load and 49% at full load. Its memory
+power stays at 2.07 mW with no memory enabled, from the clock pins (0.35 pJ a
+cycle each in the Liberty model) and input pins of the idle macros, while an active stage's memory power grows from 6.4 to
+7.9 mW at 10% load to 34 to 56 mW at full load with its enables. Much of the
+low-load power does not follow the traffic. Every stage has 1,188 registers
+clocked in every cycle (804 on the free-running clock, 566 of them the table
+read-data registers of the exact and ternary units, and the 384 activity
+counter registers of bank 7). At about 5.3 uW each (`report_power -instances`
+on a sample) they take some 6 mW per stage at either load. The combinational
+power of a bypassed stage is still 28.7 mW at 10% load.
 
 Synthesis and timing at the slow corner (1.08 V, 125 C) with the IHP SG13G2
 cells, before layout and with an ideal clock, at 96 MHz. A flat synthesis of
