@@ -148,24 +148,26 @@ Verification
    * - mutants in CI
      - The 18 rows of the units with their own tests (parser, SECDED coder,
        ``kmap_pwr``, ``kmap_rmw`` and ``kmap_sfu``, ``kmap_tcam``,
-       ``kmap_mtr``) run in CI and are killed. The 22 top-level rows (m01 to
+       ``kmap_mtr``) run in CI and are killed. The 24 top-level rows (m01 to
        m18 and m25 to m30) run outside CI, each on its own two-stage
-       testbench build. Seven of them have been run (see Top-level mutant
-       rows below), and m13 is proved equivalent. On the shared build
-       machine at two jobs, a row took about 5 minutes to build at
-       ``TB_OPT=-O0`` (13 minutes at the default ``-O1``) and up to 8.5
-       minutes to run its test at ``-O0`` (``commit``). A row that stops
-       the pipeline runs to the 400,000-cycle watchdog, which took 10
-       minutes at ``-O1``. At the
-       simulation speed of the ``-O0`` runs (about 0.5 us of simulated time
-       per second) it would take over two hours, past the 40-minute limit
-       of ``dv/mutants/run.py``, so such rows are to be built at ``-O1``.
-       The 22 rows, with the baseline build and runs, take about four hours
-       in a row. That is not within reason for a CI that aims at ten
-       minutes. They belong in a target outside the per-landing CI, run
-       nightly or before a release with ``make mutants MUTANTS="..."`` and
-       spread over several machines, since every row is independent. A
-       landing could still run the rows of the units it touches.
+       testbench build. Seventeen of them have been run (see Top-level
+       mutant rows below), m13 is proved equivalent, and six have not been
+       run (m07, m14, m25, m27, m28 and m30).
+       On the shared build machine at two jobs, a row took about 5 to 7
+       minutes to build at ``TB_OPT=-O0`` (13 minutes at the default
+       ``-O1``) and up to 14.5 minutes to run its test at ``-O0``
+       (``alu``, beside another build). A row that stops the pipeline or
+       its output runs to the 400,000-cycle watchdog, which took 10 minutes
+       at ``-O1``. At the simulation speed of the ``-O0`` runs (about 0.35
+       to 0.5 us of simulated time per second) it would take over two
+       hours, past the 40-minute limit of ``dv/mutants/run.py``, so such
+       rows are to be built at ``-O1``. The 24 rows, with the baseline build
+       and runs, take about four hours in a row. That is not within reason
+       for a CI that aims at ten minutes. They belong in a target outside
+       the per-landing CI, run nightly or before a release with ``make
+       mutants MUTANTS="..."`` and spread over several machines, since every
+       row is independent. A landing could still run the rows of the units
+       it touches.
    * - mutant m13 (deparser drop length) survives
      - Equivalent. ``make mutants-equiv`` proves with eqy (sat strategy)
        that ``kmap_dep_dsc`` with the mutation equals the design. The
@@ -187,12 +189,6 @@ Verification
        the copy pulse, so the commit still ends when the last copy does and
        no register, response or interrupt changes. It is equivalent only in
        the design's context, so eqy on ``kmap_csr`` alone cannot prove it.
-   * - mutants m09 and m11 (output buffer) not run
-     - Both name ``random``, which failed without any mutant in the two-stage
-       build when they were due, on checkers reached at time zero by the
-       random initial state and on ``a_quiet_banks``. Both checker faults
-       have since been fixed and ``random`` passes in the eight-stage build,
-       but the two rows have not been run.
    * - formal
      - ``make formal`` proves, unbounded (abc pdr), that the forwarding loop
        of ``kmap_rmw`` equals sequential update on two words of two 2-bit
@@ -221,11 +217,19 @@ Verification
 Top-level mutant rows
 ---------------------
 
-The rows below were run with ``make mutants MUTANTS="<id>" TB_JOBS=2
-TB_OPT=-O0``, one row at a time, on the shared build machine (m29 at the
-default ``TB_OPT=-O1``). Build and test times are wall-clock seconds of the
-mutated copy. Rows m02, m04 and m17 name a test other than the one first
-drawn, for the reasons given below the table.
+The first seven rows run (m04, m05, m15, m17, m18, m26, m29) were run with
+``make mutants MUTANTS="<id>" TB_JOBS=2 TB_OPT=-O0``, one row at a time, on
+the shared build machine (m29 at the default ``TB_OPT=-O1``). The later rows
+were applied to their copies with ``dv/mutants/run.py --apply <id>`` and built
+and run with the make targets that ``make mutants`` calls (``make -C
+build/mutants/<id> build/tb2/Vtb_top STAGES=2 COVERAGE=0 TB_JOBS=2
+TB_OPT=-O0``, then the result target of the test). One row was built at a
+time, and each test ran beside the build of the next row, so their test times
+are longer than those of a row run alone. Before them, ``random``, ``commit``,
+``alu``, ``zonal``, ``regs`` and ``errors`` passed on the unmutated copy of the
+same build. Build and test times are wall-clock seconds of the mutated copy.
+Rows m02, m04 and m17 name a test other than the one first drawn, for the
+reasons given below the table.
 
 .. list-table::
    :header-rows: 1
@@ -236,6 +240,28 @@ drawn, for the reasons given below the table.
      - result
      - build (s)
      - test (s)
+   * - m01
+     - ``kmap_act_vliw.v:369``
+     - ``alu``
+     - killed, by the descriptors and output lengths against the model
+       from the first header on
+     - 405
+     - 817
+   * - m02
+     - ``kmap_act_imem.v:150``
+     - ``commit``
+     - killed, by the descriptors against the model from the first
+       header on, and by ``a_tbl_ack_open``, ``a_tbl_ack_one`` and
+       ``a_tbl_ack_stage`` of ``kmap_csr_sva``
+     - 324
+     - 673
+   * - m03
+     - ``kmap_act_vliw.v:152``
+     - ``alu``
+     - killed, by the header bytes and descriptors against the model
+       from the first header on
+     - 290
+     - 838
    * - m04
      - ``kmap_act_vliw.v:116``
      - ``errors``
@@ -249,12 +275,62 @@ drawn, for the reasons given below the table.
      - survived (waived, see above)
      - 343
      - 87
+   * - m06
+     - ``kmap_csr.v:717``
+     - ``commit``
+     - killed, by the ``IRQ_STATUS`` read against the model after a
+       command refused alone
+     - 381
+     - 596
+   * - m08
+     - ``kmap_csr_rspq.v:51``
+     - ``regs``
+     - killed, by the register reads against the model from the first
+       read back on (each read returns the data of the one before)
+     - 330
+     - 85
+   * - m09
+     - ``kmap_dep_obuf.v:66``
+     - ``random``
+     - killed, by the memory enables against the model from cycle 8,396
+       on, and by the cycle watchdog with 1,500 headers in and none out
+       (see below)
+     - 354
+     - 694
+   * - m10
+     - ``kmap_dep_dsc.v:191``
+     - ``zonal``
+     - survived (unreached by ``zonal``, see above)
+     - 322
+     - 227
+   * - m11
+     - ``kmap_dep_obuf.v:133``
+     - ``random``
+     - killed, by ``a_rst_quiet`` of ``kmap_top_sva`` in reset,
+       ``a_count_max`` of ``kmap_dep_obuf_sva``, and outputs with no
+       accepted header left against the model
+     - 307
+     - 390
+   * - m12
+     - ``kmap_dep_csum.v:78``
+     - ``zonal``
+     - killed, by the IPv4 checksum bytes against the model from the
+       second header on
+     - 307
+     - 179
    * - m15
      - ``kmap_em.v:672``
      - ``zonal``
      - survived (waived, see above)
      - 316
      - 183
+   * - m16
+     - ``kmap_em.v:665``
+     - ``zonal``
+     - killed, by the descriptors (port map) against the model from the
+       first header on
+     - 295
+     - 171
    * - m17
      - ``kmap_kx.v:204``
      - ``commit``
@@ -282,8 +358,19 @@ drawn, for the reasons given below the table.
      - 765
      - 582
 
-The other top-level rows have not been run. m13 is proved equivalent
-instead (``make mutants-equiv``, 50 s).
+m09 keeps the output buffer from taking any header, so ``random`` never
+drains and runs to the cycle watchdog. It was built by ``make mutants``, and
+its run at ``-O0`` was stopped after 13 minutes, because the 400,000-cycle
+watchdog lies past the 40-minute limit of ``dv/mutants/run.py`` at that
+speed. The same mutated testbench was then run with ``+max_cycles=25000``
+(the unmutated run ends at about 17,600 cycles), and the test time in the
+table is that of this run. Through ``make mutants`` the row is to be built at
+``-O1``, like the rows that stop the pipeline.
+
+Rows m07, m14, m25, m27, m28 and m30 have not been run. m07, m14 and m27
+stop the pipeline and are to be built at ``-O1``. m25, m28 and m30 were not
+reached in the time available. m13 is proved equivalent instead (``make
+mutants-equiv``, 50 s).
 
 The test column of three rows was changed and ``commit`` was strengthened,
 each for a row that its first test cannot kill, and ``zonal`` was mended for
@@ -295,7 +382,7 @@ the two-stage build:
 * m02 (``kmap_act_imem``, instruction bank copy) names ``commit`` instead of
   ``alu``. ``alu`` rewrites every instruction word before each commit, so a
   missing copy leaves no trace, while ``commit`` has commits that rewrite no
-  instruction. The row has not been run.
+  instruction. The row is killed.
 * m17 (``kmap_kx``, epoch of the key lanes) names ``commit`` instead of
   ``zonal``. The zonal program is committed before any traffic, and the copy
   after a commit makes both program banks equal, so the bank a header reads
@@ -306,7 +393,7 @@ the two-stage build:
   ``IRQ_STATUS`` after a command refused during the sweep, a refusal that
   comes alone. The other refusals of the test come with a refused shadow
   write, which sets the interrupt bit with or without the mutant. The row
-  has not been run.
+  is killed by that read.
 * ``zonal`` in the two-stage build reads back only the state of the stages
   it has and compares it with the model only, as it does the headers. It
   failed without any mutant before, on reads of stages 3 and 4.

@@ -100,7 +100,7 @@ only, and `frames_check` and the unit tests run in the full build only.
 | zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped by the firewall and the policer) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make test` (`zonal` frame checks, `frames_check`) |
 | proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` |
 | mutants of the units with their own tests | the 18 rows killed | `.ci/run` (`make mutants MUTANTS="prs_unit secded pwr_unit rmw_unit tcam_unit mtr_unit"`) |
-| mutants of the top level, two-stage build | 7 of the 22 rows run: 5 killed (m04, m17, m18, m26, m29), 2 survived and waived (m05, m15); m13 proved equivalent; 14 rows not run (see the known issues) | `make mutants MUTANTS="<id>" TB_JOBS=2 TB_OPT=-O0` for each row (m29 at `-O1`); `make mutants-equiv` |
+| mutants of the top level, two-stage build | 17 of the 24 rows run: 14 killed (m01, m02, m03, m04, m06, m08, m09, m11, m12, m16, m17, m18, m26, m29), 3 survived (m05 and m15 waived, m10 equivalent in context but not yet proved); m13 proved equivalent; 6 rows not run (m07, m14, m25, m27, m28, m30, see the known issues) | `make mutants MUTANTS="<id>" TB_JOBS=2 TB_OPT=-O0` for each row (m29 at `-O1`); `make mutants-equiv` |
 | clock gating, zonal program at 10% and full load | the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle at both loads, and only their carriage gates open for headers | `make test` (`zonal_load10`, `zonal_load100`) |
 | coverage | 98.9% of the line and branch points of `rtl/` (592 of 597 lines, 1,085 of 1,098 branches), 78 of the 80 cover points of the test plan | `make coverage` |
 
