@@ -44,7 +44,7 @@ Targets
      - 130 cycles for every header, checked on every header of every test
        with ``m_axis_tready`` high.
    * - dynamic power at 10% load at most 30% of full load
-     - Not met by the estimate (36.9%), and not measured as the target
+     - Not met by the estimate (37.0%), and not measured as the target
        states, because the gate-level top-level test cannot supply the
        activity while the flat top level does not synthesize in the memory
        of the build machine. ``make power`` estimates the target instead with
@@ -53,14 +53,15 @@ Targets
        and gated cycles that ``zonal_load10`` and ``zonal_load100`` print for
        every stage. Each gated clock and the clock pin of every register
        behind it carry the open fraction of their gate, with the gated clock
-       nets at the ideal clock's zero transition. On a stage netlist of
-       630,104 cells from ``make synth SYN_UNITS=kmap_stage`` and the logs of
-       this version's tests, the eight stages take 666.9 mW at 10% load and
-       1,806.5 mW at full load. A bypassed stage takes 52.1 mW and 99.5 mW,
-       an active stage 94.8 to 106.0 mW and 281.0 to 321.2 mW. Of the
-       low-load power, the registers clocked in every cycle (1,188 in each
-       stage) and the combinational logic of the bypassed stages (28.7 mW
-       each) do not follow the traffic.
+       nets at the ideal clock's zero transition. On the stage netlist of
+       ``make synth SYN_UNITS=kmap_stage`` and the test logs of this version,
+       the eight stages take 675.9 mW at 10% load and 1,827.5 mW at full
+       load. A bypassed stage takes 52.9 mW and 99.9 mW, an active stage
+       96.3 to 107.3 mW and 285.1 to 326.5 mW. Of the low-load power, the
+       registers clocked in every cycle (1,188 in each stage, among them the
+       table read-data registers of the exact and ternary units) and the
+       combinational logic of the bypassed stages (29.5 mW each) do not
+       follow the traffic.
    * - 96 MHz at the slow corner
      - Not met. ``make synth SYN_UNITS=kmap_stage`` misses by 0.390 ns (total
        negative slack 7.494 ns) at 32 endpoints, all update operands of the
@@ -110,13 +111,8 @@ Targets
 Failing tests
 -------------
 
-No test is listed in ``dv/known_failures.txt``. In an eight-stage build of this
-version, taken before the last changes to the ``commit``, ``zonal`` and
-``axil_both`` tests, ``random``, ``reset``, ``reset_first``,
-``sidefx_random``, ``sbe_stateful``, ``axil_both``, ``zonal``,
-``zonal_load10``, ``zonal_load100``, ``throughput_all``, ``regs``,
-``errors``, ``smoke``, ``commit`` and ``cuckoo`` passed with seed 1 and the
-arguments of ``dv/tests.mk``.
+No test is listed in ``dv/known_failures.txt``. In the ``.ci/run`` of this
+version all 42 tests of ``make test`` passed.
 
 Verification
 ------------
@@ -127,22 +123,12 @@ Verification
    * - item
      - state
    * - coverage in CI (``make coverage``)
-     - In the run of ``.ci/run`` above, the top-level and unit tests reach
-       592 of 597 line and 1,085 of 1,098 branch points of ``rtl/`` (98.9%),
-       against the 90% target, with the points of the SECDED constant
-       functions excluded (evaluated at elaboration). Verilator places one
-       line point per block and one branch point per arm of each ``if`` and
-       ``case``. 78 of the 80 cover points of the test plan are hit. The two
-       that run missed are now reached in the two-stage build by tests of
-       their own: ``kmap_stage_cov.c_sbe_stateful`` by ``sbe_stateful`` (32
-       cycles with a corrected register, meter or counter error) and
-       ``kmap_top_cov.c_axil_both`` by ``axil_both`` (600 cycles with a write
-       and a read address presented together), so
-       ``dv/coverage/known_misses.txt`` lists no point. ``make coverage`` has
-       not been run again on either build since. ``kmap_top_cov`` has since
-       gained ``c_axil_write_first`` and ``c_axil_read_first``, which have
-       not been collected yet. ``axil_both`` checks its own count of both
-       orders.
+     - Met. In the ``.ci/run`` of this version the top-level and unit tests
+       reach 592 of 597 line and 1,093 of 1,104 branch points of ``rtl/``
+       (99.1%), against the 90% target, with the points of the SECDED
+       constant functions excluded (evaluated at elaboration), and hit all
+       82 cover points of the test plan. Verilator places one line point per
+       block and one branch point per arm of each ``if`` and ``case``.
    * - control access delayed by owed responses
      - The interface specification (Registers) states that an access waits
        while four responses of its kind are owed. ``axil_both`` presents each
@@ -216,15 +202,11 @@ Verification
        one of the new epoch, and the unit-number compare of the forwarding is
        reached by ``rmw_unit`` only.
    * - CI time
-     - Over the ten-minute aim. One run of ``.ci/run`` on a clean clone,
-       with a synthesis running beside it, took 2,676 s. Of that, the
-       eight-stage testbench build with coverage took 632 s (3,480 s in the
-       previous version, before the tests became class methods and the cold
-       code was compiled at ``-O0``), and the unit mutant rows, which build a
-       unit testbench each, ran beside the build and the tests and ended
-       last. That run failed only on the two cover point misses, which were
-       then listed, so the final commit has not been run through
-       ``.ci/run`` as a whole.
+     - Over the ten-minute aim. The ``.ci/run`` of this version on a clean
+       clone took 3,680 s, beside other synthesis and simulation jobs on the
+       same machine. Its eight-stage testbench build with coverage took
+       1,224 s, and the 18 unit mutant rows, which build a unit testbench
+       each, ran beside the build and the tests and ended last.
 
 Top-level mutant rows
 ---------------------

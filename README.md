@@ -103,11 +103,12 @@ only, and `frames_check` and the unit tests run in the full build only.
 | mutants of the units with their own tests | the 18 rows killed | `.ci/run` (`make mutants MUTANTS="prs_unit secded pwr_unit rmw_unit tcam_unit mtr_unit"`) |
 | mutants of the top level, two-stage build | 17 of the 24 rows run: 14 killed (m01, m02, m03, m04, m06, m08, m09, m11, m12, m16, m17, m18, m26, m29), 3 survived (m05 and m15 waived, m10 equivalent in context but not proved). m13 is proved equivalent, and 6 rows have not been run (m07, m14, m25, m27, m28, m30, see Known issues). | `make mutants MUTANTS="<id>" TB_JOBS=2 TB_OPT=-O0` for each row (m29 at `-O1`), and `make mutants-equiv` for m13 |
 | clock gating, zonal program at 10% and full load | the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle at both loads, and only their carriage gates open for headers | `make test` (`zonal_load10`, `zonal_load100`) |
-| dynamic power of the zonal program, 10% against full load, estimated at the typical corner | 666.9 mW against 1,806.5 mW (36.9%), target at most 30% | `make power` |
-| coverage | 98.9% of the line and branch points of `rtl/` (592 of 597 lines, 1,085 of 1,098 branches), 78 of the 80 cover points of the test plan | `make coverage` |
+| dynamic power of the zonal program, 10% against full load, estimated at the typical corner | 675.9 mW against 1,827.5 mW (37.0%), target at most 30% | `make power` |
+| coverage | 99.1% of the line and branch points of `rtl/` (592 of 597 lines, 1,093 of 1,104 branches), all 82 cover points of the test plan | `make coverage` |
 
-No test is listed as a known failure. The misses of the clock and the power
-target are in the known issues.
+No test is listed as a known failure, and every test of `make test` passed in
+the `.ci/run` of this version. The misses of the clock and the power target are
+in Known issues.
 
 The power target is estimated by `make power`, because the gate-level top-level
 test cannot run while the flat top level does not synthesize. It runs OpenSTA
@@ -133,32 +134,34 @@ every case the script checks that each annotated pin, register clock pins
 included, carries its annotation in full. The estimate has no clock tree,
 wiring or glitch power and leaves out the parser, deparser and control unit.
 `make -j4 power POWER_JOBS=4` splits the stages over four sta processes of
-about 2.5 GB each.
+about 2.5 GB each. The table is from `make -j2 power POWER_JOBS=2` on the
+netlist of `make synth SYN_UNITS=kmap_stage` in the synthesis table below and
+the logs of `zonal_load10` and `zonal_load100` of this version.
 
 | stage | program | sequential, 10% load (mW) | total, 10% load (mW) | sequential, full load (mW) | total, full load (mW) |
 | --- | --- | --- | --- | --- | --- |
-| 0 | active | 43.7 | 103.8 | 131.0 | 300.4 |
-| 1 | active | 37.7 | 101.9 | 106.4 | 292.3 |
-| 2 | active | 35.3 | 94.8 | 105.2 | 281.0 |
-| 3 | active | 43.2 | 104.1 | 130.9 | 312.9 |
-| 4 | active | 43.4 | 106.0 | 133.4 | 321.2 |
-| 5 | bypassed | 20.5 | 52.1 | 49.2 | 99.5 |
-| 6 | bypassed | 20.5 | 52.1 | 49.2 | 99.5 |
-| 7 | bypassed | 20.5 | 52.1 | 49.2 | 99.5 |
-| all eight | | 264.7 | 666.9 | 754.4 | 1,806.5 |
+| 0 | active | 43.9 | 104.9 | 131.8 | 304.3 |
+| 1 | active | 37.6 | 103.7 | 106.2 | 296.7 |
+| 2 | active | 35.2 | 96.3 | 105.0 | 285.1 |
+| 3 | active | 43.5 | 105.1 | 131.8 | 315.2 |
+| 4 | active | 43.7 | 107.3 | 134.2 | 326.5 |
+| 5 | bypassed | 20.5 | 52.9 | 49.3 | 99.9 |
+| 6 | bypassed | 20.5 | 52.9 | 49.3 | 99.9 |
+| 7 | bypassed | 20.5 | 52.9 | 49.3 | 99.9 |
+| all eight | | 265.6 | 675.9 | 756.7 | 1,827.5 |
 
-The 10% load takes 36.9% of the full-load power, so the estimate misses the
+The 10% load takes 37.0% of the full-load power, so the estimate misses the
 target of at most 30%. A bypassed stage's sequential power follows its carriage
 gates, open in 10% of the cycles at 10% load and 49% at full load. Its memory
 power stays at 2.07 mW with no memory enabled, from the clock pins (0.35 pJ a
-cycle each in the Liberty model) and input pins of the idle macros, while an active stage's memory power grows from 6.4 to
-7.9 mW at 10% load to 34 to 56 mW at full load with its enables. Much of the
+cycle each in the Liberty model) and input pins of the idle macros, while an active
+stage's memory power grows from 6.4 to 7.9 mW at 10% load to 34 to 56 mW at full load with its enables. Much of the
 low-load power does not follow the traffic. Every stage has 1,188 registers
 clocked in every cycle (804 on the free-running clock, 566 of them the table
 read-data registers of the exact and ternary units, and the 384 activity
 counter registers of bank 7). At about 5.3 uW each (`report_power -instances`
 on a sample) they take some 6 mW per stage at either load. The combinational
-power of a bypassed stage is still 28.7 mW at 10% load.
+power of a bypassed stage is still 29.5 mW at 10% load.
 
 Synthesis and timing at the slow corner (1.08 V, 125 C) with the IHP SG13G2
 cells, before layout and with an ideal clock, at 96 MHz. A flat synthesis of
