@@ -123,7 +123,7 @@
 #define KMAP_PWR_TLOOK           0x708u
 #define KMAP_PWR_RMW             0x70Cu
 #define KMAP_PWR_MEMEN           0x710u
-#define KMAP_PWR_GATED(b)        (0x720u + 4u * (unsigned)(b))
+#define KMAP_PWR_OPEN(b)         (0x720u + 4u * (unsigned)(b))
 
 /* action control word, ACT_CTL and SEQ_DEF_CTL */
 #define KMAP_CTL_NTBL(n)         ((unsigned)(n) & 0xFu)

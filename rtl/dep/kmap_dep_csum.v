@@ -105,7 +105,9 @@ module kmap_dep_csum (
     integer level;
 
     half_bytes_c7 = slot_phase ? dep_xbar_lo_c7 : dep_xbar_hi_c8;
-    half_mask_c7 = slot_phase ? mask_c7[HALF-1:0] : mask_c7[N_POS-1:HALF];
+    // the valid bits stop the tree from following the halves after the header has left
+    half_mask_c7 = slot_phase ? mask_c7[HALF-1:0] & {HALF{dep_vld_c7}} :
+        mask_c7[N_POS-1:HALF] & {HALF{dep_vld_c8}};
     row_c7 = {N_ROW * SUM_W{1'b0}};
     for (word = 0; word < N_WORD; word = word + 1) begin
       row_c7[word*SUM_W+:SUM_W] = {

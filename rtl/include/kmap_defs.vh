@@ -49,6 +49,10 @@ localparam integer CONT_H_BASE = 32;
 localparam integer CONT_W_BASE = 64;
 localparam integer N_HDR = 32;
 
+// operand isolation groups, one flag copy each
+localparam integer ISO_GROUP_W = 64;
+localparam integer N_ISO_GROUP = PHV_W / ISO_GROUP_W;
+
 // intrinsic metadata beside the vector
 localparam integer MD_PORT_LO = 0;
 localparam integer MD_PORT_W = 8;

@@ -46,6 +46,9 @@ localparam [3:0] OPC_SHR = 4'd8;
 localparam [3:0] OPC_MIN = 4'd9;
 localparam [3:0] OPC_MAX = 4'd10;
 localparam [3:0] OPC_CSET = 4'd11;
+localparam [3:0] OPC_CSETZ = 4'd12;
+localparam [3:0] OPC_CCOPY = 4'd13;
+localparam [3:0] OPC_CCOPYZ = 4'd14;
 
 // action controls, one flop word per instruction number and epoch
 localparam integer CTL_NTBL_LO = 0;

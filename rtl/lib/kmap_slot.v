@@ -6,7 +6,7 @@ module kmap_slot (
     output reg  slot_phase
 );
 
-  always @(posedge clk or negedge rst_n) begin
+  (* keep *) always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_hold  <= 1'b0;
       slot_phase <= 1'b0;

@@ -14,6 +14,7 @@ module kmap_sram_sp #(
   localparam integer N_SLICE = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam integer PAD_W = N_SLICE * MACRO_W;
 
+  wire sram_gclk;
   wire [PAD_W-1:0] sram_wdata_pad;
   // the padding above WIDTH is never read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -22,6 +23,14 @@ module kmap_sram_sp #(
 
   assign sram_wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, sram_wdata};
   assign sram_rdata = sram_rdata_pad[WIDTH-1:0];
+
+  // macro clock, pulsed only for an access
+  kmap_icg u_icg (
+      .clk        (clk),
+      .icg_en     (sram_men),
+      .icg_test_en(1'b0),
+      .icg_gclk   (sram_gclk)
+  );
 
 `ifdef SYNTHESIS
 
@@ -33,7 +42,7 @@ module kmap_sram_sp #(
     for (slice = 0; slice < N_SLICE; slice = slice + 1) begin : g_slice
       if (DEPTH == 512) begin : g_512
         RM_IHPSG13_1P_512x64_c2_bm_bist u_macro (
-            .A_CLK      (clk),
+            .A_CLK      (sram_gclk),
             .A_MEN      (sram_men),
             .A_WEN      (sram_wen),
             .A_REN      (~sram_wen),
@@ -53,7 +62,7 @@ module kmap_sram_sp #(
         );
       end else begin : g_64
         RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
-            .A_CLK      (clk),
+            .A_CLK      (sram_gclk),
             .A_MEN      (sram_men),
             .A_WEN      (sram_wen),
             .A_REN      (~sram_wen),
@@ -81,7 +90,7 @@ module kmap_sram_sp #(
   reg [PAD_W-1:0] sram_array[0:DEPTH-1];
   reg [PAD_W-1:0] sram_dout;
 
-  always @(posedge clk) begin
+  always @(posedge sram_gclk) begin
     if (sram_men) begin
       if (sram_wen) begin
         sram_array[sram_addr] <= sram_wdata_pad;

@@ -226,6 +226,12 @@ module kmap_prs_step (
       stp_drop_c1 <= stp_drop_i | stp_fail_c0;
       stp_rsn_c1  <= ~stp_fail_c0 ? stp_rsn_i : (stp_runt_c0 ? RSN_RUNT : RSN_DEPTH);
       stp_pos_c1  <= stp_fail_c0 ? stp_pos_i : stp_next_c0[POS_W-1:0];
+    end
+  end
+
+  // the entry compare reads the lookahead only for a header still parsing
+  always @(posedge gclk_pipe) begin
+    if (!slot_hold && !slot_phase && stp_vld_i && !stp_drop_i && !stp_done_i) begin
       stp_look_c1 <= stp_look_c0;
     end
   end

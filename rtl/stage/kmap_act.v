@@ -42,6 +42,7 @@ module kmap_act (
     seq_hv_c8,
     seq_md_c8,
     seq_run_c8,
+    seq_used_c8,
     seq_hit_c8,
     seq_ntbl_c8,
     seq_def_instr_c8,
@@ -138,6 +139,7 @@ module kmap_act (
   input wire [N_HDR-1:0] seq_hv_c8;
   input wire [MD_W-1:0] seq_md_c8;
   input wire seq_run_c8;
+  input wire [N_ISO_GROUP-1:0] seq_used_c8;
   input wire seq_hit_c8;
   input wire [CTL_NTBL_W-1:0] seq_ntbl_c8;
   input wire [INS_W-1:0] seq_def_instr_c8;
@@ -304,6 +306,7 @@ module kmap_act (
       .seq_hv_c8       (seq_hv_c8),
       .seq_md_c8       (seq_md_c8),
       .seq_run_c8      (seq_run_c8),
+      .seq_used_c8     (seq_used_c8),
       .seq_hit_c8      (seq_hit_c8),
       .seq_ntbl_c8     (seq_ntbl_c8),
       .seq_def_instr_c8(seq_def_instr_c8),

@@ -81,19 +81,28 @@ module kmap_act_alu #(
     alu_wr_c10  = 1'b1;
     alu_res_c10 = alu_opb_c10;
     case (alu_opc_c10)
-      OPC_SET:  alu_res_c10 = alu_opb_c10;
+      OPC_SET: alu_res_c10 = alu_opb_c10;
       OPC_COPY: alu_res_c10 = alu_opa_c10;
-      OPC_ADD:  alu_res_c10 = alu_opa_c10 + alu_opb_c10;
-      OPC_SUB:  alu_res_c10 = alu_opa_c10 - alu_opb_c10;
-      OPC_AND:  alu_res_c10 = alu_opa_c10 & alu_opb_c10;
-      OPC_OR:   alu_res_c10 = alu_opa_c10 | alu_opb_c10;
-      OPC_XOR:  alu_res_c10 = alu_opa_c10 ^ alu_opb_c10;
-      OPC_SHL:  alu_res_c10 = alu_far_c10 ? {WIDTH{1'b0}} : alu_opa_c10 << alu_opb_c10[SHIFT_W-1:0];
-      OPC_SHR:  alu_res_c10 = alu_far_c10 ? {WIDTH{1'b0}} : alu_opa_c10 >> alu_opb_c10[SHIFT_W-1:0];
-      OPC_MIN:  alu_res_c10 = (alu_opa_c10 < alu_opb_c10) ? alu_opa_c10 : alu_opb_c10;
-      OPC_MAX:  alu_res_c10 = (alu_opa_c10 < alu_opb_c10) ? alu_opb_c10 : alu_opa_c10;
+      OPC_ADD: alu_res_c10 = alu_opa_c10 + alu_opb_c10;
+      OPC_SUB: alu_res_c10 = alu_opa_c10 - alu_opb_c10;
+      OPC_AND: alu_res_c10 = alu_opa_c10 & alu_opb_c10;
+      OPC_OR: alu_res_c10 = alu_opa_c10 | alu_opb_c10;
+      OPC_XOR: alu_res_c10 = alu_opa_c10 ^ alu_opb_c10;
+      OPC_SHL: alu_res_c10 = alu_far_c10 ? {WIDTH{1'b0}} : alu_opa_c10 << alu_opb_c10[SHIFT_W-1:0];
+      OPC_SHR: alu_res_c10 = alu_far_c10 ? {WIDTH{1'b0}} : alu_opa_c10 >> alu_opb_c10[SHIFT_W-1:0];
+      OPC_MIN: alu_res_c10 = (alu_opa_c10 < alu_opb_c10) ? alu_opa_c10 : alu_opb_c10;
+      OPC_MAX: alu_res_c10 = (alu_opa_c10 < alu_opb_c10) ? alu_opb_c10 : alu_opa_c10;
       OPC_CSET: alu_wr_c10 = |alu_opa_c10;
-      default:  alu_wr_c10 = 1'b0;
+      OPC_CSETZ: alu_wr_c10 = ~|alu_opa_c10;
+      OPC_CCOPY: begin
+        alu_res_c10 = alu_opa_c10;
+        alu_wr_c10  = |alu_opb_c10;
+      end
+      OPC_CCOPYZ: begin
+        alu_res_c10 = alu_opa_c10;
+        alu_wr_c10  = ~|alu_opb_c10;
+      end
+      default: alu_wr_c10 = 1'b0;
     endcase
   end
 

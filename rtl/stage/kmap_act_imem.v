@@ -51,10 +51,7 @@ module kmap_act_imem (
   localparam [1:0] RD_RAW = 2'd2;
   localparam [1:0] RD_COPY = 2'd3;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // the free clock only serves the bound checker
   input wire clk;
-  // verilator lint_on UNUSEDSIGNAL
   input wire gclk_imem;
   input wire rst_n;
   input wire [2:0] stg_id;
@@ -228,10 +225,19 @@ module kmap_act_imem (
     end
   end
 
-  always @(posedge gclk_imem) begin
-    if (!slot_hold && imem_rd_q) begin
-      imem_raw_q <= imem_rdata;
-    end
+  // raw and decoded words each on a gate of their own, opened only to load
+  wire imem_raw_gclk;
+  wire imem_word_gclk;
+
+  kmap_icg u_raw_icg (
+      .clk        (clk),
+      .icg_en     (imem_rd_q & ~slot_hold),
+      .icg_test_en(1'b0),
+      .icg_gclk   (imem_raw_gclk)
+  );
+
+  always @(posedge imem_raw_gclk) begin
+    imem_raw_q <= imem_rdata;
   end
 
   wire [INS_W-1:0] imem_fixed;
@@ -261,10 +267,15 @@ module kmap_act_imem (
   reg imem_sbe_q;
   reg imem_dbe_q;
 
-  always @(posedge gclk_imem) begin
-    if (!slot_hold && imem_to_word) begin
-      imem_word_q <= (imem_raw_src == RD_RAW) ? imem_raw_q : {{INS_CHK_W{1'b0}}, imem_fixed};
-    end
+  kmap_icg u_word_icg (
+      .clk        (clk),
+      .icg_en     (imem_to_word & ~slot_hold),
+      .icg_test_en(1'b0),
+      .icg_gclk   (imem_word_gclk)
+  );
+
+  always @(posedge imem_word_gclk) begin
+    imem_word_q <= (imem_raw_src == RD_RAW) ? imem_raw_q : {{INS_CHK_W{1'b0}}, imem_fixed};
   end
 
   always @(posedge gclk_imem or negedge rst_n) begin

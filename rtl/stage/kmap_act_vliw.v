@@ -11,6 +11,7 @@ module kmap_act_vliw (
     seq_hv_c8,
     seq_md_c8,
     seq_run_c8,
+    seq_used_c8,
     seq_hit_c8,
     seq_ntbl_c8,
     seq_def_instr_c8,
@@ -59,6 +60,7 @@ module kmap_act_vliw (
   input wire [N_HDR-1:0] seq_hv_c8;
   input wire [MD_W-1:0] seq_md_c8;
   input wire seq_run_c8;
+  input wire [N_ISO_GROUP-1:0] seq_used_c8;
   input wire seq_hit_c8;
   input wire [CTL_NTBL_W-1:0] seq_ntbl_c8;
   input wire [INS_W-1:0] seq_def_instr_c8;
@@ -131,12 +133,24 @@ module kmap_act_vliw (
   wire [N_OPSLOT*32-1:0] vliw_opb32_c9;
   wire [31:0] vliw_const0_c9;
   wire [31:0] vliw_const1_c9;
+  wire [PHV_W-1:0] vliw_cont_c9;
 
   assign vliw_const0_c9 = vliw_ins_c9[INS_CONST0_LO+:32];
   assign vliw_const1_c9 = vliw_ins_c9[INS_CONST1_LO+:32];
 
   genvar slot;
   genvar cont;
+  genvar group;
+
+  // Operand isolation: the operand selects see zeros unless the vector of
+  // cycle 8 runs an action here. The flag changes only with a new header.
+  generate
+    for (group = 0; group < N_ISO_GROUP; group = group + 1) begin : g_iso
+      assign vliw_cont_c9[ISO_GROUP_W*group+:ISO_GROUP_W] =
+          seq_phv_c8[ISO_GROUP_W*group+:ISO_GROUP_W] & {ISO_GROUP_W{seq_used_c8[group]}};
+    end
+  endgenerate
+
   generate
     for (slot = 0; slot < N_OPSLOT; slot = slot + 1) begin : g_slot
       wire [OP_W-1:0] op;
@@ -166,7 +180,7 @@ module kmap_act_vliw (
       kmap_act_opsel #(
           .WIDTH(8)
       ) u_op8 (
-          .opsel_cont  (seq_phv_c8[PHV_B_LO+:N_CONT_CLASS*8]),
+          .opsel_cont  (vliw_cont_c9[PHV_B_LO+:N_CONT_CLASS*8]),
           .opsel_ad    (vliw_ad_c9),
           .opsel_const0(vliw_const0_c9[7:0]),
           .opsel_const1(vliw_const1_c9[7:0]),
@@ -180,7 +194,7 @@ module kmap_act_vliw (
       kmap_act_opsel #(
           .WIDTH(16)
       ) u_op16 (
-          .opsel_cont  (seq_phv_c8[PHV_H_LO+:N_CONT_CLASS*16]),
+          .opsel_cont  (vliw_cont_c9[PHV_H_LO+:N_CONT_CLASS*16]),
           .opsel_ad    (vliw_ad_c9),
           .opsel_const0(vliw_const0_c9[15:0]),
           .opsel_const1(vliw_const1_c9[15:0]),
@@ -194,7 +208,7 @@ module kmap_act_vliw (
       kmap_act_opsel #(
           .WIDTH(32)
       ) u_op32 (
-          .opsel_cont  (seq_phv_c8[PHV_W_LO+:N_CONT_CLASS*32]),
+          .opsel_cont  (vliw_cont_c9[PHV_W_LO+:N_CONT_CLASS*32]),
           .opsel_ad    (vliw_ad_c9),
           .opsel_const0(vliw_const0_c9),
           .opsel_const1(vliw_const1_c9),

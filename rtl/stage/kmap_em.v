@@ -7,6 +7,7 @@ module kmap_em (
     stg_id,
     slot_phase,
     slot_hold,
+    slot_hold_next,
     prs_epoch,
     csr_cfg_wr,
     csr_cfg_rd,
@@ -99,6 +100,7 @@ module kmap_em (
   input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
+  input wire slot_hold_next;
   input wire prs_epoch;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
@@ -380,7 +382,10 @@ module kmap_em (
   wire em_cmd_raw;
   wire [N_UNIT-1:0] em_cmd_unit;
   wire em_cmd_blocked;
+  // verilator lint_off UNUSEDSIGNAL
+  // the shared port selects are read by the bound checkers
   wire [N_UNIT-1:0] em_cmd_port;
+  // verilator lint_on UNUSEDSIGNAL
   wire [MU_CHK_W-1:0] em_cmd_chk;
   wire [MU_W-1:0] em_cmd_word;
 
@@ -402,6 +407,108 @@ module kmap_em (
     end
   end
 
+  // Copies of the hold, phase, sweep and command registers, one set per memory
+  // unit, so that each flop drives the enables and address of one unit's three
+  // macros only. The keep attribute stops synthesis from merging the copies.
+  wire [N_UNIT-1:0] em_port_hold;
+  wire [N_UNIT-1:0] em_port_phase;
+  wire [N_UNIT-1:0] em_port_sweep;
+  wire [N_UNIT*MU_AW-1:0] em_port_sweep_addr;
+  wire [N_UNIT-1:0] em_port_cmd;
+  wire [N_UNIT-1:0] em_port_cmd_wr;
+  wire [N_UNIT*MU_AW-1:0] em_port_index;
+  wire [N_UNIT-1:0] em_port_go;
+  wire em_sweep_next;
+  wire [MU_AW-1:0] em_sweep_addr_next;
+  wire em_sweep_gclk;
+  wire em_port_cmd_en;
+  wire em_port_cmd_gclk;
+
+  assign em_sweep_next = ~em_sweep_done & ~(em_sweep_on & ~slot_hold & (&em_sweep_addr));
+  assign em_sweep_addr_next = (em_sweep_on & ~slot_hold) ? em_sweep_addr + 1'b1 : em_sweep_addr;
+  assign em_port_cmd_en = em_cmd_mine | em_cmd_go | ~rst_n;
+
+  kmap_icg u_sweep_icg (
+      .clk        (clk),
+      .icg_en     (~em_sweep_done),
+      .icg_test_en(1'b0),
+      .icg_gclk   (em_sweep_gclk)
+  );
+
+  kmap_icg u_port_cmd_icg (
+      .clk        (clk),
+      .icg_en     (em_port_cmd_en),
+      .icg_test_en(1'b0),
+      .icg_gclk   (em_port_cmd_gclk)
+  );
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < N_UNIT; copy = copy + 1) begin : g_port
+      localparam [UNIT_W-1:0] UNIT = copy;
+      reg hold;
+      reg phase;
+      reg sweep;
+      reg [MU_AW-1:0] sweep_addr;
+      reg cmd;
+      reg cmd_wr;
+      reg [MU_AW-1:0] index;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hold  <= 1'b0;
+          phase <= 1'b0;
+        end else begin
+          hold <= slot_hold_next;
+          if (!hold) begin
+            phase <= ~phase;
+          end
+        end
+      end
+
+      (* keep *)
+      always @(posedge em_sweep_gclk or negedge rst_n) begin
+        if (!rst_n) begin
+          sweep      <= 1'b0;
+          sweep_addr <= {MU_AW{1'b0}};
+        end else begin
+          sweep      <= em_sweep_next;
+          sweep_addr <= em_sweep_addr_next;
+        end
+      end
+
+      (* keep *)
+      always @(posedge em_port_cmd_gclk or negedge rst_n) begin
+        if (!rst_n) begin
+          cmd <= 1'b0;
+        end else if (em_cmd_mine) begin
+          cmd <= csr_tbl_unit == UNIT;
+        end else if (em_cmd_go) begin
+          cmd <= 1'b0;
+        end
+      end
+
+      (* keep *)
+      always @(posedge em_port_cmd_gclk) begin
+        if (em_cmd_mine) begin
+          cmd_wr <= em_cmd_wr;
+          index  <= csr_tbl_index[MU_AW-1:0];
+        end
+      end
+
+      assign em_port_hold[copy] = hold;
+      assign em_port_phase[copy] = phase;
+      assign em_port_sweep[copy] = sweep;
+      assign em_port_sweep_addr[MU_AW*copy+:MU_AW] = sweep_addr;
+      assign em_port_cmd[copy] = cmd;
+      assign em_port_cmd_wr[copy] = cmd_wr;
+      assign em_port_index[MU_AW*copy+:MU_AW] = index;
+      assign em_port_go[copy] = em_port_cmd[copy] & em_port_phase[copy] & ~em_port_hold[copy] &
+          em_sweep_done & ~em_rmw_role_act[copy];
+    end
+  endgenerate
+
   kmap_secded_enc #(
       .DATA_W(MU_DATA_W),
       .CHK_W (MU_CHK_W)
@@ -419,8 +526,11 @@ module kmap_em (
   wire [N_WAY*MU_AW-1:0] em_way_addr_c2;
   wire [ROLES_W-1:0] em_roles_c6;
   wire [N_UNIT-1:0] em_ad_unit_c6;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checkers
   wire em_pkt_way;
   wire em_pkt_ad;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign em_ways_c2 = seq_epoch_c2 ? em_ways_b1 : em_ways_b0;
   assign em_way_units_c2 = em_ways_c2[0+:N_UNIT] | em_ways_c2[N_UNIT+:N_UNIT] |
@@ -481,23 +591,25 @@ module kmap_em (
         end
       end
 
-      em_men[unit_port] = ~slot_hold & (em_sweep_on | (em_cmd_go & em_cmd_port[unit_port]) |
-          (em_pkt_way & em_way_units_c2[unit_port]) | (em_pkt_ad & em_ad_unit_c6[unit_port]) |
-          em_rmw_req_units[unit_port]);
-      em_wen[unit_port] = em_sweep_on | (em_cmd_go & em_cmd_wr & em_cmd_port[unit_port]) |
-          em_rmw_wr_units[unit_port];
-      em_wdata[MU_W*unit_port+:MU_W] = em_sweep_on ? {MU_W{1'b0}} : em_cmd_word;
-      if (em_sweep_on) begin
-        em_addr[MU_AW*unit_port+:MU_AW] = em_sweep_addr;
-      end else if (slot_phase) begin
-        em_addr[MU_AW*unit_port+:MU_AW] = csr_tbl_index[MU_AW-1:0];
+      // the action data select already holds seq_ad_rd_c6
+      em_men[unit_port] = ~em_port_hold[unit_port] & (em_port_sweep[unit_port] |
+          em_port_go[unit_port] | (~em_port_phase[unit_port] & ((seq_xapply_c2 &
+          em_way_units_c2[unit_port]) | em_ad_unit_c6[unit_port])) | em_rmw_req_units[unit_port]);
+      em_wen[unit_port] = em_port_sweep[unit_port] |
+          (em_port_go[unit_port] & em_port_cmd_wr[unit_port]) | em_rmw_wr_units[unit_port];
+      em_wdata[MU_W*unit_port+:MU_W] = em_port_sweep[unit_port] ? {MU_W{1'b0}} : em_cmd_word;
+      if (em_port_sweep[unit_port]) begin
+        em_addr[MU_AW*unit_port+:MU_AW] = em_port_sweep_addr[MU_AW*unit_port+:MU_AW];
+      end else if (em_port_phase[unit_port]) begin
+        em_addr[MU_AW*unit_port+:MU_AW] = em_port_index[MU_AW*unit_port+:MU_AW];
       end else if (em_ad_unit_c6[unit_port]) begin
         em_addr[MU_AW*unit_port+:MU_AW] = seq_ad_ptr_c6[MU_AW-1:0];
       end else begin
         em_addr[MU_AW*unit_port+:MU_AW] = em_port_way_addr;
       end
       for (client_port = 0; client_port < N_RMW; client_port = client_port + 1) begin
-        if (!em_sweep_on && rmw_men[client_port] && em_rmw_bind[N_UNIT*client_port+unit_port]) begin
+        if (!em_port_sweep[unit_port] && rmw_men[client_port] &&
+            em_rmw_bind[N_UNIT*client_port+unit_port]) begin
           em_addr[MU_AW*unit_port+:MU_AW] = rmw_addr[MU_AW*client_port+:MU_AW];
           em_wdata[MU_W*unit_port+:MU_W]  = rmw_wdata[MU_W*client_port+:MU_W];
         end
@@ -527,8 +639,9 @@ module kmap_em (
   // read data registered before any logic. packet words sit here in even
   // cycles and command words in odd ones
   reg [N_UNIT-1:0] em_rd_q;
-  reg [N_UNIT*MU_W-1:0] em_word_q;
-  integer unit_load;
+  wire [N_UNIT*MU_W-1:0] em_word_q;
+  wire [N_UNIT-1:0] em_word_en;
+  wire [N_UNIT-1:0] em_word_gclk;
 
   always @(posedge gclk_match or negedge rst_n) begin
     if (!rst_n) begin
@@ -538,13 +651,28 @@ module kmap_em (
     end
   end
 
-  always @(posedge gclk_match) begin
-    for (unit_load = 0; unit_load < N_UNIT; unit_load = unit_load + 1) begin
-      if (em_rd_q[unit_load] && !slot_hold) begin
-        em_word_q[MU_W*unit_load+:MU_W] <= em_rdata[MU_W*unit_load+:MU_W];
+  // one gate per unit, opened by the unit's registered read
+  assign em_word_en = em_rd_q & {N_UNIT{~slot_hold}};
+
+  genvar word_index;
+  generate
+    for (word_index = 0; word_index < N_UNIT; word_index = word_index + 1) begin : g_word
+      kmap_icg u_icg (
+          .clk        (clk),
+          .icg_en     (em_word_en[word_index]),
+          .icg_test_en(1'b0),
+          .icg_gclk   (em_word_gclk[word_index])
+      );
+
+      reg [MU_W-1:0] word;
+
+      always @(posedge em_word_gclk[word_index]) begin
+        word <= em_rdata[MU_W*word_index+:MU_W];
       end
+
+      assign em_word_q[MU_W*word_index+:MU_W] = word;
     end
-  end
+  endgenerate
 
   // a client word stays in its unit register until the client reads again
   reg [N_RMW*N_UNIT-1:0] em_rmw_sel_q;
@@ -785,14 +913,35 @@ module kmap_em (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      em_tbl_ack  <= 1'b0;
-      em_tbl_sbe  <= 1'b0;
-      em_tbl_dbe  <= 1'b0;
-      em_tbl_word <= {MU_W{1'b0}};
+      em_tbl_ack <= 1'b0;
+      em_tbl_sbe <= 1'b0;
+      em_tbl_dbe <= 1'b0;
     end else begin
       em_tbl_ack <= (em_cmd_go & em_cmd_wr) | em_cmd_done;
       em_tbl_sbe <= em_cmd_done & em_word_cmd & ~em_cmd_raw & em_word_sbe;
       em_tbl_dbe <= em_cmd_done & em_word_cmd & ~em_cmd_raw & em_word_dbe;
+    end
+  end
+
+  // The answer word is clocked only to take a read and, with the acknowledge,
+  // to return to zero. It is zero in every other cycle, as the stage ORs the
+  // answers of its units.
+  wire em_ans_en;
+  wire em_ans_gclk;
+
+  assign em_ans_en = em_cmd_done | em_tbl_ack | ~rst_n;
+
+  kmap_icg u_ans_icg (
+      .clk        (clk),
+      .icg_en     (em_ans_en),
+      .icg_test_en(1'b0),
+      .icg_gclk   (em_ans_gclk)
+  );
+
+  always @(posedge em_ans_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      em_tbl_word <= {MU_W{1'b0}};
+    end else begin
       if (!em_cmd_done || em_cmd_blocked) begin
         em_tbl_word <= {MU_W{1'b0}};
       end else if (em_cmd_raw) begin

@@ -16,7 +16,11 @@ module kmap_kx (
     stg_vld_i,
     stg_phv_i,
     stg_md_i,
+    seq_look_group_c0,
     seq_active_c1,
+    seq_run_c1,
+    seq_xapply_c1,
+    kx_phv_c0,
     kx_xkey_c1,
     kx_tkey_c1,
     kx_xkey_c2,
@@ -76,7 +80,11 @@ module kmap_kx (
   input wire [PHV_W-1:0] stg_phv_i;
   input wire [MD_W-1:0] stg_md_i;
   // verilator lint_on UNUSEDSIGNAL
+  input wire [N_ISO_GROUP-1:0] seq_look_group_c0;
   input wire seq_active_c1;
+  input wire seq_run_c1;
+  input wire seq_xapply_c1;
+  output wire [PHV_W-1:0] kx_phv_c0;
   output reg [XKEY_W-1:0] kx_xkey_c1;
   output reg [TKEY_W-1:0] kx_tkey_c1;
   output reg [XKEY_W-1:0] kx_xkey_c2;
@@ -204,8 +212,18 @@ module kmap_kx (
   assign kx_epoch_c0 = stg_md_i[MD_EPOCH];
   assign kx_prog_c0  = kx_epoch_c0 ? kx_bank1_q : kx_bank0_q;
 
+  // Operand isolation: the crossbars and the gateway see zeros for a header
+  // that cannot look up here (dropped, bypassed or sent to a later stage).
+  genvar group;
+  generate
+    for (group = 0; group < N_ISO_GROUP; group = group + 1) begin : g_iso
+      assign kx_phv_c0[ISO_GROUP_W*group+:ISO_GROUP_W] =
+          stg_phv_i[ISO_GROUP_W*group+:ISO_GROUP_W] & {ISO_GROUP_W{seq_look_group_c0[group]}};
+    end
+  endgenerate
+
   // lane values 224 to 255 land in the zero pad
-  assign kx_phv_pad  = {{(PAD_W - PHV_W) {1'b0}}, stg_phv_i};
+  assign kx_phv_pad = {{(PAD_W - PHV_W) {1'b0}}, kx_phv_c0};
 
   always @* begin
     for (lane = 0; lane < XKEY_LANES; lane = lane + 1) begin
@@ -253,7 +271,8 @@ module kmap_kx (
   wire [N_POLY*CRC_W-1:0] kx_seed1_crc;
   wire [CRC_W-1:0] kx_hash0_c1;
   wire [CRC_W-1:0] kx_hash1_c1;
-  wire kx_load_c1;
+  wire kx_xload_c1;
+  wire kx_hload_c1;
 
   assign kx_seed0_c1 = kx_epoch_c1 ? kx_bank1_q[KXC_SEED0_LO+:CRC_W] : kx_bank0_q[KXC_SEED0_LO+:CRC_W];
   assign kx_seed1_c1 = kx_epoch_c1 ? kx_bank1_q[KXC_SEED1_LO+:CRC_W] : kx_bank0_q[KXC_SEED1_LO+:CRC_W];
@@ -307,11 +326,18 @@ module kmap_kx (
   assign kx_hash0_c1 = kx_key_crc[CRC_W*kx_sel0_c1+:CRC_W] ^ kx_seed0_crc[CRC_W*kx_sel0_c1+:CRC_W];
   assign kx_hash1_c1 = kx_key_crc[CRC_W*kx_sel1_c1+:CRC_W] ^ kx_seed1_crc[CRC_W*kx_sel1_c1+:CRC_W];
 
-  assign kx_load_c1  = kx_vld_c1 & slot_phase & ~slot_hold;
+  // the key goes on only to an exact lookup, the hashes also to the indexes of a running header
+  assign kx_xload_c1 = kx_vld_c1 & seq_xapply_c1 & slot_phase & ~slot_hold;
+  assign kx_hload_c1 = kx_vld_c1 & seq_run_c1 & slot_phase & ~slot_hold;
 
   always @(posedge gclk_match) begin
-    if (kx_load_c1) begin
-      kx_xkey_c2  <= kx_xkey_c1;
+    if (kx_xload_c1) begin
+      kx_xkey_c2 <= kx_xkey_c1;
+    end
+  end
+
+  always @(posedge gclk_match) begin
+    if (kx_hload_c1) begin
       kx_hash0_c2 <= kx_hash0_c1;
       kx_hash1_c2 <= kx_hash1_c1;
     end

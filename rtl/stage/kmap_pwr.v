@@ -37,17 +37,17 @@ module kmap_pwr #(
   localparam integer CNT_TLOOK = 2;
   localparam integer CNT_RMW = 3;
   localparam integer CNT_MEMEN = 4;
-  localparam integer CNT_GATED = 5;
-  localparam integer N_COUNT = CNT_GATED + N_PWR_BANK;
+  localparam integer CNT_OPEN = 5;
+  localparam integer N_COUNT = CNT_OPEN + N_PWR_BANK;
 
   // with counters there are N_PWR_BANK banks, and the last one holds them
   localparam integer BANK_OWN = BANKS - 1;
-  localparam integer CNT_OWN = CNT_GATED + BANK_OWN;
+  localparam integer CNT_OWN = CNT_OPEN + BANK_OWN;
   localparam integer N_GCOUNT = CNT_OWN;
 
   localparam integer INC_W = PWR_MEMEN_W;
   localparam [8:0] WORD_BASE = PWR_BASE[10:2];
-  localparam [3:0] WORD_GATED = PWR_GATED[5:2];
+  localparam [3:0] WORD_OPEN = PWR_OPEN[5:2];
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   input wire clk;
@@ -121,7 +121,7 @@ module kmap_pwr #(
   endgenerate
 
   // Bank 0 split into one gate per slot register, so a header opens only the
-  // registers it passes through. Bank 0 counts as gated when all are closed.
+  // registers it passes through. Bank 0 counts as open when any of them is.
   genvar carry;
   generate
     if (CARRIAGE > 1) begin : g_carriage
@@ -159,7 +159,7 @@ module kmap_pwr #(
       reg own_inc_q;
       reg [COUNT_W-1:0] own_q;
       integer rd;
-      integer gated;
+      integer gate;
       integer add;
 
       // register access
@@ -169,8 +169,8 @@ module kmap_pwr #(
 
       for (cnt = 0; cnt < N_COUNT; cnt = cnt + 1) begin : g_sel
         localparam integer INDEX = cnt;
-        localparam integer GATED = cnt - CNT_GATED;
-        localparam [3:0] WORD = (cnt < CNT_GATED) ? INDEX[3:0] : WORD_GATED + GATED[3:0];
+        localparam integer OPEN = cnt - CNT_OPEN;
+        localparam [3:0] WORD = (cnt < CNT_OPEN) ? INDEX[3:0] : WORD_OPEN + OPEN[3:0];
         assign cfg_sel[cnt] = cfg_block & (csr_cfg_addr[3:0] == WORD);
       end
 
@@ -206,10 +206,10 @@ module kmap_pwr #(
         inc[INC_W*CNT_TLOOK+:INC_W] = {{(INC_W - 1) {1'b0}}, pwr_ev_tlook};
         inc[INC_W*CNT_RMW+:INC_W] = {{(INC_W - PWR_RMW_W) {1'b0}}, pwr_ev_rmw};
         inc[INC_W*CNT_MEMEN+:INC_W] = pwr_ev_memen;
-        for (gated = 0; gated < BANK_OWN; gated = gated + 1) begin
-          inc[INC_W*(CNT_GATED+gated)+:INC_W] = {
-            {(INC_W - 1) {1'b0}}, ~(pwr_open[gated] | pwr_test_en)
-          };
+
+        // open cycles, test mode included
+        for (gate = 0; gate < BANK_OWN; gate = gate + 1) begin
+          inc[INC_W*(CNT_OPEN+gate)+:INC_W] = {{(INC_W - 1) {1'b0}}, pwr_open[gate] | pwr_test_en};
         end
       end
 
@@ -255,9 +255,9 @@ module kmap_pwr #(
         end
       end
 
-      // The counter bank's own gated count changes exactly when that bank
-      // is gated, so it runs on the free clock.
-      assign own_inc = ~(pwr_gate_en[BANK_OWN] | pwr_test_en);
+      // The counter bank's own open count changes in the cycle after each
+      // open cycle of that bank, so it runs on the free clock.
+      assign own_inc = pwr_gate_en[BANK_OWN] | pwr_test_en;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -316,15 +316,13 @@ module kmap_rmw #(
   reg [CHK_W-1:0] rmw_wb_chk;
   reg rmw_old_wr;
   reg rmw_old_raw;
-  reg [UNIT_W-1:0] rmw_old_unit;
-  reg [WORD_AW-1:0] rmw_old_addr;
   reg [DATA_W-1:0] rmw_old_data;
   reg [CHK_W-1:0] rmw_old_chk;
 
   wire [WORD_AW-1:0] rmw_addr_c9;
   wire [SEL_VW-1:0] rmw_sel_c9;
-  wire rmw_near_c9;
-  wire rmw_far_c9;
+  reg rmw_near_c9;
+  reg rmw_far_c9;
   wire rmw_fwd_c9;
   wire [DATA_W-1:0] rmw_cur_data;
   wire [CHK_W-1:0] rmw_cur_chk;
@@ -340,10 +338,6 @@ module kmap_rmw #(
     end
   endgenerate
 
-  assign rmw_near_c9 = rmw_live_c9 & rmw_wb_wr & (rmw_wb_unit == rmw_unit_c9) &
-      (rmw_wb_addr == rmw_addr_c9);
-  assign rmw_far_c9 = rmw_live_c9 & rmw_old_wr & (rmw_old_unit == rmw_unit_c9) &
-      (rmw_old_addr == rmw_addr_c9);
   assign rmw_fwd_c9 = rmw_near_c9 | rmw_far_c9;
 
   assign rmw_cur_data = rmw_near_c9 ? rmw_wb_data : rmw_far_c9 ? rmw_old_data : rmw_data_c9;
@@ -426,6 +420,30 @@ module kmap_rmw #(
 
   assign rmw_writes_c10 = rmw_live_c9 & (rmw_hdr_c9 | rmw_cmd_wr | rmw_cmd_clear);
 
+  // The forwarding source is chosen in cycle 8 and registered, so the address
+  // compares stay out of the cycle 9 loop. The operation one slot ahead and
+  // the write-back two slots ahead are the two write-backs in flight when
+  // this operation reaches cycle 9.
+  wire [WORD_AW-1:0] rmw_addr_c7;
+  wire rmw_near_c8;
+  wire rmw_far_c8;
+
+  assign rmw_addr_c7 = rmw_idx_c7[IDX_W-1:SEL_W];
+  assign rmw_near_c8 = rmw_live_c7 & rmw_vld_c9 & rmw_writes_c10 & (rmw_unit_c9 == rmw_unit_c7) &
+      (rmw_addr_c9 == rmw_addr_c7);
+  assign rmw_far_c8 = rmw_live_c7 & rmw_wb_wr & (rmw_wb_unit == rmw_unit_c7) &
+      (rmw_wb_addr == rmw_addr_c7);
+
+  always @(posedge gclk_rmw or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_near_c9 <= 1'b0;
+      rmw_far_c9  <= 1'b0;
+    end else if (rmw_step) begin
+      rmw_near_c9 <= rmw_near_c8;
+      rmw_far_c9  <= rmw_far_c8;
+    end
+  end
+
   // cycles 11 and 12: the write-back of this slot and that of the slot before
   reg rmw_wb_vld;
   reg [CELL_W-1:0] rmw_ans_cell;
@@ -472,8 +490,6 @@ module kmap_rmw #(
     end
     if (rmw_load_c12) begin
       rmw_old_raw  <= rmw_wb_raw;
-      rmw_old_unit <= rmw_wb_unit;
-      rmw_old_addr <= rmw_wb_addr;
       rmw_old_data <= rmw_wb_data;
       rmw_old_chk  <= rmw_wb_chk;
     end

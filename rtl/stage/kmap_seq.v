@@ -24,11 +24,15 @@ module kmap_seq (
     stg_phv_i,
     stg_hv_i,
     stg_md_i,
+    kx_phv_c0,
     kx_hash0_c2,
     kx_hash1_c2,
     seq_xapply_c2,
     seq_epoch_c2,
+    seq_look_group_c0,
     seq_active_c1,
+    seq_run_c1,
+    seq_xapply_c1,
     seq_tapply_c1,
     seq_tepoch_c1,
     em_xhit_c5,
@@ -55,6 +59,7 @@ module kmap_seq (
     seq_hv_c8,
     seq_md_c8,
     seq_run_c8,
+    seq_used_c8,
     seq_hit_c8,
     seq_ntbl_c8,
     seq_def_instr_c8,
@@ -143,6 +148,7 @@ module kmap_seq (
   input wire [PHV_W-1:0] stg_phv_i;
   input wire [N_HDR-1:0] stg_hv_i;
   input wire [MD_W-1:0] stg_md_i;
+  input wire [PHV_W-1:0] kx_phv_c0;
   // verilator lint_off UNUSEDSIGNAL
   // the stateful, meter and counter indexes use the top hash bits
   input wire [CRC_W-1:0] kx_hash0_c2;
@@ -150,7 +156,10 @@ module kmap_seq (
   // verilator lint_on UNUSEDSIGNAL
   output reg seq_xapply_c2;
   output wire seq_epoch_c2;
+  output wire [N_ISO_GROUP-1:0] seq_look_group_c0;
   output wire seq_active_c1;
+  output wire seq_run_c1;
+  output wire seq_xapply_c1;
   output wire seq_tapply_c1;
   output wire seq_tepoch_c1;
   input wire em_xhit_c5;
@@ -183,6 +192,7 @@ module kmap_seq (
   output reg [N_HDR-1:0] seq_hv_c8;
   output reg [MD_W-1:0] seq_md_c8;
   output reg seq_run_c8;
+  output reg [N_ISO_GROUP-1:0] seq_used_c8;
   output reg seq_hit_c8;
   output reg [CTL_NTBL_W-1:0] seq_ntbl_c8;
   output wire [INS_W-1:0] seq_def_instr_c8;
@@ -315,13 +325,13 @@ module kmap_seq (
   generate
     for (cont = 0; cont < N_CONT; cont = cont + 1) begin : g_cont
       if (cont < CONT_H_BASE) begin : g_byte
-        assign seq_cont_c0[cont] = {{(GW_W - 8) {1'b0}}, stg_phv_i[PHV_B_LO+8*cont+:8]};
+        assign seq_cont_c0[cont] = {{(GW_W - 8) {1'b0}}, kx_phv_c0[PHV_B_LO+8*cont+:8]};
       end else if (cont < CONT_W_BASE) begin : g_half
         assign seq_cont_c0[cont] = {
-          {(GW_W - 16) {1'b0}}, stg_phv_i[PHV_H_LO+16*(cont-CONT_H_BASE)+:16]
+          {(GW_W - 16) {1'b0}}, kx_phv_c0[PHV_H_LO+16*(cont-CONT_H_BASE)+:16]
         };
       end else begin : g_word
-        assign seq_cont_c0[cont] = stg_phv_i[PHV_W_LO+32*(cont-CONT_W_BASE)+:32];
+        assign seq_cont_c0[cont] = kx_phv_c0[PHV_W_LO+32*(cont-CONT_W_BASE)+:32];
       end
     end
   endgenerate
@@ -369,8 +379,6 @@ module kmap_seq (
   wire [3:0] seq_ntbl_in_c1;
   reg seq_gate_c1;
   wire seq_skip_c1;
-  wire seq_run_c1;
-  wire seq_xapply_c1;
   wire seq_tapply_run_c1;
   reg [MD_W-1:0] seq_md_c1;
 
@@ -386,8 +394,44 @@ module kmap_seq (
     endcase
   end
 
-  assign seq_active_c1 = stg_vld_i & ~stg_md_i[MD_DROP] &
-      ~seq_prog_c0[SQC_CTRL_LO+SEQC_BYPASS] & (seq_ntbl_in_c1 <= {1'b0, stg_id});
+  // The look flag leaves out the valid bit, so that it holds between headers
+  // and the key operands it isolates change only when a header arrives.
+  wire seq_look_c0;
+
+  assign seq_look_c0 = ~stg_md_i[MD_DROP] & ~seq_prog_c0[SQC_CTRL_LO+SEQC_BYPASS] &
+      (seq_ntbl_in_c1 <= {1'b0, stg_id});
+  assign seq_active_c1 = stg_vld_i & seq_look_c0;
+
+  // The flag copies of the crossbar isolation take the bypass bits from
+  // their own flops, which stop synthesis from merging them into one net of
+  // 1,792 loads. The keep attribute stops the flops from being merged.
+  wire seq_reach_c0;
+
+  assign seq_reach_c0 = ~stg_md_i[MD_DROP] & (seq_ntbl_in_c1 <= {1'b0, stg_id});
+
+  genvar group;
+  generate
+    for (group = 0; group < N_ISO_GROUP; group = group + 1) begin : g_look
+      reg run0_q;
+      reg run1_q;
+
+      (* keep *)
+      always @(posedge gclk_cfg or negedge rst_n) begin
+        if (!rst_n) begin
+          run0_q <= 1'b0;
+          run1_q <= 1'b0;
+        end else if (seq_shadow_en) begin
+          if (prs_epoch) begin
+            run0_q <= ~seq_shadow_load[SQC_CTRL_LO+SEQC_BYPASS];
+          end else begin
+            run1_q <= ~seq_shadow_load[SQC_CTRL_LO+SEQC_BYPASS];
+          end
+        end
+      end
+
+      assign seq_look_group_c0[group] = seq_reach_c0 & (stg_md_i[MD_EPOCH] ? run1_q : run0_q);
+    end
+  endgenerate
   assign seq_skip_c1 = ~seq_gate_c1 & seq_prog_c0[SQC_SKIP];
   assign seq_run_c1 = seq_active_c1 & ~seq_skip_c1;
   assign seq_apply_c1 = seq_gate_c1 ? seq_prog_c0[SQC_APT_LO+:2] : seq_prog_c0[SQC_APF_LO+:2];
@@ -687,6 +731,21 @@ module kmap_seq (
       seq_ntbl_c8 <= seq_ntbl_c6;
     end
   end
+
+  // Run flag of the vector held in cycle 8, kept until the next header. One
+  // copy drives the isolation of each group, and keep holds the copies apart.
+  generate
+    for (group = 0; group < N_ISO_GROUP; group = group + 1) begin : g_used
+      (* keep *)
+      always @(posedge gclk_slot8 or negedge rst_n) begin
+        if (!rst_n) begin
+          seq_used_c8[group] <= 1'b0;
+        end else if (seq_slot_end && seq_vld_c6) begin
+          seq_used_c8[group] <= seq_run_c6;
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge gclk_slot8) begin
     if (seq_slot_end && seq_vld_c6) begin

@@ -32,6 +32,8 @@ module kmap_sfu (
     seq_epoch_c6,
     seq_phv_c8,
     seq_md_c8,
+    seq_hit_c8,
+    seq_def_ad_c8,
     em_ad_c9,
     act_cancel_c9,
     sfu_res_vld_c11,
@@ -116,6 +118,8 @@ module kmap_sfu (
   input wire seq_epoch_c6;
   input wire [PHV_W-1:0] seq_phv_c8;
   input wire [MD_W-1:0] seq_md_c8;
+  input wire seq_hit_c8;
+  input wire [MU_PAY_W-1:0] seq_def_ad_c8;
   input wire [MU_PAY_W-1:0] em_ad_c9;
   input wire act_cancel_c9;
   output wire [N_SFU-1:0] sfu_res_vld_c11;
@@ -243,7 +247,7 @@ module kmap_sfu (
       reg req_c9;
       reg epoch_c7;
       reg [PROG_SEL_W-1:0] prog_c7;
-      wire [PG_W-1:0] prog_next_c8;
+      wire [PG_W-1:0] prog_next_c7;
       reg [PG_W-1:0] prog_word_c9;
       wire op_c9;
       wire [SFU_CELL_W-1:0] cell_c9;
@@ -270,15 +274,16 @@ module kmap_sfu (
           prog_c7  <= seq_sfu_prog_c6[PROG_SEL_W*alu+:PROG_SEL_W];
         end
         if (sfu_step && req_c7) begin
-          prog_word_c9 <= prog_next_c8;
+          prog_word_c9 <= prog_next_c7;
         end
       end
 
-      // The word is selected a cycle ahead and registered, because the epoch
+      // The word is selected from cycle 7 and registered, because the epoch
       // select fans out to every bit of it and the ALU needs the whole of
-      // cycle 9. The bank of a header's epoch is not written while the header
+      // cycle 9. The ALU decodes its operand B fields from the same select in
+      // cycle 7. The bank of a header's epoch is not written while the header
       // is in flight, so the early select reads the same word.
-      assign prog_next_c8 = epoch_c7 ?
+      assign prog_next_c7 = epoch_c7 ?
           sfu_bank1_q[PG_W*(N_SFU_PROG*alu+{30'd0, prog_c7})+:PG_W] :
           sfu_bank0_q[PG_W*(N_SFU_PROG*alu+{30'd0, prog_c7})+:PG_W];
 
@@ -340,6 +345,10 @@ module kmap_sfu (
           .rst_n           (rst_n),
           .slot_phase      (slot_phase),
           .slot_hold       (slot_hold),
+          .alu_issue_c7    (req_c7),
+          .alu_issue_c9    (req_c9),
+          .alu_pctl_c7     (prog_next_c7[PG_PCTL_LO+:SFUP_PCTL_W]),
+          .alu_k_c7        (prog_next_c7[PG_K_LO+:SFU_CELL_W]),
           .rmw_op_c9       (op_c9),
           .rmw_cell_c9     (cell_c9),
           .act_cancel_c9   (act_cancel_c9),
@@ -348,6 +357,8 @@ module kmap_sfu (
           .alu_k_c9        (prog_word_c9[PG_K_LO+:SFU_CELL_W]),
           .seq_phv_c8      (seq_phv_c8),
           .seq_md_c8       (seq_md_c8),
+          .seq_hit_c8      (seq_hit_c8),
+          .seq_def_ad_c8   (seq_def_ad_c8),
           .em_ad_c9        (em_ad_c9),
           .alu_upd_c10     (upd_c10),
           .alu_res_vld_c11 (sfu_res_vld_c11[alu]),

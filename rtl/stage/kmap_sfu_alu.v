@@ -3,6 +3,10 @@ module kmap_sfu_alu (
     rst_n,
     slot_phase,
     slot_hold,
+    alu_issue_c7,
+    alu_issue_c9,
+    alu_pctl_c7,
+    alu_k_c7,
     rmw_op_c9,
     rmw_cell_c9,
     act_cancel_c9,
@@ -11,6 +15,8 @@ module kmap_sfu_alu (
     alu_k_c9,
     seq_phv_c8,
     seq_md_c8,
+    seq_hit_c8,
+    seq_def_ad_c8,
     em_ad_c9,
     alu_upd_c10,
     alu_res_vld_c11,
@@ -37,10 +43,20 @@ module kmap_sfu_alu (
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
+  input wire alu_issue_c7;
+  input wire alu_issue_c9;
+  // verilator lint_off UNUSEDSIGNAL
+  // the early selects use the operand B fields only
+  input wire [SFUP_PCTL_W-1:0] alu_pctl_c7;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [WORD_W-1:0] alu_k_c7;
   input wire rmw_op_c9;
   input wire [WORD_W-1:0] rmw_cell_c9;
   input wire act_cancel_c9;
+  // verilator lint_off UNUSEDSIGNAL
+  // operand B is selected from the early copy of the control word
   input wire [SFUP_PCTL_W-1:0] alu_pctl_c9;
+  // verilator lint_on UNUSEDSIGNAL
   input wire [4*SFUE_W-1:0] alu_pexp_c9;
   input wire [WORD_W-1:0] alu_k_c9;
   input wire [PHV_W-1:0] seq_phv_c8;
@@ -48,6 +64,8 @@ module kmap_sfu_alu (
   // only the low timestamp word is an operand
   input wire [MD_W-1:0] seq_md_c8;
   // verilator lint_on UNUSEDSIGNAL
+  input wire seq_hit_c8;
+  input wire [MU_PAY_W-1:0] seq_def_ad_c8;
   input wire [MU_PAY_W-1:0] em_ad_c9;
   output wire [WORD_W-1:0] alu_upd_c10;
   output reg alu_res_vld_c11;
@@ -158,12 +176,81 @@ module kmap_sfu_alu (
     end
   endfunction
 
-  // cycle 9: operand B and the predicates
+  // cycle 7: operand B source decoded
+  wire [1:0] alu_bkind_c7;
+  wire [CONT_W-1:0] alu_bsel_c7;
+  reg [N_CONT-1:0] alu_bpick_c7;
+  reg [N_CONT-1:0] alu_bpick_c8;
+  reg alu_bconst_c8;
+  reg alu_btime_c8;
+  reg [3:0] alu_adpick_c8;
+  integer cont;
+
+  assign alu_bkind_c7 = alu_pctl_c7[SFUP_BKIND_LO+:2];
+  assign alu_bsel_c7  = alu_pctl_c7[SFUP_BSEL_LO+:CONT_W];
+
+  always @* begin
+    for (cont = 0; cont < N_CONT; cont = cont + 1) begin
+      alu_bpick_c7[cont] = (alu_bkind_c7 == SBK_CONT) && (alu_bsel_c7 == cont[CONT_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alu_issue_c7 && slot_phase && !slot_hold) begin
+      alu_bpick_c8  <= alu_bpick_c7;
+      alu_bconst_c8 <= alu_bkind_c7 == SBK_CONST;
+      alu_btime_c8  <= alu_bkind_c7 == SBK_TIME;
+      alu_adpick_c8 <= {4{alu_bkind_c7 == SBK_AD}} & (4'b0001 << alu_pctl_c7[SFUP_ADW_LO+:2]);
+    end
+  end
+
+  // cycle 8: operand B from the header vector, the constant, the timestamp
+  // or the default action data
+  // The picks are gated with the issue flag, so the AND-OR stays at zero
+  // while the PHV and the timestamp change under headers that skip the ALU.
+  // A miss runs the default action, whose action data comes from program
+  // flops and is taken here, while em_ad_c9 serves hits only.
+  wire [N_CONT-1:0] alu_cont_sel_c8;
+  wire alu_const_sel_c8;
+  wire alu_time_sel_c8;
+  wire [3:0] alu_defad_sel_c8;
+  reg [WORD_W-1:0] alu_bpre_c8;
+  reg [WORD_W-1:0] alu_bpre_c9;
+  reg [3:0] alu_adpick_c9;
+  integer source;
+  integer word;
+
+  assign alu_cont_sel_c8  = alu_bpick_c8 & {N_CONT{alu_issue_c7}};
+  assign alu_const_sel_c8 = alu_bconst_c8 & alu_issue_c7;
+  assign alu_time_sel_c8  = alu_btime_c8 & alu_issue_c7;
+  assign alu_defad_sel_c8 = alu_adpick_c8 & {4{alu_issue_c7 & ~seq_hit_c8}};
+
+  always @* begin
+    alu_bpre_c8 = ({WORD_W{alu_const_sel_c8}} & alu_k_c7) |
+        ({WORD_W{alu_time_sel_c8}} & seq_md_c8[MD_TS_LO+:WORD_W]);
+    for (source = 0; source < N_CONT; source = source + 1) begin
+      alu_bpre_c8 = alu_bpre_c8 |
+          ({WORD_W{alu_cont_sel_c8[source]}} & sfu_cont(seq_phv_c8, source[CONT_W-1:0]));
+    end
+    for (word = 0; word < 4; word = word + 1) begin
+      alu_bpre_c8 = alu_bpre_c8 |
+          ({WORD_W{alu_defad_sel_c8[word]}} & seq_def_ad_c8[WORD_W*word+:WORD_W]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alu_issue_c7 && !slot_phase && !slot_hold) begin
+      alu_bpre_c9   <= alu_bpre_c8;
+      alu_adpick_c9 <= alu_adpick_c8 & {4{seq_hit_c8}};
+    end
+  end
+
+  // cycle 9: action data word of a hit joins operand B, then the predicates
+  // Action data is corrected and registered by the memory unit only at the
+  // end of cycle 8, so its word is picked here by a registered one-hot mask.
   wire alu_pair_c9;
-  wire [1:0] alu_bkind_c9;
   wire [WORD_W-1:0] alu_b_c9;
-  wire [WORD_W-1:0] alu_b_cont;
-  reg [WORD_W-1:0] alu_b_sel;
+  reg [WORD_W-1:0] alu_b_ad;
   wire [WORD_W-1:0] alu_p0_lhs;
   wire [WORD_W-1:0] alu_p0_rhs;
   wire [WORD_W-1:0] alu_p1_lhs;
@@ -178,22 +265,19 @@ module kmap_sfu_alu (
   wire [SFUE_W-1:0] alu_hi_expr;
   wire [HALF_W-1:0] alu_lo_x;
   wire [HALF_W-1:0] alu_hi_x;
+  integer part;
 
-  assign alu_pair_c9  = alu_pctl_c9[SFUP_PAIR];
-  assign alu_bkind_c9 = alu_pctl_c9[SFUP_BKIND_LO+:2];
-
-  assign alu_b_cont   = sfu_cont(seq_phv_c8, alu_pctl_c9[SFUP_BSEL_LO+:CONT_W]);
+  assign alu_pair_c9 = alu_pctl_c9[SFUP_PAIR];
 
   always @* begin
-    case (alu_bkind_c9)
-      SBK_CONT: alu_b_sel = alu_b_cont;
-      SBK_AD: alu_b_sel = em_ad_c9[WORD_W*alu_pctl_c9[SFUP_ADW_LO+:2]+:WORD_W];
-      SBK_CONST: alu_b_sel = alu_k_c9;
-      default: alu_b_sel = seq_md_c8[MD_TS_LO+:WORD_W];
-    endcase
+    alu_b_ad = {WORD_W{1'b0}};
+    for (part = 0; part < 4; part = part + 1) begin
+      alu_b_ad = alu_b_ad | ({WORD_W{alu_issue_c9 & alu_adpick_c9[part]}} &
+          em_ad_c9[WORD_W*part+:WORD_W]);
+    end
   end
 
-  assign alu_b_c9 = alu_b_sel;
+  assign alu_b_c9 = alu_bpre_c9 | alu_b_ad;
   assign alu_p0_lhs = alu_pctl_c9[SFUP_P0LHS] ? alu_b_c9 : rmw_cell_c9;
   assign alu_p0_rhs = alu_pctl_c9[SFUP_P0RHS] ? alu_k_c9 : alu_b_c9;
   assign alu_p1_lhs = alu_pctl_c9[SFUP_P1LHS] ? alu_b_c9 : rmw_cell_c9;
@@ -290,7 +374,8 @@ module kmap_sfu_alu (
     end
   end
 
-  assign alu_bank_en = (slot_phase & ~slot_hold & (rmw_op_c9 | alu_vld_c10)) |
+  assign alu_bank_en = (~slot_hold & alu_issue_c7) |
+      (slot_phase & ~slot_hold & (rmw_op_c9 | alu_vld_c10)) |
       (~slot_phase & ~slot_hold & (alu_vld_c10 | alu_res_vld_c11));
 
 endmodule

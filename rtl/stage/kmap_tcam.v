@@ -279,10 +279,30 @@ module kmap_tcam #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tc_tbl_ack  <= 1'b0;
-      tc_tbl_word <= {STAGING_W{1'b0}};
+      tc_tbl_ack <= 1'b0;
     end else begin
       tc_tbl_ack <= tc_cmd_go;
+    end
+  end
+
+  // the answer word is clocked only by a command and by its acknowledge, which
+  // returns it to zero for the stage's OR of answers
+  wire tc_ans_en;
+  wire tc_ans_gclk;
+
+  assign tc_ans_en = tc_cmd_go | tc_tbl_ack | ~rst_n;
+
+  kmap_icg u_ans_icg (
+      .clk        (clk),
+      .icg_en     (tc_ans_en),
+      .icg_test_en(1'b0),
+      .icg_gclk   (tc_ans_gclk)
+  );
+
+  always @(posedge tc_ans_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_tbl_word <= {STAGING_W{1'b0}};
+    end else begin
       if (tc_cmd_go && !tc_cmd_wr) begin
         tc_tbl_word <= {{(STAGING_W - ST_W) {1'b0}}, tc_rd_word};
       end else begin
@@ -346,7 +366,17 @@ module kmap_tcam #(
   assign tc_match_load = tc_look_q & ~slot_phase & ~slot_hold;
   assign tc_mem_en = {N_TBLK{tc_match_load}};
 
-  always @(posedge gclk_key) begin
+  // match vector on its own gate, clocked once per lookup
+  wire tc_match_gclk;
+
+  kmap_icg u_match_icg (
+      .clk        (clk),
+      .icg_en     (tc_match_load),
+      .icg_test_en(1'b0),
+      .icg_gclk   (tc_match_gclk)
+  );
+
+  always @(posedge tc_match_gclk) begin
     if (tc_match_load) begin
       tc_match_q <= tc_match_c2;
     end
@@ -400,8 +430,8 @@ module kmap_tcam #(
     end
   end
 
-  // a hit flag left by the last lookup clears at the next slot end
-  assign tc_key_en = tc_key_load | tc_match_load | tc_sel_load |
-      (tc_hit_c5 & slot_phase & ~slot_hold);
+  // The match vector has its own gate, so the key bank opens in odd cycles
+  // only. A hit flag left by the last lookup clears at the next slot end.
+  assign tc_key_en = tc_key_load | tc_sel_load | (tc_hit_c5 & slot_phase & ~slot_hold);
 
 endmodule
