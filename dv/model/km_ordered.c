@@ -16,6 +16,27 @@ int km_role_unit(const km_stage_regs *regs, int role, int nth)
     return -1;
 }
 
+/* the word an operation works on */
+
+void km_set_cycle(long long cycle)
+{
+    km.timed = 1;
+    km.now = cycle;
+}
+
+int km_rmw_fetch(int stage, int unit, int address, uint32_t *word)
+{
+    const uint32_t *stored = km.mem[stage][unit][address];
+    long long since = km.now - km.raw_at[stage][unit][address];
+
+    if (km.timed && km.raw_open[stage][unit][address] && since > 0 && since <= 4) {
+        memcpy(word, stored, KM_MU_WORDS * sizeof(uint32_t));
+        word[KM_MU_WORDS - 1] &= (1u << (KM_MU_DATA_BITS % 32)) - 1;
+        return 0;
+    }
+    return km_decode_mem(stored, word);
+}
+
 /* activity */
 
 void km_pwr_add(int stage, int counter, uint32_t amount)
@@ -217,11 +238,13 @@ static void km_cmd_rmw(const km_rmw_cmd *rc, const uint32_t *data)
     }
     if (rc->op == 3) {
         memcpy(stored, data, KM_MU_WORDS * sizeof(uint32_t));
+        km.raw_at[rc->stage][rc->unit][rc->address] = km.now;
+        km.raw_open[rc->stage][rc->unit][rc->address] = (uint8_t)km.timed;
         return;
     }
 
     /* checked access, a double-bit error reads as a zero word */
-    check = km_decode_mem(stored, word);
+    check = km_rmw_fetch(rc->stage, rc->unit, rc->address, word);
     if (check) {
         km.sticky |= check == 1 ? KM_ST_CMD_SBE : KM_ST_CMD_DBE;
         km_count_error(check, rc->stage, rc->unit, rc->address);

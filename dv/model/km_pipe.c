@@ -285,6 +285,18 @@ static void km_execute(const uint32_t *instr, const uint8_t *ad, km_hdr *hdr)
             if (va != 0)
                 result = vb;
             break;
+        case 12:
+            if (va == 0)
+                result = vb;
+            break;
+        case 13:
+            if (vb != 0)
+                result = va;
+            break;
+        case 14:
+            if (vb == 0)
+                result = va;
+            break;
         default:
             break;
         }
@@ -644,7 +656,7 @@ static void km_run_stage(int s, const km_program *prog, km_hdr *hdr, uint32_t *e
         en[2] |= 1u << unit;
         km_pwr_add(s, KM_PWR_RMW, 1);
 
-        check = km_decode_mem(km.mem[s][unit][address], word);
+        check = km_rmw_fetch(s, unit, address, word);
         km_found_add(&found, check, unit, address, 1 + client);
         if (check == 2) {
             memset(word, 0, sizeof(word));

@@ -172,6 +172,12 @@ typedef struct {
     uint32_t pwr[KM_STAGES][KM_PWR_COUNTS];
     int pwr_open[KM_STAGES][KM_PWR_COUNTS];
 
+    /* pipeline cycle of the next operation, and of the last raw write of each word */
+    int timed;
+    long long now;
+    long long raw_at[KM_STAGES][KM_UNITS][KM_MU_DEPTH];
+    uint8_t raw_open[KM_STAGES][KM_UNITS][KM_MU_DEPTH];
+
     int ordered_pending;
     uint32_t ordered_cmd;
     uint32_t ordered_data[KM_STAGING];
@@ -289,6 +295,7 @@ void km_cnt_update(const km_op_ctx *ctx, uint32_t *payload);
 
 /* read-modify-write units and activity */
 int km_role_unit(const km_stage_regs *regs, int role, int nth);
+int km_rmw_fetch(int stage, int unit, int address, uint32_t *word);
 void km_pwr_add(int stage, int counter, uint32_t amount);
 void km_pwr_mark_open(int stage, int counter);
 void km_apply_command(uint32_t cmd, const uint32_t *data);

@@ -52,9 +52,21 @@ void km_parse(const unsigned char *in_bytes, int win_len, int port, int frame_le
  * cycles later).
  */
 int km_ordered_pending(void);
+void km_set_cycle(long long cycle);
 int km_ordered_apply(void);
 int km_ordered_peek(int *tgt, int *stage, int *unit, int *op);
 void km_ordered_enables(int *stage, int *unit, int *read, int *write);
+
+/*
+ * Slot timing of register, meter and counter operations. An operation within
+ * two slots after a raw write of the same word works on the written data bits
+ * unchecked. km_set_cycle gives the time of the next km_packet or
+ * km_ordered_apply call as a cycle count that does not advance in held
+ * cycles: the cycle in which the header's first beat was accepted, and for a
+ * command the cycle in which a header of the same slot would have been
+ * accepted. Two slots are four cycles. Without any km_set_cycle call since
+ * km_reset, every operation reads the stored word and checks it.
+ */
 
 /*
  * Stateful, meter, counter and ternary state, as stored, for checks. The
@@ -75,7 +87,7 @@ void km_tern_peek(int stage, int entry, unsigned int *words);
  * command applied, the sweep after km_reset and every commit's copy, so it
  * matches the hardware only once those have all reached the stage. A clear
  * acts on the model at once, so a test clears only while no header is in
- * flight. A read of PWR_GATED returns KM_RESP_UNPREDICTED with zero data.
+ * flight. A read of PWR_OPEN returns KM_RESP_UNPREDICTED with zero data.
  * km_pwr_exact returns 0 for a counter whose count since its last clear
  * includes an event the specification leaves open (an operation or command
  * on a role that no unit serves, a clear of PWR_MEMEN during the sweep, any

@@ -1475,6 +1475,292 @@ static void test_cancel(void)
     check_value(run_en[21], 1u << 3, "default action reads only the counter");
 }
 
+/* conditional operations */
+
+#define COND_B(k) (k)
+#define COND_H(k) (32 + (k))
+#define COND_W(k) (64 + (k))
+
+static unsigned int cond_mask(int width)
+{
+    return width == 32 ? 0xFFFFFFFFu : (1u << width) - 1;
+}
+
+static unsigned int cond_ad_operand(const unsigned char *ad, int b, int width)
+{
+    unsigned int value = 0;
+    int i;
+
+    for (i = width / 8 - 1; i >= 0; i--)
+        value = (value << 8) | (b + i < 16 ? ad[b + i] : 0u);
+    return value;
+}
+
+static void test_conditional(void)
+{
+    static const int zero_cont[3] = {COND_B(1), COND_H(0), COND_W(8)};
+    static const int a_cont[3] = {COND_B(0), COND_H(9), COND_W(0)};
+    static const int b_cont[3] = {COND_B(7), COND_H(10), COND_W(1)};
+    static const int ad_zero[3] = {8, 8, 8};
+    static const int ad_nonzero[3] = {5, 3, 15};
+    static const unsigned int def_ad[4] = {0, 0x44332211u, 0, 0x88776655u};
+    unsigned char ad[16];
+    unsigned char bytes[64];
+    unsigned int phv_in[56];
+    unsigned int hv;
+    unsigned int md[5];
+    unsigned int instr[16];
+    unsigned int before;
+    char what[96];
+    int opc;
+    int w;
+    int kind;
+    int taken;
+    int k;
+    int i;
+
+    km_reset();
+    base_parser();
+    for (k = 0; k < 8; k++) {
+        wr(0x1100 + 4 * COND_B(10 + k), fmap(0, 1, 20 + k));
+        wr(0x1100 + 4 * COND_H(1 + k), fmap(0, 1, 28 + 2 * k));
+    }
+    wr(0x1100 + 4 * COND_H(9), fmap(0, 1, 44));
+    wr(0x1100 + 4 * COND_H(10), fmap(0, 1, 46));
+    for (k = 0; k < 6; k++)
+        wr(0x1100 + 4 * COND_W(2 + k), fmap(0, 1, 24 + 4 * k));
+    wr(0x1100 + 4 * COND_W(9), fmap(0, 1, 0));
+    wr(0x1100 + 4 * COND_W(10), fmap(0, 1, 4));
+    for (i = 0; i < 4; i++)
+        wr(STAGE(2, 0x180 + 4 * i), def_ad[i]);
+    for (i = 0; i < 16; i++)
+        ad[i] = (unsigned char)(def_ad[i >> 2] >> (8 * (i & 3)));
+    wr(STAGE(2, 0x100), 0);
+    commit();
+    memcpy(bytes, frame, 64);
+    km_parse(bytes, 64, 1, 128, 0, 0, phv_in, &hv, md);
+
+    /* one instruction per operation and width, both outcomes of every operand B source */
+    for (opc = 11; opc <= 15; opc++)
+        for (w = 0; w < 3; w++) {
+            int width = 8 << w;
+            int dst[8];
+            unsigned int expect[8];
+
+            memset(instr, 0, sizeof(instr));
+            instr[13] = 0x5A5A5A5Au;
+            for (kind = 0; kind < 4; kind++)
+                for (taken = 0; taken < 2; taken++) {
+                    int slot = 2 * kind + taken;
+                    int a;
+                    int b;
+                    unsigned int va;
+                    unsigned int vb;
+                    int cond;
+
+                    dst[slot] = w == 0 ? COND_B(10 + slot) : w == 1 ? COND_H(1 + slot) : COND_W(2 + slot % 6);
+                    if (w == 2 && slot >= 6)
+                        dst[slot] = COND_W(slot == 6 ? 9 : 10);
+                    if (opc == 11 || opc == 12) {
+                        a = ((opc == 11) == taken) ? a_cont[w] : zero_cont[w];
+                        b = kind == 0 ? b_cont[w] - 32 * w : kind == 1 ? ad_nonzero[w] : kind == 2 ? 1 : 0x15;
+                    } else {
+                        int nonzero = (opc == 13) == taken;
+                        a = a_cont[w];
+                        if (kind == 0)
+                            b = (nonzero ? b_cont[w] : zero_cont[w]) - 32 * w;
+                        else if (kind == 1)
+                            b = nonzero ? ad_nonzero[w] : ad_zero[w];
+                        else if (kind == 2)
+                            b = nonzero;
+                        else
+                            b = nonzero ? 0x15 : 0;
+                    }
+                    put_slot(instr, slot, opslot(dst[slot], opc, a - 32 * w, kind, b));
+
+                    va = cont(phv_in, a);
+                    if (kind == 0)
+                        vb = cont(phv_in, 32 * w + b);
+                    else if (kind == 1)
+                        vb = cond_ad_operand(ad, b, width);
+                    else if (kind == 2)
+                        vb = instr[12 + b] & cond_mask(width);
+                    else
+                        vb = (unsigned int)b;
+                    before = cont(phv_in, dst[slot]);
+                    cond = opc == 11 ? va != 0 : opc == 12 ? va == 0 : opc == 13 ? vb != 0 : opc == 14 ? vb == 0 : 0;
+                    check(opc == 15 || cond == taken, "conditional case built with the intended outcome");
+                    expect[slot] = cond ? (opc <= 12 ? vb : va) : before;
+                    check(before != 0 && (opc == 15 || before != (opc <= 12 ? vb : va)),
+                          "conditional destination distinguishable from its result");
+                }
+            write_def_instr(2, instr);
+            commit();
+            run(bytes, 128, 0);
+            for (i = 0; i < 8; i++) {
+                snprintf(what, sizeof(what), "opc %d width %d operand B kind %d %s", opc, width, i / 2,
+                         (i & 1) ? "taken" : "not taken");
+                check_value(cont(run_phv, dst[i]), expect[i], what);
+            }
+        }
+
+    /* the lowest slot wins, also when a conditional operation leaves the destination unchanged */
+    memset(instr, 0, sizeof(instr));
+    put_slot(instr, 0, opslot(COND_B(10), 11, 1, 3, 7));
+    put_slot(instr, 1, opslot(COND_B(10), 0, 0, 3, 9));
+    put_slot(instr, 2, opslot(COND_H(1), 14, 9, 3, 4));
+    put_slot(instr, 3, opslot(COND_H(1), 0, 0, 3, 9));
+    put_slot(instr, 4, opslot(COND_W(2), 15, 0, 3, 0));
+    put_slot(instr, 5, opslot(COND_W(2), 0, 0, 3, 9));
+    put_slot(instr, 6, opslot(COND_B(11), 12, 1, 3, 7));
+    put_slot(instr, 7, opslot(COND_B(11), 0, 0, 3, 9));
+    put_slot(instr, 8, opslot(COND_W(3), 13, 0, 3, 1));
+    put_slot(instr, 9, opslot(COND_W(3), 0, 0, 3, 9));
+    write_def_instr(2, instr);
+    commit();
+    run(bytes, 128, 0);
+    check_value(cont(run_phv, COND_B(10)), cont(phv_in, COND_B(10)), "CSET not taken in slot 0 beats SET in slot 1");
+    check_value(cont(run_phv, COND_H(1)), cont(phv_in, COND_H(1)), "CCOPYZ not taken in slot 2 beats SET in slot 3");
+    check_value(cont(run_phv, COND_W(2)), cont(phv_in, COND_W(2)), "opc 15 in slot 4 beats SET in slot 5");
+    check_value(cont(run_phv, COND_B(11)), 7, "CSETZ taken in slot 6 beats SET in slot 7");
+    check_value(cont(run_phv, COND_W(3)), cont(phv_in, COND_W(0)), "CCOPY taken in slot 8 beats SET in slot 9");
+}
+
+/* raw writes of register and counter words, and the operations within two slots after them */
+
+static void raw_word(int tgt, int alu, int index, unsigned int *words)
+{
+    int i;
+
+    ordered(CMD(tgt, 2, 0, 4, alu, index), "raw read");
+    for (i = 0; i < 6; i++)
+        words[i] = rd(0x0C0 + 4 * i);
+}
+
+static void test_raw_window(void)
+{
+    unsigned char bytes[64];
+    unsigned int words[24];
+    unsigned int clean[6];
+    unsigned int stored[6];
+    unsigned int count[4];
+    int i;
+
+    km_reset();
+    base_parser();
+
+    /* stage 4: alu 0 adds one to cell 0, result the old cell into W3, counter 0 counts */
+    wr(STAGE(4, 0x100), 0);
+    wr(STAGE(4, 0x200), 7u | (10u << 4));
+    wr(STAGE(4, 0x120), (1u << 5) | (3u << 7) | (1u << 14) | (3u << 15));
+    wr(STAGE(4, 0x500), pctl(0, 0, 2, 0, 7, 0, 0, 0, 0, 0, 1, 67));
+    wr(STAGE(4, 0x504), pexp(0, 0, 2, 1, 0, 0, 0, 0));
+    wr(STAGE(4, 0x508), 1);
+    commit();
+    memcpy(bytes, frame, 64);
+
+    /* a clean word written raw is forwarded one and two slots later */
+    memset(words, 0, sizeof(words));
+    words[0] = 0x100;
+    staging(words, 1);
+    ordered(CMD(4, 1, 0, 4, 0, 0), "register write");
+    raw_word(4, 0, 0, words);
+    words[0] = 0x200;
+    km_secded_encode(0, words, clean);
+    memcpy(words, clean, sizeof(clean));
+    staging(words, 6);
+    km_set_cycle(1000);
+    ordered(CMD(4, 3, 0, 4, 0, 0), "register raw write");
+    km_set_cycle(1002);
+    run(bytes, 100, 0);
+    check_value(cont(run_phv, 67), 0x200, "one slot after a clean raw write");
+    km_set_cycle(1004);
+    run(bytes, 100, 0);
+    check_value(cont(run_phv, 67), 0x201, "two slots after a clean raw write");
+
+    /* a flipped data bit is used as written within two slots, and corrected later */
+    raw_word(4, 0, 0, words);
+    words[0] ^= 1u << 4;
+    staging(words, 6);
+    wr(0x200, 0);
+    km_set_cycle(2000);
+    ordered(CMD(4, 3, 0, 4, 0, 0), "register raw write with a flipped bit");
+    km_set_cycle(2004);
+    run(bytes, 100, 0);
+    check_value(cont(run_phv, 67), 0x212, "two slots after: the flipped bit is used");
+    check_value(rd(0x200), 0, "two slots after: nothing counted");
+    check_value(km_reg_peek(4, 0, 0), 0x213, "two slots after: written back from the raw data");
+    raw_word(4, 0, 0, stored);
+    check_value((unsigned int)km_secded_decode(0, stored, words), 0, "written back with new check bits");
+    km_set_cycle(3000);
+    raw_word(4, 0, 0, words);
+    words[0] ^= 1u << 8;
+    staging(words, 6);
+    ordered(CMD(4, 3, 0, 4, 0, 0), "register raw write with another flipped bit");
+    km_set_cycle(3006);
+    run(bytes, 100, 0);
+    check_value(cont(run_phv, 67), 0x213, "three slots after: corrected");
+    check_value(rd(0x200), 1, "three slots after: counted");
+
+    /* two flipped data bits: used as written within the window, zero outside */
+    raw_word(4, 0, 0, words);
+    words[0] ^= 0x3u << 12;
+    staging(words, 6);
+    wr(0x204, 0);
+    wr(0x208, 0);
+    km_set_cycle(4000);
+    ordered(CMD(4, 3, 0, 4, 0, 0), "register raw write with two flipped bits");
+    km_set_cycle(4002);
+    run(bytes, 100, 0);
+    check_value(cont(run_phv, 67), 0x3214, "one slot after two flipped bits: used as written");
+    check_value(rd(0x204), 0, "one slot after two flipped bits: no error");
+    check_value((run_desc[1] >> 6) & 1u, 0, "one slot after two flipped bits: header not flagged");
+    raw_word(4, 0, 0, words);
+    words[0] ^= 0x3u << 12;
+    staging(words, 6);
+    km_set_cycle(5000);
+    ordered(CMD(4, 3, 0, 4, 0, 0), "register raw write with two flipped bits again");
+    km_set_cycle(5010);
+    run(bytes, 100, 0);
+    check_value(cont(run_phv, 67), 0, "five slots after two flipped bits: zero word");
+    check_value(rd(0x204), 1, "five slots after two flipped bits: counted");
+
+    /* commands: a read uses the raw data unchecked, a raw read returns the raw word */
+    raw_word(4, 0, 0, words);
+    words[1] ^= 1u << 9;
+    staging(words, 6);
+    wr(0x200, 0);
+    km_set_cycle(6000);
+    ordered(CMD(4, 3, 0, 4, 0, 0), "register raw write before a read");
+    km_set_cycle(6002);
+    ordered(CMD(4, 0, 0, 4, 0, 1), "register read one slot later");
+    check_value(rd(0x0C0), 1u << 9, "read within the window returns the raw data bits");
+    check_value(rd(0x008) & 0xC0u, 0, "read within the window reports no error");
+    km_set_cycle(6004);
+    ordered(CMD(4, 2, 0, 4, 0, 1), "register raw read two slots later");
+    check_value(rd(0x0C4), words[1], "raw read within the window returns the raw word");
+    km_set_cycle(6006);
+    ordered(CMD(4, 0, 0, 4, 0, 1), "register read three slots later");
+    check_value(rd(0x0C0), 0, "read outside the window corrects");
+    check_value(rd(0x008) & 0xC0u, 0x40u, "read outside the window reports cmd_sbe");
+
+    /* counter: a clearing read within the window and the next header */
+    ordered(CMD(6, 2, 0, 4, 0, 0), "counter raw read");
+    for (i = 0; i < 6; i++)
+        words[i] = rd(0x0C0 + 4 * i);
+    words[0] ^= 1u << 20;
+    staging(words, 6);
+    km_set_cycle(7000);
+    ordered(CMD(6, 3, 0, 4, 0, 0), "counter raw write");
+    km_set_cycle(7002);
+    run(bytes, 100, 0);
+    km_count_peek(4, 0, count);
+    check_value(count[0], words[0] + 1, "counter one slot after a raw write counts from the raw data");
+    km_set_cycle(7004);
+    ordered(CMD(6, 0, 1, 4, 0, 0), "clearing counter read two slots after");
+    check_value(rd(0x0C0), words[0] + 1, "clearing read takes the forwarded count");
+}
+
 /* ordered commands, program registers and activity counters */
 
 static void test_ordered_and_activity(void)
@@ -1493,7 +1779,7 @@ static void test_ordered_and_activity(void)
     km_reset();
     check_value(rd(STAGE(0, 0x710)), 0, "PWR_MEMEN does not count the sweep");
     check(km_pwr_exact(0, 0x710), "sweep count exact");
-    check(km_axil_read(STAGE(0, 0x720), &data) == KM_RESP_UNPREDICTED, "PWR_GATED is not predicted");
+    check(km_axil_read(STAGE(0, 0x720), &data) == KM_RESP_UNPREDICTED, "PWR_OPEN is not predicted");
     check(km_axil_read(STAGE(0, 0x714), &data) == 2, "gap after PWR_MEMEN unmapped");
     check(km_axil_write(STAGE(0, 0xF00), 0) == 2, "active view clear refused");
     wr(STAGE(0, 0x710), 5);
@@ -1725,6 +2011,8 @@ int main(void)
     test_stateful();
     test_meter();
     test_cancel();
+    test_conditional();
+    test_raw_window();
     test_index_sources();
     test_ordered_and_activity();
     test_rmw_memcmd();

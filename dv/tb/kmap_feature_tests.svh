@@ -1049,6 +1049,7 @@ task automatic feature_test(input string name, output bit found);
     "sidefx_random": t_sidefx_random();
     "reset_first": t_reset_first();
     "axil_both": t_axil_both();
+    "axil_owed": t_axil_owed();
     default: rmw_test(name, found);
   endcase
 endtask

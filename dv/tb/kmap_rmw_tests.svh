@@ -522,12 +522,458 @@ task automatic t_sbe_stateful();
   ft_quiet_checks();
 endtask
 
+// extended Hamming code of a memory unit word, written out here rather than taken from the model
+function automatic bit [191:0] raw_encode(bit [182:0] data);
+  bit [191:0] word = {9'h0, data};
+  int position = 3;
+  int syndrome = 0;
+  for (int i = 0; i < MU_DATA_W; i++) begin
+    while ((position & (position - 1)) == 0) position++;
+    if (data[i]) syndrome ^= position;
+    position++;
+  end
+  word[MU_DATA_W+:8] = syndrome[7:0];
+  word[MU_DATA_W+8] = ^word[MU_DATA_W+7:0];
+  return word;
+endfunction
+
+// The word that a client of stage 0 in rmw_prog addresses with B0, -1 for a header that skips
+// the stage. Register cells 8 to 11 share word 2, and meters and counters have one word each.
+function automatic int raw_word_of(int client, kmap_frame f);
+  int index = ft_cont(f, cont_b(0));
+  if (ft_cont(f, cont_b(1)) >= 8'hC0) return -1;
+  return (client < 2) ? index / 4 : index;
+endfunction
+
+// A raw write of a register, meter or counter word while headers use it, then, for some writes, a
+// command on the same word as soon as the port takes one. The headers of the next two slots work on
+// the written data bits unchecked, later ones on the checked word. The model follows the slot of
+// every operation, so the outputs, the state and the error counters are compared with it.
+task automatic t_rmw_raw_near();
+  kmap_prog p = rmw_prog();
+  int raw_index[4] = '{9, 9, 8, 8};
+  int raw_word[4] = '{2, 2, 8, 8};
+  string variant_name[4] = '{"a codeword", "one data bit flipped", "two data bits flipped", "one check bit flipped"};
+  int near[4][4][3];
+  int follow_gap[$];
+  int unsigned raw_place[$];
+  int raw_client[$];
+  int raw_variant[$];
+  bit feeding = 1;
+  int n_sent = 0;
+  bit [127:0] m;
+  int st;
+  int v;
+  start();
+  drv.install_program(p);
+  sb.keep_records = 1;
+  foreach (near[c, k, d]) near[c][k][d] = 0;
+  for (int c = 0; c < 16; c++) begin
+    drv.reg_write(0, 0, c, $urandom());
+    drv.reg_write(0, 1, c, $urandom());
+  end
+  for (int k = 0; k < 16; k++) begin
+    m = {$urandom(), $urandom(), $urandom(), $urandom()};
+    m[MTRW_PROF_LO+:MTRW_PROF_W] = k % 5;
+    drv.meter_write(0, k, m);
+    drv.count_write(0, k, {$urandom_range(255), $urandom()}, {$urandom_range(255), $urandom()});
+  end
+
+  fork
+    // headers on the written word in most slots, on other words and skipping the stage in the rest
+    while (feeding) begin
+      if (src.q.size() < 4) begin
+        kmap_frame f = ft_frame($urandom_range(1500, FT_FRAME));
+        int pick = $urandom_range(99);
+        ft_set(f, cont_b(0), (pick < 55) ? 8 : (pick < 70) ? $urandom_range(11, 9) : $urandom_range(7));
+        ft_set(f, cont_b(1), (pick >= 75) ? $urandom_range(8'hFF, 8'hC0) : $urandom_range(8'hBF));
+        ft_set(f, cont_b(3), $urandom_range(3));
+        send_tracked(f);
+        n_sent++;
+      end
+      @(negedge clk);
+    end
+    begin
+      for (int trial = 0; trial < 64; trial++) begin
+        int client = trial % 4;
+        int variant = (trial / 4) % 4;
+        int tgt = sbe_target(client);
+        bit [182:0] data = {55'h0, $urandom(), $urandom(), $urandom(), $urandom()};
+        bit [191:0] word;
+        int first_bit = $urandom_range(127);
+        int placed = sb.n_placed;
+
+        if (client == 2) data[MTRW_PROF_LO+:MTRW_PROF_W] = $urandom_range(4);
+        word = raw_encode(data);
+        case (variant)
+          1: word[first_bit] = ~word[first_bit];
+          2: begin
+            word[first_bit] = ~word[first_bit];
+            word[(first_bit+1+$urandom_range(125))%128] ^= 1'b1;
+          end
+          3: word[MU_DATA_W+$urandom_range(8)] ^= 1'b1;
+          default: ;
+        endcase
+        drv.ocmd_post(tgt, OP_WRITE_RAW, 0, 0, client & 1, raw_index[client], {576'h0, word});
+        do drv.hw_status(st); while (st[ST_CMD_BUSY]);
+
+        // a command on the same word at once, for half of the writes
+        if (trial % 8 >= 4) begin
+          int op = (trial / 8) % 4;
+          int view = 0;
+          if (op == OP_READ && tgt == TGT_COUNT && trial >= 32) view = 1;
+          drv.ocmd_post(tgt, op, view, 0, client & 1, raw_index[client], {576'h0, raw_encode(data)});
+          do drv.hw_status(st); while (st[ST_CMD_BUSY]);
+        end
+        while (sb.n_placed < placed + 1 + (trial % 8 >= 4)) @(negedge clk);
+        raw_place.push_back(sb.places[placed]);
+        raw_client.push_back(client);
+        raw_variant.push_back(variant);
+        if (trial % 8 >= 4) follow_gap.push_back((sb.places[placed+1] - sb.places[placed]) / 2);
+
+        // The read data and status of both commands, once the model has them. The error counters
+        // are compared after the drain, because the model counts a header's errors as it leaves.
+        for (int w = 0; w < 6; w++) drv.rd(REG_RDATA + 4 * w, v, 1);
+        drv.rd(REG_STATUS, v, 1);
+        drv.wr(REG_STATUS, (1 << ST_CMD_DONE) | (1 << ST_CMD_SBE) | (1 << ST_CMD_DBE));
+        wait_cycles($urandom_range(40));
+      end
+      feeding = 0;
+    end
+  join
+  drain();
+
+  // which headers met each raw write one, two and more slots after it
+  foreach (raw_place[r]) begin
+    bit met = 0;
+    foreach (sb.outs[i]) begin
+      int unsigned at = sb.outs[i].pacc + LAT_PRS + 6;
+      int word_no = raw_word_of(raw_client[r], sent[sb.outs[i].index]);
+      if (!met && at > raw_place[r] && word_no == raw_word[raw_client[r]]) begin
+        int slots = (at - raw_place[r]) / 2;
+        near[raw_client[r]][raw_variant[r]][(slots > 2) ? 0 : slots]++;
+        met = 1;
+      end
+    end
+  end
+  for (int c = 0; c < 4; c++)
+    for (int k = 0; k < 4; k++) begin
+      $display("rmw_raw_near: %s, %s: first header one slot after %0d times, two slots after %0d, later %0d",
+               sbe_name(c), variant_name[k], near[c][k][1], near[c][k][2], near[c][k][0]);
+      if (k > 0) check(near[c][k][1] + near[c][k][2] > 0, $sformatf("%s, %s: no header within two slots",
+                                                                    sbe_name(c), variant_name[k]));
+    end
+  for (int c = 0; c < 4; c++) begin
+    int one = 0;
+    int two = 0;
+    for (int k = 0; k < 4; k++) begin
+      one += near[c][k][1];
+      two += near[c][k][2];
+    end
+    check(one > 0 && two > 0, $sformatf("%s: %0d raw writes met one slot and %0d two slots after", sbe_name(c), one,
+                                        two));
+  end
+  follow_gap.sort();
+  if (follow_gap.size() > 0)
+    $display("rmw_raw_near: the command after a raw write came %0d to %0d slots after it", follow_gap[0],
+             follow_gap[$]);
+  rmw_compare("after the raw writes");
+  $display("rmw_raw_near: %0d raw writes, %0d headers", raw_place.size(), n_sent);
+  ft_quiet_checks();
+endtask
+
+// default action data of stage 0, word k at [32k+31:32k]
+localparam bit [127:0] DAD_WORDS = {32'h4400_0004, 32'h0033_0003, 32'h0000_2202, 32'h0000_0011};
+
+// Every action of stage 0 adds action data word adw to cell 0 of ALU 0 and word 3 - adw to
+// cell 0 of ALU 1, and runs the meter and counter 0. Headers with B1 of 0xC0 or more apply no table.
+function automatic kmap_prog dad_prog(int adw);
+  kmap_prog p = mtr_prog();
+  bit [31:0] sidefx = ctl_sfu(0, SRC_ZERO, adw) | ctl_sfu(1, SRC_IMM, adw) | ctl_mtr(SRC_IMM) | ctl_cnt(SRC_ZERO);
+  ft_key_lanes(p, 0);
+  p.em_ctrl[0] = 6;
+  p.seq_ctrl[0] = 1 << SEQC_XEN;
+  p.gw_mode[0] = GWM_C0 | (1 << 2);
+  p.gw_sel[0][0] = cont_b(1) | (GW_LT << 8);
+  p.gw_mask[0][0] = 32'hFF;
+  p.gw_const[0][0] = 8'hC0;
+  for (int q = 0; q < 4; q++) begin
+    p.sfu_program(0, 0, q, sfu_pctl_of(0, SBK_AD, 0, q, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW, cont_w(2)),
+                  sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 0), 0);
+    p.sfu_program(0, 1, q, sfu_pctl_of(0, SBK_AD, 0, 3 - q, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_OLD, cont_w(3)),
+                  sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 0), 0);
+  end
+  p.def_ad[0] = DAD_WORDS;
+  p.def_instr[0] = '0;
+  p.def_instr[0][0+:24] = op(cont_w(5), OPC_SET, 0, KIND_AD, 4 * adw);
+  p.def_ctl[0] = sidefx;
+  for (int i = 1; i < 4; i++) begin
+    p.instr[0][i] = p.def_instr[0];
+    p.act_ctl[0][i] = ctl_of(0, i != 3) | sidefx;
+  end
+  return p;
+endfunction
+
+// action data word adw of a header, as the specification gives it
+function automatic bit [31:0] dad_operand(kmap_frame f, int adw, bit [127:0] hit_ad[4]);
+  if (ft_cont(f, cont_b(1)) >= 8'hC0 || f.tag == 0) return DAD_WORDS[32*adw+:32];
+  return hit_ad[f.tag][32*adw+:32];
+endfunction
+
+// The default action's stateful operands come from SEQ_DEF_AD, first alone, then beside hits
+// whose action data comes from memory (instructions 1 and 2) or is zero (instruction 3).
+task automatic t_sfu_default_ad();
+  kmap_prog p;
+  bit [31:0] hit_w0[4] = '{0, 32'hE000_0001, 32'hE000_0002, 32'hE000_0003};
+  bit [127:0] hit_ad[4];
+  bit [31:0] base[2];
+  bit [31:0] expect_cell[2];
+  bit [31:0] v;
+  bit [63:0] packets;
+  bit [63:0] bytes;
+  longint n_action = 0;
+  int st;
+  start();
+  hit_ad[0] = '0;
+  hit_ad[1] = {32'h0D00_0013, 32'h0C00_0012, 32'h0B00_0011, 32'h0A00_0010};
+  hit_ad[2] = {32'h0000_D023, 32'h0000_C022, 32'h0000_B021, 32'h0000_A020};
+  hit_ad[3] = '0;
+
+  for (int adw = 0; adw < 4; adw++) begin
+    p = dad_prog(adw);
+    drv.install_program(p);
+    if (adw == 0)
+      for (int i = 1; i < 4; i++) begin
+        drv.mem_write(0, FT_XAD, i, {55'h0, hit_ad[i]});
+        add_entry(0, ft_xkey(p, 0, frame_with_w0(hit_w0[i])), i, i);
+      end
+    for (int alu = 0; alu < 2; alu++) begin
+      base[alu] = 32'h1000_0000 * (alu + 1) + 32'h100 * adw;
+      drv.reg_write(0, alu, 0, base[alu]);
+      expect_cell[alu] = base[alu];
+    end
+
+    // every header runs the default action, half of them after a miss
+    for (int i = 0; i < 24; i++) begin
+      kmap_frame f = frame_with_w0(32'h5000_0000 | i);
+      ft_set(f, cont_b(1), (i % 2) ? 8'hC0 + i : i);
+      f.tag = 0;
+      for (int alu = 0; alu < 2; alu++) expect_cell[alu] += dad_operand(f, alu ? 3 - adw : adw, hit_ad);
+      send_tracked(f);
+    end
+    drain();
+    n_action += 24;
+    for (int alu = 0; alu < 2; alu++) begin
+      drv.reg_read(0, alu, 0, v, st);
+      check(v == km_reg_peek(0, alu, 0) && v == expect_cell[alu],
+            $sformatf("adw %0d, misses only: alu %0d cell 0 reads %08h, model %08h, from SEQ_DEF_AD %08h", adw, alu,
+                      v, km_reg_peek(0, alu, 0), expect_cell[alu]));
+    end
+
+    // hits, misses and headers that apply no table, back to back on the same cells
+    for (int i = 0; i < 60; i++) begin
+      int pick = $urandom_range(5);
+      kmap_frame f = frame_with_w0((pick < 3) ? hit_w0[pick+1] : 32'h6000_0000 | i);
+      ft_set(f, cont_b(1), (pick == 5) ? $urandom_range(8'hFF, 8'hC0) : $urandom_range(8'hBF));
+      f.tag = (pick < 3) ? pick + 1 : 0;
+      for (int alu = 0; alu < 2; alu++) expect_cell[alu] += dad_operand(f, alu ? 3 - adw : adw, hit_ad);
+      send_tracked(f);
+    end
+    drain();
+    n_action += 60;
+    for (int alu = 0; alu < 2; alu++) begin
+      drv.reg_read(0, alu, 0, v, st);
+      check(v == km_reg_peek(0, alu, 0) && v == expect_cell[alu],
+            $sformatf("adw %0d, hits and misses: alu %0d cell 0 reads %08h, model %08h, expected %08h", adw, alu,
+                      v, km_reg_peek(0, alu, 0), expect_cell[alu]));
+    end
+  end
+
+  // meter and counter 0 took every header, and no other cell moved
+  drv.count_read(0, 0, 0, packets, bytes, st);
+  check(packets == n_action, $sformatf("counter 0 holds %0d packets, %0d actions ran", packets, n_action));
+  rmw_compare("after the default action data rounds");
+  $display("sfu_default_ad: %0d headers", sb.n_in);
+  ft_quiet_checks();
+endtask
+
+// stage 0 after the commit: unit 4 (register array 0) serves way 2 and unit 7 (counters) is
+// a second exact action data unit
+localparam bit [31:0] CMDRR_ROLES = 32'h5983_6521;
+localparam int CMDRR_WAY_UNIT = 4;
+localparam int CMDRR_AD_UNIT = 7;
+
+function automatic kmap_prog cmdrr_prog();
+  kmap_prog p = mtr_prog();
+  bit [31:0] sidefx = ctl_sfu(1, SRC_CONT, 0) | ctl_cnt(SRC_CONT);
+  ft_key_lanes(p, 0);
+  p.em_ctrl[0] = 6;
+  p.seq_ctrl[0] = 1 << SEQC_XEN;
+  p.gw_mode[0] = 1 << 2;
+  p.seq_idx[0] |= (cont_b(0) << IDXC_SFU0_LO) | (cont_b(0) << IDXC_SFU1_LO);
+  p.def_ctl[0] = ctl_sfu(0, SRC_CONT, 0) | sidefx;
+  p.sfu_program(0, 0, 0, sfu_pctl_of(0, SBK_CONT, cont_w(1), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW, cont_w(2)),
+                sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 0), 0);
+  p.sfu_program(0, 1, 0, sfu_pctl_of(0, SBK_CONT, cont_w(4), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_OLD, cont_w(3)),
+                sfu_pexp_of(SOP_KEEP, 0, SOP_XOR, 0), 0);
+  for (int i = 1; i < 3; i++) begin
+    p.instr[0][i][0+:24] = op(cont_w(5), OPC_SET, 0, KIND_AD, 0);
+    p.instr[0][i][24+:24] = op(cont_w(6), OPC_SET, 0, KIND_AD, 4 * i);
+    p.act_ctl[0][i] = ctl_of(0, 1) | sidefx;
+  end
+  return p;
+endfunction
+
+// A memory unit command to a register or counter unit, then a commit that makes the unit a way or
+// action data unit, with 0, 3 or 60 slots between them. Entries are then written to the re-roled
+// units and read back while headers look them up.
+task automatic t_rmw_cmd_rerole();
+  kmap_prog pa = cmdrr_prog();
+  kmap_prog pb;
+  bit [31:0] way0_w0[2] = '{32'hA000_0001, 32'hA000_0002};
+  bit [31:0] live_w0[$];
+  int gap_slots[3] = '{0, 3, 60};
+  bit feeding = 1;
+  bit [191:0] rdata;
+  bit [191:0] word;
+  bit [127:0] m;
+  int flips[6];
+  int st;
+  int v;
+  start();
+  pb = pa.clone();
+  pb.roles[0] = CMDRR_ROLES;
+  drv.install_program(pa);
+
+  for (int c = 0; c < 16; c++) begin
+    drv.reg_write(0, 0, c, 32'h1000_0000 + 32'h0101 * c);
+    drv.reg_write(0, 1, c, 32'h2000_0000 + 32'h0202 * c);
+    drv.count_write(0, c, 64'h100 * c, 64'h1_0000 * c);
+  end
+  for (int k = 0; k < 4; k++) drv.mem_write(0, FT_XAD, k, {55'h0, 32'h0AD0_0003 + k, 32'h0AD0_0002, 32'h0AD0_0001,
+                                                           32'h0AD0_0000 + k});
+
+  // Way 0 entries whose action data is in the second action data unit, which only the second epoch
+  // has. They point above the words rewritten under traffic, because the model applies a memory
+  // unit write at once and cannot follow a header that read the word before the write landed.
+  foreach (way0_w0[j]) begin
+    add_entry(0, ft_xkey(pa, 0, frame_with_w0(way0_w0[j])), 1, 512 + 8 + j);
+    live_w0.push_back(way0_w0[j]);
+  end
+
+  fork
+    while (feeding) begin
+      if (src.q.size() < 6) begin
+        int pick = $urandom_range(9);
+        kmap_frame f = frame_with_w0((pick < 6) ? live_w0[$urandom_range(live_w0.size() - 1)] : $urandom());
+        ft_set(f, cont_b(0), $urandom_range(15));
+        send_tracked(f);
+      end
+      @(negedge clk);
+    end
+    begin
+      for (int r = 0; r < 6; r++) begin
+        int gap = gap_slots[r % 3];
+        int last_op = (r < 3) ? OP_READ : OP_WRITE;
+        int last_index = $urandom_range(3);
+        int cmd_word = TGT_MEM | (last_op << CMD_OP_LO) | (CMDRR_WAY_UNIT << CMD_UNIT_LO) | (last_index << CMD_INDEX_LO);
+        int way_index[$];
+        bit [182:0] entry[$];
+        bit [127:0] ad[$];
+
+        way_index.delete();
+        entry.delete();
+        ad.delete();
+
+        // every operation on both units, waited for
+        for (int k = 0; k < 4; k++) begin
+          rmw_mem_cmd(0, CMDRR_WAY_UNIT, (k + r) % 4, $urandom_range(3), rmw_random_word(), rdata);
+          rmw_mem_cmd(0, CMDRR_AD_UNIT, (k + r + 1) % 4, $urandom_range(15), rmw_random_word(), rdata);
+        end
+
+        // the last command posted, the commit after the gap
+        drv.load(pb);
+        if (last_op == OP_WRITE) begin
+          word = rmw_random_word();
+          for (int w = 0; w < 6; w++) drv.wr(REG_STAGING + 4 * w, word[32*w+:32]);
+        end
+        drv.wr_post(REG_CMD, cmd_word, RESP_OKAY);
+        wait_cycles(2 * gap);
+        sb.flip_index = -1;
+        drv.commit();
+        flips[r] = sb.flip_gap;
+        check(sb.flip_index >= 0 && sb.flip_gap == 12,
+              $sformatf("round %0d: commit to way roles flipped at header %0d with a gap of %0d cycles", r,
+                        sb.flip_index, sb.flip_gap));
+        drv.rd(REG_STATUS, st, 1);
+        check(st[ST_CMD_DONE] && !st[ST_CMD_BUSY] && !st[ST_CMD_REFUSED] && !st[ST_CMD_SBE] && !st[ST_CMD_DBE],
+              $sformatf("round %0d: command %08h %0d slots before the commit left STATUS %08h", r, cmd_word, gap, st));
+        if (last_op == OP_READ)
+          for (int w = 0; w < 6; w++) begin
+            drv.rd(REG_RDATA + 4 * w, v);
+            check(v == 0, $sformatf("round %0d: command %08h returned %08h in RDATA%0d", r, cmd_word, v, w));
+          end
+        drv.wr(REG_STATUS, (1 << ST_CMD_DONE) | (1 << ST_CMD_SBE) | (1 << ST_CMD_DBE));
+
+        // the words the commands addressed still hold what the register and counter operations left
+        for (int k = 0; k < 4; k++) drv.mem_read(0, CMDRR_WAY_UNIT, k, 0, word, st);
+        for (int k = 0; k < 16; k += 3) drv.mem_read(0, CMDRR_AD_UNIT, k, 0, word, st);
+
+        // way 2 entries and their action data in the second action data unit, under traffic
+        for (int j = 0; way_index.size() < 4; j++) begin
+          bit [31:0] w0 = 32'hB000_0000 | (r << 8) | j;
+          bit [127:0] key = ft_xkey(pb, 0, frame_with_w0(w0));
+          int idx[4];
+          bit taken = 0;
+          drv.entry_slots(0, key, idx);
+          foreach (way_index[k]) if (way_index[k] == idx[2]) taken = 1;
+          if (taken) continue;
+          way_index.push_back(idx[2]);
+          entry.push_back(entry_word(key, pb.key_bytes(0), 512 + way_index.size() - 1, 2));
+          ad.push_back({32'h7A00_0000 | (r << 8) | j, 32'h7B00_0000 | (r << 8), 32'h7C00_0000 | j,
+                        32'h7D00_0000 | r});
+          drv.mem_write(0, CMDRR_AD_UNIT, way_index.size() - 1, {55'h0, ad[$]});
+          drv.place(0, 2, CMDRR_WAY_UNIT, idx[2], key, entry[$], 0);
+          live_w0.push_back(w0);
+        end
+        foreach (way_index[j]) begin
+          drv.mem_read(0, CMDRR_WAY_UNIT, way_index[j], 0, word, st);
+          check(word[182:0] == entry[j], $sformatf("round %0d: way 2 word %0d reads %046h, written %046h", r,
+                                                   way_index[j], word[182:0], entry[j]));
+          drv.mem_read(0, CMDRR_AD_UNIT, j, 0, word, st);
+          check(word[127:0] == ad[j], $sformatf("round %0d: action data word %0d reads %032h, written %032h", r, j,
+                                                word[127:0], ad[j]));
+        end
+        wait_cycles(200);
+
+        // back to register and counter roles
+        drv.load(pa);
+        sb.flip_index = -1;
+        drv.commit();
+        check(sb.flip_index >= 0 && sb.flip_gap == 12,
+              $sformatf("round %0d: commit back flipped at header %0d with a gap of %0d cycles", r, sb.flip_index,
+                        sb.flip_gap));
+        repeat (4) void'(live_w0.pop_back());
+        wait_cycles(100);
+      end
+      feeding = 0;
+    end
+  join
+  drain();
+  rmw_compare("after the re-role rounds");
+  $display("rmw_cmd_rerole: %0d headers, flip gaps %p", sb.n_in, flips);
+  ft_quiet_checks();
+endtask
+
 task automatic rmw_test(input string name, output bit found);
   found = 1;
   case (name)
     "rmw_memcmd": t_rmw_memcmd();
     "rmw_rerole": t_rmw_rerole();
     "sbe_stateful": t_sbe_stateful();
+    "rmw_raw_near": t_rmw_raw_near();
+    "sfu_default_ad": t_sfu_default_ad();
+    "rmw_cmd_rerole": t_rmw_cmd_rerole();
     default: found = 0;
   endcase
 endtask

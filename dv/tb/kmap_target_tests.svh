@@ -1,69 +1,78 @@
-// activity counter read, with the cycles around it for the gated-cycle bounds
-typedef struct {
-  int unsigned value;
-  int unsigned start;
-  int unsigned stop;
-} pwr_read_t;
-
-int unsigned pwr_clear_aw[N_STAGE][N_PWR_BANK + 5];
-int unsigned pwr_clear_b[N_STAGE][N_PWR_BANK + 5];
-
 function automatic int unsigned pwr_offset(int k);
-  return (k < 5) ? PWR_SLOTS + 4 * k : PWR_GATED + 4 * (k - 5);
+  return (k < 5) ? PWR_SLOTS + 4 * k : PWR_OPEN + 4 * (k - 5);
 endfunction
 
 // every counter of every stage, each cleared by its own shadow-view write
 task automatic pwr_clear();
-  for (int s = 0; s < N_STAGE; s++)
-    for (int k = 0; k < 5 + N_PWR_BANK; k++) begin
-      drv.wr(RGN_STAGE0 + RGN_STAGE_STRIDE * s + pwr_offset(k), 0, RESP_OKAY);
-      pwr_clear_aw[s][k] = bus.last_aw_cycle;
-      pwr_clear_b[s][k] = bus.last_b_cycle;
-    end
+  for (int s = 0; s < STAGES; s++)
+    for (int k = 0; k < 5 + N_PWR_BANK; k++) drv.wr(RGN_STAGE0 + RGN_STAGE_STRIDE * s + pwr_offset(k), 0, RESP_OKAY);
 endtask
 
-task automatic pwr_read(int s, int k, output pwr_read_t r);
+task automatic pwr_read(int s, int k, output int unsigned value);
   int v;
   int unsigned addr = RGN_STAGE0 + RGN_STAGE_STRIDE * s + pwr_offset(k);
   if (k < 5 && km_pwr_exact(s, pwr_offset(k)) == 0)
     kmap_log::error($sformatf("stage %0d activity counter %03h has no exact model count", s, pwr_offset(k)));
-  r.start = axil_if.cycle;
   drv.rd(addr, v, 1);
-  r.stop = axil_if.cycle;
-  r.value = v;
+  value = v;
 endtask
 
 // a plain table for the power estimate, and the bypassed stages' gating
 task automatic pwr_report(string name, int unsigned run_cycles, bit check_bypass);
-  pwr_read_t r[N_STAGE][5 + N_PWR_BANK];
+  int unsigned r[STAGES][5 + N_PWR_BANK];
   string row;
-  int unsigned low;
-  int unsigned high;
   bit [N_PWR_BANK-1:0] idle_banks = (1 << BANK_MATCH) | (1 << BANK_TKEY) | (1 << BANK_ACT) | (1 << BANK_RMW) |
                                      (1 << BANK_IMEM);
   int v;
-  for (int s = 0; s < N_STAGE; s++) for (int k = 0; k < 5 + N_PWR_BANK; k++) pwr_read(s, k, r[s][k]);
+  for (int s = 0; s < STAGES; s++) for (int k = 0; k < 5 + N_PWR_BANK; k++) pwr_read(s, k, r[s][k]);
   $display("%s: activity over %0d cycles", name, run_cycles);
-  $display("%s: stage bypass      slots      xlook      tlook        rmw      memen   gated0   gated1   gated2   gated3   gated4   gated5   gated6   gated7",
+  $display("%s: stage bypass      slots      xlook      tlook        rmw      memen   open0    open1    open2    open3    open4    open5    open6    open7",
            name);
-  for (int s = 0; s < N_STAGE; s++) begin
+  for (int s = 0; s < STAGES; s++) begin
     drv.rd(RGN_STAGE0 + RGN_STAGE_STRIDE * s + VIEW_ACTIVE + SEQ_CTRL, v);
     row = $sformatf("%s: %5d %6d", name, s, v[SEQC_BYPASS]);
-    for (int k = 0; k < 5; k++) row = {row, $sformatf(" %10d", r[s][k].value)};
-    for (int b = 0; b < N_PWR_BANK; b++) row = {row, $sformatf(" %8d", r[s][5+b].value)};
+    for (int k = 0; k < 5; k++) row = {row, $sformatf(" %10d", r[s][k])};
+    for (int b = 0; b < N_PWR_BANK; b++) row = {row, $sformatf(" %8d", r[s][5+b])};
     $display("%s", row);
 
-    // a bypassed stage gates banks 1 to 4 and 6 in every cycle between the clear and the read
+    // a bypassed stage opens banks 1 to 4 and 6 in no cycle between the clear and the read
     if (check_bypass && v[SEQC_BYPASS])
       for (int b = 0; b < N_PWR_BANK; b++)
-        if (idle_banks[b]) begin
-          low = r[s][5+b].start - pwr_clear_b[s][5+b] - 2;
-          high = r[s][5+b].stop - pwr_clear_aw[s][5+b] + 2;
-          check(r[s][5+b].value >= low && r[s][5+b].value <= high,
-                $sformatf("%s: bypassed stage %0d bank %0d gated %0d cycles, %0d to %0d between clear and read", name,
-                          s, b, r[s][5+b].value, low, high));
-        end
+        if (idle_banks[b])
+          check(r[s][5+b] == 0, $sformatf("%s: bypassed stage %0d bank %0d open in %0d cycles", name, s, b, r[s][5+b]));
   end
+endtask
+
+// idle after reset: with no header and no access a stage keeps every count
+// at zero, apart from the instruction bank that the sweep opens and the
+// configuration and counter banks that the reads open
+task automatic t_pwr_idle();
+  int unsigned value;
+  start();
+  wait_cycles(400);
+  for (int s = 0; s < STAGES; s++)
+    for (int k = 0; k < 5 + N_PWR_BANK; k++) begin
+      if (k == 5 + BANK_CFG || k == 5 + BANK_IMEM || k == 5 + BANK_CNT) continue;
+      pwr_read(s, k, value);
+      check(value == 0, $sformatf("stage %0d counter %03h is %0d after an idle reset", s, pwr_offset(k), value));
+    end
+endtask
+
+// The activity file covers the counted window alone, so it is opened and
+// closed from the testbench rather than by $dumpvars, which would start it at
+// time zero.
+task automatic saif_open(string path);
+`ifdef KMAP_SAIF
+  check(kmap_saif_open(path) == 0, {"cannot open ", path});
+`else
+  kmap_log::error({"no activity file in a build without KMAP_SAIF: ", path});
+`endif
+endtask
+
+task automatic saif_close();
+`ifdef KMAP_SAIF
+  check(kmap_saif_close() == 0, "activity file not written");
+`endif
 endtask
 
 // zonal program at one header in `spacing` slots, the same headers for every load
@@ -84,8 +93,11 @@ task automatic t_zonal_load(string name, int spacing);
   int unsigned t0;
   int n_bypass = 0;
   longint ts0 = 64'd5_000_000_000;
+  string saif;
   start();
   zonal_setup();
+  void'($value$plusargs("zonal_headers=%d", n_hdr));
+  if (!$value$plusargs("saif=%s", saif)) saif = "";
 
   if (!$value$plusargs("pcap=%s", in_pcap)) in_pcap = "";
   h = (in_pcap != "") ? kp_open_read(in_pcap) : -1;
@@ -102,11 +114,13 @@ task automatic t_zonal_load(string name, int spacing);
     if (hs >= 0) kp_close(hs);
   end else for (int i = 0; i < 300; i++) pool.push_back(zonal_random());
 
-  for (int s = 0; s < N_STAGE; s++) n_bypass += drv.active.seq_ctrl[s][SEQC_BYPASS];
-  check(n_bypass == 3, $sformatf("zonal program bypasses %0d stages", n_bypass));
+  for (int s = 0; s < STAGES; s++) n_bypass += drv.active.seq_ctrl[s][SEQC_BYPASS];
+  // the stages past the zonal program's five are bypassed, none of them in a two-stage build
+  check(n_bypass == ((STAGES > ZN_STAGES) ? STAGES - ZN_STAGES : 0), $sformatf("zonal program bypasses %0d stages", n_bypass));
   wait_cycles(50);
   pwr_clear();
   t0 = axil_if.cycle;
+  if (saif != "") saif_open(saif);
 
   // timestamps follow the offered rate, two cycles of 1/96 us per slot
   for (int i = 0; i < n_hdr; i++) begin
@@ -122,6 +136,10 @@ task automatic t_zonal_load(string name, int spacing);
   check(sb.last_acc - sb.first_acc == 2 * spacing * (n_hdr - 1),
         $sformatf("%0d headers accepted over %0d cycles, offered one in %0d slots", sb.n_in,
                   sb.last_acc - sb.first_acc + 2, spacing));
+  if (saif != "") begin
+    saif_close();
+    $display("%s: activity file %s over %0d cycles", name, saif, axil_if.cycle - t0);
+  end
   pwr_report(name, axil_if.cycle - t0, 1);
 endtask
 
@@ -173,7 +191,7 @@ task automatic t_throughput_all();
   bit ok;
   int unsigned t0;
   int st_last;
-  pwr_read_t r;
+  int unsigned r;
   start();
   p = throughput_all_prog();
   drv.install_program(p);
@@ -227,7 +245,7 @@ task automatic t_throughput_all();
   for (int s = 0; s < N_STAGE; s++)
     for (int k = 1; k <= 3; k++) begin
       pwr_read(s, k, r);
-      check(r.value == n_frame, $sformatf("stage %0d activity counter %03h is %0d after %0d headers", s,
-                                          pwr_offset(k), r.value, n_frame));
+      check(r == n_frame, $sformatf("stage %0d activity counter %03h is %0d after %0d headers", s,
+                                    pwr_offset(k), r, n_frame));
     end
 endtask

@@ -1,3 +1,3 @@
 `verilator_config
-// one model of the stage serves every instance, which keeps the build short
+// the stage keeps its own class and files
 no_inline -module "kmap_stage"

@@ -19,6 +19,7 @@ package kmap_tb_pkg;
     output int unsigned desc[4], output int unsigned mem_en[32]);
   import "DPI-C" function int km_ordered_pending();
   import "DPI-C" function int km_ordered_apply();
+  import "DPI-C" function void km_set_cycle(input longint cycle);
   import "DPI-C" function int km_ordered_peek(output int tgt, output int stage, output int unit, output int op);
   import "DPI-C" function void km_ordered_enables(output int stage, output int unit, output int read, output int write);
   import "DPI-C" function int unsigned km_reg_peek(input int stage, input int alu, input int index);
@@ -28,6 +29,12 @@ package kmap_tb_pkg;
   import "DPI-C" function void km_mem_peek(input int stage, input int unit, input int index,
                                            output int unsigned word[6]);
   import "DPI-C" function int km_pwr_exact(input int stage, input int offset);
+
+  // switching activity of the gate-level build
+`ifdef KMAP_SAIF
+  import "DPI-C" function int kmap_saif_open(input string path);
+  import "DPI-C" function int kmap_saif_close();
+`endif
 
   localparam int RESP_OKAY = 0;
   localparam int RESP_SLVERR = 2;
@@ -277,6 +284,7 @@ package kmap_tb_pkg;
   class kmap_out;
     int index;
     int unsigned acc;
+    int unsigned pacc;
     int latency;
     bit [127:0] desc;
     byte unsigned bytes[160];
@@ -990,6 +998,14 @@ package kmap_tb_pkg;
     localparam int RING = 1024;
     localparam int LAG = 240;
     bit memcheck = 1;
+
+    // The gate-level build has no stage nets to observe, so it compares
+    // neither memory enables nor command placements with the model.
+`ifdef KMAP_GL
+    bit observe_stage = 0;
+`else
+    bit observe_stage = 1;
+`endif
     bit checking = 0;
     int unsigned pc = 0;
     int unsigned checked = 0;
@@ -1246,6 +1262,7 @@ package kmap_tb_pkg;
       pend_prev_acc_valid = 1;
 
       foreach (ob[i]) ob[i] = 0;
+      km_set_cycle(longint'(h.pacc));
       km_packet(h.win, h.win_len, h.port, h.flen, h.ts, h.gap, ob, olen, d, me);
       exp_desc = {d[3], d[2], d[1], d[0]};
 
@@ -1293,6 +1310,7 @@ package kmap_tb_pkg;
         r = new();
         r.index = h.index;
         r.acc = h.acc;
+        r.pacc = h.pacc;
         r.latency = lat;
         r.desc = desc;
         r.bytes = ob;
@@ -1303,7 +1321,7 @@ package kmap_tb_pkg;
     endfunction
 
     function void expect_en(int s, int unsigned x, bit [10:0] bits, bit by_cmd);
-      if (!checking || bits == '0) return;
+      if (!checking || !observe_stage || bits == '0) return;
       if (x < checked || x >= checked + RING) begin
         kmap_log::error($sformatf("stage %0d enables %03h for cycle %0d arrive outside the checked range from %0d",
                                   s, bits, x, checked));
@@ -1316,7 +1334,7 @@ package kmap_tb_pkg;
     // an access that may fall in any matching cycle of a window
     function void expect_float(int s, int bit_no, int count, bit odd_only, string what, int unsigned lo);
       kmap_float f;
-      if (!checking) return;
+      if (!checking || !observe_stage) return;
       f = new();
       f.stage = s;
       f.bit_no = bit_no;
@@ -1338,7 +1356,7 @@ package kmap_tb_pkg;
       bit [10:0] o;
       bit [10:0] extra;
       bit found;
-      if (memcheck) begin
+      if (memcheck && observe_stage) begin
         n_memchk++;
         for (int s = 0; s < STAGES; s++) begin
           e = exp_hdr[s][k] | exp_cmd[s][k];
@@ -1441,7 +1459,7 @@ package kmap_tb_pkg;
       r.index = word[CMD_INDEX_LO+:CMD_INDEX_W];
       r.mem_unit = mem_unit;
       r.tern = (r.tgt == TGT_TERN);
-      r.needs_place = r.tern ? (r.op == OP_WRITE || r.op == OP_WRITE_RAW) : 1;
+      r.needs_place = observe_stage && (r.tern ? (r.op == OP_WRITE || r.op == OP_WRITE_RAW) : 1);
       r.pc_write = pc_of(aw_cycle);
       r.lower = n_in;
       foreach (pend[j])
@@ -1556,8 +1574,9 @@ package kmap_tb_pkg;
         if (r.needs_place && !r.tern) begin
           if (rd != 0 && unit >= 0) expect_en(stage, r.pc_place, 11'h1 << unit, 1);
           if (wr != 0 && unit >= 0) expect_en(stage, r.pc_place + 5, 11'h1 << unit, 1);
-        end else if (rd != 0 || wr != 0)
+        end else if (observe_stage && (rd != 0 || wr != 0))
           kmap_log::error($sformatf("model enables unit %0d for command tgt %0d that was never placed", unit, r.tgt));
+        if (!r.tern) km_set_cycle(longint'(r.pc_place) - (LAT_PRS + LAT_STAGE * r.stage + 6));
         void'(km_ordered_apply());
         replay();
       end
@@ -2014,7 +2033,7 @@ package kmap_tb_pkg;
       w_out = r[191:0];
     endtask
 
-    // activity counters: exact ones compared once the stage is quiet, gated ones read only
+    // activity counters: exact ones compared once the stage is quiet, open counts read only
     task pwr_check(int s);
       int unsigned b = RGN_STAGE0 + RGN_STAGE_STRIDE * s;
       int v;
@@ -2026,7 +2045,7 @@ package kmap_tb_pkg;
           rd(b + VIEW_ACTIVE + off, v, 1);
         end else bus.read_bus(b + off, v, resp);
       end
-      for (int k = 0; k < N_PWR_BANK; k++) rd(b + PWR_GATED + 4 * k, v);
+      for (int k = 0; k < N_PWR_BANK; k++) rd(b + PWR_OPEN + 4 * k, v);
     endtask
 
     // compare the volatile registers with the model once the block is quiet

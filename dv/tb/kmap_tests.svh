@@ -158,6 +158,311 @@ task automatic t_regs();
     end
 endtask
 
+// Control accesses driven cycle by cycle, so that the response channels can be held and an access
+// placed in the exact cycle of a response handshake. Every write and read is listed in issue order,
+// and the bus monitor gives each the rank of its service.
+typedef struct {
+  int addr;
+  int data;
+  int resp;
+} axo_access_t;
+
+axo_access_t axo_writes[$];
+axo_access_t axo_reads[$];
+int axo_aw_sent;
+int axo_w_sent;
+int axo_ar_sent;
+int axo_w_allowed;
+int axo_r_allowed;
+int axo_bresp[$];
+int axo_rdata[$];
+int axo_rresp[$];
+int unsigned axo_aw_cycle[$];
+int unsigned axo_w_cycle[$];
+int unsigned axo_ar_cycle[$];
+int unsigned axo_resp_cycle;
+
+task automatic axo_step();
+  int unsigned c;
+  @(negedge clk);
+  c = axil_if.cycle - 1;
+  if (axil_if.aw_fire_q) begin
+    axil_if.awvalid = 1'b0;
+    axo_aw_cycle.push_back(c);
+    axo_aw_sent++;
+  end
+  if (axil_if.w_fire_q) begin
+    axil_if.wvalid = 1'b0;
+    axo_w_cycle.push_back(c);
+    axo_w_sent++;
+  end
+  if (axil_if.ar_fire_q) begin
+    axil_if.arvalid = 1'b0;
+    axo_ar_cycle.push_back(c);
+    axo_ar_sent++;
+  end
+  if (axil_if.b_fire_q) begin
+    axo_bresp.push_back(axil_if.bresp_q);
+    axo_resp_cycle = c;
+  end
+  if (axil_if.r_fire_q) begin
+    axo_rdata.push_back(axil_if.rdata_q);
+    axo_rresp.push_back(axil_if.rresp_q);
+    axo_resp_cycle = c;
+  end
+  axo_present();
+endtask
+
+// the next access of each idle channel, presented from this falling edge
+function automatic void axo_present();
+  if (!axil_if.awvalid && axo_aw_sent < axo_w_allowed) begin
+    axil_if.awvalid = 1'b1;
+    axil_if.awaddr = axo_writes[axo_aw_sent].addr[15:0];
+  end
+  if (!axil_if.wvalid && axo_w_sent < axo_w_allowed) begin
+    axil_if.wvalid = 1'b1;
+    axil_if.wdata = axo_writes[axo_w_sent].data;
+    axil_if.wstrb = 4'hF;
+  end
+  if (!axil_if.arvalid && axo_ar_sent < axo_r_allowed) begin
+    axil_if.arvalid = 1'b1;
+    axil_if.araddr = axo_reads[axo_ar_sent].addr[15:0];
+  end
+  bus.at_negedge();
+endfunction
+
+// a write or read queued behind those already issued, presented at the next step
+function automatic void axo_write(int addr, int data);
+  axo_access_t a;
+  a.addr = addr;
+  a.data = data;
+  a.resp = sb.model_write(addr, data, -1);
+  axo_writes.push_back(a);
+  axo_w_allowed++;
+  axo_present();
+endfunction
+
+function automatic void axo_read(int addr);
+  axo_access_t a;
+  a.addr = addr;
+  a.data = 0;
+  a.resp = 0;
+  axo_reads.push_back(a);
+  axo_r_allowed++;
+  axo_present();
+endfunction
+
+task automatic axo_steps(int n);
+  repeat (n) axo_step();
+endtask
+
+// steps until every presented access has been taken, at most n
+task automatic axo_until_taken(int n);
+  for (int i = 0; i < n && (axo_aw_sent < axo_w_allowed || axo_w_sent < axo_w_allowed || axo_ar_sent < axo_r_allowed);
+       i++)
+    axo_step();
+endtask
+
+// one response of a held channel taken, the ready high for exactly one handshake
+task automatic axo_take_one(bit write);
+  if (write) axil_if.bready = 1'b1;
+  else axil_if.rready = 1'b1;
+  axo_present();
+  for (int i = 0; i < 20; i++) begin
+    axo_step();
+    if (write ? axil_if.b_fire_q : axil_if.r_fire_q) break;
+    if (i == 19) kmap_log::error($sformatf("no %s response to take", write ? "write" : "read"));
+  end
+  if (write) axil_if.bready = 1'b0;
+  else axil_if.rready = 1'b0;
+endtask
+
+// The value a read returns follows from the order of service, and the responses come in issue order.
+// known[] holds the register values before the first listed write.
+task automatic axo_check(int w_base, int r_base, int known_addr[$], int known_data[$], string when);
+  int n_w_served = axil_if.writes_served - w_base;
+  int n_r_served = axil_if.reads_served - r_base;
+  check(n_w_served == axo_writes.size() && n_r_served == axo_reads.size(),
+        $sformatf("%s: %0d of %0d writes and %0d of %0d reads served", when, n_w_served, axo_writes.size(), n_r_served,
+                  axo_reads.size()));
+  check(axo_bresp.size() == axo_writes.size() && axo_rdata.size() == axo_reads.size(),
+        $sformatf("%s: %0d write and %0d read responses for %0d writes and %0d reads", when, axo_bresp.size(),
+                  axo_rdata.size(), axo_writes.size(), axo_reads.size()));
+  foreach (axo_bresp[j])
+    if (j < axo_writes.size())
+      check(axo_bresp[j] == axo_writes[j].resp, $sformatf("%s: write %0d (%04h <= %08h) response %0d, model %0d", when,
+                                                          j, axo_writes[j].addr, axo_writes[j].data, axo_bresp[j],
+                                                          axo_writes[j].resp));
+  foreach (axo_rdata[k])
+    if (k < axo_reads.size() && k < n_r_served) begin
+      int unsigned rank = axil_if.read_rank_of[(r_base+k)%axil_if.RANKS];
+      int want = 0;
+      int want_resp = RESP_OKAY;
+      int found = 0;
+      foreach (known_addr[i]) if (known_addr[i] == axo_reads[k].addr) begin
+        want = known_data[i];
+        found = 1;
+      end
+      if (!found) want_resp = km_axil_read(axo_reads[k].addr, want);
+      for (int j = 0; j < n_w_served; j++)
+        if (axil_if.write_rank_of[(w_base+j)%axil_if.RANKS] < rank && axo_writes[j].addr == axo_reads[k].addr &&
+            axo_writes[j].resp == RESP_OKAY)
+          want = axo_writes[j].data;
+      check(axo_rdata[k] == want && axo_rresp[k] == want_resp,
+            $sformatf("%s: read %0d of %04h (rank %0d) = %08h response %0d, expected %08h response %0d", when, k,
+                      axo_reads[k].addr, rank, axo_rdata[k], axo_rresp[k], want, want_resp));
+    end
+endtask
+
+// The fifth access of a kind waits while four responses of its kind are owed and is served as soon
+// as one is taken. A read or write of the same register, placed from the cycle before that handshake
+// to two cycles after it, shows which cycle the waiting access was served in.
+task automatic t_axil_owed();
+  int reg_a = REG_STAGING;
+  int reg_b = REG_STAGING + 4;
+  int reg_c = REG_STAGING + 8;
+  int known_addr[$];
+  int known_data[$];
+  int unsigned waits0;
+  int unsigned freed0;
+  int unsigned free_cycle;
+  int probe;
+  int aligned[2][4] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
+  int n_ro = 0;
+  int w_base;
+  int r_base;
+  int v;
+  start();
+  for (int round = 0; round < 8; round++) begin
+    bit write_kind = round % 2 == 0;
+    int offset = (round / 2) % 4 - 1;
+    string when = $sformatf("%s round %0d, access %0d cycles after the freeing handshake", write_kind ? "writes" :
+                            "reads", round, offset);
+
+    // known register values, then a quiet bus
+    known_addr = '{reg_a, reg_b, reg_c};
+    known_data = '{32'hA000_0000 + round, 32'hB000_0000 + round, 32'hC000_0000 + round};
+    foreach (known_addr[i]) drv.wr(known_addr[i], known_data[i], RESP_OKAY);
+    drv.rd(reg_a, v, 1);
+    axo_writes.delete();
+    axo_reads.delete();
+    axo_bresp.delete();
+    axo_rdata.delete();
+    axo_rresp.delete();
+    axo_aw_cycle.delete();
+    axo_w_cycle.delete();
+    axo_ar_cycle.delete();
+    axo_aw_sent = 0;
+    axo_w_sent = 0;
+    axo_ar_sent = 0;
+    axo_w_allowed = 0;
+    axo_r_allowed = 0;
+    w_base = axil_if.writes_served;
+    r_base = axil_if.reads_served;
+    waits0 = write_kind ? axil_if.owed_write_waits : axil_if.owed_read_waits;
+    freed0 = write_kind ? axil_if.freed_write_serves : axil_if.freed_read_serves;
+    @(negedge clk);
+    if (write_kind) axil_if.bready = 1'b0;
+    else axil_if.rready = 1'b0;
+    bus.at_negedge();
+
+    if (write_kind) begin
+      // four writes owe their responses, one of them refused, then a fifth and a sixth
+      axo_write(reg_a, 32'hA100_0000 + round);
+      axo_write(REG_ID, 32'h0BAD_0000 + round);
+      axo_write(reg_b, 32'hB100_0000 + round);
+      axo_write(reg_a, 32'hA200_0000 + round);
+      axo_until_taken(40);
+      axo_write(reg_a, 32'hA300_0000 + round);
+      axo_until_taken(20);
+      axo_write(reg_b, 32'hB300_0000 + round);
+      axo_steps(6);
+
+      // reads while the fifth waits return the fourth write's value
+      axo_read(reg_a);
+      axo_until_taken(20);
+      axo_read(reg_a);
+      axo_steps(4);
+
+      // one response taken, a read of the waiting write's register placed around that handshake
+      probe = axo_reads.size();
+      if (offset <= 0) axo_read(reg_a);
+      if (offset < 0) axo_step();
+      axo_take_one(1);
+      free_cycle = axo_resp_cycle;
+      for (int d = 1; d < 4; d++) begin
+        if (d == offset) axo_read(reg_a);
+        axo_step();
+      end
+      axo_read(reg_b);
+      axo_steps(6);
+    end else begin
+      // four reads owe their responses, one of an unmapped address, then a fifth and a sixth
+      axo_read(reg_a);
+      axo_read(16'h0014);
+      axo_read(REG_ID);
+      axo_read(reg_b);
+      axo_until_taken(40);
+      axo_read(reg_c);
+      axo_until_taken(20);
+      axo_read(reg_a);
+      axo_steps(6);
+
+      // a write to the waiting read's register is served at once
+      axo_write(reg_c, 32'hC100_0000 + round);
+      axo_until_taken(20);
+      axo_steps(4);
+
+      // one response taken, another write of that register placed around the handshake
+      probe = axo_writes.size();
+      if (offset <= 0) axo_write(reg_c, 32'hC200_0000 + round);
+      if (offset < 0) axo_step();
+      axo_take_one(0);
+      free_cycle = axo_resp_cycle;
+      for (int d = 1; d < 4; d++) begin
+        if (d == offset) axo_write(reg_c, 32'hC200_0000 + round);
+        axo_step();
+      end
+      axo_steps(6);
+    end
+
+    // every response, in order
+    axil_if.bready = 1'b1;
+    axil_if.rready = 1'b1;
+    for (int i = 0; i < 100 && (axo_bresp.size() < axo_writes.size() || axo_rdata.size() < axo_reads.size()); i++)
+      axo_step();
+    axo_until_taken(40);
+    axo_steps(4);
+    axo_check(w_base, r_base, known_addr, known_data, when);
+    if (write_kind && probe < axo_ar_cycle.size()) begin
+      if (axo_ar_cycle[probe] == free_cycle + offset) aligned[0][offset+1]++;
+    end else if (!write_kind && probe < axo_aw_cycle.size() && probe < axo_w_cycle.size()) begin
+      int unsigned arrival = (axo_aw_cycle[probe] > axo_w_cycle[probe]) ? axo_aw_cycle[probe] : axo_w_cycle[probe];
+      if (arrival == free_cycle + offset) aligned[1][offset+1]++;
+    end
+    check((write_kind ? axil_if.owed_write_waits : axil_if.owed_read_waits) > waits0,
+          $sformatf("%s: no access waited while four responses were owed", when));
+    check((write_kind ? axil_if.freed_write_serves : axil_if.freed_read_serves) > freed0,
+          $sformatf("%s: no waiting access was served after a response was taken", when));
+    n_ro++;
+  end
+  for (int k = 0; k < 2; k++)
+    for (int d = 0; d < 3; d++)
+      check(aligned[k][d] > 0, $sformatf("no %s arrived %0d cycles after the handshake that freed the limit",
+                                         k ? "write" : "read", d - 1));
+  check(axil_if.max_write_wait <= 1 && axil_if.max_read_wait <= 1,
+        $sformatf("the port held %0d writes and %0d reads waiting at once", axil_if.max_write_wait,
+                  axil_if.max_read_wait));
+  bus.idle_bus();
+  @(negedge clk);
+  bus.at_negedge();
+  $display($sformatf({"axil_owed: %0d rounds, %0d write and %0d read waits on owed responses, %0d and %0d ",
+                      "served when freed, probes placed -1 to 2 cycles from the handshake: reads %0d %0d %0d %0d, ",
+                      "writes %0d %0d %0d %0d"}, n_ro, axil_if.owed_write_waits, axil_if.owed_read_waits,
+                     axil_if.freed_write_serves, axil_if.freed_read_serves, aligned[0][0], aligned[0][1],
+                     aligned[0][2], aligned[0][3], aligned[1][0], aligned[1][1], aligned[1][2], aligned[1][3]));
+endtask
+
 // Control writes and reads presented in the same cycle. The bus monitor ranks each access by the cycle
 // in which it became ready, and a read of the address being written must return the value of that order.
 task automatic t_axil_both();
@@ -620,6 +925,194 @@ function automatic kmap_prog alu_prog(int round);
   return p;
 endfunction
 
+// Conditional operations in stage 0's default action, the later stages bypassed so that every
+// result reaches the output. Each program holds one width's cases and a
+// conditional operation that a SET in a later slot cannot override. A case's condition operand is a
+// container that every header sets to zero or to a value with one nonzero byte, or a fixed action
+// data range, constant or immediate. Destinations are containers that the deparser emits.
+typedef struct {
+  int opc;
+  int width;
+  int kind;
+  int dst;
+  int a;
+  int b;
+  int vary;
+} alu_cond_t;
+
+localparam bit [127:0] ALU_COND_AD = 128'h0000_0000_8877_0000_0000_0000_4433_0000;
+localparam int ALU_COND_AD_ZERO = 4;
+
+function automatic int alu_cond_class(int width);
+  return (width == 8) ? 0 : (width == 16) ? CONT_H_BASE : CONT_W_BASE;
+endfunction
+
+// condition sources: B1 to B15, H0 to H7, and W21 and W22 (the timestamp)
+function automatic int alu_cond_source(int width, int k);
+  return (width == 8) ? 1 + k % 15 : (width == 16) ? CONT_H_BASE + k % 8 : cont_w(21 + k % 2);
+endfunction
+
+function automatic int alu_cond_chunk(int width);
+  return (width == 8) ? 14 : 7;
+endfunction
+
+function automatic int alu_cond_dst(int width, int k);
+  return (width == 8) ? 16 + k : (width == 16) ? cont_h(8 + k) : cont_w(k);
+endfunction
+
+function automatic void alu_cond_list(int width, ref alu_cond_t cases[$]);
+  alu_cond_t c;
+  int n = 0;
+  for (int opc = OPC_CSET; opc <= 15; opc++)
+    for (int kind = 0; kind < 4; kind++)
+      for (int outcome = 0; outcome < 2; outcome++) begin
+        bit on_b = (opc == OPC_CCOPY || opc == OPC_CCOPYZ);
+        if (outcome == 1 && !(on_b && kind != KIND_CONT)) continue;
+        c.opc = opc;
+        c.width = width;
+        c.kind = kind;
+        c.a = alu_cond_source(width, n + 1);
+        case (kind)
+          KIND_CONT: c.b = alu_cond_source(width, n + 2) - alu_cond_class(width);
+          KIND_AD: c.b = (on_b && outcome == 0) ? ALU_COND_AD_ZERO : (width == 8) ? 3 : (width == 16) ? 1 : 9;
+          KIND_CONST: c.b = (on_b && outcome == 0) ? 0 : 1;
+          default: c.b = (on_b && outcome == 0) ? 0 : 5'h13;
+        endcase
+        c.vary = !on_b ? c.a : (kind == KIND_CONT) ? alu_cond_class(width) + c.b : -1;
+        cases.push_back(c);
+        n++;
+      end
+endfunction
+
+function automatic bit [31:0] alu_cond_get(kmap_frame f, int c);
+  int off = (c < CONT_H_BASE) ? c : (c < CONT_W_BASE) ? 32 + 2 * (c - CONT_H_BASE) : 64 + 4 * (c - CONT_W_BASE);
+  int n = cont_bytes(c);
+  bit [31:0] v = 0;
+  if (c == cont_w(21)) return f.ts[63:32];
+  if (c == cont_w(22)) return f.ts[31:0];
+  for (int i = 0; i < n; i++) v = (v << 8) | f.data[off+i];
+  return v;
+endfunction
+
+function automatic void alu_cond_put(kmap_frame f, int c, bit [31:0] v);
+  int off = (c < CONT_H_BASE) ? c : (c < CONT_W_BASE) ? 32 + 2 * (c - CONT_H_BASE) : 64 + 4 * (c - CONT_W_BASE);
+  int n = cont_bytes(c);
+  if (c == cont_w(21)) f.ts[63:32] = v;
+  else if (c == cont_w(22)) f.ts[31:0] = v;
+  else for (int i = 0; i < n; i++) f.data[off+i] = v[8*(n-1-i)+:8];
+endfunction
+
+// whether the case writes its destination for this header, from the PHV the parser fills
+function automatic bit alu_cond_taken(alu_cond_t c, kmap_frame f, bit [511:0] w);
+  bit [31:0] mask = (c.width == 32) ? 32'hFFFF_FFFF : (32'h1 << c.width) - 1;
+  bit [127:0] ad = ALU_COND_AD >> (8 * c.b);
+  bit [31:0] operand;
+  if (c.opc == OPC_CSET || c.opc == OPC_CSETZ) operand = alu_cond_get(f, c.a);
+  else
+    case (c.kind)
+      KIND_CONT: operand = alu_cond_get(f, alu_cond_class(c.width) + c.b);
+      KIND_AD: operand = ad[31:0];
+      KIND_CONST: operand = w[INS_CONST0_LO+32*(c.b&1)+:32];
+      default: operand = c.b;
+    endcase
+  operand &= mask;
+  case (c.opc)
+    OPC_CSET, OPC_CCOPY: return operand != 0;
+    OPC_CSETZ, OPC_CCOPYZ: return operand == 0;
+    default: return 0;
+  endcase
+endfunction
+
+task automatic alu_conditional(kmap_prog base);
+  int widths[3] = '{8, 16, 32};
+  int n_prog = 0;
+  int n_case = 0;
+  int n_pair_taken = 0;
+  int n_pair_kept = 0;
+  foreach (widths[wi]) begin
+    alu_cond_t cases[$];
+    int taken[$];
+    int untaken[$];
+    int chunk = alu_cond_chunk(widths[wi]);
+    alu_cond_list(widths[wi], cases);
+    foreach (cases[i]) begin
+      taken.push_back(0);
+      untaken.push_back(0);
+    end
+    for (int first = 0; first < cases.size(); first += chunk) begin
+      kmap_prog p = base.clone();
+      bit [511:0] w = '0;
+      int last = (first + chunk < cases.size()) ? first + chunk : cases.size();
+      alu_cond_t pair;
+
+      for (int i = first; i < last; i++) begin
+        cases[i].dst = alu_cond_dst(widths[wi], i - first);
+        w[24*(i-first)+:24] = op(cases[i].dst, cases[i].opc, cases[i].a - alu_cond_class(widths[wi]), cases[i].kind,
+                                 cases[i].b);
+      end
+      pair.opc = (n_prog % 2) ? OPC_CSETZ : OPC_CSET;
+      pair.width = widths[wi];
+      pair.kind = KIND_IMM;
+      pair.a = alu_cond_source(widths[wi], 0);
+      pair.b = 5'h0B;
+      pair.vary = pair.a;
+      pair.dst = (widths[wi] == 8) ? cont_b(31) : alu_cond_dst(widths[wi], chunk);
+      w[24*14+:24] = op(pair.dst, pair.opc, pair.a - alu_cond_class(widths[wi]), KIND_IMM, pair.b);
+      w[24*15+:24] = op(pair.dst, OPC_SET, 0, KIND_IMM, 5'h1F);
+      w[INS_CONST1_LO+:32] = (widths[wi] == 8) ? 32'h0000_0180 : (widths[wi] == 16) ? 32'h0001_8000 : 32'h8000_0000;
+      p.def_instr[0] = w;
+      p.def_ad[0] = ALU_COND_AD;
+      for (int s = 1; s < STAGES; s++) p.seq_ctrl[s] = 1 << SEQC_BYPASS;
+      drv.install_program(p);
+      n_prog++;
+
+      for (int h = 0; h < 40; h++) begin
+        kmap_frame f = new();
+        repeat ($urandom_range(140, 96)) f.data.push_back($urandom_range(255, 1));
+        f.data[30] = 0;
+        f.port = $urandom_range(15);
+        f.ts = {$urandom(), $urandom()};
+        for (int i = first; i <= last; i++) begin
+          int vary = (i == last) ? pair.vary : cases[i].vary;
+          if (vary >= 0) begin
+            int n = cont_bytes(vary);
+            bit [31:0] v = 0;
+            if ($urandom_range(1)) v[8*$urandom_range(n-1)+:8] = $urandom_range(255, 1);
+            alu_cond_put(f, vary, v);
+          end
+        end
+        for (int i = first; i < last; i++)
+          if (alu_cond_taken(cases[i], f, w)) taken[i]++;
+          else untaken[i]++;
+        if (alu_cond_taken(pair, f, w)) n_pair_taken++;
+        else n_pair_kept++;
+        send(f);
+      end
+      drain();
+    end
+
+    // both outcomes of every operation and operand B source
+    for (int opc = OPC_CSET; opc < 15; opc++)
+      for (int kind = 0; kind < 4; kind++) begin
+        int t = 0;
+        int u = 0;
+        foreach (cases[i])
+          if (cases[i].opc == opc && cases[i].kind == kind) begin
+            t += taken[i];
+            u += untaken[i];
+          end
+        check(t > 0 && u > 0, $sformatf("opc %0d width %0d operand B kind %0d: %0d headers wrote and %0d did not", opc,
+                                        widths[wi], kind, t, u));
+      end
+    n_case += cases.size();
+  end
+  check(n_pair_taken > 0 && n_pair_kept > 0,
+        $sformatf("lowest slot: %0d conditional writes and %0d unchanged destinations under a later SET", n_pair_taken,
+                  n_pair_kept));
+  $display("alu: %0d conditional cases in %0d programs, lowest slot %0d written and %0d unchanged", n_case, n_prog,
+           n_pair_taken, n_pair_kept);
+endtask
+
 task automatic t_alu();
   kmap_prog p;
   kmap_frame f;
@@ -645,6 +1138,7 @@ task automatic t_alu();
     end
     drain();
   end
+  alu_conditional(alu_prog(2));
 endtask
 
 task automatic t_random();

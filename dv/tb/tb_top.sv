@@ -60,6 +60,17 @@ module tb_top;
   );
 
   // memory enables and ordered command placement of every built stage
+`ifdef KMAP_GL
+  // The stage netlist keeps none of these nets, and the slot register of the
+  // top runs in step with the stages' own.
+  for (genvar s = 0; s < N_STAGE; s++) begin : g_obs
+    assign obs_if.mem_en[s] = '0;
+    assign obs_if.ord_go[s] = 1'b0;
+    assign obs_if.tc_wr[s]  = 1'b0;
+  end
+  assign obs_if.hold  = u_dut.u_slot.slot_hold;
+  assign obs_if.phase = u_dut.u_slot.slot_phase;
+`else
   for (genvar s = 0; s < N_STAGE; s++) begin : g_obs
     if (s < STAGES) begin : g_built
       assign obs_if.mem_en[s] = u_dut.g_stage[s].u_stage.stg_mem_en;
@@ -73,12 +84,18 @@ module tb_top;
   end
   assign obs_if.hold  = u_dut.g_stage[0].u_stage.slot_hold;
   assign obs_if.phase = u_dut.g_stage[0].u_stage.slot_phase;
+`endif
 
 `ifdef KMAP_ZONAL_TABLES
   `include "zonal_tables.svh"
 `else
   localparam int ZN_L2_N = 4;
-  localparam logic [47:0] ZN_L2_MAC[ZN_L2_N] = '{48'h020000000101, 48'h020000000102, 48'h020000000201, 48'hffffffffffff};
+  localparam logic [47:0] ZN_L2_MAC[ZN_L2_N] = '{
+      48'h020000000101,
+      48'h020000000102,
+      48'h020000000201,
+      48'hffffffffffff
+  };
   localparam logic [11:0] ZN_L2_VID[ZN_L2_N] = '{12'h000, 12'h000, 12'h064, 12'h000};
   localparam logic [15:0] ZN_L2_PORTMAP[ZN_L2_N] = '{16'h0004, 16'h0008, 16'h0001, 16'h03fe};
   localparam logic [3:0] ZN_L2_QUEUE[ZN_L2_N] = '{4'h1, 4'h2, 4'h4, 4'h0};
@@ -131,19 +148,43 @@ module tb_top;
 
   string test_name;
   int unsigned max_cycles;
+  int unsigned stall_cycles;
+  bit stop_first_error;
   int unsigned cyc = 0;
+  int unsigned stall = 0;
   bit test_done = 0;
 
   `include "kmap_bench.svh"
 
-  kmap_bench bench;
+kmap_bench bench;
 
-  // watchdog
+  // watchdogs
   always @(posedge clk) begin
     cyc <= cyc + 1;
     if (cyc == max_cycles && !test_done) begin
-      $display("TEST %s FAIL watchdog after %0d cycles, %0d in, %0d out", test_name, cyc, bench.sb.n_in,
-               bench.sb.n_out);
+      $display("TEST %s FAIL watchdog after %0d cycles, %0d in, %0d out", test_name, cyc,
+               bench.sb.n_in, bench.sb.n_out);
+      $finish;
+    end
+  end
+
+  // A header owed to the output appears within the pipeline latency of
+  // m_axis_tready being high, so only cycles with the output ready count.
+  always @(posedge clk) begin
+    if (bench == null || !rst_n || bench.sb.pend.size() == 0 || (out_if.tvalid && out_if.tready))
+      stall <= 0;
+    else if (out_if.tready) stall <= stall + 1;
+    if (stall == stall_cycles && !test_done) begin
+      $display(
+          "TEST %s FAIL stall watchdog, %0d ready cycles with no output beat and %0d headers owed, cycle %0d",
+          test_name, stall, bench.sb.pend.size(), cyc);
+      $finish;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stop_first_error && kmap_log::n_err != 0 && !test_done) begin
+      $display("TEST %s FAIL stopped at the first error, cycle %0d", test_name, cyc);
       $finish;
     end
   end
@@ -159,6 +200,8 @@ module tb_top;
     km_init(STAGES);
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("stall_cycles=%d", stall_cycles)) stall_cycles = 4000;
+    stop_first_error = $test$plusargs("stop_first_error");
     void'($value$plusargs("errors_shown=%d", kmap_log::n_shown));
     bench = new(in_if, out_if, axil_if, obs_if);
     bench.bus.idle_bus();
@@ -185,6 +228,7 @@ module tb_top;
       "err_pair": bench.t_err_pair();
       "throughput": bench.t_throughput();
       "throughput_all": bench.t_throughput_all();
+      "pwr_idle": bench.t_pwr_idle();
       "zonal_load10": bench.t_zonal_load("zonal_load10", 10);
       "zonal_load100": bench.t_zonal_load("zonal_load100", 1);
       default: begin

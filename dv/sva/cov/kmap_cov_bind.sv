@@ -13,6 +13,8 @@ bind kmap_seq kmap_seq_cov u_seq_cov (
 bind kmap_em kmap_em_cov u_em_cov (.*);
 bind kmap_tcam kmap_tcam_cov u_tc_cov (.*);
 bind kmap_rmw kmap_rmw_cov #(.CLIENT(CLIENT)) u_rmw_cov (.*);
+bind kmap_act_alu kmap_act_alu_cov #(.WIDTH(WIDTH)) u_alu_cov (.*);
+bind kmap_act_vliw kmap_act_vliw_cov u_vliw_cov (.*);
 bind kmap_mtr_meter kmap_mtr_meter_cov u_meter_cov (.*);
 bind kmap_csr kmap_csr_cov u_csr_cov (.*);
 bind kmap_dep_obuf kmap_dep_obuf_cov u_obuf_cov (.*);

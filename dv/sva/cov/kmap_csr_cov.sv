@@ -31,6 +31,9 @@ module kmap_csr_cov (
   cover property (@(posedge clk) disable iff (!rst_n) csr_tbl_req && csr_tbl_tgt == TGT_METER && csr_tbl_op == OP_WRITE);
   c_cmd_count_read :
   cover property (@(posedge clk) disable iff (!rst_n) csr_tbl_req && csr_tbl_tgt == TGT_COUNT && csr_tbl_op == OP_READ);
+  c_cmd_raw_write :
+  cover property (@(posedge clk) disable iff (!rst_n) csr_tbl_req && csr_tbl_tgt >= TGT_REG && csr_tbl_tgt <= TGT_COUNT &&
+                  csr_tbl_op == OP_WRITE_RAW);
   c_cmd_refused : cover property (@(posedge clk) disable iff (!rst_n) csr_cmd_refuse_c1);
 
   // commit

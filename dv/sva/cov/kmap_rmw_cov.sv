@@ -35,6 +35,8 @@ module kmap_rmw_cov #(
 
   // ordered commands
   c_cmd_forwarded : cover property (@(posedge clk) disable iff (!rst_n) cmd_c9 && (rmw_near_c9 || rmw_far_c9));
+  c_hdr_near_cmd :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_c9 ##[1:4] (op_c9 && (rmw_near_c9 || rmw_far_c9)));
   c_cmd_bubble : cover property (@(posedge clk) disable iff (!rst_n) rmw_cmd_pend && rmw_bubble_req);
 
 endmodule

@@ -29,6 +29,8 @@ module kmap_top_cov (
   logic               write_ready;
   logic               read_ready;
   logic               last_read;
+  logic        [ 2:0] write_pending;
+  logic        [ 2:0] read_pending;
 
   assign delta = m_axis_tuser[DSC_DELTA_LO+:DSC_DELTA_W];
 
@@ -44,9 +46,13 @@ module kmap_top_cov (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_skew <= '0;
-      last_read  <= 1'b0;
+      write_skew    <= '0;
+      last_read     <= 1'b0;
+      write_pending <= '0;
+      read_pending  <= '0;
     end else begin
+      write_pending <= write_pending + write_ready - (s_axil_bvalid && s_axil_bready);
+      read_pending  <= read_pending + read_ready - (s_axil_rvalid && s_axil_rready);
       write_skew <= write_skew + (s_axil_awvalid && s_axil_awready) - (s_axil_wvalid && s_axil_wready);
       if (read_ready && !write_ready) last_read <= 1'b1;
       else if (write_ready && !read_ready) last_read <= 1'b0;
@@ -78,6 +84,14 @@ module kmap_top_cov (
   c_axil_both : cover property (@(posedge clk) disable iff (!rst_n) s_axil_awvalid && s_axil_arvalid);
   c_axil_write_first : cover property (@(posedge clk) disable iff (!rst_n) write_ready && read_ready && last_read);
   c_axil_read_first : cover property (@(posedge clk) disable iff (!rst_n) write_ready && read_ready && !last_read);
+  // A fifth access of a kind has arrived while four responses of its kind are owed, and one of
+  // those responses is taken while it waits. The counts include accesses that wait to be served.
+  c_axil_write_owed : cover property (@(posedge clk) disable iff (!rst_n) write_pending == 3'd5);
+  c_axil_read_owed : cover property (@(posedge clk) disable iff (!rst_n) read_pending == 3'd5);
+  c_axil_write_freed :
+  cover property (@(posedge clk) disable iff (!rst_n) write_pending == 3'd5 && s_axil_bvalid && s_axil_bready);
+  c_axil_read_freed :
+  cover property (@(posedge clk) disable iff (!rst_n) read_pending == 3'd5 && s_axil_rvalid && s_axil_rready);
   c_irq : cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
 
   // reset under traffic and the first cycles after it

@@ -27,7 +27,15 @@ module kmap_act_vliw_sva (
     input logic [ 95:0] vliw_wr_c11,
     input logic [1791:0] vliw_res_c11,
     input logic [132:0] act_md_o,
-    input logic [1791:0] act_phv_o
+    input logic [1791:0] act_phv_o,
+    input logic [  27:0] seq_used_c8,
+    input logic [1791:0] vliw_cont_c9,
+    input logic [127:0] vliw_opa8_c9,
+    input logic [127:0] vliw_opb8_c9,
+    input logic [255:0] vliw_opa16_c9,
+    input logic [255:0] vliw_opb16_c9,
+    input logic [511:0] vliw_opa32_c9,
+    input logic [511:0] vliw_opb32_c9
 );
 
   `include "kmap_defs.vh"
@@ -48,6 +56,31 @@ module kmap_act_vliw_sva (
   a_miss_default :
   assert property (@(posedge clk) disable iff (!rst_n) slot_phase && vliw_run_c9 && !seq_hit_c8 |->
                    vliw_ins_c9 == seq_def_instr_c8 && vliw_ad_c9 == seq_def_ad_c8);
+
+  // Operand isolation. The operand selects see no change of the vector of
+  // cycle 8 while it carries headers that run no action here, which is every
+  // header of a bypassed stage.
+  logic used_q;
+  logic quiet_c9;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) used_q <= 1'b0;
+    else used_q <= seq_used_c8[0];
+  end
+
+  assign quiet_c9 = !seq_used_c8[0] && !used_q;
+
+  a_used_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_used_c8 == {28{seq_used_c8[0]}});
+
+  a_iso_cont :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_c9 |-> $stable(vliw_cont_c9));
+  a_iso_opsel :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_c9 && $stable(vliw_ins_c9) && $stable(vliw_ad_c9) |->
+                   $stable({vliw_opa8_c9, vliw_opb8_c9, vliw_opa16_c9, vliw_opb16_c9, vliw_opa32_c9,
+                            vliw_opb32_c9}));
+  a_used_run :
+  assert property (@(posedge clk) disable iff (!rst_n) vliw_run_c9 |-> seq_used_c8[0]);
 
   // stage output register loads at slot ends only
   a_vld_slot :

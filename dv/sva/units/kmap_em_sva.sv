@@ -1,42 +1,57 @@
 module kmap_em_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         slot_phase,
-    input logic         slot_hold,
-    input logic         seq_xapply_c2,
-    input logic         seq_ad_rd_c6,
-    input logic         em_sweep_on,
-    input logic         em_sweep_done,
-    input logic [  7:0] em_men,
-    input logic [  7:0] em_wen,
-    input logic         em_pkt_way,
-    input logic         em_pkt_ad,
-    input logic [  7:0] em_way_units_c2,
-    input logic [  7:0] em_ad_unit_c6,
-    input logic         em_cmd_mine,
-    input logic         em_cmd_pend,
-    input logic         em_cmd_go,
-    input logic         em_cmd_wr,
-    input logic [  7:0] em_cmd_port,
-    input logic [  7:0] em_rmw_req_units,
-    input logic [  7:0] em_rmw_wr_units,
-    input logic         em_tbl_ack,
-    input logic         em_xhit_c5,
-    input logic         em_xdbe_c5,
-    input logic         em_match_en,
-    input logic         em_ad_en,
-    input logic [  7:0] em_rd_q,
-    input logic [ 31:0] em_rmw_sel_q,
-    input logic         em_look_c3,
-    input logic         em_look_c4,
-    input logic [127:0] em_key_c4,
-    input logic [  4:0] em_xinstr_c5,
-    input logic [  7:0] em_ad_unit_c7,
-    input logic [  7:0] em_ad_unit_c8,
-    input logic [  8:0] em_ad_addr_c8,
-    input logic         em_ad_vld_c9,
-    input logic [127:0] em_ad_c9,
-    input logic         em_ad_dbe_c9
+    input logic          clk,
+    input logic          rst_n,
+    input logic          slot_phase,
+    input logic          slot_hold,
+    input logic          seq_xapply_c2,
+    input logic          seq_ad_rd_c6,
+    input logic          em_sweep_on,
+    input logic          em_sweep_done,
+    input logic [   7:0] em_men,
+    input logic [   7:0] em_wen,
+    input logic          em_pkt_way,
+    input logic          em_pkt_ad,
+    input logic [   7:0] em_way_units_c2,
+    input logic [   7:0] em_ad_unit_c6,
+    input logic          em_cmd_mine,
+    input logic          em_cmd_pend,
+    input logic          em_cmd_go,
+    input logic          em_cmd_wr,
+    input logic [   7:0] em_cmd_port,
+    input logic [   7:0] em_cmd_unit,
+    input logic [   8:0] em_sweep_addr,
+    input logic [  11:0] csr_tbl_index,
+    input logic [   7:0] em_port_hold,
+    input logic [   7:0] em_port_phase,
+    input logic [   7:0] em_port_sweep,
+    input logic [  71:0] em_port_sweep_addr,
+    input logic [   7:0] em_port_cmd,
+    input logic [   7:0] em_port_cmd_wr,
+    input logic [  71:0] em_port_index,
+    input logic [   7:0] em_rmw_req_units,
+    input logic [   7:0] em_rmw_wr_units,
+    input logic          em_tbl_ack,
+    input logic          em_xhit_c5,
+    input logic          em_xdbe_c5,
+    input logic          em_match_en,
+    input logic          em_ad_en,
+    input logic [   7:0] em_rd_q,
+    input logic [   7:0] em_word_en,
+    input logic [1535:0] em_word_q,
+    input logic          em_cmd_done,
+    input logic          em_ans_en,
+    input logic [ 191:0] em_tbl_word,
+    input logic [  31:0] em_rmw_sel_q,
+    input logic          em_look_c3,
+    input logic          em_look_c4,
+    input logic [ 127:0] em_key_c4,
+    input logic [   4:0] em_xinstr_c5,
+    input logic [   7:0] em_ad_unit_c7,
+    input logic [   7:0] em_ad_unit_c8,
+    input logic [   8:0] em_ad_addr_c8,
+    input logic          em_ad_vld_c9,
+    input logic [ 127:0] em_ad_c9,
+    input logic          em_ad_dbe_c9
 );
 
   logic [7:0] way_req;
@@ -48,7 +63,8 @@ module kmap_em_sva (
   assign cmd_req = {8{em_cmd_go}} & em_cmd_port;
 
   // enables only for the sweep, a packet, a command or a client, never in a held cycle
-  a_men_hold : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> em_men == '0);
+  a_men_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> em_men == '0);
   a_men_source :
   assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done |->
                    (em_men & ~(way_req | ad_req | cmd_req | em_rmw_req_units)) == '0);
@@ -73,38 +89,104 @@ module kmap_em_sva (
   generate
     for (unit = 0; unit < 8; unit = unit + 1) begin : g_unit
       a_unit_one :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       $onehot0({way_req[unit], ad_req[unit], cmd_req[unit], em_rmw_req_units[unit]}));
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          {way_req[unit], ad_req[unit], cmd_req[unit], em_rmw_req_units[unit]}
+      ));
     end
   endgenerate
 
+  // slot and sweep copies equal their sources, command copies while a command is pending
+  a_port_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   em_port_hold == {8{slot_hold}} && em_port_phase == {8{slot_phase}});
+  a_port_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   em_port_sweep == {8{em_sweep_on}} && em_port_sweep_addr == {8{em_sweep_addr}});
+  a_port_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) em_port_cmd == ({8{em_cmd_pend}} & em_cmd_unit));
+  a_port_index :
+  assert property (@(posedge clk) disable iff (!rst_n) em_cmd_pend |->
+                   em_port_index == {8{csr_tbl_index[8:0]}} && em_port_cmd_wr == {8{em_cmd_wr}});
+
   // action data from one unit
-  a_ad_unit : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(em_ad_unit_c6));
-  a_ad_unit_rd : assert property (@(posedge clk) disable iff (!rst_n) em_ad_unit_c6 != '0 |-> seq_ad_rd_c6);
+  a_ad_unit :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(em_ad_unit_c6));
+  a_ad_unit_rd :
+  assert property (@(posedge clk) disable iff (!rst_n) em_ad_unit_c6 != '0 |-> seq_ad_rd_c6);
 
   // sweep runs alone
   a_sweep_alone :
   assert property (@(posedge clk) disable iff (!rst_n) em_sweep_on |-> !seq_xapply_c2 && !seq_ad_rd_c6 && !em_cmd_pend);
-  a_sweep_final : assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done |=> em_sweep_done);
+  a_sweep_final :
+  assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done |=> em_sweep_done);
 
   // commands
-  a_cmd_single : assert property (@(posedge clk) disable iff (!rst_n) em_cmd_mine |-> !em_cmd_pend);
-  a_cmd_go_once : assert property (@(posedge clk) disable iff (!rst_n) em_cmd_go |=> !em_cmd_pend);
-  a_cmd_wr_ack : assert property (@(posedge clk) disable iff (!rst_n) em_cmd_go && em_cmd_wr |=> em_tbl_ack);
-  a_ack_pulse : assert property (@(posedge clk) disable iff (!rst_n) em_tbl_ack |=> !em_tbl_ack);
+  a_cmd_single :
+  assert property (@(posedge clk) disable iff (!rst_n) em_cmd_mine |-> !em_cmd_pend);
+  a_cmd_go_once :
+  assert property (@(posedge clk) disable iff (!rst_n) em_cmd_go |=> !em_cmd_pend);
+  a_cmd_wr_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) em_cmd_go && em_cmd_wr |=> em_tbl_ack);
+  a_ack_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) em_tbl_ack |=> !em_tbl_ack);
 
   // a double-bit error in a way word never hits
-  a_dbe_no_hit : assert property (@(posedge clk) disable iff (!rst_n) em_xdbe_c5 |-> !em_xhit_c5);
+  a_dbe_no_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) em_xdbe_c5 |-> !em_xhit_c5);
 
   // match and action data registers hold while their part of the bank enable is low
   a_match_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) !em_match_en |=>
-                   $stable(em_rd_q) && $stable(em_rmw_sel_q) && $stable(em_look_c3) && $stable(em_look_c4) &&
-                   $stable(em_key_c4) && $stable(em_xhit_c5) && $stable(em_xdbe_c5) && $stable(em_xinstr_c5));
+  assert property (@(posedge clk) disable iff (!rst_n) !em_match_en |=> $stable(
+      em_rd_q
+  ) && $stable(
+      em_rmw_sel_q
+  ) && $stable(
+      em_look_c3
+  ) && $stable(
+      em_look_c4
+  ) && $stable(
+      em_key_c4
+  ) && $stable(
+      em_xhit_c5
+  ) && $stable(
+      em_xdbe_c5
+  ) && $stable(
+      em_xinstr_c5
+  ));
   a_ad_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) !em_ad_en |=>
-                   $stable(em_ad_unit_c7) && $stable(em_ad_unit_c8) && $stable(em_ad_addr_c8) &&
-                   $stable(em_ad_vld_c9) && $stable(em_ad_c9) && $stable(em_ad_dbe_c9));
+  assert property (@(posedge clk) disable iff (!rst_n) !em_ad_en |=> $stable(
+      em_ad_unit_c7
+  ) && $stable(
+      em_ad_unit_c8
+  ) && $stable(
+      em_ad_addr_c8
+  ) && $stable(
+      em_ad_vld_c9
+  ) && $stable(
+      em_ad_c9
+  ) && $stable(
+      em_ad_dbe_c9
+  ));
+
+  // a unit's read data register loads only in the cycle after its read, never in a held cycle
+  generate
+    for (unit = 0; unit < 8; unit = unit + 1) begin : g_word
+      a_word_hold :
+      assert property (@(posedge clk) disable iff (!rst_n) !em_word_en[unit] |=> $stable(
+          em_word_q[192*unit+:192]
+      ));
+      a_word_read :
+      assert property (@(posedge clk) disable iff (!rst_n) em_word_en[unit] |-> em_rd_q[unit] && !slot_hold);
+    end
+  endgenerate
+
+  // the answer word holds outside a read return and its acknowledge, and is zero unless acknowledged
+  a_ans_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !em_ans_en |=> $stable(em_tbl_word));
+  a_ans_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !em_tbl_ack |-> em_tbl_word == '0);
+  a_ans_en :
+  assert property (@(posedge clk) disable iff (!rst_n) em_ans_en |-> em_cmd_done || em_tbl_ack);
 
   // action data is zero in every slot that read none
   a_ad_zero :

@@ -66,7 +66,7 @@ module kmap_pwr_sva #(
       inc[3] = MEMEN_W'(pwr_ev_rmw);
       inc[4] = pwr_ev_memen;
       for (int bank = 0; bank < BANKS; bank++) begin
-        inc[N_EVENT+bank] = MEMEN_W'(!(pwr_open[bank] || pwr_test_en));
+        inc[N_EVENT+bank] = MEMEN_W'(pwr_open[bank] || pwr_test_en);
       end
     end
 

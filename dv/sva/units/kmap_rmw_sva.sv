@@ -29,6 +29,9 @@ module kmap_rmw_sva #(
     input logic [        DATA_W-1:0] rmw_data_c9,
     input logic [        DATA_W-1:0] rmw_cur_data,
     input logic [               2:0] rmw_wb_unit,
+    input logic [       WORD_AW-1:0] rmw_wb_addr,
+    input logic                      rmw_near_c9,
+    input logic                      rmw_far_c9,
     input logic [               6:0] rmw_wait_q,
     input logic                      rmw_vld_c7,
     input logic                      rmw_vld_c9,
@@ -118,6 +121,11 @@ module kmap_rmw_sva #(
   // forwarding
   a_operand :
   assert property (@(posedge clk) disable iff (!rst_n) check_operand |-> rmw_cur_data == newest);
+  a_near_early :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_near_c9 == (rmw_live_c9 && rmw_wb_wr &&
+      rmw_wb_unit == rmw_unit_c9 && rmw_wb_addr == rmw_addr_c9));
+  a_far_early :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_far_c9 |-> rmw_live_c9 && rmw_old_wr);
 
   // commands
   a_ack_open : assert property (@(posedge clk) disable iff (!rst_n) rmw_tbl_ack |-> cmd_open);

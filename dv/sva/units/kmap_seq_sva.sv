@@ -18,6 +18,8 @@ module kmap_seq_sva (
     input logic         seq_hit_c8,
     input logic         stg_vld_i,
     input logic         seq_active_c1,
+    input logic         seq_look_c0,
+    input logic [ 27:0] seq_look_group_c0,
     input logic [  3:0] seq_slot_en,
     input logic         seq_match_en,
     input logic         seq_imem_en,
@@ -36,6 +38,10 @@ module kmap_seq_sva (
 );
 
   `include "kmap_defs.vh"
+
+  // the flag copies of the crossbar isolation follow their own bypass flops
+  a_look_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_look_group_c0 == {28{seq_look_c0}});
 
   // a table applies only for a live packet that runs in this stage
   a_run_vld : assert property (@(posedge clk) disable iff (!rst_n) seq_run_c2 |-> seq_vld_c2);

@@ -8,3 +8,4 @@ bind kmap_rmw kmap_rmw_sva #(
     .*
 );
 bind kmap_sfu kmap_sfu_sva u_sfu_sva (.*);
+bind kmap_sfu_alu kmap_sfu_alu_sva u_alu_sva (.*);

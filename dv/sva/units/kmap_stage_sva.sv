@@ -40,7 +40,13 @@ module kmap_stage_sva (
     input logic [ 127:0] em_ad_c9,
     input logic [   4:0] seq_instr_c6,
     input logic [  10:0] seq_ad_ptr_c6,
-    input logic [ 132:0] seq_md_c8
+    input logic [ 132:0] seq_md_c8,
+    input logic [  27:0] seq_look_group_c0,
+    input logic          seq_run_c1,
+    input logic          seq_xapply_c1,
+    input logic [1791:0] kx_phv_c0,
+    input logic [  79:0] kx_tkey_c1,
+    input logic [ 127:0] kx_xkey_c1
 );
 
   `include "kmap_regs.vh"
@@ -68,6 +74,29 @@ module kmap_stage_sva (
                    $stable(stg_vld_o) && $stable(stg_hv_o) && $stable(stg_md_o));
   a_bank0_or :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_bank_en[BANK_PHV] == |pwr_carriage_en);
+
+  // Operand isolation. The crossbars and the gateway stay quiet while the
+  // headers at the stage input cannot look up here, which is every header of
+  // a bypassed stage. The hash operands load only for an active header, and
+  // the hashes and exact key of cycle 2 only for a header that runs or
+  // applies the exact table.
+  logic odd;
+  logic even;
+
+  assign odd  = slot_phase && !slot_hold;
+  assign even = !slot_phase && !slot_hold;
+
+  a_iso_crossbar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_look_group_c0 == 28'd0 && $past(seq_look_group_c0) == 28'd0 |->
+                   $stable(kx_phv_c0) && $stable(kx_tkey_c1));
+  a_iso_hash_in :
+  assert property (@(posedge clk) disable iff (!rst_n) !(even && seq_active_c1) |=> $stable(kx_xkey_c1));
+  a_iso_hash :
+  assert property (@(posedge clk) disable iff (!rst_n) !(odd && seq_run_c1) |=>
+                   $stable(kx_hash0_c2) && $stable(kx_hash1_c2));
+  a_iso_xkey :
+  assert property (@(posedge clk) disable iff (!rst_n) !(odd && seq_xapply_c1) |=> $stable(kx_xkey_c2));
 
   // A stage without an active header or control-plane work for QUIET cycles
   // keeps its match, ternary, action, read-modify-write and instruction banks

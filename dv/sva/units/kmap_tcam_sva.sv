@@ -31,7 +31,10 @@ module kmap_tcam_sva #(
     input logic [             47:0] tc_ext_c5,
     input logic                     tc_key_en,
     input logic                     tc_look_q,
-    input logic [      2*DEPTH-1:0] tc_match_q
+    input logic [      2*DEPTH-1:0] tc_match_q,
+    input logic                     tc_match_load,
+    input logic                     tc_ans_en,
+    input logic [            767:0] tc_tbl_word
 );
 
   localparam int N_ENT = 2 * DEPTH;
@@ -138,14 +141,41 @@ module kmap_tcam_sva #(
   a_miss :
   assert property (@(posedge clk) disable iff (!rst_n) step_odd && !applied_q |=> !tc_hit_c5);
 
-  // key, match and result registers hold while the key bank is closed
+  // key and result registers hold while the key bank is closed
   a_key_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) !tc_key_en |=>
-                   $stable(tc_look_q) && $stable(tc_chain_q) && $stable(tc_key0_q) && $stable(tc_key1_q) &&
-                   $stable(tc_match_q) && $stable(tc_hit_c5) && $stable(tc_instr_c5) && $stable(tc_ext_c5));
+  assert property (@(posedge clk) disable iff (!rst_n) !tc_key_en |=> $stable(
+      tc_look_q
+  ) && $stable(
+      tc_chain_q
+  ) && $stable(
+      tc_key0_q
+  ) && $stable(
+      tc_key1_q
+  ) && $stable(
+      tc_hit_c5
+  ) && $stable(
+      tc_instr_c5
+  ) && $stable(
+      tc_ext_c5
+  ));
+
+  // every key bank register loads in an odd cycle
+  a_key_odd :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_key_en |-> step_odd);
+
+  // the match vector loads once per lookup, the answer word for a command and its acknowledge
+  a_match_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !tc_match_load |=> $stable(tc_match_q));
+  a_ans_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !tc_ans_en |=> $stable(tc_tbl_word));
+  a_ans_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !tc_tbl_ack |-> tc_tbl_word == '0);
+  a_ans_en :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_ans_en |-> tc_cmd_go || tc_tbl_ack);
 
   // the blocks compare only for a header that applies the table
-  a_mem_look : assert property (@(posedge clk) disable iff (!rst_n) tc_mem_en != '0 |-> tc_look_q);
+  a_mem_look :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_mem_en != '0 |-> tc_look_q);
   a_look_apply :
   assert property (@(posedge clk) disable iff (!rst_n) step_odd && !seq_tapply_c1 |=> !tc_look_q);
 

@@ -16,4 +16,5 @@ $(BUILD)/test/pwr_unit.result: $(PWR_UNIT_SRCS) $(PWR_UNIT_RTL) $(wildcard rtl/i
 	else \
 	  cp $(PWR_UNIT_DIR)/build.log $(BUILD)/test/pwr_unit.log; \
 	fi; \
-	if grep -q "TEST pwr_unit PASS" $(BUILD)/test/pwr_unit.log; then echo PASS; else echo FAIL; fi > $@
+	if grep -q "^TEST pwr_unit PASS" $(BUILD)/test/pwr_unit.log && \
+	  ! grep -q "%Error" $(BUILD)/test/pwr_unit.log; then echo PASS; else echo FAIL; fi > $@

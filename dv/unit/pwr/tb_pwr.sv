@@ -23,14 +23,14 @@ module tb_pwr;
       PWR_TLOOK,
       PWR_RMW,
       PWR_MEMEN,
-      PWR_GATED + 11'h00,
-      PWR_GATED + 11'h04,
-      PWR_GATED + 11'h08,
-      PWR_GATED + 11'h0C,
-      PWR_GATED + 11'h10,
-      PWR_GATED + 11'h14,
-      PWR_GATED + 11'h18,
-      PWR_GATED + 11'h1C
+      PWR_OPEN + 11'h00,
+      PWR_OPEN + 11'h04,
+      PWR_OPEN + 11'h08,
+      PWR_OPEN + 11'h0C,
+      PWR_OPEN + 11'h10,
+      PWR_OPEN + 11'h14,
+      PWR_OPEN + 11'h18,
+      PWR_OPEN + 11'h1C
   };
 
   // addresses near the counters that name no register of this stage
@@ -113,7 +113,7 @@ module tb_pwr;
       .pwr_ev_memen (pwr_ev_memen)
   );
 
-  // bank 0 split into carriage gates, counted as gated when all are closed
+  // bank 0 split into carriage gates, counted as open when any of them is
   kmap_pwr #(
       .CARRIAGE(SPLIT)
   ) u_split (
@@ -164,6 +164,7 @@ module tb_pwr;
   int seen_foreign = 0;
   int seen_own_gated = 0;
   int seen_own_open = 0;
+  int seen_idle_closed = 0;
   int seen_after_reset = 0;
   int seen_split_gated = 0;
   int seen_split_partly = 0;
@@ -206,10 +207,10 @@ module tb_pwr;
     inc[2] = pwr_ev_tlook;
     inc[3] = pwr_ev_rmw;
     inc[4] = pwr_ev_memen;
-    for (int bank = 0; bank < BANK_OWN; bank++) inc[5+bank] = !(pwr_bank_en[bank] || pwr_test_en);
+    for (int bank = 0; bank < BANK_OWN; bank++) inc[5+bank] = pwr_bank_en[bank] || pwr_test_en;
 
     for (int dut = 0; dut < N_DUT; dut++) begin
-      inc[5] = (dut == DUT_SPLIT) ? !(|pwr_carriage_en || pwr_test_en) : !(pwr_bank_en[0] || pwr_test_en);
+      inc[5] = (dut == DUT_SPLIT) ? (|pwr_carriage_en || pwr_test_en) : (pwr_bank_en[0] || pwr_test_en);
       own_change = (pending_clear >= 0 && pending_clear < N_GCOUNT);
       for (int count = 0; count < N_GCOUNT; count++) begin
         if (pending[dut][count] != 0 && model[dut][count] != top[dut]) own_change = 1'b1;
@@ -217,7 +218,7 @@ module tb_pwr;
       // every gate is open in reset
       expect_pulse[dut] = pwr_bank_en | {N_PWR_BANK{pwr_test_en || in_reset}};
       expect_pulse[dut][BANK_OWN] = pwr_bank_en[BANK_OWN] || pwr_test_en || in_reset || own_change;
-      inc[5+BANK_OWN] = !expect_pulse[dut][BANK_OWN];
+      inc[5+BANK_OWN] = expect_pulse[dut][BANK_OWN];
       if (dut == DUT_SPLIT) begin
         expect_pulse[dut][0] = 1'b0;
         expect_carriage = pwr_carriage_en | {SPLIT{pwr_test_en || in_reset}};
@@ -227,6 +228,7 @@ module tb_pwr;
       if (dut == 0) begin
         if (expect_pulse[0][BANK_OWN]) seen_own_open++;
         else seen_own_gated++;
+        if (!expect_pulse[0][BANK_OWN] && !in_reset && pwr_bank_en[BANK_OWN-1:0] == '0) seen_idle_closed++;
       end
 
       if (in_reset) begin
@@ -255,7 +257,7 @@ module tb_pwr;
     pending_clear = in_reset ? -1 : clear;
   endfunction
 
-  // random inputs for the next cycle, biased toward long gated runs
+  // random inputs for the next cycle, with long idle runs
   task automatic drive_inputs(int cycle);
     pwr_ev_slot = ($urandom_range(0, 3) == 0);
     pwr_ev_xlook = pwr_ev_slot && $urandom_range(0, 1);
@@ -276,8 +278,8 @@ module tb_pwr;
       pwr_ev_tlook = 1'b0;
       pwr_ev_rmw = '0;
       pwr_ev_memen = '0;
-      pwr_bank_en = '1;
-      pwr_carriage_en = '1;
+      pwr_bank_en = '0;
+      pwr_carriage_en = '0;
     end
     pwr_bank_en[BANK_OWN] = ($urandom_range(0, 15) == 0);
     pwr_test_en = ((cycle / 700) % 9 == 4);
@@ -478,6 +480,7 @@ module tb_pwr;
     expect_that(seen_read_hit > 100, "reads returned counts");
     expect_that(seen_foreign > 100, "foreign addresses were tried");
     expect_that(seen_own_gated > 1000 && seen_own_open > 1000, "counter bank both gated and open");
+    expect_that(seen_idle_closed > 1000, "counter bank closed while every other bank was gated");
     expect_that(seen_after_reset == 2, "reads in the first cycle after each reset");
 
     $display("checks %0d, errors %0d, clears on increments %0d, reads after clears %0d, saturations %0d, counter bank gated %0d of %0d",

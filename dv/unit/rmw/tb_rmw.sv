@@ -152,6 +152,7 @@ module tb_rmw;
   } program_t;
 
   program_t programs[2][NA][4];
+  logic [127:0] default_ad[2] = '{'0, '0};
 
   function automatic void run_alu(program_t prog, logic [31:0] cell_value, logic [PHV_W-1:0] phv,
                                   logic [63:0] ts, logic [127:0] ad, output logic [31:0] new_cell,
@@ -256,6 +257,8 @@ module tb_rmw;
   logic seq_epoch_c6 = 1'b0;
   logic [PHV_W-1:0] seq_phv_c8 = '0;
   logic [MD_W-1:0] seq_md_c8 = '0;
+  logic seq_hit_c8 = 1'b0;
+  logic [MU_PAY_W-1:0] seq_def_ad_c8 = '0;
   logic [MU_PAY_W-1:0] em_ad_c9 = '0;
   logic act_cancel_c9 = 1'b0;
   logic [NA-1:0] em_rmw_has_b0;
@@ -354,6 +357,8 @@ module tb_rmw;
       .seq_epoch_c6    (seq_epoch_c6),
       .seq_phv_c8      (seq_phv_c8),
       .seq_md_c8       (seq_md_c8),
+      .seq_hit_c8      (seq_hit_c8),
+      .seq_def_ad_c8   (seq_def_ad_c8),
       .em_ad_c9        (em_ad_c9),
       .act_cancel_c9   (act_cancel_c9),
       .sfu_res_vld_c11 (sfu_res_vld_c11),
@@ -428,7 +433,10 @@ module tb_rmw;
     bit epoch;
     logic [PHV_W-1:0] phv;
     logic [63:0] ts;
+    bit hit;
     logic [127:0] ad;
+    logic [127:0] def_ad;
+    logic [127:0] miss_ad;
     bit cancel;
     bit res_vld[NA];
     int res_cont[NA];
@@ -463,7 +471,10 @@ module tb_rmw;
     end
     h.phv = '0;
     h.ts = '0;
+    h.hit = 0;
     h.ad = '0;
+    h.def_ad = '0;
+    h.miss_ad = '0;
     return h;
   endfunction
 
@@ -485,8 +496,11 @@ module tb_rmw;
     h.epoch = $urandom_range(1);
     for (int w = 0; w < PHV_W / 32; w++) h.phv[32*w+:32] = $urandom;
     h.ts = {$urandom, $urandom};
+    h.hit = $urandom_range(99) < 60;
     h.ad = {$urandom, $urandom, $urandom, $urandom};
-    h.cancel = $urandom_range(99) < 10;
+    h.def_ad = default_ad[h.epoch];
+    h.miss_ad = {$urandom, $urandom, $urandom, $urandom};
+    h.cancel = h.hit && $urandom_range(99) < 15;
     return h;
   endfunction
 
@@ -576,8 +590,8 @@ module tb_rmw;
           data = '0;
           h.pkt_dbe = 1;
         end
-        run_alu(programs[h.epoch][a][h.prog[a]], data[32*place+:32], h.phv, h.ts, h.ad, new_cell,
-                h.res_vld[a], h.res_cont[a], h.res_val[a]);
+        run_alu(programs[h.epoch][a][h.prog[a]], data[32*place+:32], h.phv, h.ts,
+                h.hit ? h.ad : h.def_ad, new_cell, h.res_vld[a], h.res_cont[a], h.res_val[a]);
         if (h.cancel) h.res_vld[a] = 0;
         else data[32*place+:32] = new_cell;
         store(a, word, encode(data));
@@ -606,7 +620,7 @@ module tb_rmw;
         end
         if (hdr_c6.live) apply_header(hdr_c6);
         slot_count++;
-        em_ad_c9 <= hdr_c8.ad;
+        em_ad_c9 <= hdr_c8.hit ? hdr_c8.ad : hdr_c8.miss_ad;
         act_cancel_c9 <= hdr_c8.cancel;
       end else begin
         // odd cycle ends: results of cycle 11, then a new slot
@@ -658,7 +672,9 @@ module tb_rmw;
         seq_phv_c8 <= hdr_c6.phv;
         seq_md_c8 <= '0;
         seq_md_c8[MD_TS_LO+:64] <= hdr_c6.ts;
-        em_ad_c9 <= hdr_c8.ad;
+        seq_hit_c8 <= hdr_c6.hit;
+        seq_def_ad_c8 <= hdr_c6.def_ad;
+        em_ad_c9 <= hdr_c8.hit ? hdr_c8.ad : hdr_c8.miss_ad;
         act_cancel_c9 <= 1'b0;
       end
     end
@@ -771,6 +787,7 @@ module tb_rmw;
 
   task automatic program_random(bit pair_only, bit word_only);
     for (int b = 0; b < 2; b++) begin
+      default_ad[b] = {$urandom, $urandom, $urandom, $urandom};
       for (int a = 0; a < NA; a++) begin
         for (int p = 0; p < 4; p++) begin
           programs[b][a][p] = random_program();
@@ -1008,6 +1025,60 @@ module tb_rmw;
     join
   endtask
 
+  // Operand B from action data. A miss runs the default action and takes its
+  // word from SEQ_DEF_AD, and em_ad_c9 carries junk on a miss so that a
+  // design that read it there fails.
+  task automatic default_operand();
+    header_t h;
+    int index[NA];
+    logic [31:0] final_cell[NA];
+    for (int b = 0; b < 2; b++) begin
+      for (int a = 0; a < NA; a++) begin
+        for (int p = 0; p < 4; p++) begin
+          programs[b][a][p].pctl = '0;
+          programs[b][a][p].pctl[9:8] = SBK_AD;
+          programs[b][a][p].pctl[11:10] = 2'(p);
+          programs[b][a][p].pctl[14:12] = SPR_TRUE;
+          programs[b][a][p].pctl[17:15] = SPR_TRUE;
+          programs[b][a][p].pctl[23:22] = SRS_NEW;
+          programs[b][a][p].pctl[30:24] = 7'(64 + p);
+          programs[b][a][p].pexp = {4{8'h02}};
+          programs[b][a][p].k = 32'd0;
+        end
+      end
+      default_ad[b] = {32'd8, 32'd7, 32'd6, 32'd5};
+      write_bank(b);
+    end
+    index[0] = 4 * 60 + 1;
+    index[1] = 4 * 61 + 3;
+    for (int a = 0; a < NA; a++) command(a, OP_WRITE, index[a], '0);
+
+    // ten misses on both ALUs, ALU 0 with program 0 (word 0) and ALU 1 with
+    // program 3 (word 3), then ten headers on ALU 1 alternating hit and miss,
+    // all back to back
+    for (int n = 0; n < 20; n++) begin
+      h = empty_header();
+      h.live = 1;
+      h.req = n < 10 ? 2'b11 : 2'b10;
+      h.idx[0] = index[0];
+      h.idx[1] = index[1];
+      h.prog[0] = 0;
+      h.prog[1] = 3;
+      h.hit = n >= 10 && n % 2 == 1;
+      h.ad = {32'd100, 32'd0, 32'd0, 32'd0};
+      h.def_ad = default_ad[0];
+      h.miss_ad = {4{32'hDEAD_BEEF}};
+      next_hdr = h;
+      next_ready = 1;
+      wait (!next_ready);
+    end
+    drain();
+    for (int a = 0; a < NA; a++) final_cell[a] = model_mem[a][index[a]/4][32*(index[a]%4)+:32];
+    expect_that(final_cell[0] == 32'd50 && final_cell[1] == 32'd620, $sformatf(
+                "default operand cells %0d and %0d, expected 50 and 620", final_cell[0], final_cell[1]));
+    check_memories("default action operand");
+  endtask
+
   // back-to-back headers on one word, the neighbouring cells and the same one
   task automatic neighbours(bit pair, int word);
     program_count(pair);
@@ -1101,6 +1172,7 @@ module tb_rmw;
     check_banks();
     program_random(0, 0);
 
+    default_operand();
     neighbours(0, 17);
     neighbours(1, 300);
 

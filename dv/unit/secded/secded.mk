@@ -8,4 +8,5 @@ $(BUILD)/unit/secded/Vtb_secded: dv/unit/secded/tb_secded.sv rtl/lib/kmap_secded
 $(BUILD)/test/secded.result: $(BUILD)/unit/secded/Vtb_secded
 	@mkdir -p $(BUILD)/test
 	@$< $(call cov_run,$(BUILD)/test/secded) > $(BUILD)/test/secded.log 2>&1; \
-	if grep -q "TEST secded PASS" $(BUILD)/test/secded.log; then echo PASS; else echo FAIL; fi > $@; echo "secded: $$(cat $@)"
+	if grep -q "^TEST secded PASS" $(BUILD)/test/secded.log && \
+	  ! grep -q "%Error" $(BUILD)/test/secded.log; then echo PASS; else echo FAIL; fi > $@; echo "secded: $$(cat $@)"
