@@ -11,7 +11,7 @@ MACROS := $(SRAM_V)/RM_IHPSG13_1P_512x64_c2_bm_bist.v $(SRAM_V)/RM_IHPSG13_1P_64
 
 TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage synth power model formal clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage synth gl-reset pnr pnr-cts power model formal clean
 
 all: lint test elab
 
@@ -31,35 +31,92 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
-synth:
-	@mkdir -p $(BUILD)/synth
-	yosys -l $(BUILD)/synth/synth.log -c syn/synth.tcl
+# synth: every unit and the top's own cells in their own yosys process, each
+# unit timed alone, then the paths between units timed on the top. The stage,
+# parser and deparser netlists do not depend on STAGES and stay in build/syn.
+# make -j2 synth runs two units at once.
+SYN_ALL := kmap_csr kmap_prs kmap_dep kmap_stage kmap_top
+SYN_UNITS ?= $(SYN_ALL)
+SYN_UNIT_DIR := $(BUILD)/syn
+SYN_DIR = $(if $(filter 8,$(STAGES)),$(SYN_UNIT_DIR),$(BUILD)/syn$(STAGES))
+syn_dir = $(if $(filter kmap_csr kmap_top,$(1)),$(SYN_DIR),$(SYN_UNIT_DIR))
+SYN_NETLIST = $(foreach unit,$(SYN_ALL),$(call syn_dir,$(unit))/$(unit).v)
 
-# power: the stage netlist of make synth with the activity counts of the two
-# zonal load tests, which must have run first
-POWER_NETLIST ?= build/syn/kmap_stage.v
-POWER_LOGS ?= $(TEST_DIR)/zonal_load10.log $(TEST_DIR)/zonal_load100.log
-# register toggles per cycle in which the register's clock runs
-POWER_DATA_ACTIVITY ?= 0.1
-# stages split over POWER_JOBS sta processes, run with make -j
-POWER_STAGES ?= 0 1 2 3 4 5 6 7
-POWER_JOBS ?= 1
-POWER_PARTS := $(addprefix $(BUILD)/power/part,$(addsuffix .log,$(shell seq 0 $$(( $(POWER_JOBS) - 1 )))))
+# a unit that fails leaves a .failed file and lets the others run
+synth-unit-%:
+	@mkdir -p $(call syn_dir,$*)
+	@rm -f $(call syn_dir,$*)/$*.failed
+	@echo "synth: $* into $(call syn_dir,$*)"
+	@SYN_UNIT=$* SYN_OUT=$(call syn_dir,$*) SYN_STAGES=$(STAGES) nice /usr/bin/time -v -o $(call syn_dir,$*)/$*.time \
+	  yosys -q -l $(call syn_dir,$*)/$*.log -c syn/synth.tcl || echo yosys > $(call syn_dir,$*)/$*.failed
+	@if [ $* != kmap_top ] && [ ! -e $(call syn_dir,$*)/$*.failed ]; then \
+	  SYN_UNIT=$* SYN_OUT=$(call syn_dir,$*) nice /usr/bin/time -v -o $(call syn_dir,$*)/$*.sta.time \
+	    sta -no_init -no_splash -exit syn/sta.tcl > $(call syn_dir,$*)/$*.sta.rpt 2>&1 || echo sta > $(call syn_dir,$*)/$*.failed; \
+	fi
 
-# each sta process holds about 3 GB once the netlist is linked
-$(BUILD)/power/part%.log: FORCE
-	@mkdir -p $(BUILD)/power
-	stages=; n=0; for s in $(POWER_STAGES); do \
-	  [ $$(( n % $(POWER_JOBS) )) -eq $* ] && stages="$$stages $$s"; n=$$(( n + 1 )); done; \
-	POWER_NETLIST=$(POWER_NETLIST) POWER_LOGS="$(POWER_LOGS)" POWER_DATA_ACTIVITY=$(POWER_DATA_ACTIVITY) \
-	  POWER_STAGES="$$stages" sta -no_init -no_splash -exit syn/power.tcl > $@.tmp
-	@mv $@.tmp $@
+synth: $(addprefix synth-unit-,$(SYN_UNITS))
+	@failed=; for file in $(SYN_NETLIST); do \
+	  test -s $$file || { echo "synth: $$file missing"; failed="$$failed netlist"; }; \
+	  test -e $${file%.v}.failed && failed="$$failed $$(basename $${file%.v})($$(cat $${file%.v}.failed))"; \
+	done; \
+	if ! echo "$$failed" | grep -q netlist; then \
+	  cat $(SYN_NETLIST) > $(SYN_DIR)/kmap_top_netlist.v; \
+	  SYN_OUT=$(SYN_DIR) SYN_UNIT_OUT=$(SYN_UNIT_DIR) /usr/bin/time -v -o $(SYN_DIR)/kmap_top.sta.time \
+	    sta -no_init -no_splash -exit syn/sta_top.tcl > $(SYN_DIR)/kmap_top.sta.rpt 2>&1 || failed="$$failed paths-between-units"; \
+	  python3 syn/summary.py $(SYN_DIR) $(SYN_UNIT_DIR) || failed="$$failed summary"; \
+	fi; \
+	if [ -n "$$failed" ]; then echo "synth: failed in$$failed"; exit 1; fi
 
-FORCE:
+# gl-reset: the top netlist of make synth for the same STAGES, started from x
+# in Icarus with the PDK's cell and memory models. GL_UNIT=kmap_csr, kmap_prs,
+# kmap_dep or kmap_stage takes that unit's netlist alone, its inputs idle.
+GL_UNIT ?= kmap_top
+GL_DIR = $(BUILD)/gl$(STAGES)/$(GL_UNIT)
+GL_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+  $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v \
+  $(MACROS) $(SRAM_V)/RM_IHPSG13_1P_core_behavioral_bm_bist.v
+ifeq ($(GL_UNIT),kmap_top)
+RESET_NETLIST = $(SYN_DIR)/kmap_top_netlist.v
+RESET_TB := -s kmap_gl_reset_tb dv/gl/kmap_gl_reset_tb.v
+else
+RESET_NETLIST = $(call syn_dir,$(GL_UNIT))/$(GL_UNIT).v
+RESET_TB = -s kmap_gl_unit_tb -Irtl/include -DKMAP_STAGES=$(STAGES) \
+  -DGL_UNIT_$(shell echo $(GL_UNIT:kmap_%=%) | tr a-z A-Z) dv/gl/kmap_gl_unit_tb.v
+endif
 
-power: $(POWER_PARTS)
-	set -o pipefail; POWER_LOGS="$(POWER_LOGS)" POWER_PARTS="$(POWER_PARTS)" \
-	  POWER_DATA_ACTIVITY=$(POWER_DATA_ACTIVITY) sta -no_init -no_splash -exit syn/power_sum.tcl | tee $(BUILD)/power/power.log
+gl-reset:
+	@test -s $(RESET_NETLIST) || { echo "gl-reset: no $(RESET_NETLIST), run make synth STAGES=$(STAGES)"; exit 1; }
+	@mkdir -p $(GL_DIR)
+	/usr/bin/time -v -o $(GL_DIR)/compile.time iverilog -g2005 -gno-specify -o $(GL_DIR)/reset.vvp \
+	  $(RESET_TB) $(RESET_NETLIST) $(GL_MODELS) 2> $(GL_DIR)/compile.log || { cat $(GL_DIR)/compile.log; exit 1; }
+	@# the cell models' edge paths with ifnone are reported but unused without specify
+	@grep -v "sorry: ifnone with an edge-sensitive path" $(GL_DIR)/compile.log || true
+	set -o pipefail; /usr/bin/time -v -o $(GL_DIR)/reset.time vvp -n $(GL_DIR)/reset.vvp | tee $(GL_DIR)/reset.log
+	@grep -q "^gl_reset: PASS" $(GL_DIR)/reset.log
+
+# pnr: the OpenROAD flow lays out one unit (PNR_UNIT, sizes in syn/config.mk)
+# in its own folder, then syn/pnr_check.py reads the flow's reports
+FLOW_HOME ?= /opt/orfs/flow
+PNR_UNIT ?= kmap_csr
+PNR_CORES ?= 4
+PNR_DIR := $(BUILD)/pnr/$(PNR_UNIT)
+PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk PNR_UNIT=$(PNR_UNIT) NUM_CORES=$(PNR_CORES) WORK_HOME=.
+
+pnr:
+	@mkdir -p $(PNR_DIR)
+	set -o pipefail; $(PNR_FLOW) finish 2>&1 | tee $(PNR_DIR)/flow.log
+	nick=$$($(PNR_FLOW) -s print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME: //p'); \
+	  python3 syn/pnr_check.py --flow-dir $(PNR_DIR) --design $$nick
+
+# pnr-cts: the report of syn/pnr_report.tcl on the clock tree database of a
+# layout that has not finished, with placement parasitics, in reports/.../cts.
+# Its log goes there too, because syn/pnr_check.py times every log of the run.
+pnr-cts:
+	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_cts_report.tcl RUN_LOG_NAME_STEM=4_cts_report run
+	nick=$$($(PNR_FLOW) -s print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME: //p'); \
+	  mv $(PNR_DIR)/logs/ihp-sg13g2/$$nick/base/4_cts_report.log $(PNR_DIR)/reports/ihp-sg13g2/$$nick/base/cts/ && \
+	  cat $(PNR_DIR)/reports/ihp-sg13g2/$$nick/base/cts/6_signoff.rpt
 
 include dv/coverage/coverage.mk
 include dv/unit/secded/secded.mk
@@ -72,31 +129,57 @@ include dv/unit.mk
 include dv/tests.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
+include dv/gl/gl.mk
 
-RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TESTS)))
+# power: OpenSTA at the typical corner on the kmap_stage netlist of make synth
+# with the activity that the gate-level zonal_load10 and zonal_load100 runs
+# (make test-gl) wrote for each stage instance. The stages are split over
+# POWER_JOBS sta processes of about 3 GB each, run with make -j.
+POWER_NETLIST ?= $(GL_NETLIST)
+POWER_RESULTS = $(addprefix $(GL_RUN_DIR)/,$(addsuffix .result,$(GL_TESTS)))
+POWER_SAIF = $(addprefix $(GL_RUN_DIR)/,$(addsuffix .saif,$(GL_TESTS)))
+POWER_LOGS = $(addprefix $(GL_RUN_DIR)/,$(addsuffix .log,$(GL_TESTS)))
+POWER_STAGES ?= 0 1 2 3 4 5 6 7
+POWER_JOBS ?= 1
+POWER_PARTS := $(addprefix $(BUILD)/power/part,$(addsuffix .log,$(shell seq 0 $$(( $(POWER_JOBS) - 1 )))))
+
+$(BUILD)/power/part%.log: $(POWER_RESULTS) FORCE
+	@mkdir -p $(BUILD)/power
+	@for r in $(POWER_RESULTS); do grep -qx PASS $$r || { echo "power: $$r did not pass"; exit 1; }; done
+	stages=; n=0; for s in $(POWER_STAGES); do \
+	  [ $$(( n % $(POWER_JOBS) )) -eq $* ] && stages="$$stages $$s"; n=$$(( n + 1 )); done; \
+	POWER_NETLIST=$(POWER_NETLIST) POWER_SAIF="$(POWER_SAIF)" POWER_STAGES="$$stages" \
+	  /usr/bin/time -v -o $@.mem sta -no_init -no_splash -exit syn/power.tcl > $@.tmp
+	@mv $@.tmp $@
+
+FORCE:
+
+power: $(POWER_PARTS)
+	set -o pipefail; POWER_LOGS="$(POWER_LOGS)" POWER_PARTS="$(POWER_PARTS)" \
+	  sta -no_init -no_splash -exit syn/power_sum.tcl | tee $(BUILD)/power/power.log
 
 # every listed known issue may fail without failing the run
 test: $(RESULTS)
 	@pass=0; fail=0; unexpected=0; \
-	for t in $(TESTS); do \
-	  r=$$(cat $(TEST_DIR)/$$t.result 2>/dev/null); \
-	  if [ "$$r" = PASS ]; then pass=$$((pass+1)); echo "  pass  $$t"; \
+	for f in $(RESULTS); do \
+	  t=$$(basename $$f .result); r=$$(cat $$f 2>/dev/null); where=$$(basename $$(dirname $$f)); \
+	  if [ "$$r" = PASS ]; then pass=$$((pass+1)); echo "  pass  $$t ($$where)"; \
 	  else fail=$$((fail+1)); \
-	    if grep -qx "$$t" dv/known_failures.txt; then echo "  FAIL  $$t (known issue)"; \
-	    else unexpected=$$((unexpected+1)); echo "  FAIL  $$t"; fi; fi; \
+	    if grep -qx "$$t" dv/known_failures.txt; then echo "  FAIL  $$t ($$where, known issue)"; \
+	    else unexpected=$$((unexpected+1)); echo "  FAIL  $$t ($$where)"; fi; fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$unexpected -eq 0 ]
 
-# coverage: merges the coverage files of the top-level tests and of the unit
-# tests, which it runs with STAGES=2 too, and reports the line and branch points
-# of rtl/ per file and the cover points. It fails when a run left no coverage
-# file, and on a total of line and branch points below 90% or a missed cover
-# point unless that miss (total, or the point's module.name) is listed in
-# dv/coverage/known_misses.txt, each of which has its reason in
-# doc/known_issues.rst.
+# coverage: merges the coverage files of the top-level tests, from both
+# testbench builds, and of the unit tests, which it runs with STAGES=2 too,
+# and reports the line and branch points of rtl/ per file and the cover
+# points. It fails when a run left no coverage file, and on a total of line
+# and branch points below 90% or a missed cover point unless that miss (total,
+# or the point's module.name) is listed in dv/coverage/known_misses.txt, each
+# of which has its reason in doc/known_issues.rst.
 COV_UNITS := prs_unit secded pwr_unit rmw_unit tcam_unit mtr_unit
-COV_FILES := $(foreach t,$(TB_TESTS),$(TEST_DIR)/$(t).cov.dat) $(foreach t,$(COV_UNITS),$(BUILD)/test/$(t).cov.dat)
+COV_FILES := $(patsubst %.result,%.cov.dat,$(TB_RESULTS)) $(foreach t,$(COV_UNITS),$(BUILD)/test/$(t).cov.dat)
 
 coverage: $(RESULTS) $(foreach t,$(COV_UNITS),$(BUILD)/test/$(t).result)
 	@test "$(COVERAGE)" = 1 || { echo "coverage: needs COVERAGE=1"; exit 1; }

@@ -1,21 +1,40 @@
 TB_TESTS := smoke regs zonal alu random latency gap reset commit cuckoo errors err_pair throughput throughput_all \
 	zonal_load10 zonal_load100 \
 	tern_torn tern_modes tern_prio xkey128 sfu_same_cell sfu_neighbour sfu_dbe sfu_starve mtr_wrap mtr_b2b \
-	cnt_clear rmw_dbe sidefx_random reset_first rmw_memcmd rmw_rerole sbe_stateful axil_both
+	cnt_clear rmw_dbe sidefx_random reset_first rmw_memcmd rmw_rerole sbe_stateful axil_both \
+	axil_owed rmw_raw_near sfu_default_ad rmw_cmd_rerole pwr_idle
 
-# STAGES=2 builds a reduced pipeline into build/tb2 and runs the top-level
-# tests alone into build/test2. The unit tests and frames_check (the tshark
-# decode of the five-stage zonal program) run in the full build only.
+# Tests that need all eight stages run on the full build (build/tb, results in
+# build/test), the others on the two-stage build (build/tb2, results in
+# build/test2), which is also the baseline of the top-level mutant rows.
+# STAGES=N builds build/tbN and runs every top-level test there alone. The
+# unit tests and frames_check (the tshark decode of the five-stage zonal
+# program) run with STAGES=8 only.
+TB_FULL_TESTS := zonal latency throughput throughput_all zonal_load10 zonal_load100
+
 STAGES ?= 8
 ifeq ($(STAGES),8)
-TESTS += $(TB_TESTS)
 TB_BUILD := build/tb
 TEST_DIR := $(BUILD)/test
+TB_RESULTS := $(foreach t,$(TB_TESTS),$(if $(filter $(t),$(TB_FULL_TESTS)),$(TEST_DIR),$(BUILD)/test2)/$(t).result)
+RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TESTS))) $(TB_RESULTS)
+TESTS += $(TB_TESTS)
 else
-TESTS := $(TB_TESTS)
 TB_BUILD := build/tb$(STAGES)
 TEST_DIR := $(BUILD)/test$(STAGES)
+TB_RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TB_TESTS)))
+RESULTS := $(TB_RESULTS)
+TESTS := $(TB_TESTS)
 endif
+
+# the C++ of every build goes through ccache when it is installed, with paths
+# relative to the tree, so that the mutant copies in build/mutants hit too
+export OBJCACHE ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+# A precompiled header is rebuilt with new content by every build, and ccache
+# hashes it into every object, so the build goes without one under ccache.
+TB_NO_PCH := $(if $(OBJCACHE),VK_PCH_I_FAST= VK_PCH_I_SLOW=)
 
 TB_JOBS ?= $(shell nproc)
 # optimization of the generated model, the largest share of the build. The
@@ -38,13 +57,19 @@ TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONA
 # in simulation, which a level-sensitive reset in silicon does not allow.
 TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-initial-edge \
 	-j $(TB_JOBS) --output-groups 0 \
-	--timescale 1ns/1ps --top-module tb_top --Mdir $(TB_BUILD) -o Vtb_top +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests/cases \
-	$(TB_DEFINES) +define+KMAP_STAGES=$(STAGES) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/pcap" \
-	-MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2" $(COV_VFLAGS)
+	--timescale 1ns/1ps --top-module tb_top -o Vtb_top +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests/cases \
+	$(TB_DEFINES) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/pcap" \
+	-MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2 $(TB_NO_PCH) -f tb_opt.mk" $(COV_VFLAGS)
 
 TEST_SEED ?= 1
+# TEST_STOP=1 ends a run at its first error, as the mutant rows do
+TEST_STOP ?= 0
+TEST_ERROR_ARGS := $(if $(filter 1,$(TEST_STOP)),+stop_first_error +verilator+error+limit+1,+verilator+error+limit+1000)
+# TEST_MAX_CYCLES sets the cycle watchdog ahead of the test's own setting
+TEST_MAX_CYCLES ?=
+TEST_ERROR_ARGS += $(if $(TEST_MAX_CYCLES),+max_cycles=$(TEST_MAX_CYCLES))
 CASES := dv/tests/cases
-TEST_ARGS_zonal := +pcap=$(CASES)/zonal_in.pcap +expect=$(CASES)/zonal_expected.txt +out_pcap=$(TEST_DIR)/zonal_out.pcap \
+TEST_ARGS_zonal = +pcap=$(CASES)/zonal_in.pcap +expect=$(CASES)/zonal_expected.txt +out_pcap=$(@D)/zonal_out.pcap \
 	$(if $(wildcard $(CASES)/zonal_expected.pcap),+expect_pcap=$(CASES)/zonal_expected.pcap) \
 	+state=$(CASES)/zonal_state.txt
 TEST_ARGS_zonal_load10 := +pcap=$(CASES)/zonal_in.pcap
@@ -56,21 +81,47 @@ TEST_ARGS_reset_first := +verilator+rand+reset+2
 TEST_ARGS_sidefx_random := +verilator+rand+reset+2
 TEST_ARGS_throughput := +max_cycles=600000
 
-$(TB_BIN): $(TB_DEPS)
-	@mkdir -p $(TB_BUILD)
+tb_stages = $(if $(filter build/tb,$(1)),8,$(patsubst build/tb%,%,$(1)))
+TB_BINS := $(sort build/tb/Vtb_top build/tb2/Vtb_top $(TB_BIN))
+
+# The clone function of the program class is some 13,000 lines, which take
+# minutes to compile at -O1 and seconds at -O0, so that file is built at -O0.
+$(TB_BINS): %/Vtb_top: $(TB_DEPS)
+	@mkdir -p $*
+	@echo '%kmap_prog__Vclpkg__0.o: override OPT_FAST := -O0' > $*/tb_opt.mk
 	@start=$$(date +%s); \
-	verilator $(TB_VFLAGS) -f $(TB_RTL_F) -f dv/sva/units/units.f $(TB_SV) $(TB_C) > $(TB_BUILD)/build.log 2>&1 || \
-	  { tail -40 $(TB_BUILD)/build.log; exit 1; }; \
-	echo "testbench build $$(( $$(date +%s) - start )) s" | tee $(TB_BUILD)/build.time
+	verilator $(TB_VFLAGS) --Mdir $* +define+KMAP_STAGES=$(call tb_stages,$*) -f $(TB_RTL_F) -f dv/sva/units/units.f \
+	  $(TB_SV) $(TB_C) > $*/build.log 2>&1 || { tail -40 $*/build.log; exit 1; }; \
+	echo "testbench build $$(( $$(date +%s) - start )) s" | tee $*/build.time
 
 testbench: $(TB_BIN)
 
-# a failing test writes FAIL and leaves make running
-$(TEST_DIR)/%.result: $(TB_BIN)
-	@mkdir -p $(TEST_DIR) && rm -f $(TEST_DIR)/$*.cov.dat
-	@if $(TB_BIN) +test=$* +verilator+seed+$(TEST_SEED) +verilator+error+limit+1000 $(TEST_ARGS_$*) $(call cov_run,$(TEST_DIR)/$*) \
-	  > $(TEST_DIR)/$*.log 2>&1 && grep -q "^TEST $* PASS" $(TEST_DIR)/$*.log && \
-	  ! grep -q "^\[[0-9]*\] %Error" $(TEST_DIR)/$*.log; then echo PASS > $@; else echo FAIL > $@; fi
-	@echo "$*: $$(cat $@)"
+# a failing test writes FAIL and leaves make running; $(1) is the build
+define tb_run
+@mkdir -p $(@D) && rm -f $(@D)/$*.cov.dat
+@start=$$(date +%s); \
+if $(1)/Vtb_top +test=$* +verilator+seed+$(TEST_SEED) $(TEST_ERROR_ARGS) $(TEST_ARGS_$*) $(call cov_run,$(@D)/$*) \
+  > $(@D)/$*.log 2>&1 && grep -q "^TEST $* PASS" $(@D)/$*.log && \
+  ! grep -q "^\[[0-9]*\] %Error" $(@D)/$*.log; then echo PASS > $@; else echo FAIL > $@; fi; \
+echo "$$(( $$(date +%s) - start ))" > $(@D)/$*.time
+@echo "$*: $$(cat $@) ($$(cat $(@D)/$*.time) s, $(1))"
+endef
 
-.PHONY: testbench
+$(BUILD)/test/%.result: build/tb/Vtb_top
+	$(call tb_run,build/tb)
+
+$(BUILD)/test2/%.result: build/tb2/Vtb_top
+	$(call tb_run,build/tb2)
+
+ifeq ($(filter 2 8,$(STAGES)),)
+$(TEST_DIR)/%.result: $(TB_BIN)
+	$(call tb_run,$(TB_BUILD))
+endif
+
+# the results of make test that need no eight-stage build, which .ci/run
+# takes first so that the mutant rows find their baseline
+TEST_SHORT := $(filter-out $(BUILD)/test/frames_check.result $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TB_FULL_TESTS))),$(RESULTS))
+
+test-short: $(TEST_SHORT)
+
+.PHONY: testbench test-short

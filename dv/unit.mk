@@ -21,7 +21,8 @@ $(BUILD)/test/prs_unit.result: $(PRS_UNIT_SRCS) $(ZONAL_CASES) $(wildcard rtl/pr
 	else \
 	  cp $(PRS_UNIT_DIR)/build.log $(BUILD)/test/prs_unit.log; \
 	fi; \
-	if grep -q "TEST prs_unit PASS" $(BUILD)/test/prs_unit.log; then echo PASS; else echo FAIL; fi > $@
+	if grep -q "^TEST prs_unit PASS" $(BUILD)/test/prs_unit.log && \
+	  ! grep -q "%Error" $(BUILD)/test/prs_unit.log; then echo PASS; else echo FAIL; fi > $@
 
 # the tshark comparison waits for the zonal test, whose rule comes later in the Makefile
 ZONAL_RESULT ?= $(BUILD)/test/zonal.result

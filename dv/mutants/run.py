@@ -1,22 +1,30 @@
 #!/usr/bin/env python3
 import argparse
-import fcntl
 import os
+import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants/mutants.tsv"
 WORK = "build/mutants"
+# copies for the equivalence proofs, apart from those of a run
+EQUIV_WORK = "build/equiv"
 COPIED = ["rtl", "dv", "Makefile"]
 BINARY = {"secded": "build/unit/secded/Vtb_secded", "prs_unit": "build/unit/prs/Vtb_prs",
           "pwr_unit": "build/unit/pwr/Vtb_pwr", "rmw_unit": "build/unit/rmw/Vtb_rmw",
           "tcam_unit": "build/unit/tcam/Vtb_tcam", "mtr_unit": "build/unit/mtr/Vtb_mtr"}
-# top-level rows run on the two-stage build, which builds in a fraction of the time of the full one
+# top-level rows run on the two-stage build, which is also the baseline of make test STAGES=2
 TOP_STAGES = "2"
 TOP_BINARY = "build/tb%s/Vtb_top" % TOP_STAGES
 TOP_RESULTS = "build/test%s" % TOP_STAGES
+CLOCK_PERIOD = 10.416e-9
+
+print_lock = threading.Lock()
+baseline_lock = threading.Lock()
 
 
 def read_table():
@@ -29,6 +37,25 @@ def read_table():
             row["line"] = int(row["line"])
             rows.append(row)
     return rows
+
+
+def fits(text, old):
+    # the old text is the whole statement of the line, bar indentation and a trailing comment
+    start = text.find(old)
+    if start < 0:
+        return -1
+    tail = text[start + len(old):].strip()
+    if text[:start].strip() or (tail and not tail.startswith("//")):
+        return -1
+    return start
+
+
+def locate(row, lines):
+    # the line of the table, or the one line of the file that holds the old text
+    if row["line"] <= len(lines) and fits(lines[row["line"] - 1], row["old"]) >= 0:
+        return row["line"]
+    found = [number for number, text in enumerate(lines, 1) if fits(text, row["old"]) >= 0]
+    return found[0] if len(found) == 1 else None
 
 
 def same(source, destination):
@@ -62,15 +89,47 @@ def build_seconds(copy, test):
     return int(open(path).read().split()[-2])
 
 
-def run_test(copy, test, timeout):
-    top = test not in BINARY
-    target = "%s/%s.result" % (TOP_RESULTS if top else "build/test", test)
-    result = os.path.join(copy, target)
-    command = ["make", "-C", copy, target, "COVERAGE=0"] + (["STAGES=" + TOP_STAGES] if top else [])
+def make_env():
     env = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    # every copy shares the compiler cache of this tree, with paths taken relative to it
+    env.setdefault("CCACHE_DIR", os.path.abspath("build/ccache"))
+    env.setdefault("CCACHE_BASEDIR", os.path.abspath("."))
+    return env
+
+
+def result_target(test):
+    if test in BINARY:
+        return "build/test/%s.result" % test, []
+    return "%s/%s.result" % (TOP_RESULTS, test), ["STAGES=" + TOP_STAGES]
+
+
+def cycle_limit(test):
+    # a mutated top-level run gets twice the cycles of the baseline run, so one that stalls ends on the cycle watchdog
+    target, _ = result_target(test)
+    if test in BINARY or not os.path.exists(target.replace(".result", ".log")):
+        return None
+    for line in open(target.replace(".result", ".log"), errors="replace"):
+        found = re.search(r"\$finish at ([0-9.]+)(ps|ns|us|ms|s);", line)
+        if found:
+            seconds = float(found.group(1)) * {"ps": 1e-12, "ns": 1e-9, "us": 1e-6, "ms": 1e-3, "s": 1.0}[found.group(2)]
+            return 2 * int(seconds / CLOCK_PERIOD) + 20000
+    return None
+
+
+def run_test(copy, test, timeout):
+    target, options = result_target(test)
+    result = os.path.join(copy, target)
+    # a mutated run stops at its first error
+    command = ["make", "-C", copy, target, "TEST_STOP=1"] + options
+    limit = cycle_limit(test)
+    if limit:
+        command.append("TEST_MAX_CYCLES=%d" % limit)
+    # a unit copy is built with the coverage of this tree's unit builds, whose objects then serve its unchanged files
+    if test in BINARY:
+        command.append("COVERAGE=" + os.environ.get("UNIT_COVERAGE", "1"))
     with open(os.path.join(copy, "make.log"), "a") as log:
         try:
-            subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=env, timeout=timeout, check=False)
+            subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=make_env(), timeout=timeout, check=False)
         except subprocess.TimeoutExpired:
             return "not run"
     if not os.path.exists(os.path.join(copy, BINARY.get(test, TOP_BINARY))):
@@ -82,96 +141,155 @@ def run_test(copy, test, timeout):
 
 
 def baseline(test, timeout, known):
-    # the unmutated copy must pass, or a FAIL says nothing about the mutant
-    if test not in known:
-        base = os.path.join(WORK, "base")
-        os.makedirs(base, exist_ok=True)
-        with open(os.path.join(WORK, "base.lock"), "w") as lock:
-            fcntl.flock(lock, fcntl.LOCK_EX)
-            copy_tree(base)
-            known[test] = run_test(base, test, timeout) == "survived"
-    return known[test]
+    # the unmutated design must pass the test in this tree's own build, or a FAIL says nothing about the mutant
+    with baseline_lock:
+        lock = known.setdefault("lock " + test, threading.Lock())
+    with lock:
+        if test not in known:
+            target, options = result_target(test)
+            with open(os.path.join(WORK, "baseline.log"), "a") as log:
+                try:
+                    subprocess.run(["make", target] + options, stdout=log, stderr=subprocess.STDOUT, env=make_env(),
+                                   timeout=timeout, check=False)
+                except subprocess.TimeoutExpired:
+                    pass
+            known[test] = os.path.exists(target) and open(target).read().strip() == "PASS"
+        return known[test]
 
 
 def apply(row, copy):
     path = os.path.join(copy, row["file"])
     if not os.path.exists(path):
-        return False
+        return None
     with open(path) as source:
         lines = source.read().split("\n")
-    if row["line"] > len(lines):
-        return False
-    text = lines[row["line"] - 1]
-    start = text.find(row["old"])
-    if start < 0:
-        return False
-    tail = text[start + len(row["old"]):].strip()
-    if text[:start].strip() or (tail and not tail.startswith("//")):
-        return False
-    lines[row["line"] - 1] = text[:start] + row["new"] + text[start + len(row["old"]):]
+    number = locate(row, lines)
+    if number is None:
+        return None
+    text = lines[number - 1]
+    start = fits(text, row["old"])
+    lines[number - 1] = text[:start] + row["new"] + text[start + len(row["old"]):]
     with open(path, "w") as source:
         source.write("\n".join(lines))
-    return True
+    return number
 
 
 def write_summary(rows):
     with open(os.path.join(WORK, "summary.tsv"), "w") as summary:
-        summary.write("id\tfile\tline\tclass\ttest\tstatus\tbuild_s\ttotal_s\n")
+        summary.write("id\tfile\tline\tclass\ttest\tfound_at\tstatus\tbuild_s\ttotal_s\n")
         for row in rows:
             status_file = os.path.join(WORK, row["id"], "status")
-            status = "not run\t\t"
+            status = "\tnot run\t\t"
             if os.path.exists(status_file):
                 status = open(status_file).read().strip("\n")
             summary.write("%s\t%s\t%d\t%s\t%s\t%s\n" % (row["id"], row["file"], row["line"], row["class"],
                                                       row["test"], status))
 
 
+def run_row(row, args, known):
+    copy = os.path.join(WORK, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    copy_tree(copy)
+    start = time.time()
+    number = apply(row, copy)
+    if number is None:
+        status = "line gone"
+    elif not baseline(row["test"], args.timeout, known):
+        status = "no baseline"
+    else:
+        start = time.time()
+        status = run_test(copy, row["test"], args.timeout)
+    total = int(time.time() - start)
+    build = build_seconds(copy, row["test"])
+    found = "" if number is None else str(number)
+    with open(os.path.join(copy, "status"), "w") as out:
+        out.write("%s\t%s\t%s\t%d\n" % (found, status, "" if build is None else build, total))
+    moved = "" if number in (None, row["line"]) else " (moved from %d)" % row["line"]
+    with print_lock:
+        print("%s  %-14s %-11s %s:%s%s  %s s build, %d s in all" % (
+            row["id"], row["test"], status, row["file"], found or row["line"], moved,
+            "-" if build is None else build, total), flush=True)
+    return status
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("select", nargs="*", help="mutant ids or test names, every row if none")
-    parser.add_argument("--timeout", type=int, default=2400, help="seconds per build and test")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per build and test")
+    parser.add_argument("--jobs", type=int, default=1, help="rows built and run at once")
     parser.add_argument("--apply", action="store_true", help="make the mutated copies only, for an equivalence proof")
+    parser.add_argument("--waived", default="", help="rows that may survive, with their reasons in the known issues")
+    parser.add_argument("--equivalent", default="", help="rows that may survive, proved equivalent by make mutants-equiv")
     args = parser.parse_args()
 
     rows = read_table()
     chosen = rows
     if args.select:
         chosen = [row for name in args.select for row in rows if name in (row["id"], row["test"])]
-    known = {}
-    counts = {"killed": 0, "survived": 0, "not built": 0, "not run": 0}
-    for row in chosen:
-        copy = os.path.join(WORK, row["id"])
-        shutil.rmtree(copy, ignore_errors=True)
-        os.makedirs(copy)
-        copy_tree(copy)
-        start = time.time()
-        if args.apply:
-            if not apply(row, copy):
-                sys.exit("%s: line gone" % row["id"])
-            continue
-        if not apply(row, copy):
-            status = "line gone"
-        elif not baseline(row["test"], args.timeout, known):
-            status = "not run"
-        else:
-            start = time.time()
-            status = run_test(copy, row["test"], args.timeout)
-        total = int(time.time() - start)
-        build = build_seconds(copy, row["test"])
-        with open(os.path.join(copy, "status"), "w") as out:
-            out.write("%s\t%s\t%d\n" % (status, "" if build is None else build, total))
-        counts["not run" if status == "line gone" else status] += 1
-        print("%s  %-9s %-10s %s:%d  %s s build, %d s in all" % (row["id"], row["test"], status, row["file"], row["line"],
-                                                                "-" if build is None else build, total), flush=True)
-        write_summary(rows)
+        missing = [name for name in args.select if not any(name in (row["id"], row["test"]) for row in rows)]
+        if missing:
+            sys.exit("no row for %s" % " ".join(missing))
+    os.makedirs(WORK, exist_ok=True)
+
     if args.apply:
+        for row in chosen:
+            copy = os.path.join(EQUIV_WORK, row["id"])
+            shutil.rmtree(copy, ignore_errors=True)
+            os.makedirs(copy)
+            copy_tree(copy)
+            if apply(row, copy) is None:
+                sys.exit("%s: line gone" % row["id"])
         return
+
+    # the baseline runs share this tree's two-stage build, so it is made once ahead of them
+    if any(row["test"] not in BINARY for row in chosen):
+        with open(os.path.join(WORK, "baseline.log"), "a") as log:
+            subprocess.run(["make", TOP_BINARY, "STAGES=" + TOP_STAGES], stdout=log, stderr=subprocess.STDOUT,
+                           env=make_env(), check=False)
+        # An unmutated copy built first with the settings of the copies fills the
+        # compiler cache, so rows that run side by side do not all compile cold.
+        warm = os.path.join(WORK, "warm")
+        os.makedirs(warm, exist_ok=True)
+        copy_tree(warm)
+        # it is built alone, so it takes the jobs of all the rows that follow it
+        warm_jobs = max(args.jobs, int(os.environ.get("TB_JOBS", "1")))
+        with open(os.path.join(WORK, "warm.log"), "a") as log:
+            warmed = subprocess.run(["make", "-C", warm, TOP_BINARY, "STAGES=" + TOP_STAGES, "TB_JOBS=%d" % warm_jobs],
+                                    stdout=log, stderr=subprocess.STDOUT, env=make_env(), check=False)
+        if warmed.returncode != 0:
+            print("warm copy not built (see %s), so the first rows compile cold" % os.path.join(WORK, "warm.log"),
+                  flush=True)
+    known = {}
+    # top-level rows first, because their builds are the longest and a late one would run alone at the end
+    order = sorted(chosen, key=lambda row: row["test"] in BINARY)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        found = dict(zip((row["id"] for row in order), pool.map(lambda row: run_row(row, args, known), order)))
+    statuses = [found[row["id"]] for row in chosen]
     write_summary(rows)
 
-    if counts["not run"]:
-        print("%d not run (line gone, timeout, or the test fails or is missing without the mutant)" % counts["not run"])
-    print("%d killed, %d survived, %d not built" % (counts["killed"], counts["survived"], counts["not built"]))
-    sys.exit(0 if counts["killed"] == len(chosen) else 1)
+    waived = args.waived.split()
+    equivalent = args.equivalent.split()
+    counts = {}
+    for row, status in zip(chosen, statuses):
+        if status == "survived" and row["id"] in waived:
+            status = "survived, waived"
+        elif status == "survived" and row["id"] in equivalent:
+            status = "survived, equivalent"
+        counts.setdefault(status, []).append(row["id"])
+    for status in ("line gone", "no baseline", "not built", "not run", "survived", "survived, waived",
+                   "survived, equivalent"):
+        if status in counts:
+            print("%s: %s" % (status.upper(), " ".join(counts[status])))
+    failed = sum(len(counts.get(status, [])) for status in ("line gone", "no baseline", "not built", "not run", "survived"))
+    print("%d rows: %d killed, %d survived (%d waived, %d proved equivalent), %d not built, %d line gone, "
+          "%d without a passing baseline, %d not run" % (
+              len(chosen), len(counts.get("killed", [])),
+              sum(len(counts.get(status, [])) for status in ("survived", "survived, waived", "survived, equivalent")),
+              len(counts.get("survived, waived", [])), len(counts.get("survived, equivalent", [])),
+              len(counts.get("not built", [])), len(counts.get("line gone", [])),
+              len(counts.get("no baseline", [])), len(counts.get("not run", []))))
+    sys.exit(1 if failed else 0)
 
 
 if __name__ == "__main__":

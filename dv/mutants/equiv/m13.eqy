@@ -3,7 +3,7 @@ read_verilog -Irtl/include rtl/dep/kmap_dep_dsc.v
 prep -top kmap_dep_dsc
 
 [gate]
-read_verilog -Irtl/include build/mutants/m13/rtl/dep/kmap_dep_dsc.v
+read_verilog -Irtl/include build/equiv/m13/rtl/dep/kmap_dep_dsc.v
 prep -top kmap_dep_dsc
 
 # the mutated length and delta differ only where the descriptor does not take them
