@@ -1,14 +1,28 @@
 set pdk [expr {[info exists ::env(PDK_ROOT)] ? $::env(PDK_ROOT) : "/opt/pdk"}]
 set sram "$pdk/ihp-sg13g2/libs.ref/sg13g2_sram/verilog"
-
-yosys read_liberty -lib $pdk/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
-yosys read_slang --blackboxed-module RM_IHPSG13_1P_512x64_c2_bm_bist --blackboxed-module RM_IHPSG13_1P_64x64_c2_bm_bist -f rtl/kmap.f \
-  $sram/RM_IHPSG13_1P_512x64_c2_bm_bist.v $sram/RM_IHPSG13_1P_64x64_c2_bm_bist.v \
-  $sram/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
-  --top kmap_top
-yosys hierarchy -check -top kmap_top
-yosys proc
+set macros [list $sram/RM_IHPSG13_1P_512x64_c2_bm_bist.v $sram/RM_IHPSG13_1P_64x64_c2_bm_bist.v \
+  $sram/RM_IHPSG13_1P_core_behavioral_bm_bist.v]
+set boxes [list --blackboxed-module RM_IHPSG13_1P_512x64_c2_bm_bist --blackboxed-module RM_IHPSG13_1P_64x64_c2_bm_bist]
 
 # latches are never intended: the clock gate is a library cell
-yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
-yosys check -assert -noinit
+proc check_structure {} {
+  yosys hierarchy -check -top kmap_top
+  yosys proc
+  yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
+  yosys check -assert -noinit
+}
+
+# Every unit and the paths between them, flat at two stages. The eight-stage
+# top flattened takes over 5 GB and twice the time, and its stages are the
+# same module as these.
+yosys read_liberty -lib $pdk/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+yosys read_slang {*}$boxes -f rtl/kmap.f {*}$macros --top kmap_top -G STAGES=2
+check_structure
+
+# the eight-stage top with its own glue and the control unit, whose width
+# follows STAGES, around the stage, parser and deparser as boxes
+yosys design -reset
+yosys read_liberty -lib $pdk/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+yosys read_slang {*}$boxes --blackboxed-module kmap_stage --blackboxed-module kmap_prs --blackboxed-module kmap_dep \
+  -f rtl/kmap.f {*}$macros --top kmap_top
+check_structure

@@ -17,10 +17,35 @@ foreach port [all_inputs] {
     lappend data_in $port
   }
 }
-set_input_delay -clock clk -max $in_max $data_in
-set_input_delay -clock clk -min $in_min $data_in
-set_output_delay -clock clk -max $out_max [all_outputs]
-set_output_delay -clock clk -min $out_min [all_outputs]
+
+# The port delays count from the clock at a register of the unit, which after
+# the clock tree stands for the register across the port on the same tree.
+# Against the clock at the port, every input would need hold buffers for the
+# whole insertion delay.
+set io_reference {}
+set clock_pins [all_registers -clock_pins]
+if {[llength $clock_pins]} {
+  set io_reference [list -reference_pin [lindex $clock_pins 0]]
+}
+set_input_delay -clock clk {*}$io_reference -max $in_max $data_in
+set_input_delay -clock clk {*}$io_reference -min $in_min $data_in
+set data_out {}
+set gclk_out {}
+foreach port [all_outputs] {
+  if {[string match *gclk* [get_full_name $port]]} {
+    lappend gclk_out $port
+  } else {
+    lappend data_out $port
+  }
+}
+set_output_delay -clock clk {*}$io_reference -max $out_max $data_out
+set_output_delay -clock clk {*}$io_reference -min $out_min $data_out
+
+# Gated clock outputs of a unit timed alone (kmap_pwr) are clocks, not data
+# ports, so they take no output delay.
+if {[llength $gclk_out]} {
+  create_generated_clock -name gclk_out -source [get_ports clk] -divide_by 1 $gclk_out
+}
 
 # Inputs have no driving cell, because slot_hold, slot_phase and the reset
 # reach thousands of flops and are only buffered in layout.

@@ -1,16 +1,39 @@
 set n_stage 8
-set tests {}
-foreach path $::env(POWER_LOGS) {
-  lappend tests [file rootname [file tail $path]]
-}
-if {[llength $tests] != 2} {
-  puts "power: POWER_LOGS names [llength $tests] logs, not the low and the full load"
-  exit 1
-}
 
 proc fail {msg} {
   puts "power: $msg"
   exit 1
+}
+
+# test name, counted cycles and bypassed stages of each run log
+set tests {}
+set cycles [dict create]
+set bypass [dict create]
+foreach path $::env(POWER_LOGS) {
+  set test [file rootname [file tail $path]]
+  lappend tests $test
+  if {![file readable $path]} {
+    fail "no test log $path"
+  }
+  set file [open $path]
+  set text [read $file]
+  close $file
+  if {![regexp -line "^TEST $test PASS\$" $text]} {
+    fail "$path: the test did not pass"
+  }
+  if {![regexp -line "^$test: activity file \\S+ over (\[0-9\]+) cycles\$" $text -> count]} {
+    fail "$path: no activity file line"
+  }
+  dict set cycles $test $count
+  for {set stage 0} {$stage < $n_stage} {incr stage} {
+    if {![regexp -line "^$test: +$stage +(\[01\]) " $text -> flag]} {
+      fail "$path: no counter row of stage $stage"
+    }
+    dict set bypass $test $stage $flag
+  }
+}
+if {[llength $tests] != 2} {
+  fail "POWER_LOGS names [llength $tests] logs, not the low and the full load"
 }
 
 # stage rows of every part
@@ -29,14 +52,14 @@ foreach path $::env(POWER_PARTS) {
       if {[dict exists $rows $key]} {
         fail "$path: second row for [join $key { stage }]"
       }
-      dict set rows $key [lrange $line 2 end]
+      dict set rows $key [lrange $line 2 6]
     }
   }
   close $file
 }
 
-set format "%-14s %5s %6s %10s %10s %10s %10s %10s"
-puts "dynamic power (mW)"
+set format "%-14s %5s %8s %10s %10s %10s %10s %10s"
+puts "dynamic power of the kmap_stage netlists (mW)"
 puts [format $format test stage bypass sequential combinational clock macro total]
 set totals {}
 foreach test $tests {
@@ -46,14 +69,14 @@ foreach test $tests {
       fail "no row for $test stage $stage"
     }
     set values [dict get $rows [list $test $stage]]
-    puts [format $format $test $stage {*}$values]
+    puts [format $format $test $stage [dict get $bypass $test $stage] {*}$values]
     set next {}
-    foreach value [lrange $values 1 end] total $sum {
+    foreach value $values total $sum {
       lappend next [expr {$total + $value}]
     }
     set sum $next
   }
-  set line [format "%-14s %5s %6s" $test all ""]
+  set line [format "%-14s %5s %8s" $test all ""]
   foreach value $sum {
     append line [format " %10.3f" $value]
   }
@@ -63,5 +86,6 @@ foreach test $tests {
 
 lassign $tests low_test full_test
 lassign $totals low full
-puts [format "power: %s %.1f mW, %s %.1f mW, ratio %.1f%% (typical corner, data activity %s)" \
-        $low_test $low $full_test $full [expr {100.0 * $low / $full}] $::env(POWER_DATA_ACTIVITY)]
+puts [format "power: %s %.1f mW over %d cycles, %s %.1f mW over %d cycles, ratio %.1f%% (typical corner, eight stages)" \
+        $low_test $low [dict get $cycles $low_test] $full_test $full [dict get $cycles $full_test] \
+        [expr {100.0 * $low / $full}]]

@@ -1,6 +1,7 @@
 set pdk [expr {[info exists ::env(PDK_ROOT)] ? $::env(PDK_ROOT) : "/opt/pdk"}]
 set unit $::env(SYN_UNIT)
 set out $::env(SYN_OUT)
+source [file join [file dirname [info script]] ports.tcl]
 
 read_liberty $pdk/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 foreach macro {RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist} {
@@ -30,6 +31,51 @@ report_wns -digits 3
 report_worst_slack -max -digits 3
 report_check_types -max_slew -max_capacitance -violators
 
-if {[worst_slack -max] < 0} {
+set slack [worst_slack -max]
+
+# Port classes and figures for the boundary check of the top, with the port
+# delays and the uncertainty at zero. An output carries the arrival of its
+# worst path, an input the period less the slack of its worst path, which is
+# its delay up to the capture edge with the setup time.
+set period [get_property [get_clocks clk] period]
+set data_in {}
+foreach port [all_inputs] {
+  if {![regexp {^(clk|gclk_.*)$} [get_full_name $port]]} {
+    lappend data_in $port
+  }
+}
+set_input_delay -clock clk 0 $data_in
+set_output_delay -clock clk 0 [all_outputs]
+set_clock_uncertainty 0 [get_clocks clk]
+proc port_figure {period slack} {
+  if {![string is double -strict $slack] || $slack > 1e6} {
+    return -
+  }
+  return [format %.3f [expr {$period - $slack}]]
+}
+
+set file [open $out/$unit.ports.tmp w]
+foreach port [all_outputs] {
+  set pin [sta::get_port_pin $port]
+  set arrival [port_figure $period [get_property $pin slack_max]]
+  set slew [format %.3f [get_property $port slew_max]]
+  puts $file "[get_full_name $port] output [driver_class $pin] $arrival $slew"
+}
+foreach port $data_in {
+  set pin [sta::get_port_pin $port]
+  set delay [port_figure $period [get_property $pin slack_max]]
+  puts $file "[get_full_name $port] input [load_class $pin] $delay"
+}
+close $file
+file rename -force $out/$unit.ports.tmp $out/$unit.ports
+
+# The top times the port paths against the other units, so the internal
+# paths alone give this unit's share of the whole design's slack.
+read_sdc [file join [file dirname [info script]] kmap.sdc]
+set_false_path -from $data_in
+set_false_path -to [all_outputs]
+puts [format "internal worst slack max %.3f" [worst_slack -max]]
+
+if {$slack < 0} {
   exit 1
 }

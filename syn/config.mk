@@ -1,0 +1,116 @@
+export PLATFORM = ihp-sg13g2
+
+KMAP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+PNR_UNIT ?= kmap_csr
+
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+# sources of every unit laid out alone, and the layout wrappers in syn/pnr
+export VERILOG_FILES = $(sort $(wildcard $(KMAP_ROOT)/rtl/lib/*.v) \
+  $(wildcard $(KMAP_ROOT)/rtl/csr/*.v) \
+  $(wildcard $(KMAP_ROOT)/rtl/stage/*.v) \
+  $(wildcard $(KMAP_ROOT)/syn/pnr/*.v))
+export VERILOG_INCLUDE_DIRS = $(KMAP_ROOT)/rtl/include
+export SDC_FILE = $(KMAP_ROOT)/syn/kmap.sdc
+
+# The flow reads the period from a literal -period value only, which the
+# shared constraints do not have.
+export ABC_CLOCK_PERIOD_IN_PS = 10417
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# timing corners
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+
+# memory unit and instruction memory macros
+PDK_ROOT ?= /opt/pdk
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist
+export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+
+export PDN_TCL = $(KMAP_ROOT)/syn/pdn.tcl
+
+# floorplan defaults
+export CORE_MARGIN = 20
+export PLACE_DENSITY = 0.60
+
+# The units have thousands of ports, so pins are placed on two layers in each
+# direction. A pin on every track left the global router with overflow along
+# the die edges of the control unit, so they keep the default two tracks apart.
+export IO_PLACER_H = Metal3 Metal5
+export IO_PLACER_V = Metal2 Metal4
+
+# per-unit sizes
+ifeq ($(PNR_UNIT),kmap_csr)
+  export DIE_AREA = 0 0 1100 1100
+  export CORE_AREA = 20 20 1080 1080
+endif
+
+# The macros have their pins along one long edge on Metal2 and block Metal1
+# to Metal4, so every pin is reached from the channel beside that edge. A
+# 20 um channel between stacked instruction memory macros left the global
+# router with overflow, so the channels are 100 um.
+
+# One memory unit with its port registers and select, as kmap_em places it.
+# Stacked, the unit's macros left the global router with overflow in the strip
+# between the macros and the side pins, so they stand in one row with their
+# pins up and no pin is placed below the top of the macros.
+ifeq ($(PNR_UNIT),kmap_pnr_mu)
+  export DIE_AREA = 0 0 2520 480
+  export CORE_AREA = 20 20 2500 460
+  export MACRO_PLACE_HALO = 10 10
+  export POST_MACRO_PLACE_TCL = $(KMAP_ROOT)/syn/pnr/kmap_pnr_mu.tcl
+  export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-260 -exclude right:0-260
+endif
+
+# the nine instruction memory macros with the port of kmap_act_imem
+ifeq ($(PNR_UNIT),kmap_pnr_imem)
+  export DIE_AREA = 0 0 1000 1800
+  export CORE_AREA = 20 20 980 1780
+  export MACRO_PLACE_HALO = 10 50
+endif
+
+# the clock gates and activity counters with a register behind every gate
+ifeq ($(PNR_UNIT),kmap_pnr_pwr)
+  export CORE_UTILIZATION = 30
+  export KMAP_BUFFER_PERCENT = 50
+  export PRE_CTS_TCL = $(KMAP_ROOT)/syn/pnr_hold.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(KMAP_ROOT)/syn/pnr_hold.tcl
+endif
+
+# Units sized from their cell area. At 40% utilization and a placement density
+# of 0.60 the first detailed routing iteration of the ternary block ended with
+# 40,333 violations, nearly all shorts and spacing on Metal2.
+ifneq ($(filter kmap_tcam kmap_mtr kmap_pnr_rmw,$(PNR_UNIT)),)
+  export CORE_UTILIZATION = 30
+  export PLACE_DENSITY = 0.45
+endif
+
+# The ternary block is laid out at an eighth of its depth.
+ifeq ($(PNR_UNIT),kmap_tcam)
+  TCAM_DEPTH ?= 8
+  export DESIGN_NICKNAME = kmap_tcam_d$(TCAM_DEPTH)
+  export VERILOG_TOP_PARAMS = DEPTH $(TCAM_DEPTH)
+  export SYNTH_MEMORY_MAX_BITS = 16384
+endif
+
+# a unit without a fixed die is sized from its cell area
+ifeq ($(DIE_AREA),)
+  export CORE_UTILIZATION ?= 40
+  export CORE_ASPECT_RATIO = 1
+endif
+
+# The metrics of every stage take about ten minutes each on units with
+# thousands of ports, so only the final ones are reported.
+export SKIP_REPORT_METRICS = 1
+export PRE_FINAL_REPORT_TCL = $(KMAP_ROOT)/syn/pnr_metrics.tcl
+
+# per-corner slack and unconstrained ports for syn/pnr_check.py
+export POST_FINAL_REPORT_TCL = $(KMAP_ROOT)/syn/pnr_report.tcl
