@@ -7,7 +7,9 @@ each changed the design. A second reading of the plan added the cases C1 to
 C5. The last column names the test that covers the case, or says that the test
 does not exist yet. The plan of the ternary, stateful, meter, counter and power
 features was reviewed the same way before their design, which gave the cases
-N1 to N19.
+N1 to N19. The plan changes of the open counts, operand isolation, memory
+clock gates and early stateful operands were read the same way after their
+first design pass, which gave the cases P1 to P7.
 
 .. list-table::
    :header-rows: 1
@@ -249,9 +251,10 @@ N1 to N19.
      - An operation within two slots of a raw write uses the raw data bits
        unchecked, so the outcome of a planted error depends on the placement.
      - medium
-     - None in this version. The specification states the rule, and tests
-       leave two slots after a raw write.
-     - Not tested, stated in the specification.
+     - None. The specification states the rule, and the reference model
+       follows it.
+     - ``rmw_raw_near`` for headers one and two slots after a raw write.
+       Commands that close cannot be placed through the control port.
    * - N13
      - The error handling of a normal write's own read was not stated.
      - medium
@@ -293,3 +296,67 @@ N1 to N19.
      - low
      - Both read the PHV as the stage received the header.
      - ``mtr_unit``, ``rmw_unit``.
+   * - P1
+     - The crossbar isolation flag, combinational from the stage input's
+       metadata, and the operand select flag, one flop, each drove 1,792 AND
+       gates. Synthesis builds such a net as a long buffer chain, about half
+       of the cycle for a net of a hundred loads.
+     - medium
+     - Both flags exist once per 64-bit group of the vector. The operand
+       select flag is one flop per group, and each crossbar flag copy is
+       formed from its own copies of the two bypass bits, so no flag net
+       has more than 64 loads.
+     - ``kmap_seq_sva`` and ``kmap_act_vliw_sva`` (the copies agree) in every
+       top-level test, and ``make synth SYN_UNITS=kmap_kx`` and
+       ``SYN_UNITS=kmap_act_vliw`` for the timing.
+   * - P2
+     - ``seq_run_c1``, ``seq_xapply_c1`` and ``seq_used_c8`` were missing
+       from the port and signal tables.
+     - low
+     - The tables list them.
+     - not a test case
+   * - P3
+     - The activity counter rule did not say whether a commit is an access.
+       A commit opens banks 5 and 6 of every stage, so ``PWR_OPEN[5]`` to
+       ``[7]`` and ``PWR_MEMEN`` advance in a stage that saw no header.
+     - low
+     - The interface specification counts a commit as an access of every
+       stage.
+     - No test. ``zonal_load10`` and ``zonal_load100`` clear the counters
+       after their commit, and no test checks the counts of a commit.
+   * - P4
+     - A miss runs the default action, whose stateful operation takes operand
+       B from action data word ``adw``. The ALU took that word from the
+       memory unit's action data, which is zero on a miss, instead of
+       ``SEQ_DEF_AD``, so the cell lost every such update.
+     - high
+     - On a miss the ``adw`` word of ``SEQ_DEF_AD`` joins the cycle-8 operand
+       select, and the memory word is taken for a hit only.
+     - ``sfu_default_ad``, ``rmw_unit`` and ``a_operand_b`` of
+       ``kmap_sfu_alu_sva``.
+   * - P5
+     - With its match vector moved to a gate of its own, bank 2 still opened
+       in the even cycle of every ternary lookup, a cycle in which none of
+       its registers loads.
+     - medium
+     - Bank 2 opens in odd cycles only.
+     - ``a_key_odd`` of ``kmap_tcam_sva``, ``tcam_unit``.
+   * - P6
+     - The plan said the memory unit port copies equal their sources in
+       every cycle, but the index and write flag copies load only with a
+       memory command of the stage. A stale copy after a command to a unit in
+       a register, meter or counter role, followed by a commit that makes it a
+       way, looked able to enable an access.
+     - medium
+     - The plan states each copy's rule. Every enable and write enable needs
+       the unit's command copy or a client, and a command is acknowledged
+       without access by the same ``em_cmd_go`` that clears the copy.
+     - ``rmw_cmd_rerole``, ``a_port_cmd``, ``a_port_index``, ``a_men_source``
+       and ``a_wen_cmd`` of ``kmap_em_sva``.
+   * - P7
+     - The plan said a header that does not run a stateful operation leaves
+       the operand B select still, but the held one-hot pick kept selecting a
+       container of the changing vector.
+     - low
+     - The cycle-8 picks are gated by the issue flag.
+     - ``a_pick_quiet`` of ``kmap_sfu_alu_sva``.

@@ -520,12 +520,25 @@ constant is cut to its low ``w`` bits.
    * - 11
      - CSET
      - B when A is not zero, else the destination unchanged
-   * - 12 to 15
+   * - 12
+     - CSETZ
+     - B when A is zero, else the destination unchanged
+   * - 13
+     - CCOPY
+     - A when B is not zero, else the destination unchanged
+   * - 14
+     - CCOPYZ
+     - A when B is zero, else the destination unchanged
+   * - 15
      - 
      - destination unchanged
 
+A conditional operation tests its whole ``w``-bit operand. To choose between
+two values without a gateway, a program writes one of them in an earlier stage
+and the other with a conditional operation.
+
 When several enabled slots name one destination, the lowest slot wins, even
-a CSET that leaves the destination unchanged. The
+a conditional operation that leaves the destination unchanged. The
 header valid bits become ``(hv & ~clear) | set``.
 
 Action controls
@@ -1041,9 +1054,10 @@ zero unless stated, so after reset every stage is bypassed, no parser entry is
 valid and every header is dropped as ``NOMATCH``.
 
 The control port serves one access at a time and holds at most one write and
-one read that wait to be served. Up to four responses of each kind can be owed,
-counted from the cycle in which an access is served to the handshake of its
-response. A write is ready to be served when its address and its data have both
+one read that wait to be served. Up to four responses of each kind can be owed.
+A response is owed from the cycle in which its access is served up to the
+cycle before its handshake, so an access that waits on the limit is served in
+the cycle of the handshake that frees it. A write is ready to be served when its address and its data have both
 arrived and fewer than four write responses are owed, and a read when its
 address has arrived and fewer than four read responses are owed. A ready
 access is served in the cycle in which it becomes ready, unless an access of
@@ -1355,8 +1369,9 @@ Each stage counts its activity in ``PWR_*`` registers of its region. They are
 status, not program: one copy, read at either view's address, and cleared by a
 write of any value to the shadow view's address, which a commit in progress
 refuses like any shadow write. They count up to 2\ :sup:`32` - 1 and stay there.
-Reset clears them, and they count from the end of the initialization sweep, so
-the sweep's own enables are not counted.
+Reset clears them. The event counts start at the end of the initialization
+sweep, so the sweep's own enables are not counted, and the open counts start
+at the end of reset.
 
 A counter shows an event or a clear from the second cycle after the one in
 which it occurs, and a read returns the value that the counter shows in the
@@ -1388,8 +1403,8 @@ reads zero afterwards, so the count of that cycle is lost.
      - ``PWR_MEMEN``
      - memory unit and instruction memory enables, one per memory and cycle
    * - 0x720 + 4 b
-     - ``PWR_GATED[b]``
-     - cycles in which clock bank ``b`` (0 to 7) was gated
+     - ``PWR_OPEN[b]``
+     - cycles in which clock bank ``b`` (0 to 7) was open
 
 The clock banks of a stage are 0 the PHV carriage, 1 the match path (key
 crossbar, hashes, way registers), 2 the ternary key and compare, 3 the action
@@ -1397,14 +1412,26 @@ engine, 4 the stateful, meter and counter pipeline, 5 the configuration and
 ternary entry flops, 6 the instruction memory path, and 7 the activity
 counters. The carriage of the PHV through every stage cycle, up to and
 including the stage output register, belongs to bank 0, which has one clock
-gate per slot register. ``PWR_GATED[0]`` counts the cycles in which all of
-them are closed. A bank is gated in every cycle in which none of its registers
-can change. A bypassed stage gates
-banks 1 to 4 and 6 while headers pass through it. ``PWR_GATED[7]`` is not
-itself in bank 7. It counts the cycles in which no other activity counter of
-the stage changes or is cleared. The gated counts depend on the implementation
-and are not predicted by the reference model. The parser and deparser gate
-their own pipeline and program registers but have no activity counters.
+gate per slot register. ``PWR_OPEN[0]`` counts the cycles in which any of
+them is open. A bank is gated in every cycle in which none of its registers
+can change, and a bypassed stage keeps banks 1 to 4 and 6 gated while headers
+pass through it, so their open counts do not advance. ``PWR_OPEN[7]`` is not
+itself in bank 7. It counts the cycles in which another activity counter of
+the stage changes or is cleared, so a stage that receives no header and no
+access keeps every count, ``PWR_OPEN[7]`` included, unchanged. An access is a
+configuration read or write in the stage's region, a table command to the
+stage, or a commit. A commit is an access of every stage, because the copy of
+the new program into the shadow bank opens bank 5, and the copy of the
+instruction bank opens bank 6 and adds its instruction memory enables to
+``PWR_MEMEN``. ``PWR_MEMEN`` and ``PWR_OPEN[5]``, ``[6]`` and ``[7]``
+therefore advance after a commit in a stage that receives no header. The
+initialization sweep writes the instruction memory through bank 6 and opens
+no other bank, so after a reset ``PWR_OPEN[6]`` and ``[7]`` advance while the
+sweep runs and every other count of an idle stage stays zero. The open
+counts depend on the implementation and are not predicted by the reference
+model.
+The parser and deparser gate their own pipeline and program registers but
+have no activity counters.
 
 Known limits of this version
 ----------------------------

@@ -14,12 +14,31 @@ Features
      - state
    * - clock gating of the activity counters (``kmap_pwr``)
      - A stage has eight clock gate banks (0 to 7), and bank 7 holds the
-       activity counters. ``PWR_GATED[7]`` reads 0 in
-       every stage at both loads in ``zonal_load10`` and ``zonal_load100``.
-       The enable of the counter bank rises in every cycle in which any other
-       bank is gated, because each gated cycle changes a ``PWR_GATED``
-       counter, so bank 7 never closes while any bank is gated. This is a
-       known weakness of the activity counters' own power.
+       activity counters as one bank of 384 flops. The counters count open
+       cycles, so an idle stage keeps bank 7 closed, but the bank opens in
+       every cycle in which any other counter of the stage changes, and a
+       header opens bank 0 for several cycles. In ``zonal_load10`` on the
+       two-stage build, ``PWR_OPEN[7]`` of a stage reads 58,701 of 80,078
+       counted cycles. The whole bank is loaded for every change, low bits
+       and high bits alike. This is a known weakness of the activity
+       counters' own power.
+   * - crossbar isolation flag timing (``kmap_seq``, ``kmap_kx``)
+     - The 28 flag copies have 64 loads each, but in ``make synth
+       SYN_UNITS=kmap_seq`` a copy is formed 3.9 ns after ``stg_md_i``. The
+       epoch bit ``stg_md_i[88]`` also selects the program bank of the
+       sequencer, and synthesis builds that net as a chain of twelve buffers
+       (3.6 ns), from whose end the copies take it. The copy itself adds two
+       gates, and ``kmap_kx`` adds three buffer levels and the AND gate. In
+       the stage netlist of ``make synth`` every path from the epoch bit
+       meets the clock with the 2.5 ns input delay of ``syn/kmap.sdc``, the
+       worst by 1.847 ns into ``seq_cond_c1`` of the sequencer and 2.16 ns
+       into the exact key register ``kx_xkey_c1`` (``report_checks -from
+       [get_ports {stg_md_i[88]}]`` on that netlist). That path still passes
+       two buffers, a gate and a chain of seven buffers (3.3 ns). In the top
+       run of ``make synth`` the joined path from the previous stage's output
+       register through ``stg_md_i[88]`` meets the clock with 4.06 ns to
+       spare. Copies of the epoch and reach bits in the previous stage's
+       output register would remove the chain from the flag path.
    * - parser
      - Headers have a fixed length per header number (see the interface
        specification, Known limits of this version).
@@ -44,75 +63,120 @@ Targets
      - 130 cycles for every header, checked on every header of every test
        with ``m_axis_tready`` high.
    * - dynamic power at 10% load at most 30% of full load
-     - Not met by the estimate (37.0%), and not measured as the target
-       states, because the gate-level top-level test cannot supply the
-       activity while the flat top level does not synthesize in the memory
-       of the build machine. ``make power`` estimates the target instead with
-       OpenSTA ``report_power`` on the ``kmap_stage`` netlist at the typical
-       corner, once for each stage at each load, from the activity counters
-       and gated cycles that ``zonal_load10`` and ``zonal_load100`` print for
-       every stage. Each gated clock and the clock pin of every register
-       behind it carry the open fraction of their gate, with the gated clock
-       nets at the ideal clock's zero transition. On the stage netlist of
-       ``make synth SYN_UNITS=kmap_stage`` and the test logs of this version,
-       the eight stages take 675.9 mW at 10% load and 1,827.5 mW at full
-       load. A bypassed stage takes 52.9 mW and 99.9 mW, an active stage
-       96.3 to 107.3 mW and 285.1 to 326.5 mW. Of the low-load power, the
-       registers clocked in every cycle (1,188 in each stage, among them the
-       table read-data registers of the exact and ternary units) and the
-       combinational logic of the bypassed stages (29.5 mW each) do not
-       follow the traffic.
+     - Not measured on this version. The whole top netlist (about 6.4
+       million cells) was not tried in Verilator, because it cannot fit
+       beside the other jobs of the machine. The closest build is the
+       ``kmap_stage`` netlist in all eight stages of the RTL top (``make
+       tb-gl``). Four builds of it passed the 11 GB allowed for them within
+       2.5 to 11 minutes and were stopped: with the cell instances, with the
+       cell models flattened into the netlist, as a hierarchical block and as
+       a protected library of the stage alone (Implementation results,
+       Power). The fifth, the protected library with only the nets of the
+       synthesized netlist traced, verilated in 27 minutes at 10.1 GB into
+       1.2 GB of C++, which gcc compiled at 6 to 11 MB a minute on two
+       cores, so the library needs two to three hours and was not finished.
+       The runs would evaluate eight such stage models in every
+       cycle of the program setup as well as of the counted window, and
+       their speed is not known. ``make power`` now reads the activity of
+       those runs and has not been run. The parser, deparser and control unit
+       would stay outside the figure. The previous
+       version was estimated from its activity counters at 37.0%, and since
+       that estimate the design loads the exact and ternary read-data
+       registers and the instruction memory registers on clock gates of their
+       own, gates the clock of every memory macro with its enable, counts
+       open cycles so that an idle stage keeps its counter bank closed, and
+       isolates the key crossbars, gateway, hashes and the VLIW and stateful
+       operand selects of a header that does not use them. Their effect on
+       the ratio is not measured.
    * - 96 MHz at the slow corner
-     - Not met. ``make synth SYN_UNITS=kmap_stage`` misses by 0.390 ns (total
-       negative slack 7.494 ns) at 32 endpoints, all update operands of the
-       stateful ALUs (``alu_x_c10`` of ``kmap_sfu_alu``). The failing path
-       starts at a bit of the program word register ``prog_word_c9`` of
-       ``kmap_sfu`` (one per ALU), which feeds about a hundred operand
-       selects in ``kmap_sfu_alu``. The synthesis flow buffers that net as a
-       chain of eleven single buffers of fanout ten, 5.2 ns of the 10.4 ns
-       path, where a buffer tree, as layout would build it, takes three
-       levels. The meter paths that miss in ``kmap_mtr`` alone meet the clock
-       in this run. The same report lists maximum slew violations on the
-       address, enable and read enable pins of the instruction memory and
-       memory unit macros, whose drivers each reach many macros through the
-       same kind of chain. Neither the flow's buffering nor the operand select
-       fanout has been changed.
+     - Not shown. ``make synth`` on the RTL of commit 4ab6d64 gives the
+       whole top a worst setup slack of +0.384 ns, in the parser. The stage
+       meets the clock with 0.555 ns to spare on its worst paths, which
+       still run through the meter arithmetic of ``kmap_mtr`` from the far
+       forwarding hit ``rmw_far_c9`` of its read-modify-write pipeline to
+       ``meter_pfirst_c10``. The deparser meets it with 1.473 ns, the
+       control unit with 3.265 ns and the paths between units with
+       3.341 ns. ``make synth`` still fails, because the check that every
+       path between two units is registered at one end fails on 4,498 pairs
+       of ports (see Implementation results, Synthesis), all of which meet the
+       clock with both halves added. The clock at both corners after layout
+       has not been shown for any unit.
 
-       Earlier runs of the stage failed on three other paths, each changed
-       since. The 32-bit add of the ``kmap_pwr`` activity counters followed
-       the memory enable count from the stage inputs in the same cycle, and
-       its events are now registered before the add. The lowest-match select
-       of ``kmap_tcam`` was mapped in the flattened stage as a chain of OR
-       gates and is now a tree of two-way selects. The same ALU operands were
-       driven by the epoch bit of the program select through a chain of
-       sixteen buffers, and the program word is now selected in stage cycle 8
-       and registered.
+       The stage report lists 78 maximum slew violations on macro address
+       pins, up to 2.02 ns against the limit of 0.60 ns on ``A_ADDR[0]`` to
+       ``A_ADDR[5]`` of the instruction memory macros and up to 0.78 ns on
+       ``A_ADDR[6]`` of the memory unit macros. In each, one single-drive
+       gate drives the address bit of all macros of the memory. Per-unit
+       register copies of the memory units' hold, phase, sweep and command
+       signals did not remove them, because the violating net is driven by
+       the last gate of the address select, after those registers. The
+       instruction memory's address comes from combinational logic in
+       ``kmap_act``. Neither memory has been routed. After the clock tree of
+       their unfinished layouts (Implementation results, Layout), the memory
+       unit's address pins are within the limit at the slow corner, and
+       ``A_ADDR[3]`` and ``A_ADDR[5]`` of the instruction memory are at
+       1.04 ns, each driven by a delay cell that hold repair added.
 
-       ``make synth`` synthesizes and times each unit alone, because a flat
-       synthesis does not fit in memory, and the slack of each unit is in
-       the synthesis table of the README (Measured results). With their
-       pipeline and program gates, the parser (``make synth
-       SYN_UNITS=kmap_prs``) meets the clock on the entry bank select of a
-       parse step driven by the epoch bit of the step before, and the
-       deparser (``make synth SYN_UNITS=kmap_dep``) on the path from the
-       epoch bit of ``dep_md_i`` through the descriptor field select. The
-       gate enables of both units have more than 6 ns of slack. ``make synth
-       SYN_UNITS=kmap_mtr`` misses by 0.022 ns (total negative slack
-       0.025 ns) on a path in stage cycle 9 from the read address of the
-       meter's read-modify-write pipeline through the forwarding select and
-       the meter arithmetic to ``meter_pfirst_c10``, and ``make synth
-       SYN_UNITS=kmap_csr`` meets the clock. Runs of ``kmap_mtr`` alone
-       before the constraints gave its gated clock ports the clock timed
-       only its port paths, and an earlier version of the meter missed by
-       0.132 ns.
+       The paths between units are timed from the units' own runs, so these
+       effects are not in the figures. A unit output is timed into the
+       0.01 pF of ``syn/kmap.sdc``, although it may reach up to eleven units,
+       and no wiring between units is modelled. A path through a unit from an
+       input to an output is timed in two parts, each from a clock edge. Only
+       the deparser has such paths, from ``m_axis_tready`` to
+       ``dep_hold_next``, ``dep_pkt_out`` and ``dep_pkt_drop``, and its own
+       run meets the port delays of ``syn/kmap.sdc`` on them with 3.671 ns to
+       spare. A unit input has no driving cell, as in the units' own runs.
+
    * - layout (``make pnr``) and the gate-level test
-     - Not run. The flow configuration is not written yet.
+     - Partly run. No unit has passed ``make pnr`` on this version, and
+       Implementation results (Layout) gives what each run reached. The
+       ternary block at depth 8 routed with 40,333 violations after the
+       first detailed routing iteration and was stopped. The instruction
+       memory and the memory unit each failed twice before detailed
+       routing on their floorplans: global routing overflow beside
+       stacked macros, a macro placement without solution, and the
+       placement blockages that the macro placer leaves. Their present
+       floorplans have been run through the floorplan step only. The
+       clock gate unit with its stand-in banks reached its first
+       detailed routing iteration (3,582 violations at 80%), and the
+       meter and counter unit (43,708 cells after synthesis) global
+       routed without overflow, both stopped before routing was
+       complete. ``kmap_pnr_rmw`` has not been run, and ``kmap_csr`` has
+       not been run on this configuration.
+
+       The memory unit wrapper (``syn/pnr/kmap_pnr_mu.v``) repeats the port
+       registers and the address and enable select of ``kmap_em`` for one
+       unit, because the memory unit is not a module of its own. A change to
+       ``kmap_em`` is therefore not laid out until the wrapper follows it.
+       The memory unit should become a module that both ``kmap_em`` and the
+       layout instantiate.
+
+       The last control unit run (die 1,100 um, pins two tracks apart)
+       reached its first detailed routing iteration with 4,265 hold buffers.
+       Global placement took 25 minutes of that run, with its overflow
+       swinging between 0.55 and 0.68 for thousands of iterations, while it
+       converged in about 1,000 iterations on a 950 um die, on which pins on
+       every track left the global router with overflow along the die edges.
+
+       The reset check from unknown state has run on each unit netlist alone
+       and not on the whole top. ``make gl-reset STAGES=1 GL_UNIT=<unit>``
+       passes for ``kmap_csr``, ``kmap_prs``, ``kmap_dep`` and ``kmap_stage``
+       on commit 3a719ec, each with its inputs held idle (Implementation
+       results, Gate-level reset). The one-stage top (1,946,320 cells)
+       would need about 21 GB in the Icarus compiler, extrapolated from the
+       unit runs at about 10.6 kB per cell, more than the 15 GB that a run may
+       take on the build machine. ``make gl-reset STAGES=1`` was started once
+       and stopped at 13.3 GB after 3 min 20 s of compiling, when the machine
+       had less than 3 GB left. The unit runs leave out the top's own cells
+       and do not follow an unknown value from one unit into the next.
+
+       The gate-level top-level test has not run: the gate-level stage build
+       of the power measurement did not finish (see the power target).
 
 Failing tests
 -------------
 
-No test is listed in ``dv/known_failures.txt``. In the ``.ci/run`` of this
-version all 42 tests of ``make test`` passed.
+No test is listed in ``dv/known_failures.txt``.
 
 Verification
 ------------
@@ -123,56 +187,61 @@ Verification
    * - item
      - state
    * - coverage in CI (``make coverage``)
-     - Met. In the ``.ci/run`` of this version the top-level and unit tests
-       reach 592 of 597 line and 1,093 of 1,104 branch points of ``rtl/``
-       (99.1%), against the 90% target, with the points of the SECDED
-       constant functions excluded (evaluated at elaboration), and hit all
-       82 cover points of the test plan. Verilator places one line point per
+     - Line and branch target met, two cover points missed. In the
+       ``.ci/run`` of commit ea3c514 the top-level and unit tests reach 613
+       of 619 line and 1,117 of 1,130 branch points of ``rtl/`` (98.9%),
+       against the 90% target, with the points of the SECDED constant
+       functions excluded (evaluated at elaboration), and hit 96 of the 98
+       cover points of the test plan. Verilator places one line point per
        block and one branch point per arm of each ``if`` and ``case``.
-   * - control access delayed by owed responses
-     - The interface specification (Registers) states that an access waits
-       while four responses of its kind are owed. ``axil_both`` presents each
-       write and read pair only after every earlier response has been
-       accepted, so that wait is not tested there.
+       ``kmap_seq_cov.c_ntbl_jump`` (a header passes a stage that its
+       next-table number skips) and ``kmap_top_cov.c_out_program_drop`` (a
+       header dropped with the first program reason) were reached only by
+       ``random`` on the eight-stage build. Since ``random`` runs on the
+       two-stage build, no test reaches them, so that run's ``make coverage``
+       failed on them. They are listed in ``dv/coverage/known_misses.txt``,
+       with which ``make coverage`` passes on the same results. Running
+       ``random`` on the eight-stage build as well, or a directed test of
+       both, would reach them again.
    * - raw write beside traffic
      - The interface specification (Indirect table access) defines that an
        operation within two slots after a raw write to the same register,
-       meter or counter word uses the raw data bits unchecked. The reference
-       model checks those bits, so the tests leave two slots after every raw
-       write and that case is not tested.
+       meter or counter word uses the raw data bits unchecked, and the
+       reference model follows it. ``rmw_raw_near`` places headers one and
+       two slots after raw writes of every client. A command cannot follow a
+       raw write that closely through the control port, which takes one
+       command at a time, so that case is checked by the model's self-test
+       only.
    * - mutants in CI
-     - The 18 rows of the units with their own tests (parser, SECDED coder,
-       ``kmap_pwr``, ``kmap_rmw`` and ``kmap_sfu``, ``kmap_tcam``,
-       ``kmap_mtr``) run in CI and are killed. The 24 top-level rows (m01 to
-       m18 and m25 to m30) run outside CI, each on its own two-stage
-       testbench build. Seventeen of them have been run (see Top-level
-       mutant rows below), m13 is proved equivalent, and six have not been
-       run (m07, m14, m25, m27, m28 and m30). At two jobs, a row took about
-       5 to 7 minutes to build at ``TB_OPT=-O0`` (13 minutes at the default
-       ``-O1``) and up to 14.5 minutes to run its test at ``-O0`` (``alu``,
-       beside another build). A row that stops the pipeline or its output
-       runs to the 400,000-cycle watchdog, which took 10 minutes at ``-O1``.
-       At the simulation speed of the ``-O0`` runs (about 0.35 to 0.5 us of
-       simulated time per second) it would take over two hours, past the
-       40-minute limit of ``dv/mutants/run.py``, so such rows are to be
-       built at ``-O1``. The 24 rows, with the baseline build and runs, take
-       over four hours in a row, far past the ten-minute aim of CI. They are
-       run with ``make mutants MUTANTS="..."`` outside CI, and because every
-       row is independent, they can be spread over several machines.
+     - ``.ci/run`` runs every row of the mutant table with ``make mutants``,
+       the 18 rows of the units with their own tests and the 23 top-level
+       rows, each applied to its own copy in ``build/mutants`` and run
+       against its named test, several rows at a time. Top-level rows use the
+       two-stage build, whose results in ``build/test2`` are their baseline,
+       so a row whose test fails without the mutant is reported as without
+       a baseline and fails the run. A mutated run stops at its first
+       reported error or assertion failure, and a top-level row fails on
+       its cycle watchdog at twice the cycles of its baseline run plus
+       20,000, or earlier on the stall watchdog if the output stalls. A row
+       whose line has moved is found as the one line of its file that holds
+       its old text. The old
+       text of m02, m05, m35 and m38 is not unique in its file, so those
+       rows are reported as line gone, and fail the run, once their line
+       moves. The builds of the copies go through ccache. The results of
+       the ``.ci/run`` of commit ea3c514 are in Mutant rows below: 38 rows
+       killed, m05 and m10 waived, m13 proved equivalent.
    * - mutant m13 (deparser drop length) survives
      - Equivalent. ``make mutants-equiv`` proves with eqy (sat strategy)
        that ``kmap_dep_dsc`` with the mutation equals the design. The
        descriptor takes the output length and the length delta only for a
        header that is not dropped, so the length that the mutant gives a
        dropped header is never used.
-   * - mutant m15 (exact hit flag reset value) survives
-     - Waived. The flag is reloaded in the first even cycle after reset,
-       because it opens the match bank's clock itself, while the memory
-       sweep still runs and before any header can enter. Its only readers
-       take it with a running header. The one visible difference is one
-       more open cycle of bank 1 after reset, which only the gated-cycle
-       counter of that bank shows, and the model does not predict the
-       gated-cycle counters.
+   * - mutant m15 (exact hit flag reset value)
+     - Killed by ``pwr_idle``. The flag opens the match bank's clock in the
+       first even cycle after reset, so bank 1 of every stage counts one open
+       cycle with no header and no access, against the interface
+       specification's rule that such a stage keeps every count unchanged.
+       Before ``pwr_idle`` it survived every test and was waived.
    * - mutant m05 (commit settle count) survives
      - Waived. It shortens the settle state of the commit sequence from two
        cycles to one. The sequence then waits for the instruction bank
@@ -181,12 +250,21 @@ Verification
        no register, response or interrupt changes. It is equivalent only in
        the design's context, so eqy on ``kmap_csr`` alone cannot prove it.
    * - mutant m10 (deparser descriptor load) survives
-     - Not waived and not proved. The mutation changes the cycles in which
-       the deparser loads its cycle-11 descriptor register, whose clock is
-       gated off in every held cycle, so the output buffer reads the same
-       value as without it. ``zonal`` and ``random`` (with output
-       backpressure) passed on the mutated build. An eqy proof over
-       ``kmap_dep`` with its clock gate has not been written.
+     - Waived. The mutation loads the deparser's cycle-11 descriptor register
+       in every cycle but the one in which it should, so the register takes
+       the descriptor one cycle early, from the cycle-9 register that holds
+       it until the next even cycle, and then the next header's descriptor
+       in the odd cycle after the output buffer has taken it. The register's
+       clock is gated off in every held cycle, so the output buffer always
+       reads the same value as without the mutant, and no test at the ports
+       can tell them apart. It is equivalent only in the context of the
+       deparser's clock gate and slot sequence. eqy proves each partition
+       from free values of its unmatched registers, so it cannot prove this.
+       A SymbiYosys miter of the design and the mutant over ``kmap_dep`` with
+       its clock gate model, the four unchanged data path modules replaced by
+       port-only boxes, made no progress with abc pdr in six minutes and gave
+       a bounded result only (no difference in 12 frames with ABC
+       ``dprove``), so it was not kept. m05 and m10 are the two waived rows.
    * - formal
      - ``make formal`` proves, unbounded (abc pdr), that the forwarding loop
        of ``kmap_rmw`` equals sequential update on two words of two 2-bit
@@ -202,28 +280,95 @@ Verification
        one of the new epoch, and the unit-number compare of the forwarding is
        reached by ``rmw_unit`` only.
    * - CI time
-     - Over the ten-minute aim. The ``.ci/run`` of this version on a clean
-       clone took 3,680 s, beside other synthesis and simulation jobs on the
-       same machine. Its eight-stage testbench build with coverage took
-       1,224 s, and the 18 unit mutant rows, which build a unit testbench
-       each, ran beside the build and the tests and ended last.
+     - Not met, after two rounds of changes. The aim is about 30 minutes on
+       eight cores and well inside the 120-minute limit on two. The
+       ``.ci/run`` of commit ea3c514 on a clean clone, pinned to three cores
+       (``taskset -c 0,1,5``, so ``nproc`` gave three) on a machine shared
+       with other builds, took 7,109 s (348
+       minutes of CPU). Its steps ended at: ``lint`` 376 s, ``elab`` 954 s,
+       ``formal`` 2,222 s, ``mutants-equiv`` 2,336 s, ``test-short`` 2,975 s,
+       the eight-stage build 3,125 s, ``make test`` 4,020 s (47 passed, 0
+       failed) and ``make mutants`` 7,107 s. Every step passed but ``make
+       coverage`` (see coverage in CI above). The longest single items were
+       the three mutant rows whose copies recompile almost the whole model
+       (1,221 to 1,302 s each) and the ``throughput`` and ``throughput_all``
+       tests (782 and 842 s). The same commit pinned to two cores
+       (``taskset -c 2,3``), also beside other builds, had ended ``lint``
+       at 436 s, ``elab`` at 1,088 s, ``formal`` at 2,754 s,
+       ``mutants-equiv`` at 2,866 s, ``test-short`` at 4,903 s, the
+       eight-stage build at 4,920 s and ``make test`` at 6,080 s (47 passed,
+       0 failed), and had finished 4 of the 41 mutant rows, when it reached
+       120 minutes and was stopped, so on two cores the run does not fit in
+       its limit. The eight-core time of this version has
+       not been measured.
 
-Top-level mutant rows
----------------------
+       Most of the time goes to the two testbench builds and the top-level
+       mutant rows. The two builds share few objects in the compiler cache,
+       because 93 of the 162 generated files of the two-stage build differ
+       from the eight-stage ones.
 
-The first seven rows run (m04, m05, m15, m17, m18, m26, m29) were run with
-``make mutants MUTANTS="<id>" TB_JOBS=2 TB_OPT=-O0``, one row at a time
-(m29 at the default ``TB_OPT=-O1``). The later rows
-were applied to their copies with ``dv/mutants/run.py --apply <id>`` and built
-and run with the make targets that ``make mutants`` calls (``make -C
-build/mutants/<id> build/tb2/Vtb_top STAGES=2 COVERAGE=0 TB_JOBS=2
-TB_OPT=-O0``, then the result target of the test). One row was built at a
-time, and each test ran beside the build of the next row, so their test times
-are longer than those of a row run alone. Before them, ``random``, ``commit``,
-``alu``, ``zonal``, ``regs`` and ``errors`` passed on the unmutated copy of the
-same build. Build and test times are wall-clock seconds of the mutated copy.
-Rows m02, m04 and m17 name a test other than the one first drawn, for the
-reasons given below the table.
+       A Verilator hierarchical block for ``kmap_stage`` generates and
+       compiles the stage once for every instance. It cut the two-stage
+       build from 3,216 s to 1,753 s, both on two cores of a machine shared
+       with other builds, but with coverage every
+       run of that build ended in a segmentation fault in Verilator's
+       coverage write, after its test had passed, so no run left a coverage
+       file and the block is not used. The build also needs the bound
+       checkers and cover modules of the stage to be left out of the top
+       model's own verilation, and the testbench to observe the stage's
+       memory enables through a bound probe instead of hierarchical
+       references.
+
+       The pieces below were measured with ``taskset -c 5`` on one core
+       kept free of other work, except where a second job of these
+       measurements shared it, which the CPU times do not count.
+
+       The eight-stage build is the largest step. Verilator writes the code
+       of every stage instance apart, even with ``kmap_stage`` kept out of
+       line, so the eight-stage model of ``.ci/run`` at 9836b46 holds 234 MB
+       of C++ (159 MB of it stage code) against 120 MB for two stages (48 MB
+       of stage code). Making the stage number port public in the testbench
+       configuration did not change this. Two stage files of that build,
+       compiled alone, took 7.4 s per MB at ``-O0`` and 11.7 s per MB at
+       ``-O1``.
+
+       A test runs about eight times longer at ``-O0``. ``commit`` took
+       497.7 s of CPU on a two-stage build at ``-O0`` without coverage
+       (``make build/test2/commit.result STAGES=2 COVERAGE=0 TB_OPT=-O0``
+       at 4cb8e4e) and 58.1 s on the two-stage build with coverage at
+       ``-O1`` that ``.ci/run`` made at 9836b46, run with the same
+       arguments. Row m02 at ``-O0`` built in 150 s, of which 101 s were
+       Verilator's own and 47 s the five files that its mutation changed,
+       and its test took 123 s to stop at the first error. The warm copy at
+       ``-O0`` took 950 s of CPU cold and 126 s once the cache held it. The
+       mutant copies are therefore built at ``-O1``, behind a warm copy at
+       ``-O1`` without coverage, which took 764 s of CPU cold and 105 s
+       once the cache held it. There m02 built in 142 s and was killed
+       after 11 s of its test, 153 s in all against 273 s at ``-O0``
+       (``make mutants MUTANTS=m02 COVERAGE=0 TB_JOBS=1`` at 955c6e4).
+
+       ``make elab`` took 274 s and 3.3 GB in its two reads at 4cb8e4e. The
+       single read of the flat eight-stage top that it replaces was stopped
+       after 393 s at 5.0 GB, in its check step. A copy with an undriven, a
+       multiply driven and a looped net planted in ``kmap_em`` failed
+       ``make elab`` on all three in both stages. Row m41 of the mutant
+       table took 65 s with the unit copy built with coverage, as ``make
+       mutants`` now builds it, and 132 s without coverage, because the
+       compiler cache then holds the tree's own objects of the unit. Row
+       m40, whose mutation recompiles most of the unit, took 129 s with
+       coverage.
+
+Mutant rows
+-----------
+
+The table holds every row of ``dv/mutants/mutants.tsv`` as the ``.ci/run`` of
+commit ea3c514 ran it (``make mutants MUTANT_JOBS=3 TB_JOBS=1 COVERAGE=0``,
+three cores of a machine shared with other builds), so the times are wall-clock
+seconds. Top-level rows ran on their own two-stage copies at ``-O1`` without
+coverage, behind a warm copy that filled the compiler cache, and unit rows on
+copies of their unit testbench. A mutated run stops at its first error. A
+build time is given for the top-level rows only, because a unit row builds
+inside its test rule.
 
 .. list-table::
    :header-rows: 1
@@ -233,138 +378,275 @@ reasons given below the table.
      - test
      - result
      - build (s)
-     - test (s)
+     - total (s)
    * - m01
-     - ``kmap_act_vliw.v:369``
+     - ``kmap_act_vliw.v:383``
      - ``alu``
-     - killed, by the descriptors and output lengths against the model
-       from the first header on
-     - 405
-     - 817
+     - killed
+     - 157
+     - 199
    * - m02
-     - ``kmap_act_imem.v:150``
+     - ``kmap_act_imem.v:147``
      - ``commit``
-     - killed, by the descriptors against the model from the first
-       header on, and by ``a_tbl_ack_open``, ``a_tbl_ack_one`` and
-       ``a_tbl_ack_stage`` of ``kmap_csr_sva``
-     - 324
-     - 673
+     - killed
+     - 200
+     - 212
    * - m03
-     - ``kmap_act_vliw.v:152``
+     - ``kmap_act_vliw.v:166``
      - ``alu``
-     - killed, by the header bytes and descriptors against the model
-       from the first header on
-     - 290
-     - 838
+     - killed
+     - 1221
+     - 1261
    * - m04
-     - ``kmap_act_vliw.v:116``
+     - ``kmap_act_vliw.v:118``
      - ``errors``
-     - killed, by ``a_default_on_dbe`` of ``kmap_act_vliw_sva`` and the
-       descriptor error flag against the model
-     - 357
-     - 189
+     - killed
+     - 1302
+     - 1321
    * - m05
      - ``kmap_csr.v:667``
      - ``regs``
-     - survived (waived, see above)
-     - 343
-     - 87
+     - survived, waived
+     - 138
+     - 145
    * - m06
      - ``kmap_csr.v:717``
      - ``commit``
-     - killed, by the ``IRQ_STATUS`` read against the model after a
-       command refused alone
-     - 381
-     - 596
+     - killed
+     - 150
+     - 150
+   * - m07
+     - ``kmap_csr_axil.v:133``
+     - ``regs``
+     - killed
+     - 150
+     - 200
    * - m08
      - ``kmap_csr_rspq.v:51``
      - ``regs``
-     - killed, by the register reads against the model from the first
-       read back on (each read returns the data of the one before)
-     - 330
-     - 85
+     - killed
+     - 134
+     - 134
    * - m09
      - ``kmap_dep_obuf.v:66``
      - ``random``
-     - killed, by the memory enables against the model from cycle 8,396
-       on, and by the cycle watchdog with 1,500 headers in and none out
-       (see below)
-     - 354
-     - 694
+     - killed
+     - 1232
+     - 1244
    * - m10
      - ``kmap_dep_dsc.v:191``
      - ``zonal``
-     - survived (see above)
-     - 322
-     - 227
+     - survived, waived
+     - 124
+     - 142
    * - m11
      - ``kmap_dep_obuf.v:133``
      - ``random``
-     - killed, by ``a_rst_quiet`` of ``kmap_top_sva`` in reset,
-       ``a_count_max`` of ``kmap_dep_obuf_sva``, and outputs with no
-       accepted header left against the model
-     - 307
-     - 390
+     - killed
+     - 145
+     - 145
    * - m12
      - ``kmap_dep_csum.v:78``
      - ``zonal``
-     - killed, by the IPv4 checksum bytes against the model from the
-       second header on
-     - 307
-     - 179
+     - killed
+     - 147
+     - 162
+   * - m13
+     - ``kmap_dep_dsc.v:128``
+     - ``zonal``
+     - survived, proved equivalent
+     - 147
+     - 164
+   * - m14
+     - ``kmap_em.v:392``
+     - ``cuckoo``
+     - killed
+     - 145
+     - 145
    * - m15
-     - ``kmap_em.v:672``
-     - ``zonal``
-     - survived (waived, see above)
-     - 316
-     - 183
+     - ``kmap_em.v:800``
+     - ``pwr_idle``
+     - killed
+     - 125
+     - 126
    * - m16
-     - ``kmap_em.v:665``
+     - ``kmap_em.v:793``
      - ``zonal``
-     - killed, by the descriptors (port map) against the model from the
-       first header on
-     - 295
-     - 171
+     - killed
+     - 130
+     - 140
    * - m17
-     - ``kmap_kx.v:204``
+     - ``kmap_kx.v:212``
      - ``commit``
-     - killed, by 32 headers and descriptors against the model after the bypass
-       commit
-     - 307
-     - 505
+     - killed
+     - 156
+     - 170
    * - m18
-     - ``kmap_kx.v:282``
+     - ``kmap_kx.v:301``
      - ``zonal``
-     - killed, by the descriptors against the model from the first header on
-     - 290
-     - 195
+     - killed
+     - 119
+     - 133
+   * - m19
+     - ``kmap_prs_in.v:146``
+     - ``prs_unit``
+     - killed
+     - -
+     - 277
+   * - m20
+     - ``kmap_prs_in.v:184``
+     - ``prs_unit``
+     - killed
+     - -
+     - 97
+   * - m21
+     - ``kmap_prs_in.v:150``
+     - ``prs_unit``
+     - killed
+     - -
+     - 507
+   * - m22
+     - ``kmap_prs_step.v:261``
+     - ``prs_unit``
+     - killed
+     - -
+     - 531
+   * - m23
+     - ``kmap_prs_in.v:176``
+     - ``prs_unit``
+     - killed
+     - -
+     - 183
+   * - m24
+     - ``kmap_secded_dec.v:22``
+     - ``secded``
+     - killed
+     - -
+     - 57
+   * - m25
+     - ``kmap_seq.v:675``
+     - ``zonal``
+     - killed
+     - 135
+     - 145
    * - m26
-     - ``kmap_seq.v:649``
+     - ``kmap_seq.v:693``
      - ``zonal``
-     - killed, by ``a_hit_vld`` and ``a_ins_hit`` of ``kmap_seq_sva`` right
-       after reset
-     - 317
-     - 5
+     - killed
+     - 122
+     - 121
+   * - m27
+     - ``kmap_stage.v:824``
+     - ``zonal``
+     - killed
+     - 146
+     - 156
+   * - m28
+     - ``kmap_stage.v:825``
+     - ``errors``
+     - killed
+     - 332
+     - 345
    * - m29
      - ``kmap_slot.v:10``
      - ``latency``
-     - killed, by the cycle watchdog after 400,000 cycles with no header taken
-     - 765
-     - 582
+     - killed
+     - 247
+     - 247
+   * - m31
+     - ``kmap_pwr.v:177``
+     - ``pwr_unit``
+     - killed
+     - -
+     - 26
+   * - m32
+     - ``kmap_pwr.v:268``
+     - ``pwr_unit``
+     - killed
+     - -
+     - 15
+   * - m33
+     - ``kmap_rmw.v:233``
+     - ``rmw_unit``
+     - killed
+     - -
+     - 52
+   * - m34
+     - ``kmap_rmw.v:527``
+     - ``rmw_unit``
+     - killed
+     - -
+     - 29
+   * - m35
+     - ``kmap_sfu_alu.v:362``
+     - ``rmw_unit``
+     - killed
+     - -
+     - 48
+   * - m36
+     - ``kmap_sfu_alu.v:120``
+     - ``rmw_unit``
+     - killed
+     - -
+     - 35
+   * - m37
+     - ``kmap_tcam.v:153``
+     - ``tcam_unit``
+     - killed
+     - -
+     - 11
+   * - m38
+     - ``kmap_tcam.v:309``
+     - ``tcam_unit``
+     - killed
+     - -
+     - 17
+   * - m39
+     - ``kmap_tcam.v:380``
+     - ``tcam_unit``
+     - killed
+     - -
+     - 18
+   * - m40
+     - ``kmap_mtr.v:347``
+     - ``mtr_unit``
+     - killed
+     - -
+     - 91
+   * - m41
+     - ``kmap_mtr.v:378``
+     - ``mtr_unit``
+     - killed
+     - -
+     - 78
+   * - m42
+     - ``kmap_mtr.v:376``
+     - ``mtr_unit``
+     - killed
+     - -
+     - 69
 
-m09 keeps the output buffer from taking any header, so ``random`` never
-drains and runs to the cycle watchdog. It was built by ``make mutants``, and
-its run at ``-O0`` was stopped after 13 minutes, because the 400,000-cycle
-watchdog lies past the 40-minute limit of ``dv/mutants/run.py`` at that
-speed. The same mutated testbench was then run with ``+max_cycles=25000``
-(the unmutated run ends at about 17,600 cycles), and the test time in the
-table is that of this run. Through ``make mutants`` the row is to be built at
-``-O1``, like the rows that stop the pipeline.
+m03, m04 and m09 change a header that Verilator generates for a module, which
+every file of the model includes, so their copies recompile almost the whole
+model on one job (1,221 to 1,302 s). The other top-level rows recompile the
+few files that their mutation changes.
 
-Rows m07, m14, m25, m27, m28 and m30 have not been run. m07, m14 and m27
-stop the pipeline and are to be built at ``-O1``. m25, m28 and m30 were not
-reached in the time available. m13 is proved equivalent instead (``make
-mutants-equiv``, 50 s).
+m30 does not build. Verilator stops on BLKANDNBLK
+(``u_dut.stg_hv_chain`` at ``kmap_top.v:163``), because the mutated index
+makes stage 1 drive the header valid bits that the parser drives. The error
+was confirmed on a copy with the Verilator step of the two-stage testbench
+build. By the rule of the mutant table, a row that does not build leaves it,
+so m30 has been removed from ``dv/mutants/mutants.tsv``, where a comment
+keeps its line and reason.
+
+m07 keeps the control port from holding a write address, so ``regs`` waits
+for its first write response with no header in flight. Its first run ran to
+the default 400,000-cycle watchdog (583 s of simulation CPU, 1,984 s for the
+row). In the run in the table the watchdog was set at twice the 4,320 cycles
+of the baseline run plus 20,000, and the test took 38 s of simulation CPU.
+The stall watchdog watches the output path only. Run without the stop at the
+first error, the mutated build of m09 ends on it at cycle 15,059, 4,000 ready
+cycles after its last output beat with 1,500 headers owed.
 
 The first test of each of m02, m04 and m17 cannot kill it, and m06 relies on
 a case of ``commit`` that the other refusals of that test do not give:
@@ -399,7 +681,7 @@ Area
 ----
 
 The action engine of a stage and the deparser are mostly byte and operand
-crossbars. Their units' cell counts, from ``make synth SYN_UNITS=kmap_stage``
-and ``make synth SYN_UNITS=kmap_dep``, are in the synthesis table of the README
-(Measured results). The requirement of one ALU per container fixes most of the action engine. The
-deparser crossbar may be reduced in a later revision.
+crossbars. Their cell counts from ``make synth`` are in the synthesis table of
+the README (Measured results). The requirement of one ALU per container fixes
+most of the action engine. The deparser crossbar may be reduced in a later
+revision.

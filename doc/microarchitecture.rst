@@ -135,6 +135,15 @@ Signals between the stage units
      - from, to
      - width
      - meaning
+   * - ``seq_look_group_c0``
+     - seq, kx
+     - 28
+     - the header at the stage input can look up here, one equal copy per
+       64-bit group of the vector
+   * - ``kx_phv_c0``
+     - kx, seq
+     - 1,792
+     - stage input vector after operand isolation, for the gateway
    * - ``kx_xkey_c2``
      - kx, em
      - 128
@@ -184,11 +193,16 @@ Signals between the stage units
      - 
      - PHV carriage, valid in cycles 8 and 9
    * - ``seq_run_c8``, ``seq_hit_c8``, ``seq_ntbl_c8``
-     - seq, act
+     - seq, act (``seq_hit_c8`` also sfu)
      - 1, 1, 4
      - an action runs, it is a hit, its next table
-   * - ``seq_def_instr_c8``, ``seq_def_ad_c8``, ``seq_def_ntbl_c8``
+   * - ``seq_used_c8``
      - seq, act
+     - 28
+     - the header held in ``seq_phv_c8`` runs an action, one equal copy
+       per 64-bit group of the vector (flops)
+   * - ``seq_def_instr_c8``, ``seq_def_ad_c8``, ``seq_def_ntbl_c8``
+     - seq, act (``seq_def_ad_c8`` also sfu)
      - 512, 128, 4
      - the default action of the packet's epoch
 
@@ -297,6 +311,74 @@ addresses ``32b`` to ``32b+31``. The wrapper has the macro's timing in
 simulation: the read data appears after the clock edge that samples an enabled
 read and stays until the next enabled read. The SECDED code is an extended
 Hamming code, so an all-zero word is a valid codeword.
+
+The wrapper clocks its macros through its own ``kmap_icg``, whose enable is
+``sram_men``. The macros of a memory see a clock edge only at the end of a
+cycle in which they are enabled, which covers every access: packet reads,
+spare-cycle commands, read-modify-write reads and write-backs, the
+instruction copy and the initialization sweep. An idle memory, and every
+memory of a bypassed stage, has a still clock pin. ``sram_men`` already
+carries ``!slot_hold``, so a held cycle gives no edge and the read data stays
+at the macro output. The enable of a memory unit is formed in the cycle of its
+access, from registers through the way and action data selects and the client
+binding. The latch of the gate is transparent while ``clk`` is low, so the
+enable has the setup of a flop's load enable to the rising edge that ends the
+cycle.
+
+The read data of a memory unit is registered in ``em_word_q`` at the end of
+the cycle after the access, because the macro's access time (6.4 ns in the
+slow-corner Liberty model of the 512x64 macro) leaves too little of the cycle
+for the decoder behind it.
+
+The enable, write enable and address of a memory unit are formed from the
+unit's own copies of the registers that would otherwise reach every macro of
+the stage, so each of these flops drives the pins of three macros only. The
+copies are listed below. The hold, phase and sweep copies load the same inputs
+as the registers they copy and equal them in every cycle. The command copy of
+a unit is set when a memory command for that unit is accepted
+(``em_cmd_mine``) and cleared with ``em_cmd_go``, so it equals ``em_cmd_pend``
+for the addressed unit and is low for every other unit. The index and write
+flag copies load only when a memory command of the stage is accepted and hold
+between commands, so they equal ``csr_tbl_index[8:0]`` and the write flag only
+while ``em_cmd_pend`` is set. After a command to another target the index
+copies keep the old index, which is harmless because a unit uses them only
+with its command copy set. The command fields are stable from ``csr_tbl_req``
+to the acknowledge, so the copy taken with the request equals the bus value at
+the access. A bound checker compares every copy under these conditions.
+
+``em_cmd_go`` fires for a command to a unit in a stateful, meter or counter
+role as well, and it clears the command copy. Such a unit's ``em_port_go`` is
+masked by its role, so the command completes without an access, and no
+command copy stays set into a later program in which the unit is an exact
+way. The role is taken from the active program in the cycle of
+``em_cmd_go``, as in the shared command path.
+
+The always blocks of the copies, and that of ``kmap_slot``, carry the
+``keep`` attribute, because synthesis merges flops that have the same inputs.
+The attribute has no effect on the register declarations.
+
+.. list-table:: Port copies of a memory unit
+   :header-rows: 1
+
+   * - copy
+     - copies
+     - clock
+   * - ``em_port_hold``, ``em_port_phase``
+     - ``slot_hold``, ``slot_phase``
+     - ``clk``, loaded from ``slot_hold_next`` like a ``kmap_slot``
+   * - ``em_port_sweep``, ``em_port_sweep_addr``
+     - ``em_sweep_on``, ``em_sweep_addr``
+     - ``u_sweep_icg``, open until the sweep ends
+   * - ``em_port_cmd``, ``em_port_cmd_wr``, ``em_port_index``
+     - the command for this unit, its write flag and ``csr_tbl_index[8:0]``
+     - ``u_port_cmd_icg``, open with ``em_cmd_mine`` and ``em_cmd_go``
+
+The instruction memory has one enable, write enable and address for its nine
+macros, each driven by one gate of ``kmap_act_imem``. These are combinational
+selects of the sweep, packet, copy and command sources rather than flops, and
+the one ``kmap_sram_sp`` instance in ``kmap_act`` takes a single set of them,
+so copies per group of macros would change both. The nine loads of each pin
+are left to buffering.
 
 Unit ports
 ----------
@@ -544,27 +626,30 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
      - outputs
    * - ``kmap_kx``
      - ``gclk_match``, ``gclk_cfg`` (instead of ``clk``), ``stg_vld_i``,
-       ``stg_phv_i``, ``stg_md_i``, ``seq_active_c1``
-     - ``kx_xkey_c1``, ``kx_tkey_c1``, ``kx_xkey_c2``, ``kx_hash0_c2``,
-       ``kx_hash1_c2``, ``kx_match_en``, ``kx_cfg_en``
+       ``stg_phv_i``, ``stg_md_i``, ``seq_look_group_c0[27:0]``,
+       ``seq_active_c1``, ``seq_run_c1``, ``seq_xapply_c1``
+     - ``kx_phv_c0``, ``kx_xkey_c1``, ``kx_tkey_c1``, ``kx_xkey_c2``,
+       ``kx_hash0_c2``, ``kx_hash1_c2``, ``kx_match_en``, ``kx_cfg_en``
    * - ``kmap_seq``
      - ``gclk_slot2``, ``gclk_slot4``, ``gclk_slot6``, ``gclk_slot8``,
        ``gclk_match``, ``gclk_imem``, ``gclk_cfg``, ``stg_vld_i``,
-       ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``,
+       ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``, ``kx_phv_c0``,
        ``kx_hash0_c2``, ``kx_hash1_c2``, ``em_xhit_c5``, ``em_xdbe_c5``,
        ``em_xinstr_c5``, ``em_xext_c5``, ``tc_hit_c5``, ``tc_instr_c5``,
        ``tc_ext_c5``, ``act_ctl_c5``
-     - ``seq_active_c1``, ``seq_tapply_c1``, ``seq_tepoch_c1``, ``seq_xapply_c2``,
+     - ``seq_look_group_c0[27:0]``, ``seq_active_c1``, ``seq_run_c1``,
+       ``seq_xapply_c1``, ``seq_tapply_c1``, ``seq_tepoch_c1``, ``seq_xapply_c2``,
        ``seq_epoch_c2``, ``seq_instr_c5``, ``seq_epoch_c5``,
        ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``, ``seq_ad_tern_c6``,
        ``seq_epoch_c6``, ``seq_rmw_req_c6``, ``seq_rmw_idx_c6``,
        ``seq_sfu_prog_c6``, ``seq_ins_rd_c6``, ``seq_instr_c6``,
        ``seq_vld_c8``, ``seq_phv_c8``, ``seq_hv_c8``, ``seq_md_c8``,
-       ``seq_run_c8``, ``seq_hit_c8``, ``seq_ntbl_c8``,
+       ``seq_run_c8``, ``seq_used_c8[27:0]``, ``seq_hit_c8``, ``seq_ntbl_c8``,
        ``seq_def_instr_c8``, ``seq_def_ad_c8``, ``seq_def_ntbl_c8``,
        ``seq_slot_en[3:0]``, ``seq_match_en``, ``seq_imem_en``, ``seq_cfg_en``
    * - ``kmap_em``
-     - ``gclk_match``, ``gclk_act``, ``gclk_cfg``, ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``, ``seq_xapply_c2``,
+     - ``gclk_match``, ``gclk_act``, ``gclk_cfg``, ``slot_hold_next`` (for
+       its port copies), ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``, ``seq_xapply_c2``,
        ``seq_epoch_c2``, ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``,
        ``seq_ad_tern_c6``, ``seq_epoch_c6``, ``rmw_men``, ``rmw_wen``,
        ``rmw_addr``, ``rmw_wdata``, ``rmw_epoch``
@@ -596,8 +681,8 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
    * - ``kmap_sfu``
      - ``gclk_rmw``, ``gclk_cfg``, ``seq_rmw_req_c6[1:0]``, ``seq_rmw_idx_c6`` (clients 0 and 1),
        ``seq_sfu_prog_c6``, ``seq_epoch_c6``, ``seq_phv_c8``, ``seq_md_c8``,
-       ``em_ad_c9``, ``act_cancel_c9``, the ``em_rmw_*`` outputs of clients 0
-       and 1
+       ``seq_hit_c8``, ``seq_def_ad_c8``, ``em_ad_c9``, ``act_cancel_c9``, the
+       ``em_rmw_*`` outputs of clients 0 and 1
      - ``sfu_rmw_men``, ``sfu_rmw_wen``, ``sfu_rmw_addr``,
        ``sfu_rmw_wdata``, ``sfu_rmw_epoch`` (clients 0 and 1 of the
        ``rmw_*`` inputs of ``kmap_em``), ``sfu_res_vld_c11``,
@@ -657,15 +742,19 @@ access.
      - ``rmw`` reads the client's unit (even), or inserts a waiting command
        in a slot whose header has no request for the client
    * - 7
-     - read word registered in ``kmap_em``
+     - read word registered in ``kmap_em``. ``sfu`` selects each ALU's program
+       word by epoch and program number and decodes the source of operand B,
+       registered at the end of the cycle (odd)
    * - 8
-     - ``rmw`` corrects the word, zeroes it on a double-bit error, registered,
-       and ``sfu`` selects each ALU's program word by epoch and program number,
-       registered as ``prog_word_c9``
+     - ``rmw`` corrects the word, zeroes it on a double-bit error, and
+       compares the word address with those of the two operations ahead of
+       it, all registered. ``sfu`` registers the program word as
+       ``prog_word_c9`` and operand B from the PHV, the constant, the
+       timestamp or, on a miss, the default action data
    * - 9
      - ``rmw`` selects the newest of the word read and the two write-backs
-       still in flight to the same word address, and the client computes its
-       first update step
+       still in flight to the same word address, as registered in cycle 8,
+       and the client computes its first update step
    * - 10
      - the client finishes the update, ``rmw`` registers the new word
    * - 11
@@ -674,7 +763,44 @@ access.
 
 The loop from one operation's new word (registered at the end of cycle 10)
 to the next operation's operand (cycle 9 of the next slot) closes in two
-cycles.
+cycles. Everything that does not depend on the forwarded word is computed
+before cycle 9, so that the loop holds only the forwarding select and the
+client's own arithmetic. In cycle 8 ``kmap_rmw`` compares the word address and
+unit of the operation with those of the operation one slot ahead (then in
+cycle 10) and of the write-back two slots ahead (then in cycle 12), and
+registers the two hits as ``rmw_near_c9`` and ``rmw_far_c9``. In cycle 9 they
+drive the forwarding select directly, which serves the meter arithmetic as
+much as the stateful ALUs.
+
+Each stateful ALU takes operand B out of the loop in the same way. In cycle 7
+the operand B fields of the program word are decoded into a one-hot pick of
+the 96 containers, a constant flag, a timestamp flag and a one-hot pick of the
+four action data words. In cycle 8 an AND-OR applies the picks to
+``seq_phv_c8``, the constant, the timestamp and, for a header without a hit
+(``seq_hit_c8`` clear), the default action data ``seq_def_ad_c8``, and the
+result is registered as ``alu_bpre_c9``. The default action data is held in
+program flops, so it can join the early select. A hit's action data is
+corrected by the shared decoder of ``kmap_em`` and registered only at the end
+of cycle 8 as ``em_ad_c9``, so its word cannot be selected earlier. Its pick
+is registered instead (``alu_adpick_c9``, cleared without a hit) and joins
+``alu_bpre_c9`` in cycle 9 through an AND-OR of one level. A default action
+that replaces a hit after a double-bit error runs no stateful operation, so
+only a miss needs the default word. Cycle 9 then holds the compares against
+the forwarded cell, the expression choice and the X select.
+
+The cycle 7 and cycle 8 registers load only when the header's action enables
+the ALU (``req_c7``). In cycle 8 every pick is also gated with ``req_c7``, and
+in cycle 9 the action data term with ``req_c9``. ``seq_phv_c8``, the
+timestamp and ``seq_hit_c8`` change with every header, also in a bypassed
+stage, and the held picks alone would pass those changes through the AND-OR
+of the last selected source. With the gating, a header that does not use the
+ALU toggles only the inputs of the first gate level of the AND-OR. Its
+output and the operand registers stay still, so operand B of the predicate
+compares does not change. The gating adds one AND level in cycle 8, which is
+not on the path that limits ``kmap_sfu``. Bound checkers assert that these
+registers hold in every cycle without ``req_c7``, that the cycle 8 select is
+zero without it, and that operand B in cycle 9 is the one the interface
+specification gives.
 
 .. list-table:: Signals of the new units
    :header-rows: 1
@@ -781,8 +907,8 @@ clock gating unit the ternary unit reports two enables.
      - meaning
    * - ``tc_key_en``
      - 1
-     - the key, match vector or result registers load in this cycle
-       (cycles 1, 2 and 3 of a header that applies the table)
+     - the key or result registers load in this cycle (cycles 1 and 3 of a
+       header that applies the table, both odd)
    * - ``tc_ent_en``
      - 1
      - an entry is written at the end of this cycle, the same as ``tc_wr_go``
@@ -900,10 +1026,10 @@ no falling edge to clear the flops of a closed bank.
      - 4
      - memory unit and instruction memory enables in this cycle, 0 to 9
 
-The units drive events already qualified with the hold. A bank counts as gated
-in a cycle in which its enable and ``pwr_test_en`` are both low, and a split
-bank 0 in a cycle in which every ``pwr_carriage_en`` bit is low. The events of
-a cycle (``inc_q``, and ``own_inc_q`` for ``PWR_GATED[7]``) and the clears
+The units drive events already qualified with the hold. A bank counts as open
+in a cycle in which its enable or ``pwr_test_en`` is high, and a split bank 0
+in a cycle in which any ``pwr_carriage_en`` bit is high. The events of
+a cycle (``inc_q``, and ``own_inc_q`` for ``PWR_OPEN[7]``) and the clears
 (``clear_q``) are registered on ``clk`` at its end and reach the counters at
 the end of the next cycle. The memory enable count is formed from the stage
 inputs late in the cycle, too late for the 32-bit saturating add to follow it
@@ -911,11 +1037,14 @@ within one cycle at 96 MHz and the slow corner, so the add starts from flops.
 An event and a clear of the same cycle still reach the counter together, where
 the clear wins, so a clear discards the events of its own cycle and no other.
 
-The counters of ``PWR_SLOTS`` to ``PWR_GATED[6]`` are bank 7 and load together
+The counters of ``PWR_SLOTS`` to ``PWR_OPEN[6]`` are bank 7 and load together
 on ``pwr_gclk[7]``, whose enable is ``pwr_bank_en[7]`` (tied low in a stage),
-a registered clear of one of them, or a registered event or gated bank of one
-that is below the top. ``PWR_GATED[7]`` counts the cycles in which that enable
-is low, one cycle late like the others, and is a flop on ``clk``. The read
+a registered clear of one of them, or a registered event or open bank of one
+that is below the top. ``PWR_OPEN[7]`` counts the cycles in which that enable
+is high, one cycle late like the others, and is a flop on ``clk``, because in
+bank 7 it would open its own gate in every cycle after an open one. The
+counters count open cycles rather than gated ones, so that an idle stage
+changes no counter and bank 7 stays closed with the others. The read
 answer is registered like every other unit's. A read returns the count held in
 its strobe cycle (``csr_cfg_rd`` high), which includes the events of every
 cycle up to two before the strobe, and a counter cleared by a strobe in cycle
@@ -1008,7 +1137,8 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
      - ``odd && (seq_vld_c4 || seq_vld_c6)``
    * - 0 carriage, gate of cycle 8
      - ``seq``: ``seq_vld_c8``, ``seq_run_c8``, ``seq_hit_c8``,
-       ``seq_ntbl_c8``, ``seq_phv_c8``, ``seq_hv_c8``, ``seq_md_c8``
+       ``seq_ntbl_c8``, ``seq_used_c8``, ``seq_phv_c8``, ``seq_hv_c8``,
+       ``seq_md_c8``
      - ``odd && (seq_vld_c6 || seq_vld_c8)``
    * - 0 carriage, gate of cycle 10
      - ``act_vliw``: ``vliw_vld_c10``, ``vliw_phv_c10``, ``vliw_hv_c10``,
@@ -1024,7 +1154,7 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
        ``seq_cond_c1``, ``seq_hidx0_c4``, ``seq_hidx1_c4``, ``seq_cidx_c5``.
        ``em``: ``em_look_c3``, ``em_epoch_c3``, ``em_look_c4``,
        ``em_key_c4``, ``em_kmask_c4``, ``em_ways_c4``, ``em_way_addr_c4``,
-       ``em_rd_q``, ``em_word_q``, ``em_rmw_sel_q``, ``em_xhit_c5``,
+       ``em_rd_q``, ``em_rmw_sel_q``, ``em_xhit_c5``,
        ``em_xdbe_c5``, ``em_xinstr_c5``, ``em_xext_c5``
      - ``kx_match_en``, and ``seq_match_en = !slot_hold && (slot_phase ?
        seq_run_c2 : seq_active_c1 || seq_run_c4)``, and ``em_match_en =
@@ -1033,9 +1163,8 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
        (|(em_men & ~em_wen) || |em_rd_q || |(rmw_men & ~rmw_wen)))``
    * - 2 ternary key
      - ``tc``: ``tc_look_q``, ``tc_chain_q``, ``tc_key0_q``, ``tc_key1_q``,
-       ``tc_match_q``, ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``
-     - ``tc_key_en = (odd && (seq_tapply_c1 || tc_look_q || tc_hit_c5)) ||
-       (even && tc_look_q)``
+       ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``
+     - ``tc_key_en = odd && (seq_tapply_c1 || tc_look_q || tc_hit_c5)``
    * - 3 action engine
      - ``em``: ``em_ad_unit_c7``, ``em_ad_unit_c8``, ``em_ad_addr_c8``,
        ``em_ad_vld_c9``, ``em_ad_c9``, ``em_ad_dbe_c9``. ``act_vliw`` and its
@@ -1060,7 +1189,8 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
    * - 6 instruction path
      - ``seq``: ``seq_ins_rd_c6``, ``seq_instr_c6``, ``seq_ad_rd_c6``,
        ``seq_ad_ptr_c6``, ``seq_ad_tern_c6``. ``act_imem``: the read
-       pipeline (``imem_rd_q`` to ``imem_word_q``), the sweep, copy and
+       pipeline (``imem_rd_q`` to ``imem_dbe_q``) except the two word
+       registers, the sweep, copy and
        command state, ``act_tbl_ack``, ``act_err_*``
      - ``seq_imem_en = odd && (seq_hit_c5 || seq_ins_rd_c6)``, and
        ``act_imem_en = !act_sweep_done || csr_cfg_copy || act_copy_busy ||
@@ -1071,12 +1201,64 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
      - the activity counters of ``kmap_pwr``
      - inside ``kmap_pwr``
 
-The few flops that must see every cycle stay on ``clk``: the memory sweep
-and command handshake of ``em``, the error report registers of ``em`` and
-``kmap_stage``, the two engine flags of ``act_vliw`` and ``PWR_GATED[7]``.
+The few flops that must see every cycle stay on ``clk``: the memory sweep,
+command handshake and port copies of the hold and phase of ``em``, the error
+report registers of ``em`` and ``kmap_stage``, the two engine flags of
+``act_vliw`` and ``PWR_OPEN[7]``.
 
-``kx`` loads its key registers only for ``seq_active_c1``, so the key and
-hashes of an inactive header are not computed (no unit reads them). The
+The wide read data registers are not in a bank. Each has a ``kmap_icg`` of its
+own in its unit, fed by ``clk`` and opened only in the cycle that loads it,
+because a bank opens for the loads of all its registers and these are the
+largest. The table access answers of ``em`` and ``tc`` load only with a
+command and return to zero with its acknowledge, so they are zero in every
+other cycle, as the stage's OR of the unit answers needs.
+
+.. list-table:: Local gates
+   :header-rows: 1
+
+   * - unit
+     - gate
+     - registers
+     - enable
+   * - ``em``
+     - ``g_word[u].u_icg``, one per memory unit
+     - ``em_word_q`` slice of unit ``u`` (192 flops)
+     - ``em_rd_q[u] && !slot_hold``
+   * - ``em``
+     - ``u_ans_icg``
+     - ``em_tbl_word`` (192)
+     - ``em_cmd_done || em_tbl_ack || !rst_n``
+   * - ``tc``
+     - ``u_match_icg``
+     - ``tc_match_q`` (128)
+     - ``tc_match_load = tc_look_q && even``
+   * - ``tc``
+     - ``u_ans_icg``
+     - ``tc_tbl_word`` (374 used bits)
+     - ``tc_cmd_go || tc_tbl_ack || !rst_n``
+   * - ``act_imem``
+     - ``u_raw_icg``
+     - ``imem_raw_q`` (523)
+     - ``imem_rd_q && !slot_hold``
+   * - ``act_imem``
+     - ``u_word_icg``
+     - ``imem_word_q`` (523)
+     - ``imem_to_word && !slot_hold``
+   * - ``kmap_sram_sp``
+     - ``u_icg``, one per memory
+     - the macros of the memory
+     - ``sram_men``
+
+The enables are formed from registers, apart from that of the memory clock.
+The two answer registers have an asynchronous reset, so their gates are open
+in reset like the bank gates. A register on a local gate keeps its value while
+held, so a memory unit's read data stays in ``em_word_q`` until the unit reads
+again.
+
+``kx`` loads ``kx_xkey_c1`` only for ``seq_active_c1``, ``kx_xkey_c2``
+only for a header that applies the exact table (``seq_xapply_c1``) and the
+hashes of cycle 2 only for a header that runs (``seq_run_c1``), so the key
+and hashes of an inactive header are not computed (no unit reads them). The
 engine enable uses the flags ``vliw_run_c10`` and ``vliw_run_c11``, which
 mark a running header in the ALU registers of cycles 10 and 11. The merge of
 the stateful result and the meter color is combinational into ``act_phv_o``,
@@ -1111,6 +1293,9 @@ placing the registers:
 - ``tc_hit_c5`` loads in every odd cycle, so ``tc_key_en`` also opens in the
   odd cycle after a hit, to clear it when the next header does not apply the
   table.
+- ``tc_match_q``, the only bank 2 register that loaded in an even cycle, is on
+  its own gate, so bank 2 opens in odd cycles only. A checker asserts that
+  ``tc_key_en`` is low in every even or held cycle.
 - ``em_ad_c9`` returns to zero in the slot after one that read action data,
   marked by its own flop ``em_ad_vld_c9``, instead of in every even cycle.
   An action without action data therefore still reads zeros, and bank 3 needs
@@ -1143,12 +1328,16 @@ An ordered command and a counter clear (a read with the view bit) run through
 the same registers as a header's operation, and a bubble is asked for only
 while a command waits, so the same terms cover them. The forwarding registers
 (``rmw_wb_*``, ``rmw_old_*``) load only in even cycles in which ``rmw_vld_c9``
-or ``rmw_wb_vld`` is set. Reset is asynchronous and needs no edge. The units
-add their own terms:
+or ``rmw_wb_vld`` is set. The registered hits ``rmw_near_c9`` and
+``rmw_far_c9`` load in every even cycle in which the bank is open. A hit is
+set only with ``rmw_vld_c7``, and the next even cycle is open for
+``rmw_vld_c9``, so a set hit is always cleared. Reset is asynchronous and needs
+no edge. The units add their own terms:
 
 - ``sfu_bank_en`` is the OR of both ``rmw_bank_en``, of each ALU's
-  ``alu_bank_en`` (the odd cycle of ``rmw_op_c9`` or ``alu_vld_c10``, the
-  even cycle of ``alu_vld_c10`` or ``alu_res_vld_c11``), of the even cycles
+  ``alu_bank_en`` (both cycles of ``req_c7`` for the operand B registers,
+  the odd cycle of ``rmw_op_c9`` or ``alu_vld_c10``, the even cycle of
+  ``alu_vld_c10`` or ``alu_res_vld_c11``), of the even cycles
   of ``seq_rmw_req_c6``, ``req_c7`` or ``req_c9`` of each ALU, and of the even
   cycle of ``sfu_pkt_dbe_c11`` or of a set ``rmw_pkt_dbe_c10``.
 - ``mtr_bank_en`` is the OR of both ``rmw_bank_en``, of ``mtr_load_c9`` and
@@ -1295,3 +1484,92 @@ zero. Back-to-back headers share these edges. A bypassed stage clocks its six ca
 header like an active one, because the fixed latency takes every header
 through every slot register.
 
+Operand isolation
+~~~~~~~~~~~~~~~~~
+
+Clock gating holds the registers of the match and action paths, but the
+carriage registers change for every header, bypassed or not, and the logic
+that reads them would toggle with them. That logic takes its carriage inputs
+through AND gates whose flag is low for a header that does not need it. Every
+flag is a register or a function of registers that hold between headers, and
+none adds a cycle.
+
+.. list-table:: Isolated operands
+   :header-rows: 1
+
+   * - logic
+     - isolated input
+     - flag
+     - flag known
+   * - exact and ternary key crossbars, gateway field selects
+     - ``stg_phv_i``, as ``kx_phv_c0``
+     - ``seq_look_group_c0``: not dropped, stage not bypassed in the
+       header's epoch, next-table number not past this stage
+     - cycle 0, from ``stg_md_i`` and copies of the bypass bits
+   * - CRC hashes
+     - ``kx_xkey_c1``
+     - register, loads with ``seq_active_c1``
+     - end of cycle 0
+   * - exact key and hashes of cycle 2 (way addresses, key compare,
+       hash indexes)
+     - ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``
+     - registers, load with ``seq_xapply_c1`` and ``seq_run_c1``
+     - end of cycle 1
+   * - ternary compare
+     - ``tc_key0_q``, ``tc_key1_q``
+     - registers, load with ``seq_tapply_c1``
+     - end of cycle 1
+   * - VLIW operand selects (``kmap_act_opsel``)
+     - ``seq_phv_c8``, as ``vliw_cont_c9``
+     - ``seq_used_c8``, the run flag of the header in ``seq_phv_c8``
+     - end of cycle 7 (flops)
+
+Neither flag contains the valid bit. A flag that fell between headers would
+take the isolated vector to zero and back for every header, which doubles its
+toggles at low load. The crossbar flag comes from the metadata of the stage
+input, which holds between headers, and ``seq_used_c8`` loads only with a
+header, while ``seq_run_c8`` returns to zero when the slot empties. The two
+isolated vectors cost 1,792 AND gates each.
+
+A single flag net would drive 1,792 gates and be built as a long buffer chain,
+so both flags exist once per 64-bit group of the vector (28 copies, each of
+64 loads). ``seq_used_c8`` is 28 flops. The crossbar flag of group ``g`` is
+``seq_reach_c0 && (epoch ? run1_q : run0_q)``, where ``seq_reach_c0`` (not
+dropped, next-table number not past this stage) is shared by the 28 copies
+and ``run0_q`` and ``run1_q`` are the group's own copies of the inverted bypass bits
+of the two program banks, loaded with the banks. The copies differ only in
+these flops, so synthesis cannot merge them into one net. A copy adds an
+epoch select and an AND gate after ``seq_reach_c0``. The copy flops of
+both flags carry a ``keep`` attribute on their ``always`` block, because
+Yosys merges equal flops otherwise. ``kmap_seq`` keeps the single
+``seq_look_c0`` from the program banks for ``seq_active_c1``.
+
+The apply decision is made in cycle 1, after the crossbars have run, so the
+crossbars and the gateway of an active header toggle whether or not it then
+applies a table. The hashes of an active header that skips the stage or runs
+without the exact table are computed too, because ``kx_xkey_c1`` is loaded in
+cycle 0 and a stateful, meter or counter index of the default or ternary
+action can take a hash. The operand selects of the stateful ALUs and the
+meter read ``seq_phv_c8`` directly and are not isolated.
+
+``kmap_seq_sva`` asserts that every copy of the crossbar flag equals
+``seq_look_c0`` and ``kmap_act_vliw_sva`` that the copies of ``seq_used_c8``
+are equal. ``kmap_stage_sva`` asserts that ``kx_phv_c0`` and ``kx_tkey_c1``
+hold while the crossbar flags stay low, that ``kx_xkey_c1`` holds unless an
+active header loads it and that the cycle-2 key and hashes hold unless a
+header applies the exact table or runs. ``kmap_act_vliw_sva`` asserts that
+``vliw_cont_c9`` holds while ``seq_used_c8`` stays low, and every operand
+select output as well while the instruction and action data word of cycle 9
+hold.
+
+The parser and deparser have two isolated points. A parse step loads its
+lookahead register ``stp_look_c1`` only for a header that is still parsing
+(valid, not dropped and not yet accepted), so the entry compares of the later
+steps stay quiet for a header that has already ended. The checksum tree of
+the deparser (``kmap_dep_csum``) alternates between the low and high halves
+of the edited header in every cycle, so its byte masks are also qualified by
+``dep_vld_c7`` and ``dep_vld_c8``, and the tree sees zeros once the header
+has left instead of the last header's halves in every cycle. The lookahead
+byte selects of every step still follow the window of every header, and the
+extraction crossbar runs for a header that the parser has dropped, because
+that header keeps its slot and leaves as an empty beat.

@@ -65,9 +65,15 @@ Features
      - ``kmap_top_cov``: ``c_out_grow``, ``c_out_shrink``,
        ``c_out_program_drop``, ``c_out_mirror``, ``c_out_mcast``;
        ``kmap_stage_cov.c_cancel``
+   * - conditional operations
+     - ``alu``, ``model``
+     - ``kmap_act_alu_cov``: ``c_cset_write``, ``c_cset_keep``,
+       ``c_csetz_write``, ``c_csetz_keep``, ``c_ccopy_write``,
+       ``c_ccopy_keep``, ``c_ccopyz_write``, ``c_ccopyz_keep``,
+       ``c_opc15``; ``kmap_act_vliw_cov.c_lowest_conditional``
    * - stateful ALUs
      - ``sfu_same_cell``, ``sfu_neighbour``, ``sfu_starve``, ``sidefx_random``,
-       ``rmw_unit``
+       ``sfu_default_ad``, ``rmw_unit``
      - ``kmap_rmw_cov``: ``c_near_register``, ``c_far_register``;
        ``kmap_stage_cov.c_sfu_both``
    * - meters
@@ -82,13 +88,16 @@ Features
        ``kmap_csr_cov.c_cmd_count_read``
    * - ordered commands
      - ``sfu_same_cell``, ``sfu_starve``, ``cnt_clear``, ``tern_torn``,
-       ``rmw_memcmd``, ``rmw_unit``
+       ``rmw_memcmd``, ``rmw_raw_near``, ``rmw_unit``
      - ``kmap_rmw_cov``: ``c_cmd_forwarded``, ``c_cmd_bubble``;
        ``kmap_prs_cov.c_bubble_traffic``; ``kmap_csr_cov``:
        ``c_cmd_reg_read``, ``c_cmd_meter_write``, ``c_cmd_refused``
+   * - operations within two slots of a raw write
+     - ``rmw_raw_near``, ``model``
+     - ``kmap_csr_cov.c_cmd_raw_write``, ``kmap_rmw_cov.c_hdr_near_cmd``
    * - commit and epochs
      - ``commit``, ``errors``, ``zonal_load10``, ``zonal_load100``,
-       ``rmw_rerole``
+       ``rmw_rerole``, ``rmw_cmd_rerole``
      - ``kmap_prs_cov``: ``c_flip_between``, ``c_flip_roles``;
        ``kmap_csr_cov``: ``c_commit_waits_cmd``, ``c_commit_waits_copy``,
        ``c_commit_held``, ``c_commit_refused``
@@ -106,7 +115,7 @@ Features
        ``kmap_seq_cov.c_dbe_tern_decides``; ``kmap_top_cov``:
        ``c_out_error``, ``c_irq``
    * - clock gating and activity counters
-     - ``zonal_load10``, ``zonal_load100``, ``pwr_unit``
+     - ``zonal_load10``, ``zonal_load100``, ``pwr_idle``, ``pwr_unit``
      - ``kmap_stage_cov.c_gated_pass``, ``kmap_seq_cov.c_bypass``
    * - reset and sweep
      - ``reset``, ``reset_first``, ``random``
@@ -116,10 +125,67 @@ Features
      - ``regs``, ``axil_both``
      - ``kmap_top_cov``: ``c_axil_both``, ``c_axil_write_first``,
        ``c_axil_read_first``
+   * - control accesses waiting on owed responses
+     - ``axil_owed``
+     - ``kmap_top_cov``: ``c_axil_write_owed``, ``c_axil_read_owed``,
+       ``c_axil_write_freed``, ``c_axil_read_freed``
    * - flow control
      - ``gap``, ``latency``, ``throughput``, ``throughput_all``, ``random``
      - ``kmap_top_cov.c_out_stall``, ``kmap_dep_obuf_cov.c_hold``,
        ``kmap_stage_cov.c_held_slot``
+
+Cycle rules
+-----------
+
+The bus monitor ranks every control access by the cycle in which the rules of
+the interface specification (Registers) serve it, and a read must return the
+value of the writes ranked before it. A response stops counting as owed in the
+cycle of its handshake, as an access counts as arrived in the cycle of its
+own, so an access that waits for the limit is served in that cycle unless an
+access of the other kind is. ``axil_owed`` holds the write or the read
+responses, presents a fifth and a sixth access, and places a read or a write
+of the waiting access's register in one of the four cycles from the cycle
+before a response handshake to two cycles after it. It checks every response
+in order, that no more than one access of a kind waits, and that the
+placements in the cycle before the handshake, in it and in the cycle after it
+were reached.
+
+The testbench gives the reference model the slot of every header and ordered
+command, so that an operation within two slots of a raw write of its word
+works on the written data bits unchecked (interface specification, Indirect
+table access). ``rmw_raw_near`` writes register, meter and counter words raw
+under traffic, with consistent check bits, one or two flipped data bits or a
+flipped check bit, and follows half of the writes with a command on the same
+word as soon as the port takes one. It reports the slots between each raw
+write and the first header on its word, and fails unless every client met a
+header one slot and two slots after a raw write and each kind of inconsistent
+word met a header within two slots. In the two-stage run the command that
+follows came 8 to 22 slots after its raw write, because the port takes one
+command at a time, so a command within two slots of a raw write is checked
+only by the model's own test (``model``).
+
+Default action data and re-roled units
+--------------------------------------
+
+``sfu_default_ad`` runs both stateful ALUs of stage 0 on one fixed cell each,
+with operand B taken from action data word ``adw`` (0 to 3, one program per
+word), and the meter and counter 0 in the same actions. For each ``adw`` it
+first sends headers that all run the default action, half of them after a
+miss and half applying no table, and then hits with action data from memory,
+a hit without ``ad_en``, misses and headers applying no table back to back.
+The cells are compared after each burst with the model and with the sum of
+the operands that the interface specification (Action resolution, Stateful
+ALUs) gives. No meter or counter operand comes from action data, so the meter
+and counter only show that the default action runs them.
+
+``rmw_cmd_rerole`` sends memory unit commands of every operation to a register
+unit and a counter unit of stage 0, and posts a last read or write to the
+register unit 0, 3 or 60 slots before a commit that makes it way 2 and the
+counter unit a second action data unit. It checks the five empty slots at the
+flip, the command status and zero read data, reads back the words the
+commands addressed, then writes way 2 entries and their action data under
+traffic that looks them up, reads every written word back and commits back.
+Every header, enable and cell is compared with the model.
 
 Cover points
 ------------
@@ -171,6 +237,9 @@ Cover points
      - a control-plane access to a word that a header has just written
    * - ``kmap_rmw_cov.c_cmd_bubble``
      - a waiting command asks the input for an empty slot
+   * - ``kmap_rmw_cov.c_hdr_near_cmd``
+     - a header takes a forwarded word one or two slots after a command
+       used the same unit
    * - ``kmap_stage_cov.c_dbe_*``
      - a double-bit error in a way word, action data word, instruction word,
        register, meter and counter word, and in a control-plane read
@@ -197,7 +266,8 @@ Cover points
      - a header pre-colored red
    * - ``kmap_csr_cov.c_cmd_*``
      - commands to exact memory, ternary, register, meter and counter targets,
-       and a refused command
+       a raw write of a register, meter or counter word, and a refused
+       command
    * - ``kmap_csr_cov.c_commit_waits_cmd``, ``c_commit_waits_copy``
      - a commit waits for a command, and for the shadow copy
    * - ``kmap_csr_cov.c_commit_held``, ``c_commit_refused``
@@ -216,6 +286,23 @@ Cover points
    * - ``kmap_top_cov.c_axil_write_first``, ``c_axil_read_first``
      - a control write and read ready in the same cycle, served write first
        and read first
+   * - ``kmap_top_cov.c_axil_write_owed``, ``c_axil_read_owed``
+     - a fifth write or read has arrived while four responses of its kind
+       are owed
+   * - ``kmap_top_cov.c_axil_write_freed``, ``c_axil_read_freed``
+     - one of four owed responses is taken while a fifth access of its kind
+       waits
+   * - ``kmap_act_alu_cov.c_cset_write`` to ``c_ccopyz_keep``
+     - each conditional operation, as the lowest slot naming its container,
+       both writes and leaves its container unchanged
+   * - ``kmap_act_alu_cov.c_opc15``
+     - operation 15 is the lowest slot naming its container
+   * - ``kmap_act_vliw_cov.c_lowest_conditional``
+     - a default action runs an instruction whose lowest slot naming a
+       container is a conditional operation and a later slot names the same
+       container. Whether the conditional operation writes is not seen there,
+       because each ALU's ports carry only the slot that wins, so ``alu``
+       counts the headers in which it writes and in which it does not
    * - ``kmap_top_cov.c_reset_traffic``, ``c_reset_access``
      - reset entered with traffic in flight, and a control access in the
        first cycle after it

@@ -1,0 +1,670 @@
+Implementation results
+======================
+
+Synthesis
+---------
+
+``make synth`` synthesizes the whole ``kmap_top`` with the IHP SG13G2 cells and
+times it at the slow corner (1.08 V, 125 C), before layout and with an ideal
+clock, at 96 MHz. A flat synthesis of the top needs about 25 GB, so every unit
+is synthesized in its own Yosys process: ``kmap_csr``, ``kmap_prs``, ``kmap_dep``,
+``kmap_stage`` once for all eight stages (the stage number is an input port),
+and the top's own cells (reset synchronizer, slot register and the OR of the
+stages' role and bubble requests), which instantiate the units. The netlists
+are joined into one netlist of the top, ``build/syn/kmap_top_netlist.v``.
+
+One OpenSTA process on that netlist would need about 24 GB, the sum of the
+units' own runs (2.4 GB for a stage), so every unit is timed alone with
+``syn/kmap.sdc``, and a last OpenSTA run times the top's own cells and every
+path between two units. In that run each unit is a cell whose outputs launch
+at the arrival of their worst path in the unit's own run and whose inputs
+capture after the delay of their worst path, so the two halves of a path
+between units add up against the period. The same run checks that every path
+between two units is registered at one end, with nothing but buffers and
+inverters between the register and the unit's port, and ``make synth`` fails on
+every pair of ports that is not.
+
+The table is from ``make synth`` on the RTL of commit 4ab6d64, two units at a
+time on three cores of a shared machine. The stage took 35 minutes and 3.8 GB
+in Yosys, the parser 24 minutes and 3.1 GB, and the deparser 41 minutes and
+3.2 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - instances
+     - cells
+     - area (um2)
+     - worst setup slack (ns)
+   * - ``kmap_top``, whole
+     - 1
+     - 6,413,665
+     - 122.20 M
+     - +0.384
+   * - ``kmap_stage``
+     - 8
+     - 637,492
+     - 13.09 M
+     - +0.555
+   * - ``kmap_prs``
+     - 1
+     - 760,530
+     - 10.99 M
+     - +0.384
+   * - ``kmap_dep``
+     - 1
+     - 537,506
+     - 6.18 M
+     - +1.473
+   * - ``kmap_csr``
+     - 1
+     - 15,680
+     - 0.33 M
+     - +3.265
+   * - paths between units and the top's own cells
+     -
+     - 13
+     - 283
+     - +3.341
+
+
+A unit's slack is that of its own run, in which its ports carry the input and
+output delays of ``syn/kmap.sdc``. The slack of the whole top is the worst of
+the units' internal paths and of the paths between units.
+
+The worst paths of the stage are still those of the meter arithmetic in
+``kmap_mtr``. They start at the far forwarding hit ``rmw_far_c9`` of the meter's
+read-modify-write pipeline, which selects the forwarded word, and end at
+``meter_pfirst_c10``, ``meter_cfirst_c10``, ``meter_psecond_c10`` and
+``meter_csecond_c10`` with 0.555 to 0.82 ns to spare. The 40 worst endpoints of
+paths between registers of the stage are all meter registers. Outside the
+meter the worst path runs from the exact match ways ``em_ways_c4`` to
+``em_xext_c5`` (+1.65 ns). No path into the stateful units has less than 2.827
+ns of slack, the worst being from ``prs_epoch`` into their configuration banks.
+Between registers, the worst path into a stateful ALU runs from the far
+forwarding hit ``rmw_far_c9`` of its read-modify-write pipeline to ``alu_x_c10``
+(+3.430 ns). These figures outside the meter come from ``report_checks`` queries
+on the stage netlist of ``make synth`` with ``syn/kmap.sdc``.
+
+The worst path of the parser (+0.384 ns) starts at the epoch bit ``stp_ep_o`` of
+parse step 3 and reaches the state register of step 4 through a chain of 23
+single-drive buffers, which synthesis builds for the fanout of that bit. The
+worst path of the deparser (+1.473 ns) starts at the epoch bit of ``dep_md_i``,
+which passes chains of 13 and four buffers, and ends at the descriptor
+register ``raw_c1`` of ``kmap_dep_dsc``. Its internal paths meet the clock with
+3.475 ns to spare.
+
+The stage report lists 78 maximum slew violations before layout, all on
+address pins of memory macros. The nine instruction memory macros of the
+action engine (``u_act.u_imem``) see up to 2.02 ns on ``A_ADDR[0]`` to
+``A_ADDR[5]``, against a limit of 0.60 ns, and the 24 macros of the memory units
+(``u_em``) up to 0.78 ns on ``A_ADDR[6]``. In both, one single-drive gate at the
+end of the address select (``sg13g2_nor3_1`` for the instruction memory,
+``sg13g2_o21ai_1`` or ``sg13g2_a21oi_1`` for a memory unit) drives the address bit
+of every macro of the memory, and synthesis places no buffer after it. Every
+path into a macro meets setup, the worst (into ``A_ADDR[5]`` of an instruction
+memory macro) by 2.562 ns.
+
+The boundary check fails on 4,498 pairs of ports, each an output of a stage
+or of the deparser that is not a flop output into an input of the control
+unit or the parser that is not a flop input. They are the table and
+configuration read data of every stage (``stg_tbl_rdata``, ``stg_cfg_rdata``,
+``stg_cfg_hit``), its ``stg_tbl_ack``, ``stg_tbl_sbe``, ``stg_tbl_dbe`` and
+``stg_sweep_done`` into ``kmap_csr``, its ``stg_roles_diff`` and ``stg_bubble_req``
+through the top's OR into ``kmap_prs``, and ``dep_pkt_out`` and ``dep_pkt_drop``
+into ``kmap_csr``. With both halves added, every one of these paths meets the
+clock, the tightest (``dep_pkt_drop``) by 3.639 ns. ``build/syn/kmap_top.sta.rpt``
+lists them all.
+
+Units inside the stage can also be synthesized alone with `make synth
+SYN_UNITS=<unit>``, which takes their gated clock inputs (``gclk_*`) as the
+clock. Runs of the key crossbar, the sequencer and the VLIW engine alone,
+with operand isolation, gave the figures below. Each isolation flag copy
+reaches its 64 AND gates through three levels of buffers (about 0.7 ns). The
+worst path through a copy has 2.6 ns of slack in the key crossbar and 4.2 ns
+in the VLIW engine, whose worst path starts at ``seq_hit_c8`` and runs through
+the default-action substitution into the operand selects.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - worst setup slack (ns)
+   * - ``kmap_kx``
+     - 69,410
+     - 0.92 M
+     - +1.282
+   * - ``kmap_act_vliw``
+     - 249,732
+     - 2.92 M
+     - +1.879
+   * - ``kmap_seq``
+     - 37,630
+     - 0.88 M
+     - +1.076
+
+
+Gate-level reset
+----------------
+
+``make gl-reset`` simulates a netlist of ``make synth`` in Icarus Verilog 13
+with the PDK's cell models (``libs.ref/sg13g2_stdcell/verilog``) and the
+behavioral models of the SRAM macros, compiled with ``-gno-specify``. Nothing
+in the netlist is initialized, so every flop and memory bit starts unknown.
+The inputs are held idle at known values, reset is asserted for 8 cycles, and
+the run goes on for 64 cycles after reset is released. Before every rising
+clock edge from the second cycle of reset on, the testbench samples the
+control outputs and fails on an unknown bit, on a valid, acknowledge, request
+or error output that is high (no header or request is sent), and on
+``s_axis_tready`` or ``irq`` high while reset is asserted.
+
+By default the target takes the netlist of the whole top for the given
+``STAGES`` with ``dv/gl/kmap_gl_reset_tb.v``. With ``GL_UNIT`` set to
+``kmap_csr``, ``kmap_prs``, ``kmap_dep`` or ``kmap_stage`` it takes that unit's
+netlist alone with ``dv/gl/kmap_gl_unit_tb.v``. The unit's valid, request and
+table inputs are held low, its ready inputs high and its data inputs at zero,
+and reset reaches the unit directly, released at a falling clock edge because
+the top's reset synchronizer is not in the unit. The unit run also prints how
+many of its data output bits are still unknown at the end, without failing on
+them. The control outputs checked are those below. Those in the last column
+must also stay low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - top outputs
+     - control outputs into other units
+     - must stay low
+   * - ``kmap_csr``
+     - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+       ``s_axil_bresp``, ``s_axil_arready``, ``s_axil_rvalid``,
+       ``s_axil_rresp``, ``irq``
+     - ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_copy``, ``csr_tbl_req``,
+       ``csr_flip_req``, ``csr_sweep_done``
+     - ``s_axil_bvalid``, ``s_axil_rvalid``, ``csr_cfg_wr``, ``csr_cfg_rd``,
+       ``csr_tbl_req``, ``csr_flip_req``
+   * - ``kmap_prs``
+     - ``s_axis_tready``
+     - ``prs_cfg_hit``, ``prs_tbl_ack``, ``prs_tbl_sbe``, ``prs_tbl_dbe``,
+       ``prs_flip_ack``, ``prs_epoch``, ``prs_pkt_in``, ``prs_vld_o``
+     - ``prs_tbl_ack``, ``prs_tbl_sbe``, ``prs_tbl_dbe``, ``prs_flip_ack``,
+       ``prs_pkt_in``, ``prs_vld_o``
+   * - ``kmap_dep``
+     - ``m_axis_tvalid``
+     - ``dep_cfg_hit``, ``dep_hold_next``, ``dep_pkt_out``, ``dep_pkt_drop``
+     - ``m_axis_tvalid``, ``dep_pkt_out``, ``dep_pkt_drop``
+   * - ``kmap_stage``
+     - none
+     - ``stg_vld_o``, ``stg_cfg_hit``, ``stg_tbl_ack``, ``stg_tbl_sbe``,
+       ``stg_tbl_dbe``, ``stg_sweep_done``, ``stg_copy_busy``,
+       ``stg_roles_diff``, ``stg_err_sbe``, ``stg_err_dbe``,
+       ``stg_bubble_req``
+     - ``stg_vld_o``, ``stg_tbl_ack``, ``stg_tbl_sbe``, ``stg_tbl_dbe``,
+       ``stg_err_sbe``, ``stg_err_dbe``
+
+The table is from ``make gl-reset STAGES=1 GL_UNIT=<unit>`` on commit
+3a719ec, one run at a time on one core of a shared machine, with the netlists
+of ``make synth STAGES=1`` on the same RTL. Memory is the peak resident size
+that ``/usr/bin/time`` reports for the Icarus compiler and for ``vvp``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - cells
+     - compile, memory and time (m:ss)
+     - simulation, memory and time (m:ss)
+     - data output bits unknown at the end
+     - result
+   * - ``kmap_csr`` (``STAGES=1``)
+     - 10,785
+     - 0.14 GB, 0:02
+     - 0.06 GB, 0:03
+     - 0 of 870
+     - pass
+   * - ``kmap_prs``
+     - 760,530
+     - 8.06 GB, 5:14
+     - 3.03 GB, 3:03
+     - 1,951 of 6,085
+     - pass
+   * - ``kmap_dep``
+     - 537,506
+     - 5.64 GB, 1:40
+     - 2.07 GB, 1:21
+     - 0 of 737
+     - pass
+   * - ``kmap_stage``
+     - 637,492
+     - 6.70 GB, 3:23
+     - 2.50 GB, 3:19
+     - 1,957 of 2,770
+     - pass
+
+The stage leaves 1,957 data output bits unknown, as many as its header
+vector, header valid and metadata outputs hold together, and the parser six
+fewer. The run counts them without recording which bits they are. A copy of
+the control unit netlist in which the ``irq`` flop has no reset and holds its
+own value fails the check in every sampled cycle.
+
+The whole top has not been simulated. The Icarus compiler takes about 10.6 kB
+per cell on the three large netlists and the simulation about 4 kB, so the
+one-stage top of ``make synth STAGES=1`` (1,946,320 cells) would need about
+21 GB to compile, against the 15 GB that a run may take on the build machine
+beside other jobs, and the eight-stage top (6.4 million cells) about 68 GB.
+On the same commit, ``make gl-reset STAGES=1`` was started once with 17 GB
+of the machine available and a limit of 15 GB
+(``prlimit --as=15000000000``). After 3 min 20 s of compiling, the Icarus
+processes held 13.3 GB and the machine had less than 3 GB left, so the run
+was stopped before the simulation. ``make synth
+STAGES=1`` on the same RTL wrote the one-stage netlist, with the unit slacks
+of the table under Synthesis, and failed only on the boundary check, on 564
+pairs of ports.
+
+The unit runs together are not the check of the whole netlist. The top's own
+cells (reset synchronizer, slot register and the OR of the stages' requests)
+are in none of them, the stage runs once with stage number 0, and each unit
+sees idle constants at its inputs instead of the outputs of its neighbours,
+so an unknown value that one unit passes to another is not followed.
+
+Layout
+------
+
+The design is far past the 40,000 cells that the OpenROAD flow takes whole,
+so ``make pnr`` lays it out unit by unit with the stock flow scripts
+(``FLOW_HOME``) on the IHP SG13G2 platform. ``make pnr PNR_UNIT=<unit>
+PNR_CORES=<n>`` runs the flow in ``build/pnr/<unit>`` from ``syn/config.mk``,
+which holds every unit's die and parameters, and the constraints of synthesis
+(``syn/kmap.sdc``), at 96 MHz with the slow (1.08 V, 125 C) and fast (1.32 V,
+-40 C) corners and a hold margin of 0.2 ns. The units come in through slang
+with ``SYNTH_ARGS = -noabc``. The macros of both memories
+(``RM_IHPSG13_1P_512x64_c2_bm_bist`` and ``RM_IHPSG13_1P_64x64_c2_bm_bist``) are
+named with their LEF, GDS and Liberty files, and get Metal5 stripes that join
+their ``VDD!``, ``VDDARRAY!`` and ``VSS!`` columns on Metal4 to the TopMetal1
+grid (``syn/pdn.tcl``). The README lists the units and their sizes.
+
+Input and output delays count from the clock at a register of the unit
+(``-reference_pin``), which after the clock tree stands for the register across
+the port on the same tree. With an ideal clock this is the same as counting
+from the clock port, so synthesis timing does not change. The gated clock
+outputs of a unit are generated clocks and take no output delay.
+
+Wrappers
+~~~~~~~~
+
+The wrappers in ``syn/pnr/`` hold stage logic that is not a module of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - wrapper
+     - contents
+     - ports that stand for stage logic
+   * - ``kmap_pnr_mu``
+     - memory unit 0 of ``kmap_em``: its port registers, address, enable and
+       write data select, ``kmap_sram_sp`` with three 512x64 macros, and the
+       read data register with its clock gate, as ``kmap_em`` writes them
+     - the way selects and addresses, action data select, client binds,
+       addresses and data from which ``kmap_em`` builds the selects
+   * - ``kmap_pnr_imem``
+     - ``kmap_act_imem`` and its ``kmap_sram_sp`` with nine 64x64 macros,
+       connected as in ``kmap_act``
+     - none
+   * - ``kmap_pnr_pwr``
+     - ``kmap_pwr`` with six carriage gates, and a register of 32 flops behind
+       each carriage gate and each of banks 1 to 6 in place of the stage
+       banks, so every gated clock tree is built and timed
+     - ``bank_d``, ``bank_q`` and ``carriage_q`` of the stand-in registers
+   * - ``kmap_pnr_rmw``
+     - ``kmap_rmw`` and ``kmap_sfu_alu`` of ALU 0 with the request and
+       program word registers of ``kmap_sfu``
+     - ``sfu_prog_c7``, the program word that ``kmap_sfu`` selects from its
+       program banks in cycle 7
+
+Floorplans
+~~~~~~~~~~
+
+A macro has its pins along one long edge on Metal2 and blocks Metal1 to
+Metal4, so a pin can only be reached through the channel beside that edge and
+no signal crosses a macro below Metal5. The instruction memory stacks its nine
+macros with channels of 100 um (a halo of 10 by 50 um) on a die of 1,000 by
+1,800 um. The memory unit places its three macros in one row with their pins
+up on a die of 2,520 by 480 um, so all of its logic sits in the channel above
+them, and no port is placed below the top of the macros. The script that
+places them (``syn/pnr/kmap_pnr_mu.tcl``) runs after the macro placer, and it
+must also remove the hard placement blockages that the macro placer leaves
+where it had put the macros, because they would cover the channel.
+
+The control unit keeps its die of 1,100 um square, because its 8,418 ports
+need pins two tracks apart on two layers each way. ``kmap_tcam``, ``kmap_mtr``
+and ``kmap_pnr_rmw`` are sized at 30% utilization with a placement density of
+0.45. ``kmap_pnr_pwr`` is sized at 30% and may add buffers up to half its cell
+count (``syn/pnr_hold.tcl``), because hold repair behind its gates reached the
+resizer's default limit of 20%.
+
+Checks
+~~~~~~
+
+After the flow, ``syn/pnr_check.py`` fails the run on an unrouted net, a
+violation left by the detailed router, negative setup or hold slack at either
+corner after extraction, a maximum slew or capacitance violation at either
+corner, a port without input or output delay, a missing report, or a report
+line that it cannot parse. It prints the worst slew on a macro address pin.
+Only the final metrics are reported, because each stage's metrics took about
+ten minutes on a unit with thousands of ports. ``make pnr-cts PNR_UNIT=<unit>``
+writes the same reports for a run that has not finished, from its clock tree
+database with placement parasitics, to ``reports/.../cts`` of the run. Its
+figures are not sign-off figures.
+
+Results
+~~~~~~~
+
+No unit has passed ``make pnr`` on this version. Every run below is on the
+RTL of commit 9836b46, with the layout configuration of the commit named, two
+runs at a time on three cores. Slack, violations and macro address slew are
+from ``make pnr-cts PNR_UNIT=<unit>`` of commit 0cfea24 on the run's clock tree
+database, and the cells and area are those of that database (macros in the
+area, fill cells not). A wall time includes the time the run waited for a
+core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - command, commit of the configuration
+     - die (um)
+     - reached
+     - wall time (min)
+     - cells / area (um2) after the clock tree
+     - hold buffers at the clock tree
+     - slack after the clock tree, setup / hold slow, setup / hold fast (ns)
+     - slew and capacitance violators, slow / fast
+     - worst macro address slew (ns)
+   * - ``kmap_tcam``, depth 8, attempt 1
+     - ``make pnr PNR_UNIT=kmap_tcam PNR_CORES=2``, 9836b46
+     - 1,029 square
+     - detailed routing, 40,333 violations after the first iteration, stopped in the second
+     - 100
+     - 26,201 / 471,940
+     - 3,916
+     - +0.466 / +0.411 / +4.224 / +0.195
+     - 0 / 0
+     - no macros
+   * - ``kmap_pnr_imem``, attempt 1
+     - ``make pnr PNR_UNIT=kmap_pnr_imem PNR_CORES=1``, 8c269ac
+     - 1,000 square
+     - global routing, overflow left after 17 of 30 extra iterations, stopped
+     - 31
+     - 15,290 / 655,049
+     - 1,294
+     - +0.003 / +0.389 / +3.668 / +0.199
+     - 22 and 2 / 6 and 3
+     - 1.042 (slow), 0.44 (fast)
+   * - ``kmap_pnr_imem``, attempt 2
+     - ``make pnr PNR_UNIT=kmap_pnr_imem PNR_CORES=1``, ecfaaf6
+     - 1,000 by 1,600
+     - macro placement, no solution (MPL-0040)
+     - 3
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+   * - ``kmap_pnr_mu``, attempt 1
+     - ``make pnr PNR_UNIT=kmap_pnr_mu PNR_CORES=1``, 55ff419
+     - 1,000 by 1,100, macros stacked
+     - global routing, failed with an overflow of 2,275 (GRT-0116)
+     - 17
+     - 4,831 / 510,291
+     - 762
+     - +2.638 / +0.265 / +4.381 / +0.201
+     - 0 / 0
+     - 0.366 (slow)
+   * - ``kmap_pnr_mu``, attempt 2
+     - ``make pnr PNR_UNIT=kmap_pnr_mu PNR_CORES=1``, 1bd7c73
+     - 2,520 by 480, macros in a row
+     - global routing, overflow over the macros, stopped
+     - 21
+     - 4,629 / 507,740
+     - 622
+     - +1.954 / +0.227 / +4.236 / +0.201
+     - 0 / 1
+     - 0.463 (slow), 0.39 (fast)
+   * - ``kmap_pnr_pwr``, attempt 1
+     - ``make pnr PNR_UNIT=kmap_pnr_pwr PNR_CORES=1``, 8c269ac
+     - 525 square
+     - clock tree, hold repair stopped at the buffer limit (RSZ-0060)
+     - 2
+     - not reached
+     - 803 at the limit
+     - not reached
+     - not reached
+     - no macros
+   * - ``kmap_pnr_pwr``, attempt 2
+     - ``make pnr PNR_UNIT=kmap_pnr_pwr PNR_CORES=1``, 1965d1b
+     - 525 square
+     - detailed routing, 3,582 violations at 80% of the first iteration, stopped
+     - 90
+     - 5,319 / 100,846
+     - 1,307
+     - +3.080 / +0.429 / +5.867 / +0.198
+     - 0 / 0
+     - no macros
+   * - ``kmap_mtr``, attempt 1
+     - ``make pnr PNR_UNIT=kmap_mtr PNR_CORES=2``, ab45333
+     - 1,467 square
+     - global routing without overflow and its repair, stopped in antenna repair
+     - 78
+     - 47,650 / 685,791
+     - 5,139
+     - -0.014 / +0.528 / +3.491 / +0.198
+     - 0 / 0
+     - no macros
+   * - ``kmap_pnr_rmw``
+     - not run
+     - sized at 30% utilization
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``kmap_csr``
+     - not run on this configuration
+     - 1,100 square
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+
+The ternary block routed with 40,333 violations after the first detailed
+routing iteration (19,771 shorts and 13,510 spacing violations on Metal2),
+where the flow puts most of its wire, and was stopped in the second iteration.
+Its cells were placed at a density of 0.60, which the area-sized units no
+longer use. The instruction memory's first die left the global router with
+overflow in the 20 um channels between its stacked macros, and the macro
+placer found no solution for the 1,600 um die. The memory unit's stacked
+floorplan overflowed in the strip between the macros and the ports along the
+side edges. In its row floorplan, the blockages left by the macro placer kept
+the cells out of the channel, so 2,609 of them were placed under and between
+the macros and the global router overflowed over the macros. The current
+floorplans of both memories (die 1,000 by 1,800 um, and the row without those
+blockages) have been run through the floorplan step only.
+
+The clock gate unit's first run stopped at the clock tree, where hold repair
+of 1,111 endpoints within the hold margin behind the gates reached the
+resizer's limit of 20% of the cells (803 buffers), although only two endpoints
+had negative hold slack (worst -0.058 ns). With the limit at half the cells,
+the second run inserted 1,307 buffers, global routed without overflow and
+reached 80% of its first detailed routing iteration with 3,582 violations
+after 40 minutes on one core, where it was stopped.
+
+The meter and counter unit has 43,708 cells after the flow's synthesis, past
+the 40,000 that the flow takes, and is laid out whole. After the clock tree
+its worst setup path at the slow corner misses the clock by 0.014 ns, from
+``mtr_epoch_c9`` through the buffers of its fanout and the meter time
+arithmetic to ``u_meter.meter_time_c10[42]``. That is before the setup repair
+of the global routing step. Global routing had no overflow, and its repair
+brought the worst setup slack to +0.008 ns and inserted 18 hold buffers. Pin
+access before global routing took 52 minutes on two cores, and the run was
+stopped in antenna repair, before detailed routing.
+
+``kmap_pnr_rmw`` and ``kmap_csr`` have not been run on this configuration,
+because no run finished in the time available. Pin access took 11 to 16
+minutes on the smaller units and 52 minutes on the meter unit, once before
+global routing and again before detailed routing, and the first detailed
+routing iteration of the ternary block took 54 minutes on two cores.
+
+The macro address slew of the stage synthesis (up to 2.02 ns on the
+instruction memory and 0.78 ns on the memory unit, against 0.60 ns) is not
+shown after routing, because no memory has been routed. After the clock tree
+the memory unit's address pins are within the limit at the slow corner (0.366
+ns stacked, 0.463 ns in the row). In the row, ``A_ADDR[8]`` of one macro is at
+0.39 ns against 0.38 ns at the fast corner. The instruction memory's
+``A_ADDR[3]`` and ``A_ADDR[5]`` are at 1.04 ns at the slow corner. Each of
+those nets is driven by a delay cell (``sg13g2_dlygate4sd3_1``) that hold
+repair put at the end of the address select, after the flow's slew repair, and
+that cell drives three macros and two buffers (0.12 pF). The other address
+bits are within the limit.
+
+
+Power
+-----
+
+The power target is measured with OpenSTA at the typical corner (1.20 V,
+25 C) from the switching activity of gate-level runs of ``zonal_load10`` and
+``zonal_load100``. The whole top netlist has about 6.4 million cells (a stage
+637,492, the parser about 760,000, the deparser about 537,000), which does not
+fit in one Verilator build beside the other jobs of the machine. The
+gate-level build therefore puts the ``kmap_stage`` netlist of ``make synth
+SYN_UNITS=kmap_stage`` in all eight stages of the RTL top and keeps the
+parser, deparser, control unit and top glue in RTL. Those four parts are not
+in the figure.
+
+Gate-level build
+~~~~~~~~~~~~~~~~
+
+``make tb-gl`` builds the top-level testbench of ``make test`` around that
+top, with ``KMAP_GL`` defined. The cell models are written at build time by
+Yosys (``read_liberty -ignore_miss_func`` of the typical Liberty file) into
+``build/tbgl/sg13g2_cells.v``. Yosys skips ``sg13g2_lgcp_1``, whose latch is
+a state table, and ``dv/gl/sg13g2_lgcp_1.v`` models it as a latch that is
+open while the clock is low, ANDed with the clock. The memory macros use the
+PDK's behavioral models with ``FUNCTIONAL`` defined.
+
+The netlist is prepared in three steps to fit in memory:
+
+#. Yosys flattens the cell models into the netlist
+   (``build/tbgl/kmap_stage_flat.v``, 1,716,553 assignments, 62,264
+   registers and 1,812,374 nets). The nets keep their names. The clock gates
+   and memory macros stay instances. This took 8 minutes and 10.8 GB.
+#. ``dv/gl/saif_pins.py --names`` renames the nets of the synthesized
+   netlist from ``_123_`` to ``n_123_`` and gives the 1,135,724 nodes inside
+   the cell models a leading underscore, so that Verilator traces the
+   597,407 netlist nets and not the nodes.
+#. Verilator verilates the stage alone into a protected library
+   (``--lib-create``), which the top links and calls once for every stage
+   instance. The library's wrapper is given the SAIF writer of
+   ``dv/gl/kmap_stage_trace.h``.
+
+The checks of every header against the reference model stay (descriptor,
+output bytes, beat count, order and latency), and so do the test's own
+checks of the header count, the offered rate and the closed clock gates of
+the bypassed stages. The unit checkers of ``dv/sva/units``,
+which look inside the stage, and the coverage points are left out. The stage
+netlist keeps none of the nets that the scoreboard observes in the RTL
+(``stg_mem_en``, ``stg_ord_go``, ``stg_tc_wr``), so the gate-level build
+compares neither memory enables nor command placements with the model. It
+takes the slot hold and phase from the top's own slot register, which runs in
+step with the stages' own.
+
+Activity
+~~~~~~~~
+
+``make test-gl`` runs ``zonal_load10`` and ``zonal_load100`` on the
+gate-level build with the same pcap headers and checks as ``make test``,
+shortened to ``GL_HEADERS`` headers by the ``+zonal_headers`` plusarg. The
+default of 400 has not yet been shown to give a steady figure, which needs two
+lengths that agree. With
+``+saif``, the test opens the SAIF file when it clears the activity counters
+and closes it when the last header has left and been checked, so the file
+covers the window that the counters report. One file holds all eight stages.
+It is written at the settled values of each time step, so that the stages'
+evaluations within a step leave no false toggles. Verilator's writer counts
+the duration from time zero, and the wrapper overwrites the ``DURATION`` line
+with the window. A net that is high when the file opens is counted with one
+toggle too many.
+
+``dv/gl/saif_pins.py`` then writes the activity of each net onto the cell
+output that drives it in the synthesized netlist, and OpenSTA carries it to
+the loads.
+
+Power report
+~~~~~~~~~~~~
+
+``make power`` reads the stage netlist into OpenSTA with the typical Liberty
+files of the cells and macros and ``syn/kmap.sdc``, annotates each stage
+instance from the SAIF file in turn, and prints the dynamic power (internal
+and switching) of every stage at both loads, their sums and the ratio.
+``POWER_JOBS`` splits the stages over several sta processes. The gated clock
+nets are not buffered before layout, their slews run to tens of nanoseconds,
+and OpenSTA limits the activity of a pin to one transition per slew, so they
+are given the ideal clock's zero transition. Other nets keep the pre-layout
+slews of the netlist. The figure has no clock tree and no wiring.
+
+Runs
+~~~~
+
+No gate-level run has been made, so the target has no measured figure on this
+version (see Known issues). The table lists the builds that were tried on the
+``kmap_stage`` netlist of the RTL of commit 9836b46, each on two cores and
+stopped at 11 GB, the memory allowed for it on the shared machine. Verilator
+keeps its memory while ``--build`` compiles, so the last build was compiled
+after Verilator had ended, as ``make tb-gl`` now does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - result
+   * - netlist with its 637,492 cell instances and the Yosys cell models, in
+       the top with ``kmap_stage`` kept as one model for all stages
+     - stopped at 11.4 GB after 2.5 minutes, while still elaborating
+   * - cell models flattened into the netlist, same top build
+     - stopped at 11.0 GB after 4 minutes
+   * - flattened netlist as a hierarchical block (``--hierarchical``)
+     - stopped at 11.2 GB after 3.5 minutes, in the first pass over the
+       whole design
+   * - flattened netlist alone in a protected library, every net traced
+     - stopped at 11.0 GB after 11 minutes
+   * - flattened netlist alone in a protected library, only the nets of
+       the synthesized netlist traced
+     - verilated in 27 minutes with a peak of 10.1 GB into 1.2 GB of C++
+       in 1,212 files. gcc on two cores (``-O1``, then ``-O0``) compiled
+       255 MB of it in 42 minutes, at 6 to 11 MB a minute, and was stopped
+       there.
+   * - top of the gate-level build: testbench, parser, deparser, control
+       unit, top glue and the library's stage wrapper
+     - verilated and compiled in 9 minutes with a peak of 1.5 GB, not linked
+       for want of the library
+
+The synthesis of the stage (``make synth SYN_UNITS=kmap_stage``) took
+52 minutes and 3.8 GB in Yosys on the RTL of commit 9836b46.
+
+Earlier estimate
+~~~~~~~~~~~~~~~~
+
+Before this measurement, ``make power`` estimated the previous version of the
+design from its activity counters, with every register behind an open clock
+gate taken to toggle 0.1 times a cycle. It gave 675.9 mW at 10% load against
+1,827.5 mW at full load (37.0%) for the eight stages. That version counted
+gated cycles and had no operand isolation, no memory macro clock gates and no
+read data gates, and the method has been replaced by the one above.

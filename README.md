@@ -60,36 +60,76 @@ The features not yet complete and the targets not yet met are listed in
 | `rtl/` | RTL, one module per file, `.f` file lists (`rtl/kmap.f` is the whole design) |
 | `rtl/include/` | shared localparam include files |
 | `dv/` | SystemVerilog testbench, bound checkers, C reference model, unit testbenches, test inputs (`dv/tests/cases/`) |
-| `doc/` | interface specification, microarchitecture, design review, test plan, known issues |
-| `syn/` | Yosys elaboration and synthesis scripts |
+| `doc/` | interface specification, microarchitecture, design review, test plan, implementation results, known issues |
+| `syn/` | Yosys elaboration and synthesis scripts, constraints, layout flow configuration, layout wrappers (`syn/pnr/`) and the layout report check |
 | `sw/` | C register header |
 
 ## Use
 
-The test command is `bash .ci/run`. It installs tshark and scapy when they
-are missing, then runs `make lint`, `make elab`, `make formal`, the mutant rows
-of the units that have their own tests (`make mutants MUTANTS="prs_unit secded
-pwr_unit rmw_unit tcam_unit mtr_unit"`), `make -j "$(nproc)" test` and `make coverage`.
+The test command is `bash .ci/run`. It installs tshark, scapy and ccache when
+they are missing. The single-threaded checks (`make lint`, `make elab`, `make
+formal` and `make mutants-equiv`) run one after another beside everything
+else, on four cores or more in two rows (`lint` and `elab`, `formal` and
+`mutants-equiv`), and the eight-stage testbench build starts at once. Meanwhile
+`make -j "$(nproc)" test-short` builds the two-stage testbench and runs the
+unit tests and the top-level tests that need no more than two stages, and then
+`make mutants` runs every row of the mutant table, one row per core with one
+job each, after a warm copy built with a job per core. When the eight-stage build and `test-short` have both ended, `make -j
+"$(nproc)" test` runs the tests that need all eight stages on the full build,
+beside the mutant rows. Last, `make
+coverage` merges the coverage of both builds and of the unit tests.
+The run fails if any of these fails.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build |
-| `make elab` | Yosys reads the synthesis build and checks for latches, loops, undriven and multiply driven nets |
+| `make elab` | Yosys reads the synthesis build twice and checks each for latches, loops, undriven and multiply driven nets: the whole top flattened at two stages, which holds every module and the paths between units, and the eight-stage top with its control unit around the stage, parser and deparser as boxes |
 | `make formal` | SymbiYosys proofs on small sizes: the read-modify-write forwarding loop equals sequential update (`kmap_rmw`), ternary entry writes are atomic (`kmap_tcam`) |
-| `make test` | unit and top-level tests, ending with a line of passed and failed counts. The tests listed in `dv/known_failures.txt` may fail without failing the run. |
-| `make test STAGES=2` | the top-level tests on a two-stage build (`build/tb2`, results in `build/test2`) |
-| `make coverage` | runs the tests as `make test` does and the unit tests, merges their coverage with `verilator_coverage`, and prints the line and branch points of each `rtl/` file, the total against the 90% target, and the cover points of the test plan hit and missed. Any build with `COVERAGE=0` is made without coverage. |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy, against its named test (top-level tests on the two-stage build, built with `TB_JOBS` jobs at `TB_OPT`), and writes the times of each row to `build/mutants/summary.tsv` |
-| `make mutants-equiv` | eqy proofs that the rows in `MUTANTS_EQUIV` (`dv/mutants/mutants.mk`) are equivalent to the design, not in CI |
-| `make synth` | synthesis with the IHP SG13G2 cells and OpenSTA timing, unit by unit (`SYN_UNITS`), not in CI |
-| `make power` | OpenSTA power of the eight stages at 10% and full load, from the `kmap_stage` netlist of `make synth` and the logs of `zonal_load10` and `zonal_load100`, split over `POWER_JOBS` sta processes run with `make -j`, not in CI |
+| `make test` | unit and top-level tests, ending with a line of passed and failed counts. `zonal`, `frames_check`, `latency`, `throughput`, `throughput_all`, `zonal_load10` and `zonal_load100` (`TB_FULL_TESTS` in `dv/tests.mk`) run on the eight-stage build (`build/tb`, results in `build/test`), the other top-level tests on the two-stage build (`build/tb2`, results in `build/test2`). The tests listed in `dv/known_failures.txt` may fail without failing the run. |
+| `make test-short` | the part of `make test` that needs no eight-stage build |
+| `make test STAGES=N` | every top-level test on an N-stage build (`build/tbN`, results in `build/testN`) |
+| `make coverage` | runs the tests as `make test` does, merges their coverage with `verilator_coverage`, and prints the line and branch points of each `rtl/` file, the total against the 90% target, and the cover points of the test plan hit and missed. Any build with `COVERAGE=0` is made without coverage. |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on its own copy in `build/mutants`, against its named test (top-level tests on the two-stage build), `MUTANT_JOBS` rows at a time, the top-level rows first. Unit copies are built with coverage, as `make test` builds the unit tests, so that the compiler cache serves their unchanged files (`MUTANT_UNIT_COVERAGE`). A row whose line has moved is applied to the one line of its file that holds its old text. The test must pass on this tree's own build first. A mutated run stops at its first error, and a top-level one fails on its cycle watchdog at twice the cycles of the baseline run plus 20,000. Rows in `MUTANTS_WAIVED` and `MUTANTS_EQUIV` (`dv/mutants/mutants.mk`) may survive. The result and times of each row go to `build/mutants/summary.tsv`. |
+| `make mutants-equiv` | eqy proofs that the rows in `MUTANTS_EQUIV` are equivalent to the design |
+| `make synth` | synthesis of the whole top with the IHP SG13G2 cells, one Yosys process per unit, and OpenSTA timing of every unit and of the paths between units, not in CI. `make -j2 synth` runs two units at once, `SYN_UNITS` reruns some units and joins them with the netlists of the others, and `STAGES=N` writes the control unit and the top of the N-stage build to `build/synN`. |
+| `make gl-reset STAGES=N` | the N-stage top netlist of `make synth STAGES=N`, started from X in Icarus with the PDK's cell and memory models, checks every control output for unknown bits through reset and after it, not in CI. `GL_UNIT=kmap_csr`, `kmap_prs`, `kmap_dep` or `kmap_stage` runs the same check on that unit's netlist alone with its inputs idle. |
+| `make pnr` | layout of one unit (`PNR_UNIT`) with the OpenROAD flow scripts in `build/pnr/<unit>`, then `syn/pnr_check.py` on the flow's reports, not in CI |
+| `make pnr-cts` | the same reports on the clock tree database of a layout that has not finished, with placement parasitics, not in CI |
+| `make tb-gl` | the top-level testbench with the `kmap_stage` netlist of `make synth` in all eight stages and the rest of the design in RTL (`build/tbgl`), with cell models that Yosys writes from the typical Liberty file, not in CI |
+| `make test-gl` | `zonal_load10` and `zonal_load100` on that build, shortened to `GL_HEADERS` headers, each writing the switching activity of its counted window to a SAIF file beside its log in `build/testgl/<headers>`, not in CI |
+| `make power` | OpenSTA dynamic power of the eight stage netlists at 10% and full load at the typical corner, from the SAIF files of `make test-gl`, split over `POWER_JOBS` sta processes, not in CI. The gate-level build has not yet been completed ([Known issues](doc/known_issues.rst)), so it has not been run. |
 | `make frames` | rebuilds the zonal frames, their expectations and tables with scapy (`dv/tests/cases/gen_frames.py`) |
 
 The top-level testbench is built with Verilator at `-O1` (`TB_OPT`), with
-`kmap_stage` kept as one model for all stages (`dv/tb/kmap_tb.vlt`). The
-top-level tests adapt to the stage count. In the two-stage build the zonal
-program keeps its first two stages, its test compares with the reference model
-only, and `frames_check` and the unit tests run in the full build only.
+`kmap_stage` kept in its own class (`dv/tb/kmap_tb.vlt`), though Verilator
+still writes the code of each stage instance apart. When
+ccache is installed, the C++ of every build goes through it, with its cache in
+`build/ccache`, so a mutant copy recompiles only the files that its mutation
+changes. The top-level tests adapt to the stage count. In the two-stage build
+the zonal program keeps its first two stages and its test compares with the
+reference model only.
+
+A top-level test fails on its cycle watchdog after 400,000 cycles
+(`+max_cycles`), or after 4,000 cycles with `m_axis_tready` high, no output
+beat and a header owed (`+stall_cycles`).
+
+## Layout units
+
+The design is far past the 40,000 cells that the OpenROAD flow takes whole, so
+`make pnr` lays it out unit by unit, with one `syn/config.mk` and the
+constraints of synthesis (`syn/kmap.sdc`). A unit that is too large is laid out
+at a reduced size, and the wrappers in `syn/pnr/` hold a part of a unit with the
+logic that drives it in `kmap_stage`.
+
+| `PNR_UNIT` | contents | size |
+| --- | --- | --- |
+| `kmap_csr` | control unit | whole |
+| `kmap_mtr` | meters and counters | whole |
+| `kmap_tcam` | one ternary block | 8 of 64 entries (`TCAM_DEPTH`) |
+| `kmap_pnr_mu` | one memory unit of `kmap_em`: three 512x64 macros with the unit's port registers, address and enable select and read data register | 1 of 8 units |
+| `kmap_pnr_imem` | the instruction memory of `kmap_act`: nine 64x64 macros and `kmap_act_imem` | whole |
+| `kmap_pnr_pwr` | `kmap_pwr` with its six carriage gates, and a register of 32 flops behind every gate in place of the stage bank it serves | whole |
+| `kmap_pnr_rmw` | one `kmap_rmw` with its `kmap_sfu_alu` and the request and program registers of `kmap_sfu` | 1 of 2 ALUs |
 
 ## Measured results
 
@@ -100,90 +140,16 @@ only, and `frames_check` and the unit tests run in the full build only.
 | throughput with every table, 64-byte frames with an exact entry written every 16 cycles | 20,000 headers accepted back to back, exact, ternary and stateful tables applied in every stage, no slot lost | `make test` (`throughput_all`) |
 | zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped: 33 by the firewall, 30 by the policer and 17 by the parser as runts) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make test` (`zonal` frame checks, `frames_check`) |
 | proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` |
-| mutants of the units with their own tests | the 18 rows killed | `.ci/run` (`make mutants MUTANTS="prs_unit secded pwr_unit rmw_unit tcam_unit mtr_unit"`) |
-| mutants of the top level, two-stage build | 17 of the 24 rows run: 14 killed (m01, m02, m03, m04, m06, m08, m09, m11, m12, m16, m17, m18, m26, m29), 3 survived (m05 and m15 waived, m10 equivalent in context but not proved). m13 is proved equivalent, and 6 rows have not been run (m07, m14, m25, m27, m28, m30, see Known issues). | `make mutants MUTANTS="<id>" TB_JOBS=2 TB_OPT=-O0` for each row (m29 at `-O1`), and `make mutants-equiv` for m13 |
+| mutant table, 18 rows of the units and 23 of the top level, each against its named test | 38 killed, m05 and m10 survived (waived, see Known issues), m13 survived and is proved equivalent | `make mutants` in the `.ci/run` of commit ea3c514, `make mutants-equiv` for m13 |
 | clock gating, zonal program at 10% and full load | the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle at both loads, and only their carriage gates open for headers | `make test` (`zonal_load10`, `zonal_load100`) |
-| dynamic power of the zonal program, 10% against full load, estimated at the typical corner | 675.9 mW against 1,827.5 mW (37.0%), target at most 30% | `make power` |
-| coverage | 99.1% of the line and branch points of `rtl/` (592 of 597 lines, 1,093 of 1,104 branches), all 82 cover points of the test plan | `make coverage` |
+| dynamic power of the zonal program, 10% against full load, estimated at the typical corner | 675.9 mW against 1,827.5 mW (37.0%), target at most 30%, estimated on the earlier design from its activity counters, to be measured on this version from gate-level activity | the counter-based `make power` of the earlier design, since replaced |
+| coverage | 98.9% of the line and branch points of `rtl/` (613 of 619 lines, 1,117 of 1,130 branches), 96 of the 98 cover points of the test plan, the two missed ones listed in Known issues | `make coverage` in the `.ci/run` of commit ea3c514 |
+| 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, on the RTL of commit 4ab6d64 | `make synth` |
+| netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known; the whole top was not run | `make gl-reset STAGES=1 GL_UNIT=<unit>` at commit 3a719ec |
+| CI time | 7,109 s on three cores (`taskset -c 0,1,5`) beside other builds, 348 CPU minutes; on two cores (`taskset -c 2,3`) not finished at the 120-minute limit; against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit ea3c514 |
 
-No test is listed as a known failure, and every test of `make test` passed in
-the `.ci/run` of this version. The misses of the clock and the power target are
-in Known issues.
+No test is listed as a known failure. The waived mutant rows, the two missed
+cover points, the CI time, layout and the power target are in Known issues.
 
-The power target is estimated by `make power`, because the gate-level top-level
-test cannot run while the flat top level does not synthesize. It runs OpenSTA
-`report_power` at the typical corner (1.20 V, 25 C) on the `kmap_stage` netlist
-of `make synth`, once for each stage at each load, and adds up the dynamic power
-of the eight stages. The activity of a stage comes from the counters that
-`zonal_load10` and `zonal_load100` print for it. A gated bank clock pulses in
-every cycle in which its gate was open. That activity is set on the gate output
-and on the clock pin of every register behind it, and the registers toggle 0.1
-times in each such cycle (`POWER_DATA_ACTIVITY`). The counters run from their
-clear to their read, 622 cycles longer than the test's run, with the gates
-closed in the extra cycles, so a bank's open cycles are that window (the count
-of an idle bank of a bypassed stage) less its gated cycles. A carriage gate
-opens when a header enters its slot register and again when it leaves, and
-bank 0 counts the cycles in which any of the six is open, so each gate takes
-twice the slot count or the open cycles of bank 0, whichever is less. The
-memory enables are shared evenly by the stage's memories, and the header vector
-inputs change with the stage's slot count. Registers on the free-running clock
-keep the activity that OpenSTA propagates from these. The gated clock nets are
-not buffered before layout, and OpenSTA limits the activity of a pin to one
-transition per slew, so they are given the ideal clock's zero transition. After
-every case the script checks that each annotated pin, register clock pins
-included, carries its annotation in full. The estimate has no clock tree,
-wiring or glitch power and leaves out the parser, deparser and control unit.
-`make -j4 power POWER_JOBS=4` splits the stages over four sta processes of
-about 2.5 GB each. The table is from `make -j2 power POWER_JOBS=2` on the
-netlist of `make synth SYN_UNITS=kmap_stage` in the synthesis table below and
-the logs of `zonal_load10` and `zonal_load100` of this version.
-
-| stage | program | sequential, 10% load (mW) | total, 10% load (mW) | sequential, full load (mW) | total, full load (mW) |
-| --- | --- | --- | --- | --- | --- |
-| 0 | active | 43.9 | 104.9 | 131.8 | 304.3 |
-| 1 | active | 37.6 | 103.7 | 106.2 | 296.7 |
-| 2 | active | 35.2 | 96.3 | 105.0 | 285.1 |
-| 3 | active | 43.5 | 105.1 | 131.8 | 315.2 |
-| 4 | active | 43.7 | 107.3 | 134.2 | 326.5 |
-| 5 | bypassed | 20.5 | 52.9 | 49.3 | 99.9 |
-| 6 | bypassed | 20.5 | 52.9 | 49.3 | 99.9 |
-| 7 | bypassed | 20.5 | 52.9 | 49.3 | 99.9 |
-| all eight | | 265.6 | 675.9 | 756.7 | 1,827.5 |
-
-The 10% load takes 37.0% of the full-load power, so the estimate misses the
-target of at most 30%. A bypassed stage's sequential power follows its carriage
-gates, open in 10% of the cycles at 10% load and 49% at full load. Its memory
-power stays at 2.07 mW with no memory enabled, from the clock pins (0.35 pJ a
-cycle each in the Liberty model) and input pins of the idle macros, while an active
-stage's memory power grows from 6.4 to 7.9 mW at 10% load to 34 to 56 mW at full load with its enables. Much of the
-low-load power does not follow the traffic. Every stage has 1,188 registers
-clocked in every cycle (804 on the free-running clock, 566 of them the table
-read-data registers of the exact and ternary units, and the 384 activity
-counter registers of bank 7). At about 5.3 uW each (`report_power -instances`
-on a sample) they take some 6 mW per stage at either load. The combinational
-power of a bypassed stage is still 29.5 mW at 10% load.
-
-Synthesis and timing at the slow corner (1.08 V, 125 C) with the IHP SG13G2
-cells, before layout and with an ideal clock, at 96 MHz. A flat synthesis of
-the whole design does not fit in the memory of the build machine, so each unit
-was synthesized alone, one `make synth SYN_UNITS=<unit>` run each, on this
-version. A unit timed alone takes its gated clock inputs (`gclk_*`) as the
-clock. The parser and the deparser meet the clock with their pipeline and
-program clock gates. The worst path of the parser starts at the epoch bit of a
-parse step and runs through the entry bank select of the next step, and that
-of the deparser starts at the epoch bit of `dep_md_i` and runs through the
-descriptor field select.
-
-| unit | cells | area (um2) | worst setup slack (ns) |
-| --- | --- | --- | --- |
-| `kmap_stage` (one of eight) | 629,241 | 13.15 M | -0.390 |
-| `kmap_mtr` (in every stage) | 34,656 | 0.51 M | -0.022 |
-| `kmap_prs` | 760,962 | 11.00 M | +0.917 |
-| `kmap_dep` | 529,780 | 6.11 M | +1.608 |
-| `kmap_csr` | 15,682 | 0.33 M | +3.265 |
-
-The stage misses the clock on the operand selects of its stateful ALUs, and
-the meter alone on its cycle-9 arithmetic, which meets the clock in the stage
-run. Both are described in Known issues
-(Targets, 96 MHz at the slow corner).
-No layout (`make pnr`) has been run.
+Synthesis, layout and the gate-level power measurement are described in
+[Implementation results](doc/implementation.rst).
