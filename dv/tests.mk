@@ -32,9 +32,10 @@ endif
 export OBJCACHE ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
-# A precompiled header is rebuilt with new content by every build, and ccache
-# hashes it into every object, so the build goes without one under ccache.
-TB_NO_PCH := $(if $(OBJCACHE),VK_PCH_I_FAST= VK_PCH_I_SLOW=)
+# The build goes without a precompiled header: ccache hashes it into every
+# object, and it was compiled at OPT_FAST, so the files that tb_opt.mk takes to
+# -O0 would refuse it.
+TB_NO_PCH := VK_PCH_I_FAST= VK_PCH_I_SLOW=
 
 TB_JOBS ?= $(shell nproc)
 # optimization of the generated model, the largest share of the build. The
