@@ -57,11 +57,11 @@ Features
      - ``kmap_tcam_cov``: ``c_hit_single``, ``c_hit_chained``,
        ``c_write_beside_lookup``; ``kmap_csr_cov.c_cmd_tern``
    * - gateway and sequencing
-     - ``zonal``, ``tern_prio``, ``random``, ``commit``
+     - ``zonal``, ``tern_prio``, ``random``, ``commit``, ``seq_jump``
      - ``kmap_seq_cov``: ``c_bypass``, ``c_ntbl_jump``, ``c_gate_skip``,
        ``c_tern_beats_exact``, ``c_exact_beats_tern``
    * - VLIW actions
-     - ``alu``, ``random``, ``zonal``, ``sidefx_random``
+     - ``alu``, ``random``, ``zonal``, ``sidefx_random``, ``seq_jump``
      - ``kmap_top_cov``: ``c_out_grow``, ``c_out_shrink``,
        ``c_out_program_drop``, ``c_out_mirror``, ``c_out_mcast``;
        ``kmap_stage_cov.c_cancel``
@@ -186,6 +186,20 @@ flip, the command status and zero read data, reads back the words the
 commands addressed, then writes way 2 entries and their action data under
 traffic that looks them up, reads every written word back and commits back.
 Every header, enable and cell is compared with the model.
+
+Next-table jumps and program drops
+----------------------------------
+
+``seq_jump`` runs on the two-stage build. Stage 0 looks up byte ``B0`` of the
+header in its exact table behind a gateway, and its actions set the next-table
+number to 0, 1 or 2, or set the drop bit of the flags container with next
+table 2. A miss runs the default action with next table 15, and a header that
+fails the gateway skips to table 2. Stage 1 applies no table, and its default
+action marks ``W2`` and ORs ``B3`` into the flags container. The flags container
+is enabled and the reason container is not, so every program drop carries
+``PROGRAM``. Two more bursts start every header at table 1 and then at table 2
+(``PRS_START.first``). Every header is compared with the model, and the test
+fails unless some header leaves with ``PROGRAM``.
 
 Cover points
 ------------

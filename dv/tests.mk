@@ -2,7 +2,7 @@ TB_TESTS := smoke regs zonal alu random latency gap reset commit cuckoo errors e
 	zonal_load10 zonal_load100 \
 	tern_torn tern_modes tern_prio xkey128 sfu_same_cell sfu_neighbour sfu_dbe sfu_starve mtr_wrap mtr_b2b \
 	cnt_clear rmw_dbe sidefx_random reset_first rmw_memcmd rmw_rerole sbe_stateful axil_both \
-	axil_owed rmw_raw_near sfu_default_ad rmw_cmd_rerole pwr_idle
+	axil_owed rmw_raw_near sfu_default_ad rmw_cmd_rerole pwr_idle seq_jump
 
 # Tests that need all eight stages run on the full build (build/tb, results in
 # build/test), the others on the two-stage build (build/tb2, results in

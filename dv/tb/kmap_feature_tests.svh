@@ -1031,6 +1031,71 @@ task automatic t_reset_first();
   for (int i = 0; i < 100; i++) send(ft_frame());
 endtask
 
+// next-table jumps past active stages, and program drops without a reason container
+function automatic kmap_frame jump_frame(int kind, bit [7:0] flags);
+  kmap_frame f = ft_frame();
+  ft_set(f, cont_b(0), kind);
+  ft_set(f, cont_b(1), flags);
+  return f;
+endfunction
+
+function automatic kmap_prog jump_prog();
+  kmap_prog p = ft_prog();
+  p.dsc[3] = 32'h80 | 1;
+
+  // stage 0, exact on B0 below 5, else skip to stage 2
+  p.seq_ctrl[0] = 1 << SEQC_XEN;
+  p.gw_mode[0] = GWM_C0 | (1 << 2) | (1 << 6) | (2 << 8);
+  p.gw_sel[0][0] = cont_b(0) | (GW_LT << 8);
+  p.gw_mask[0][0] = 32'hFF;
+  p.gw_const[0][0] = 5;
+  p.xlane[0][0] = phv_byte(cont_b(0), 0);
+  p.em_ctrl[0] = 1;
+  p.roles[0] = 32'h21;
+  for (int i = 0; i < 4; i++) p.instr[0][i] = ft_set_const(cont_w(1), 32'h5E00_0000 | i);
+  p.instr[0][3][24+:24] = op(cont_b(1), OPC_SET, 0, KIND_IMM, 1);
+  p.act_ctl[0][0] = ctl_of(0);
+  p.act_ctl[0][1] = ctl_of(1);
+  p.act_ctl[0][2] = ctl_of(2);
+  p.act_ctl[0][3] = ctl_of(2);
+  p.def_instr[0] = ft_set_const(cont_w(1), 32'h5E00_00FF);
+  p.def_ctl[0] = ctl_of(15);
+
+  // stage 1, default action only: marks W2 and ORs B3 into the flags
+  p.seq_ctrl[1] = 0;
+  p.def_instr[1] = ft_set_const(cont_w(2), 32'h5F00_0001);
+  p.def_instr[1][24+:24] = op(cont_b(1), OPC_OR, 1, KIND_CONT, 3);
+  return p;
+endfunction
+
+task automatic t_seq_jump();
+  kmap_prog p = jump_prog();
+  kmap_frame f;
+  int program_drops = 0;
+  start();
+  sb.keep_records = 1;
+  drv.install_program(p);
+  for (int k = 0; k < 4; k++) add_entry(0, ft_xkey(p, 0, jump_frame(k, 0)), k, 0);
+
+  // kinds 0 to 3 hit, 4 misses, 5 fails the gateway
+  for (int i = 0; i < 120; i++) send_tracked(jump_frame(i % 6, 0));
+  drain();
+
+  // the parser starts headers at stage 1, then past the last stage
+  for (int first = 1; first <= 2; first++) begin
+    p = p.clone();
+    p.prs_start[19:16] = first;
+    drv.install_program(p);
+    for (int i = 0; i < 60; i++) send_tracked(jump_frame($urandom_range(5), $urandom_range(3)));
+    drain();
+  end
+
+  foreach (sb.outs[i])
+    if (sb.outs[i].desc[DSC_DROP] && sb.outs[i].desc[DSC_REASON_LO+:8] == RSN_PROGRAM) program_drops++;
+  check(program_drops > 0, "no header left with the program drop reason");
+  ft_quiet_checks();
+endtask
+
 task automatic feature_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -1048,6 +1113,7 @@ task automatic feature_test(input string name, output bit found);
     "rmw_dbe": t_rmw_dbe();
     "sidefx_random": t_sidefx_random();
     "reset_first": t_reset_first();
+    "seq_jump": t_seq_jump();
     "axil_both": t_axil_both();
     "axil_owed": t_axil_owed();
     default: rmw_test(name, found);
