@@ -187,22 +187,18 @@ Verification
    * - item
      - state
    * - coverage in CI (``make coverage``)
-     - Line and branch target met, two cover points missed. In the
-       ``.ci/run`` of commit ea3c514 the top-level and unit tests reach 613
-       of 619 line and 1,117 of 1,130 branch points of ``rtl/`` (98.9%),
+     - Line and branch target met, cover point target not yet measured. In
+       the ``.ci/run`` of commit ea3c514 the top-level and unit tests reach
+       613 of 619 line and 1,117 of 1,130 branch points of ``rtl/`` (98.9%),
        against the 90% target, with the points of the SECDED constant
        functions excluded (evaluated at elaboration), and hit 96 of the 98
        cover points of the test plan. Verilator places one line point per
-       block and one branch point per arm of each ``if`` and ``case``.
-       ``kmap_seq_cov.c_ntbl_jump`` (a header passes a stage that its
-       next-table number skips) and ``kmap_top_cov.c_out_program_drop`` (a
-       header dropped with the first program reason) were reached only by
-       ``random`` on the eight-stage build. Since ``random`` runs on the
-       two-stage build, no test reaches them, so that run's ``make coverage``
-       failed on them. They are listed in ``dv/coverage/known_misses.txt``,
-       with which ``make coverage`` passes on the same results. Running
-       ``random`` on the eight-stage build as well, or a directed test of
-       both, would reach them again.
+       block and one branch point per arm of each ``if`` and ``case``. The
+       two points missed there, ``kmap_seq_cov.c_ntbl_jump`` and
+       ``kmap_top_cov.c_out_program_drop``, are now reached by ``seq_jump``
+       on the two-stage build, 260 and 109 times in ``make
+       build/test2/seq_jump.result STAGES=2`` at commit bc31498. A full
+       ``make coverage`` with ``seq_jump`` has not been run yet.
    * - raw write beside traffic
      - The interface specification (Indirect table access) defines that an
        operation within two slots after a raw write to the same register,
