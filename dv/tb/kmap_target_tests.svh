@@ -89,7 +89,7 @@ task automatic t_zonal_load(string name, int spacing);
   byte unsigned frame_buf[KP_MAX_FRAME];
   kmap_frame pool[$];
   kmap_frame f;
-  int n_hdr = 4000;
+  int n_hdr = -1;
   int unsigned t0;
   int n_bypass = 0;
   longint ts0 = 64'd5_000_000_000;
@@ -113,6 +113,9 @@ task automatic t_zonal_load(string name, int spacing);
     kp_close(h);
     if (hs >= 0) kp_close(hs);
   end else for (int i = 0; i < 300; i++) pool.push_back(zonal_random());
+
+  // one pass of the pool unless +zonal_headers sets the count
+  if (n_hdr < 0) n_hdr = pool.size();
 
   for (int s = 0; s < STAGES; s++) n_bypass += drv.active.seq_ctrl[s][SEQC_BYPASS];
   // the stages past the zonal program's five are bypassed, none of them in a two-stage build

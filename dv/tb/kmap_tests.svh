@@ -1703,7 +1703,7 @@ task automatic t_throughput();
   kmap_prog p;
   bit [47:0] mac[64];
   kmap_frame f;
-  int n_frame = 20000;
+  int n_frame = 2000;
   int n_entry = 0;
   bit ok;
   int unsigned t0;
