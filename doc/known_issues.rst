@@ -18,8 +18,8 @@ Features
        cycles, so an idle stage keeps bank 7 closed, but the bank opens in
        every cycle in which any other counter of the stage changes, and a
        header opens bank 0 for several cycles. In ``zonal_load10`` on the
-       two-stage build, ``PWR_OPEN[7]`` of a stage reads 58,701 of 80,078
-       counted cycles. The whole bank is loaded for every change, low bits
+       two-stage build with ``+zonal_headers=4000``, ``PWR_OPEN[7]`` of a
+       stage reads 58,701 of 80,078 counted cycles. The whole bank is loaded for every change, low bits
        and high bits alike. This is a known weakness of the activity
        counters' own power.
    * - crossbar isolation flag timing (``kmap_seq``, ``kmap_kx``)
@@ -58,7 +58,7 @@ Targets
        with an exact entry written every 16 cycles while every stage applies
        an exact, a ternary and a stateful table, and checks every header
        against the model with no slot lost. ``throughput`` does the same
-       with the exact table alone.
+       with the exact table alone over 2,000 headers.
    * - fixed latency of at most 160 cycles
      - 130 cycles for every header, checked on every header of every test
        with ``m_axis_tready`` high.

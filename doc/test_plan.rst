@@ -134,6 +134,19 @@ Features
      - ``kmap_top_cov.c_out_stall``, ``kmap_dep_obuf_cov.c_hold``,
        ``kmap_stage_cov.c_held_slot``
 
+Test lengths
+------------
+
+A test sends no more headers than its checks need. ``throughput_all`` sends
+the 20,000 back-to-back headers of the first target. ``throughput`` applies
+the exact table alone and sends 2,000 headers, during which about 250 entry
+writes (some 31 in each stage) are placed, and checks the same acceptance,
+latency and write timing. ``zonal_load10`` and ``zonal_load100`` send each of
+the 417 frames of ``dv/tests/cases/zonal_in.pcap`` once, so that the gating
+and activity counter checks see every frame of the zonal program's mix at
+each load (``+zonal_headers`` sets another count). These counts are those of
+``make build/test/<test>.result``.
+
 Cycle rules
 -----------
 

@@ -136,12 +136,12 @@ logic that drives it in `kmap_stage`.
 | result | figure | measured by |
 | --- | --- | --- |
 | latency, first input beat to first output beat | 130 cycles for every header, against a limit of 160 | `make test` (`latency`, and every test with `m_axis_tready` high) |
-| throughput, 64-byte frames with an exact entry written every 16 cycles | 20,000 headers accepted in 40,000 cycles, exact table applied in every stage | `make test` (`throughput`) |
+| throughput, 64-byte frames with an exact entry written every 16 cycles | 2,000 headers accepted in 4,000 cycles, exact table applied in every stage | `make build/test/throughput.result` at commit 4fb4da8 |
 | throughput with every table, 64-byte frames with an exact entry written every 16 cycles | 20,000 headers accepted back to back, exact, ternary and stateful tables applied in every stage, no slot lost | `make test` (`throughput_all`) |
 | zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped: 33 by the firewall, 30 by the policer and 17 by the parser as runts) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make test` (`zonal` frame checks, `frames_check`) |
 | proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` |
 | mutant table, 18 rows of the units and 23 of the top level, each against its named test | 38 killed, m05 and m10 survived (waived, see Known issues), m13 survived and is proved equivalent | `make mutants` in the `.ci/run` of commit ea3c514, `make mutants-equiv` for m13 |
-| clock gating, zonal program at 10% and full load | the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle at both loads, and only their carriage gates open for headers | `make test` (`zonal_load10`, `zonal_load100`) |
+| clock gating, zonal program at 10% and full load | over the 417 frames of `dv/tests/cases/zonal_in.pcap`, sent once at each load, the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle, and only their carriage gates open for headers | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit 4fb4da8 |
 | dynamic power of the zonal program, 10% against full load, estimated at the typical corner | 675.9 mW against 1,827.5 mW (37.0%), target at most 30%, estimated on the earlier design from its activity counters, to be measured on this version from gate-level activity | the counter-based `make power` of the earlier design, since replaced |
 | coverage | 98.9% of the line and branch points of `rtl/` (613 of 619 lines, 1,117 of 1,130 branches), 96 of the 98 cover points of the test plan, the two missed ones listed in Known issues | `make coverage` in the `.ci/run` of commit ea3c514 |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, on the RTL of commit 4ab6d64 | `make synth` |
