@@ -12,13 +12,19 @@ module kmap_dep_sva (
     input logic         m_axis_tlast,
     input logic [127:0] m_axis_tuser,
     input logic         dep_pkt_out,
-    input logic         dep_pkt_drop
+    input logic         dep_pkt_drop,
+    input logic [127:0] dep_dsc_c11
 );
 
   `include "kmap_defs.vh"
 
   // packet valid pipeline moves only when not held
   a_vld_held : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |=> $stable(dep_vld_q));
+
+  // the descriptor register takes a header only in its own load cycle
+  a_dsc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dep_vld_q[10] && !slot_hold && !slot_phase) |=>
+                   $stable(dep_dsc_c11));
 
   // output stream
   a_m_hold :
