@@ -73,11 +73,15 @@ else, on four cores or more in two rows (`lint` and `elab`, `formal` and
 `mutants-equiv`), and the eight-stage testbench build starts at once. Meanwhile
 `make -j "$(nproc)" test-short` builds the two-stage testbench and runs the
 unit tests and the top-level tests that need no more than two stages, and then
-`make mutants` runs every row of the mutant table, one row per core with one
-job each, after a warm copy built with a job per core. When the eight-stage build and `test-short` have both ended, `make -j
-"$(nproc)" test` runs the tests that need all eight stages on the full build,
-beside the mutant rows. Last, `make
-coverage` merges the coverage of both builds and of the unit tests.
+`make mutants` runs the mutant table, one row per core with one job each. On
+four cores or more it runs every row, the top-level rows after a warm copy
+built with a job per core. Below four cores it runs the 18 rows of the unit
+testbenches only and says so in its log, because the 23 top-level rows would
+take the run past its 120-minute limit (see Known issues). When the
+eight-stage build and `test-short` have both ended, `make -j "$(nproc)" test`
+runs the tests that need all eight stages on the full build, beside the mutant
+rows. Last, `make coverage` merges the coverage of the two-stage build and of
+the unit tests.
 The run fails if any of these fails.
 
 | target | what it does |
@@ -100,9 +104,16 @@ The run fails if any of these fails.
 | `make power` | OpenSTA dynamic power of the eight stage netlists at 10% and full load at the typical corner, from the SAIF files of `make test-gl`, split over `POWER_JOBS` sta processes, not in CI. The gate-level build has not yet been completed ([Known issues](doc/known_issues.rst)), so it has not been run. |
 | `make frames` | rebuilds the zonal frames, their expectations and tables with scapy (`dv/tests/cases/gen_frames.py`) |
 
-The top-level testbench is built with Verilator at `-O1` (`TB_OPT`), with
-`kmap_stage` kept in its own class (`dv/tb/kmap_tb.vlt`), though Verilator
-still writes the code of each stage instance apart. When
+The top-level testbench is built with Verilator at `-O1` (`TB_OPT`). The
+eight-stage build keeps `kmap_stage`, `kmap_prs` and `kmap_dep` as
+hierarchical blocks (`dv/tb/kmap_tb_hier.vlt`, `TB8_HIER=1`), so the stage is
+compiled once for its eight instances. The testbench then sees the stage's
+memory enables and command placement, and the slot register copies inside the
+blocks, through probes that store them at each clock edge
+(`dv/tb/kmap_stage_probe.sv`, `dv/tb/kmap_slot_probe.sv`). Verilator's
+coverage write crashes in a hierarchical model, so that build has no coverage.
+The two-stage build is flat, with `kmap_stage` in its own class
+(`dv/tb/kmap_tb.vlt`), and carries the coverage of the top-level tests. When
 ccache is installed, the C++ of every build goes through it, with its cache in
 `build/ccache`, so a mutant copy recompiles only the files that its mutation
 changes. The top-level tests adapt to the stage count. In the two-stage build
