@@ -171,15 +171,17 @@ test: $(RESULTS)
 	echo "$$pass passed, $$fail failed"; \
 	[ $$unexpected -eq 0 ]
 
-# coverage: merges the coverage files of the top-level tests, from both
-# testbench builds, and of the unit tests, which it runs with STAGES=2 too,
+# coverage: merges the coverage files of the top-level tests, from the
+# two-stage build and from the eight-stage build where that has coverage
+# (TB8_HIER=0), and of the unit tests, which it runs with STAGES=2 too,
 # and reports the line and branch points of rtl/ per file and the cover
 # points. It fails when a run left no coverage file, and on a total of line
 # and branch points below 90% or a missed cover point unless that miss (total,
 # or the point's module.name) is listed in dv/coverage/known_misses.txt, each
 # of which has its reason in doc/known_issues.rst.
 COV_UNITS := prs_unit secded pwr_unit rmw_unit tcam_unit mtr_unit
-COV_FILES := $(patsubst %.result,%.cov.dat,$(TB_RESULTS)) $(foreach t,$(COV_UNITS),$(BUILD)/test/$(t).cov.dat)
+COV_TB_RESULTS := $(if $(filter 1,$(call tb_cov,build/tb)),$(TB_RESULTS),$(filter-out $(BUILD)/test/%,$(TB_RESULTS)))
+COV_FILES := $(patsubst %.result,%.cov.dat,$(COV_TB_RESULTS)) $(foreach t,$(COV_UNITS),$(BUILD)/test/$(t).cov.dat)
 
 coverage: $(RESULTS) $(foreach t,$(COV_UNITS),$(BUILD)/test/$(t).result)
 	@test "$(COVERAGE)" = 1 || { echo "coverage: needs COVERAGE=1"; exit 1; }

@@ -44,10 +44,24 @@ TB_JOBS ?= $(shell nproc)
 TB_OPT ?= -O1
 TB_BIN := $(TB_BUILD)/Vtb_top
 TB_RTL_F ?= rtl/kmap.f
-TB_SV := dv/tb/kmap_tb.vlt dv/pcap/kmap_pcap_pkg.sv dv/tb/kmap_tb_pkg.sv dv/tb/kmap_axis_if.sv dv/tb/kmap_axil_if.sv \
-	dv/tb/kmap_obs_if.sv dv/sva/kmap_top_sva.sv dv/sva/kmap_top_bind.sv $(COV_SV) dv/tb/tb_top.sv
+# A hierarchical build verilates and compiles the stage, parser and deparser
+# once each, as blocks of their own, however many instances there are, and
+# the testbench observes the stage through probes inside it. The eight-stage
+# build is hierarchical (TB8_HIER), which halves its C++, and the other builds
+# are flat (TB_HIER). Verilator's coverage write crashes in a hierarchical
+# model, so a hierarchical build is made without coverage.
+TB_HIER ?= 0
+TB8_HIER ?= 1
+tb_hier = $(if $(filter build/tb,$(1)),$(TB8_HIER),$(TB_HIER))
+tb_cov = $(if $(filter 1,$(call tb_hier,$(1))),0,$(COVERAGE))
+TB_PROBES := dv/tb/kmap_stage_probe.sv dv/tb/kmap_slot_probe.sv
+tb_sv = $(if $(filter 1,$(call tb_hier,$(1))),dv/tb/kmap_tb_hier.vlt,dv/tb/kmap_tb.vlt) $(TB_SV) \
+	$(if $(filter 1,$(call tb_hier,$(1))),$(TB_PROBES)) dv/tb/tb_top.sv
+TB_SV := dv/pcap/kmap_pcap_pkg.sv dv/tb/kmap_tb_pkg.sv dv/tb/kmap_axis_if.sv dv/tb/kmap_axil_if.sv \
+	dv/tb/kmap_obs_if.sv dv/sva/kmap_top_sva.sv dv/sva/kmap_top_bind.sv $(COV_SV)
 TB_C := $(abspath $(wildcard dv/model/km_*.c) $(wildcard dv/pcap/kp_*.c dv/pcap/kmap_pcap.c))
-TB_DEPS := $(TB_SV) $(COV_VLT) dv/tb/kmap_bench.svh dv/tb/kmap_tests.svh dv/tb/kmap_feature_tests.svh \
+tb_c = $(TB_C) $(if $(filter 1,$(call tb_hier,$(1))),$(abspath dv/tb/kmap_obs.c))
+TB_DEPS := $(TB_SV) dv/tb/kmap_tb.vlt dv/tb/kmap_tb_hier.vlt $(TB_PROBES) dv/tb/kmap_obs.c dv/tb/tb_top.sv $(COV_VLT) dv/tb/kmap_bench.svh dv/tb/kmap_tests.svh dv/tb/kmap_feature_tests.svh \
 	dv/tb/kmap_target_tests.svh dv/tb/kmap_rmw_tests.svh \
 	$(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v rtl/*/*.f dv/tests/cases/zonal_tables.svh \
 	dv/sva/units/*) $(TB_RTL_F)
@@ -56,11 +70,13 @@ TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONA
 # asynchronous reset the falling edge it would see at power-up, because a flop
 # on a gated clock that never opens would otherwise keep its random start value
 # in simulation, which a level-sensitive reset in silicon does not allow.
+tb_vflags = $(TB_VFLAGS) $(if $(filter 1,$(call tb_hier,$(1))),+define+KMAP_HIER --hierarchical) \
+	$(if $(filter 1,$(call tb_cov,$(1))),--coverage-line --coverage-user $(COV_VLT))
 TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-initial-edge \
 	-j $(TB_JOBS) --output-groups 0 \
 	--timescale 1ns/1ps --top-module tb_top -o Vtb_top +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests/cases \
 	$(TB_DEFINES) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/pcap" \
-	-MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2 $(TB_NO_PCH) -f tb_opt.mk" $(COV_VFLAGS)
+	-MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2 $(TB_NO_PCH) -f tb_opt.mk"
 
 TEST_SEED ?= 1
 # TEST_STOP=1 ends a run at its first error, as the mutant rows do
@@ -87,12 +103,16 @@ TB_BINS := $(sort build/tb/Vtb_top build/tb2/Vtb_top $(TB_BIN))
 
 # The clone function of the program class is some 13,000 lines, which take
 # minutes to compile at -O1 and seconds at -O0, so that file is built at -O0.
+# MAKEFILES hands the rule to the model's own make below the hierarchical one,
+# and there a second rule marks the top model's own verilation.
 $(TB_BINS): %/Vtb_top: $(TB_DEPS)
 	@mkdir -p $*
 	@echo '%kmap_prog__Vclpkg__0.o: override OPT_FAST := -O0' > $*/tb_opt.mk
+	@echo 'hier_launch_verilator: VM_HIER_VERILATOR += $$(if $$(findstring Vtb_top__hier,$$(VM_HIER_LAUNCH_VERILATOR_ARGSFILE)),+define+KMAP_HIER_TOP)' \
+	  >> $*/tb_opt.mk
 	@start=$$(date +%s); \
-	verilator $(TB_VFLAGS) --Mdir $* +define+KMAP_STAGES=$(call tb_stages,$*) -f $(TB_RTL_F) -f dv/sva/units/units.f \
-	  $(TB_SV) $(TB_C) > $*/build.log 2>&1 || { tail -40 $*/build.log; exit 1; }; \
+	MAKEFILES=$(CURDIR)/$*/tb_opt.mk verilator $(call tb_vflags,$*) --Mdir $* +define+KMAP_STAGES=$(call tb_stages,$*) -f $(TB_RTL_F) -f dv/sva/units/units.f \
+	  $(call tb_sv,$*) $(call tb_c,$*) > $*/build.log 2>&1 || { tail -40 $*/build.log; exit 1; }; \
 	echo "testbench build $$(( $$(date +%s) - start )) s" | tee $*/build.time
 
 testbench: $(TB_BIN)
@@ -101,7 +121,8 @@ testbench: $(TB_BIN)
 define tb_run
 @mkdir -p $(@D) && rm -f $(@D)/$*.cov.dat
 @start=$$(date +%s); \
-if $(1)/Vtb_top +test=$* +verilator+seed+$(TEST_SEED) $(TEST_ERROR_ARGS) $(TEST_ARGS_$*) $(call cov_run,$(@D)/$*) \
+if $(1)/Vtb_top +test=$* +verilator+seed+$(TEST_SEED) $(TEST_ERROR_ARGS) $(TEST_ARGS_$*) \
+  $(if $(filter 1,$(call tb_cov,$(1))),+verilator+coverage+file+$(@D)/$*.cov.dat) \
   > $(@D)/$*.log 2>&1 && grep -q "^TEST $* PASS" $(@D)/$*.log && \
   ! grep -q "^\[[0-9]*\] %Error" $(@D)/$*.log; then echo PASS > $@; else echo FAIL > $@; fi; \
 echo "$$(( $$(date +%s) - start ))" > $(@D)/$*.time

@@ -6,6 +6,11 @@ package kmap_tb_pkg;
 
   // reference model
   import "DPI-C" function void km_reset();
+`ifdef KMAP_HIER
+  import "DPI-C" function int kmap_obs_mem_en(input int stage);
+  import "DPI-C" function int kmap_obs_ord_go(input int stage);
+  import "DPI-C" function int kmap_obs_tc_wr(input int stage);
+`endif
   import "DPI-C" function void km_init(input int stages);
   import "DPI-C" function int km_axil_write(input int addr, input int data);
   import "DPI-C" function int km_axil_read(input int addr, output int data);
@@ -1108,6 +1113,33 @@ package kmap_tb_pkg;
       end
     endtask
 
+    // a stage's memory enables and command placement in the cycle just ended
+`ifdef KMAP_HIER
+    function bit [10:0] obs_mem_en(int s);
+      return s < STAGES ? 11'(kmap_obs_mem_en(s)) : '0;
+    endfunction
+
+    function bit obs_ord_go(int s);
+      return s < STAGES && kmap_obs_ord_go(s) != 0;
+    endfunction
+
+    function bit obs_tc_wr(int s);
+      return s < STAGES && kmap_obs_tc_wr(s) != 0;
+    endfunction
+`else
+    function bit [10:0] obs_mem_en(int s);
+      return obs.mem_en_q[s];
+    endfunction
+
+    function bit obs_ord_go(int s);
+      return obs.ord_go_q[s];
+    endfunction
+
+    function bit obs_tc_wr(int s);
+      return obs.tc_wr_q[s];
+    endfunction
+`endif
+
     function void step();
       int unsigned c = iv.cycle;
       bit live = obs.rst_n_q && !skip_step;
@@ -1120,17 +1152,17 @@ package kmap_tb_pkg;
       pc_at[c%RING] = pc;
       last_c = c;
       if (moving) begin
-        for (int s = 0; s < 8; s++) obs_en[s][k] = obs.mem_en_q[s];
+        for (int s = 0; s < 8; s++) obs_en[s][k] = obs_mem_en(s);
         obs_odd[k] = obs.phase_q;
       end
       if (live) begin
         in_monitor(c);
         if (checking && moving && !obs.phase_q && iv.valid_q && !iv.ready_q && in_state == 0) withheld.push_back(pc);
         for (int s = 0; s < STAGES; s++) begin
-          if ((obs.ord_go_q[s] || obs.tc_wr_q[s]) && !moving)
+          if ((obs_ord_go(s) || obs_tc_wr(s)) && !moving)
             kmap_log::error($sformatf("stage %0d places a command in held cycle %0d", s, c));
-          if (obs.ord_go_q[s]) ord_place(s, pc, 0);
-          if (obs.tc_wr_q[s]) ord_place(s, pc, 1);
+          if (obs_ord_go(s)) ord_place(s, pc, 0);
+          if (obs_tc_wr(s)) ord_place(s, pc, 1);
         end
         out_monitor(c);
         ord_advance(next_index());

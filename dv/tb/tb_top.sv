@@ -70,6 +70,17 @@ module tb_top;
   end
   assign obs_if.hold  = u_dut.u_slot.slot_hold;
   assign obs_if.phase = u_dut.u_slot.slot_phase;
+`elsif KMAP_HIER
+  // The stage is a block of its own, whose nets the stage probes store
+  // through the DPI (kmap_stage_probe.sv), and the slot register of the top
+  // runs in step with the stages' own.
+  for (genvar s = 0; s < N_STAGE; s++) begin : g_obs
+    assign obs_if.mem_en[s] = '0;
+    assign obs_if.ord_go[s] = 1'b0;
+    assign obs_if.tc_wr[s]  = 1'b0;
+  end
+  assign obs_if.hold  = u_dut.u_slot.slot_hold;
+  assign obs_if.phase = u_dut.u_slot.slot_phase;
 `else
   for (genvar s = 0; s < N_STAGE; s++) begin : g_obs
     if (s < STAGES) begin : g_built

@@ -1,6 +1,12 @@
 bind kmap_top kmap_top_cov u_top_cov (.*);
+// A hierarchical build leaves the binds into the stage, parser and deparser
+// out of the top model, which sees those blocks by their ports only.
+`ifndef KMAP_HIER_TOP
 bind kmap_prs kmap_prs_cov u_prs_cov (.*);
+`endif
+`ifndef KMAP_HIER_TOP
 bind kmap_stage kmap_stage_cov u_stage_cov (.*);
+`endif
 bind kmap_kx kmap_kx_cov u_kx_cov (
     .clk(gclk_match),
     .*

@@ -9,13 +9,21 @@ bind kmap_csr_rspq kmap_csr_rspq_sva #(
 ) u_rspq_sva (
     .*
 );
+// A hierarchical build leaves the binds into the stage, parser and deparser
+// out of the top model, which sees those blocks by their ports only.
+`ifndef KMAP_HIER_TOP
 bind kmap_prs kmap_prs_sva u_prs_sva (.*);
+`endif
+`ifndef KMAP_HIER_TOP
 bind kmap_stage kmap_stage_sva u_stage_sva (.*);
+`endif
 bind kmap_seq kmap_seq_sva u_seq_sva (.*);
 bind kmap_em kmap_em_sva u_em_sva (.*);
 bind kmap_act_imem kmap_act_imem_sva u_imem_sva (.*);
 bind kmap_act_vliw kmap_act_vliw_sva u_vliw_sva (.*);
+`ifndef KMAP_HIER_TOP
 bind kmap_dep kmap_dep_sva u_dep_sva (.*);
+`endif
 bind kmap_dep_obuf kmap_dep_obuf_sva u_obuf_sva (.*);
 bind kmap_slot kmap_slot_sva u_slot_sva (.*);
 bind kmap_tcam kmap_tcam_sva #(
@@ -26,7 +34,9 @@ bind kmap_tcam kmap_tcam_sva #(
 );
 
 // gated banks, each checked on registers that its enable must cover
+`ifndef KMAP_HIER_TOP
 bind kmap_stage kmap_rmw_gate_sva u_rmw_gate_sva (.*);
+`endif
 bind kmap_rmw kmap_bank_sva #(
     .BANK("read-modify-write pipeline"),
     .W($bits({
@@ -150,6 +160,7 @@ bind kmap_tcam kmap_bank_sva #(
         tc_value_q, tc_mask_q, tc_valid_q, tc_res_q
     })
 );
+`ifndef KMAP_HIER_TOP
 bind kmap_prs kmap_bank_sva #(
     .BANK("parser pipeline"),
     .W($bits({
@@ -165,6 +176,8 @@ bind kmap_prs kmap_bank_sva #(
         csum_sum_c21, prs_vld_o, prs_phv_o, prs_md_o
     })
 );
+`endif
+`ifndef KMAP_HIER_TOP
 bind kmap_prs kmap_bank_sva #(
     .BANK("parser program"),
     .W($bits({
@@ -180,6 +193,8 @@ bind kmap_prs kmap_bank_sva #(
         tbl_busy_q, prs_tbl_ack, prs_tbl_rdata
     })
 );
+`endif
+`ifndef KMAP_HIER_TOP
 bind kmap_dep kmap_bank_sva #(
     .BANK("deparser pipeline"),
     .W($bits({
@@ -195,6 +210,8 @@ bind kmap_dep kmap_bank_sva #(
         dep_xbar_hi_c8, dep_dsc_c11, dep_data_c11
     })
 );
+`endif
+`ifndef KMAP_HIER_TOP
 bind kmap_dep kmap_bank_sva #(
     .BANK("deparser program"),
     .W($bits({
@@ -210,3 +227,4 @@ bind kmap_dep kmap_bank_sva #(
         dep_cfg_rdata
     })
 );
+`endif

@@ -1,0 +1,27 @@
+// reference slot register of the top, for the copies' check in a
+// hierarchical build
+module kmap_slot_probe (
+    input logic clk,
+    input logic rst_n,
+    input logic slot_hold,
+    input logic slot_phase
+);
+  import "DPI-C" function void kmap_slot_put(
+    input int top,
+    input int hold,
+    input int phase
+  );
+  import "DPI-C" function int kmap_slot_check();
+
+  always @(posedge clk) if (rst_n) kmap_slot_put(1, int'(slot_hold), int'(slot_phase));
+
+  always @(negedge clk)
+    if (kmap_slot_check() != 0) $error("a slot register copy differs from the reference");
+endmodule
+
+bind kmap_top kmap_slot_probe u_slot_probe (
+    .clk       (clk),
+    .rst_n     (u_slot.rst_n),
+    .slot_hold (u_slot.slot_hold),
+    .slot_phase(u_slot.slot_phase)
+);

@@ -1,0 +1,30 @@
+// Memory enables and ordered command placement of a stage, taken inside the
+// stage so that a hierarchical build, which hides the stage's own nets from
+// the testbench, sees them too. Each clock edge stores the values of the
+// cycle that it ends, as the observer interface's registers do.
+module kmap_stage_probe (
+    input logic        clk,
+    input logic [ 2:0] stage,
+    input logic [10:0] mem_en,
+    input logic        ord_go,
+    input logic        tc_wr
+);
+  import "DPI-C" function void kmap_obs_put(
+    input int stage,
+    input int mem_en,
+    input int ord_go,
+    input int tc_wr
+  );
+
+  always @(posedge clk) kmap_obs_put(int'(stage), int'(mem_en), int'(ord_go), int'(tc_wr));
+endmodule
+
+`ifndef KMAP_HIER_TOP
+bind kmap_stage kmap_stage_probe u_probe (
+    .clk   (clk),
+    .stage (stg_id),
+    .mem_en(stg_mem_en),
+    .ord_go(stg_ord_go),
+    .tc_wr (stg_tc_wr)
+);
+`endif
