@@ -3,6 +3,7 @@
 module kmap_slot_probe (
     input logic clk,
     input logic rst_n,
+    input logic slot_rst_n,
     input logic slot_hold,
     input logic slot_phase
 );
@@ -13,15 +14,21 @@ module kmap_slot_probe (
   );
   import "DPI-C" function int kmap_slot_check();
 
-  always @(posedge clk) if (rst_n) kmap_slot_put(1, int'(slot_hold), int'(slot_phase));
+  int differ;
 
-  always @(negedge clk)
-    if (kmap_slot_check() != 0) $error("a slot register copy differs from the reference");
+  always @(posedge clk) if (slot_rst_n) kmap_slot_put(1, int'(slot_hold), int'(slot_phase));
+
+  // the start values of a run from random state are not compared
+  always @(negedge clk) begin
+    differ = kmap_slot_check();
+    if (rst_n && differ != 0) $error("a slot register copy differs from the reference");
+  end
 endmodule
 
 bind kmap_top kmap_slot_probe u_slot_probe (
     .clk       (clk),
-    .rst_n     (u_slot.rst_n),
+    .rst_n     (rst_n),
+    .slot_rst_n(u_slot.rst_n),
     .slot_hold (u_slot.slot_hold),
     .slot_phase(u_slot.slot_phase)
 );
