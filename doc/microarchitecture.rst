@@ -1259,13 +1259,16 @@ again.
 only for a header that applies the exact table (``seq_xapply_c1``) and the
 hashes of cycle 2 only for a header that runs (``seq_run_c1``), so the key
 and hashes of an inactive header are not computed (no unit reads them). The
+odd-cycle term of ``kx_match_en`` is therefore qualified by ``seq_run_c1``,
+and a header that the gateway skips leaves bank 1 closed in cycle 1, because
+``seq_xapply_c1`` implies ``seq_run_c1``. The
 engine enable uses the flags ``vliw_run_c10`` and ``vliw_run_c11``, which
 mark a running header in the ALU registers of cycles 10 and 11. The merge of
 the stateful result and the meter color is combinational into ``act_phv_o``,
 so a header that meets a bypassed stage passes while bank 3 stays gated.
 
-- ``kx_match_en = !slot_hold && (slot_phase ? kx_vld_c1 : seq_active_c1 ||
-  kx_vld_c1)``
+- ``kx_match_en = !slot_hold && (slot_phase ? kx_vld_c1 && seq_run_c1 :
+  seq_active_c1 || kx_vld_c1)``
 - ``act_vliw_en = !slot_hold && (slot_phase ? vliw_run_c9 || vliw_run_c10 :
   vliw_run_c10 || vliw_run_c11)``
 - ``<unit>_cfg_en = csr_cfg_copy || strobe || <unit>_cfg_hit``
@@ -1321,14 +1324,17 @@ pipeline: a command for the client (``rmw_cmd_mine``) and its start
 (``rmw_cmd_go``), a slot in which a waiting command meets a header
 (``rmw_wait_slot``), a raised bubble request, the even cycle of a slot while
 an operation or a write-back is in flight (``rmw_go_c6``, ``rmw_vld_c7``,
-``rmw_vld_c9``, ``rmw_wb_vld``, ``rmw_old_wr``), the odd cycle
+``rmw_vld_c9``, ``rmw_wb_vld``), the odd cycle
 while ``rmw_vld_c9``, ``rmw_wb_cmd``, ``rmw_keep_c10`` or ``rmw_pkt_dbe_c10``
 is set, and the cycle of an error report or acknowledge and the one after it.
 An ordered command and a counter clear (a read with the view bit) run through
 the same registers as a header's operation, and a bubble is asked for only
 while a command waits, so the same terms cover them. The forwarding registers
 (``rmw_wb_*``, ``rmw_old_*``) load only in even cycles in which ``rmw_vld_c9``
-or ``rmw_wb_vld`` is set. The registered hits ``rmw_near_c9`` and
+or ``rmw_wb_vld`` is set. The far hit is compared in cycle 8 against
+``rmw_wb_wr``, so the ``rmw_old_*`` registers carry no write flag, and the
+bank closes in the even cycle after the step that loads the last write-back
+into them. The registered hits ``rmw_near_c9`` and
 ``rmw_far_c9`` load in every even cycle in which the bank is open. A hit is
 set only with ``rmw_vld_c7``, and the next even cycle is open for
 ``rmw_vld_c9``, so a set hit is always cleared. Reset is asynchronous and needs
@@ -1430,12 +1436,16 @@ unit opens the bank.
    * - bank
      - enable
      - registers checked
+   * - stage 1
+     - ``kx_match_en``
+     - ``kx_vld_c1``, ``kx_epoch_c1``, ``kx_xkey_c1``, ``kx_xkey_c2``,
+       ``kx_hash0_c2``, ``kx_hash1_c2``
    * - stage 4
      - ``rmw_bank_en`` of each ``kmap_rmw``
      - ``rmw_cmd_pend``, ``rmw_wait_q``, ``rmw_bubble_req``, ``rmw_vld_c7``,
        ``rmw_idx_c7``, ``rmw_vld_c9``, ``rmw_data_c9``, ``rmw_wb_vld``,
-       ``rmw_wb_wr``, ``rmw_wb_addr``, ``rmw_wb_data``, ``rmw_old_wr``,
-       ``rmw_old_data``, ``rmw_tbl_ack``, ``rmw_ans_word``, ``rmw_err_dbe``
+       ``rmw_wb_wr``, ``rmw_wb_addr``, ``rmw_wb_data``, ``rmw_old_data``,
+       ``rmw_tbl_ack``, ``rmw_ans_word``, ``rmw_err_dbe``
    * - stage 4
      - ``sfu_bank_en``
      - ``sfu_pkt_dbe_c11``, ``sfu_res_vld_c11``, ``sfu_res_cont_c11``,

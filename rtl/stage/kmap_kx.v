@@ -244,7 +244,7 @@ module kmap_kx (
   reg kx_epoch_c1;
 
   // match bank, open only for headers that are active in this stage
-  assign kx_match_en = ~slot_hold & (slot_phase ? kx_vld_c1 : seq_active_c1 | kx_vld_c1);
+  assign kx_match_en = ~slot_hold & (slot_phase ? kx_vld_c1 & seq_run_c1 : seq_active_c1 | kx_vld_c1);
 
   always @(posedge gclk_match or negedge rst_n) begin
     if (!rst_n) begin

@@ -314,7 +314,6 @@ module kmap_rmw #(
   reg [WORD_AW-1:0] rmw_wb_addr;
   reg [DATA_W-1:0] rmw_wb_data;
   reg [CHK_W-1:0] rmw_wb_chk;
-  reg rmw_old_wr;
   reg rmw_old_raw;
   reg [DATA_W-1:0] rmw_old_data;
   reg [CHK_W-1:0] rmw_old_chk;
@@ -462,12 +461,10 @@ module kmap_rmw #(
       rmw_wb_vld <= 1'b0;
       rmw_wb_wr  <= 1'b0;
       rmw_wb_cmd <= 1'b0;
-      rmw_old_wr <= 1'b0;
     end else if (rmw_step) begin
       rmw_wb_vld <= rmw_vld_c9;
       rmw_wb_wr  <= rmw_vld_c9 & rmw_writes_c10;
       rmw_wb_cmd <= rmw_vld_c9 & ~rmw_hdr_c9;
-      rmw_old_wr <= rmw_wb_wr;
     end
   end
 
@@ -546,7 +543,7 @@ module kmap_rmw #(
 
   // clock enable of the bank
   assign rmw_bank_en = rmw_cmd_mine | rmw_cmd_go | rmw_wait_slot | rmw_bubble_req |
-      (rmw_step & (rmw_go_c6 | rmw_vld_c7 | rmw_vld_c9 | rmw_wb_vld | rmw_old_wr)) |
+      (rmw_step & (rmw_go_c6 | rmw_vld_c7 | rmw_vld_c9 | rmw_wb_vld)) |
       (rmw_slot_end & (rmw_vld_c9 | rmw_wb_cmd | rmw_keep_c10 | rmw_pkt_dbe_c10)) |
       rmw_report_c9 | rmw_err_sbe | rmw_err_dbe | rmw_tbl_ack;
 

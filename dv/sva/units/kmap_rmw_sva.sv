@@ -37,7 +37,6 @@ module kmap_rmw_sva #(
     input logic                      rmw_vld_c9,
     input logic                      rmw_wb_vld,
     input logic                      rmw_wb_wr,
-    input logic                      rmw_old_wr,
     input logic                      rmw_keep_c10,
     input logic                      rmw_pkt_dbe_c10,
     input logic                      rmw_err_sbe,
@@ -125,7 +124,9 @@ module kmap_rmw_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) rmw_near_c9 == (rmw_live_c9 && rmw_wb_wr &&
       rmw_wb_unit == rmw_unit_c9 && rmw_wb_addr == rmw_addr_c9));
   a_far_early :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_far_c9 |-> rmw_live_c9 && rmw_old_wr);
+  assert property (@(posedge clk) disable iff (!rst_n) check_operand |-> rmw_far_c9 == (wr_prev2 &&
+      wr_unit_prev2 == rmw_unit_c9 && wr_addr_prev2 == rmw_addr_c9));
+  a_far_live : assert property (@(posedge clk) disable iff (!rst_n) rmw_far_c9 |-> rmw_live_c9);
 
   // commands
   a_ack_open : assert property (@(posedge clk) disable iff (!rst_n) rmw_tbl_ack |-> cmd_open);
@@ -143,7 +144,7 @@ module kmap_rmw_sva #(
   // a bank that is not enabled keeps every register
   a_gated :
   assert property (@(posedge clk) disable iff (!rst_n) !rmw_bank_en |=> $stable(
-      {rmw_cmd_pend, rmw_wait_q, rmw_vld_c7, rmw_vld_c9, rmw_wb_vld, rmw_wb_wr, rmw_old_wr,
+      {rmw_cmd_pend, rmw_wait_q, rmw_vld_c7, rmw_vld_c9, rmw_wb_vld, rmw_wb_wr,
        rmw_keep_c10, rmw_pkt_dbe_c10, rmw_err_sbe, rmw_err_dbe, rmw_tbl_ack, rmw_bubble_req,
        rmw_data_c9, rmw_wb_data, rmw_old_data}
   ));

@@ -31,7 +31,7 @@ bind kmap_rmw kmap_bank_sva #(
     .BANK("read-modify-write pipeline"),
     .W($bits({
         rmw_cmd_pend, rmw_wait_q, rmw_bubble_req, rmw_vld_c7, rmw_idx_c7, rmw_vld_c9, rmw_data_c9,
-        rmw_wb_vld, rmw_wb_wr, rmw_wb_addr, rmw_wb_data, rmw_old_wr, rmw_old_data, rmw_tbl_ack,
+        rmw_wb_vld, rmw_wb_wr, rmw_wb_addr, rmw_wb_data, rmw_old_data, rmw_tbl_ack,
         rmw_ans_word, rmw_err_dbe
     }))
 ) u_bank_sva (
@@ -40,7 +40,7 @@ bind kmap_rmw kmap_bank_sva #(
     .bank_en(rmw_bank_en),
     .bank_q({
         rmw_cmd_pend, rmw_wait_q, rmw_bubble_req, rmw_vld_c7, rmw_idx_c7, rmw_vld_c9, rmw_data_c9,
-        rmw_wb_vld, rmw_wb_wr, rmw_wb_addr, rmw_wb_data, rmw_old_wr, rmw_old_data, rmw_tbl_ack,
+        rmw_wb_vld, rmw_wb_wr, rmw_wb_addr, rmw_wb_data, rmw_old_data, rmw_tbl_ack,
         rmw_ans_word, rmw_err_dbe
     })
 );
@@ -122,6 +122,19 @@ bind kmap_em kmap_bank_sva #(
     .bank_en(em_cfg_en),
     .bank_q({
         em_bank0_q, em_bank1_q, em_cfg_hit, em_cfg_rdata
+    })
+);
+bind kmap_kx kmap_bank_sva #(
+    .BANK("key crossbar"),
+    .W($bits({
+        kx_vld_c1, kx_epoch_c1, kx_xkey_c1, kx_xkey_c2, kx_hash0_c2, kx_hash1_c2
+    }))
+) u_match_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(kx_match_en),
+    .bank_q({
+        kx_vld_c1, kx_epoch_c1, kx_xkey_c1, kx_xkey_c2, kx_hash0_c2, kx_hash1_c2
     })
 );
 bind kmap_tcam kmap_bank_sva #(
