@@ -133,18 +133,24 @@ include dv/gl/gl.mk
 
 # power: OpenSTA at the typical corner on the kmap_stage netlist of make synth
 # with the activity that the gate-level zonal_load10 and zonal_load100 runs
-# (make test-gl) wrote for each stage instance. The stages are split over
-# POWER_JOBS sta processes of about 3 GB each, run with make -j.
+# (make test-gl) wrote for each stage instance. POWER_ACTIVITY=rtl takes that
+# of the RTL runs of make test-saif instead, on the netlist's register, clock
+# gate and macro outputs and input ports, and OpenSTA propagates the rest. The
+# stages are split over POWER_JOBS sta processes of about 3 GB each, run with
+# make -j.
+POWER_ACTIVITY ?= gl
+POWER_RUN_DIR = $(if $(filter rtl,$(POWER_ACTIVITY)),$(SAIF_RUN_DIR),$(GL_RUN_DIR))
+POWER_DIR = $(BUILD)/power$(if $(filter rtl,$(POWER_ACTIVITY)),_rtl)
 POWER_NETLIST ?= $(GL_NETLIST)
-POWER_RESULTS = $(addprefix $(GL_RUN_DIR)/,$(addsuffix .result,$(GL_TESTS)))
-POWER_SAIF = $(addprefix $(GL_RUN_DIR)/,$(addsuffix .saif,$(GL_TESTS)))
-POWER_LOGS = $(addprefix $(GL_RUN_DIR)/,$(addsuffix .log,$(GL_TESTS)))
+POWER_RESULTS = $(addprefix $(POWER_RUN_DIR)/,$(addsuffix .result,$(GL_TESTS)))
+POWER_SAIF = $(addprefix $(POWER_RUN_DIR)/,$(addsuffix .saif,$(GL_TESTS)))
+POWER_LOGS = $(addprefix $(POWER_RUN_DIR)/,$(addsuffix .log,$(GL_TESTS)))
 POWER_STAGES ?= 0 1 2 3 4 5 6 7
 POWER_JOBS ?= 1
-POWER_PARTS := $(addprefix $(BUILD)/power/part,$(addsuffix .log,$(shell seq 0 $$(( $(POWER_JOBS) - 1 )))))
+POWER_PARTS := $(addprefix $(POWER_DIR)/part,$(addsuffix .log,$(shell seq 0 $$(( $(POWER_JOBS) - 1 )))))
 
-$(BUILD)/power/part%.log: $(POWER_RESULTS) FORCE
-	@mkdir -p $(BUILD)/power
+$(POWER_DIR)/part%.log: $(POWER_RESULTS) FORCE
+	@mkdir -p $(POWER_DIR)
 	@for r in $(POWER_RESULTS); do grep -qx PASS $$r || { echo "power: $$r did not pass"; exit 1; }; done
 	stages=; n=0; for s in $(POWER_STAGES); do \
 	  [ $$(( n % $(POWER_JOBS) )) -eq $* ] && stages="$$stages $$s"; n=$$(( n + 1 )); done; \
@@ -156,7 +162,7 @@ FORCE:
 
 power: $(POWER_PARTS)
 	set -o pipefail; POWER_LOGS="$(POWER_LOGS)" POWER_PARTS="$(POWER_PARTS)" \
-	  sta -no_init -no_splash -exit syn/power_sum.tcl | tee $(BUILD)/power/power.log
+	  sta -no_init -no_splash -exit syn/power_sum.tcl | tee $(POWER_DIR)/power.log
 
 # every listed known issue may fail without failing the run
 test: $(RESULTS)

@@ -98,3 +98,40 @@ $(GL_RUN_DIR)/%.result: $(GL_TB)/Vtb_top
 test-gl: $(addprefix $(GL_RUN_DIR)/,$(addsuffix .result,$(GL_TESTS)))
 
 .PHONY: tb-gl test-gl
+
+# tb-saif: the eight-stage RTL testbench with the SAIF writer of Verilator.
+# Its zonal_load runs give the activity of every stage, which
+# dv/gl/saif_rtl.py maps onto the register, clock gate and memory macro
+# outputs and the input ports of the stage netlist, for make power
+# POWER_ACTIVITY=rtl. It is built without coverage.
+SAIF_TB := build/tbsaif
+SAIF_RUN_DIR := $(BUILD)/testsaif/$(GL_HEADERS)
+SAIF_STAGE_SCOPE := tb_top/u_dut/g_stage[%d]/u_stage
+
+$(SAIF_TB)/Vtb_top: $(TB_DEPS) dv/gl/kmap_rtl_saif.cpp
+	@mkdir -p $(@D)
+	@echo '%kmap_prog__Vclpkg__0.o: override OPT_FAST := -O0' > $(@D)/tb_opt.mk
+	@start=$$(date +%s); \
+	/usr/bin/time -v -o $(@D)/build.mem verilator $(filter-out $(COV_VFLAGS),$(TB_VFLAGS)) --trace-saif --trace-underscore --Mdir $(@D) \
+	  +define+KMAP_STAGES=8 +define+KMAP_SAIF +define+KMAP_SAIF_RTL -f $(TB_RTL_F) -f dv/sva/units/units.f \
+	  $(filter-out $(COV_SV),$(TB_SV)) $(TB_C) $(CURDIR)/dv/gl/kmap_rtl_saif.cpp > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }; \
+	echo "activity testbench build $$(( $$(date +%s) - start )) s" | tee $(@D)/build.time
+
+tb-saif: $(SAIF_TB)/Vtb_top
+
+$(SAIF_RUN_DIR)/%.result: $(SAIF_TB)/Vtb_top $(GL_NETLIST) dv/gl/saif_rtl.py
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	if /usr/bin/time -v -o $(@D)/$*.mem $(SAIF_TB)/Vtb_top +test=$* +verilator+seed+$(TEST_SEED) $(TEST_ERROR_ARGS) \
+	  $(TEST_ARGS_$*) +zonal_headers=$(GL_HEADERS) +saif=$(@D)/$*.rtl.saif > $(@D)/$*.log 2>&1 && \
+	  grep -q "^TEST $* PASS" $(@D)/$*.log && ! grep -q "^\[[0-9]*\] %Error" $(@D)/$*.log && \
+	  python3 dv/gl/saif_rtl.py --netlist $(GL_NETLIST) --liberty $(STDCELL_LIB) \
+	    $(addprefix --liberty ,$(MACRO_LIBS_TYP)) --scope '$(SAIF_STAGE_SCOPE)' \
+	    $(@D)/$*.rtl.saif $(@D)/$*.saif >> $(@D)/$*.log; then \
+	  echo PASS > $@; rm -f $(@D)/$*.rtl.saif; else echo FAIL > $@; fi; \
+	echo "$$(( $$(date +%s) - start ))" > $(@D)/$*.time
+	@echo "$*: $$(cat $@) ($$(cat $(@D)/$*.time) s, $(GL_HEADERS) headers, RTL activity)"
+
+test-saif: $(addprefix $(SAIF_RUN_DIR)/,$(addsuffix .result,$(GL_TESTS)))
+
+.PHONY: tb-saif test-saif

@@ -64,6 +64,11 @@ endtask
 task automatic saif_open(string path);
 `ifdef KMAP_SAIF
   check(kmap_saif_open(path) == 0, {"cannot open ", path});
+`ifdef KMAP_SAIF_RTL
+  // The model's dump file is only written where the source has a $dumpvars,
+  // which finds the file that kmap_saif_open has opened.
+  $dumpvars;
+`endif
 `else
   kmap_log::error({"no activity file in a build without KMAP_SAIF: ", path});
 `endif

@@ -30,10 +30,10 @@ package kmap_tb_pkg;
                                            output int unsigned word[6]);
   import "DPI-C" function int km_pwr_exact(input int stage, input int offset);
 
-  // switching activity of the gate-level build
+  // switching activity of the gate-level and activity builds
 `ifdef KMAP_SAIF
-  import "DPI-C" function int kmap_saif_open(input string path);
-  import "DPI-C" function int kmap_saif_close();
+  import "DPI-C" context function int kmap_saif_open(input string path);
+  import "DPI-C" context function int kmap_saif_close();
 `endif
 
   localparam int RESP_OKAY = 0;
