@@ -14,6 +14,10 @@ CONSTANT = re.compile(r"^(\d+)'[bhd][0-9a-fA-FxzXZ_]+$")
 # cells whose outputs take the simulated activity: flops, latches, clock
 # gates and memory macros
 STATE_CELL = re.compile(r"^(sg13g2_s?df|sg13g2_dl|sg13g2_lgcp|RM_IHPSG13_)")
+
+# OpenSTA gives a tie cell output the default activity of an input, so the
+# constants are written with no toggle.
+TIE_CELL = {"sg13g2_tiehi": ("L_HI", 1), "sg13g2_tielo": ("L_LO", 0)}
 CLOCK_PORT = re.compile(r"^(clk|gclk_\w+)$")
 
 
@@ -64,6 +68,7 @@ def bits(expr, widths):
 def netlist(path, outputs):
     ports = {}
     drivers = {}
+    ties = []
     cell = None
     with open(path) as text:
         for line in text:
@@ -75,6 +80,8 @@ def netlist(path, outputs):
             match = INSTANCE.match(line)
             if match:
                 cell = (match.group(1), unescape(match.group(2)))
+                if cell[0] in TIE_CELL:
+                    ties.append((cell[1],) + TIE_CELL[cell[0]])
                 continue
             if cell is None:
                 continue
@@ -92,7 +99,7 @@ def netlist(path, outputs):
                     continue
                 pin_name = f"{pin}\\[{len(nets) - 1 - index}\\]" if len(nets) > 1 else pin
                 drivers[net] = (cell[0], cell[1], pin_name)
-    return ports, drivers
+    return ports, drivers, ties
 
 
 def saif_key(scope, name):
@@ -146,11 +153,12 @@ def main():
     parser.add_argument("path_out")
     args = parser.parse_args()
 
-    ports, drivers = netlist(args.netlist, liberty_outputs(args.liberty))
+    ports, drivers, ties = netlist(args.netlist, liberty_outputs(args.liberty))
     if not drivers:
         sys.exit(f"saif_rtl: no register output found in {args.netlist}")
     header, activity = rtl_activity(args.path_in, args.scope, args.stages)
-    if not any(line.startswith("(DURATION") for line in header):
+    duration = [int(line.split()[1].rstrip(")")) for line in header if line.startswith("(DURATION")]
+    if not duration:
         sys.exit(f"saif_rtl: no DURATION in {args.path_in}")
 
     inputs = []
@@ -196,11 +204,16 @@ def main():
                         _, instance, pin = drivers[net]
                         saif.write(f"    (INSTANCE {instance} (NET ({pin} {found[net]})))\n")
                         counts[kind] += 1
+            for instance, pin, level in ties:
+                high = duration[0] if level else 0
+                saif.write(f"    (INSTANCE {instance} (NET ({pin} (T0 {duration[0] - high}) (T1 {high}) "
+                           "(TZ 0) (TX 0) (TB 0) (TC 0))))\n")
             for _ in scope_out:
                 saif.write("   )\n")
             saif.write("  )\n")
             print(f"saif_rtl: stage {stage}: input ports {annotated_inputs} of {len(inputs)} bits, "
-                  + ", ".join(f"{kind} outputs {counts[kind]} of {len(kinds[kind])}" for kind in sorted(kinds)))
+                  + ", ".join(f"{kind} outputs {counts[kind]} of {len(kinds[kind])}" for kind in sorted(kinds))
+                  + f", tie cell outputs {len(ties)}")
         saif.write(" )\n)\n")
 
 
