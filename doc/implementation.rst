@@ -24,10 +24,12 @@ between two units is registered at one end, with nothing but buffers and
 inverters between the register and the unit's port, and ``make synth`` fails on
 every pair of ports that is not.
 
-The table is from ``make synth`` on the RTL of commit 4ab6d64, two units at a
-time on three cores of a shared machine. The stage took 35 minutes and 3.8 GB
-in Yosys, the parser 24 minutes and 3.1 GB, and the deparser 41 minutes and
-3.2 GB.
+The table is from ``make -j2 synth`` on commit 85300d6, two units at a time
+on two cores of a shared machine. The stage took 43 minutes and 3.8 GB in
+Yosys, the parser 73 minutes and 3.1 GB, the deparser 46 minutes and 3.2 GB,
+and the control unit 46 seconds. With two units in Yosys and their ABC
+processes the run held up to 8.5 GB. OpenSTA took 2.4 GB and 3 minutes for the
+stage and about 2 GB and 6 minutes for the parser and for the deparser.
 
 .. list-table::
    :header-rows: 1

@@ -89,8 +89,8 @@ Targets
        operand selects of a header that does not use them. Their effect on
        the ratio is not measured.
    * - 96 MHz at the slow corner
-     - Not shown. ``make synth`` on the RTL of commit 4ab6d64 gives the
-       whole top a worst setup slack of +0.384 ns, in the parser. The stage
+     - Not shown. ``make -j2 synth`` on commit 85300d6 gives the whole top
+       a worst setup slack of +0.384 ns, in the parser. The stage
        meets the clock with 0.555 ns to spare on its worst paths, which
        still run through the meter arithmetic of ``kmap_mtr`` from the far
        forwarding hit ``rmw_far_c9`` of its read-modify-write pipeline to

@@ -97,7 +97,9 @@ The run fails if any of these fails.
 | `make pnr-cts` | the same reports on the clock tree database of a layout that has not finished, with placement parasitics, not in CI |
 | `make tb-gl` | the top-level testbench with the `kmap_stage` netlist of `make synth` in all eight stages and the rest of the design in RTL (`build/tbgl`), with cell models that Yosys writes from the typical Liberty file, not in CI |
 | `make test-gl` | `zonal_load10` and `zonal_load100` on that build, shortened to `GL_HEADERS` headers, each writing the switching activity of its counted window to a SAIF file beside its log in `build/testgl/<headers>`, not in CI |
-| `make power` | OpenSTA dynamic power of the eight stage netlists at 10% and full load at the typical corner, from the SAIF files of `make test-gl`, split over `POWER_JOBS` sta processes, not in CI. The gate-level build has not yet been completed ([Known issues](doc/known_issues.rst)), so it has not been run. |
+| `make tb-saif` | the eight-stage RTL testbench with Verilator's SAIF writer (`build/tbsaif`), without coverage, not in CI |
+| `make test-saif` | `zonal_load10` and `zonal_load100` on that build, shortened to `GL_HEADERS` headers, with the activity of each stage mapped onto the register, clock gate and macro outputs and the input ports of the stage netlist of `make synth`, in `build/testsaif/<headers>`, not in CI |
+| `make power` | OpenSTA dynamic power of the eight stage netlists at 10% and full load at the typical corner, from the SAIF files of `make test-gl`, or of `make test-saif` with `POWER_ACTIVITY=rtl`, split over `POWER_JOBS` sta processes, not in CI. The gate-level build has not been completed ([Known issues](doc/known_issues.rst)), so only `POWER_ACTIVITY=rtl` has been run. |
 | `make frames` | rebuilds the zonal frames, their expectations and tables with scapy (`dv/tests/cases/gen_frames.py`) |
 
 The top-level testbench is built with Verilator at `-O1` (`TB_OPT`), with
@@ -144,7 +146,7 @@ logic that drives it in `kmap_stage`.
 | clock gating, zonal program at 10% and full load | the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle at both loads, and only their carriage gates open for headers | `make test` (`zonal_load10`, `zonal_load100`) |
 | dynamic power of the zonal program, 10% against full load, estimated at the typical corner | 675.9 mW against 1,827.5 mW (37.0%), target at most 30%, estimated on the earlier design from its activity counters, to be measured on this version from gate-level activity | the counter-based `make power` of the earlier design, since replaced |
 | coverage | 98.9% of the line and branch points of `rtl/` (613 of 619 lines, 1,117 of 1,130 branches), 96 of the 98 cover points of the test plan, the two missed ones listed in Known issues | `make coverage` in the `.ci/run` of commit ea3c514 |
-| 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, on the RTL of commit 4ab6d64 | `make synth` |
+| 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
 | netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known; the whole top was not run | `make gl-reset STAGES=1 GL_UNIT=<unit>` at commit 3a719ec |
 | CI time | 7,109 s on three cores (`taskset -c 0,1,5`) beside other builds, 348 CPU minutes; on two cores (`taskset -c 2,3`) not finished at the 120-minute limit; against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit ea3c514 |
 
