@@ -122,7 +122,8 @@ lists them all.
 Units inside the stage can also be synthesized alone with `make synth
 SYN_UNITS=<unit>``, which takes their gated clock inputs (``gclk_*`) as the
 clock. Runs of the key crossbar, the sequencer and the VLIW engine alone,
-with operand isolation, gave the figures below. Each isolation flag copy
+with operand isolation, gave the figures below. They were made on an earlier
+version of this design and were not repeated on this one. Each isolation flag copy
 reaches its 64 AND gates through three levels of buffers (about 0.7 ns). The
 worst path through a copy has 2.6 ns of slack in the key crossbar and 4.2 ns
 in the VLIW engine, whose worst path starts at ``seq_hit_c8`` and runs through
@@ -209,9 +210,11 @@ must also stay low.
        ``stg_err_sbe``, ``stg_err_dbe``
 
 The table is from ``make gl-reset STAGES=1 GL_UNIT=<unit>`` on commit
-3a719ec, one run at a time on one core of a shared machine, with the netlists
-of ``make synth STAGES=1`` on the same RTL. Memory is the peak resident size
-that ``/usr/bin/time`` reports for the Icarus compiler and for ``vvp``.
+85300d6, one run at a time on two cores of a shared machine. The control unit
+netlist is that of ``make synth STAGES=1``, and the parser, deparser and stage
+netlists, which do not depend on ``STAGES``, are those of ``make -j2 synth``,
+all on the same commit. Memory is the peak resident size that
+``/usr/bin/time`` reports for the Icarus compiler and for ``vvp``.
 
 .. list-table::
    :header-rows: 1
@@ -224,26 +227,26 @@ that ``/usr/bin/time`` reports for the Icarus compiler and for ``vvp``.
      - result
    * - ``kmap_csr`` (``STAGES=1``)
      - 10,785
-     - 0.14 GB, 0:02
-     - 0.06 GB, 0:03
+     - 0.14 GB, 0:04
+     - 0.06 GB, 0:04
      - 0 of 870
      - pass
    * - ``kmap_prs``
      - 760,530
-     - 8.06 GB, 5:14
-     - 3.03 GB, 3:03
+     - 8.06 GB, 1:56
+     - 3.03 GB, 1:43
      - 1,951 of 6,085
      - pass
    * - ``kmap_dep``
      - 537,506
-     - 5.64 GB, 1:40
-     - 2.07 GB, 1:21
+     - 5.64 GB, 1:22
+     - 2.07 GB, 1:37
      - 0 of 737
      - pass
    * - ``kmap_stage``
      - 637,492
-     - 6.70 GB, 3:23
-     - 2.50 GB, 3:19
+     - 6.70 GB, 1:40
+     - 2.50 GB, 1:11
      - 1,957 of 2,770
      - pass
 
@@ -258,13 +261,14 @@ per cell on the three large netlists and the simulation about 4 kB, so the
 one-stage top of ``make synth STAGES=1`` (1,946,320 cells) would need about
 21 GB to compile, against the 15 GB that a run may take on the build machine
 beside other jobs, and the eight-stage top (6.4 million cells) about 68 GB.
-On the same commit, ``make gl-reset STAGES=1`` was started once with 17 GB
-of the machine available and a limit of 15 GB
+On an earlier version of this design, ``make gl-reset STAGES=1`` was started
+once with 17 GB of the machine available and a limit of 15 GB
 (``prlimit --as=15000000000``). After 3 min 20 s of compiling, the Icarus
 processes held 13.3 GB and the machine had less than 3 GB left, so the run
-was stopped before the simulation. ``make synth
-STAGES=1`` on the same RTL wrote the one-stage netlist, with the unit slacks
-of the table under Synthesis, and failed only on the boundary check, on 564
+was stopped before the simulation. That attempt was not repeated on this
+version. ``make synth STAGES=1`` on commit 85300d6 wrote the one-stage
+netlist (1,946,320 cells), with the unit slacks of the table under Synthesis
+and +3.340 ns between units, and failed only on the boundary check, on 564
 pairs of ports.
 
 The unit runs together are not the check of the whole netlist. The top's own

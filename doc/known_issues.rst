@@ -161,13 +161,14 @@ Targets
        The reset check from unknown state has run on each unit netlist alone
        and not on the whole top. ``make gl-reset STAGES=1 GL_UNIT=<unit>``
        passes for ``kmap_csr``, ``kmap_prs``, ``kmap_dep`` and ``kmap_stage``
-       on commit 3a719ec, each with its inputs held idle (Implementation
+       on commit 85300d6, each with its inputs held idle (Implementation
        results, Gate-level reset). The one-stage top (1,946,320 cells)
        would need about 21 GB in the Icarus compiler, extrapolated from the
        unit runs at about 10.6 kB per cell, more than the 15 GB that a run may
-       take on the build machine. ``make gl-reset STAGES=1`` was started once
-       and stopped at 13.3 GB after 3 min 20 s of compiling, when the machine
-       had less than 3 GB left. The unit runs leave out the top's own cells
+       take on the build machine. On an earlier version of this design,
+       ``make gl-reset STAGES=1`` was started once and stopped at 13.3 GB
+       after 3 min 20 s of compiling, when the machine had less than 3 GB
+       left. It was not repeated on this version. The unit runs leave out the top's own cells
        and do not follow an unknown value from one unit into the next.
 
        The gate-level top-level test has not run: the gate-level stage build

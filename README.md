@@ -147,7 +147,7 @@ logic that drives it in `kmap_stage`.
 | dynamic power of the zonal program, 10% against full load, estimated at the typical corner | 675.9 mW against 1,827.5 mW (37.0%), target at most 30%, estimated on the earlier design from its activity counters, to be measured on this version from gate-level activity | the counter-based `make power` of the earlier design, since replaced |
 | coverage | 98.9% of the line and branch points of `rtl/` (613 of 619 lines, 1,117 of 1,130 branches), 96 of the 98 cover points of the test plan, the two missed ones listed in Known issues | `make coverage` in the `.ci/run` of commit ea3c514 |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
-| netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known; the whole top was not run | `make gl-reset STAGES=1 GL_UNIT=<unit>` at commit 3a719ec |
+| netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known; the whole top was not run | `make gl-reset STAGES=1 GL_UNIT=<unit>` at commit 85300d6 |
 | CI time | 7,109 s on three cores (`taskset -c 0,1,5`) beside other builds, 348 CPU minutes; on two cores (`taskset -c 2,3`) not finished at the 120-minute limit; against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit ea3c514 |
 
 No test is listed as a known failure. The waived mutant rows, the two missed
