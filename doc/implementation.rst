@@ -546,14 +546,138 @@ Power
 -----
 
 The power target is measured with OpenSTA at the typical corner (1.20 V,
-25 C) from the switching activity of gate-level runs of ``zonal_load10`` and
-``zonal_load100``. The whole top netlist has about 6.4 million cells (a stage
-637,492, the parser about 760,000, the deparser about 537,000), which does not
-fit in one Verilator build beside the other jobs of the machine. The
-gate-level build therefore puts the ``kmap_stage`` netlist of ``make synth
-SYN_UNITS=kmap_stage`` in all eight stages of the RTL top and keeps the
-parser, deparser, control unit and top glue in RTL. Those four parts are not
-in the figure.
+25 C) on the ``kmap_stage`` netlist of ``make synth``, once for each of the
+eight stages, with the switching activity of ``zonal_load10`` and
+``zonal_load100``. The parser, deparser, control unit and top glue are not in
+the figure. The whole top netlist (6,413,665 cells) does not fit in one
+Verilator build beside the other jobs of the machine, and the gate-level stage
+build described below has not been completed, so the figure of this version
+takes its activity from the RTL runs.
+
+RTL activity
+~~~~~~~~~~~~
+
+``make tb-saif`` builds the eight-stage testbench of ``make test`` in
+``build/tbsaif`` with Verilator's SAIF writer (``--trace-saif
+--trace-underscore``), with ``KMAP_SAIF`` and ``KMAP_SAIF_RTL`` defined and
+without coverage. ``dv/gl/kmap_rtl_saif.cpp`` opens the SAIF file when the
+test clears the activity counters and closes it when the last header has left
+and been checked, which is the window that the counters report. The writer's
+time origin is moved to the opening time, so ``T0``, ``T1`` and ``DURATION``
+cover that window alone.
+
+``make test-saif`` runs ``zonal_load10`` and ``zonal_load100`` on that build
+with ``GL_HEADERS`` headers (400 by default) and the checks of ``make test``.
+``dv/gl/saif_rtl.py`` then writes the activity of each stage instance onto the
+stage netlist. It annotates every input port bit of the stage and the output
+of every register, clock gate and memory macro whose net in the netlist
+carries the name of an RTL signal. Synthesis keeps those names, because
+``syn/synth.tcl`` names every flop after its output net, and the gated clocks
+and macro read data are nets of the clock gate and SRAM wrappers. The two tie
+cells are written with no toggle, because OpenSTA otherwise gives a tie output
+the default activity of an input, which alone put about 14 mW of macro power
+into every stage. OpenSTA propagates the activity from there through the
+combinational cells with its own probabilistic model, so combinational
+activity is estimated rather than simulated, and no glitch is counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist pins of one stage
+     - annotated from the RTL
+     - propagated by OpenSTA
+   * - input ports (bits, clock excluded)
+     - 2,806
+     - 0
+   * - clock gate outputs
+     - 37
+     - 0
+   * - memory macro read data (bits)
+     - 2,112
+     - 0
+   * - register outputs
+     - 34,038
+     - 28,226
+   * - tie cell outputs
+     - 2
+     - 0
+
+Verilator traces no signal wider than 256 bits and no array of more than 32
+words at its default limits (``--trace-max-width``, ``--trace-max-array``).
+The 28,226 registers without RTL activity belong to such signals: the values
+and masks of the ternary entries (``u_tc.tc_value_q`` and ``u_tc.tc_mask_q``,
+20,480 flops), the entry results (6,784, whose nets carry the name
+``u_tc.tc_node_res_c3``) and 960 container copies of the sequencer
+(``u_seq.seq_clow_c4``). OpenSTA gives each of them the activity that it
+propagates to its data input. Every stage annotates the same 38,995 pins at
+both loads.
+
+Measured power
+~~~~~~~~~~~~~~
+
+The table is from ``make power POWER_ACTIVITY=rtl POWER_JOBS=2`` at commit
+f65c4ea (the RTL of 85300d6), after ``make tb-saif`` and ``make test-saif``
+with 400 headers, on two cores of a shared machine. The build took 44 minutes
+with a peak of 2.7 GB, each run under 1.5 minutes at 0.45 GB, and each sta
+process 18 minutes at 2.4 GB. The window is 8,150 cycles at 10% load and 950
+at full load, and the power is the mean over the window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - bypassed
+     - 10% load (mW)
+     - full load (mW)
+   * - 0
+     - no
+     - 35.8
+     - 146.4
+   * - 1
+     - no
+     - 30.5
+     - 121.1
+   * - 2
+     - no
+     - 26.6
+     - 111.6
+   * - 3
+     - no
+     - 34.3
+     - 142.0
+   * - 4
+     - no
+     - 32.8
+     - 132.1
+   * - 5
+     - yes
+     - 12.5
+     - 48.3
+   * - 6
+     - yes
+     - 12.5
+     - 48.2
+   * - 7
+     - yes
+     - 12.5
+     - 48.2
+   * - all
+     -
+     - 197.7
+     - 797.9
+
+The sum is 197.7 mW at 10% load against 797.9 mW at full load, a ratio of
+24.8% against the target of at most 30%. The three bypassed stages take
+12.5 mW each at 10% load and 48.2 mW at full load, because every header
+still passes through them. At full load OpenSTA puts 489.8 mW of the sum in
+the sequential cells, 190.8 mW in the combinational cells, 38.6 mW in the
+clock gates and 78.8 mW in the memory macros.
+
+The figure is not that of the gate-level test. The activity of the
+combinational cells is propagated rather than simulated, 28,226 registers of
+every stage take propagated activity, and no glitch, clock tree or wiring is
+counted. The parser, deparser and control unit are outside it, and 400
+headers have not been shown to give a steady figure.
 
 Gate-level build
 ~~~~~~~~~~~~~~~~
@@ -592,8 +716,8 @@ compares neither memory enables nor command placements with the model. It
 takes the slot hold and phase from the top's own slot register, which runs in
 step with the stages' own.
 
-Activity
-~~~~~~~~
+Gate-level activity
+~~~~~~~~~~~~~~~~~~~
 
 ``make test-gl`` runs ``zonal_load10`` and ``zonal_load100`` on the
 gate-level build with the same pcap headers and checks as ``make test``,
@@ -618,7 +742,8 @@ Power report
 
 ``make power`` reads the stage netlist into OpenSTA with the typical Liberty
 files of the cells and macros and ``syn/kmap.sdc``, annotates each stage
-instance from the SAIF file in turn, and prints the dynamic power (internal
+instance in turn from the SAIF file of ``make test-gl``, or of ``make
+test-saif`` with ``POWER_ACTIVITY=rtl`` (results in ``build/power_rtl``), and prints the dynamic power (internal
 and switching) of every stage at both loads, their sums and the ratio.
 ``POWER_JOBS`` splits the stages over several sta processes. The gated clock
 nets are not buffered before layout, their slews run to tens of nanoseconds,
@@ -626,13 +751,13 @@ and OpenSTA limits the activity of a pin to one transition per slew, so they
 are given the ideal clock's zero transition. Other nets keep the pre-layout
 slews of the netlist. The figure has no clock tree and no wiring.
 
-Runs
-~~~~
+Gate-level builds
+~~~~~~~~~~~~~~~~~
 
-No gate-level run has been made, so the target has no measured figure on this
-version (see Known issues). The table lists the builds that were tried on the
-``kmap_stage`` netlist of the RTL of commit 9836b46, each on two cores and
-stopped at 11 GB, the memory allowed for it on the shared machine. Verilator
+No gate-level run has been made. The table lists the builds that were tried
+on the ``kmap_stage`` netlist of an earlier version of this design, each on
+two cores and stopped at 11 GB, the memory allowed for it on the shared
+machine. They were not repeated on this version. Verilator
 keeps its memory while ``--build`` compiles, so the last build was compiled
 after Verilator had ended, as ``make tb-gl`` now does.
 
@@ -662,15 +787,3 @@ after Verilator had ended, as ``make tb-gl`` now does.
      - verilated and compiled in 9 minutes with a peak of 1.5 GB, not linked
        for want of the library
 
-The synthesis of the stage (``make synth SYN_UNITS=kmap_stage``) took
-52 minutes and 3.8 GB in Yosys on the RTL of commit 9836b46.
-
-Earlier estimate
-~~~~~~~~~~~~~~~~
-
-Before this measurement, ``make power`` estimated the previous version of the
-design from its activity counters, with every register behind an open clock
-gate taken to toggle 0.1 times a cycle. It gave 675.9 mW at 10% load against
-1,827.5 mW at full load (37.0%) for the eight stages. That version counted
-gated cycles and had no operand isolation, no memory macro clock gates and no
-read data gates, and the method has been replaced by the one above.

@@ -63,31 +63,30 @@ Targets
      - 130 cycles for every header, checked on every header of every test
        with ``m_axis_tready`` high.
    * - dynamic power at 10% load at most 30% of full load
-     - Not measured on this version. The whole top netlist (about 6.4
-       million cells) was not tried in Verilator, because it cannot fit
-       beside the other jobs of the machine. The closest build is the
-       ``kmap_stage`` netlist in all eight stages of the RTL top (``make
-       tb-gl``). Four builds of it passed the 11 GB allowed for them within
-       2.5 to 11 minutes and were stopped: with the cell instances, with the
-       cell models flattened into the netlist, as a hierarchical block and as
-       a protected library of the stage alone (Implementation results,
-       Power). The fifth, the protected library with only the nets of the
-       synthesized netlist traced, verilated in 27 minutes at 10.1 GB into
-       1.2 GB of C++, which gcc compiled at 6 to 11 MB a minute on two
-       cores, so the library needs two to three hours and was not finished.
-       The runs would evaluate eight such stage models in every
-       cycle of the program setup as well as of the counted window, and
-       their speed is not known. ``make power`` now reads the activity of
-       those runs and has not been run. The parser, deparser and control unit
-       would stay outside the figure. The previous
-       version was estimated from its activity counters at 37.0%, and since
-       that estimate the design loads the exact and ternary read-data
-       registers and the instruction memory registers on clock gates of their
-       own, gates the clock of every memory macro with its enable, counts
-       open cycles so that an idle stage keeps its counter bank closed, and
-       isolates the key crossbars, gateway, hashes and the VLIW and stateful
-       operand selects of a header that does not use them. Their effect on
-       the ratio is not measured.
+     - Met on RTL activity, not measured at gate level. ``make power
+       POWER_ACTIVITY=rtl`` at commit f65c4ea (the RTL of 85300d6) gives the
+       eight stage netlists 197.7 mW at 10% load against 797.9 mW at full
+       load, 24.8% (Implementation results, Power). Its activity comes from
+       the RTL runs of ``zonal_load10`` and ``zonal_load100`` with 400
+       headers, written onto the input ports and the register, clock gate
+       and macro outputs of the stage netlist. OpenSTA propagates the rest,
+       so combinational activity is estimated, and 28,226 registers of every
+       stage (the ternary entries and results and 960 container copies of
+       the sequencer) take propagated activity, because Verilator does not
+       trace signals past its default width and array limits. Raising
+       ``--trace-max-width`` and ``--trace-max-array`` in ``make tb-saif``
+       would annotate them, and has not been run. The parser, deparser and
+       control unit are outside the figure, and 400 headers have not been
+       shown to give a steady figure. The gate-level measurement that the
+       target names needs the ``kmap_stage`` netlist in all eight stages of
+       the RTL top (``make tb-gl``). On an earlier version of this design,
+       four builds of it passed the 11 GB allowed for them within 2.5 to 11
+       minutes and were stopped, and the fifth, a protected library with
+       only the nets of the synthesized netlist traced, verilated in 27
+       minutes at 10.1 GB into 1.2 GB of C++, which gcc compiled at 6 to
+       11 MB a minute on two cores (Implementation results, Power). Those
+       builds were not repeated on this version, and ``make power`` with the
+       gate-level activity has not been run.
    * - 96 MHz at the slow corner
      - Not shown. ``make -j2 synth`` on commit 85300d6 gives the whole top
        a worst setup slack of +0.384 ns, in the parser. The stage

@@ -144,7 +144,7 @@ logic that drives it in `kmap_stage`.
 | proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` |
 | mutant table, 18 rows of the units and 23 of the top level, each against its named test | 38 killed, m05 and m10 survived (waived, see Known issues), m13 survived and is proved equivalent | `make mutants` in the `.ci/run` of commit ea3c514, `make mutants-equiv` for m13 |
 | clock gating, zonal program at 10% and full load | the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle at both loads, and only their carriage gates open for headers | `make test` (`zonal_load10`, `zonal_load100`) |
-| dynamic power of the zonal program, 10% against full load, estimated at the typical corner | 675.9 mW against 1,827.5 mW (37.0%), target at most 30%, estimated on the earlier design from its activity counters, to be measured on this version from gate-level activity | the counter-based `make power` of the earlier design, since replaced |
+| dynamic power of the zonal program, 10% against full load, at the typical corner | 197.7 mW against 797.9 mW (24.8%) for the eight stage netlists, target at most 30%, from RTL activity on the registers, clock gates, macro outputs and ports of the stage netlist with the rest propagated by OpenSTA, not from the gate-level test; parser, deparser and control unit not included | `make power POWER_ACTIVITY=rtl` at commit f65c4ea (RTL of 85300d6) |
 | coverage | 98.9% of the line and branch points of `rtl/` (613 of 619 lines, 1,117 of 1,130 branches), 96 of the 98 cover points of the test plan, the two missed ones listed in Known issues | `make coverage` in the `.ci/run` of commit ea3c514 |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
 | netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known; the whole top was not run | `make gl-reset STAGES=1 GL_UNIT=<unit>` at commit 85300d6 |
@@ -153,5 +153,5 @@ logic that drives it in `kmap_stage`.
 No test is listed as a known failure. The waived mutant rows, the two missed
 cover points, the CI time, layout and the power target are in Known issues.
 
-Synthesis, layout and the gate-level power measurement are described in
+Synthesis, layout and the power measurement are described in
 [Implementation results](doc/implementation.rst).
