@@ -11,7 +11,7 @@ MACROS := $(SRAM_V)/RM_IHPSG13_1P_512x64_c2_bm_bist.v $(SRAM_V)/RM_IHPSG13_1P_64
 
 TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage synth gl-reset pnr pnr-cts power model formal clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage synth gl-reset pnr pnr-cts pnr-grt power model formal clean
 
 all: lint test elab
 
@@ -109,14 +109,19 @@ pnr:
 	nick=$$($(PNR_FLOW) -s print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME: //p'); \
 	  python3 syn/pnr_check.py --flow-dir $(PNR_DIR) --design $$nick
 
-# pnr-cts: the report of syn/pnr_report.tcl on the clock tree database of a
-# layout that has not finished, with placement parasitics, in reports/.../cts.
-# Its log goes there too, because syn/pnr_check.py times every log of the run.
-pnr-cts:
-	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_cts_report.tcl RUN_LOG_NAME_STEM=4_cts_report run
+# pnr-cts and pnr-grt: the report of syn/pnr_report.tcl on the clock tree or
+# global routing database of a layout that has not finished, with placement
+# parasitics, in reports/.../cts or reports/.../grt. Its log goes there too,
+# because syn/pnr_check.py times every log of the run.
+pnr-cts: PNR_STAGE_DB = 4_cts
+pnr-grt: PNR_STAGE_DB = 5_1_grt
+pnr-cts pnr-grt:
+	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_stage_report.tcl KMAP_STAGE=$(@:pnr-%=%) \
+	  KMAP_STAGE_DB=$(PNR_STAGE_DB) RUN_LOG_NAME_STEM=$(PNR_STAGE_DB)_report run
 	nick=$$($(PNR_FLOW) -s print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME: //p'); \
-	  mv $(PNR_DIR)/logs/ihp-sg13g2/$$nick/base/4_cts_report.log $(PNR_DIR)/reports/ihp-sg13g2/$$nick/base/cts/ && \
-	  cat $(PNR_DIR)/reports/ihp-sg13g2/$$nick/base/cts/6_signoff.rpt
+	  mv $(PNR_DIR)/logs/ihp-sg13g2/$$nick/base/$(PNR_STAGE_DB)_report.log \
+	    $(PNR_DIR)/reports/ihp-sg13g2/$$nick/base/$(@:pnr-%=%)/ && \
+	  cat $(PNR_DIR)/reports/ihp-sg13g2/$$nick/base/$(@:pnr-%=%)/6_signoff.rpt
 
 include dv/coverage/coverage.mk
 include dv/unit/secded/secded.mk

@@ -94,7 +94,7 @@ The run fails if any of these fails.
 | `make synth` | synthesis of the whole top with the IHP SG13G2 cells, one Yosys process per unit, and OpenSTA timing of every unit and of the paths between units, not in CI. `make -j2 synth` runs two units at once, `SYN_UNITS` reruns some units and joins them with the netlists of the others, and `STAGES=N` writes the control unit and the top of the N-stage build to `build/synN`. |
 | `make gl-reset STAGES=N` | the N-stage top netlist of `make synth STAGES=N`, started from X in Icarus with the PDK's cell and memory models, checks every control output for unknown bits through reset and after it, not in CI. `GL_UNIT=kmap_csr`, `kmap_prs`, `kmap_dep` or `kmap_stage` runs the same check on that unit's netlist alone with its inputs idle. |
 | `make pnr` | layout of one unit (`PNR_UNIT`) with the OpenROAD flow scripts in `build/pnr/<unit>`, then `syn/pnr_check.py` on the flow's reports, not in CI |
-| `make pnr-cts` | the same reports on the clock tree database of a layout that has not finished, with placement parasitics, not in CI |
+| `make pnr-cts`, `make pnr-grt` | the same reports on the clock tree or global routing database of a layout that has not finished, with placement parasitics, not in CI |
 | `make tb-gl` | the top-level testbench with the `kmap_stage` netlist of `make synth` in all eight stages and the rest of the design in RTL (`build/tbgl`), with cell models that Yosys writes from the typical Liberty file, not in CI |
 | `make test-gl` | `zonal_load10` and `zonal_load100` on that build, shortened to `GL_HEADERS` headers, each writing the switching activity of its counted window to a SAIF file beside its log in `build/testgl/<headers>`, not in CI |
 | `make power` | OpenSTA dynamic power of the eight stage netlists at 10% and full load at the typical corner, from the SAIF files of `make test-gl`, split over `POWER_JOBS` sta processes, not in CI. The gate-level build has not yet been completed ([Known issues](doc/known_issues.rst)), so it has not been run. |
