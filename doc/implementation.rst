@@ -356,20 +356,88 @@ corner, a port without input or output delay, a missing report, or a report
 line that it cannot parse. It prints the worst slew on a macro address pin.
 Only the final metrics are reported, because each stage's metrics took about
 ten minutes on a unit with thousands of ports. ``make pnr-cts PNR_UNIT=<unit>``
-writes the same reports for a run that has not finished, from its clock tree
-database with placement parasitics, to ``reports/.../cts`` of the run. Its
+and ``make pnr-grt PNR_UNIT=<unit>`` write the same reports for a run that has
+not finished, from its clock tree or global routing database with placement
+parasitics, to ``reports/.../cts`` or ``reports/.../grt`` of the run. Their
 figures are not sign-off figures.
 
 Results
 ~~~~~~~
 
-No unit has passed ``make pnr`` on this version. Every run below is on the
-RTL of commit 9836b46, with the layout configuration of the commit named, two
-runs at a time on three cores. Slack, violations and macro address slew are
-from ``make pnr-cts PNR_UNIT=<unit>`` of commit 0cfea24 on the run's clock tree
-database, and the cells and area are those of that database (macros in the
-area, fill cells not). A wall time includes the time the run waited for a
-core.
+``kmap_pnr_rmw`` passes ``make pnr``, and no other unit has passed it on this
+version. ``kmap_pnr_rmw`` and ``kmap_csr`` were run on commit 85300d6, RTL and
+layout configuration alike, side by side on two cores (``taskset -c 4,5``,
+``PNR_CORES=2``), so each wall time includes the time the run waited for a
+core. The figures of ``kmap_pnr_rmw`` are those that ``syn/pnr_check.py``
+printed at the end of ``make pnr``, with the slack after extraction. Those of
+``kmap_csr`` are from ``make pnr-grt PNR_UNIT=kmap_csr`` of commit f22cec3 on
+its global routing database with placement parasitics (fill cells not
+counted, antenna diodes counted).
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - command, commit
+     - die (um)
+     - reached
+     - wall time (min)
+     - cells / area (um2) / utilization
+     - hold buffers at the clock tree and global routing
+     - worst slack, setup / hold slow, setup / hold fast (ns)
+     - router violations
+   * - ``kmap_pnr_rmw``, attempt 1
+     - ``make pnr PNR_UNIT=kmap_pnr_rmw PNR_CORES=2``, 85300d6
+     - 802 square
+     - passed, every net routed
+     - 178
+     - 17,589 / 227,618 / 40%
+     - 1,338 and 25
+     - +0.613 / +0.397 / +4.230 / +0.158
+     - 0
+   * - ``kmap_csr``, attempt 1
+     - ``make pnr PNR_UNIT=kmap_csr PNR_CORES=2``, 85300d6
+     - 1,100 square
+     - global routing without overflow, stopped at the pin access of detailed routing
+     - 71
+     - 32,032 / 500,121 / 45% after global routing
+     - 4,265 and 4
+     - +1.524 / +0.454 / +4.406 / +0.199 after global routing
+     - not reached
+
+Neither unit has a maximum slew or capacitance violation or a port without
+input or output delay at either corner.
+
+The read-modify-write unit (12,271 cells after synthesis) took 23 minutes of
+global routing, 21 of which were pin access. Its global routing had no
+overflow, with 35% of Metal2 and 40% of Metal3 used, against 8% and 7% of
+Metal4 and Metal5, and antenna repair added 295 diodes and 167 jumpers.
+Detailed routing took 144 minutes, with pin access of 23 minutes before it.
+Nearly all of its violations were shorts and spacing on Metal2, as in the
+ternary block (7,784 shorts and 5,879 spacing violations after iteration 1).
+The first three iterations took 23 to 32 minutes each and left 23,120, 14,662
+and 13,625 violations, and iterations 3 to 6 left 1,718, 144, 13 and none.
+The antenna check then found 12 violations, and the flow added 25 diodes and
+rerouted the nets in five more iterations, after a second pin access, to no
+violation and no antenna violation. The routed wire is 1,185 mm, 34% of it on
+Metal2, 41% on Metal3, 17% on Metal4 and 8% on Metal5. The final report took
+4 minutes.
+
+The control unit inserted 4,265 hold buffers at the clock tree step, for
+3,088 endpoints within the hold margin. Its global placement took 23 minutes,
+because it stayed in routability mode for 11,764 of its 11,897 iterations and
+inflated the cell area by 74%. Global routing took
+38 minutes, 30 of them in pin access, and ended without overflow after 2,794
+antenna diodes and 1,657 jumpers. The run was stopped at the pin access of
+detailed routing, because its detailed routing could not have finished in the
+time left.
+
+The runs below are on the RTL of commit 9836b46, with the layout configuration
+of the commit named, two runs at a time on three cores. Slack, violations and
+macro address slew are from ``make pnr-cts PNR_UNIT=<unit>`` of commit 0cfea24
+on the run's clock tree database, and the cells and area are those of that
+database (macros in the area, fill cells not). A wall time includes the time
+the run waited for a core.
 
 .. list-table::
    :header-rows: 1
@@ -464,26 +532,6 @@ core.
      - -0.014 / +0.528 / +3.491 / +0.198
      - 0 / 0
      - no macros
-   * - ``kmap_pnr_rmw``
-     - not run
-     - sized at 30% utilization
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-   * - ``kmap_csr``
-     - not run on this configuration
-     - 1,100 square
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
 
 The ternary block routed with 40,333 violations after the first detailed
 routing iteration (19,771 shorts and 13,510 spacing violations on Metal2),
@@ -517,11 +565,10 @@ brought the worst setup slack to +0.008 ns and inserted 18 hold buffers. Pin
 access before global routing took 52 minutes on two cores, and the run was
 stopped in antenna repair, before detailed routing.
 
-``kmap_pnr_rmw`` and ``kmap_csr`` have not been run on this configuration,
-because no run finished in the time available. Pin access took 11 to 16
-minutes on the smaller units and 52 minutes on the meter unit, once before
-global routing and again before detailed routing, and the first detailed
-routing iteration of the ternary block took 54 minutes on two cores.
+Pin access took 11 to 16 minutes on the smaller units and 52 minutes on the
+meter unit, once before global routing and again before detailed routing, and
+the first detailed routing iteration of the ternary block took 54 minutes on
+two cores.
 
 The macro address slew of the stage synthesis (up to 2.02 ns on the
 instruction memory and 0.78 ns on the memory unit, against 0.60 ns) is not

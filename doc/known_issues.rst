@@ -128,7 +128,8 @@ Targets
        spare. A unit input has no driving cell, as in the units' own runs.
 
    * - layout (``make pnr``) and the gate-level test
-     - Partly run. No unit has passed ``make pnr`` on this version, and
+     - Partly run. Only ``kmap_pnr_rmw`` has passed ``make pnr`` on this
+       version (commit 85300d6, 178 minutes on two cores), and
        Implementation results (Layout) gives what each run reached. The
        ternary block at depth 8 routed with 40,333 violations after the
        first detailed routing iteration and was stopped. The instruction
@@ -141,8 +142,11 @@ Targets
        detailed routing iteration (3,582 violations at 80%), and the
        meter and counter unit (43,708 cells after synthesis) global
        routed without overflow, both stopped before routing was
-       complete. ``kmap_pnr_rmw`` has not been run, and ``kmap_csr`` has
-       not been run on this configuration.
+       complete. ``kmap_csr`` missed after one attempt,
+       which global routed without overflow with positive slack at both
+       corners and was stopped at the pin access of detailed routing,
+       because its detailed routing could not have finished in the time
+       available. It has not been run a second time.
 
        The memory unit wrapper (``syn/pnr/kmap_pnr_mu.v``) repeats the port
        registers and the address and enable select of ``kmap_em`` for one
@@ -151,12 +155,14 @@ Targets
        The memory unit should become a module that both ``kmap_em`` and the
        layout instantiate.
 
-       The last control unit run (die 1,100 um, pins two tracks apart)
-       reached its first detailed routing iteration with 4,265 hold buffers.
-       Global placement took 25 minutes of that run, with its overflow
-       swinging between 0.55 and 0.68 for thousands of iterations, while it
-       converged in about 1,000 iterations on a 950 um die, on which pins on
-       every track left the global router with overflow along the die edges.
+       The read-modify-write unit took that long, beside the control unit
+       on the same two cores, because pin access takes about 22 minutes on it and
+       runs before global routing, before detailed routing and again after
+       the post-route antenna repair, and because the first three detailed
+       routing iterations took 23 to 32 minutes each. The control unit's
+       global placement stayed in routability mode for 11,764 of its
+       11,897 iterations (23 minutes), and its pin access before global
+       routing took 30 minutes on two cores shared with the other run.
 
        The reset check from unknown state has run on each unit netlist alone
        and not on the whole top. ``make gl-reset STAGES=1 GL_UNIT=<unit>``

@@ -145,6 +145,7 @@ logic that drives it in `kmap_stage`.
 | dynamic power of the zonal program, 10% against full load, estimated at the typical corner | 675.9 mW against 1,827.5 mW (37.0%), target at most 30%, estimated on the earlier design from its activity counters, to be measured on this version from gate-level activity | the counter-based `make power` of the earlier design, since replaced |
 | coverage | 98.9% of the line and branch points of `rtl/` (613 of 619 lines, 1,117 of 1,130 branches), 96 of the 98 cover points of the test plan, the two missed ones listed in Known issues | `make coverage` in the `.ci/run` of commit ea3c514 |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, on the RTL of commit 4ab6d64 | `make synth` |
+| layout of `kmap_pnr_rmw` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +0.613 / +0.397 ns at the slow corner and +4.230 / +0.158 ns at the fast one, 17,589 cells on a die of 802 um square; the other units have not passed | `make pnr PNR_UNIT=kmap_pnr_rmw` at commit 85300d6 |
 | netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known; the whole top was not run | `make gl-reset STAGES=1 GL_UNIT=<unit>` at commit 3a719ec |
 | CI time | 7,109 s on three cores (`taskset -c 0,1,5`) beside other builds, 348 CPU minutes; on two cores (`taskset -c 2,3`) not finished at the 120-minute limit; against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit ea3c514 |
 
