@@ -98,7 +98,7 @@ The run fails if any of these fails.
 | `make synth` | synthesis of the whole top with the IHP SG13G2 cells, one Yosys process per unit, and OpenSTA timing of every unit and of the paths between units, not in CI. `make -j2 synth` runs two units at once, `SYN_UNITS` reruns some units and joins them with the netlists of the others, and `STAGES=N` writes the control unit and the top of the N-stage build to `build/synN`. |
 | `make gl-reset STAGES=N` | the N-stage top netlist of `make synth STAGES=N`, started from X in Icarus with the PDK's cell and memory models, checks every control output for unknown bits through reset and after it, not in CI. `GL_UNIT=kmap_csr`, `kmap_prs`, `kmap_dep` or `kmap_stage` runs the same check on that unit's netlist alone with its inputs idle. |
 | `make pnr` | layout of one unit (`PNR_UNIT`) with the OpenROAD flow scripts in `build/pnr/<unit>`, then `syn/pnr_check.py` on the flow's reports, not in CI |
-| `make pnr-cts` | the same reports on the clock tree database of a layout that has not finished, with placement parasitics, not in CI |
+| `make pnr-cts`, `make pnr-grt` | the same reports on the clock tree or global routing database of a layout that has not finished, with placement parasitics, not in CI |
 | `make tb-gl` | the top-level testbench with the `kmap_stage` netlist of `make synth` in all eight stages and the rest of the design in RTL (`build/tbgl`), with cell models that Yosys writes from the typical Liberty file, not in CI |
 | `make test-gl` | `zonal_load10` and `zonal_load100` on that build, shortened to `GL_HEADERS` headers, each writing the switching activity of its counted window to a SAIF file beside its log in `build/testgl/<headers>`, not in CI |
 | `make tb-saif` | the eight-stage RTL testbench with Verilator's SAIF writer (`build/tbsaif`), without coverage, not in CI |
@@ -158,6 +158,7 @@ logic that drives it in `kmap_stage`.
 | dynamic power of the zonal program, 10% against full load, at the typical corner | 197.7 mW against 797.9 mW (24.8%) for the eight stage netlists, target at most 30%, from RTL activity on the registers, clock gates, macro outputs and ports of the stage netlist with the rest propagated by OpenSTA, not from the gate-level test; parser, deparser and control unit not included | `make power POWER_ACTIVITY=rtl` at commit f65c4ea (RTL of 85300d6) |
 | coverage | 98.9% of the line and branch points of `rtl/` (613 of 619 lines, 1,117 of 1,130 branches), 96 of the 98 cover points of the test plan, the two missed ones listed in Known issues | `make coverage` in the `.ci/run` of commit ea3c514 |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
+| layout of `kmap_pnr_rmw` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +0.613 / +0.397 ns at the slow corner and +4.230 / +0.158 ns at the fast one, 17,589 cells on a die of 802 um square; the other units have not passed | `make pnr PNR_UNIT=kmap_pnr_rmw` at commit 85300d6 |
 | netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known; the whole top was not run | `make gl-reset STAGES=1 GL_UNIT=<unit>` at commit 85300d6 |
 | CI time | 7,109 s on three cores (`taskset -c 0,1,5`) beside other builds, 348 CPU minutes; on two cores (`taskset -c 2,3`) not finished at the 120-minute limit; against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit ea3c514 |
 
