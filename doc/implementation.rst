@@ -119,8 +119,8 @@ into ``kmap_csr``. With both halves added, every one of these paths meets the
 clock, the tightest (``dep_pkt_drop``) by 3.639 ns. ``build/syn/kmap_top.sta.rpt``
 lists them all.
 
-Units inside the stage can also be synthesized alone with `make synth
-SYN_UNITS=<unit>``, which takes their gated clock inputs (``gclk_*`) as the
+Units inside the stage can also be synthesized alone with ``make synth
+SYN_UNITS=<unit>``, which takes their gated clock inputs (``gclk_*``) as the
 clock. Runs of the key crossbar, the sequencer and the VLIW engine alone,
 with operand isolation, gave the figures below. They were made on an earlier
 version of this design and were not repeated on this one. Each isolation flag copy
@@ -438,12 +438,14 @@ antenna diodes and 1,657 jumpers. The run was stopped at the pin access of
 detailed routing, because its detailed routing could not have finished in the
 time left.
 
-The runs below are on the RTL of commit 9836b46, with the layout configuration
-of the commit named, two runs at a time on three cores. Slack, violations and
-macro address slew are from ``make pnr-cts PNR_UNIT=<unit>`` of commit 0cfea24
-on the run's clock tree database, and the cells and area are those of that
-database (macros in the area, fill cells not). A wall time includes the time
-the run waited for a core.
+The runs below are on an earlier version of this design, whose commits were
+folded into this version's history and are not in the repository. Each row
+names the layout configuration it used by the attempt number of its unit. The
+runs went two at a time on three cores. Slack, violations and macro address
+slew are from ``make pnr-cts PNR_UNIT=<unit>`` of that version on the run's
+clock tree database, and the cells and area are those of that database
+(macros in the area, fill cells not). A wall time includes the time the run
+waited for a core. None of these runs was repeated on this version.
 
 .. list-table::
    :header-rows: 1
@@ -459,7 +461,7 @@ the run waited for a core.
      - slew and capacitance violators, slow / fast
      - worst macro address slew (ns)
    * - ``kmap_tcam``, depth 8, attempt 1
-     - ``make pnr PNR_UNIT=kmap_tcam PNR_CORES=2``, 9836b46
+     - ``make pnr PNR_UNIT=kmap_tcam PNR_CORES=2``, earlier version
      - 1,029 square
      - detailed routing, 40,333 violations after the first iteration, stopped in the second
      - 100
@@ -469,7 +471,7 @@ the run waited for a core.
      - 0 / 0
      - no macros
    * - ``kmap_pnr_imem``, attempt 1
-     - ``make pnr PNR_UNIT=kmap_pnr_imem PNR_CORES=1``, 8c269ac
+     - ``make pnr PNR_UNIT=kmap_pnr_imem PNR_CORES=1``, earlier version
      - 1,000 square
      - global routing, overflow left after 17 of 30 extra iterations, stopped
      - 31
@@ -479,7 +481,7 @@ the run waited for a core.
      - 22 and 2 / 6 and 3
      - 1.042 (slow), 0.44 (fast)
    * - ``kmap_pnr_imem``, attempt 2
-     - ``make pnr PNR_UNIT=kmap_pnr_imem PNR_CORES=1``, ecfaaf6
+     - ``make pnr PNR_UNIT=kmap_pnr_imem PNR_CORES=1``, earlier version
      - 1,000 by 1,600
      - macro placement, no solution (MPL-0040)
      - 3
@@ -489,7 +491,7 @@ the run waited for a core.
      - not reached
      - not reached
    * - ``kmap_pnr_mu``, attempt 1
-     - ``make pnr PNR_UNIT=kmap_pnr_mu PNR_CORES=1``, 55ff419
+     - ``make pnr PNR_UNIT=kmap_pnr_mu PNR_CORES=1``, earlier version
      - 1,000 by 1,100, macros stacked
      - global routing, failed with an overflow of 2,275 (GRT-0116)
      - 17
@@ -499,7 +501,7 @@ the run waited for a core.
      - 0 / 0
      - 0.366 (slow)
    * - ``kmap_pnr_mu``, attempt 2
-     - ``make pnr PNR_UNIT=kmap_pnr_mu PNR_CORES=1``, 1bd7c73
+     - ``make pnr PNR_UNIT=kmap_pnr_mu PNR_CORES=1``, earlier version
      - 2,520 by 480, macros in a row
      - global routing, overflow over the macros, stopped
      - 21
@@ -509,7 +511,7 @@ the run waited for a core.
      - 0 / 1
      - 0.463 (slow), 0.39 (fast)
    * - ``kmap_pnr_pwr``, attempt 1
-     - ``make pnr PNR_UNIT=kmap_pnr_pwr PNR_CORES=1``, 8c269ac
+     - ``make pnr PNR_UNIT=kmap_pnr_pwr PNR_CORES=1``, earlier version
      - 525 square
      - clock tree, hold repair stopped at the buffer limit (RSZ-0060)
      - 2
@@ -519,7 +521,7 @@ the run waited for a core.
      - not reached
      - no macros
    * - ``kmap_pnr_pwr``, attempt 2
-     - ``make pnr PNR_UNIT=kmap_pnr_pwr PNR_CORES=1``, 1965d1b
+     - ``make pnr PNR_UNIT=kmap_pnr_pwr PNR_CORES=1``, earlier version
      - 525 square
      - detailed routing, 3,582 violations at 80% of the first iteration, stopped
      - 90
@@ -529,7 +531,7 @@ the run waited for a core.
      - 0 / 0
      - no macros
    * - ``kmap_mtr``, attempt 1
-     - ``make pnr PNR_UNIT=kmap_mtr PNR_CORES=2``, ab45333
+     - ``make pnr PNR_UNIT=kmap_mtr PNR_CORES=2``, earlier version
      - 1,467 square
      - global routing without overflow and its repair, stopped in antenna repair
      - 78

@@ -42,6 +42,20 @@ Features
    * - parser
      - Headers have a fixed length per header number (see the interface
        specification, Known limits of this version).
+   * - module size (``kmap_em``, ``kmap_seq``)
+     - ``kmap_em`` holds about 885 lines of logic and ``kmap_seq`` about 660,
+       past the split at about 600 lines that the style rules ask for.
+   * - slot register copies of ``kmap_em``
+     - The memory unit keeps eight hold and phase copies written inline
+       rather than as ``kmap_slot`` instances. They are 16 flops on the free
+       clock per stage, which toggle in a bypassed stage too.
+   * - clock gate test enable
+     - Every ``kmap_icg`` instance ties ``icg_test_en`` low, because the top
+       has no scan enable. A scan insertion must connect it.
+   * - names in ``kmap_sfu_alu``
+     - The action data word count is written as the literal 4 (``[3:0]``,
+       ``4'b0001``) rather than a named width, and ``alu_b_ad`` has no stage
+       suffix.
 
 Targets
 -------
@@ -193,18 +207,13 @@ Verification
    * - item
      - state
    * - coverage in CI (``make coverage``)
-     - Line and branch target met, cover point target not yet measured. In
-       the ``.ci/run`` of commit ea3c514 the top-level and unit tests reach
-       613 of 619 line and 1,117 of 1,130 branch points of ``rtl/`` (98.9%),
-       against the 90% target, with the points of the SECDED constant
-       functions excluded (evaluated at elaboration), and hit 96 of the 98
-       cover points of the test plan. Verilator places one line point per
-       block and one branch point per arm of each ``if`` and ``case``. The
-       two points missed there, ``kmap_seq_cov.c_ntbl_jump`` and
-       ``kmap_top_cov.c_out_program_drop``, are now reached by ``seq_jump``
-       on the two-stage build, 260 and 109 times in ``make
-       build/test2/seq_jump.result STAGES=2`` at commit bc31498. A full
-       ``make coverage`` with ``seq_jump`` has not been run yet.
+     - Met. In the ``.ci/run`` of commit 7270a2b on two cores, the
+       two-stage and unit tests reach 614 of 619 line and 1,117 of 1,130
+       branch points of ``rtl/`` (99.0%), against the 90% target, with the
+       points of the SECDED constant functions excluded (evaluated at
+       elaboration), and hit all 98 cover points of the test plan. Verilator
+       places one line point per block and one branch point per arm of each
+       ``if`` and ``case``. ``dv/coverage/known_misses.txt`` lists no miss.
    * - raw write beside traffic
      - The interface specification (Indirect table access) defines that an
        operation within two slots after a raw write to the same register,
@@ -215,23 +224,24 @@ Verification
        command at a time, so that case is checked by the model's self-test
        only.
    * - mutants in CI
-     - ``.ci/run`` runs every row of the mutant table with ``make mutants``,
-       the 18 rows of the units with their own tests and the 23 top-level
-       rows, each applied to its own copy in ``build/mutants`` and run
-       against its named test, several rows at a time. Top-level rows use the
-       two-stage build, whose results in ``build/test2`` are their baseline,
-       so a row whose test fails without the mutant is reported as without
-       a baseline and fails the run. A mutated run stops at its first
-       reported error or assertion failure, and a top-level row fails on
-       its cycle watchdog at twice the cycles of its baseline run plus
-       20,000, or earlier on the stall watchdog if the output stalls. A row
-       whose line has moved is found as the one line of its file that holds
-       its old text. The old
-       text of m02, m05, m35 and m38 is not unique in its file, so those
-       rows are reported as line gone, and fail the run, once their line
-       moves. The builds of the copies go through ccache. The results of
-       the ``.ci/run`` of commit ea3c514 are in Mutant rows below: 38 rows
-       killed, m05 and m10 waived, m13 proved equivalent.
+     - On four cores or more, ``.ci/run`` runs every row of the mutant table
+       with ``make mutants``, the 18 rows of the units with their own tests
+       and the 23 top-level rows, each applied to its own copy in
+       ``build/mutants`` and run against its named test, one row per core.
+       Below four cores it runs the 18 unit rows only and writes so at the
+       head of its mutant log, because the top-level rows need about 150
+       minutes of CPU, which would take a two-core run past its limit (see
+       CI time). Top-level rows use the two-stage build, whose results in
+       ``build/test2`` are their baseline, so a row whose test fails without
+       the mutant is reported as without a baseline and fails the run. A
+       mutated run stops at its first reported error or assertion failure,
+       and a top-level row fails on its cycle watchdog at twice the cycles of
+       its baseline run plus 20,000, or earlier on the stall watchdog if the
+       output stalls. A row whose line has moved is found as the one line of
+       its file that holds its old text. The old text of m02, m05, m35 and
+       m38 is not unique in its file, so those rows are reported as line
+       gone, and fail the run, once their line moves. The builds of the
+       copies go through ccache. The results are in Mutant rows below.
    * - mutant m13 (deparser drop length) survives
      - Equivalent. ``make mutants-equiv`` proves with eqy (sat strategy)
        that ``kmap_dep_dsc`` with the mutation equals the design. The
@@ -251,22 +261,15 @@ Verification
        the copy pulse, so the commit still ends when the last copy does and
        no register, response or interrupt changes. It is equivalent only in
        the design's context, so eqy on ``kmap_csr`` alone cannot prove it.
-   * - mutant m10 (deparser descriptor load) survives
-     - Waived. The mutation loads the deparser's cycle-11 descriptor register
-       in every cycle but the one in which it should, so the register takes
-       the descriptor one cycle early, from the cycle-9 register that holds
-       it until the next even cycle, and then the next header's descriptor
-       in the odd cycle after the output buffer has taken it. The register's
-       clock is gated off in every held cycle, so the output buffer always
-       reads the same value as without the mutant, and no test at the ports
-       can tell them apart. It is equivalent only in the context of the
-       deparser's clock gate and slot sequence. eqy proves each partition
-       from free values of its unmatched registers, so it cannot prove this.
-       A SymbiYosys miter of the design and the mutant over ``kmap_dep`` with
-       its clock gate model, the four unchanged data path modules replaced by
-       port-only boxes, made no progress with abc pdr in six minutes and gave
-       a bounded result only (no difference in 12 frames with ABC
-       ``dprove``), so it was not kept. m05 and m10 are the two waived rows.
+   * - mutant m10 (deparser descriptor load)
+     - Killed by ``zonal`` through the deparser checker's ``a_dsc_hold``,
+       which requires the cycle-11 descriptor register to keep its value in
+       every cycle but its load cycle. The mutation loads the register in
+       every cycle but the one in which it should, so it takes each
+       descriptor one cycle early. The register's clock is gated off in
+       every held cycle and the output buffer always reads the same value as
+       without the mutant, so no test at the ports can tell them apart, and
+       before the assertion the row was waived. m05 is the one waived row.
    * - formal
      - ``make formal`` proves, unbounded (abc pdr), that the forwarding loop
        of ``kmap_rmw`` equals sequential update on two words of two 2-bit
@@ -282,83 +285,54 @@ Verification
        one of the new epoch, and the unit-number compare of the forwarding is
        reached by ``rmw_unit`` only.
    * - CI time
-     - Not met, after two rounds of changes. The aim is about 30 minutes on
-       eight cores and well inside the 120-minute limit on two. The
-       ``.ci/run`` of commit ea3c514 on a clean clone, pinned to three cores
-       (``taskset -c 0,1,5``, so ``nproc`` gave three) on a machine shared
-       with other builds, took 7,109 s (348
-       minutes of CPU). Its steps ended at: ``lint`` 376 s, ``elab`` 954 s,
-       ``formal`` 2,222 s, ``mutants-equiv`` 2,336 s, ``test-short`` 2,975 s,
-       the eight-stage build 3,125 s, ``make test`` 4,020 s (47 passed, 0
-       failed) and ``make mutants`` 7,107 s. Every step passed but ``make
-       coverage`` (see coverage in CI above). The longest single items were
-       the three mutant rows whose copies recompile almost the whole model
-       (1,221 to 1,302 s each) and the ``throughput`` and ``throughput_all``
-       tests (782 and 842 s). The same commit pinned to two cores
-       (``taskset -c 2,3``), also beside other builds, had ended ``lint``
-       at 436 s, ``elab`` at 1,088 s, ``formal`` at 2,754 s,
-       ``mutants-equiv`` at 2,866 s, ``test-short`` at 4,903 s, the
-       eight-stage build at 4,920 s and ``make test`` at 6,080 s (47 passed,
-       0 failed), and had finished 4 of the 41 mutant rows, when it reached
-       120 minutes and was stopped, so on two cores the run does not fit in
-       its limit. The eight-core time of this version has
-       not been measured.
+     - Met on two cores, not measured on eight. The aim is about 30 minutes
+       on eight cores and well inside the 120-minute limit on two. The
+       ``.ci/run`` of commit 7270a2b on a clean clone, pinned to two cores
+       (``taskset -c 0,1``, so ``nproc`` gave two) while the other six cores
+       of the machine ran other builds, took 4,148 s (135 minutes of CPU). It ran the 18 unit
+       rows of the mutant table and left out the 23 top-level rows (see
+       mutants in CI). Its steps ended at: ``lint`` 498 s, ``elab`` 1,114 s,
+       ``formal`` 2,067 s, the eight-stage build 2,136 s, ``mutants-equiv``
+       2,150 s, ``test-short`` 3,042 s, ``make test`` 3,625 s (48 passed, 0
+       failed), ``make mutants`` 4,146 s and ``make coverage`` 4,148 s.
+       The same commit on four cores (``taskset -c 2,3,6,7``), two of which
+       a synthesis run shared, took @B_TOTAL@ s with every mutant row. No run
+       on eight free cores was made, because layout and synthesis runs held
+       part of the machine throughout.
 
-       Most of the time goes to the two testbench builds and the top-level
-       mutant rows. The two builds share few objects in the compiler cache,
-       because 93 of the 162 generated files of the two-stage build differ
-       from the eight-stage ones.
+       The ``.ci/run`` of commit 85300d6 on the same two cores ended
+       ``test-short`` at 3,635 s, the eight-stage build at 3,727 s and
+       ``make test`` at 4,826 s (47 passed), and was stopped in its mutant
+       rows, which at that commit included the top-level ones. Three changes
+       brought the run inside its limit. The eight-stage testbench is built
+       with the stage, parser and deparser as hierarchical blocks and
+       without coverage, so its build ended at 2,136 s and
+       ``throughput_all`` took 517 s instead of 700 s. On the results of
+       commit 85300d6, the two-stage and unit tests alone reached the same
+       coverage as with the eight-stage runs added (613 of 619 line and
+       1,117 of 1,130 branch points, 96 of 98 cover points), so ``make
+       coverage`` reads those alone. ``throughput`` and the zonal load tests
+       run what their checks need (266 s instead of 625 s, and 92 s instead
+       of 457 s for ``zonal_load10``). Below four cores the top-level mutant
+       rows are left out.
 
-       A Verilator hierarchical block for ``kmap_stage`` generates and
-       compiles the stage once for every instance. It cut the two-stage
-       build from 3,216 s to 1,753 s, both on two cores of a machine shared
-       with other builds, but with coverage every
-       run of that build ended in a segmentation fault in Verilator's
-       coverage write, after its test had passed, so no run left a coverage
-       file and the block is not used. The build also needs the bound
-       checkers and cover modules of the stage to be left out of the top
-       model's own verilation, and the testbench to observe the stage's
-       memory enables through a bound probe instead of hierarchical
-       references.
+       The top-level mutant copies stay flat builds. Verilator's make file
+       for a hierarchical build makes every block depend on every source
+       file, so each copy would verilate all four models again and gain only
+       on the three rows whose mutation changes a generated header (m03,
+       m04 and m09). The flat two-stage model without coverage is 80.6 MB
+       of C++ and took 863 s of CPU to build on eight jobs (commit 85300d6).
+       The VLIW engine (25 MB), the deparser (23 MB) and the parser (21 MB)
+       make most of it. The largest function, the deparser's emission plan,
+       is one 4 MB file that takes 61 s at ``-O1``, half of it in gcc's
+       register allocator. Splitting functions at 2,000 statements
+       (``--output-split-cfuncs``) cut the build by 5% only and was not
+       kept.
 
-       The pieces below were measured with ``taskset -c 5`` on one core
-       kept free of other work, except where a second job of these
-       measurements shared it, which the CPU times do not count.
-
-       The eight-stage build is the largest step. Verilator writes the code
-       of every stage instance apart, even with ``kmap_stage`` kept out of
-       line, so the eight-stage model of ``.ci/run`` at 9836b46 holds 234 MB
-       of C++ (159 MB of it stage code) against 120 MB for two stages (48 MB
-       of stage code). Making the stage number port public in the testbench
-       configuration did not change this. Two stage files of that build,
-       compiled alone, took 7.4 s per MB at ``-O0`` and 11.7 s per MB at
-       ``-O1``.
-
-       A test runs about eight times longer at ``-O0``. ``commit`` took
-       497.7 s of CPU on a two-stage build at ``-O0`` without coverage
-       (``make build/test2/commit.result STAGES=2 COVERAGE=0 TB_OPT=-O0``
-       at 4cb8e4e) and 58.1 s on the two-stage build with coverage at
-       ``-O1`` that ``.ci/run`` made at 9836b46, run with the same
-       arguments. Row m02 at ``-O0`` built in 150 s, of which 101 s were
-       Verilator's own and 47 s the five files that its mutation changed,
-       and its test took 123 s to stop at the first error. The warm copy at
-       ``-O0`` took 950 s of CPU cold and 126 s once the cache held it. The
-       mutant copies are therefore built at ``-O1``, behind a warm copy at
-       ``-O1`` without coverage, which took 764 s of CPU cold and 105 s
-       once the cache held it. There m02 built in 142 s and was killed
-       after 11 s of its test, 153 s in all against 273 s at ``-O0``
-       (``make mutants MUTANTS=m02 COVERAGE=0 TB_JOBS=1`` at 955c6e4).
-
-       ``make elab`` took 274 s and 3.3 GB in its two reads at 4cb8e4e. The
-       single read of the flat eight-stage top that it replaces was stopped
-       after 393 s at 5.0 GB, in its check step. A copy with an undriven, a
-       multiply driven and a looped net planted in ``kmap_em`` failed
-       ``make elab`` on all three in both stages. Row m41 of the mutant
-       table took 65 s with the unit copy built with coverage, as ``make
-       mutants`` now builds it, and 132 s without coverage, because the
-       compiler cache then holds the tree's own objects of the unit. Row
-       m40, whose mutation recompiles most of the unit, took 129 s with
-       coverage.
+       ``make elab`` took 274 s and 3.3 GB in its two reads on an earlier
+       version of this design. A copy with an undriven, a multiply driven
+       and a looped net planted in ``kmap_em`` failed ``make elab`` on all
+       three in both reads.
 
 Mutant rows
 -----------

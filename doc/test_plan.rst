@@ -19,8 +19,8 @@ cycle suffix.
 Coverage
 --------
 
-``make coverage`` merges the coverage file of every run of ``make test`` and
-reports, per file of ``rtl/``, the line and branch points that Verilator
+``make coverage`` merges the coverage files of the runs of ``make test`` on
+the two-stage build and of the unit tests, and reports, per file of ``rtl/``, the line and branch points that Verilator
 places (one per block and one per arm of each ``if`` and ``case``) and the
 cover points. Points of the testbench and checkers are switched off in
 ``dv/coverage/coverage.vlt``. The target is 90% of the line and branch points
@@ -28,6 +28,16 @@ of ``rtl/`` taken together, after the exclusions of
 ``dv/coverage/exclusions.txt``, and every cover point hit. A miss fails the
 target unless it is listed in ``dv/coverage/known_misses.txt`` and explained in
 the known issues.
+
+The eight-stage build, which runs the tests of the zonal program and of the
+targets, is made of hierarchical blocks and has no coverage, because
+Verilator's coverage write crashes in such a model. On the results of one
+full run, the two-stage and unit runs reached every line, branch and cover
+point that the eight-stage runs reached. In that build the testbench reads
+the stage's memory enables and command placement from a probe bound inside
+the stage, and each slot register copy inside a block stores its value at the
+clock edge for a comparison with the top's reference at the falling edge, in
+place of the hierarchical references of the flat build.
 
 Features
 --------

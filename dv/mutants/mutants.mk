@@ -2,7 +2,7 @@ MUTANTS ?=
 # rows proved equivalent, each with its eqy script in dv/mutants/equiv
 MUTANTS_EQUIV := m13
 # rows that may survive, each with its reason in the known issues
-MUTANTS_WAIVED := m05 m10
+MUTANTS_WAIVED := m05
 # rows built and run at once, each build with TB_JOBS jobs
 MUTANT_JOBS ?= 1
 # unit copies are built with coverage like the unit tests of make test, so
