@@ -89,6 +89,11 @@ forwarding hit ``rmw_far_c9`` of its read-modify-write pipeline to ``alu_x_c10``
 (+3.430 ns). These figures outside the meter come from ``report_checks`` queries
 on the stage netlist of ``make synth`` with ``syn/kmap.sdc``.
 
+The meter and counter unit synthesized alone (``make synth
+SYN_UNITS=kmap_mtr`` at commit 24ce004) meets the clock with 0.702 ns to
+spare, on the same path from ``rmw_far_c9`` to ``meter_cfirst_c10``, in
+33,469 cells and 0.51 mm2.
+
 The worst path of the parser (+0.384 ns) starts at the epoch bit ``stp_ep_o`` of
 parse step 3 and reaches the state register of step 4 through a chain of 23
 single-drive buffers, which synthesis builds for the fanout of that bit. The

@@ -112,8 +112,10 @@ Targets
        3.341 ns. ``make synth`` still fails, because the check that every
        path between two units is registered at one end fails on 4,498 pairs
        of ports (see Implementation results, Synthesis), all of which meet the
-       clock with both halves added. The clock at both corners after layout
-       has not been shown for any unit.
+       clock with both halves added. The meter and counter unit alone meets
+       the clock with 0.702 ns to spare (``make synth SYN_UNITS=kmap_mtr`` at
+       commit 24ce004). After layout, the clock at both corners has been
+       shown for ``kmap_pnr_rmw`` only (Implementation results, Layout).
 
        The stage report lists 78 maximum slew violations on macro address
        pins, up to 2.02 ns against the limit of 0.60 ns on ``A_ADDR[0]`` to
@@ -166,7 +168,11 @@ Targets
        unit, because the memory unit is not a module of its own. A change to
        ``kmap_em`` is therefore not laid out until the wrapper follows it.
        The memory unit should become a module that both ``kmap_em`` and the
-       layout instantiate.
+       layout instantiate. The same holds for the instruction memory wrapper
+       (``kmap_pnr_imem.v``), which repeats the macro address and enable
+       logic of ``kmap_act``, and the read-modify-write wrapper
+       (``kmap_pnr_rmw.v``), which repeats the request and program registers
+       of ``kmap_sfu``.
 
        The read-modify-write unit took that long, beside the control unit
        on the same two cores, because pin access takes about 22 minutes on it and
@@ -229,8 +235,8 @@ Verification
        and the 23 top-level rows, each applied to its own copy in
        ``build/mutants`` and run against its named test, one row per core.
        Below four cores it runs the 18 unit rows only and writes so at the
-       head of its mutant log, because the top-level rows need about 150
-       minutes of CPU, which would take a two-core run past its limit (see
+       head of its mutant log, because the top-level rows need nearly two
+       hours of CPU, which would take a two-core run past its limit (see
        CI time). Top-level rows use the two-stage build, whose results in
        ``build/test2`` are their baseline, so a row whose test fails without
        the mutant is reported as without a baseline and fails the run. A
@@ -296,7 +302,7 @@ Verification
        2,150 s, ``test-short`` 3,042 s, ``make test`` 3,625 s (48 passed, 0
        failed), ``make mutants`` 4,146 s and ``make coverage`` 4,148 s.
        The same commit on four cores (``taskset -c 2,3,6,7``), two of which
-       a synthesis run shared, took @B_TOTAL@ s with every mutant row. No run
+       a synthesis run shared, took 4,716 s (244 minutes of CPU) with every mutant row, of which 39 were killed, m05 survived as waived and m13 as proved equivalent. No run
        on eight free cores was made, because layout and synthesis runs held
        part of the machine throughout.
 
@@ -337,12 +343,13 @@ Verification
 Mutant rows
 -----------
 
-The table holds every row of ``dv/mutants/mutants.tsv`` as the ``.ci/run`` of
-commit ea3c514 ran it (``make mutants MUTANT_JOBS=3 TB_JOBS=1 COVERAGE=0``,
-three cores of a machine shared with other builds), so the times are wall-clock
-seconds. Top-level rows ran on their own two-stage copies at ``-O1`` without
-coverage, behind a warm copy that filled the compiler cache, and unit rows on
-copies of their unit testbench. A mutated run stops at its first error. A
+The table holds every row of ``dv/mutants/mutants.tsv`` as the four-core
+``.ci/run`` of commit 7270a2b ran it (``make mutants MUTANT_JOBS=4 TB_JOBS=1
+COVERAGE=0``, on cores of which two were shared with a synthesis run), so
+the times are wall-clock seconds. Top-level rows ran on their own two-stage
+copies at ``-O1`` without coverage, behind a warm copy that filled the
+compiler cache, and unit rows on copies of their unit testbench, as do the
+18 unit rows of the two-core run. A mutated run stops at its first error. A
 build time is given for the top-level rows only, because a unit row builds
 inside its test rule.
 
@@ -359,252 +366,252 @@ inside its test rule.
      - ``kmap_act_vliw.v:383``
      - ``alu``
      - killed
-     - 157
-     - 199
+     - 116
+     - 154
    * - m02
      - ``kmap_act_imem.v:147``
      - ``commit``
      - killed
-     - 200
-     - 212
+     - 146
+     - 158
    * - m03
      - ``kmap_act_vliw.v:166``
      - ``alu``
      - killed
-     - 1221
-     - 1261
+     - 926
+     - 950
    * - m04
      - ``kmap_act_vliw.v:118``
      - ``errors``
      - killed
-     - 1302
-     - 1321
+     - 1005
+     - 1014
    * - m05
      - ``kmap_csr.v:667``
      - ``regs``
      - survived, waived
-     - 138
-     - 145
+     - 110
+     - 118
    * - m06
      - ``kmap_csr.v:717``
      - ``commit``
      - killed
-     - 150
-     - 150
+     - 117
+     - 117
    * - m07
      - ``kmap_csr_axil.v:133``
      - ``regs``
      - killed
-     - 150
-     - 200
+     - 113
+     - 147
    * - m08
      - ``kmap_csr_rspq.v:51``
      - ``regs``
      - killed
-     - 134
-     - 134
+     - 114
+     - 115
    * - m09
      - ``kmap_dep_obuf.v:66``
      - ``random``
      - killed
-     - 1232
-     - 1244
+     - 978
+     - 987
    * - m10
      - ``kmap_dep_dsc.v:191``
      - ``zonal``
-     - survived, waived
-     - 124
-     - 142
+     - killed
+     - 110
+     - 122
    * - m11
      - ``kmap_dep_obuf.v:133``
      - ``random``
      - killed
-     - 145
-     - 145
+     - 114
+     - 114
    * - m12
      - ``kmap_dep_csum.v:78``
      - ``zonal``
      - killed
-     - 147
-     - 162
+     - 125
+     - 133
    * - m13
      - ``kmap_dep_dsc.v:128``
      - ``zonal``
      - survived, proved equivalent
-     - 147
-     - 164
+     - 109
+     - 121
    * - m14
      - ``kmap_em.v:392``
      - ``cuckoo``
      - killed
-     - 145
-     - 145
+     - 101
+     - 102
    * - m15
      - ``kmap_em.v:800``
      - ``pwr_idle``
      - killed
-     - 125
-     - 126
+     - 102
+     - 103
    * - m16
      - ``kmap_em.v:793``
      - ``zonal``
      - killed
-     - 130
-     - 140
+     - 109
+     - 118
    * - m17
      - ``kmap_kx.v:212``
      - ``commit``
      - killed
-     - 156
-     - 170
+     - 135
+     - 145
    * - m18
      - ``kmap_kx.v:301``
      - ``zonal``
      - killed
-     - 119
-     - 133
+     - 98
+     - 107
    * - m19
      - ``kmap_prs_in.v:146``
      - ``prs_unit``
      - killed
      - -
-     - 277
+     - 158
    * - m20
      - ``kmap_prs_in.v:184``
      - ``prs_unit``
      - killed
      - -
-     - 97
+     - 75
    * - m21
      - ``kmap_prs_in.v:150``
      - ``prs_unit``
      - killed
      - -
-     - 507
+     - 287
    * - m22
      - ``kmap_prs_step.v:261``
      - ``prs_unit``
      - killed
      - -
-     - 531
+     - 284
    * - m23
      - ``kmap_prs_in.v:176``
      - ``prs_unit``
      - killed
      - -
-     - 183
+     - 95
    * - m24
      - ``kmap_secded_dec.v:22``
      - ``secded``
      - killed
      - -
-     - 57
+     - 35
    * - m25
      - ``kmap_seq.v:675``
      - ``zonal``
      - killed
-     - 135
-     - 145
+     - 98
+     - 109
    * - m26
      - ``kmap_seq.v:693``
      - ``zonal``
      - killed
-     - 122
-     - 121
+     - 96
+     - 95
    * - m27
      - ``kmap_stage.v:824``
      - ``zonal``
      - killed
-     - 146
-     - 156
+     - 115
+     - 121
    * - m28
      - ``kmap_stage.v:825``
      - ``errors``
      - killed
-     - 332
-     - 345
+     - 239
+     - 258
    * - m29
      - ``kmap_slot.v:10``
      - ``latency``
      - killed
-     - 247
-     - 247
+     - 159
+     - 160
    * - m31
      - ``kmap_pwr.v:177``
      - ``pwr_unit``
      - killed
      - -
-     - 26
+     - 16
    * - m32
      - ``kmap_pwr.v:268``
      - ``pwr_unit``
      - killed
      - -
-     - 15
+     - 10
    * - m33
      - ``kmap_rmw.v:233``
      - ``rmw_unit``
      - killed
      - -
-     - 52
+     - 22
    * - m34
-     - ``kmap_rmw.v:527``
+     - ``kmap_rmw.v:524``
      - ``rmw_unit``
      - killed
      - -
-     - 29
+     - 20
    * - m35
      - ``kmap_sfu_alu.v:362``
      - ``rmw_unit``
      - killed
      - -
-     - 48
+     - 24
    * - m36
      - ``kmap_sfu_alu.v:120``
      - ``rmw_unit``
      - killed
      - -
-     - 35
+     - 27
    * - m37
      - ``kmap_tcam.v:153``
      - ``tcam_unit``
      - killed
      - -
-     - 11
+     - 10
    * - m38
      - ``kmap_tcam.v:309``
      - ``tcam_unit``
      - killed
      - -
-     - 17
+     - 15
    * - m39
      - ``kmap_tcam.v:380``
      - ``tcam_unit``
      - killed
      - -
-     - 18
+     - 21
    * - m40
      - ``kmap_mtr.v:347``
      - ``mtr_unit``
      - killed
      - -
-     - 91
+     - 80
    * - m41
      - ``kmap_mtr.v:378``
      - ``mtr_unit``
      - killed
      - -
-     - 78
+     - 45
    * - m42
      - ``kmap_mtr.v:376``
      - ``mtr_unit``
      - killed
      - -
-     - 69
+     - 30
 
 m03, m04 and m09 change a header that Verilator generates for a module, which
 every file of the model includes, so their copies recompile almost the whole
-model on one job (1,221 to 1,302 s). The other top-level rows recompile the
+model on one job (926 to 1,005 s). The other top-level rows recompile the
 few files that their mutation changes.
 
 m30 does not build. Verilator stops on BLKANDNBLK
