@@ -101,6 +101,14 @@ Targets
        11 MB a minute on two cores (Implementation results, Power). Those
        builds were not repeated on this version, and ``make power`` with the
        gate-level activity has not been run.
+
+       The effect of each low-load change of this version (read-data
+       registers loaded from gated banks, counters of open cycles, macro
+       clock gates, operand isolation) has not been measured apart, because
+       the previous figure came from a different method. The figure is of
+       the RTL before the last two enable changes, which close the
+       read-modify-write bank one cycle earlier after each burst and keep the
+       key crossbar's bank closed for a header that the gateway skips.
    * - 96 MHz at the slow corner
      - Not shown. ``make -j2 synth`` on commit 85300d6 gives the whole top
        a worst setup slack of +0.384 ns, in the parser. The stage
