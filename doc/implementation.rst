@@ -664,7 +664,7 @@ The 28,226 registers without RTL activity belong to such signals: the values
 and masks of the ternary entries (``u_tc.tc_value_q`` and ``u_tc.tc_mask_q``,
 20,480 flops), the entry results (6,784, whose nets carry the name
 ``u_tc.tc_node_res_c3``) and 960 container copies of the sequencer
-(``u_seq.seq_clow_c4``). OpenSTA gives each of them the activity that it
+(``seq_clow_c4``). OpenSTA gives each of them the activity that it
 propagates to its data input. Every stage annotates the same 38,995 pins at
 both loads.
 

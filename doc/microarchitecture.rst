@@ -25,6 +25,10 @@ Hierarchy
        u_em       kmap_em
          g_unit[u].u_mu   kmap_em_mu   (memory unit: kmap_sram_sp)
        u_seq      kmap_seq
+         u_prog   kmap_seq_prog   (program banks and access)
+         u_gw     kmap_seq_gw     (cycles 0 and 1)
+         u_res    kmap_seq_res    (cycles 2 to 5)
+         u_req    kmap_seq_req    (side-effect requests)
        u_act      kmap_act       (instruction memory: kmap_sram_sp)
        u_tc       kmap_tcam
        u_sfu      kmap_sfu       (two kmap_rmw clients)
@@ -718,6 +722,53 @@ finds the action data unit from the pointer and its roles, and returns zero
 data without a read when there is none. The memory units are instances
 ``g_unit[u].u_mu.u_sram`` of ``kmap_em`` and the instruction memory is
 ``u_imem`` of ``kmap_act``.
+
+The sequencer is split along its stage cycles into four modules. ``kmap_seq``
+instantiates them and keeps the registers of cycles 6 to 9, the bank enables
+and the default action of cycle 8. The layout of the program word, which all
+of them read, is in ``rtl/include/kmap_seq_word.vh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instance
+     - contents
+   * - ``kmap_seq_prog``
+     - ``u_prog``
+     - both program banks (``seq_bank0_q``, ``seq_bank1_q``), the register
+       decode, ``seq_cfg_hit`` and ``seq_cfg_rdata``
+   * - ``kmap_seq_gw``
+     - ``u_gw``
+     - gateway conditions (``seq_cond_c1``), the apply decision of cycle 1,
+       ``seq_md_c1`` with the next table of a skip, and the crossbar
+       isolation flag copies (``g_look[g].run0_q``, ``g_look[g].run1_q``)
+   * - ``kmap_seq_res``
+     - ``u_res``
+     - slot registers of cycles 2 and 4, hash and container indexes
+       (``seq_hidx0_c4``, ``seq_hidx1_c4``, ``seq_cidx_c5``) and the
+       resolution by table priority in cycle 5
+   * - ``kmap_seq_req``
+     - ``u_req``
+     - stateful, meter and counter request enables (``seq_rmw_en_c5``) and
+       indexes (``seq_rmw_idx_c6``, ``seq_sfu_prog_c6``), and the
+       instruction and action data reads of a hit (``seq_ins_rd_c6``,
+       ``seq_instr_c6``, ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``,
+       ``seq_ad_tern_c6``)
+   * - ``kmap_seq``
+     - ``u_seq``
+     - ``seq_vld_c6`` to ``seq_md_c8`` with ``seq_epoch_c6``,
+       ``seq_rmw_req_c6`` and the ``seq_used_c8`` copies, the bank enables and
+       the default action
+
+Both banks are outputs of ``kmap_seq_prog``, and the bank of a header's epoch
+is selected where a field is read: ``seq_prog_c0`` in ``kmap_seq`` for cycles 0
+and 1, the index, default control and priority fields in ``kmap_seq_res``,
+and the default action in ``kmap_seq``. Every signal that ``kmap_seq_sva`` and
+``kmap_seq_cov`` read is a net of ``kmap_seq`` under its own name, so both
+stay bound into ``kmap_seq``. A few of these nets (``seq_look_c0``,
+``seq_cond_c1``, ``seq_xwin_c5`` among them) are module outputs that only the
+checker and the cover points read.
 
 Ternary, stateful, meter and counter units
 ------------------------------------------
@@ -1563,7 +1614,7 @@ of the two program banks, loaded with the banks. The copies differ only in
 these flops, so synthesis cannot merge them into one net. A copy adds an
 epoch select and an AND gate after ``seq_reach_c0``. The copy flops of
 both flags carry a ``keep`` attribute on their ``always`` block, because
-Yosys merges equal flops otherwise. ``kmap_seq`` keeps the single
+Yosys merges equal flops otherwise. ``kmap_seq_gw`` keeps the single
 ``seq_look_c0`` from the program banks for ``seq_active_c1``.
 
 The apply decision is made in cycle 1, after the crossbars have run, so the

@@ -17,7 +17,7 @@ UNITS = [
     ("dep", r"^rtl/dep/"),
     ("kx", r"^rtl/stage/kmap_kx\.v$"),
     ("em", r"^rtl/stage/kmap_em(_mu)?\.v$"),
-    ("seq", r"^rtl/stage/kmap_seq\.v$"),
+    ("seq", r"^rtl/stage/kmap_seq(_(prog|gw|res|req))?\.v$"),
     ("act", r"^rtl/stage/kmap_act"),
     ("pwr", r"^rtl/stage/kmap_pwr\.v$"),
     ("mtr", r"^rtl/stage/kmap_mtr"),

@@ -1,0 +1,163 @@
+module kmap_seq_prog (
+    gclk_cfg,
+    rst_n,
+    stg_id,
+    prs_epoch,
+    csr_cfg_wr,
+    csr_cfg_rd,
+    csr_cfg_addr,
+    csr_cfg_wdata,
+    csr_cfg_copy,
+    seq_cfg_rdata,
+    seq_cfg_hit,
+    seq_cfg_en,
+    seq_bank0_q,
+    seq_bank1_q,
+    seq_shadow_en,
+    seq_shadow_bypass
+);
+
+  // the shared figures are included whole, each module uses a few
+  // verilator lint_off UNUSEDPARAM
+  `include "kmap_defs.vh"
+  `include "kmap_isa.vh"
+  `include "kmap_regs.vh"
+  `include "kmap_seq_word.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam [8:0] WORD_CTRL = SEQ_CTRL[10:2];
+  localparam [8:0] WORD_MODE = SEQ_GW_MODE[10:2];
+  localparam [8:0] WORD_GW0_SEL = SEQ_GW0_SEL[10:2];
+  localparam [8:0] WORD_GW0_MASK = SEQ_GW0_MASK[10:2];
+  localparam [8:0] WORD_GW0_CONST = SEQ_GW0_CONST[10:2];
+  localparam [8:0] WORD_GW1_SEL = SEQ_GW1_SEL[10:2];
+  localparam [8:0] WORD_GW1_MASK = SEQ_GW1_MASK[10:2];
+  localparam [8:0] WORD_GW1_CONST = SEQ_GW1_CONST[10:2];
+  localparam [8:0] WORD_DEF_CTL = SEQ_DEF_CTL[10:2];
+  localparam [8:0] WORD_DEF_INSTR = SEQ_DEF_INSTR[10:2];
+  localparam [8:0] WORD_DEF_AD = SEQ_DEF_AD[10:2];
+  localparam [8:0] WORD_IDX = SEQ_IDX[10:2];
+
+  input wire gclk_cfg;
+  input wire rst_n;
+  input wire [2:0] stg_id;
+  input wire prs_epoch;
+  input wire csr_cfg_wr;
+  input wire csr_cfg_rd;
+  input wire [13:0] csr_cfg_addr;
+  input wire [31:0] csr_cfg_wdata;
+  input wire csr_cfg_copy;
+  output reg [31:0] seq_cfg_rdata;
+  output reg seq_cfg_hit;
+  output wire seq_cfg_en;
+  output reg [SQC_W-1:0] seq_bank0_q;
+  output reg [SQC_W-1:0] seq_bank1_q;
+  output wire seq_shadow_en;
+  output wire seq_shadow_bypass;
+
+  wire [SQC_W-1:0] seq_active;
+  wire [SQC_W-1:0] seq_shadow;
+  reg [SQC_W-1:0] seq_shadow_next;
+  wire [SQC_W-1:0] seq_shadow_load;
+
+  wire seq_cfg_match;
+  wire seq_cfg_view;
+  wire [8:0] seq_cfg_word;
+  wire [SQC_W-1:0] seq_cfg_bank;
+  wire seq_cfg_gw;
+  reg seq_cfg_known;
+  reg [31:0] seq_cfg_value;
+
+  // program access
+  assign seq_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
+  assign seq_cfg_view = csr_cfg_addr[VIEW_BIT-2];
+  assign seq_cfg_word = csr_cfg_addr[8:0];
+  assign seq_active = prs_epoch ? seq_bank1_q : seq_bank0_q;
+  assign seq_shadow = prs_epoch ? seq_bank0_q : seq_bank1_q;
+  assign seq_cfg_bank = seq_cfg_view ? seq_active : seq_shadow;
+  assign seq_cfg_gw = seq_cfg_word == WORD_GW1_SEL || seq_cfg_word == WORD_GW1_MASK ||
+      seq_cfg_word == WORD_GW1_CONST;
+
+  always @* begin
+    seq_cfg_known   = 1'b1;
+    seq_cfg_value   = 32'd0;
+    seq_shadow_next = seq_shadow;
+    if (seq_cfg_word == WORD_CTRL) begin
+      seq_cfg_value[SQC_CTRL_W-1:0] = seq_cfg_bank[SQC_CTRL_LO+:SQC_CTRL_W];
+      seq_shadow_next[SQC_CTRL_LO+:SQC_CTRL_W] = csr_cfg_wdata[SQC_CTRL_W-1:0];
+    end else if (seq_cfg_word == WORD_MODE) begin
+      seq_cfg_value[6:0] = seq_cfg_bank[SQC_MODE_LO+:7];
+      seq_cfg_value[11:8] = seq_cfg_bank[SQC_FNEXT_LO+:4];
+      seq_shadow_next[SQC_MODE_LO+:7] = csr_cfg_wdata[6:0];
+      seq_shadow_next[SQC_FNEXT_LO+:4] = csr_cfg_wdata[11:8];
+    end else if (seq_cfg_word == WORD_GW0_SEL || seq_cfg_word == WORD_GW1_SEL) begin
+      seq_cfg_value[6:0] = seq_cfg_bank[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_CONT+:7];
+      seq_cfg_value[9:8] = seq_cfg_bank[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_OP+:2];
+      seq_shadow_next[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_CONT+:7] = csr_cfg_wdata[6:0];
+      seq_shadow_next[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_OP+:2] = csr_cfg_wdata[9:8];
+    end else if (seq_cfg_word == WORD_GW0_MASK || seq_cfg_word == WORD_GW1_MASK) begin
+      seq_cfg_value = seq_cfg_bank[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_MASK+:GW_W];
+      seq_shadow_next[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_MASK+:GW_W] = csr_cfg_wdata;
+    end else if (seq_cfg_word == WORD_GW0_CONST || seq_cfg_word == WORD_GW1_CONST) begin
+      seq_cfg_value = seq_cfg_bank[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_CONST+:GW_W];
+      seq_shadow_next[SQC_GW_LO+SQC_GW_W*seq_cfg_gw+SQC_GW_CONST+:GW_W] = csr_cfg_wdata;
+    end else if (seq_cfg_word == WORD_DEF_CTL) begin
+      seq_cfg_value[CTL_USED_W-1:0] = seq_cfg_bank[SQC_DEFCTL_LO+:CTL_USED_W];
+      seq_shadow_next[SQC_DEFCTL_LO+:CTL_USED_W] = csr_cfg_wdata[CTL_USED_W-1:0];
+    end else if (seq_cfg_word == WORD_IDX) begin
+      seq_cfg_value[IDXC_SFU0_LO+:CONT_NUM_W] = seq_cfg_bank[SQC_IDX_LO+:CONT_NUM_W];
+      seq_cfg_value[IDXC_SFU1_LO+:CONT_NUM_W] = seq_cfg_bank[SQC_IDX_LO+CONT_NUM_W+:CONT_NUM_W];
+      seq_cfg_value[IDXC_MTR_LO+:CONT_NUM_W] = seq_cfg_bank[SQC_IDX_LO+2*CONT_NUM_W+:CONT_NUM_W];
+      seq_cfg_value[IDXC_CNT_LO+:CONT_NUM_W] = seq_cfg_bank[SQC_IDX_LO+3*CONT_NUM_W+:CONT_NUM_W];
+      seq_shadow_next[SQC_IDX_LO+:SQC_IDX_W] = {
+        csr_cfg_wdata[IDXC_CNT_LO+:CONT_NUM_W],
+        csr_cfg_wdata[IDXC_MTR_LO+:CONT_NUM_W],
+        csr_cfg_wdata[IDXC_SFU1_LO+:CONT_NUM_W],
+        csr_cfg_wdata[IDXC_SFU0_LO+:CONT_NUM_W]
+      };
+    end else if (seq_cfg_word[8:4] == WORD_DEF_INSTR[8:4]) begin
+      seq_cfg_value = seq_cfg_bank[SQC_DEFINS_LO+32*seq_cfg_word[3:0]+:32];
+      seq_shadow_next[SQC_DEFINS_LO+32*seq_cfg_word[3:0]+:32] = csr_cfg_wdata;
+    end else if (seq_cfg_word[8:2] == WORD_DEF_AD[8:2]) begin
+      seq_cfg_value = seq_cfg_bank[SQC_DEFAD_LO+32*seq_cfg_word[1:0]+:32];
+      seq_shadow_next[SQC_DEFAD_LO+32*seq_cfg_word[1:0]+:32] = csr_cfg_wdata;
+    end else begin
+      seq_cfg_known = 1'b0;
+    end
+  end
+
+  assign seq_shadow_en = csr_cfg_copy |
+      (csr_cfg_wr & seq_cfg_match & ~seq_cfg_view & seq_cfg_known);
+  assign seq_shadow_load = csr_cfg_copy ? seq_active : seq_shadow_next;
+
+  // the answer registers return to zero in the cycle after a hit
+  assign seq_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & seq_cfg_match) | seq_cfg_hit;
+
+  // SEQ_CTRL resets to bypass in both banks
+  always @(posedge gclk_cfg or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_bank0_q <= {{(SQC_W - 1) {1'b0}}, 1'b1} << (SQC_CTRL_LO + SEQC_BYPASS);
+      seq_bank1_q <= {{(SQC_W - 1) {1'b0}}, 1'b1} << (SQC_CTRL_LO + SEQC_BYPASS);
+    end else if (seq_shadow_en) begin
+      if (prs_epoch) begin
+        seq_bank0_q <= seq_shadow_load;
+      end else begin
+        seq_bank1_q <= seq_shadow_load;
+      end
+    end
+  end
+
+  always @(posedge gclk_cfg or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_cfg_hit   <= 1'b0;
+      seq_cfg_rdata <= 32'd0;
+    end else begin
+      seq_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & seq_cfg_match & seq_cfg_known;
+      seq_cfg_rdata <= (csr_cfg_rd & seq_cfg_match & seq_cfg_known) ? seq_cfg_value : 32'd0;
+    end
+  end
+
+  // bypass bit for the crossbar flag copies
+  assign seq_shadow_bypass = seq_shadow_load[SQC_CTRL_LO+SEQC_BYPASS];
+
+endmodule
