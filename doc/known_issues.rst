@@ -61,10 +61,6 @@ Features
    * - clock gate test enable
      - Every ``kmap_icg`` instance ties ``icg_test_en`` low, because the top
        has no scan enable. A scan insertion must connect it.
-   * - names in ``kmap_sfu_alu``
-     - The action data word count is written as the literal 4 (``[3:0]``,
-       ``4'b0001``) rather than a named width, and ``alu_b_ad`` has no stage
-       suffix.
 
 Targets
 -------

@@ -35,6 +35,8 @@ module kmap_sfu_alu (
   localparam integer HALF_W = WORD_W / 2;
   localparam integer CONT_W = 7;
   localparam integer OP_FIELD_W = 4;
+  localparam integer AD_WORDS = MU_PAY_W / WORD_W;
+  localparam integer AD_WORD_SEL_W = 2;
   localparam [CONT_W-1:0] FIRST_H = CONT_H_BASE[CONT_W-1:0];
   localparam [CONT_W-1:0] FIRST_W = CONT_W_BASE[CONT_W-1:0];
   localparam [CONT_W-1:0] LAST_W = N_CONT[CONT_W-1:0] - 1'b1;
@@ -183,7 +185,7 @@ module kmap_sfu_alu (
   reg [N_CONT-1:0] alu_bpick_c8;
   reg alu_bconst_c8;
   reg alu_btime_c8;
-  reg [3:0] alu_adpick_c8;
+  reg [AD_WORDS-1:0] alu_adpick_c8;
   integer cont;
 
   assign alu_bkind_c7 = alu_pctl_c7[SFUP_BKIND_LO+:2];
@@ -197,10 +199,11 @@ module kmap_sfu_alu (
 
   always @(posedge clk) begin
     if (alu_issue_c7 && slot_phase && !slot_hold) begin
-      alu_bpick_c8  <= alu_bpick_c7;
+      alu_bpick_c8 <= alu_bpick_c7;
       alu_bconst_c8 <= alu_bkind_c7 == SBK_CONST;
-      alu_btime_c8  <= alu_bkind_c7 == SBK_TIME;
-      alu_adpick_c8 <= {4{alu_bkind_c7 == SBK_AD}} & (4'b0001 << alu_pctl_c7[SFUP_ADW_LO+:2]);
+      alu_btime_c8 <= alu_bkind_c7 == SBK_TIME;
+      alu_adpick_c8 <= {AD_WORDS{alu_bkind_c7 == SBK_AD}} &
+          ({{(AD_WORDS - 1) {1'b0}}, 1'b1} << alu_pctl_c7[SFUP_ADW_LO+:AD_WORD_SEL_W]);
     end
   end
 
@@ -213,17 +216,17 @@ module kmap_sfu_alu (
   wire [N_CONT-1:0] alu_cont_sel_c8;
   wire alu_const_sel_c8;
   wire alu_time_sel_c8;
-  wire [3:0] alu_defad_sel_c8;
+  wire [AD_WORDS-1:0] alu_defad_sel_c8;
   reg [WORD_W-1:0] alu_bpre_c8;
   reg [WORD_W-1:0] alu_bpre_c9;
-  reg [3:0] alu_adpick_c9;
+  reg [AD_WORDS-1:0] alu_adpick_c9;
   integer source;
   integer word;
 
   assign alu_cont_sel_c8  = alu_bpick_c8 & {N_CONT{alu_issue_c7}};
   assign alu_const_sel_c8 = alu_bconst_c8 & alu_issue_c7;
   assign alu_time_sel_c8  = alu_btime_c8 & alu_issue_c7;
-  assign alu_defad_sel_c8 = alu_adpick_c8 & {4{alu_issue_c7 & ~seq_hit_c8}};
+  assign alu_defad_sel_c8 = alu_adpick_c8 & {AD_WORDS{alu_issue_c7 & ~seq_hit_c8}};
 
   always @* begin
     alu_bpre_c8 = ({WORD_W{alu_const_sel_c8}} & alu_k_c7) |
@@ -232,7 +235,7 @@ module kmap_sfu_alu (
       alu_bpre_c8 = alu_bpre_c8 |
           ({WORD_W{alu_cont_sel_c8[source]}} & sfu_cont(seq_phv_c8, source[CONT_W-1:0]));
     end
-    for (word = 0; word < 4; word = word + 1) begin
+    for (word = 0; word < AD_WORDS; word = word + 1) begin
       alu_bpre_c8 = alu_bpre_c8 |
           ({WORD_W{alu_defad_sel_c8[word]}} & seq_def_ad_c8[WORD_W*word+:WORD_W]);
     end
@@ -241,7 +244,7 @@ module kmap_sfu_alu (
   always @(posedge clk) begin
     if (alu_issue_c7 && !slot_phase && !slot_hold) begin
       alu_bpre_c9   <= alu_bpre_c8;
-      alu_adpick_c9 <= alu_adpick_c8 & {4{seq_hit_c8}};
+      alu_adpick_c9 <= alu_adpick_c8 & {AD_WORDS{seq_hit_c8}};
     end
   end
 
@@ -250,60 +253,60 @@ module kmap_sfu_alu (
   // end of cycle 8, so its word is picked here by a registered one-hot mask.
   wire alu_pair_c9;
   wire [WORD_W-1:0] alu_b_c9;
-  reg [WORD_W-1:0] alu_b_ad;
-  wire [WORD_W-1:0] alu_p0_lhs;
-  wire [WORD_W-1:0] alu_p0_rhs;
-  wire [WORD_W-1:0] alu_p1_lhs;
-  wire [WORD_W-1:0] alu_p1_rhs;
-  wire [2:0] alu_p0_op;
-  wire [2:0] alu_p1_op;
+  reg [WORD_W-1:0] alu_b_ad_c9;
+  wire [WORD_W-1:0] alu_p0_lhs_c9;
+  wire [WORD_W-1:0] alu_p0_rhs_c9;
+  wire [WORD_W-1:0] alu_p1_lhs_c9;
+  wire [WORD_W-1:0] alu_p1_rhs_c9;
+  wire [2:0] alu_p0_op_c9;
+  wire [2:0] alu_p1_op_c9;
   wire alu_p0_c9;
   wire alu_p1_c9;
-  wire [1:0] alu_lo_exp;
-  wire [1:0] alu_hi_exp;
-  wire [SFUE_W-1:0] alu_lo_expr;
-  wire [SFUE_W-1:0] alu_hi_expr;
-  wire [HALF_W-1:0] alu_lo_x;
-  wire [HALF_W-1:0] alu_hi_x;
+  wire [1:0] alu_lo_exp_c9;
+  wire [1:0] alu_hi_exp_c9;
+  wire [SFUE_W-1:0] alu_lo_expr_c9;
+  wire [SFUE_W-1:0] alu_hi_expr_c9;
+  wire [HALF_W-1:0] alu_lo_x_c9;
+  wire [HALF_W-1:0] alu_hi_x_c9;
   integer part;
 
   assign alu_pair_c9 = alu_pctl_c9[SFUP_PAIR];
 
   always @* begin
-    alu_b_ad = {WORD_W{1'b0}};
-    for (part = 0; part < 4; part = part + 1) begin
-      alu_b_ad = alu_b_ad | ({WORD_W{alu_issue_c9 & alu_adpick_c9[part]}} &
+    alu_b_ad_c9 = {WORD_W{1'b0}};
+    for (part = 0; part < AD_WORDS; part = part + 1) begin
+      alu_b_ad_c9 = alu_b_ad_c9 | ({WORD_W{alu_issue_c9 & alu_adpick_c9[part]}} &
           em_ad_c9[WORD_W*part+:WORD_W]);
     end
   end
 
-  assign alu_b_c9 = alu_bpre_c9 | alu_b_ad;
-  assign alu_p0_lhs = alu_pctl_c9[SFUP_P0LHS] ? alu_b_c9 : rmw_cell_c9;
-  assign alu_p0_rhs = alu_pctl_c9[SFUP_P0RHS] ? alu_k_c9 : alu_b_c9;
-  assign alu_p1_lhs = alu_pctl_c9[SFUP_P1LHS] ? alu_b_c9 : rmw_cell_c9;
-  assign alu_p1_rhs = alu_pctl_c9[SFUP_P1RHS] ? alu_k_c9 : alu_b_c9;
-  assign alu_p0_op = alu_pctl_c9[SFUP_P0OP_LO+:3];
-  assign alu_p1_op = alu_pctl_c9[SFUP_P1OP_LO+:3];
+  assign alu_b_c9 = alu_bpre_c9 | alu_b_ad_c9;
+  assign alu_p0_lhs_c9 = alu_pctl_c9[SFUP_P0LHS] ? alu_b_c9 : rmw_cell_c9;
+  assign alu_p0_rhs_c9 = alu_pctl_c9[SFUP_P0RHS] ? alu_k_c9 : alu_b_c9;
+  assign alu_p1_lhs_c9 = alu_pctl_c9[SFUP_P1LHS] ? alu_b_c9 : rmw_cell_c9;
+  assign alu_p1_rhs_c9 = alu_pctl_c9[SFUP_P1RHS] ? alu_k_c9 : alu_b_c9;
+  assign alu_p0_op_c9 = alu_pctl_c9[SFUP_P0OP_LO+:3];
+  assign alu_p1_op_c9 = alu_pctl_c9[SFUP_P1OP_LO+:3];
 
   // paired cells compare halves, predicate 0 the low ones and 1 the high ones
   assign alu_p0_c9 = alu_pair_c9 ? sfu_cmp16(
-      alu_p0_op, alu_p0_lhs[HALF_W-1:0], alu_p0_rhs[HALF_W-1:0]
+      alu_p0_op_c9, alu_p0_lhs_c9[HALF_W-1:0], alu_p0_rhs_c9[HALF_W-1:0]
   ) : sfu_cmp32(
-      alu_p0_op, alu_p0_lhs, alu_p0_rhs
+      alu_p0_op_c9, alu_p0_lhs_c9, alu_p0_rhs_c9
   );
   assign alu_p1_c9 = alu_pair_c9 ? sfu_cmp16(
-      alu_p1_op, alu_p1_lhs[WORD_W-1:HALF_W], alu_p1_rhs[WORD_W-1:HALF_W]
+      alu_p1_op_c9, alu_p1_lhs_c9[WORD_W-1:HALF_W], alu_p1_rhs_c9[WORD_W-1:HALF_W]
   ) : sfu_cmp32(
-      alu_p1_op, alu_p1_lhs, alu_p1_rhs
+      alu_p1_op_c9, alu_p1_lhs_c9, alu_p1_rhs_c9
   );
 
   // expression choice: one for the word, or p0 for the low half and 2 + p1 for the high
-  assign alu_lo_exp = alu_pair_c9 ? {1'b0, alu_p0_c9} : {alu_p1_c9, alu_p0_c9};
-  assign alu_hi_exp = alu_pair_c9 ? {1'b1, alu_p1_c9} : {alu_p1_c9, alu_p0_c9};
-  assign alu_lo_expr = alu_pexp_c9[SFUE_W*alu_lo_exp+:SFUE_W];
-  assign alu_hi_expr = alu_pexp_c9[SFUE_W*alu_hi_exp+:SFUE_W];
-  assign alu_lo_x = alu_lo_expr[SFUE_X] ? alu_k_c9[HALF_W-1:0] : alu_b_c9[HALF_W-1:0];
-  assign alu_hi_x = alu_hi_expr[SFUE_X] ? alu_k_c9[WORD_W-1:HALF_W] : alu_b_c9[WORD_W-1:HALF_W];
+  assign alu_lo_exp_c9 = alu_pair_c9 ? {1'b0, alu_p0_c9} : {alu_p1_c9, alu_p0_c9};
+  assign alu_hi_exp_c9 = alu_pair_c9 ? {1'b1, alu_p1_c9} : {alu_p1_c9, alu_p0_c9};
+  assign alu_lo_expr_c9 = alu_pexp_c9[SFUE_W*alu_lo_exp_c9+:SFUE_W];
+  assign alu_hi_expr_c9 = alu_pexp_c9[SFUE_W*alu_hi_exp_c9+:SFUE_W];
+  assign alu_lo_x_c9 = alu_lo_expr_c9[SFUE_X] ? alu_k_c9[HALF_W-1:0] : alu_b_c9[HALF_W-1:0];
+  assign alu_hi_x_c9 = alu_hi_expr_c9[SFUE_X] ? alu_k_c9[WORD_W-1:HALF_W] : alu_b_c9[WORD_W-1:HALF_W];
 
   reg alu_vld_c10;
   reg alu_pair_c10;
@@ -327,10 +330,10 @@ module kmap_sfu_alu (
     if (rmw_op_c9 && !slot_hold) begin
       alu_pair_c10  <= alu_pair_c9;
       alu_pred_c10  <= {alu_p1_c9, alu_p0_c9};
-      alu_lo_op_c10 <= alu_lo_expr[SFUE_OP_LO+:OP_FIELD_W];
-      alu_hi_op_c10 <= alu_hi_expr[SFUE_OP_LO+:OP_FIELD_W];
+      alu_lo_op_c10 <= alu_lo_expr_c9[SFUE_OP_LO+:OP_FIELD_W];
+      alu_hi_op_c10 <= alu_hi_expr_c9[SFUE_OP_LO+:OP_FIELD_W];
       alu_cell_c10  <= rmw_cell_c9;
-      alu_x_c10     <= {alu_hi_x, alu_lo_x};
+      alu_x_c10     <= {alu_hi_x_c9, alu_lo_x_c9};
       alu_rsel_c10  <= alu_pctl_c9[SFUP_RSEL_LO+:2];
       alu_rdst_c10  <= alu_pctl_c9[SFUP_RDST_LO+:CONT_W];
     end

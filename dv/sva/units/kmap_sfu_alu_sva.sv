@@ -12,7 +12,7 @@ module kmap_sfu_alu_sva (
     input logic [  31:0] alu_bpre_c8,
     input logic [  31:0] alu_bpre_c9,
     input logic [   3:0] alu_adpick_c9,
-    input logic [  31:0] alu_b_ad,
+    input logic [  31:0] alu_b_ad_c9,
     input logic [  31:0] alu_b_c9,
     input logic [  30:0] alu_pctl_c9,
     input logic [  31:0] alu_k_c9,
@@ -55,7 +55,7 @@ module kmap_sfu_alu_sva (
   a_pick_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !alu_issue_c7 |-> alu_bpre_c8 == 0);
   a_ad_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !alu_issue_c9 |-> alu_b_ad == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) !alu_issue_c9 |-> alu_b_ad_c9 == 0);
 
   // one operand B source at most
   a_one_source :
