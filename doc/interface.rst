@@ -917,7 +917,7 @@ the command.
        the counter after reading it. Ignored by the other targets
    * - ``[8:6]``
      - stage
-     - stage number. A memory unit or instruction command for a stage
+     - stage number. A command of any target but ``PARSER`` for a stage
        that a reduced build lacks is refused
    * - ``[11:9]``
      - unit
@@ -1042,8 +1042,10 @@ stage and in it the lowest memory number is logged. Every uncorrectable lookup
 counted in ``ERR_DBE`` after the logged one sets the overflow bit, including a
 second lookup counted in the same cycle, in the same stage or another. The
 counters saturate. A write clears a counter or the log, and errors
-counted in the cycle of the write are kept. ``irq`` is high while
-``IRQ_STATUS & IRQ_ENABLE`` is not zero. A status bit that hardware sets in the
+counted in the cycle of the write are kept. ``irq`` is a register
+output and follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later, so it rises in
+the cycle after the first enabled bit is set and falls in the cycle after the
+last one is cleared or disabled. A status bit that hardware sets in the
 cycle of its clearing write stays set.
 
 Registers

@@ -22,6 +22,23 @@ Features
        stage reads 58,701 of 80,078 counted cycles. The whole bank is loaded for every change, low bits
        and high bits alike. This is a known weakness of the activity
        counters' own power.
+   * - field map of the deparser (``kmap_top``, ``kmap_dep``)
+     - The deparser reads the parser's field map and header lengths of both
+       program banks (3,328 wires) straight from the registers of
+       ``kmap_prs``, at the other end of the eight stages, in its cycles 0, 4
+       and 5. The path is registered at the parser end and meets the clock
+       in ``make synth``, which models no wiring between units, so its length
+       after layout is not known. The bank that a header reads is not written
+       while a header of its epoch is in flight, so a multicycle exception
+       with that reason, or a copy of both banks in ``kmap_dep`` loaded on the
+       same writes and program copy, would remove the risk. Neither is in
+       place.
+   * - stage region decode
+     - Every unit of a stage compares ``csr_cfg_addr`` with the stage's
+       region on its own, eight copies per stage and 64 in the top, each
+       feeding its unit's program bank clock gate enable. One decode per
+       stage would reduce the load on ``csr_cfg_addr``. The copies meet the
+       clock in ``make synth``.
    * - crossbar isolation flag timing (``kmap_seq``, ``kmap_kx``)
      - The 28 flag copies have 64 loads each, but in ``make synth
        SYN_UNITS=kmap_seq`` a copy is formed 3.9 ns after ``stg_md_i``. The
@@ -191,10 +208,10 @@ Targets
        unit's logic. The new wrapper has been read by Yosys with the files of
        ``syn/config.mk`` (``hierarchy -check``, ``proc`` and ``check
        -assert``, commit 7386b36) and has not been laid out. The instruction
-       memory wrapper (``kmap_pnr_imem.v``) still repeats the macro address
-       and enable logic of ``kmap_act``, and the read-modify-write wrapper
-       (``kmap_pnr_rmw.v``) the request and program registers of
-       ``kmap_sfu``, so a change there is not laid out until the wrapper
+       memory wrapper (``kmap_pnr_imem.v``) places ``kmap_act_imem`` and its
+       macros as ``kmap_act`` does. The read-modify-write wrapper
+       (``kmap_pnr_rmw.v``) still repeats the request and program registers
+       of ``kmap_sfu``, so a change there is not laid out until the wrapper
        follows it.
 
        The read-modify-write unit took that long, beside the control unit
