@@ -39,6 +39,13 @@ Features
        feeding its unit's program bank clock gate enable. One decode per
        stage would reduce the load on ``csr_cfg_addr``. The copies meet the
        clock in ``make synth``.
+   * - program banks of the stage units
+     - Seven stage units (``kmap_kx``, ``kmap_em``, ``kmap_seq``,
+       ``kmap_act``, ``kmap_tcam``, ``kmap_sfu``, ``kmap_mtr``) each write
+       out the same two program banks: the region match, the active and
+       shadow select by epoch, the shadow load on a register write or the
+       program copy, and the answer registers. One shared module per bank,
+       with the field decode left in each unit, would hold that logic once.
    * - crossbar isolation flag timing (``kmap_seq``, ``kmap_kx``)
      - The 28 flag copies have 64 loads each, but in ``make synth
        SYN_UNITS=kmap_seq`` a copy is formed 3.9 ns after ``stg_md_i``. The
