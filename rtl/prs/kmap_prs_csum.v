@@ -63,6 +63,7 @@ module kmap_prs_csum (
 
   reg [N_GROUP*PART_W-1:0] csum_part_c20;
   reg csum_odd_c20;
+  reg [TOTAL_W-1:0] csum_tree_c20[1:2*N_GROUP-1];
   reg [TOTAL_W-1:0] csum_total_c20;
 
   reg [TOTAL_W-1:0] csum_total_c21;
@@ -73,7 +74,7 @@ module kmap_prs_csum (
   genvar h;
   genvar b;
   integer g;
-  integer part;
+  integer node;
   integer k;
 
   // header position and length
@@ -142,11 +143,17 @@ module kmap_prs_csum (
     end
   end
 
+  // group sums, balanced tree
   always @(*) begin
-    csum_total_c20 = {TOTAL_W{1'b0}};
-    for (part = 0; part < N_GROUP; part = part + 1) begin
-      csum_total_c20 = csum_total_c20 + {{(TOTAL_W - PART_W) {1'b0}}, csum_part_c20[part*PART_W+:PART_W]};
+    for (node = 0; node < N_GROUP; node = node + 1) begin
+      csum_tree_c20[N_GROUP+node] = {
+        {(TOTAL_W - PART_W) {1'b0}}, csum_part_c20[node*PART_W+:PART_W]
+      };
     end
+    for (node = N_GROUP - 1; node > 0; node = node - 1) begin
+      csum_tree_c20[node] = csum_tree_c20[2*node] + csum_tree_c20[2*node+1];
+    end
+    csum_total_c20 = csum_tree_c20[1];
   end
 
   always @(posedge clk) begin
