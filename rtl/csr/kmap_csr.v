@@ -427,7 +427,7 @@ module kmap_csr #(
   assign csr_new_view_c1 = csr_acc_wdata_c1[CMD_VIEW];
   assign csr_new_stage_c1 = csr_acc_wdata_c1[CMD_STAGE_LO+:CMD_STAGE_W];
   assign csr_new_tgt_ok_c1 = (csr_new_tgt_c1 == TGT_PARSER) ||
-      ((csr_new_tgt_c1 != {CMD_TGT_W{1'b1}}) &&
+      ((csr_new_tgt_c1 != TGT_REFUSED) &&
       ({1'b0, csr_new_stage_c1} < STAGES[CMD_STAGE_W:0]));
   assign csr_new_active_wr_c1 = csr_new_view_c1 &&
       ((csr_new_tgt_c1 == TGT_INSTR) || (csr_new_tgt_c1 == TGT_PARSER)) &&

@@ -63,6 +63,7 @@ localparam [2:0] TGT_PARSER = 3'd3;
 localparam [2:0] TGT_REG = 3'd4;
 localparam [2:0] TGT_METER = 3'd5;
 localparam [2:0] TGT_COUNT = 3'd6;
+localparam [2:0] TGT_REFUSED = 3'd7;
 localparam [1:0] OP_READ = 2'd0;
 localparam [1:0] OP_WRITE = 2'd1;
 localparam [1:0] OP_READ_RAW = 2'd2;

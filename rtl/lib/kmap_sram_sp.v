@@ -24,6 +24,14 @@ module kmap_sram_sp #(
   assign sram_wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, sram_wdata};
   assign sram_rdata = sram_rdata_pad[WIDTH-1:0];
 
+  // only the 512x64 and 64x64 macros are wrapped, so any other depth stops
+  // elaboration on a module that does not exist
+  generate
+    if (DEPTH != 512 && DEPTH != 64) begin : g_depth_unsupported
+      kmap_sram_sp_depth_unsupported u_stop ();
+    end
+  endgenerate
+
   // macro clock, pulsed only for an access
   kmap_icg u_icg (
       .clk        (clk),
@@ -35,6 +43,8 @@ module kmap_sram_sp #(
 `ifdef SYNTHESIS
 
   localparam integer ADDR_W = $clog2(DEPTH);
+  // the macro datasheet recommends tying the internal timing select high
+  localparam [0:0] MACRO_DELAY_SEL = 1'b1;
 
   // macro slices
   genvar slice;
@@ -48,7 +58,7 @@ module kmap_sram_sp #(
             .A_REN      (~sram_wen),
             .A_ADDR     (sram_addr),
             .A_DIN      (sram_wdata_pad[slice*MACRO_W+:MACRO_W]),
-            .A_DLY      (1'b1),
+            .A_DLY      (MACRO_DELAY_SEL),
             .A_DOUT     (sram_rdata_pad[slice*MACRO_W+:MACRO_W]),
             .A_BM       ({MACRO_W{1'b1}}),
             .A_BIST_CLK (1'b0),
@@ -60,7 +70,7 @@ module kmap_sram_sp #(
             .A_BIST_DIN ({MACRO_W{1'b0}}),
             .A_BIST_BM  ({MACRO_W{1'b0}})
         );
-      end else begin : g_64
+      end else if (DEPTH == 64) begin : g_64
         RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
             .A_CLK      (sram_gclk),
             .A_MEN      (sram_men),
@@ -68,7 +78,7 @@ module kmap_sram_sp #(
             .A_REN      (~sram_wen),
             .A_ADDR     (sram_addr),
             .A_DIN      (sram_wdata_pad[slice*MACRO_W+:MACRO_W]),
-            .A_DLY      (1'b1),
+            .A_DLY      (MACRO_DELAY_SEL),
             .A_DOUT     (sram_rdata_pad[slice*MACRO_W+:MACRO_W]),
             .A_BM       ({MACRO_W{1'b1}}),
             .A_BIST_CLK (1'b0),

@@ -191,7 +191,6 @@ module kmap_prs (
 
   // table access
   wire tbl_mine;
-  wire tbl_index_ok;
   wire tbl_wr;
   wire [ENT_W-1:0] tbl_wr_entry;
   wire tbl_rd_bank;
@@ -271,9 +270,7 @@ module kmap_prs (
   // entries are written in the request cycle, and read data and the
   // acknowledge come from flops two cycles later
   assign tbl_mine = csr_tbl_req & (csr_tbl_tgt == TGT_PARSER);
-  // index bits above the entry number are ignored
-  assign tbl_index_ok = 1'b1;
-  assign tbl_wr = tbl_mine & csr_tbl_op[0] & ~csr_tbl_view & tbl_index_ok;
+  assign tbl_wr = tbl_mine & csr_tbl_op[0] & ~csr_tbl_view;
   assign tbl_wr_entry = {
     csr_tbl_wdata[SG_RES+:PRES_W],
     csr_tbl_wdata[SG_STATE_MSK+:PST_W],
@@ -299,7 +296,7 @@ module kmap_prs (
     end else begin
       tbl_busy_q <= tbl_mine;
       prs_tbl_ack <= tbl_busy_q;
-      prs_tbl_rdata <= (tbl_busy_q && !csr_tbl_op[0] && tbl_index_ok) ? tbl_rd_data : {STAGING_W{1'b0}};
+      prs_tbl_rdata <= (tbl_busy_q && !csr_tbl_op[0]) ? tbl_rd_data : {STAGING_W{1'b0}};
     end
   end
 
@@ -320,6 +317,7 @@ module kmap_prs (
           .prs_epoch   (prs_epoch),
           .csr_cfg_copy(csr_cfg_copy),
           .stp_wr      (tbl_wr & (csr_tbl_unit == STEP)),
+          // index bits above the entry number are ignored
           .stp_wr_index(csr_tbl_index[IDX_W-1:0]),
           .stp_wr_entry(tbl_wr_entry),
           .stp_rd_index(csr_tbl_index[IDX_W-1:0]),
