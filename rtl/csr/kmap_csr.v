@@ -72,16 +72,10 @@ module kmap_csr #(
   // verilator lint_on UNUSEDPARAM
 
   // control port
-  localparam integer AXIL_AW = 16;
-  localparam integer AXIL_DW = 32;
-  localparam integer CFG_AW = AXIL_AW - 2;
   localparam integer WORD_W = 10;
   localparam integer RGN_W = 4;
-  localparam integer SBE_W = 4;
 
   // command register
-  localparam integer CMD_STAGE_W = 3;
-  localparam integer CMD_UNIT_W = 3;
   localparam integer CMD_W = CMD_INDEX_LO + CMD_INDEX_W;
   localparam integer STG_IDX_W = 5;
   localparam integer WORDS_PAD_W = (1 << STG_IDX_W) * AXIL_DW;
@@ -127,6 +121,7 @@ module kmap_csr #(
   localparam integer DRAIN_CYCLES = LAT_PRS + STAGES * LAT_STAGE + LAT_DEP + LAT_OUT + 8;
   localparam [CM_CNT_W-1:0] DRAIN_LOAD = DRAIN_CYCLES[CM_CNT_W-1:0];
   localparam [CM_CNT_W-1:0] SETTLE_LOAD = 8'd2;
+  localparam [CM_CNT_W-1:0] DRAIN_LAST = {{(CM_CNT_W - 1) {1'b0}}, 1'b1};
 
   input wire clk;
   input wire rst_n;
@@ -191,7 +186,7 @@ module kmap_csr #(
   output reg csr_sweep_done;
   input wire [STAGES-1:0] stg_copy_busy;
   input wire [STAGES-1:0] stg_sweep_done;
-  input wire [STAGES*SBE_W-1:0] stg_err_sbe;
+  input wire [STAGES*ERR_SBE_W-1:0] stg_err_sbe;
   input wire [STAGES*ERR_DBE_W-1:0] stg_err_dbe;
   input wire [STAGES*ERR_LOC_W-1:0] stg_err_loc;
 
@@ -654,7 +649,7 @@ module kmap_csr #(
         end
         CM_DRAIN: begin
           if (!slot_hold) begin
-            if (csr_cm_count == 8'd1) begin
+            if (csr_cm_count == DRAIN_LAST) begin
               csr_cm_state <= CM_SETTLE;
               csr_cm_count <= SETTLE_LOAD;
               csr_cfg_copy <= 1'b1;

@@ -32,13 +32,16 @@ module kmap_csr_axil (
     csr_rsp_rdata_c3
 );
 
-  localparam integer AXIL_AW = 16;
-  localparam integer AXIL_DW = 32;
+  // verilator lint_off UNUSEDPARAM
+  `include "kmap_defs.vh"
+  `include "kmap_regs.vh"
+  // verilator lint_on UNUSEDPARAM
+
   localparam [1:0] AXI_OKAY = 2'b00;
   localparam [1:0] AXI_SLVERR = 2'b10;
   localparam integer RSPQ_DEPTH = 4;
-  localparam integer CNT_W = 3;
-  localparam [CNT_W-1:0] CREDITS = RSPQ_DEPTH[CNT_W-1:0];
+  localparam integer CREDIT_W = 3;
+  localparam [CREDIT_W-1:0] CREDITS = RSPQ_DEPTH[CREDIT_W-1:0];
   localparam integer RRSP_W = AXIL_DW + 2;
 
   input wire clk;
@@ -91,8 +94,8 @@ module kmap_csr_axil (
   reg csr_ar_full;
   reg [AXIL_AW-1:0] csr_ar_addr;
   reg csr_last_rd;
-  reg [CNT_W-1:0] csr_b_owed;
-  reg [CNT_W-1:0] csr_r_owed;
+  reg [CREDIT_W-1:0] csr_b_owed;
+  reg [CREDIT_W-1:0] csr_r_owed;
 
   wire csr_aw_take;
   wire csr_w_take;
@@ -209,8 +212,8 @@ module kmap_csr_axil (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_b_owed <= {CNT_W{1'b0}};
-      csr_r_owed <= {CNT_W{1'b0}};
+      csr_b_owed <= {CREDIT_W{1'b0}};
+      csr_r_owed <= {CREDIT_W{1'b0}};
     end else begin
       if (csr_grant_wr && !csr_b_done) begin
         csr_b_owed <= csr_b_owed + 1'b1;

@@ -22,37 +22,33 @@ module kmap_csr_err #(
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer SBE_W = 4;
   localparam integer STAGE_W = 3;
-  localparam integer CNT_W = 32;
-  localparam integer SUM1_W = SBE_W + 1;
-  localparam integer SUM2_W = SBE_W + 2;
-  localparam integer SUM_W = SBE_W + 3;
+  localparam integer ERR_COUNT_W = 32;
+  localparam integer SUM_W = ERR_SBE_W + $clog2(N_STAGE);
   localparam integer DBE_NUM_W = 6;
   localparam integer ERR_ADDR_W = ERR_LOC_W - ERR_MEM_W;
   localparam integer LOG_W = LOG_MEM_LO + ERR_LOC_W;
 
   input wire clk;
   input wire rst_n;
-  input wire [STAGES*SBE_W-1:0] stg_err_sbe;
+  input wire [STAGES*ERR_SBE_W-1:0] stg_err_sbe;
   input wire [STAGES*ERR_DBE_W-1:0] stg_err_dbe;
   input wire [STAGES*ERR_LOC_W-1:0] stg_err_loc;
   input wire csr_sbe_clr;
   input wire csr_dbe_clr;
   input wire csr_log_clr;
-  output reg [CNT_W-1:0] csr_err_sbe;
-  output reg [CNT_W-1:0] csr_err_dbe;
+  output reg [ERR_COUNT_W-1:0] csr_err_sbe;
+  output reg [ERR_COUNT_W-1:0] csr_err_dbe;
   output reg [LOG_W-1:0] csr_err_log;
   output reg csr_sbe_evt;
   output reg csr_dbe_evt;
 
-  reg [N_STAGE*SBE_W-1:0] csr_sbe_in;
+  reg [N_STAGE*ERR_SBE_W-1:0] csr_sbe_in;
   reg [N_STAGE*ERR_DBE_W-1:0] csr_dbe_in;
   reg [N_STAGE-1:0] csr_dbe_any;
   reg [N_STAGE*ERR_LOC_W-1:0] csr_loc_in;
 
-  reg [SUM1_W-1:0] csr_sbe_sum1[0:3];
-  reg [SUM2_W-1:0] csr_sbe_sum2[0:1];
+  reg [SUM_W-1:0] csr_sbe_tree[1:2*N_STAGE-1];
   reg [SUM_W-1:0] csr_sbe_sum;
   reg [DBE_NUM_W-1:0] csr_dbe_num;
   reg [STAGE_W-1:0] csr_dbe_first;
@@ -65,24 +61,24 @@ module kmap_csr_err #(
   reg [STAGE_W-1:0] csr_evt_stage;
   reg [ERR_LOC_W-1:0] csr_evt_loc;
 
-  wire [CNT_W:0] csr_sbe_total;
-  wire [CNT_W:0] csr_dbe_total;
+  wire [ERR_COUNT_W:0] csr_sbe_total;
+  wire [ERR_COUNT_W:0] csr_dbe_total;
   wire [LOG_W-1:0] csr_evt_log;
 
-  integer pair;
+  integer node;
   integer stage;
 
   // stage reports, registered at the boundary, absent stages of a reduced build report nothing
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_sbe_in <= {(N_STAGE * SBE_W) {1'b0}};
+      csr_sbe_in <= {(N_STAGE * ERR_SBE_W) {1'b0}};
       csr_dbe_in <= {(N_STAGE * ERR_DBE_W) {1'b0}};
       csr_loc_in <= {(N_STAGE * ERR_LOC_W) {1'b0}};
     end else begin
-      csr_sbe_in <= {(N_STAGE * SBE_W) {1'b0}};
+      csr_sbe_in <= {(N_STAGE * ERR_SBE_W) {1'b0}};
       csr_dbe_in <= {(N_STAGE * ERR_DBE_W) {1'b0}};
       csr_loc_in <= {(N_STAGE * ERR_LOC_W) {1'b0}};
-      csr_sbe_in[STAGES*SBE_W-1:0] <= stg_err_sbe;
+      csr_sbe_in[STAGES*ERR_SBE_W-1:0] <= stg_err_sbe;
       csr_dbe_in[STAGES*ERR_DBE_W-1:0] <= stg_err_dbe;
       csr_loc_in[STAGES*ERR_LOC_W-1:0] <= stg_err_loc;
     end
@@ -90,14 +86,15 @@ module kmap_csr_err #(
 
   // corrected error sum, balanced tree
   always @* begin
-    for (pair = 0; pair < 4; pair = pair + 1) begin
-      csr_sbe_sum1[pair] = {1'b0, csr_sbe_in[(2*pair)*SBE_W+:SBE_W]} +
-          {1'b0, csr_sbe_in[(2*pair+1)*SBE_W+:SBE_W]};
+    for (node = 0; node < N_STAGE; node = node + 1) begin
+      csr_sbe_tree[N_STAGE+node] = {
+        {(SUM_W - ERR_SBE_W) {1'b0}}, csr_sbe_in[node*ERR_SBE_W+:ERR_SBE_W]
+      };
     end
-    for (pair = 0; pair < 2; pair = pair + 1) begin
-      csr_sbe_sum2[pair] = {1'b0, csr_sbe_sum1[2*pair]} + {1'b0, csr_sbe_sum1[2*pair+1]};
+    for (node = N_STAGE - 1; node > 0; node = node - 1) begin
+      csr_sbe_tree[node] = csr_sbe_tree[2*node] + csr_sbe_tree[2*node+1];
     end
-    csr_sbe_sum = {1'b0, csr_sbe_sum2[0]} + {1'b0, csr_sbe_sum2[1]};
+    csr_sbe_sum = csr_sbe_tree[1];
   end
 
   // uncorrectable errors, count and lowest stage
@@ -142,27 +139,27 @@ module kmap_csr_err #(
   end
 
   // saturating counters, a clear keeps the errors of its own cycle
-  assign csr_sbe_total = {1'b0, csr_err_sbe} + {{(CNT_W + 1 - SUM_W) {1'b0}}, csr_sbe_add};
-  assign csr_dbe_total = {1'b0, csr_err_dbe} + {{(CNT_W + 1 - DBE_NUM_W) {1'b0}}, csr_dbe_add};
+  assign csr_sbe_total = {1'b0, csr_err_sbe} + {{(ERR_COUNT_W + 1 - SUM_W) {1'b0}}, csr_sbe_add};
+  assign csr_dbe_total = {1'b0, csr_err_dbe} + {{(ERR_COUNT_W + 1 - DBE_NUM_W) {1'b0}}, csr_dbe_add};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_err_sbe <= {CNT_W{1'b0}};
-      csr_err_dbe <= {CNT_W{1'b0}};
+      csr_err_sbe <= {ERR_COUNT_W{1'b0}};
+      csr_err_dbe <= {ERR_COUNT_W{1'b0}};
     end else begin
       if (csr_sbe_clr) begin
-        csr_err_sbe <= {{(CNT_W - SUM_W) {1'b0}}, csr_sbe_add};
-      end else if (csr_sbe_total[CNT_W]) begin
-        csr_err_sbe <= {CNT_W{1'b1}};
+        csr_err_sbe <= {{(ERR_COUNT_W - SUM_W) {1'b0}}, csr_sbe_add};
+      end else if (csr_sbe_total[ERR_COUNT_W]) begin
+        csr_err_sbe <= {ERR_COUNT_W{1'b1}};
       end else begin
-        csr_err_sbe <= csr_sbe_total[CNT_W-1:0];
+        csr_err_sbe <= csr_sbe_total[ERR_COUNT_W-1:0];
       end
       if (csr_dbe_clr) begin
-        csr_err_dbe <= {{(CNT_W - DBE_NUM_W) {1'b0}}, csr_dbe_add};
-      end else if (csr_dbe_total[CNT_W]) begin
-        csr_err_dbe <= {CNT_W{1'b1}};
+        csr_err_dbe <= {{(ERR_COUNT_W - DBE_NUM_W) {1'b0}}, csr_dbe_add};
+      end else if (csr_dbe_total[ERR_COUNT_W]) begin
+        csr_err_dbe <= {ERR_COUNT_W{1'b1}};
       end else begin
-        csr_err_dbe <= csr_dbe_total[CNT_W-1:0];
+        csr_err_dbe <= csr_dbe_total[ERR_COUNT_W-1:0];
       end
     end
   end

@@ -35,16 +35,7 @@ module kmap_dep (
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer CFG_AW = 14;
-  localparam integer DW = 32;
-  localparam integer N_ORDER = 32;
-  localparam integer SEL_W = 6;
-  localparam integer N_DSC_SEL = 5;
-  localparam integer HDR_W = 5;
-  localparam integer LEN_W = 12;
-  localparam integer POS_W = 8;
   localparam integer SUM_W = 16;
-  localparam integer BEAT_W = 2;
   localparam integer N_POS = OUT_MAX_BYTES;
   localparam integer HALF_W = N_POS * 4;
   localparam integer DATA_W = N_POS * 8;
@@ -69,9 +60,9 @@ module kmap_dep (
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [CFG_AW-1:0] csr_cfg_addr;
-  input wire [DW-1:0] csr_cfg_wdata;
+  input wire [AXIL_DW-1:0] csr_cfg_wdata;
   input wire csr_cfg_copy;
-  output wire [DW-1:0] dep_cfg_rdata;
+  output wire [AXIL_DW-1:0] dep_cfg_rdata;
   output wire dep_cfg_hit;
   output wire m_axis_tvalid;
   input wire m_axis_tready;
@@ -161,10 +152,10 @@ module kmap_dep (
   // program registers
   wire dep_csum_b0;
   wire dep_csum_b1;
-  wire [N_ORDER*SEL_W-1:0] dep_order_b0;
-  wire [N_ORDER*SEL_W-1:0] dep_order_b1;
-  wire [N_DSC_SEL*SEL_W-1:0] dep_dsc_b0;
-  wire [N_DSC_SEL*SEL_W-1:0] dep_dsc_b1;
+  wire [N_DEP_ORDER*DEP_SEL_W-1:0] dep_order_b0;
+  wire [N_DEP_ORDER*DEP_SEL_W-1:0] dep_order_b1;
+  wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b0;
+  wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b1;
 
   kmap_dep_cfg u_cfg (
       .clk          (gclk_cfg),
@@ -187,29 +178,22 @@ module kmap_dep (
   );
 
   // packet valid per cycle, every register holds its packet for one slot
-  reg [N_VLD-1:1] dep_vld_q;
+  reg  [N_VLD-1:1] dep_vld_q;
+  wire [N_VLD-1:1] dep_vld_next = {dep_vld_q[N_VLD-2:1], dep_vld_i};
 
-  always @(posedge gclk_pipe or negedge rst_n) begin
-    if (!rst_n) begin
-      dep_vld_q <= {N_VLD - 1{1'b0}};
-    end else begin
-      if (load_even) begin
-        dep_vld_q[1]  <= dep_vld_i;
-        dep_vld_q[3]  <= dep_vld_q[2];
-        dep_vld_q[5]  <= dep_vld_q[4];
-        dep_vld_q[7]  <= dep_vld_q[6];
-        dep_vld_q[9]  <= dep_vld_q[8];
-        dep_vld_q[11] <= dep_vld_q[10];
-      end
-      if (load_odd) begin
-        dep_vld_q[2]  <= dep_vld_q[1];
-        dep_vld_q[4]  <= dep_vld_q[3];
-        dep_vld_q[6]  <= dep_vld_q[5];
-        dep_vld_q[8]  <= dep_vld_q[7];
-        dep_vld_q[10] <= dep_vld_q[9];
+  // odd cycles load in the first half of the slot, even cycles in the second
+  genvar v;
+  generate
+    for (v = 1; v < N_VLD; v = v + 1) begin : g_vld
+      always @(posedge gclk_pipe or negedge rst_n) begin
+        if (!rst_n) begin
+          dep_vld_q[v] <= 1'b0;
+        end else if ((v % 2 == 1) ? load_even : load_odd) begin
+          dep_vld_q[v] <= dep_vld_next[v];
+        end
       end
     end
-  end
+  endgenerate
 
   // vector carriage to the crossbar
   reg [PHV_W-1:0] dep_phv_c2;
@@ -223,7 +207,7 @@ module kmap_dep (
   end
 
   // c0 to c4: emission plan
-  wire [LEN_W-1:0] dep_total_c4;
+  wire [OUT_LEN_W-1:0] dep_total_c4;
   wire dep_epoch_c5;
   wire [N_POS*HDR_W-1:0] dep_byte_hdr_c5;
   wire [N_POS*HLEN_W-1:0] dep_byte_off_c5;
@@ -370,7 +354,7 @@ module kmap_dep (
       .csr_cfg_wr       (1'b0),
       .csr_cfg_rd       (1'b0),
       .csr_cfg_addr     ({CFG_AW{1'b0}}),
-      .csr_cfg_wdata    ({DW{1'b0}}),
+      .csr_cfg_wdata    ({AXIL_DW{1'b0}}),
       .pwr_cfg_rdata    (),
       .pwr_cfg_hit      (),
       .pwr_bank_en      (dep_bank_en),

@@ -24,17 +24,10 @@ module kmap_dep_cfg (
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer CFG_AW = 14;
-  localparam integer DW = 32;
   localparam integer RGN_W = 4;
   localparam integer OFF_W = 9;
-  localparam integer N_ORDER = 32;
-  localparam integer ORDER_WORDS = N_ORDER / 4;
+  localparam integer ORDER_WORDS = N_DEP_ORDER / 4;
   localparam integer ORDER_IDX_W = 3;
-  localparam integer SEL_W = 6;
-  localparam integer SEL_EN = 5;
-  localparam integer SEL_IDX_W = 5;
-  localparam integer N_DSC_SEL = 5;
   localparam integer DSC_IDX_W = 3;
 
   // word addresses inside the region
@@ -44,7 +37,7 @@ module kmap_dep_cfg (
   localparam [OFF_W-1:0] W_ORDER = DEP_ORDER[10:2];
   localparam [OFF_W-1:0] W_ORDER_END = W_ORDER + ORDER_WORDS[OFF_W-1:0];
   localparam [OFF_W-1:0] W_DSC = DEP_DSC_PORT[10:2];
-  localparam [OFF_W-1:0] W_DSC_END = W_DSC + N_DSC_SEL[OFF_W-1:0];
+  localparam [OFF_W-1:0] W_DSC_END = W_DSC + N_DEP_DSC[OFF_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -54,18 +47,18 @@ module kmap_dep_cfg (
   input wire [CFG_AW-1:0] csr_cfg_addr;
   // verilator lint_off UNUSEDSIGNAL
   // bits between the byte fields are not stored
-  input wire [DW-1:0] csr_cfg_wdata;
+  input wire [AXIL_DW-1:0] csr_cfg_wdata;
   // verilator lint_on UNUSEDSIGNAL
   input wire csr_cfg_copy;
-  output reg [DW-1:0] dep_cfg_rdata;
+  output reg [AXIL_DW-1:0] dep_cfg_rdata;
   output reg dep_cfg_hit;
   output wire dep_cfg_en;
   output reg dep_csum_b0;
   output reg dep_csum_b1;
-  output wire [N_ORDER*SEL_W-1:0] dep_order_b0;
-  output wire [N_ORDER*SEL_W-1:0] dep_order_b1;
-  output wire [N_DSC_SEL*SEL_W-1:0] dep_dsc_b0;
-  output wire [N_DSC_SEL*SEL_W-1:0] dep_dsc_b1;
+  output wire [N_DEP_ORDER*DEP_SEL_W-1:0] dep_order_b0;
+  output wire [N_DEP_ORDER*DEP_SEL_W-1:0] dep_order_b1;
+  output wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b0;
+  output wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b1;
 
   wire [OFF_W-1:0] cfg_off;
   wire cfg_rgn;
@@ -82,9 +75,9 @@ module kmap_dep_cfg (
   wire cfg_rd_bank;
   wire [ORDER_IDX_W-1:0] cfg_order_idx;
   wire [DSC_IDX_W-1:0] cfg_dsc_idx;
-  wire [ORDER_WORDS*DW-1:0] cfg_order_words;
-  wire [N_DSC_SEL*DW-1:0] cfg_dsc_words;
-  reg [DW-1:0] cfg_rdata;
+  wire [ORDER_WORDS*AXIL_DW-1:0] cfg_order_words;
+  wire [N_DEP_DSC*AXIL_DW-1:0] cfg_dsc_words;
+  reg [AXIL_DW-1:0] cfg_rdata;
 
   // decode
   assign cfg_off = csr_cfg_addr[OFF_W-1:0];
@@ -130,22 +123,26 @@ module kmap_dep_cfg (
     for (w = 0; w < ORDER_WORDS; w = w + 1) begin : g_order
       localparam [ORDER_IDX_W-1:0] IDX = w;
       wire hit = cfg_is_order & (cfg_order_idx == IDX);
-      wire [4*SEL_W-1:0] wr_word;
-      wire [4*SEL_W-1:0] rd_word;
-      reg [4*SEL_W-1:0] b0_q;
-      reg [4*SEL_W-1:0] b1_q;
+      wire [4*DEP_SEL_W-1:0] wr_word;
+      wire [4*DEP_SEL_W-1:0] rd_word;
+      reg [4*DEP_SEL_W-1:0] b0_q;
+      reg [4*DEP_SEL_W-1:0] b1_q;
 
       for (j = 0; j < 4; j = j + 1) begin : g_slot
-        assign wr_word[j*SEL_W+:SEL_W] = {csr_cfg_wdata[8*j+7], csr_cfg_wdata[8*j+:SEL_IDX_W]};
-        assign cfg_order_words[w*DW+8*j+:8] = {
-          rd_word[j*SEL_W+SEL_EN], 2'b00, rd_word[j*SEL_W+:SEL_IDX_W]
+        assign wr_word[j*DEP_SEL_W+:DEP_SEL_W] = {
+          csr_cfg_wdata[8*j+DSEL_EN], csr_cfg_wdata[8*j+:DSEL_IDX_W]
+        };
+        assign cfg_order_words[w*AXIL_DW+8*j+:8] = {
+          rd_word[j*DEP_SEL_W+DEP_SEL_EN],
+          {(DSEL_EN - DSEL_IDX_W) {1'b0}},
+          rd_word[j*DEP_SEL_W+:DSEL_IDX_W]
         };
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          b0_q <= {4 * SEL_W{1'b0}};
-          b1_q <= {4 * SEL_W{1'b0}};
+          b0_q <= {4 * DEP_SEL_W{1'b0}};
+          b1_q <= {4 * DEP_SEL_W{1'b0}};
         end else begin
           if (cfg_copy_to_b0) b0_q <= b1_q;
           if (cfg_copy_to_b1) b1_q <= b0_q;
@@ -155,25 +152,25 @@ module kmap_dep_cfg (
       end
 
       assign rd_word = cfg_rd_bank ? b1_q : b0_q;
-      assign dep_order_b0[w*4*SEL_W+:4*SEL_W] = b0_q;
-      assign dep_order_b1[w*4*SEL_W+:4*SEL_W] = b1_q;
+      assign dep_order_b0[w*4*DEP_SEL_W+:4*DEP_SEL_W] = b0_q;
+      assign dep_order_b1[w*4*DEP_SEL_W+:4*DEP_SEL_W] = b1_q;
     end
   endgenerate
 
   // descriptor field selects
   generate
-    for (k = 0; k < N_DSC_SEL; k = k + 1) begin : g_dsc
+    for (k = 0; k < N_DEP_DSC; k = k + 1) begin : g_dsc
       localparam [DSC_IDX_W-1:0] IDX = k;
       wire hit = cfg_is_dsc & (cfg_dsc_idx == IDX);
-      wire [SEL_W-1:0] wr_sel = {csr_cfg_wdata[7], csr_cfg_wdata[SEL_IDX_W-1:0]};
-      wire [SEL_W-1:0] rd_sel;
-      reg [SEL_W-1:0] b0_q;
-      reg [SEL_W-1:0] b1_q;
+      wire [DEP_SEL_W-1:0] wr_sel = {csr_cfg_wdata[DSEL_EN], csr_cfg_wdata[DSEL_IDX_W-1:0]};
+      wire [DEP_SEL_W-1:0] rd_sel;
+      reg [DEP_SEL_W-1:0] b0_q;
+      reg [DEP_SEL_W-1:0] b1_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          b0_q <= {SEL_W{1'b0}};
-          b1_q <= {SEL_W{1'b0}};
+          b0_q <= {DEP_SEL_W{1'b0}};
+          b1_q <= {DEP_SEL_W{1'b0}};
         end else begin
           if (cfg_copy_to_b0) b0_q <= b1_q;
           if (cfg_copy_to_b1) b1_q <= b0_q;
@@ -183,33 +180,36 @@ module kmap_dep_cfg (
       end
 
       assign rd_sel = cfg_rd_bank ? b1_q : b0_q;
-      assign cfg_dsc_words[k*DW+:DW] = {
-        {DW - 8{1'b0}}, rd_sel[SEL_EN], 2'b00, rd_sel[SEL_IDX_W-1:0]
+      assign cfg_dsc_words[k*AXIL_DW+:AXIL_DW] = {
+        {AXIL_DW - DSEL_EN - 1{1'b0}},
+        rd_sel[DEP_SEL_EN],
+        {(DSEL_EN - DSEL_IDX_W) {1'b0}},
+        rd_sel[DSEL_IDX_W-1:0]
       };
-      assign dep_dsc_b0[k*SEL_W+:SEL_W] = b0_q;
-      assign dep_dsc_b1[k*SEL_W+:SEL_W] = b1_q;
+      assign dep_dsc_b0[k*DEP_SEL_W+:DEP_SEL_W] = b0_q;
+      assign dep_dsc_b1[k*DEP_SEL_W+:DEP_SEL_W] = b1_q;
     end
   endgenerate
 
   // read: the active view reads bank prs_epoch, the shadow view the other
   always @(*) begin
-    cfg_rdata = {DW{1'b0}};
+    cfg_rdata = {AXIL_DW{1'b0}};
     if (cfg_is_ctrl) begin
       cfg_rdata[0] = cfg_rd_bank ? dep_csum_b1 : dep_csum_b0;
     end else if (cfg_is_order) begin
-      cfg_rdata = cfg_order_words[{cfg_order_idx, 5'b00000}+:DW];
+      cfg_rdata = cfg_order_words[cfg_order_idx*AXIL_DW+:AXIL_DW];
     end else if (cfg_is_dsc) begin
-      cfg_rdata = cfg_dsc_words[{cfg_dsc_idx, 5'b00000}+:DW];
+      cfg_rdata = cfg_dsc_words[cfg_dsc_idx*AXIL_DW+:AXIL_DW];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dep_cfg_hit   <= 1'b0;
-      dep_cfg_rdata <= {DW{1'b0}};
+      dep_cfg_rdata <= {AXIL_DW{1'b0}};
     end else begin
       dep_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & cfg_is_reg;
-      dep_cfg_rdata <= (csr_cfg_rd & cfg_is_reg) ? cfg_rdata : {DW{1'b0}};
+      dep_cfg_rdata <= (csr_cfg_rd & cfg_is_reg) ? cfg_rdata : {AXIL_DW{1'b0}};
     end
   end
 

@@ -26,7 +26,6 @@ module kmap_dep_csum (
   localparam integer HALF = N_POS / 2;
   localparam integer HALF_W = HALF * 8;
   localparam integer DATA_W = N_POS * 8;
-  localparam integer POS_W = 8;
   localparam integer SUM_W = 16;
   localparam integer N_WORD = HALF / 2;
   localparam integer N_ROW = 64;

@@ -20,28 +20,19 @@ module kmap_dep_dsc (
   // verilator lint_off UNUSEDPARAM
   // shared definitions, not every one is used here
   `include "kmap_defs.vh"
+  `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer SEL_W = 6;
-  localparam integer SEL_EN = 5;
   localparam integer CONT_IDX_W = 5;
-  localparam integer N_DSC_SEL = 5;
-  localparam integer LEN_W = 12;
-  localparam integer BEAT_W = 2;
-  localparam integer HALF_W = 16;
   localparam integer BYTE_W = 8;
+  localparam integer CONT_H_W = (PHV_W_LO - PHV_H_LO) / N_CONT_CLASS;
 
   // descriptor select slots in register order
-  localparam integer SEL_PORT = 0;
-  localparam integer SEL_MCAST = 1;
-  localparam integer SEL_QUEUE = 2;
-  localparam integer SEL_FLAGS = 3;
-  localparam integer SEL_REASON = 4;
 
   // raw fields captured in c0
   localparam integer RAW_PORTMAP = 0;
-  localparam integer RAW_MCAST = RAW_PORTMAP + HALF_W;
-  localparam integer RAW_QUEUE = RAW_MCAST + HALF_W;
+  localparam integer RAW_MCAST = RAW_PORTMAP + DSC_PORTMAP_W;
+  localparam integer RAW_QUEUE = RAW_MCAST + DSC_MCAST_W;
   localparam integer RAW_PDROP = RAW_QUEUE + DSC_QUEUE_W;
   localparam integer RAW_MIRROR = RAW_PDROP + 1;
   localparam integer RAW_RSN_EN = RAW_MIRROR + 1;
@@ -54,9 +45,9 @@ module kmap_dep_dsc (
   localparam integer RAW_EPOCH = RAW_ERR + 1;
   localparam integer RAW_W = RAW_EPOCH + 1;
 
-  localparam [LEN_W-1:0] ONE_BEAT = AXIS_BYTES[LEN_W-1:0];
-  localparam [LEN_W-1:0] TWO_BEATS = ONE_BEAT << 1;
-  localparam [LEN_W-1:0] MAX_LEN = OUT_MAX_BYTES[LEN_W-1:0];
+  localparam [OUT_LEN_W-1:0] ONE_BEAT = AXIS_BYTES[OUT_LEN_W-1:0];
+  localparam [OUT_LEN_W-1:0] TWO_BEATS = ONE_BEAT << 1;
+  localparam [OUT_LEN_W-1:0] MAX_LEN = OUT_MAX_BYTES[OUT_LEN_W-1:0];
 
   input wire clk;
   input wire slot_phase;
@@ -72,39 +63,39 @@ module kmap_dep_dsc (
   input wire dep_vld_c6;
   input wire dep_vld_c8;
   input wire dep_vld_c10;
-  input wire [LEN_W-1:0] dep_total_c4;
-  input wire [N_DSC_SEL*SEL_W-1:0] dep_dsc_b0;
-  input wire [N_DSC_SEL*SEL_W-1:0] dep_dsc_b1;
+  input wire [OUT_LEN_W-1:0] dep_total_c4;
+  input wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b0;
+  input wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b1;
   output reg [DSC_W-1:0] dep_dsc_c11;
   output reg [BEAT_W-1:0] dep_last_c11;
 
   wire load_even = ~slot_hold & ~slot_phase;
 
   // c0: container fields of the packet's epoch
-  wire [N_DSC_SEL*SEL_W-1:0] sel_c0 = dep_md_i[MD_EPOCH] ? dep_dsc_b1 : dep_dsc_b0;
-  wire [SEL_W-1:0] port_sel_c0 = sel_c0[SEL_PORT*SEL_W+:SEL_W];
-  wire [SEL_W-1:0] mcast_sel_c0 = sel_c0[SEL_MCAST*SEL_W+:SEL_W];
-  wire [SEL_W-1:0] queue_sel_c0 = sel_c0[SEL_QUEUE*SEL_W+:SEL_W];
-  wire [SEL_W-1:0] flags_sel_c0 = sel_c0[SEL_FLAGS*SEL_W+:SEL_W];
-  wire [SEL_W-1:0] rsn_sel_c0 = sel_c0[SEL_REASON*SEL_W+:SEL_W];
+  wire [N_DEP_DSC*DEP_SEL_W-1:0] sel_c0 = dep_md_i[MD_EPOCH] ? dep_dsc_b1 : dep_dsc_b0;
+  wire [DEP_SEL_W-1:0] port_sel_c0 = sel_c0[DSC_SEL_PORT*DEP_SEL_W+:DEP_SEL_W];
+  wire [DEP_SEL_W-1:0] mcast_sel_c0 = sel_c0[DSC_SEL_MCAST*DEP_SEL_W+:DEP_SEL_W];
+  wire [DEP_SEL_W-1:0] queue_sel_c0 = sel_c0[DSC_SEL_QUEUE*DEP_SEL_W+:DEP_SEL_W];
+  wire [DEP_SEL_W-1:0] flags_sel_c0 = sel_c0[DSC_SEL_FLAGS*DEP_SEL_W+:DEP_SEL_W];
+  wire [DEP_SEL_W-1:0] rsn_sel_c0 = sel_c0[DSC_SEL_REASON*DEP_SEL_W+:DEP_SEL_W];
 
   wire [PHV_W-PHV_H_LO-1:0] phv_h_c0 = dep_phv_i[PHV_W-1:PHV_H_LO];
   wire [PHV_H_LO-PHV_B_LO-1:0] phv_b_c0 = dep_phv_i[PHV_H_LO-1:PHV_B_LO];
-  wire [HALF_W-1:0] port_c0 = phv_h_c0[port_sel_c0[CONT_IDX_W-1:0]*HALF_W+:HALF_W];
-  wire [HALF_W-1:0] mcast_c0 = phv_h_c0[mcast_sel_c0[CONT_IDX_W-1:0]*HALF_W+:HALF_W];
+  wire [DSC_PORTMAP_W-1:0] port_c0 = phv_h_c0[port_sel_c0[CONT_IDX_W-1:0]*CONT_H_W+:DSC_PORTMAP_W];
+  wire [DSC_MCAST_W-1:0] mcast_c0 = phv_h_c0[mcast_sel_c0[CONT_IDX_W-1:0]*CONT_H_W+:DSC_MCAST_W];
   wire [DSC_QUEUE_W-1:0] queue_c0 = phv_b_c0[queue_sel_c0[CONT_IDX_W-1:0]*BYTE_W+:DSC_QUEUE_W];
   wire [1:0] flags_c0 = phv_b_c0[flags_sel_c0[CONT_IDX_W-1:0]*BYTE_W+:2];
   wire [BYTE_W-1:0] rsn_c0 = phv_b_c0[rsn_sel_c0[CONT_IDX_W-1:0]*BYTE_W+:BYTE_W];
 
   wire [RAW_W-1:0] raw_c0;
 
-  assign raw_c0[RAW_PORTMAP+:HALF_W] = port_sel_c0[SEL_EN] ? port_c0 : {HALF_W{1'b0}};
-  assign raw_c0[RAW_MCAST+:HALF_W] = mcast_sel_c0[SEL_EN] ? mcast_c0 : {HALF_W{1'b0}};
-  assign raw_c0[RAW_QUEUE+:DSC_QUEUE_W] = queue_sel_c0[SEL_EN] ? queue_c0 : {DSC_QUEUE_W{1'b0}};
-  assign raw_c0[RAW_PDROP] = flags_sel_c0[SEL_EN] & flags_c0[0];
-  assign raw_c0[RAW_MIRROR] = flags_sel_c0[SEL_EN] & flags_c0[1];
-  assign raw_c0[RAW_RSN_EN] = rsn_sel_c0[SEL_EN];
-  assign raw_c0[RAW_RSN+:BYTE_W] = rsn_sel_c0[SEL_EN] ? rsn_c0 : {BYTE_W{1'b0}};
+  assign raw_c0[RAW_PORTMAP+:DSC_PORTMAP_W] = port_sel_c0[DEP_SEL_EN] ? port_c0 : {DSC_PORTMAP_W{1'b0}};
+  assign raw_c0[RAW_MCAST+:DSC_MCAST_W] = mcast_sel_c0[DEP_SEL_EN] ? mcast_c0 : {DSC_MCAST_W{1'b0}};
+  assign raw_c0[RAW_QUEUE+:DSC_QUEUE_W] = queue_sel_c0[DEP_SEL_EN] ? queue_c0 : {DSC_QUEUE_W{1'b0}};
+  assign raw_c0[RAW_PDROP] = flags_sel_c0[DEP_SEL_EN] & flags_c0[0];
+  assign raw_c0[RAW_MIRROR] = flags_sel_c0[DEP_SEL_EN] & flags_c0[1];
+  assign raw_c0[RAW_RSN_EN] = rsn_sel_c0[DEP_SEL_EN];
+  assign raw_c0[RAW_RSN+:BYTE_W] = rsn_sel_c0[DEP_SEL_EN] ? rsn_c0 : {BYTE_W{1'b0}};
   assign raw_c0[RAW_MDROP] = dep_md_i[MD_DROP];
   assign raw_c0[RAW_MREASON+:MD_REASON_W] = dep_md_i[MD_REASON_LO+:MD_REASON_W];
   assign raw_c0[RAW_PEND+:MD_PEND_W] = dep_md_i[MD_PEND_LO+:MD_PEND_W];
@@ -152,8 +143,8 @@ module kmap_dep_dsc (
 
     dsc_c4 = {DSC_W{1'b0}};
     if (!drop_c4) begin
-      dsc_c4[DSC_PORTMAP_LO+:DSC_PORTMAP_W] = raw_c3[RAW_PORTMAP+:HALF_W];
-      dsc_c4[DSC_MCAST_LO+:DSC_MCAST_W] = raw_c3[RAW_MCAST+:HALF_W];
+      dsc_c4[DSC_PORTMAP_LO+:DSC_PORTMAP_W] = raw_c3[RAW_PORTMAP+:DSC_PORTMAP_W];
+      dsc_c4[DSC_MCAST_LO+:DSC_MCAST_W] = raw_c3[RAW_MCAST+:DSC_MCAST_W];
       dsc_c4[DSC_QUEUE_LO+:DSC_QUEUE_W] = raw_c3[RAW_QUEUE+:DSC_QUEUE_W];
       dsc_c4[DSC_MIRROR] = raw_c3[RAW_MIRROR];
       dsc_c4[DSC_DELTA_LO+:DSC_DELTA_W] = delta_c4;

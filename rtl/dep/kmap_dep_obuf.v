@@ -25,12 +25,12 @@ module kmap_dep_obuf (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer DATA_W = OUT_MAX_BYTES * 8;
-  localparam integer BEAT_W = 2;
   localparam integer N_ENTRY = 2;
-  localparam integer CNT_W = 2;
+  localparam integer BUF_COUNT_W = 2;
   localparam integer REM_W = 10;
   localparam integer TAIL_W = DATA_W - 2 * AXIS_W;
-  localparam [CNT_W-1:0] FULL = N_ENTRY[CNT_W-1:0];
+  localparam [REM_W-1:0] BEAT_BYTES = AXIS_BYTES[REM_W-1:0];
+  localparam [BUF_COUNT_W-1:0] FULL = N_ENTRY[BUF_COUNT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -59,7 +59,7 @@ module kmap_dep_obuf (
   reg [BEAT_W-1:0] buf_last1_q;
   reg buf_wr_ptr;
   reg buf_rd_ptr;
-  reg [CNT_W-1:0] buf_count;
+  reg [BUF_COUNT_W-1:0] buf_count;
   reg [BEAT_W-1:0] buf_beat;
 
   // a header is written once, in its c11 cycle
@@ -69,7 +69,8 @@ module kmap_dep_obuf (
   wire [DATA_W-1:0] head_data = buf_rd_ptr ? buf_data1_q : buf_data0_q;
   wire [DSC_W-1:0] head_dsc = buf_rd_ptr ? buf_dsc1_q : buf_dsc0_q;
   wire head_last = (buf_beat == (buf_rd_ptr ? buf_last1_q : buf_last0_q));
-  wire [REM_W-1:0] head_rem = {2'b00, head_dsc[DSC_OUTLEN_LO+:DSC_OUTLEN_W]} - {2'b00, buf_beat, 6'd0};
+  wire [REM_W-1:0] head_rem = {2'b00, head_dsc[DSC_OUTLEN_LO+:DSC_OUTLEN_W]} -
+      {{(REM_W - BEAT_W) {1'b0}}, buf_beat} * BEAT_BYTES;
   wire buf_xfer = m_axis_tvalid & m_axis_tready;
   wire buf_pop = buf_xfer & head_last;
 
@@ -120,7 +121,7 @@ module kmap_dep_obuf (
   end
 
   // pointers and the hold for the next cycle
-  wire [CNT_W-1:0] count_next = buf_count + {1'b0, buf_wr} - {1'b0, buf_pop};
+  wire [BUF_COUNT_W-1:0] count_next = buf_count + {1'b0, buf_wr} - {1'b0, buf_pop};
   wire vld_c11_next = (~slot_hold & ~slot_phase) ? dep_vld_c10 : dep_vld_c11;
   wire phase_next = slot_hold ? slot_phase : ~slot_phase;
 
@@ -130,7 +131,7 @@ module kmap_dep_obuf (
     if (!rst_n) begin
       buf_wr_ptr <= 1'b0;
       buf_rd_ptr <= 1'b0;
-      buf_count  <= {CNT_W{1'b0}};
+      buf_count  <= {BUF_COUNT_W{1'b0}};
       buf_beat   <= {BEAT_W{1'b0}};
     end else begin
       if (buf_wr) buf_wr_ptr <= ~buf_wr_ptr;

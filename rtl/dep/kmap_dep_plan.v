@@ -33,17 +33,12 @@ module kmap_dep_plan (
   // shared definitions, not every one is used here
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
+  `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer N_ORDER = 32;
   localparam integer ORDER_LVLS = 5;
-  localparam integer SEL_W = 6;
-  localparam integer SEL_EN = 5;
-  localparam integer HDR_W = 5;
-  localparam integer LEN_W = 12;
   localparam integer SUM1_W = 8;
   localparam integer SUM3_W = 10;
-  localparam integer POS_W = 8;
   localparam integer N_POS = OUT_MAX_BYTES;
   localparam integer NIB = 16;
   localparam integer SUM_W = 16;
@@ -67,11 +62,11 @@ module kmap_dep_plan (
   input wire [N_CONT*FM_W-1:0] prs_fmap_b1;
   input wire [N_HDR*HLEN_W-1:0] prs_hlen_b0;
   input wire [N_HDR*HLEN_W-1:0] prs_hlen_b1;
-  input wire [N_ORDER*SEL_W-1:0] dep_order_b0;
-  input wire [N_ORDER*SEL_W-1:0] dep_order_b1;
+  input wire [N_DEP_ORDER*DEP_SEL_W-1:0] dep_order_b0;
+  input wire [N_DEP_ORDER*DEP_SEL_W-1:0] dep_order_b1;
   input wire dep_csum_b0;
   input wire dep_csum_b1;
-  output reg [LEN_W-1:0] dep_total_c4;
+  output reg [OUT_LEN_W-1:0] dep_total_c4;
   output reg dep_epoch_c5;
   output reg [N_POS*HDR_W-1:0] dep_byte_hdr_c5;
   output reg [N_POS*HLEN_W-1:0] dep_byte_off_c5;
@@ -86,12 +81,12 @@ module kmap_dep_plan (
   wire load_odd = ~slot_hold & slot_phase;
 
   // c0: emitted slot lengths, first prefix level
-  reg [N_ORDER*SEL_W-1:0] order_c0;
+  reg [N_DEP_ORDER*DEP_SEL_W-1:0] order_c0;
   reg [N_HDR*HLEN_W-1:0] hlen_c0;
   reg [HDR_W-1:0] hdr_c0;
-  reg [N_ORDER*HLEN_W-1:0] len_c0;
-  reg [N_ORDER*SUM1_W-1:0] sum1_c0;
-  reg [N_ORDER-1:0] nonzero_c0;
+  reg [N_DEP_ORDER*HLEN_W-1:0] len_c0;
+  reg [N_DEP_ORDER*SUM1_W-1:0] sum1_c0;
+  reg [N_DEP_ORDER-1:0] nonzero_c0;
   reg [HLEN_W-1:0] ip_len_c0;
   reg ip_ok_c0;
 
@@ -103,16 +98,16 @@ module kmap_dep_plan (
 
     order_c0 = epoch_c0 ? dep_order_b1 : dep_order_b0;
     hlen_c0  = epoch_c0 ? prs_hlen_b1 : prs_hlen_b0;
-    for (slot = 0; slot < N_ORDER; slot = slot + 1) begin
-      hdr_c0 = order_c0[slot*SEL_W+:HDR_W];
-      if (order_c0[slot*SEL_W+SEL_EN] && dep_hv_i[hdr_c0]) begin
+    for (slot = 0; slot < N_DEP_ORDER; slot = slot + 1) begin
+      hdr_c0 = order_c0[slot*DEP_SEL_W+:HDR_W];
+      if (order_c0[slot*DEP_SEL_W+DEP_SEL_EN] && dep_hv_i[hdr_c0]) begin
         len_c0[slot*HLEN_W+:HLEN_W] = hlen_c0[hdr_c0*HLEN_W+:HLEN_W];
       end else begin
         len_c0[slot*HLEN_W+:HLEN_W] = {HLEN_W{1'b0}};
       end
       nonzero_c0[slot] = |len_c0[slot*HLEN_W+:HLEN_W];
     end
-    for (slot = 0; slot < N_ORDER; slot = slot + 1) begin
+    for (slot = 0; slot < N_DEP_ORDER; slot = slot + 1) begin
       if (slot == 0) begin
         sum1_c0[slot*SUM1_W+:SUM1_W] = {1'b0, len_c0[slot*HLEN_W+:HLEN_W]};
       end else begin
@@ -124,8 +119,8 @@ module kmap_dep_plan (
     ip_ok_c0  = dep_md_i[MD_IPVLD] & (epoch_c0 ? dep_csum_b1 : dep_csum_b0) & (ip_len_c0 >= IPV4_MIN);
   end
 
-  reg [N_ORDER*SUM1_W-1:0] sum1_c1;
-  reg [N_ORDER-1:0] nonzero_c1;
+  reg [N_DEP_ORDER*SUM1_W-1:0] sum1_c1;
+  reg [N_DEP_ORDER-1:0] nonzero_c1;
   reg epoch_c1;
   reg ip_ok_c1;
   reg [HDR_W-1:0] ip_hdr_c1;
@@ -145,13 +140,13 @@ module kmap_dep_plan (
   end
 
   // c1: prefix levels 2 and 4
-  reg [N_ORDER*(SUM1_W+1)-1:0] sum2_c1;
-  reg [N_ORDER*SUM3_W-1:0] sum3_c1;
+  reg [N_DEP_ORDER*(SUM1_W+1)-1:0] sum2_c1;
+  reg [N_DEP_ORDER*SUM3_W-1:0] sum3_c1;
 
   always @(*) begin : prefix_2_4
     integer slot;
 
-    for (slot = 0; slot < N_ORDER; slot = slot + 1) begin
+    for (slot = 0; slot < N_DEP_ORDER; slot = slot + 1) begin
       if (slot < 2) begin
         sum2_c1[slot*(SUM1_W+1)+:SUM1_W+1] = {1'b0, sum1_c1[slot*SUM1_W+:SUM1_W]};
       end else begin
@@ -159,7 +154,7 @@ module kmap_dep_plan (
             {1'b0, sum1_c1[(slot-2)*SUM1_W+:SUM1_W]};
       end
     end
-    for (slot = 0; slot < N_ORDER; slot = slot + 1) begin
+    for (slot = 0; slot < N_DEP_ORDER; slot = slot + 1) begin
       if (slot < 4) begin
         sum3_c1[slot*SUM3_W+:SUM3_W] = {1'b0, sum2_c1[slot*(SUM1_W+1)+:SUM1_W+1]};
       end else begin
@@ -169,8 +164,8 @@ module kmap_dep_plan (
     end
   end
 
-  reg [N_ORDER*SUM3_W-1:0] sum3_c2;
-  reg [N_ORDER-1:0] nonzero_c2;
+  reg [N_DEP_ORDER*SUM3_W-1:0] sum3_c2;
+  reg [N_DEP_ORDER-1:0] nonzero_c2;
   reg epoch_c2;
 
   always @(posedge clk) begin
@@ -182,13 +177,13 @@ module kmap_dep_plan (
   end
 
   // c2: prefix levels 8 and 16, inclusive sums
-  reg [N_ORDER*(SUM3_W+1)-1:0] sum4_c2;
-  reg [N_ORDER*LEN_W-1:0] sum5_c2;
+  reg [N_DEP_ORDER*(SUM3_W+1)-1:0] sum4_c2;
+  reg [ N_DEP_ORDER*OUT_LEN_W-1:0] sum5_c2;
 
   always @(*) begin : prefix_8_16
     integer slot;
 
-    for (slot = 0; slot < N_ORDER; slot = slot + 1) begin
+    for (slot = 0; slot < N_DEP_ORDER; slot = slot + 1) begin
       if (slot < 8) begin
         sum4_c2[slot*(SUM3_W+1)+:SUM3_W+1] = {1'b0, sum3_c2[slot*SUM3_W+:SUM3_W]};
       end else begin
@@ -196,18 +191,18 @@ module kmap_dep_plan (
             {1'b0, sum3_c2[(slot-8)*SUM3_W+:SUM3_W]};
       end
     end
-    for (slot = 0; slot < N_ORDER; slot = slot + 1) begin
+    for (slot = 0; slot < N_DEP_ORDER; slot = slot + 1) begin
       if (slot < 16) begin
-        sum5_c2[slot*LEN_W+:LEN_W] = {1'b0, sum4_c2[slot*(SUM3_W+1)+:SUM3_W+1]};
+        sum5_c2[slot*OUT_LEN_W+:OUT_LEN_W] = {1'b0, sum4_c2[slot*(SUM3_W+1)+:SUM3_W+1]};
       end else begin
-        sum5_c2[slot*LEN_W+:LEN_W] = {1'b0, sum4_c2[slot*(SUM3_W+1)+:SUM3_W+1]} +
+        sum5_c2[slot*OUT_LEN_W+:OUT_LEN_W] = {1'b0, sum4_c2[slot*(SUM3_W+1)+:SUM3_W+1]} +
             {1'b0, sum4_c2[(slot-16)*(SUM3_W+1)+:SUM3_W+1]};
       end
     end
   end
 
-  reg [N_ORDER*LEN_W-1:0] sum5_c3;
-  reg [N_ORDER-1:0] nonzero_c3;
+  reg [N_DEP_ORDER*OUT_LEN_W-1:0] sum5_c3;
+  reg [N_DEP_ORDER-1:0] nonzero_c3;
   reg epoch_c3;
   reg ip_ok_c3;
   reg [HDR_W-1:0] ip_hdr_c3;
@@ -227,15 +222,15 @@ module kmap_dep_plan (
   end
 
   // c3: segment starts per output byte, first copy of the IPv4 header
-  reg [N_ORDER*SEL_W-1:0] order_c3;
-  reg [N_ORDER*LEN_W-1:0] base_c3;
-  reg [N_ORDER-1:0] start_c3;
-  reg [N_ORDER*NIB-1:0] base_hi_c3;
-  reg [N_ORDER*NIB-1:0] base_lo_c3;
+  reg [N_DEP_ORDER*DEP_SEL_W-1:0] order_c3;
+  reg [N_DEP_ORDER*OUT_LEN_W-1:0] base_c3;
+  reg [N_DEP_ORDER-1:0] start_c3;
+  reg [N_DEP_ORDER*NIB-1:0] base_hi_c3;
+  reg [N_DEP_ORDER*NIB-1:0] base_lo_c3;
   wire [N_POS-1:0] mark_c3;
   wire [N_POS*HDR_W-1:0] mark_hdr_c3;
-  reg [N_ORDER-1:0] ip_hit_c3;
-  reg [N_ORDER*POS_W-1:0] ip_base_c3;
+  reg [N_DEP_ORDER-1:0] ip_hit_c3;
+  reg [N_DEP_ORDER*POS_W-1:0] ip_base_c3;
   reg ip_found_c3;
   reg [POS_W-1:0] ip_first_c3;
 
@@ -244,23 +239,23 @@ module kmap_dep_plan (
     integer level;
 
     order_c3 = epoch_c3 ? dep_order_b1 : dep_order_b0;
-    for (slot = 0; slot < N_ORDER; slot = slot + 1) begin
+    for (slot = 0; slot < N_DEP_ORDER; slot = slot + 1) begin
       if (slot == 0) begin
-        base_c3[slot*LEN_W+:LEN_W] = {LEN_W{1'b0}};
+        base_c3[slot*OUT_LEN_W+:OUT_LEN_W] = {OUT_LEN_W{1'b0}};
       end else begin
-        base_c3[slot*LEN_W+:LEN_W] = sum5_c3[(slot-1)*LEN_W+:LEN_W];
+        base_c3[slot*OUT_LEN_W+:OUT_LEN_W] = sum5_c3[(slot-1)*OUT_LEN_W+:OUT_LEN_W];
       end
-      start_c3[slot] = nonzero_c3[slot] & ~|base_c3[slot*LEN_W+POS_W+:LEN_W-POS_W];
-      base_hi_c3[slot*NIB+:NIB] = {{NIB - 1{1'b0}}, 1'b1} << base_c3[slot*LEN_W+4+:4];
-      base_lo_c3[slot*NIB+:NIB] = {{NIB - 1{1'b0}}, 1'b1} << base_c3[slot*LEN_W+:4];
-      ip_hit_c3[slot] = nonzero_c3[slot] & (order_c3[slot*SEL_W+:HDR_W] == ip_hdr_c3);
-      ip_base_c3[slot*POS_W+:POS_W] = base_c3[slot*LEN_W+:POS_W];
+      start_c3[slot] = nonzero_c3[slot] & ~|base_c3[slot*OUT_LEN_W+POS_W+:OUT_LEN_W-POS_W];
+      base_hi_c3[slot*NIB+:NIB] = {{NIB - 1{1'b0}}, 1'b1} << base_c3[slot*OUT_LEN_W+4+:4];
+      base_lo_c3[slot*NIB+:NIB] = {{NIB - 1{1'b0}}, 1'b1} << base_c3[slot*OUT_LEN_W+:4];
+      ip_hit_c3[slot] = nonzero_c3[slot] & (order_c3[slot*DEP_SEL_W+:HDR_W] == ip_hdr_c3);
+      ip_base_c3[slot*POS_W+:POS_W] = base_c3[slot*OUT_LEN_W+:POS_W];
     end
 
     // lowest hitting slot, as a tree
     for (level = 0; level < ORDER_LVLS; level = level + 1) begin
-      for (slot = 0; slot < N_ORDER / 2; slot = slot + 1) begin
-        if (slot < (N_ORDER >> (level + 1))) begin
+      for (slot = 0; slot < N_DEP_ORDER / 2; slot = slot + 1) begin
+        if (slot < (N_DEP_ORDER >> (level + 1))) begin
           if (!ip_hit_c3[2*slot]) begin
             ip_base_c3[slot*POS_W+:POS_W] = ip_base_c3[(2*slot+1)*POS_W+:POS_W];
           end else begin
@@ -287,10 +282,10 @@ module kmap_dep_plan (
       always @(*) begin
         mark = 1'b0;
         mark_hdr = {HDR_W{1'b0}};
-        for (k = 0; k < N_ORDER; k = k + 1) begin
+        for (k = 0; k < N_DEP_ORDER; k = k + 1) begin
           hit = start_c3[k] & base_hi_c3[k*NIB+(g>>4)] & base_lo_c3[k*NIB+(g&(NIB-1))];
           mark = mark | hit;
-          mark_hdr = mark_hdr | ({HDR_W{hit}} & order_c3[k*SEL_W+:HDR_W]);
+          mark_hdr = mark_hdr | ({HDR_W{hit}} & order_c3[k*DEP_SEL_W+:HDR_W]);
         end
       end
 
@@ -311,7 +306,7 @@ module kmap_dep_plan (
     if (load_odd && dep_vld_c3) begin
       mark_c4 <= mark_c3;
       mark_hdr_c4 <= mark_hdr_c3;
-      dep_total_c4 <= sum5_c3[(N_ORDER-1)*LEN_W+:LEN_W];
+      dep_total_c4 <= sum5_c3[(N_DEP_ORDER-1)*OUT_LEN_W+:OUT_LEN_W];
       epoch_c4 <= epoch_c3;
       csum_en_c4 <= ip_ok_c3 & ip_found_c3;
       ip_first_c4 <= ip_first_c3;
@@ -354,7 +349,7 @@ module kmap_dep_plan (
       offset_c4 = pos_c4[HLEN_W-1:0] - scan_key_c4[pos*KEY_W+:HLEN_W];
       byte_hdr_c4[pos*HDR_W+:HDR_W] = scan_key_c4[pos*KEY_W+POS_W+:HDR_W];
       byte_off_c4[pos*HLEN_W+:HLEN_W] = offset_c4;
-      byte_vld_c4[pos] = {{LEN_W - POS_W{1'b0}}, pos_c4} < dep_total_c4;
+      byte_vld_c4[pos] = {{OUT_LEN_W - POS_W{1'b0}}, pos_c4} < dep_total_c4;
     end
   end
 

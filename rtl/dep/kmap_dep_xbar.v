@@ -22,7 +22,6 @@ module kmap_dep_xbar (
   `include "kmap_isa.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer HDR_W = 5;
   localparam integer N_POS = OUT_MAX_BYTES;
   localparam integer HALF = N_POS / 2;
   localparam integer HALF_W = HALF * 8;

@@ -14,7 +14,6 @@ localparam integer LAT_PRS = LAT_IN + LAT_PSTEPS + LAT_EXTRACT;
 localparam integer LAT_STAGE = 12;
 localparam integer LAT_DEP = 10;
 localparam integer LAT_OUT = 2;
-localparam integer LAT_TOTAL = LAT_PRS + N_STAGE * LAT_STAGE + LAT_DEP + LAT_OUT;
 
 // stream widths
 localparam integer AXIS_W = 512;
@@ -25,6 +24,14 @@ localparam integer DSC_W = 128;
 localparam integer WIN_BYTES = 128;
 localparam integer WIN_W = 1024;
 localparam integer OUT_MAX_BYTES = 160;
+localparam integer OUT_LEN_W = 12;
+localparam integer POS_W = 8;
+localparam integer BEAT_W = 2;
+
+// control port
+localparam integer AXIL_AW = 16;
+localparam integer AXIL_DW = 32;
+localparam integer CFG_AW = AXIL_AW - 2;
 
 // input tuser fields
 localparam integer TU_PORT_LO = 0;
@@ -48,6 +55,7 @@ localparam integer PHV_W_BYTE = 96;
 localparam integer CONT_H_BASE = 32;
 localparam integer CONT_W_BASE = 64;
 localparam integer N_HDR = 32;
+localparam integer HDR_W = 5;
 
 // operand isolation groups, one flag copy each
 localparam integer ISO_GROUP_W = 64;
@@ -82,7 +90,8 @@ localparam integer MDB_FLEN = 1;
 localparam integer MDB_TS = 3;
 localparam integer MDB_BYTES = 16;
 
-// next-table numbers of 8 and above apply no further stage
+// next-table number that applies no further stage, as does any number above
+// the last stage
 localparam integer NTBL_END = 15;
 
 // output descriptor
@@ -136,8 +145,6 @@ localparam integer MU_AW = 9;
 localparam integer MU_PAY_W = 128;
 localparam integer MU_EXT_LO = 128;
 localparam integer MU_EXT_W = 48;
-localparam integer MU_OVH_LO = 176;
-localparam integer MU_OVH_W = 7;
 localparam integer MU_DATA_W = 183;
 localparam integer MU_CHK_W = 9;
 localparam integer MU_W = 192;
@@ -172,7 +179,6 @@ localparam [7:0] LANE_ZERO = 8'hFF;
 localparam integer N_TBLK = 2;
 localparam integer TC_DEPTH = 64;
 localparam integer TC_AW = 6;
-localparam integer TC_IDX_W = 7;
 localparam integer TC_RES_W = 53;
 
 // ternary entry in the staging vector
@@ -184,6 +190,17 @@ localparam integer TCS_VALID = 320;
 localparam integer TCS_INSTR_LO = 321;
 localparam integer TCS_EXT_LO = 326;
 localparam integer TCS_W = 374;
+
+// deparser select, enable above the container or header number
+localparam integer DEP_SEL_W = 6;
+localparam integer DEP_SEL_EN = 5;
+
+// parser entry in the staging vector
+localparam integer PSG_STATE_VAL_LO = 0;
+localparam integer PSG_LOOK_VAL_LO = 32;
+localparam integer PSG_STATE_MASK_LO = 64;
+localparam integer PSG_LOOK_MASK_LO = 96;
+localparam integer PSG_RES_LO = 128;
 
 // read-modify-write clients of a stage: two stateful ALUs, meter, counter
 localparam integer N_RMW = 4;
@@ -202,3 +219,4 @@ localparam integer ERR_MEM_W = 4;
 localparam [3:0] ERR_MEM_IMEM = 4'd8;
 localparam integer ERR_LOC_W = 13;
 localparam integer ERR_DBE_W = 3;
+localparam integer ERR_SBE_W = 4;

@@ -53,7 +53,9 @@ localparam integer CMD_OP_LO = 3;
 localparam integer CMD_OP_W = 2;
 localparam integer CMD_VIEW = 5;
 localparam integer CMD_STAGE_LO = 6;
+localparam integer CMD_STAGE_W = 3;
 localparam integer CMD_UNIT_LO = 9;
+localparam integer CMD_UNIT_W = 3;
 localparam integer CMD_INDEX_LO = 12;
 localparam integer CMD_INDEX_W = 12;
 localparam [2:0] TGT_MEM = 3'd0;
@@ -90,6 +92,17 @@ localparam [10:0] PRS_IPV4 = 11'h008;
 localparam [10:0] PRS_HLEN = 11'h040;
 localparam [10:0] PRS_FMAP = 11'h100;
 
+// fields of PRS_START and PRS_PACE
+localparam integer START_STATE_LO = 0;
+localparam integer START_LA_LO = 8;
+localparam integer START_FIRST_LO = 16;
+localparam integer START_W = 20;
+localparam integer LA_W = 8;
+localparam integer PACE_GROW_LO = 0;
+localparam integer PACE_PARSE_LO = 8;
+localparam integer PACE_FIELD_W = 8;
+localparam integer PACE_W = 16;
+
 // deparser program
 localparam [10:0] DEP_CTRL = 11'h000;
 localparam [10:0] DEP_ORDER = 11'h040;
@@ -98,6 +111,17 @@ localparam [10:0] DEP_DSC_MCAST = 11'h084;
 localparam [10:0] DEP_DSC_QUEUE = 11'h088;
 localparam [10:0] DEP_DSC_FLAGS = 11'h08C;
 localparam [10:0] DEP_DSC_REASON = 11'h090;
+
+// fields of DEP_ORDER and DEP_DSC_*, one byte per select
+localparam integer N_DEP_ORDER = 32;
+localparam integer N_DEP_DSC = 5;
+localparam integer DSEL_IDX_W = 5;
+localparam integer DSEL_EN = 7;
+localparam integer DSC_SEL_PORT = 0;
+localparam integer DSC_SEL_MCAST = 1;
+localparam integer DSC_SEL_QUEUE = 2;
+localparam integer DSC_SEL_FLAGS = 3;
+localparam integer DSC_SEL_REASON = 4;
 
 // stage program, offsets within a stage region
 localparam [10:0] KX_XLANE = 11'h000;
@@ -121,9 +145,6 @@ localparam [10:0] SEQ_IDX = 11'h124;
 localparam [10:0] EM_ROLES = 11'h200;
 localparam [10:0] EM_CTRL = 11'h204;
 localparam [10:0] ACT_CTL = 11'h300;
-localparam [10:0] TC_BASE = 11'h400;
-localparam [10:0] SFU_BASE = 11'h500;
-localparam [10:0] MTR_BASE = 11'h600;
 localparam [10:0] PWR_BASE = 11'h700;
 localparam [10:0] TC_CTRL = 11'h400;
 localparam [10:0] SFU_PCTL = 11'h500;

@@ -51,31 +51,16 @@ module kmap_prs (
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer CFG_AW = 14;
-  localparam integer DW = 32;
-  localparam integer START_W = 20;
-  localparam integer PACE_W = 16;
   localparam integer ENT_W = 2 * PKEY_W + PRES_W;
   localparam integer IDX_W = 5;
-  localparam integer HDR_W = 5;
-  localparam integer POS_W = 8;
-  localparam integer LA_W = 8;
   localparam integer HS_W = N_HDR * POS_W;
   localparam integer N_LINK = N_PSTEP + 1;
-  localparam integer UNIT_W = 3;
   localparam integer LOOK_W = 32;
 
   // clock banks
   localparam integer N_PRS_BANK = 2;
   localparam integer PRS_BANK_PIPE = 0;
   localparam integer PRS_BANK_CFG = 1;
-
-  // parser entry in the staging vector
-  localparam integer SG_STATE_VAL = 0;
-  localparam integer SG_LOOK_VAL = 32;
-  localparam integer SG_STATE_MSK = 64;
-  localparam integer SG_LOOK_MSK = 96;
-  localparam integer SG_RES = 128;
 
   input wire clk;
   input wire rst_n;
@@ -91,9 +76,9 @@ module kmap_prs (
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [CFG_AW-1:0] csr_cfg_addr;
-  input wire [DW-1:0] csr_cfg_wdata;
+  input wire [AXIL_DW-1:0] csr_cfg_wdata;
   input wire csr_cfg_copy;
-  output wire [DW-1:0] prs_cfg_rdata;
+  output wire [AXIL_DW-1:0] prs_cfg_rdata;
   output wire prs_cfg_hit;
 
   input wire csr_tbl_req;
@@ -103,8 +88,8 @@ module kmap_prs (
   // the parser is one target for every stage number, raw and normal
   // accesses are the same, and an entry uses part of the staging vector
   input wire [CMD_OP_W-1:0] csr_tbl_op;
-  input wire [2:0] csr_tbl_stage;
-  input wire [UNIT_W-1:0] csr_tbl_unit;
+  input wire [CMD_STAGE_W-1:0] csr_tbl_stage;
+  input wire [CMD_UNIT_W-1:0] csr_tbl_unit;
   input wire [CMD_INDEX_W-1:0] csr_tbl_index;
   input wire [STAGING_W-1:0] csr_tbl_wdata;
   // verilator lint_on UNUSEDSIGNAL
@@ -165,7 +150,7 @@ module kmap_prs (
   // verilator lint_on UNUSEDSIGNAL
   wire [N_LINK-1:0] link_done;
   wire [N_LINK-1:0] link_drop;
-  wire [N_LINK*8-1:0] link_rsn;
+  wire [N_LINK*MD_REASON_W-1:0] link_rsn;
   wire [N_LINK*HS_W-1:0] link_hstart;
   wire [N_LINK*N_HDR-1:0] link_hvld;
   wire [N_LINK-1:0] link_ipf;
@@ -272,21 +257,23 @@ module kmap_prs (
   assign tbl_mine = csr_tbl_req & (csr_tbl_tgt == TGT_PARSER);
   assign tbl_wr = tbl_mine & csr_tbl_op[0] & ~csr_tbl_view;
   assign tbl_wr_entry = {
-    csr_tbl_wdata[SG_RES+:PRES_W],
-    csr_tbl_wdata[SG_STATE_MSK+:PST_W],
-    csr_tbl_wdata[SG_LOOK_MSK+:LOOK_W],
-    csr_tbl_wdata[SG_STATE_VAL+:PST_W],
-    csr_tbl_wdata[SG_LOOK_VAL+:LOOK_W]
+    csr_tbl_wdata[PSG_RES_LO+:PRES_W],
+    csr_tbl_wdata[PSG_STATE_MASK_LO+:PST_W],
+    csr_tbl_wdata[PSG_LOOK_MASK_LO+:LOOK_W],
+    csr_tbl_wdata[PSG_STATE_VAL_LO+:PST_W],
+    csr_tbl_wdata[PSG_LOOK_VAL_LO+:LOOK_W]
   };
   assign tbl_rd_bank = csr_tbl_view ? prs_epoch : ~prs_epoch;
   assign tbl_rd_sel = tbl_rd_entry[csr_tbl_unit*ENT_W+:ENT_W];
 
-  assign tbl_rd_data[SG_STATE_VAL+:32] = {{(32 - PST_W) {1'b0}}, tbl_rd_sel[LOOK_W+:PST_W]};
-  assign tbl_rd_data[SG_LOOK_VAL+:32] = tbl_rd_sel[0+:LOOK_W];
-  assign tbl_rd_data[SG_STATE_MSK+:32] = {{(32 - PST_W) {1'b0}}, tbl_rd_sel[PKEY_W+LOOK_W+:PST_W]};
-  assign tbl_rd_data[SG_LOOK_MSK+:32] = tbl_rd_sel[PKEY_W+:LOOK_W];
-  assign tbl_rd_data[SG_RES+:32] = {{(32 - PRES_W) {1'b0}}, tbl_rd_sel[2*PKEY_W+:PRES_W]};
-  assign tbl_rd_data[STAGING_W-1:SG_RES+32] = {(STAGING_W - SG_RES - 32) {1'b0}};
+  assign tbl_rd_data[PSG_STATE_VAL_LO+:32] = {{(32 - PST_W) {1'b0}}, tbl_rd_sel[LOOK_W+:PST_W]};
+  assign tbl_rd_data[PSG_LOOK_VAL_LO+:32] = tbl_rd_sel[0+:LOOK_W];
+  assign tbl_rd_data[PSG_STATE_MASK_LO+:32] = {
+    {(32 - PST_W) {1'b0}}, tbl_rd_sel[PKEY_W+LOOK_W+:PST_W]
+  };
+  assign tbl_rd_data[PSG_LOOK_MASK_LO+:32] = tbl_rd_sel[PKEY_W+:LOOK_W];
+  assign tbl_rd_data[PSG_RES_LO+:32] = {{(32 - PRES_W) {1'b0}}, tbl_rd_sel[2*PKEY_W+:PRES_W]};
+  assign tbl_rd_data[STAGING_W-1:PSG_RES_LO+32] = {(STAGING_W - PSG_RES_LO - 32) {1'b0}};
 
   always @(posedge gclk_cfg or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,7 +294,7 @@ module kmap_prs (
   genvar k;
   generate
     for (k = 0; k < N_PSTEP; k = k + 1) begin : g_step
-      localparam [UNIT_W-1:0] STEP = k;
+      localparam [CMD_UNIT_W-1:0] STEP = k;
       kmap_prs_step u_step (
           .gclk_pipe   (gclk_pipe),
           .gclk_cfg    (gclk_cfg),
@@ -338,7 +325,7 @@ module kmap_prs (
           .stp_la_i    (link_la[k*LA_W+:LA_W]),
           .stp_done_i  (link_done[k]),
           .stp_drop_i  (link_drop[k]),
-          .stp_rsn_i   (link_rsn[k*8+:8]),
+          .stp_rsn_i   (link_rsn[k*MD_REASON_W+:MD_REASON_W]),
           .stp_hstart_i(link_hstart[k*HS_W+:HS_W]),
           .stp_hvld_i  (link_hvld[k*N_HDR+:N_HDR]),
           .stp_ipf_i   (link_ipf[k]),
@@ -354,7 +341,7 @@ module kmap_prs (
           .stp_la_o    (link_la[(k+1)*LA_W+:LA_W]),
           .stp_done_o  (link_done[k+1]),
           .stp_drop_o  (link_drop[k+1]),
-          .stp_rsn_o   (link_rsn[(k+1)*8+:8]),
+          .stp_rsn_o   (link_rsn[(k+1)*MD_REASON_W+:MD_REASON_W]),
           .stp_hstart_o(link_hstart[(k+1)*HS_W+:HS_W]),
           .stp_hvld_o  (link_hvld[(k+1)*N_HDR+:N_HDR]),
           .stp_ipf_o   (link_ipf[k+1]),
@@ -383,7 +370,7 @@ module kmap_prs (
       .ext_alen_c18  (link_alen[N_PSTEP*HLEN_W+:HLEN_W]),
       .ext_done_c18  (link_done[N_PSTEP]),
       .ext_drop_c18  (link_drop[N_PSTEP]),
-      .ext_rsn_c18   (link_rsn[N_PSTEP*8+:8]),
+      .ext_rsn_c18   (link_rsn[N_PSTEP*MD_REASON_W+:MD_REASON_W]),
       .ext_hstart_c18(link_hstart[N_PSTEP*HS_W+:HS_W]),
       .ext_hvld_c18  (link_hvld[N_PSTEP*N_HDR+:N_HDR]),
       .ext_ipf_c18   (link_ipf[N_PSTEP]),
@@ -433,7 +420,7 @@ module kmap_prs (
       .csr_cfg_wr       (1'b0),
       .csr_cfg_rd       (1'b0),
       .csr_cfg_addr     ({CFG_AW{1'b0}}),
-      .csr_cfg_wdata    ({DW{1'b0}}),
+      .csr_cfg_wdata    ({AXIL_DW{1'b0}}),
       .pwr_cfg_rdata    (),
       .pwr_cfg_hit      (),
       .pwr_bank_en      (prs_bank_en),

@@ -29,12 +29,8 @@ module kmap_prs_cfg (
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer CFG_AW = 14;
-  localparam integer DW = 32;
   localparam integer RGN_W = 4;
   localparam integer OFF_W = 9;
-  localparam integer START_W = 20;
-  localparam integer PACE_W = 16;
   localparam integer HLEN_WORDS = N_HDR / 4;
   localparam integer HLEN_WORD_BITS = 4 * HLEN_W;
   localparam integer FM_PAD = 16;
@@ -62,9 +58,9 @@ module kmap_prs_cfg (
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [CFG_AW-1:0] csr_cfg_addr;
-  input wire [DW-1:0] csr_cfg_wdata;
+  input wire [AXIL_DW-1:0] csr_cfg_wdata;
   input wire csr_cfg_copy;
-  output reg [DW-1:0] prs_cfg_rdata;
+  output reg [AXIL_DW-1:0] prs_cfg_rdata;
   output reg prs_cfg_hit;
   output wire prs_cfg_en;
 
@@ -98,8 +94,8 @@ module kmap_prs_cfg (
   wire [FM_IDX_W-1:0] cfg_fmap_idx;
   wire [N_CONT*FM_PAD-1:0] cfg_fmap_pad;
   wire [N_HDR*HLEN_W-1:0] cfg_hlen_rd;
-  wire [HLEN_WORDS*DW-1:0] cfg_hlen_words;
-  reg [DW-1:0] cfg_rdata;
+  wire [HLEN_WORDS*AXIL_DW-1:0] cfg_hlen_words;
+  reg [AXIL_DW-1:0] cfg_rdata;
 
   // decode
   assign cfg_off = csr_cfg_addr[OFF_W-1:0];
@@ -167,8 +163,8 @@ module kmap_prs_cfg (
       reg [HLEN_WORD_BITS-1:0] b1_q;
 
       for (j = 0; j < 4; j = j + 1) begin : g_byte
-        assign wr_word[j*HLEN_W+:HLEN_W]   = csr_cfg_wdata[8*j+:HLEN_W];
-        assign cfg_hlen_words[w*DW+8*j+:8] = {1'b0, cfg_hlen_rd[(4*w+j)*HLEN_W+:HLEN_W]};
+        assign wr_word[j*HLEN_W+:HLEN_W] = csr_cfg_wdata[8*j+:HLEN_W];
+        assign cfg_hlen_words[w*AXIL_DW+8*j+:8] = {1'b0, cfg_hlen_rd[(4*w+j)*HLEN_W+:HLEN_W]};
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -219,7 +215,7 @@ module kmap_prs_cfg (
   assign cfg_hlen_rd = cfg_rd_bank ? prs_hlen_b1 : prs_hlen_b0;
 
   always @(*) begin
-    cfg_rdata = {DW{1'b0}};
+    cfg_rdata = {AXIL_DW{1'b0}};
     if (cfg_is_start) begin
       cfg_rdata[START_W-1:0] = cfg_rd_bank ? cfg_start_b1 : cfg_start_b0;
     end else if (cfg_is_pace) begin
@@ -227,19 +223,19 @@ module kmap_prs_cfg (
     end else if (cfg_is_ipv4) begin
       cfg_rdata = cfg_rd_bank ? cfg_ipv4_b1 : cfg_ipv4_b0;
     end else if (cfg_is_hlen) begin
-      cfg_rdata = cfg_hlen_words[{cfg_hlen_idx, 5'b00000}+:DW];
+      cfg_rdata = cfg_hlen_words[cfg_hlen_idx*AXIL_DW+:AXIL_DW];
     end else if (cfg_is_fmap) begin
-      cfg_rdata[FM_PAD-1:0] = cfg_fmap_pad[{cfg_fmap_idx, 4'b0000}+:FM_PAD];
+      cfg_rdata[FM_PAD-1:0] = cfg_fmap_pad[cfg_fmap_idx*FM_PAD+:FM_PAD];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prs_cfg_hit   <= 1'b0;
-      prs_cfg_rdata <= {DW{1'b0}};
+      prs_cfg_rdata <= {AXIL_DW{1'b0}};
     end else begin
       prs_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & cfg_is_reg;
-      prs_cfg_rdata <= (csr_cfg_rd & cfg_is_reg) ? cfg_rdata : {DW{1'b0}};
+      prs_cfg_rdata <= (csr_cfg_rd & cfg_is_reg) ? cfg_rdata : {AXIL_DW{1'b0}};
     end
   end
 

@@ -21,8 +21,6 @@ module kmap_prs_csum (
   `include "kmap_isa.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer HDR_W = 5;
-  localparam integer POS_W = 8;
   localparam integer SUM_W = 16;
   localparam integer N_WORD = WIN_BYTES / 2;
   localparam integer GROUP = 4;
@@ -86,8 +84,8 @@ module kmap_prs_csum (
     end
   endgenerate
 
-  assign csum_start_c18 = csum_hstart_c18[{csum_iphdr_c18, 3'b000}+:POS_W];
-  assign csum_len_c18   = csum_hlen_pad_c18[{csum_iphdr_c18, 3'b000}+:HLEN_W];
+  assign csum_start_c18 = csum_hstart_c18[csum_iphdr_c18*POS_W+:POS_W];
+  assign csum_len_c18   = csum_hlen_pad_c18[csum_iphdr_c18*8+:HLEN_W];
 
   // bytes from the header start on, checksum field left out
   generate

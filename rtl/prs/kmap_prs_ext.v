@@ -35,12 +35,9 @@ module kmap_prs_ext (
   // shared definitions, not every one is used here
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
+  `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer START_W = 20;
-  localparam integer START_FIRST_LO = 16;
-  localparam integer HDR_W = 5;
-  localparam integer POS_W = 8;
   localparam integer ADDR_W = 8;
   localparam integer META_BASE = 128;
   localparam integer META_END = META_BASE + MDB_BYTES;
@@ -48,7 +45,7 @@ module kmap_prs_ext (
   localparam integer N_CAND = 3;
   localparam integer SRC_BYTES = BLOCK_BYTES * N_CAND + 3;
   localparam integer SEL_W = 2;
-  localparam [POS_W:0] WIN_END = 9'd128;
+  localparam [POS_W:0] WIN_END = WIN_BYTES[POS_W:0];
 
   input wire clk;
   input wire rst_n;
@@ -71,7 +68,7 @@ module kmap_prs_ext (
   input wire [HLEN_W-1:0] ext_alen_c18;
   input wire ext_done_c18;
   input wire ext_drop_c18;
-  input wire [7:0] ext_rsn_c18;
+  input wire [MD_REASON_W-1:0] ext_rsn_c18;
   input wire [N_HDR*POS_W-1:0] ext_hstart_c18;
   input wire [N_HDR-1:0] ext_hvld_c18;
   input wire ext_ipf_c18;
@@ -93,7 +90,7 @@ module kmap_prs_ext (
   wire ext_fail_c18;
   wire ext_open_c18;
   wire ext_drop_f_c18;
-  wire [7:0] ext_rsn_f_c18;
+  wire [MD_REASON_W-1:0] ext_rsn_f_c18;
   wire [POS_W-1:0] ext_pend_c18;
   wire [N_CONT*FM_W-1:0] ext_fmap_c18;
   wire [N_CONT*ADDR_W-1:0] ext_addr_c18;
@@ -102,7 +99,7 @@ module kmap_prs_ext (
   reg ext_ep_c19;
   reg [IN_TUSER_W-1:0] ext_tu_c19;
   reg ext_drop_c19;
-  reg [7:0] ext_rsn_c19;
+  reg [MD_REASON_W-1:0] ext_rsn_c19;
   reg [POS_W-1:0] ext_pend_c19;
   reg [N_HDR-1:0] ext_hvld_c19;
   reg ext_ipf_c19;
@@ -117,7 +114,7 @@ module kmap_prs_ext (
   reg ext_ep_c20;
   reg [IN_TUSER_W-1:0] ext_tu_c20;
   reg ext_drop_c20;
-  reg [7:0] ext_rsn_c20;
+  reg [MD_REASON_W-1:0] ext_rsn_c20;
   reg [POS_W-1:0] ext_pend_c20;
   reg [N_HDR-1:0] ext_hvld_c20;
   reg ext_ipf_c20;
@@ -161,7 +158,7 @@ module kmap_prs_ext (
       wire meta = fm[FM_META];
       wire [HDR_W-1:0] hdr = fm[FM_HDR_LO+:HDR_W];
       wire [FM_OFF_W-1:0] off = fm[FM_OFF_LO+:FM_OFF_W];
-      wire [POS_W-1:0] hstart = ext_hstart_c18[{hdr, 3'b000}+:POS_W];
+      wire [POS_W-1:0] hstart = ext_hstart_c18[hdr*POS_W+:POS_W];
       wire [ADDR_W:0] addr = meta ? (META_BASE[ADDR_W:0] + {2'b00, off}) : ({1'b0, hstart} + {2'b00, off});
       wire [ADDR_W:0] limit = meta ? META_END[ADDR_W:0] : META_BASE[ADDR_W:0];
       wire ok = fm[FM_EN] & (meta | ext_hvld_c18[hdr]);
@@ -178,7 +175,7 @@ module kmap_prs_ext (
         for (q = 0; q < N_CAND; q = q + 1) begin : g_cand
           localparam integer BASE_BIT = 8 * (BLOCK_BYTES * q + i);
           wire [8*BLOCK_BYTES-1:0] block = ext_src_c19[BASE_BIT+:8*BLOCK_BYTES];
-          assign ext_cand_c19[(P*N_CAND+q)*8+:8] = block[{ext_addr_c19[c*ADDR_W+:6], 3'b000}+:8];
+          assign ext_cand_c19[(P*N_CAND+q)*8+:8] = block[ext_addr_c19[c*ADDR_W+:6]*8+:8];
         end
       end
     end

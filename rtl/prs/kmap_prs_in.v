@@ -36,23 +36,15 @@ module kmap_prs_in (
   // shared definitions, not every one is used here
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
+  `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  // program register fields
-  localparam integer START_W = 20;
-  localparam integer START_STATE_LO = 0;
-  localparam integer START_LA_LO = 8;
-  localparam integer LA_W = 8;
-  localparam integer PACE_W = 16;
-  localparam integer PACE_GROW_LO = 0;
-  localparam integer PACE_PARSE_LO = 8;
-  localparam integer PACE_FIELD_W = 8;
   localparam integer KEEP_IDX_W = 6;
   localparam integer BLANK_W = 3;
   localparam [BLANK_W-1:0] FLIP_BLANK_SLOTS = 3'd5;
-  localparam [PACE_FIELD_W:0] PACE_LIMIT = 9'd128;
-  localparam [PACE_FIELD_W-1:0] BEAT_BYTES = 8'd64;
-  localparam [PACE_FIELD_W-1:0] WIN_BYTES_8 = 8'd128;
+  localparam [PACE_FIELD_W:0] PACE_LIMIT = WIN_BYTES[PACE_FIELD_W:0];
+  localparam [PACE_FIELD_W-1:0] BEAT_BYTES = AXIS_BYTES[PACE_FIELD_W-1:0];
+  localparam [PACE_FIELD_W-1:0] WIN_BYTES_8 = WIN_BYTES[PACE_FIELD_W-1:0];
 
   input wire clk;
   input wire gclk_pipe;
@@ -90,7 +82,7 @@ module kmap_prs_in (
   output reg [PST_W-1:0] in_state_c2;
   output reg [LA_W-1:0] in_la_c2;
   output reg in_drop_c2;
-  output reg [7:0] in_rsn_c2;
+  output reg [MD_REASON_W-1:0] in_rsn_c2;
   output wire in_bank_en;
 
   reg in_open_q;

@@ -55,6 +55,7 @@ module kmap_prs_step (
   // shared definitions, not every one is used here
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
+  `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
   // stored entry is value, mask and result
@@ -64,13 +65,10 @@ module kmap_prs_step (
   localparam integer ENT_W = 2 * PKEY_W + PRES_W;
   localparam integer ENT_PAD = 128;
   localparam integer IDX_W = 5;
-  localparam integer HDR_W = 5;
-  localparam integer POS_W = 8;
-  localparam integer LA_W = 8;
   localparam integer ADDR_W = 10;
   localparam integer LOOK_W = 32;
   localparam integer LOOK_BYTES = 4;
-  localparam [POS_W:0] WIN_END = 9'd128;
+  localparam [POS_W:0] WIN_END = WIN_BYTES[POS_W:0];
 
   input wire gclk_pipe;
   input wire gclk_cfg;
@@ -103,7 +101,7 @@ module kmap_prs_step (
   input wire [LA_W-1:0] stp_la_i;
   input wire stp_done_i;
   input wire stp_drop_i;
-  input wire [7:0] stp_rsn_i;
+  input wire [MD_REASON_W-1:0] stp_rsn_i;
   input wire [N_HDR*POS_W-1:0] stp_hstart_i;
   input wire [N_HDR-1:0] stp_hvld_i;
   input wire stp_ipf_i;
@@ -120,7 +118,7 @@ module kmap_prs_step (
   output reg [LA_W-1:0] stp_la_o;
   output reg stp_done_o;
   output reg stp_drop_o;
-  output reg [7:0] stp_rsn_o;
+  output reg [MD_REASON_W-1:0] stp_rsn_o;
   output reg [N_HDR*POS_W-1:0] stp_hstart_o;
   output reg [N_HDR-1:0] stp_hvld_o;
   output reg stp_ipf_o;
@@ -140,7 +138,7 @@ module kmap_prs_step (
 
   reg stp_act_c1;
   reg stp_drop_c1;
-  reg [7:0] stp_rsn_c1;
+  reg [MD_REASON_W-1:0] stp_rsn_c1;
   reg [POS_W-1:0] stp_pos_c1;
   reg [LOOK_W-1:0] stp_look_c1;
 
@@ -195,7 +193,7 @@ module kmap_prs_step (
   endgenerate
 
   // table read
-  assign stp_rd_entry = stp_rd_pad[{stp_rd_index, 7'b0000000}+:ENT_W];
+  assign stp_rd_entry = stp_rd_pad[stp_rd_index*ENT_PAD+:ENT_W];
 
   // step cycle 0, previous header check and lookahead
   assign stp_next_c0 = {1'b0, stp_pos_i} + {{(POS_W + 1 - HLEN_W) {1'b0}}, (stp_adv_i ? stp_alen_i : {HLEN_W{1'b0}})};
@@ -209,7 +207,7 @@ module kmap_prs_step (
       localparam [ADDR_W-1:0] OFS = j;
       wire [ADDR_W-1:0] addr = stp_base_c0 + OFS;
       wire in_window = (addr[ADDR_W-1:7] == {(ADDR_W - 7) {1'b0}});
-      assign stp_look_c0[LOOK_W-8-8*j+:8] = in_window ? stp_win_i[{addr[6:0], 3'b000}+:8] : 8'h00;
+      assign stp_look_c0[LOOK_W-8-8*j+:8] = in_window ? stp_win_i[addr[6:0]*8+:8] : 8'h00;
     end
   endgenerate
 
@@ -273,7 +271,7 @@ module kmap_prs_step (
     end
   endgenerate
 
-  assign stp_hlen_c1 = stp_hlen_pad_c1[{stp_hdr_c1, 3'b000}+:HLEN_W];
+  assign stp_hlen_c1 = stp_hlen_pad_c1[stp_hdr_c1*8+:HLEN_W];
   assign stp_found_c1 = stp_act_c1 & stp_any_c1;
   assign stp_record_c1 = stp_found_c1 & stp_hdr_en_c1;
   assign stp_first_ip_c1 = stp_record_c1 & ~stp_ipf_i & stp_ipv4_bank_c1[stp_hdr_c1];

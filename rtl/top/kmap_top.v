@@ -44,12 +44,6 @@ module kmap_top #(
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer AXIL_AW = 16;
-  localparam integer AXIL_DW = 32;
-  localparam integer CFG_AW = AXIL_AW - 2;
-  localparam integer CMD_STAGE_W = 3;
-  localparam integer CMD_UNIT_W = 3;
-  localparam integer SBE_W = 4;
   localparam integer FMAP_W = N_CONT * FM_W;
   localparam integer HLENS_W = N_HDR * HLEN_W;
   localparam integer HV_W = N_HDR;
@@ -147,7 +141,7 @@ module kmap_top #(
   wire stg_roles_diff;
   wire [STAGES-1:0] stg_bubble_req_stage;
   wire stg_bubble_req;
-  wire [STAGES*SBE_W-1:0] stg_err_sbe;
+  wire [STAGES*ERR_SBE_W-1:0] stg_err_sbe;
   wire [STAGES*ERR_DBE_W-1:0] stg_err_dbe;
   wire [STAGES*ERR_LOC_W-1:0] stg_err_loc;
 
@@ -297,7 +291,7 @@ module kmap_top #(
   genvar s;
   generate
     for (s = 0; s < STAGES; s = s + 1) begin : g_stage
-      localparam [2:0] STAGE_ID = s;
+      localparam [CMD_STAGE_W-1:0] STAGE_ID = s;
 
       kmap_stage u_stage (
           .clk           (clk),
@@ -335,7 +329,7 @@ module kmap_top #(
           .stg_sweep_done(stg_sweep_done[s]),
           .stg_copy_busy (stg_copy_busy[s]),
           .stg_roles_diff(stg_roles_diff_stage[s]),
-          .stg_err_sbe   (stg_err_sbe[s*SBE_W+:SBE_W]),
+          .stg_err_sbe   (stg_err_sbe[s*ERR_SBE_W+:ERR_SBE_W]),
           .stg_err_dbe   (stg_err_dbe[s*ERR_DBE_W+:ERR_DBE_W]),
           .stg_err_loc   (stg_err_loc[s*ERR_LOC_W+:ERR_LOC_W]),
           .stg_bubble_req(stg_bubble_req_stage[s])
