@@ -312,6 +312,13 @@ module kmap_csr #(
 
   integer stage;
 
+  // a drain longer than the counter stops elaboration on an undefined module
+  generate
+    if (DRAIN_CYCLES >= (1 << CM_CNT_W)) begin : g_drain_too_long
+      kmap_csr_drain_counter_too_narrow u_stop ();
+    end
+  endgenerate
+
   kmap_csr_axil u_axil (
       .clk             (clk),
       .rst_n           (rst_n),
