@@ -94,7 +94,7 @@ SYN_UNITS=kmap_mtr`` at commit 24ce004) meets the clock with 0.702 ns to
 spare, on the same path from ``rmw_far_c9`` to ``meter_cfirst_c10``, in
 33,469 cells and 0.51 mm2.
 
-The worst path of the parser (+0.384 ns) starts at the epoch bit ``stp_ep_o`` of
+The worst path of the parser (+0.384 ns) starts at the epoch bit ``stp_epoch_o`` of
 parse step 3 and reaches the state register of step 4 through a chain of 23
 single-drive buffers, which synthesis builds for the fanout of that bit. The
 worst path of the deparser (+1.473 ns) starts at the epoch bit of ``dep_md_i``,

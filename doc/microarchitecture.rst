@@ -312,9 +312,10 @@ Memories
 A memory unit is ``kmap_sram_sp`` with 512 words of 192 bits, three
 ``RM_IHPSG13_1P_512x64`` macros. The instruction memory is ``kmap_sram_sp``
 with 64 words of 523 bits, nine ``RM_IHPSG13_1P_64x64`` macros, bank ``b`` at
-addresses ``32b`` to ``32b+31``. The wrapper has the macro's timing in
-simulation: the read data appears after the clock edge that samples an enabled
-read and stays until the next enabled read. The SECDED code is an extended
+addresses ``32b`` to ``32b+31``. The wrapper takes only these two depths, and
+any other ``DEPTH`` stops elaboration on an undefined module. The wrapper has
+the macro's timing in simulation: the read data appears after the clock edge
+that samples an enabled read and stays until the next enabled read. The SECDED code is an extended
 Hamming code, so an all-zero word is a valid codeword.
 
 The wrapper clocks its macros through its own ``kmap_icg``, whose enable is
@@ -1434,8 +1435,8 @@ enable, so ``pwr_test_en`` is tied low and every gate follows its enable.
      - registers
      - enable
    * - parser 0
-     - ``kmap_prs_in``: ``in_vld_c1``, ``in_last_c1``, ``in_ep_c1``,
-       ``in_beat_c1``, ``in_tu_c1``, ``in_pace0_c1`` and every ``in_*_c2``.
+     - ``kmap_prs_in``: ``in_vld_c1``, ``in_last_c1``, ``in_epoch_c1``,
+       ``in_beat_c1``, ``in_tuser_c1``, ``in_pace0_c1`` and every ``in_*_c2``.
        The eight ``kmap_prs_step`` pipelines (``stp_*_c1``, ``stp_*_o``),
        ``kmap_prs_ext`` (``ext_*_c19``, ``ext_*_c20``, ``prs_*_o``) and
        ``kmap_prs_csum`` (``csum_*_c19`` to ``csum_*_c21``)
@@ -1527,7 +1528,7 @@ unit opens the bank.
      - ``tc_value_q``, ``tc_mask_q``, ``tc_valid_q``, ``tc_res_q``
    * - parser 0
      - ``prs_bank_en[0]``
-     - ``link_vld``, ``link_ep``, ``link_win``, ``link_state``,
+     - ``link_vld``, ``link_epoch``, ``link_win``, ``link_state``,
        ``link_drop``, ``ext_vld_c19``, ``ext_vld_c20``, ``csum_sum_c21``,
        ``prs_vld_o``, ``prs_phv_o``, ``prs_md_o``
    * - parser 1

@@ -83,7 +83,7 @@ module kmap_csr #(
   localparam integer STATUS_W = ST_WRITE_REFUSED + 1;
   localparam integer IRQ_W = IRQ_REFUSED + 1;
 
-  // region numbers, one region per 4 KiB
+  // region numbers
   localparam [RGN_W-1:0] RNUM_GLOBAL = RGN_GLOBAL[AXIL_AW-1:AXIL_AW-RGN_W];
   localparam [RGN_W-1:0] RNUM_PRS = RGN_PRS[AXIL_AW-1:AXIL_AW-RGN_W];
   localparam [RGN_W-1:0] RNUM_DEP = RGN_DEP[AXIL_AW-1:AXIL_AW-RGN_W];
@@ -213,12 +213,12 @@ module kmap_csr #(
   wire [WORDS_PAD_W-1:0] csr_rdata_pad;
   wire [AXIL_DW-1:0] csr_staging_rd_c1;
   wire [AXIL_DW-1:0] csr_rdata_rd_c1;
-  reg [AXIL_DW-1:0] csr_grd_data_c1;
-  reg csr_grd_hit_c1;
-  reg csr_gwr_hit_c1;
+  reg [AXIL_DW-1:0] csr_global_rd_data_c1;
+  reg csr_global_rd_hit_c1;
+  reg csr_global_wr_hit_c1;
 
   // global writes
-  wire csr_gwr_c1;
+  wire csr_global_wr_c1;
   wire csr_wr_status_c1;
   wire csr_wr_commit_c1;
   wire csr_wr_cmd_c1;
@@ -243,8 +243,8 @@ module kmap_csr #(
   wire csr_shadow_refuse_c1;
   wire csr_shadow_wr_c1;
   wire csr_cfg_go_c1;
-  wire csr_gwr_err_c1;
-  wire csr_grd_err_c1;
+  wire csr_global_wr_err_c1;
+  wire csr_global_rd_err_c1;
   wire csr_rsp_err_c1;
 
   // response pipeline
@@ -307,8 +307,8 @@ module kmap_csr #(
   wire [AXIL_DW-1:0] csr_err_sbe;
   wire [AXIL_DW-1:0] csr_err_dbe;
   wire [LOG_W-1:0] csr_err_log;
-  wire csr_sbe_evt;
-  wire csr_dbe_evt;
+  wire csr_sbe_event;
+  wire csr_dbe_event;
 
   integer stage;
 
@@ -376,28 +376,28 @@ module kmap_csr #(
 
   // global read data
   always @* begin
-    csr_grd_hit_c1  = 1'b1;
-    csr_grd_data_c1 = {AXIL_DW{1'b0}};
+    csr_global_rd_hit_c1  = 1'b1;
+    csr_global_rd_data_c1 = {AXIL_DW{1'b0}};
     case (csr_word_c1)
-      W_ID: csr_grd_data_c1 = KMAP_ID;
-      W_VERSION: csr_grd_data_c1 = KMAP_VERSION;
-      W_STATUS: csr_grd_data_c1[STATUS_W-1:0] = csr_status;
-      W_COMMIT: csr_grd_data_c1 = {AXIL_DW{1'b0}};
-      W_CMD: csr_grd_data_c1[CMD_W-1:0] = csr_cmd;
-      W_ERR_SBE: csr_grd_data_c1 = csr_err_sbe;
-      W_ERR_DBE: csr_grd_data_c1 = csr_err_dbe;
-      W_ERR_LOG: csr_grd_data_c1[LOG_W-1:0] = csr_err_log;
-      W_IRQ_STATUS: csr_grd_data_c1[IRQ_W-1:0] = csr_irq_status;
-      W_IRQ_ENABLE: csr_grd_data_c1[IRQ_W-1:0] = csr_irq_enable;
-      W_PKT_IN: csr_grd_data_c1 = csr_pkt_in;
-      W_PKT_OUT: csr_grd_data_c1 = csr_pkt_out;
-      W_PKT_DROP: csr_grd_data_c1 = csr_pkt_drop;
+      W_ID: csr_global_rd_data_c1 = KMAP_ID;
+      W_VERSION: csr_global_rd_data_c1 = KMAP_VERSION;
+      W_STATUS: csr_global_rd_data_c1[STATUS_W-1:0] = csr_status;
+      W_COMMIT: csr_global_rd_data_c1 = {AXIL_DW{1'b0}};
+      W_CMD: csr_global_rd_data_c1[CMD_W-1:0] = csr_cmd;
+      W_ERR_SBE: csr_global_rd_data_c1 = csr_err_sbe;
+      W_ERR_DBE: csr_global_rd_data_c1 = csr_err_dbe;
+      W_ERR_LOG: csr_global_rd_data_c1[LOG_W-1:0] = csr_err_log;
+      W_IRQ_STATUS: csr_global_rd_data_c1[IRQ_W-1:0] = csr_irq_status;
+      W_IRQ_ENABLE: csr_global_rd_data_c1[IRQ_W-1:0] = csr_irq_enable;
+      W_PKT_IN: csr_global_rd_data_c1 = csr_pkt_in;
+      W_PKT_OUT: csr_global_rd_data_c1 = csr_pkt_out;
+      W_PKT_DROP: csr_global_rd_data_c1 = csr_pkt_drop;
       default: begin
-        csr_grd_hit_c1 = csr_in_staging_c1 | csr_in_rdata_c1;
+        csr_global_rd_hit_c1 = csr_in_staging_c1 | csr_in_rdata_c1;
         if (csr_in_staging_c1) begin
-          csr_grd_data_c1 = csr_staging_rd_c1;
+          csr_global_rd_data_c1 = csr_staging_rd_c1;
         end else if (csr_in_rdata_c1) begin
-          csr_grd_data_c1 = csr_rdata_rd_c1;
+          csr_global_rd_data_c1 = csr_rdata_rd_c1;
         end
       end
     endcase
@@ -407,21 +407,21 @@ module kmap_csr #(
   always @* begin
     case (csr_word_c1)
       W_STATUS, W_COMMIT, W_CMD, W_ERR_SBE, W_ERR_DBE, W_ERR_LOG, W_IRQ_STATUS, W_IRQ_ENABLE:
-      csr_gwr_hit_c1 = 1'b1;
-      default: csr_gwr_hit_c1 = csr_in_staging_c1;
+      csr_global_wr_hit_c1 = 1'b1;
+      default: csr_global_wr_hit_c1 = csr_in_staging_c1;
     endcase
   end
 
-  assign csr_gwr_c1 = csr_wr_c1 & csr_global_c1;
-  assign csr_wr_status_c1 = csr_gwr_c1 & (csr_word_c1 == W_STATUS);
-  assign csr_wr_commit_c1 = csr_gwr_c1 & (csr_word_c1 == W_COMMIT);
-  assign csr_wr_cmd_c1 = csr_gwr_c1 & (csr_word_c1 == W_CMD);
-  assign csr_wr_staging_c1 = csr_gwr_c1 & csr_in_staging_c1;
-  assign csr_wr_sbe_c1 = csr_gwr_c1 & (csr_word_c1 == W_ERR_SBE);
-  assign csr_wr_dbe_c1 = csr_gwr_c1 & (csr_word_c1 == W_ERR_DBE);
-  assign csr_wr_log_c1 = csr_gwr_c1 & (csr_word_c1 == W_ERR_LOG);
-  assign csr_wr_irq_status_c1 = csr_gwr_c1 & (csr_word_c1 == W_IRQ_STATUS);
-  assign csr_wr_irq_enable_c1 = csr_gwr_c1 & (csr_word_c1 == W_IRQ_ENABLE);
+  assign csr_global_wr_c1 = csr_wr_c1 & csr_global_c1;
+  assign csr_wr_status_c1 = csr_global_wr_c1 & (csr_word_c1 == W_STATUS);
+  assign csr_wr_commit_c1 = csr_global_wr_c1 & (csr_word_c1 == W_COMMIT);
+  assign csr_wr_cmd_c1 = csr_global_wr_c1 & (csr_word_c1 == W_CMD);
+  assign csr_wr_staging_c1 = csr_global_wr_c1 & csr_in_staging_c1;
+  assign csr_wr_sbe_c1 = csr_global_wr_c1 & (csr_word_c1 == W_ERR_SBE);
+  assign csr_wr_dbe_c1 = csr_global_wr_c1 & (csr_word_c1 == W_ERR_DBE);
+  assign csr_wr_log_c1 = csr_global_wr_c1 & (csr_word_c1 == W_ERR_LOG);
+  assign csr_wr_irq_status_c1 = csr_global_wr_c1 & (csr_word_c1 == W_IRQ_STATUS);
+  assign csr_wr_irq_enable_c1 = csr_global_wr_c1 & (csr_word_c1 == W_IRQ_ENABLE);
 
   // command acceptance
   assign csr_new_tgt_c1 = csr_acc_wdata_c1[CMD_TGT_LO+:CMD_TGT_W];
@@ -443,14 +443,14 @@ module kmap_csr #(
   assign csr_commit_refuse_c1 = csr_wr_commit_c1 & csr_acc_wdata_c1[0] & csr_commit_busy;
   assign csr_shadow_refuse_c1 = csr_wr_c1 & csr_prog_c1 & ~csr_active_c1 & csr_commit_busy;
 
-  // program accesses go out on the configuration bus
+  // configuration bus
   assign csr_shadow_wr_c1 = csr_wr_c1 & ~csr_active_c1 & ~csr_commit_busy;
   assign csr_cfg_go_c1 = csr_prog_c1 & (csr_rd_c1 | csr_shadow_wr_c1);
 
-  assign csr_gwr_err_c1 = ~csr_gwr_hit_c1 | csr_cmd_refuse_c1 | csr_commit_refuse_c1;
-  assign csr_grd_err_c1 = ~csr_grd_hit_c1;
-  assign csr_rsp_err_c1 = csr_global_c1 ? (csr_acc_wr_c1 ? csr_gwr_err_c1 : csr_grd_err_c1) :
-      ~csr_cfg_go_c1;
+  assign csr_global_wr_err_c1 = ~csr_global_wr_hit_c1 | csr_cmd_refuse_c1 | csr_commit_refuse_c1;
+  assign csr_global_rd_err_c1 = ~csr_global_rd_hit_c1;
+  assign csr_rsp_err_c1 = csr_global_c1 ?
+      (csr_acc_wr_c1 ? csr_global_wr_err_c1 : csr_global_rd_err_c1) : ~csr_cfg_go_c1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -482,15 +482,16 @@ module kmap_csr #(
       csr_rsp_err_c3  <= 1'b0;
       csr_rsp_data_c3 <= {AXIL_DW{1'b0}};
     end else begin
-      csr_rsp_vld_c2  <= csr_acc_vld_c1;
-      csr_rsp_wr_c2   <= csr_acc_wr_c1;
-      csr_rsp_cfg_c2  <= csr_cfg_go_c1;
-      csr_rsp_err_c2  <= csr_rsp_err_c1;
-      csr_rsp_data_c2 <= (csr_global_c1 && !csr_acc_wr_c1) ? csr_grd_data_c1 : {AXIL_DW{1'b0}};
-      csr_rsp_vld_c3  <= csr_rsp_vld_c2;
-      csr_rsp_wr_c3   <= csr_rsp_wr_c2;
-      csr_rsp_cfg_c3  <= csr_rsp_cfg_c2;
-      csr_rsp_err_c3  <= csr_rsp_err_c2;
+      csr_rsp_vld_c2 <= csr_acc_vld_c1;
+      csr_rsp_wr_c2 <= csr_acc_wr_c1;
+      csr_rsp_cfg_c2 <= csr_cfg_go_c1;
+      csr_rsp_err_c2 <= csr_rsp_err_c1;
+      csr_rsp_data_c2 <= (csr_global_c1 && !csr_acc_wr_c1) ? csr_global_rd_data_c1 :
+          {AXIL_DW{1'b0}};
+      csr_rsp_vld_c3 <= csr_rsp_vld_c2;
+      csr_rsp_wr_c3 <= csr_rsp_wr_c2;
+      csr_rsp_cfg_c3 <= csr_rsp_cfg_c2;
+      csr_rsp_err_c3 <= csr_rsp_err_c2;
       csr_rsp_data_c3 <= csr_rsp_data_c2;
     end
   end
@@ -524,7 +525,7 @@ module kmap_csr #(
     end
   endgenerate
 
-  // command register and its copy of the staging vector
+  // command register
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_cmd       <= {CMD_W{1'b0}};
@@ -558,7 +559,7 @@ module kmap_csr #(
     csr_stg_dbe[STAGES-1:0] = stg_tbl_dbe;
   end
 
-  // answer of the addressed target
+  // target answer
   assign csr_tbl_ack_sel = (csr_tbl_tgt == TGT_PARSER) ? prs_tbl_ack : csr_stg_ack[csr_tbl_stage];
   assign csr_tbl_rdata_sel = (csr_tbl_tgt == TGT_PARSER) ?
       prs_tbl_rdata : csr_stg_rdata[csr_tbl_stage*STAGING_W+:STAGING_W];
@@ -586,7 +587,7 @@ module kmap_csr #(
     end
   end
 
-  // status, sticky bits are write-one-to-clear and a set in the same cycle wins
+  // status register
   assign csr_status = {
     csr_write_refused,
     csr_commit_refused,
@@ -696,24 +697,24 @@ module kmap_csr #(
   kmap_csr_err #(
       .STAGES(STAGES)
   ) u_err (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .stg_err_sbe(stg_err_sbe),
-      .stg_err_dbe(stg_err_dbe),
-      .stg_err_loc(stg_err_loc),
-      .csr_sbe_clr(csr_wr_sbe_c1),
-      .csr_dbe_clr(csr_wr_dbe_c1),
-      .csr_log_clr(csr_wr_log_c1),
-      .csr_err_sbe(csr_err_sbe),
-      .csr_err_dbe(csr_err_dbe),
-      .csr_err_log(csr_err_log),
-      .csr_sbe_evt(csr_sbe_evt),
-      .csr_dbe_evt(csr_dbe_evt)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .stg_err_sbe  (stg_err_sbe),
+      .stg_err_dbe  (stg_err_dbe),
+      .stg_err_loc  (stg_err_loc),
+      .csr_sbe_clr  (csr_wr_sbe_c1),
+      .csr_dbe_clr  (csr_wr_dbe_c1),
+      .csr_log_clr  (csr_wr_log_c1),
+      .csr_err_sbe  (csr_err_sbe),
+      .csr_err_dbe  (csr_err_dbe),
+      .csr_err_log  (csr_err_log),
+      .csr_sbe_event(csr_sbe_event),
+      .csr_dbe_event(csr_dbe_event)
   );
 
   // interrupt
-  assign csr_irq_set[IRQ_DBE] = csr_dbe_evt;
-  assign csr_irq_set[IRQ_SBE] = csr_sbe_evt;
+  assign csr_irq_set[IRQ_DBE] = csr_dbe_event;
+  assign csr_irq_set[IRQ_SBE] = csr_sbe_event;
   assign csr_irq_set[IRQ_COMMIT] = csr_commit_done;
   assign csr_irq_set[IRQ_CMD] = csr_cmd_ack;
   assign csr_irq_set[IRQ_REFUSED] = csr_cmd_refuse_c1 | csr_commit_refuse_c1 | csr_shadow_refuse_c1;

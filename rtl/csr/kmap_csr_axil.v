@@ -33,6 +33,7 @@ module kmap_csr_axil (
 );
 
   // verilator lint_off UNUSEDPARAM
+  // shared definitions, not every one is used here
   `include "kmap_defs.vh"
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
@@ -119,7 +120,7 @@ module kmap_csr_axil (
   assign csr_w_take = s_axil_wvalid & s_axil_wready;
   assign csr_ar_take = s_axil_arvalid & s_axil_arready;
 
-  // round-robin issue, limited by response queue space
+  // round-robin issue
   assign csr_wr_ready = csr_aw_full & csr_w_full & (csr_b_owed != CREDITS);
   assign csr_rd_ready = csr_ar_full & (csr_r_owed != CREDITS);
   assign csr_grant_wr = csr_wr_ready & (~csr_rd_ready | csr_last_rd);
@@ -206,7 +207,7 @@ module kmap_csr_axil (
     end
   end
 
-  // responses owed per channel, counted from issue to handshake
+  // responses owed
   assign csr_b_done = s_axil_bvalid & s_axil_bready;
   assign csr_r_done = s_axil_rvalid & s_axil_rready;
 

@@ -12,8 +12,8 @@ module kmap_csr_err #(
     csr_err_sbe,
     csr_err_dbe,
     csr_err_log,
-    csr_sbe_evt,
-    csr_dbe_evt
+    csr_sbe_event,
+    csr_dbe_event
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -40,8 +40,8 @@ module kmap_csr_err #(
   output reg [ERR_COUNT_W-1:0] csr_err_sbe;
   output reg [ERR_COUNT_W-1:0] csr_err_dbe;
   output reg [LOG_W-1:0] csr_err_log;
-  output reg csr_sbe_evt;
-  output reg csr_dbe_evt;
+  output reg csr_sbe_event;
+  output reg csr_dbe_event;
 
   reg [N_STAGE*ERR_SBE_W-1:0] csr_sbe_in;
   reg [N_STAGE*ERR_DBE_W-1:0] csr_dbe_in;
@@ -57,18 +57,18 @@ module kmap_csr_err #(
 
   reg [SUM_W-1:0] csr_sbe_add;
   reg [DBE_NUM_W-1:0] csr_dbe_add;
-  reg csr_evt_multi;
-  reg [STAGE_W-1:0] csr_evt_stage;
-  reg [ERR_LOC_W-1:0] csr_evt_loc;
+  reg csr_event_multi;
+  reg [STAGE_W-1:0] csr_event_stage;
+  reg [ERR_LOC_W-1:0] csr_event_loc;
 
   wire [ERR_COUNT_W:0] csr_sbe_total;
   wire [ERR_COUNT_W:0] csr_dbe_total;
-  wire [LOG_W-1:0] csr_evt_log;
+  wire [LOG_W-1:0] csr_event_log;
 
   integer node;
   integer stage;
 
-  // stage reports, registered at the boundary, absent stages of a reduced build report nothing
+  // stage reports
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_sbe_in <= {(N_STAGE * ERR_SBE_W) {1'b0}};
@@ -84,7 +84,7 @@ module kmap_csr_err #(
     end
   end
 
-  // corrected error sum, balanced tree
+  // corrected error sum
   always @* begin
     for (node = 0; node < N_STAGE; node = node + 1) begin
       csr_sbe_tree[N_STAGE+node] = {
@@ -97,7 +97,7 @@ module kmap_csr_err #(
     csr_sbe_sum = csr_sbe_tree[1];
   end
 
-  // uncorrectable errors, count and lowest stage
+  // uncorrectable errors
   always @* begin
     csr_dbe_num   = {DBE_NUM_W{1'b0}};
     csr_dbe_first = {STAGE_W{1'b0}};
@@ -120,27 +120,28 @@ module kmap_csr_err #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_sbe_add   <= {SUM_W{1'b0}};
-      csr_dbe_add   <= {DBE_NUM_W{1'b0}};
-      csr_sbe_evt   <= 1'b0;
-      csr_dbe_evt   <= 1'b0;
-      csr_evt_multi <= 1'b0;
-      csr_evt_stage <= {STAGE_W{1'b0}};
-      csr_evt_loc   <= {ERR_LOC_W{1'b0}};
+      csr_sbe_add <= {SUM_W{1'b0}};
+      csr_dbe_add <= {DBE_NUM_W{1'b0}};
+      csr_sbe_event <= 1'b0;
+      csr_dbe_event <= 1'b0;
+      csr_event_multi <= 1'b0;
+      csr_event_stage <= {STAGE_W{1'b0}};
+      csr_event_loc <= {ERR_LOC_W{1'b0}};
     end else begin
-      csr_sbe_add   <= csr_sbe_sum;
-      csr_dbe_add   <= csr_dbe_num;
-      csr_sbe_evt   <= |csr_sbe_in;
-      csr_dbe_evt   <= |csr_dbe_in;
-      csr_evt_multi <= csr_dbe_multi;
-      csr_evt_stage <= csr_dbe_first;
-      csr_evt_loc   <= csr_dbe_loc;
+      csr_sbe_add <= csr_sbe_sum;
+      csr_dbe_add <= csr_dbe_num;
+      csr_sbe_event <= |csr_sbe_in;
+      csr_dbe_event <= |csr_dbe_in;
+      csr_event_multi <= csr_dbe_multi;
+      csr_event_stage <= csr_dbe_first;
+      csr_event_loc <= csr_dbe_loc;
     end
   end
 
   // saturating counters, a clear keeps the errors of its own cycle
   assign csr_sbe_total = {1'b0, csr_err_sbe} + {{(ERR_COUNT_W + 1 - SUM_W) {1'b0}}, csr_sbe_add};
-  assign csr_dbe_total = {1'b0, csr_err_dbe} + {{(ERR_COUNT_W + 1 - DBE_NUM_W) {1'b0}}, csr_dbe_add};
+  assign csr_dbe_total = {1'b0, csr_err_dbe} +
+      {{(ERR_COUNT_W + 1 - DBE_NUM_W) {1'b0}}, csr_dbe_add};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,20 +167,20 @@ module kmap_csr_err #(
 
   // first uncorrectable error since the last clear
   // the log holds the memory number below the word address, the reverse of the stage report
-  assign csr_evt_log = {
-    csr_evt_loc[ERR_ADDR_W-1:0],
-    csr_evt_loc[ERR_LOC_W-1:ERR_ADDR_W],
-    csr_evt_stage,
-    csr_evt_multi,
-    csr_dbe_evt
+  assign csr_event_log = {
+    csr_event_loc[ERR_ADDR_W-1:0],
+    csr_event_loc[ERR_LOC_W-1:ERR_ADDR_W],
+    csr_event_stage,
+    csr_event_multi,
+    csr_dbe_event
   };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_err_log <= {LOG_W{1'b0}};
     end else if (csr_log_clr || !csr_err_log[LOG_VALID]) begin
-      csr_err_log <= csr_dbe_evt ? csr_evt_log : {LOG_W{1'b0}};
-    end else if (csr_dbe_evt) begin
+      csr_err_log <= csr_dbe_event ? csr_event_log : {LOG_W{1'b0}};
+    end else if (csr_dbe_event) begin
       csr_err_log[LOG_OVERFLOW] <= 1'b1;
     end
   end

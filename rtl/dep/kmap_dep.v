@@ -74,7 +74,7 @@ module kmap_dep (
   output wire dep_pkt_out;
   output wire dep_pkt_drop;
 
-  // slot copies, one for the deparser's own flops and one per sub-unit
+  // slot copies
   wire slot_phase;
   wire slot_hold;
   wire plan_slot_phase;
@@ -136,8 +136,8 @@ module kmap_dep (
       .slot_phase    (obuf_slot_phase)
   );
 
-  wire load_even = ~slot_hold & ~slot_phase;
-  wire load_odd = ~slot_hold & slot_phase;
+  wire dep_load_even = ~slot_hold & ~slot_phase;
+  wire dep_load_odd = ~slot_hold & slot_phase;
 
   // clock banks
   wire dep_cfg_en;
@@ -177,18 +177,18 @@ module kmap_dep (
       .dep_dsc_b1   (dep_dsc_b1)
   );
 
-  // packet valid per cycle, every register holds its packet for one slot
+  // valid chain
   reg  [N_VLD-1:1] dep_vld_q;
   wire [N_VLD-1:1] dep_vld_next = {dep_vld_q[N_VLD-2:1], dep_vld_i};
 
-  // odd cycles load in the first half of the slot, even cycles in the second
+  // odd cycles load in the first half of the slot
   genvar v;
   generate
     for (v = 1; v < N_VLD; v = v + 1) begin : g_vld
       always @(posedge gclk_pipe or negedge rst_n) begin
         if (!rst_n) begin
           dep_vld_q[v] <= 1'b0;
-        end else if ((v % 2 == 1) ? load_even : load_odd) begin
+        end else if ((v % 2 == 1) ? dep_load_even : dep_load_odd) begin
           dep_vld_q[v] <= dep_vld_next[v];
         end
       end
@@ -201,9 +201,15 @@ module kmap_dep (
   reg [PHV_W-1:0] dep_phv_c6;
 
   always @(posedge gclk_pipe) begin
-    if (load_odd && dep_vld_q[1]) dep_phv_c2 <= dep_phv_i;
-    if (load_odd && dep_vld_q[3]) dep_phv_c4 <= dep_phv_c2;
-    if (load_odd && dep_vld_q[5]) dep_phv_c6 <= dep_phv_c4;
+    if (dep_load_odd && dep_vld_q[1]) begin
+      dep_phv_c2 <= dep_phv_i;
+    end
+    if (dep_load_odd && dep_vld_q[3]) begin
+      dep_phv_c4 <= dep_phv_c2;
+    end
+    if (dep_load_odd && dep_vld_q[5]) begin
+      dep_phv_c6 <= dep_phv_c4;
+    end
   end
 
   // c0 to c4: emission plan
@@ -358,7 +364,7 @@ module kmap_dep (
       .pwr_cfg_rdata    (),
       .pwr_cfg_hit      (),
       .pwr_bank_en      (dep_bank_en),
-      // the top has no scan test enable, so every gate follows its enable
+      // the top has no scan test enable
       .pwr_test_en      (1'b0),
       .pwr_carriage_en  (1'b0),
       .pwr_carriage_gclk(),

@@ -60,46 +60,46 @@ module kmap_dep_cfg (
   output wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b0;
   output wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b1;
 
-  wire [OFF_W-1:0] cfg_off;
-  wire cfg_rgn;
-  wire cfg_active_view;
-  wire cfg_is_ctrl;
-  wire cfg_is_order;
-  wire cfg_is_dsc;
-  wire cfg_is_reg;
-  wire cfg_wr;
-  wire cfg_wr_b0;
-  wire cfg_wr_b1;
-  wire cfg_copy_to_b0;
-  wire cfg_copy_to_b1;
-  wire cfg_rd_bank;
-  wire [ORDER_IDX_W-1:0] cfg_order_idx;
-  wire [DSC_IDX_W-1:0] cfg_dsc_idx;
-  wire [ORDER_WORDS*AXIL_DW-1:0] cfg_order_words;
-  wire [N_DEP_DSC*AXIL_DW-1:0] cfg_dsc_words;
-  reg [AXIL_DW-1:0] cfg_rdata;
+  wire [OFF_W-1:0] dep_cfg_off;
+  wire dep_cfg_rgn;
+  wire dep_cfg_active_view;
+  wire dep_cfg_is_ctrl;
+  wire dep_cfg_is_order;
+  wire dep_cfg_is_dsc;
+  wire dep_cfg_is_reg;
+  wire dep_cfg_wr;
+  wire dep_cfg_wr_b0;
+  wire dep_cfg_wr_b1;
+  wire dep_cfg_copy_to_b0;
+  wire dep_cfg_copy_to_b1;
+  wire dep_cfg_rd_bank;
+  wire [ORDER_IDX_W-1:0] dep_cfg_order_idx;
+  wire [DSC_IDX_W-1:0] dep_cfg_dsc_idx;
+  wire [ORDER_WORDS*AXIL_DW-1:0] dep_cfg_order_words;
+  wire [N_DEP_DSC*AXIL_DW-1:0] dep_cfg_dsc_words;
+  reg [AXIL_DW-1:0] dep_cfg_read;
 
   // decode
-  assign cfg_off = csr_cfg_addr[OFF_W-1:0];
-  assign cfg_rgn = (csr_cfg_addr[CFG_AW-1:CFG_AW-RGN_W] == RGN_NUM);
-  assign cfg_active_view = csr_cfg_addr[VIEW_ABIT];
-  assign cfg_is_ctrl = (cfg_off == W_CTRL);
-  assign cfg_is_order = (cfg_off >= W_ORDER) && (cfg_off < W_ORDER_END);
-  assign cfg_is_dsc = (cfg_off >= W_DSC) && (cfg_off < W_DSC_END);
-  assign cfg_is_reg = cfg_rgn & (cfg_is_ctrl | cfg_is_order | cfg_is_dsc);
-  assign cfg_order_idx = cfg_off[ORDER_IDX_W-1:0] - W_ORDER[ORDER_IDX_W-1:0];
-  assign cfg_dsc_idx = cfg_off[DSC_IDX_W-1:0] - W_DSC[DSC_IDX_W-1:0];
+  assign dep_cfg_off = csr_cfg_addr[OFF_W-1:0];
+  assign dep_cfg_rgn = (csr_cfg_addr[CFG_AW-1:CFG_AW-RGN_W] == RGN_NUM);
+  assign dep_cfg_active_view = csr_cfg_addr[VIEW_ABIT];
+  assign dep_cfg_is_ctrl = (dep_cfg_off == W_CTRL);
+  assign dep_cfg_is_order = (dep_cfg_off >= W_ORDER) && (dep_cfg_off < W_ORDER_END);
+  assign dep_cfg_is_dsc = (dep_cfg_off >= W_DSC) && (dep_cfg_off < W_DSC_END);
+  assign dep_cfg_is_reg = dep_cfg_rgn & (dep_cfg_is_ctrl | dep_cfg_is_order | dep_cfg_is_dsc);
+  assign dep_cfg_order_idx = dep_cfg_off[ORDER_IDX_W-1:0] - W_ORDER[ORDER_IDX_W-1:0];
+  assign dep_cfg_dsc_idx = dep_cfg_off[DSC_IDX_W-1:0] - W_DSC[DSC_IDX_W-1:0];
 
-  // writes reach the shadow bank only, the copy fills it from the active one
-  assign cfg_wr = csr_cfg_wr & cfg_rgn & ~cfg_active_view & ~csr_cfg_copy;
-  assign cfg_wr_b0 = cfg_wr & prs_epoch;
-  assign cfg_wr_b1 = cfg_wr & ~prs_epoch;
-  assign cfg_copy_to_b0 = csr_cfg_copy & prs_epoch;
-  assign cfg_copy_to_b1 = csr_cfg_copy & ~prs_epoch;
-  assign cfg_rd_bank = cfg_active_view ? prs_epoch : ~prs_epoch;
+  // shadow writes and commit copy
+  assign dep_cfg_wr = csr_cfg_wr & dep_cfg_rgn & ~dep_cfg_active_view & ~csr_cfg_copy;
+  assign dep_cfg_wr_b0 = dep_cfg_wr & prs_epoch;
+  assign dep_cfg_wr_b1 = dep_cfg_wr & ~prs_epoch;
+  assign dep_cfg_copy_to_b0 = csr_cfg_copy & prs_epoch;
+  assign dep_cfg_copy_to_b1 = csr_cfg_copy & ~prs_epoch;
+  assign dep_cfg_rd_bank = dep_cfg_active_view ? prs_epoch : ~prs_epoch;
 
-  // the answer registers return to zero in the cycle after a hit
-  assign dep_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & cfg_rgn) | dep_cfg_hit;
+  // program bank enable
+  assign dep_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & dep_cfg_rgn) | dep_cfg_hit;
 
   // control
   always @(posedge clk or negedge rst_n) begin
@@ -107,10 +107,18 @@ module kmap_dep_cfg (
       dep_csum_b0 <= 1'b0;
       dep_csum_b1 <= 1'b0;
     end else begin
-      if (cfg_copy_to_b0) dep_csum_b0 <= dep_csum_b1;
-      if (cfg_copy_to_b1) dep_csum_b1 <= dep_csum_b0;
-      if (cfg_wr_b0 && cfg_is_ctrl) dep_csum_b0 <= csr_cfg_wdata[0];
-      if (cfg_wr_b1 && cfg_is_ctrl) dep_csum_b1 <= csr_cfg_wdata[0];
+      if (dep_cfg_copy_to_b0) begin
+        dep_csum_b0 <= dep_csum_b1;
+      end
+      if (dep_cfg_copy_to_b1) begin
+        dep_csum_b1 <= dep_csum_b0;
+      end
+      if (dep_cfg_wr_b0 && dep_cfg_is_ctrl) begin
+        dep_csum_b0 <= csr_cfg_wdata[0];
+      end
+      if (dep_cfg_wr_b1 && dep_cfg_is_ctrl) begin
+        dep_csum_b1 <= csr_cfg_wdata[0];
+      end
     end
   end
 
@@ -118,11 +126,11 @@ module kmap_dep_cfg (
   genvar j;
   genvar k;
 
-  // deparse order, four slots per word
+  // deparse order
   generate
     for (w = 0; w < ORDER_WORDS; w = w + 1) begin : g_order
       localparam [ORDER_IDX_W-1:0] IDX = w;
-      wire hit = cfg_is_order & (cfg_order_idx == IDX);
+      wire hit = dep_cfg_is_order & (dep_cfg_order_idx == IDX);
       wire [4*DEP_SEL_W-1:0] wr_word;
       wire [4*DEP_SEL_W-1:0] rd_word;
       reg [4*DEP_SEL_W-1:0] b0_q;
@@ -132,7 +140,7 @@ module kmap_dep_cfg (
         assign wr_word[j*DEP_SEL_W+:DEP_SEL_W] = {
           csr_cfg_wdata[8*j+DSEL_EN], csr_cfg_wdata[8*j+:DSEL_IDX_W]
         };
-        assign cfg_order_words[w*AXIL_DW+8*j+:8] = {
+        assign dep_cfg_order_words[w*AXIL_DW+8*j+:8] = {
           rd_word[j*DEP_SEL_W+DEP_SEL_EN],
           {(DSEL_EN - DSEL_IDX_W) {1'b0}},
           rd_word[j*DEP_SEL_W+:DSEL_IDX_W]
@@ -144,14 +152,22 @@ module kmap_dep_cfg (
           b0_q <= {4 * DEP_SEL_W{1'b0}};
           b1_q <= {4 * DEP_SEL_W{1'b0}};
         end else begin
-          if (cfg_copy_to_b0) b0_q <= b1_q;
-          if (cfg_copy_to_b1) b1_q <= b0_q;
-          if (cfg_wr_b0 && hit) b0_q <= wr_word;
-          if (cfg_wr_b1 && hit) b1_q <= wr_word;
+          if (dep_cfg_copy_to_b0) begin
+            b0_q <= b1_q;
+          end
+          if (dep_cfg_copy_to_b1) begin
+            b1_q <= b0_q;
+          end
+          if (dep_cfg_wr_b0 && hit) begin
+            b0_q <= wr_word;
+          end
+          if (dep_cfg_wr_b1 && hit) begin
+            b1_q <= wr_word;
+          end
         end
       end
 
-      assign rd_word = cfg_rd_bank ? b1_q : b0_q;
+      assign rd_word = dep_cfg_rd_bank ? b1_q : b0_q;
       assign dep_order_b0[w*4*DEP_SEL_W+:4*DEP_SEL_W] = b0_q;
       assign dep_order_b1[w*4*DEP_SEL_W+:4*DEP_SEL_W] = b1_q;
     end
@@ -161,7 +177,7 @@ module kmap_dep_cfg (
   generate
     for (k = 0; k < N_DEP_DSC; k = k + 1) begin : g_dsc
       localparam [DSC_IDX_W-1:0] IDX = k;
-      wire hit = cfg_is_dsc & (cfg_dsc_idx == IDX);
+      wire hit = dep_cfg_is_dsc & (dep_cfg_dsc_idx == IDX);
       wire [DEP_SEL_W-1:0] wr_sel = {csr_cfg_wdata[DSEL_EN], csr_cfg_wdata[DSEL_IDX_W-1:0]};
       wire [DEP_SEL_W-1:0] rd_sel;
       reg [DEP_SEL_W-1:0] b0_q;
@@ -172,15 +188,23 @@ module kmap_dep_cfg (
           b0_q <= {DEP_SEL_W{1'b0}};
           b1_q <= {DEP_SEL_W{1'b0}};
         end else begin
-          if (cfg_copy_to_b0) b0_q <= b1_q;
-          if (cfg_copy_to_b1) b1_q <= b0_q;
-          if (cfg_wr_b0 && hit) b0_q <= wr_sel;
-          if (cfg_wr_b1 && hit) b1_q <= wr_sel;
+          if (dep_cfg_copy_to_b0) begin
+            b0_q <= b1_q;
+          end
+          if (dep_cfg_copy_to_b1) begin
+            b1_q <= b0_q;
+          end
+          if (dep_cfg_wr_b0 && hit) begin
+            b0_q <= wr_sel;
+          end
+          if (dep_cfg_wr_b1 && hit) begin
+            b1_q <= wr_sel;
+          end
         end
       end
 
-      assign rd_sel = cfg_rd_bank ? b1_q : b0_q;
-      assign cfg_dsc_words[k*AXIL_DW+:AXIL_DW] = {
+      assign rd_sel = dep_cfg_rd_bank ? b1_q : b0_q;
+      assign dep_cfg_dsc_words[k*AXIL_DW+:AXIL_DW] = {
         {AXIL_DW - DSEL_EN - 1{1'b0}},
         rd_sel[DEP_SEL_EN],
         {(DSEL_EN - DSEL_IDX_W) {1'b0}},
@@ -191,15 +215,15 @@ module kmap_dep_cfg (
     end
   endgenerate
 
-  // read: the active view reads bank prs_epoch, the shadow view the other
+  // read mux
   always @(*) begin
-    cfg_rdata = {AXIL_DW{1'b0}};
-    if (cfg_is_ctrl) begin
-      cfg_rdata[0] = cfg_rd_bank ? dep_csum_b1 : dep_csum_b0;
-    end else if (cfg_is_order) begin
-      cfg_rdata = cfg_order_words[cfg_order_idx*AXIL_DW+:AXIL_DW];
-    end else if (cfg_is_dsc) begin
-      cfg_rdata = cfg_dsc_words[cfg_dsc_idx*AXIL_DW+:AXIL_DW];
+    dep_cfg_read = {AXIL_DW{1'b0}};
+    if (dep_cfg_is_ctrl) begin
+      dep_cfg_read[0] = dep_cfg_rd_bank ? dep_csum_b1 : dep_csum_b0;
+    end else if (dep_cfg_is_order) begin
+      dep_cfg_read = dep_cfg_order_words[dep_cfg_order_idx*AXIL_DW+:AXIL_DW];
+    end else if (dep_cfg_is_dsc) begin
+      dep_cfg_read = dep_cfg_dsc_words[dep_cfg_dsc_idx*AXIL_DW+:AXIL_DW];
     end
   end
 
@@ -208,8 +232,8 @@ module kmap_dep_cfg (
       dep_cfg_hit   <= 1'b0;
       dep_cfg_rdata <= {AXIL_DW{1'b0}};
     end else begin
-      dep_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & cfg_is_reg;
-      dep_cfg_rdata <= (csr_cfg_rd & cfg_is_reg) ? cfg_rdata : {AXIL_DW{1'b0}};
+      dep_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & dep_cfg_is_reg;
+      dep_cfg_rdata <= (csr_cfg_rd & dep_cfg_is_reg) ? dep_cfg_read : {AXIL_DW{1'b0}};
     end
   end
 

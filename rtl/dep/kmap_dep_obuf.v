@@ -62,28 +62,29 @@ module kmap_dep_obuf (
   reg [BUF_COUNT_W-1:0] buf_count;
   reg [BEAT_W-1:0] buf_beat;
 
-  // a header is written once, in its c11 cycle
+  // buffer write
   wire buf_wr = ~slot_hold & slot_phase & dep_vld_c11;
 
   // head entry
-  wire [DATA_W-1:0] head_data = buf_rd_ptr ? buf_data1_q : buf_data0_q;
-  wire [DSC_W-1:0] head_dsc = buf_rd_ptr ? buf_dsc1_q : buf_dsc0_q;
-  wire head_last = (buf_beat == (buf_rd_ptr ? buf_last1_q : buf_last0_q));
-  wire [REM_W-1:0] head_rem = {2'b00, head_dsc[DSC_OUTLEN_LO+:DSC_OUTLEN_W]} -
+  wire [DATA_W-1:0] buf_head_data = buf_rd_ptr ? buf_data1_q : buf_data0_q;
+  wire [DSC_W-1:0] buf_head_dsc = buf_rd_ptr ? buf_dsc1_q : buf_dsc0_q;
+  wire buf_head_last = (buf_beat == (buf_rd_ptr ? buf_last1_q : buf_last0_q));
+  wire [REM_W-1:0] buf_head_rem = {2'b00, buf_head_dsc[DSC_OUTLEN_LO+:DSC_OUTLEN_W]} -
       {{(REM_W - BEAT_W) {1'b0}}, buf_beat} * BEAT_BYTES;
   wire buf_xfer = m_axis_tvalid & m_axis_tready;
-  wire buf_pop = buf_xfer & head_last;
+  wire buf_pop = buf_xfer & buf_head_last;
 
   integer i;
 
   always @(*) begin
     for (i = 0; i < AXIS_KEEP_W; i = i + 1) begin
-      m_axis_tkeep[i] = m_axis_tvalid & ~head_rem[REM_W-1] & (head_rem[REM_W-2:0] > i[REM_W-2:0]);
+      m_axis_tkeep[i] = m_axis_tvalid & ~buf_head_rem[REM_W-1] &
+          (buf_head_rem[REM_W-2:0] > i[REM_W-2:0]);
     end
     case (buf_beat)
-      2'd0: m_axis_tdata = head_data[AXIS_W-1:0];
-      2'd1: m_axis_tdata = head_data[2*AXIS_W-1:AXIS_W];
-      default: m_axis_tdata = {{AXIS_W - TAIL_W{1'b0}}, head_data[DATA_W-1:2*AXIS_W]};
+      2'd0: m_axis_tdata = buf_head_data[AXIS_W-1:0];
+      2'd1: m_axis_tdata = buf_head_data[2*AXIS_W-1:AXIS_W];
+      default: m_axis_tdata = {{AXIS_W - TAIL_W{1'b0}}, buf_head_data[DATA_W-1:2*AXIS_W]};
     endcase
     for (i = 0; i < AXIS_KEEP_W; i = i + 1) begin
       m_axis_tdata[i*8+:8] = m_axis_tdata[i*8+:8] & {8{m_axis_tkeep[i]}};
@@ -91,15 +92,19 @@ module kmap_dep_obuf (
   end
 
   assign m_axis_tvalid = |buf_count;
-  assign m_axis_tlast  = m_axis_tvalid & head_last;
-  assign m_axis_tuser  = m_axis_tvalid ? head_dsc : {DSC_W{1'b0}};
+  assign m_axis_tlast  = m_axis_tvalid & buf_head_last;
+  assign m_axis_tuser  = m_axis_tvalid ? buf_head_dsc : {DSC_W{1'b0}};
   assign dep_pkt_out   = buf_pop;
-  assign dep_pkt_drop  = buf_pop & head_dsc[DSC_DROP];
+  assign dep_pkt_drop  = buf_pop & buf_head_dsc[DSC_DROP];
 
   // entries
   always @(posedge clk) begin
-    if (buf_wr && !buf_wr_ptr) buf_data0_q <= dep_data_c11;
-    if (buf_wr && buf_wr_ptr) buf_data1_q <= dep_data_c11;
+    if (buf_wr && !buf_wr_ptr) begin
+      buf_data0_q <= dep_data_c11;
+    end
+    if (buf_wr && buf_wr_ptr) begin
+      buf_data1_q <= dep_data_c11;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -120,12 +125,12 @@ module kmap_dep_obuf (
     end
   end
 
-  // pointers and the hold for the next cycle
-  wire [BUF_COUNT_W-1:0] count_next = buf_count + {1'b0, buf_wr} - {1'b0, buf_pop};
-  wire vld_c11_next = (~slot_hold & ~slot_phase) ? dep_vld_c10 : dep_vld_c11;
-  wire phase_next = slot_hold ? slot_phase : ~slot_phase;
+  // pointers and hold
+  wire [BUF_COUNT_W-1:0] buf_count_next = buf_count + {1'b0, buf_wr} - {1'b0, buf_pop};
+  wire buf_vld_c11_next = (~slot_hold & ~slot_phase) ? dep_vld_c10 : dep_vld_c11;
+  wire buf_phase_next = slot_hold ? slot_phase : ~slot_phase;
 
-  assign dep_hold_next = vld_c11_next & phase_next & (count_next == FULL);
+  assign dep_hold_next = buf_vld_c11_next & buf_phase_next & (buf_count_next == FULL);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,10 +139,16 @@ module kmap_dep_obuf (
       buf_count  <= {BUF_COUNT_W{1'b0}};
       buf_beat   <= {BEAT_W{1'b0}};
     end else begin
-      if (buf_wr) buf_wr_ptr <= ~buf_wr_ptr;
-      if (buf_pop) buf_rd_ptr <= ~buf_rd_ptr;
-      if (buf_xfer) buf_beat <= head_last ? {BEAT_W{1'b0}} : buf_beat + 1'b1;
-      buf_count <= count_next;
+      if (buf_wr) begin
+        buf_wr_ptr <= ~buf_wr_ptr;
+      end
+      if (buf_pop) begin
+        buf_rd_ptr <= ~buf_rd_ptr;
+      end
+      if (buf_xfer) begin
+        buf_beat <= buf_head_last ? {BEAT_W{1'b0}} : buf_beat + 1'b1;
+      end
+      buf_count <= buf_count_next;
     end
   end
 

@@ -1,5 +1,3 @@
-// shared dimensions and field positions, included inside module bodies
-
 // pipeline shape
 localparam integer N_STAGE = 8;
 localparam integer N_UNIT = 8;
@@ -57,11 +55,11 @@ localparam integer CONT_W_BASE = 64;
 localparam integer N_HDR = 32;
 localparam integer HDR_W = 5;
 
-// operand isolation groups, one flag copy each
+// operand isolation groups
 localparam integer ISO_GROUP_W = 64;
 localparam integer N_ISO_GROUP = PHV_W / ISO_GROUP_W;
 
-// intrinsic metadata beside the vector
+// intrinsic metadata
 localparam integer MD_PORT_LO = 0;
 localparam integer MD_PORT_W = 8;
 localparam integer MD_FLEN_LO = 8;
@@ -84,7 +82,7 @@ localparam integer MD_IPHDR_W = 5;
 localparam integer MD_ERR = 132;
 localparam integer MD_W = 133;
 
-// metadata bytes that the field map can copy into containers
+// metadata bytes for the field map
 localparam integer MDB_PORT = 0;
 localparam integer MDB_FLEN = 1;
 localparam integer MDB_TS = 3;
@@ -93,6 +91,10 @@ localparam integer MDB_BYTES = 16;
 // next-table number that applies no further stage, as does any number above
 // the last stage
 localparam integer NTBL_END = 15;
+
+// ipv4 header checksum bytes
+localparam integer IPV4_CSUM_MSB = 10;
+localparam integer IPV4_CSUM_LSB = 11;
 
 // output descriptor
 localparam integer DSC_PORTMAP_LO = 0;
@@ -116,7 +118,7 @@ localparam integer DSC_OUTLEN_W = 8;
 localparam integer DSC_PEND_LO = 80;
 localparam integer DSC_PEND_W = 8;
 
-// drop reasons set by hardware, program reasons start at RSN_PROGRAM
+// drop reasons
 localparam [7:0] RSN_NONE = 8'h00;
 localparam [7:0] RSN_RUNT = 8'h01;
 localparam [7:0] RSN_DEPTH = 8'h02;
@@ -139,7 +141,7 @@ localparam [3:0] ROLE_REG1 = 4'd8;
 localparam [3:0] ROLE_METER = 4'd9;
 localparam [3:0] ROLE_COUNT = 4'd10;
 
-// memory unit word: payload, entry immediates, overhead, check bits
+// memory unit word
 localparam integer MU_DEPTH = 512;
 localparam integer MU_AW = 9;
 localparam integer MU_PAY_W = 128;
@@ -161,7 +163,7 @@ localparam integer EXT_MTR_W = 9;
 localparam integer EXT_CNT_LO = 31;
 localparam integer EXT_CNT_W = 9;
 
-// crc hash polynomials, selected per hash unit
+// crc polynomials
 localparam integer N_POLY = 4;
 localparam [31:0] POLY_CRC32 = 32'h04C1_1DB7;
 localparam [31:0] POLY_CRC32C = 32'h1EDC_6F41;
@@ -191,7 +193,7 @@ localparam integer TCS_INSTR_LO = 321;
 localparam integer TCS_EXT_LO = 326;
 localparam integer TCS_W = 374;
 
-// deparser select, enable above the container or header number
+// deparser select
 localparam integer DEP_SEL_W = 6;
 localparam integer DEP_SEL_EN = 5;
 
@@ -202,14 +204,14 @@ localparam integer PSG_STATE_MASK_LO = 64;
 localparam integer PSG_LOOK_MASK_LO = 96;
 localparam integer PSG_RES_LO = 128;
 
-// read-modify-write clients of a stage: two stateful ALUs, meter, counter
+// read-modify-write clients
 localparam integer N_RMW = 4;
 localparam integer RMW_SFU0 = 0;
 localparam integer RMW_SFU1 = 1;
 localparam integer RMW_MTR = 2;
 localparam integer RMW_CNT = 3;
 
-// memory enables seen by verification: units, instruction memory, ternary blocks
+// memory enable bits
 localparam integer MEN_IMEM = 8;
 localparam integer MEN_TBLK_LO = 9;
 localparam integer MEN_W = 11;

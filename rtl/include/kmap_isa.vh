@@ -1,6 +1,4 @@
-// action instruction, action controls and parser entry layouts
-
-// instruction word: 16 operation slots, two constants, header valid masks
+// instruction word
 localparam integer N_OPSLOT = 16;
 localparam integer OP_W = 24;
 localparam integer INS_CONST0_LO = 384;
@@ -50,7 +48,7 @@ localparam [3:0] OPC_CSETZ = 4'd12;
 localparam [3:0] OPC_CCOPY = 4'd13;
 localparam [3:0] OPC_CCOPYZ = 4'd14;
 
-// action controls, one flop word per instruction number and epoch
+// action controls
 localparam integer CTL_NTBL_LO = 0;
 localparam integer CTL_NTBL_W = 4;
 localparam integer CTL_AD_EN = 4;
@@ -74,7 +72,7 @@ localparam [1:0] SRC_HASH = 2'd1;
 localparam [1:0] SRC_CONT = 2'd2;
 localparam [1:0] SRC_ZERO = 2'd3;
 
-// stateful program: control word
+// stateful program control word
 localparam integer N_SFU = 2;
 localparam integer N_SFU_PROG = 4;
 localparam integer SFUP_PAIR = 0;
@@ -113,7 +111,7 @@ localparam [1:0] SRS_OLD = 2'd1;
 localparam [1:0] SRS_NEW = 2'd2;
 localparam [1:0] SRS_PRED = 2'd3;
 
-// stateful update expressions, one byte each
+// stateful update expressions
 localparam integer SFUE_W = 8;
 localparam integer SFUE_OP_LO = 0;
 localparam integer SFUE_X = 4;
@@ -173,7 +171,7 @@ localparam [1:0] GWM_C0 = 2'd1;
 localparam [1:0] GWM_AND = 2'd2;
 localparam [1:0] GWM_OR = 2'd3;
 
-// parser entry: key is the parse state and 32 bits of lookahead
+// parser entry
 localparam integer PST_W = 8;
 localparam integer PKEY_W = 40;
 localparam integer PRES_NSTATE_LO = 0;
@@ -184,7 +182,7 @@ localparam integer PRES_VALID = 15;
 localparam integer PRES_LAOFF_LO = 16;
 localparam integer PRES_W = 24;
 
-// field map entry, one per container
+// field map entry
 localparam integer FM_EN = 0;
 localparam integer FM_META = 1;
 localparam integer FM_HDR_LO = 2;

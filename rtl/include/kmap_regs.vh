@@ -1,5 +1,3 @@
-// control port register map, byte addresses
-
 // regions
 localparam [15:0] RGN_GLOBAL = 16'h0000;
 localparam [15:0] RGN_PRS = 16'h1000;
@@ -85,7 +83,7 @@ localparam integer LOG_STAGE_LO = 2;
 localparam integer LOG_MEM_LO = 5;
 localparam integer LOG_ADDR_LO = 9;
 
-// parser program, offsets within the region
+// parser program
 localparam [10:0] PRS_START = 11'h000;
 localparam [10:0] PRS_PACE = 11'h004;
 localparam [10:0] PRS_IPV4 = 11'h008;
@@ -112,7 +110,7 @@ localparam [10:0] DEP_DSC_QUEUE = 11'h088;
 localparam [10:0] DEP_DSC_FLAGS = 11'h08C;
 localparam [10:0] DEP_DSC_REASON = 11'h090;
 
-// fields of DEP_ORDER and DEP_DSC_*, one byte per select
+// fields of DEP_ORDER and DEP_DSC_*
 localparam integer N_DEP_ORDER = 32;
 localparam integer N_DEP_DSC = 5;
 localparam integer DSEL_IDX_W = 5;
@@ -123,7 +121,7 @@ localparam integer DSC_SEL_QUEUE = 2;
 localparam integer DSC_SEL_FLAGS = 3;
 localparam integer DSC_SEL_REASON = 4;
 
-// stage program, offsets within a stage region
+// stage program
 localparam [10:0] KX_XLANE = 11'h000;
 localparam [10:0] KX_TLANE = 11'h010;
 localparam [10:0] KX_HASH0 = 11'h020;
@@ -178,7 +176,7 @@ localparam integer BANK_CFG = 5;
 localparam integer BANK_IMEM = 6;
 localparam integer BANK_CNT = 7;
 
-// gates of the stage carriage (bank 0), one per slot register
+// stage carriage gates
 localparam integer N_CARRIAGE = 6;
 localparam integer N_SEQ_SLOT = 4;
 localparam integer CARRIAGE_SEQ = 0;

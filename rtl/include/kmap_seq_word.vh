@@ -1,4 +1,4 @@
-// program word of one sequencer bank, included after kmap_defs.vh, kmap_isa.vh and kmap_regs.vh
+// must be included after kmap_defs.vh, kmap_isa.vh and kmap_regs.vh, whose names it uses
 
 localparam integer GW_W = 32;
 localparam integer N_GW = 2;

@@ -128,21 +128,21 @@ module kmap_prs (
       .slot_phase    (slot_phase)
   );
 
-  wire [START_W-1:0] cfg_start_b0;
-  wire [START_W-1:0] cfg_start_b1;
-  wire [PACE_W-1:0] cfg_pace_b0;
-  wire [PACE_W-1:0] cfg_pace_b1;
-  wire [N_HDR-1:0] cfg_ipv4_b0;
-  wire [N_HDR-1:0] cfg_ipv4_b1;
+  wire [START_W-1:0] prs_start_b0;
+  wire [START_W-1:0] prs_start_b1;
+  wire [PACE_W-1:0] prs_pace_b0;
+  wire [PACE_W-1:0] prs_pace_b1;
+  wire [N_HDR-1:0] prs_ipv4_b0;
+  wire [N_HDR-1:0] prs_ipv4_b1;
 
-  // packet context between the steps, link k feeds step k
+  // step links, link k feeds step k
   wire [N_LINK-1:0] link_vld;
-  wire [N_LINK-1:0] link_ep;
+  wire [N_LINK-1:0] link_epoch;
   wire [N_LINK*WIN_W-1:0] link_win;
-  wire [N_LINK*IN_TUSER_W-1:0] link_tu;
+  wire [N_LINK*IN_TUSER_W-1:0] link_tuser;
   wire [N_LINK*POS_W-1:0] link_pos;
   wire [N_LINK-1:0] link_adv;
-  wire [N_LINK*HLEN_W-1:0] link_alen;
+  wire [N_LINK*HLEN_W-1:0] link_advance_len;
   // verilator lint_off UNUSEDSIGNAL
   // state and lookahead after the last step have no reader
   wire [N_LINK*PST_W-1:0] link_state;
@@ -150,10 +150,10 @@ module kmap_prs (
   // verilator lint_on UNUSEDSIGNAL
   wire [N_LINK-1:0] link_done;
   wire [N_LINK-1:0] link_drop;
-  wire [N_LINK*MD_REASON_W-1:0] link_rsn;
-  wire [N_LINK*HS_W-1:0] link_hstart;
+  wire [N_LINK*MD_REASON_W-1:0] link_reason;
+  wire [N_LINK*HS_W-1:0] link_header_start;
   wire [N_LINK*N_HDR-1:0] link_hvld;
-  wire [N_LINK-1:0] link_ipf;
+  wire [N_LINK-1:0] link_ip_found;
   wire [N_LINK*HDR_W-1:0] link_iphdr;
 
   wire [MD_IPSUM_W-1:0] csum_sum_c21;
@@ -196,12 +196,12 @@ module kmap_prs (
       .prs_cfg_rdata(prs_cfg_rdata),
       .prs_cfg_hit  (prs_cfg_hit),
       .prs_cfg_en   (prs_cfg_en),
-      .cfg_start_b0 (cfg_start_b0),
-      .cfg_start_b1 (cfg_start_b1),
-      .cfg_pace_b0  (cfg_pace_b0),
-      .cfg_pace_b1  (cfg_pace_b1),
-      .cfg_ipv4_b0  (cfg_ipv4_b0),
-      .cfg_ipv4_b1  (cfg_ipv4_b1),
+      .prs_start_b0 (prs_start_b0),
+      .prs_start_b1 (prs_start_b1),
+      .prs_pace_b0  (prs_pace_b0),
+      .prs_pace_b1  (prs_pace_b1),
+      .prs_ipv4_b0  (prs_ipv4_b0),
+      .prs_ipv4_b1  (prs_ipv4_b1),
       .prs_hlen_b0  (prs_hlen_b0),
       .prs_hlen_b1  (prs_hlen_b1),
       .prs_fmap_b0  (prs_fmap_b0),
@@ -227,29 +227,29 @@ module kmap_prs (
       .prs_flip_ack  (prs_flip_ack),
       .prs_epoch     (prs_epoch),
       .prs_pkt_in    (prs_pkt_in),
-      .cfg_start_b0  (cfg_start_b0),
-      .cfg_start_b1  (cfg_start_b1),
-      .cfg_pace_b0   (cfg_pace_b0),
-      .cfg_pace_b1   (cfg_pace_b1),
+      .prs_start_b0  (prs_start_b0),
+      .prs_start_b1  (prs_start_b1),
+      .prs_pace_b0   (prs_pace_b0),
+      .prs_pace_b1   (prs_pace_b1),
       .in_vld_c2     (link_vld[0]),
-      .in_ep_c2      (link_ep[0]),
+      .in_epoch_c2   (link_epoch[0]),
       .in_win_c2     (link_win[0+:WIN_W]),
-      .in_tu_c2      (link_tu[0+:IN_TUSER_W]),
+      .in_tuser_c2   (link_tuser[0+:IN_TUSER_W]),
       .in_state_c2   (link_state[0+:PST_W]),
       .in_la_c2      (link_la[0+:LA_W]),
       .in_drop_c2    (link_drop[0]),
-      .in_rsn_c2     (link_rsn[0+:8]),
+      .in_reason_c2  (link_reason[0+:8]),
       .in_bank_en    (in_bank_en)
   );
 
-  // step 0 starts at position 0 with nothing found
+  // link 0
   assign link_pos[0+:POS_W] = {POS_W{1'b0}};
   assign link_adv[0] = 1'b0;
-  assign link_alen[0+:HLEN_W] = {HLEN_W{1'b0}};
+  assign link_advance_len[0+:HLEN_W] = {HLEN_W{1'b0}};
   assign link_done[0] = 1'b0;
-  assign link_hstart[0+:HS_W] = {HS_W{1'b0}};
+  assign link_header_start[0+:HS_W] = {HS_W{1'b0}};
   assign link_hvld[0+:N_HDR] = {N_HDR{1'b0}};
-  assign link_ipf[0] = 1'b0;
+  assign link_ip_found[0] = 1'b0;
   assign link_iphdr[0+:HDR_W] = {HDR_W{1'b0}};
 
   // entries are written in the request cycle, and read data and the
@@ -296,117 +296,118 @@ module kmap_prs (
     for (k = 0; k < N_PSTEP; k = k + 1) begin : g_step
       localparam [CMD_UNIT_W-1:0] STEP = k;
       kmap_prs_step u_step (
-          .gclk_pipe   (gclk_pipe),
-          .gclk_cfg    (gclk_cfg),
-          .rst_n       (rst_n),
-          .slot_phase  (slot_phase),
-          .slot_hold   (slot_hold),
-          .prs_epoch   (prs_epoch),
-          .csr_cfg_copy(csr_cfg_copy),
-          .stp_wr      (tbl_wr & (csr_tbl_unit == STEP)),
+          .gclk_pipe         (gclk_pipe),
+          .gclk_cfg          (gclk_cfg),
+          .rst_n             (rst_n),
+          .slot_phase        (slot_phase),
+          .slot_hold         (slot_hold),
+          .prs_epoch         (prs_epoch),
+          .csr_cfg_copy      (csr_cfg_copy),
+          .stp_wr            (tbl_wr & (csr_tbl_unit == STEP)),
           // index bits above the entry number are ignored
-          .stp_wr_index(csr_tbl_index[IDX_W-1:0]),
-          .stp_wr_entry(tbl_wr_entry),
-          .stp_rd_index(csr_tbl_index[IDX_W-1:0]),
-          .stp_rd_bank (tbl_rd_bank),
-          .stp_rd_entry(tbl_rd_entry[k*ENT_W+:ENT_W]),
-          .cfg_hlen_b0 (prs_hlen_b0),
-          .cfg_hlen_b1 (prs_hlen_b1),
-          .cfg_ipv4_b0 (cfg_ipv4_b0),
-          .cfg_ipv4_b1 (cfg_ipv4_b1),
-          .stp_vld_i   (link_vld[k]),
-          .stp_ep_i    (link_ep[k]),
-          .stp_win_i   (link_win[k*WIN_W+:WIN_W]),
-          .stp_tu_i    (link_tu[k*IN_TUSER_W+:IN_TUSER_W]),
-          .stp_state_i (link_state[k*PST_W+:PST_W]),
-          .stp_pos_i   (link_pos[k*POS_W+:POS_W]),
-          .stp_adv_i   (link_adv[k]),
-          .stp_alen_i  (link_alen[k*HLEN_W+:HLEN_W]),
-          .stp_la_i    (link_la[k*LA_W+:LA_W]),
-          .stp_done_i  (link_done[k]),
-          .stp_drop_i  (link_drop[k]),
-          .stp_rsn_i   (link_rsn[k*MD_REASON_W+:MD_REASON_W]),
-          .stp_hstart_i(link_hstart[k*HS_W+:HS_W]),
-          .stp_hvld_i  (link_hvld[k*N_HDR+:N_HDR]),
-          .stp_ipf_i   (link_ipf[k]),
-          .stp_iphdr_i (link_iphdr[k*HDR_W+:HDR_W]),
-          .stp_vld_o   (link_vld[k+1]),
-          .stp_ep_o    (link_ep[k+1]),
-          .stp_win_o   (link_win[(k+1)*WIN_W+:WIN_W]),
-          .stp_tu_o    (link_tu[(k+1)*IN_TUSER_W+:IN_TUSER_W]),
-          .stp_state_o (link_state[(k+1)*PST_W+:PST_W]),
-          .stp_pos_o   (link_pos[(k+1)*POS_W+:POS_W]),
-          .stp_adv_o   (link_adv[k+1]),
-          .stp_alen_o  (link_alen[(k+1)*HLEN_W+:HLEN_W]),
-          .stp_la_o    (link_la[(k+1)*LA_W+:LA_W]),
-          .stp_done_o  (link_done[k+1]),
-          .stp_drop_o  (link_drop[k+1]),
-          .stp_rsn_o   (link_rsn[(k+1)*MD_REASON_W+:MD_REASON_W]),
-          .stp_hstart_o(link_hstart[(k+1)*HS_W+:HS_W]),
-          .stp_hvld_o  (link_hvld[(k+1)*N_HDR+:N_HDR]),
-          .stp_ipf_o   (link_ipf[k+1]),
-          .stp_iphdr_o (link_iphdr[(k+1)*HDR_W+:HDR_W]),
-          .stp_bank_en (stp_bank_en[k])
+          .stp_wr_index      (csr_tbl_index[IDX_W-1:0]),
+          .stp_wr_entry      (tbl_wr_entry),
+          .stp_rd_index      (csr_tbl_index[IDX_W-1:0]),
+          .stp_rd_bank       (tbl_rd_bank),
+          .stp_rd_entry      (tbl_rd_entry[k*ENT_W+:ENT_W]),
+          .prs_hlen_b0       (prs_hlen_b0),
+          .prs_hlen_b1       (prs_hlen_b1),
+          .prs_ipv4_b0       (prs_ipv4_b0),
+          .prs_ipv4_b1       (prs_ipv4_b1),
+          .stp_vld_i         (link_vld[k]),
+          .stp_epoch_i       (link_epoch[k]),
+          .stp_win_i         (link_win[k*WIN_W+:WIN_W]),
+          .stp_tuser_i       (link_tuser[k*IN_TUSER_W+:IN_TUSER_W]),
+          .stp_state_i       (link_state[k*PST_W+:PST_W]),
+          .stp_pos_i         (link_pos[k*POS_W+:POS_W]),
+          .stp_adv_i         (link_adv[k]),
+          .stp_advance_len_i (link_advance_len[k*HLEN_W+:HLEN_W]),
+          .stp_la_i          (link_la[k*LA_W+:LA_W]),
+          .stp_done_i        (link_done[k]),
+          .stp_drop_i        (link_drop[k]),
+          .stp_reason_i      (link_reason[k*MD_REASON_W+:MD_REASON_W]),
+          .stp_header_start_i(link_header_start[k*HS_W+:HS_W]),
+          .stp_hvld_i        (link_hvld[k*N_HDR+:N_HDR]),
+          .stp_ip_found_i    (link_ip_found[k]),
+          .stp_iphdr_i       (link_iphdr[k*HDR_W+:HDR_W]),
+          .stp_vld_o         (link_vld[k+1]),
+          .stp_epoch_o       (link_epoch[k+1]),
+          .stp_win_o         (link_win[(k+1)*WIN_W+:WIN_W]),
+          .stp_tuser_o       (link_tuser[(k+1)*IN_TUSER_W+:IN_TUSER_W]),
+          .stp_state_o       (link_state[(k+1)*PST_W+:PST_W]),
+          .stp_pos_o         (link_pos[(k+1)*POS_W+:POS_W]),
+          .stp_adv_o         (link_adv[k+1]),
+          .stp_advance_len_o (link_advance_len[(k+1)*HLEN_W+:HLEN_W]),
+          .stp_la_o          (link_la[(k+1)*LA_W+:LA_W]),
+          .stp_done_o        (link_done[k+1]),
+          .stp_drop_o        (link_drop[k+1]),
+          .stp_reason_o      (link_reason[(k+1)*MD_REASON_W+:MD_REASON_W]),
+          .stp_header_start_o(link_header_start[(k+1)*HS_W+:HS_W]),
+          .stp_hvld_o        (link_hvld[(k+1)*N_HDR+:N_HDR]),
+          .stp_ip_found_o    (link_ip_found[k+1]),
+          .stp_iphdr_o       (link_iphdr[(k+1)*HDR_W+:HDR_W]),
+          .stp_bank_en       (stp_bank_en[k])
       );
     end
   endgenerate
 
   // extraction, cycles 18 to 21
   kmap_prs_ext u_ext (
-      .clk           (gclk_pipe),
-      .rst_n         (rst_n),
-      .slot_phase    (slot_phase),
-      .slot_hold     (slot_hold),
-      .cfg_start_b0  (cfg_start_b0),
-      .cfg_start_b1  (cfg_start_b1),
-      .prs_fmap_b0   (prs_fmap_b0),
-      .prs_fmap_b1   (prs_fmap_b1),
-      .ext_vld_c18   (link_vld[N_PSTEP]),
-      .ext_ep_c18    (link_ep[N_PSTEP]),
-      .ext_win_c18   (link_win[N_PSTEP*WIN_W+:WIN_W]),
-      .ext_tu_c18    (link_tu[N_PSTEP*IN_TUSER_W+:IN_TUSER_W]),
-      .ext_pos_c18   (link_pos[N_PSTEP*POS_W+:POS_W]),
-      .ext_adv_c18   (link_adv[N_PSTEP]),
-      .ext_alen_c18  (link_alen[N_PSTEP*HLEN_W+:HLEN_W]),
-      .ext_done_c18  (link_done[N_PSTEP]),
-      .ext_drop_c18  (link_drop[N_PSTEP]),
-      .ext_rsn_c18   (link_rsn[N_PSTEP*MD_REASON_W+:MD_REASON_W]),
-      .ext_hstart_c18(link_hstart[N_PSTEP*HS_W+:HS_W]),
-      .ext_hvld_c18  (link_hvld[N_PSTEP*N_HDR+:N_HDR]),
-      .ext_ipf_c18   (link_ipf[N_PSTEP]),
-      .ext_iphdr_c18 (link_iphdr[N_PSTEP*HDR_W+:HDR_W]),
-      .csum_sum_c21  (csum_sum_c21),
-      .ext_vld_c19   (ext_vld_c19),
-      .ext_vld_c20   (ext_vld_c20),
-      .prs_vld_o     (prs_vld_o),
-      .prs_phv_o     (prs_phv_o),
-      .prs_hv_o      (prs_hv_o),
-      .prs_md_o      (prs_md_o),
-      .ext_bank_en   (ext_bank_en)
+      .clk                 (gclk_pipe),
+      .rst_n               (rst_n),
+      .slot_phase          (slot_phase),
+      .slot_hold           (slot_hold),
+      .prs_start_b0        (prs_start_b0),
+      .prs_start_b1        (prs_start_b1),
+      .prs_fmap_b0         (prs_fmap_b0),
+      .prs_fmap_b1         (prs_fmap_b1),
+      .ext_vld_c18         (link_vld[N_PSTEP]),
+      .ext_epoch_c18       (link_epoch[N_PSTEP]),
+      .ext_win_c18         (link_win[N_PSTEP*WIN_W+:WIN_W]),
+      .ext_tuser_c18       (link_tuser[N_PSTEP*IN_TUSER_W+:IN_TUSER_W]),
+      .ext_pos_c18         (link_pos[N_PSTEP*POS_W+:POS_W]),
+      .ext_adv_c18         (link_adv[N_PSTEP]),
+      .ext_advance_len_c18 (link_advance_len[N_PSTEP*HLEN_W+:HLEN_W]),
+      .ext_done_c18        (link_done[N_PSTEP]),
+      .ext_drop_c18        (link_drop[N_PSTEP]),
+      .ext_reason_c18      (link_reason[N_PSTEP*MD_REASON_W+:MD_REASON_W]),
+      .ext_header_start_c18(link_header_start[N_PSTEP*HS_W+:HS_W]),
+      .ext_hvld_c18        (link_hvld[N_PSTEP*N_HDR+:N_HDR]),
+      .ext_ip_found_c18    (link_ip_found[N_PSTEP]),
+      .ext_iphdr_c18       (link_iphdr[N_PSTEP*HDR_W+:HDR_W]),
+      .csum_sum_c21        (csum_sum_c21),
+      .ext_vld_c19         (ext_vld_c19),
+      .ext_vld_c20         (ext_vld_c20),
+      .prs_vld_o           (prs_vld_o),
+      .prs_phv_o           (prs_phv_o),
+      .prs_hv_o            (prs_hv_o),
+      .prs_md_o            (prs_md_o),
+      .ext_bank_en         (ext_bank_en)
   );
 
   kmap_prs_csum u_csum (
-      .clk            (gclk_pipe),
-      .slot_phase     (slot_phase),
-      .slot_hold      (slot_hold),
-      .prs_hlen_b0    (prs_hlen_b0),
-      .prs_hlen_b1    (prs_hlen_b1),
-      .csum_vld_c18   (link_vld[N_PSTEP]),
-      .csum_vld_c19   (ext_vld_c19),
-      .csum_vld_c20   (ext_vld_c20),
-      .csum_ep_c18    (link_ep[N_PSTEP]),
-      .csum_win_c18   (link_win[N_PSTEP*WIN_W+:WIN_W]),
-      .csum_hstart_c18(link_hstart[N_PSTEP*HS_W+:HS_W]),
-      .csum_iphdr_c18 (link_iphdr[N_PSTEP*HDR_W+:HDR_W]),
-      .csum_sum_c21   (csum_sum_c21),
-      .csum_bank_en   (csum_bank_en)
+      .clk                  (gclk_pipe),
+      .slot_phase           (slot_phase),
+      .slot_hold            (slot_hold),
+      .prs_hlen_b0          (prs_hlen_b0),
+      .prs_hlen_b1          (prs_hlen_b1),
+      .csum_vld_c18         (link_vld[N_PSTEP]),
+      .csum_vld_c19         (ext_vld_c19),
+      .csum_vld_c20         (ext_vld_c20),
+      .csum_epoch_c18       (link_epoch[N_PSTEP]),
+      .csum_win_c18         (link_win[N_PSTEP*WIN_W+:WIN_W]),
+      .csum_header_start_c18(link_header_start[N_PSTEP*HS_W+:HS_W]),
+      .csum_iphdr_c18       (link_iphdr[N_PSTEP*HDR_W+:HDR_W]),
+      .csum_sum_c21         (csum_sum_c21),
+      .csum_bank_en         (csum_bank_en)
   );
 
   // The pipeline bank opens for a header in the input capture, a step, the
   // extraction or the checksum, and the program bank for a register access,
   // an entry command or a commit copy.
   assign prs_bank_en[PRS_BANK_PIPE] = in_bank_en | (|stp_bank_en) | ext_bank_en | csum_bank_en;
-  assign prs_bank_en[PRS_BANK_CFG] = prs_cfg_en | csr_cfg_copy | tbl_mine | tbl_busy_q | prs_tbl_ack;
+  assign prs_bank_en[PRS_BANK_CFG] = prs_cfg_en | csr_cfg_copy | tbl_mine | tbl_busy_q |
+      prs_tbl_ack;
 
   // without counters the gate unit gives no register answer
   // verilator lint_off PINCONNECTEMPTY
@@ -424,7 +425,7 @@ module kmap_prs (
       .pwr_cfg_rdata    (),
       .pwr_cfg_hit      (),
       .pwr_bank_en      (prs_bank_en),
-      // the top has no scan test enable, so every gate follows its enable
+      // the top has no scan test enable
       .pwr_test_en      (1'b0),
       .pwr_carriage_en  (1'b0),
       .pwr_carriage_gclk(),

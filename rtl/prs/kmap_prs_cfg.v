@@ -10,12 +10,12 @@ module kmap_prs_cfg (
     prs_cfg_rdata,
     prs_cfg_hit,
     prs_cfg_en,
-    cfg_start_b0,
-    cfg_start_b1,
-    cfg_pace_b0,
-    cfg_pace_b1,
-    cfg_ipv4_b0,
-    cfg_ipv4_b1,
+    prs_start_b0,
+    prs_start_b1,
+    prs_pace_b0,
+    prs_pace_b1,
+    prs_ipv4_b0,
+    prs_ipv4_b1,
     prs_hlen_b0,
     prs_hlen_b1,
     prs_fmap_b0,
@@ -64,88 +64,101 @@ module kmap_prs_cfg (
   output reg prs_cfg_hit;
   output wire prs_cfg_en;
 
-  output reg [START_W-1:0] cfg_start_b0;
-  output reg [START_W-1:0] cfg_start_b1;
-  output reg [PACE_W-1:0] cfg_pace_b0;
-  output reg [PACE_W-1:0] cfg_pace_b1;
-  output reg [N_HDR-1:0] cfg_ipv4_b0;
-  output reg [N_HDR-1:0] cfg_ipv4_b1;
+  output reg [START_W-1:0] prs_start_b0;
+  output reg [START_W-1:0] prs_start_b1;
+  output reg [PACE_W-1:0] prs_pace_b0;
+  output reg [PACE_W-1:0] prs_pace_b1;
+  output reg [N_HDR-1:0] prs_ipv4_b0;
+  output reg [N_HDR-1:0] prs_ipv4_b1;
   output wire [N_HDR*HLEN_W-1:0] prs_hlen_b0;
   output wire [N_HDR*HLEN_W-1:0] prs_hlen_b1;
   output wire [N_CONT*FM_W-1:0] prs_fmap_b0;
   output wire [N_CONT*FM_W-1:0] prs_fmap_b1;
 
-  wire [OFF_W-1:0] cfg_off;
-  wire cfg_rgn;
-  wire cfg_active_view;
-  wire cfg_is_start;
-  wire cfg_is_pace;
-  wire cfg_is_ipv4;
-  wire cfg_is_hlen;
-  wire cfg_is_fmap;
-  wire cfg_is_reg;
-  wire cfg_wr;
-  wire cfg_copy_to_b0;
-  wire cfg_copy_to_b1;
-  wire cfg_wr_b0;
-  wire cfg_wr_b1;
-  wire cfg_rd_bank;
-  wire [HLEN_IDX_W-1:0] cfg_hlen_idx;
-  wire [FM_IDX_W-1:0] cfg_fmap_idx;
-  wire [N_CONT*FM_PAD-1:0] cfg_fmap_pad;
-  wire [N_HDR*HLEN_W-1:0] cfg_hlen_rd;
-  wire [HLEN_WORDS*AXIL_DW-1:0] cfg_hlen_words;
-  reg [AXIL_DW-1:0] cfg_rdata;
+  wire [OFF_W-1:0] prs_cfg_off;
+  wire prs_cfg_rgn;
+  wire prs_cfg_active_view;
+  wire prs_cfg_is_start;
+  wire prs_cfg_is_pace;
+  wire prs_cfg_is_ipv4;
+  wire prs_cfg_is_hlen;
+  wire prs_cfg_is_fmap;
+  wire prs_cfg_is_reg;
+  wire prs_cfg_wr;
+  wire prs_cfg_copy_to_b0;
+  wire prs_cfg_copy_to_b1;
+  wire prs_cfg_wr_b0;
+  wire prs_cfg_wr_b1;
+  wire prs_cfg_rd_bank;
+  wire [HLEN_IDX_W-1:0] prs_cfg_hlen_idx;
+  wire [FM_IDX_W-1:0] prs_cfg_fmap_idx;
+  wire [N_CONT*FM_PAD-1:0] prs_cfg_fmap_pad;
+  wire [N_HDR*HLEN_W-1:0] prs_cfg_hlen_rd;
+  wire [HLEN_WORDS*AXIL_DW-1:0] prs_cfg_hlen_words;
+  reg [AXIL_DW-1:0] prs_cfg_read;
 
   // decode
-  assign cfg_off = csr_cfg_addr[OFF_W-1:0];
-  assign cfg_rgn = (csr_cfg_addr[CFG_AW-1:CFG_AW-RGN_W] == RGN_NUM);
-  assign cfg_active_view = csr_cfg_addr[VIEW_ABIT];
-  assign cfg_is_start = (cfg_off == W_START);
-  assign cfg_is_pace = (cfg_off == W_PACE);
-  assign cfg_is_ipv4 = (cfg_off == W_IPV4);
-  assign cfg_is_hlen = (cfg_off >= W_HLEN) && (cfg_off < W_HLEN_END);
-  assign cfg_is_fmap = (cfg_off >= W_FMAP) && (cfg_off < W_FMAP_END);
-  assign cfg_is_reg = cfg_rgn & (cfg_is_start | cfg_is_pace | cfg_is_ipv4 | cfg_is_hlen | cfg_is_fmap);
-  assign cfg_hlen_idx = cfg_off[HLEN_IDX_W-1:0] - W_HLEN[HLEN_IDX_W-1:0];
-  assign cfg_fmap_idx = cfg_off[FM_IDX_W-1:0] - W_FMAP[FM_IDX_W-1:0];
+  assign prs_cfg_off = csr_cfg_addr[OFF_W-1:0];
+  assign prs_cfg_rgn = (csr_cfg_addr[CFG_AW-1:CFG_AW-RGN_W] == RGN_NUM);
+  assign prs_cfg_active_view = csr_cfg_addr[VIEW_ABIT];
+  assign prs_cfg_is_start = (prs_cfg_off == W_START);
+  assign prs_cfg_is_pace = (prs_cfg_off == W_PACE);
+  assign prs_cfg_is_ipv4 = (prs_cfg_off == W_IPV4);
+  assign prs_cfg_is_hlen = (prs_cfg_off >= W_HLEN) && (prs_cfg_off < W_HLEN_END);
+  assign prs_cfg_is_fmap = (prs_cfg_off >= W_FMAP) && (prs_cfg_off < W_FMAP_END);
+  assign prs_cfg_is_reg = prs_cfg_rgn & (prs_cfg_is_start | prs_cfg_is_pace | prs_cfg_is_ipv4 |
+      prs_cfg_is_hlen | prs_cfg_is_fmap);
+  assign prs_cfg_hlen_idx = prs_cfg_off[HLEN_IDX_W-1:0] - W_HLEN[HLEN_IDX_W-1:0];
+  assign prs_cfg_fmap_idx = prs_cfg_off[FM_IDX_W-1:0] - W_FMAP[FM_IDX_W-1:0];
 
-  // writes reach the shadow bank only, the copy fills it from the active one
-  assign cfg_wr = csr_cfg_wr & cfg_rgn & ~cfg_active_view & ~csr_cfg_copy;
-  assign cfg_wr_b0 = cfg_wr & prs_epoch;
-  assign cfg_wr_b1 = cfg_wr & ~prs_epoch;
-  assign cfg_copy_to_b0 = csr_cfg_copy & prs_epoch;
-  assign cfg_copy_to_b1 = csr_cfg_copy & ~prs_epoch;
+  // shadow writes and commit copy
+  assign prs_cfg_wr = csr_cfg_wr & prs_cfg_rgn & ~prs_cfg_active_view & ~csr_cfg_copy;
+  assign prs_cfg_wr_b0 = prs_cfg_wr & prs_epoch;
+  assign prs_cfg_wr_b1 = prs_cfg_wr & ~prs_epoch;
+  assign prs_cfg_copy_to_b0 = csr_cfg_copy & prs_epoch;
+  assign prs_cfg_copy_to_b1 = csr_cfg_copy & ~prs_epoch;
 
-  // the answer registers return to zero in the cycle after a hit
-  assign prs_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & cfg_rgn) | prs_cfg_hit;
+  // program bank enable
+  assign prs_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & prs_cfg_rgn) | prs_cfg_hit;
 
   // single registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_start_b0 <= {START_W{1'b0}};
-      cfg_start_b1 <= {START_W{1'b0}};
-      cfg_pace_b0  <= {PACE_W{1'b0}};
-      cfg_pace_b1  <= {PACE_W{1'b0}};
-      cfg_ipv4_b0  <= {N_HDR{1'b0}};
-      cfg_ipv4_b1  <= {N_HDR{1'b0}};
+      prs_start_b0 <= {START_W{1'b0}};
+      prs_start_b1 <= {START_W{1'b0}};
+      prs_pace_b0  <= {PACE_W{1'b0}};
+      prs_pace_b1  <= {PACE_W{1'b0}};
+      prs_ipv4_b0  <= {N_HDR{1'b0}};
+      prs_ipv4_b1  <= {N_HDR{1'b0}};
     end else begin
-      if (cfg_copy_to_b0) begin
-        cfg_start_b0 <= cfg_start_b1;
-        cfg_pace_b0  <= cfg_pace_b1;
-        cfg_ipv4_b0  <= cfg_ipv4_b1;
+      if (prs_cfg_copy_to_b0) begin
+        prs_start_b0 <= prs_start_b1;
+        prs_pace_b0  <= prs_pace_b1;
+        prs_ipv4_b0  <= prs_ipv4_b1;
       end
-      if (cfg_copy_to_b1) begin
-        cfg_start_b1 <= cfg_start_b0;
-        cfg_pace_b1  <= cfg_pace_b0;
-        cfg_ipv4_b1  <= cfg_ipv4_b0;
+      if (prs_cfg_copy_to_b1) begin
+        prs_start_b1 <= prs_start_b0;
+        prs_pace_b1  <= prs_pace_b0;
+        prs_ipv4_b1  <= prs_ipv4_b0;
       end
-      if (cfg_wr_b0 && cfg_is_start) cfg_start_b0 <= csr_cfg_wdata[START_W-1:0];
-      if (cfg_wr_b1 && cfg_is_start) cfg_start_b1 <= csr_cfg_wdata[START_W-1:0];
-      if (cfg_wr_b0 && cfg_is_pace) cfg_pace_b0 <= csr_cfg_wdata[PACE_W-1:0];
-      if (cfg_wr_b1 && cfg_is_pace) cfg_pace_b1 <= csr_cfg_wdata[PACE_W-1:0];
-      if (cfg_wr_b0 && cfg_is_ipv4) cfg_ipv4_b0 <= csr_cfg_wdata;
-      if (cfg_wr_b1 && cfg_is_ipv4) cfg_ipv4_b1 <= csr_cfg_wdata;
+      if (prs_cfg_wr_b0 && prs_cfg_is_start) begin
+        prs_start_b0 <= csr_cfg_wdata[START_W-1:0];
+      end
+      if (prs_cfg_wr_b1 && prs_cfg_is_start) begin
+        prs_start_b1 <= csr_cfg_wdata[START_W-1:0];
+      end
+      if (prs_cfg_wr_b0 && prs_cfg_is_pace) begin
+        prs_pace_b0 <= csr_cfg_wdata[PACE_W-1:0];
+      end
+      if (prs_cfg_wr_b1 && prs_cfg_is_pace) begin
+        prs_pace_b1 <= csr_cfg_wdata[PACE_W-1:0];
+      end
+      if (prs_cfg_wr_b0 && prs_cfg_is_ipv4) begin
+        prs_ipv4_b0 <= csr_cfg_wdata;
+      end
+      if (prs_cfg_wr_b1 && prs_cfg_is_ipv4) begin
+        prs_ipv4_b1 <= csr_cfg_wdata;
+      end
     end
   end
 
@@ -153,18 +166,20 @@ module kmap_prs_cfg (
   genvar j;
   genvar c;
 
-  // header lengths, four per word
+  // header lengths
   generate
     for (w = 0; w < HLEN_WORDS; w = w + 1) begin : g_hlen
       localparam [HLEN_IDX_W-1:0] IDX = w;
-      wire hit = cfg_is_hlen & (cfg_hlen_idx == IDX);
+      wire hit = prs_cfg_is_hlen & (prs_cfg_hlen_idx == IDX);
       wire [HLEN_WORD_BITS-1:0] wr_word;
       reg [HLEN_WORD_BITS-1:0] b0_q;
       reg [HLEN_WORD_BITS-1:0] b1_q;
 
       for (j = 0; j < 4; j = j + 1) begin : g_byte
         assign wr_word[j*HLEN_W+:HLEN_W] = csr_cfg_wdata[8*j+:HLEN_W];
-        assign cfg_hlen_words[w*AXIL_DW+8*j+:8] = {1'b0, cfg_hlen_rd[(4*w+j)*HLEN_W+:HLEN_W]};
+        assign prs_cfg_hlen_words[w*AXIL_DW+8*j+:8] = {
+          1'b0, prs_cfg_hlen_rd[(4*w+j)*HLEN_W+:HLEN_W]
+        };
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -172,10 +187,18 @@ module kmap_prs_cfg (
           b0_q <= {HLEN_WORD_BITS{1'b0}};
           b1_q <= {HLEN_WORD_BITS{1'b0}};
         end else begin
-          if (cfg_copy_to_b0) b0_q <= b1_q;
-          if (cfg_copy_to_b1) b1_q <= b0_q;
-          if (cfg_wr_b0 && hit) b0_q <= wr_word;
-          if (cfg_wr_b1 && hit) b1_q <= wr_word;
+          if (prs_cfg_copy_to_b0) begin
+            b0_q <= b1_q;
+          end
+          if (prs_cfg_copy_to_b1) begin
+            b1_q <= b0_q;
+          end
+          if (prs_cfg_wr_b0 && hit) begin
+            b0_q <= wr_word;
+          end
+          if (prs_cfg_wr_b1 && hit) begin
+            b1_q <= wr_word;
+          end
         end
       end
 
@@ -184,11 +207,11 @@ module kmap_prs_cfg (
     end
   endgenerate
 
-  // field map, one word per container
+  // field map
   generate
     for (c = 0; c < N_CONT; c = c + 1) begin : g_fmap
       localparam [FM_IDX_W-1:0] IDX = c;
-      wire hit = cfg_is_fmap & (cfg_fmap_idx == IDX);
+      wire hit = prs_cfg_is_fmap & (prs_cfg_fmap_idx == IDX);
       reg [FM_W-1:0] b0_q;
       reg [FM_W-1:0] b1_q;
 
@@ -197,35 +220,43 @@ module kmap_prs_cfg (
           b0_q <= {FM_W{1'b0}};
           b1_q <= {FM_W{1'b0}};
         end else begin
-          if (cfg_copy_to_b0) b0_q <= b1_q;
-          if (cfg_copy_to_b1) b1_q <= b0_q;
-          if (cfg_wr_b0 && hit) b0_q <= csr_cfg_wdata[FM_W-1:0] & FM_MASK;
-          if (cfg_wr_b1 && hit) b1_q <= csr_cfg_wdata[FM_W-1:0] & FM_MASK;
+          if (prs_cfg_copy_to_b0) begin
+            b0_q <= b1_q;
+          end
+          if (prs_cfg_copy_to_b1) begin
+            b1_q <= b0_q;
+          end
+          if (prs_cfg_wr_b0 && hit) begin
+            b0_q <= csr_cfg_wdata[FM_W-1:0] & FM_MASK;
+          end
+          if (prs_cfg_wr_b1 && hit) begin
+            b1_q <= csr_cfg_wdata[FM_W-1:0] & FM_MASK;
+          end
         end
       end
 
       assign prs_fmap_b0[c*FM_W+:FM_W] = b0_q;
       assign prs_fmap_b1[c*FM_W+:FM_W] = b1_q;
-      assign cfg_fmap_pad[c*FM_PAD+:FM_PAD] = {1'b0, cfg_rd_bank ? b1_q : b0_q};
+      assign prs_cfg_fmap_pad[c*FM_PAD+:FM_PAD] = {1'b0, prs_cfg_rd_bank ? b1_q : b0_q};
     end
   endgenerate
 
-  // the active view reads bank prs_epoch, the shadow view the other one
-  assign cfg_rd_bank = cfg_active_view ? prs_epoch : ~prs_epoch;
-  assign cfg_hlen_rd = cfg_rd_bank ? prs_hlen_b1 : prs_hlen_b0;
+  // read mux
+  assign prs_cfg_rd_bank = prs_cfg_active_view ? prs_epoch : ~prs_epoch;
+  assign prs_cfg_hlen_rd = prs_cfg_rd_bank ? prs_hlen_b1 : prs_hlen_b0;
 
   always @(*) begin
-    cfg_rdata = {AXIL_DW{1'b0}};
-    if (cfg_is_start) begin
-      cfg_rdata[START_W-1:0] = cfg_rd_bank ? cfg_start_b1 : cfg_start_b0;
-    end else if (cfg_is_pace) begin
-      cfg_rdata[PACE_W-1:0] = cfg_rd_bank ? cfg_pace_b1 : cfg_pace_b0;
-    end else if (cfg_is_ipv4) begin
-      cfg_rdata = cfg_rd_bank ? cfg_ipv4_b1 : cfg_ipv4_b0;
-    end else if (cfg_is_hlen) begin
-      cfg_rdata = cfg_hlen_words[cfg_hlen_idx*AXIL_DW+:AXIL_DW];
-    end else if (cfg_is_fmap) begin
-      cfg_rdata[FM_PAD-1:0] = cfg_fmap_pad[cfg_fmap_idx*FM_PAD+:FM_PAD];
+    prs_cfg_read = {AXIL_DW{1'b0}};
+    if (prs_cfg_is_start) begin
+      prs_cfg_read[START_W-1:0] = prs_cfg_rd_bank ? prs_start_b1 : prs_start_b0;
+    end else if (prs_cfg_is_pace) begin
+      prs_cfg_read[PACE_W-1:0] = prs_cfg_rd_bank ? prs_pace_b1 : prs_pace_b0;
+    end else if (prs_cfg_is_ipv4) begin
+      prs_cfg_read = prs_cfg_rd_bank ? prs_ipv4_b1 : prs_ipv4_b0;
+    end else if (prs_cfg_is_hlen) begin
+      prs_cfg_read = prs_cfg_hlen_words[prs_cfg_hlen_idx*AXIL_DW+:AXIL_DW];
+    end else if (prs_cfg_is_fmap) begin
+      prs_cfg_read[FM_PAD-1:0] = prs_cfg_fmap_pad[prs_cfg_fmap_idx*FM_PAD+:FM_PAD];
     end
   end
 
@@ -234,8 +265,8 @@ module kmap_prs_cfg (
       prs_cfg_hit   <= 1'b0;
       prs_cfg_rdata <= {AXIL_DW{1'b0}};
     end else begin
-      prs_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & cfg_is_reg;
-      prs_cfg_rdata <= (csr_cfg_rd & cfg_is_reg) ? cfg_rdata : {AXIL_DW{1'b0}};
+      prs_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & prs_cfg_is_reg;
+      prs_cfg_rdata <= (csr_cfg_rd & prs_cfg_is_reg) ? prs_cfg_read : {AXIL_DW{1'b0}};
     end
   end
 

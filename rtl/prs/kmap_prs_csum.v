@@ -7,9 +7,9 @@ module kmap_prs_csum (
     csum_vld_c18,
     csum_vld_c19,
     csum_vld_c20,
-    csum_ep_c18,
+    csum_epoch_c18,
     csum_win_c18,
-    csum_hstart_c18,
+    csum_header_start_c18,
     csum_iphdr_c18,
     csum_sum_c21,
     csum_bank_en
@@ -27,8 +27,6 @@ module kmap_prs_csum (
   localparam integer N_GROUP = N_WORD / GROUP;
   localparam integer PART_W = SUM_W + 2;
   localparam integer TOTAL_W = SUM_W + 6;
-  localparam integer CSUM_LO = 10;
-  localparam integer CSUM_HI = 11;
 
   input wire clk;
   input wire slot_phase;
@@ -38,9 +36,9 @@ module kmap_prs_csum (
   input wire csum_vld_c18;
   input wire csum_vld_c19;
   input wire csum_vld_c20;
-  input wire csum_ep_c18;
+  input wire csum_epoch_c18;
   input wire [WIN_W-1:0] csum_win_c18;
-  input wire [N_HDR*POS_W-1:0] csum_hstart_c18;
+  input wire [N_HDR*POS_W-1:0] csum_header_start_c18;
   input wire [HDR_W-1:0] csum_iphdr_c18;
   output wire [SUM_W-1:0] csum_sum_c21;
   output wire csum_bank_en;
@@ -76,7 +74,7 @@ module kmap_prs_csum (
   integer k;
 
   // header position and length
-  assign csum_hlen_c18 = csum_ep_c18 ? prs_hlen_b1 : prs_hlen_b0;
+  assign csum_hlen_c18 = csum_epoch_c18 ? prs_hlen_b1 : prs_hlen_b0;
 
   generate
     for (h = 0; h < N_HDR; h = h + 1) begin : g_hlen
@@ -84,20 +82,20 @@ module kmap_prs_csum (
     end
   endgenerate
 
-  assign csum_start_c18 = csum_hstart_c18[csum_iphdr_c18*POS_W+:POS_W];
+  assign csum_start_c18 = csum_header_start_c18[csum_iphdr_c18*POS_W+:POS_W];
   assign csum_len_c18   = csum_hlen_pad_c18[csum_iphdr_c18*8+:HLEN_W];
 
-  // bytes from the header start on, checksum field left out
+  // header bytes without the checksum
   generate
     for (b = 0; b < WIN_BYTES; b = b + 1) begin : g_from
       localparam [POS_W-1:0] BPOS = b;
       // a start position of 255 cannot occur
-      localparam integer BLO_I = (b >= CSUM_LO) ? b - CSUM_LO : 255;
-      localparam integer BHI_I = (b >= CSUM_HI) ? b - CSUM_HI : 255;
-      localparam [POS_W-1:0] BLO = BLO_I[POS_W-1:0];
-      localparam [POS_W-1:0] BHI = BHI_I[POS_W-1:0];
-      assign csum_from_c18[b] = (BPOS >= csum_start_c18) && (csum_start_c18 != BLO) &&
-          (csum_start_c18 != BHI);
+      localparam integer MSB_START_I = (b >= IPV4_CSUM_MSB) ? b - IPV4_CSUM_MSB : 255;
+      localparam integer LSB_START_I = (b >= IPV4_CSUM_LSB) ? b - IPV4_CSUM_LSB : 255;
+      localparam [POS_W-1:0] MSB_START = MSB_START_I[POS_W-1:0];
+      localparam [POS_W-1:0] LSB_START = LSB_START_I[POS_W-1:0];
+      assign csum_from_c18[b] = (BPOS >= csum_start_c18) && (csum_start_c18 != MSB_START) &&
+          (csum_start_c18 != LSB_START);
     end
   endgenerate
 
@@ -141,7 +139,7 @@ module kmap_prs_csum (
     end
   end
 
-  // group sums, balanced tree
+  // group sum tree
   always @(*) begin
     for (node = 0; node < N_GROUP; node = node + 1) begin
       csum_tree_c20[N_GROUP+node] = {
@@ -161,13 +159,13 @@ module kmap_prs_csum (
     end
   end
 
-  // fold the end-around carries, twice
+  // end-around carry folds
   assign csum_fold_c21 = {1'b0, csum_total_c21[SUM_W-1:0]} +
       {{(2 * SUM_W + 1 - TOTAL_W) {1'b0}}, csum_total_c21[TOTAL_W-1:SUM_W]};
   assign csum_ones_c21 = csum_fold_c21[SUM_W-1:0] + {{(SUM_W - 1) {1'b0}}, csum_fold_c21[SUM_W]};
   assign csum_sum_c21 = csum_odd_c21 ? {csum_ones_c21[7:0], csum_ones_c21[15:8]} : csum_ones_c21;
 
-  // checksum bank, on the valid bits of the extraction
+  // checksum bank enable
   assign csum_bank_en = ~slot_hold & (slot_phase ? csum_vld_c19 : csum_vld_c18 | csum_vld_c20);
 
 endmodule

@@ -3,23 +3,23 @@ module kmap_prs_ext (
     rst_n,
     slot_phase,
     slot_hold,
-    cfg_start_b0,
-    cfg_start_b1,
+    prs_start_b0,
+    prs_start_b1,
     prs_fmap_b0,
     prs_fmap_b1,
     ext_vld_c18,
-    ext_ep_c18,
+    ext_epoch_c18,
     ext_win_c18,
-    ext_tu_c18,
+    ext_tuser_c18,
     ext_pos_c18,
     ext_adv_c18,
-    ext_alen_c18,
+    ext_advance_len_c18,
     ext_done_c18,
     ext_drop_c18,
-    ext_rsn_c18,
-    ext_hstart_c18,
+    ext_reason_c18,
+    ext_header_start_c18,
     ext_hvld_c18,
-    ext_ipf_c18,
+    ext_ip_found_c18,
     ext_iphdr_c18,
     csum_sum_c21,
     ext_vld_c19,
@@ -53,25 +53,25 @@ module kmap_prs_ext (
   input wire slot_hold;
   // verilator lint_off UNUSEDSIGNAL
   // only the first-table field is used after the steps
-  input wire [START_W-1:0] cfg_start_b0;
-  input wire [START_W-1:0] cfg_start_b1;
+  input wire [START_W-1:0] prs_start_b0;
+  input wire [START_W-1:0] prs_start_b1;
   // verilator lint_on UNUSEDSIGNAL
   input wire [N_CONT*FM_W-1:0] prs_fmap_b0;
   input wire [N_CONT*FM_W-1:0] prs_fmap_b1;
 
   input wire ext_vld_c18;
-  input wire ext_ep_c18;
+  input wire ext_epoch_c18;
   input wire [WIN_W-1:0] ext_win_c18;
-  input wire [IN_TUSER_W-1:0] ext_tu_c18;
+  input wire [IN_TUSER_W-1:0] ext_tuser_c18;
   input wire [POS_W-1:0] ext_pos_c18;
   input wire ext_adv_c18;
-  input wire [HLEN_W-1:0] ext_alen_c18;
+  input wire [HLEN_W-1:0] ext_advance_len_c18;
   input wire ext_done_c18;
   input wire ext_drop_c18;
-  input wire [MD_REASON_W-1:0] ext_rsn_c18;
-  input wire [N_HDR*POS_W-1:0] ext_hstart_c18;
+  input wire [MD_REASON_W-1:0] ext_reason_c18;
+  input wire [N_HDR*POS_W-1:0] ext_header_start_c18;
   input wire [N_HDR-1:0] ext_hvld_c18;
-  input wire ext_ipf_c18;
+  input wire ext_ip_found_c18;
   input wire [HDR_W-1:0] ext_iphdr_c18;
   input wire [MD_IPSUM_W-1:0] csum_sum_c21;
   output reg ext_vld_c19;
@@ -83,26 +83,26 @@ module kmap_prs_ext (
   output reg [MD_W-1:0] prs_md_o;
   output wire ext_bank_en;
 
-  // final header check and drop decision
+  // final header check
   wire [POS_W:0] ext_next_c18;
   wire ext_runt_c18;
   wire ext_deep_c18;
   wire ext_fail_c18;
   wire ext_open_c18;
   wire ext_drop_f_c18;
-  wire [MD_REASON_W-1:0] ext_rsn_f_c18;
+  wire [MD_REASON_W-1:0] ext_reason_f_c18;
   wire [POS_W-1:0] ext_pend_c18;
   wire [N_CONT*FM_W-1:0] ext_fmap_c18;
   wire [N_CONT*ADDR_W-1:0] ext_addr_c18;
   wire [PHV_BYTES-1:0] ext_ok_c18;
 
-  reg ext_ep_c19;
-  reg [IN_TUSER_W-1:0] ext_tu_c19;
+  reg ext_epoch_c19;
+  reg [IN_TUSER_W-1:0] ext_tuser_c19;
   reg ext_drop_c19;
-  reg [MD_REASON_W-1:0] ext_rsn_c19;
+  reg [MD_REASON_W-1:0] ext_reason_c19;
   reg [POS_W-1:0] ext_pend_c19;
   reg [N_HDR-1:0] ext_hvld_c19;
-  reg ext_ipf_c19;
+  reg ext_ip_found_c19;
   reg [HDR_W-1:0] ext_iphdr_c19;
   reg [N_CONT*ADDR_W-1:0] ext_addr_c19;
   reg [PHV_BYTES-1:0] ext_ok_c19;
@@ -111,13 +111,13 @@ module kmap_prs_ext (
   wire [PHV_BYTES*N_CAND*8-1:0] ext_cand_c19;
   wire [N_CONT*SEL_W-1:0] ext_sel_c19;
 
-  reg ext_ep_c20;
-  reg [IN_TUSER_W-1:0] ext_tu_c20;
+  reg ext_epoch_c20;
+  reg [IN_TUSER_W-1:0] ext_tuser_c20;
   reg ext_drop_c20;
-  reg [MD_REASON_W-1:0] ext_rsn_c20;
+  reg [MD_REASON_W-1:0] ext_reason_c20;
   reg [POS_W-1:0] ext_pend_c20;
   reg [N_HDR-1:0] ext_hvld_c20;
-  reg ext_ipf_c20;
+  reg ext_ip_found_c20;
   reg [HDR_W-1:0] ext_iphdr_c20;
   reg [PHV_BYTES*N_CAND*8-1:0] ext_cand_c20;
   reg [N_CONT*SEL_W-1:0] ext_sel_c20;
@@ -132,17 +132,19 @@ module kmap_prs_ext (
   genvar i;
   genvar q;
 
-  assign ext_next_c18 = {1'b0, ext_pos_c18} + {{(POS_W + 1 - HLEN_W) {1'b0}}, (ext_adv_c18 ? ext_alen_c18 : {HLEN_W{1'b0}})};
-  assign ext_runt_c18 = {{(MD_FLEN_W - POS_W - 1) {1'b0}}, ext_next_c18} > ext_tu_c18[TU_FLEN_LO+:TU_FLEN_W];
+  assign ext_next_c18 = {1'b0, ext_pos_c18} +
+      {{(POS_W + 1 - HLEN_W) {1'b0}}, (ext_adv_c18 ? ext_advance_len_c18 : {HLEN_W{1'b0}})};
+  assign ext_runt_c18 = {{(MD_FLEN_W - POS_W - 1) {1'b0}}, ext_next_c18} >
+      ext_tuser_c18[TU_FLEN_LO+:TU_FLEN_W];
   assign ext_deep_c18 = ext_next_c18 > WIN_END;
   assign ext_fail_c18 = ext_adv_c18 & ~ext_drop_c18 & (ext_runt_c18 | ext_deep_c18);
   assign ext_open_c18 = ~ext_drop_c18 & ~ext_fail_c18 & ~ext_done_c18;
   assign ext_drop_f_c18 = ext_drop_c18 | ext_fail_c18 | ext_open_c18;
-  assign ext_rsn_f_c18 = ext_drop_c18 ? ext_rsn_c18 :
+  assign ext_reason_f_c18 = ext_drop_c18 ? ext_reason_c18 :
       ext_fail_c18 ? (ext_runt_c18 ? RSN_RUNT : RSN_DEPTH) :
       ext_open_c18 ? RSN_DEPTH : RSN_NONE;
   assign ext_pend_c18 = ext_fail_c18 ? ext_pos_c18 : ext_next_c18[POS_W-1:0];
-  assign ext_fmap_c18 = ext_ep_c18 ? prs_fmap_b1 : prs_fmap_b0;
+  assign ext_fmap_c18 = ext_epoch_c18 ? prs_fmap_b1 : prs_fmap_b0;
 
   // container start offsets and byte lanes
   // lane p is PHV byte p, and a container's first byte is its most
@@ -158,8 +160,9 @@ module kmap_prs_ext (
       wire meta = fm[FM_META];
       wire [HDR_W-1:0] hdr = fm[FM_HDR_LO+:HDR_W];
       wire [FM_OFF_W-1:0] off = fm[FM_OFF_LO+:FM_OFF_W];
-      wire [POS_W-1:0] hstart = ext_hstart_c18[hdr*POS_W+:POS_W];
-      wire [ADDR_W:0] addr = meta ? (META_BASE[ADDR_W:0] + {2'b00, off}) : ({1'b0, hstart} + {2'b00, off});
+      wire [POS_W-1:0] header_start = ext_header_start_c18[hdr*POS_W+:POS_W];
+      wire [ADDR_W:0] addr = meta ? (META_BASE[ADDR_W:0] + {2'b00, off}) :
+          ({1'b0, header_start} + {2'b00, off});
       wire [ADDR_W:0] limit = meta ? META_END[ADDR_W:0] : META_BASE[ADDR_W:0];
       wire ok = fm[FM_EN] & (meta | ext_hvld_c18[hdr]);
 
@@ -191,34 +194,34 @@ module kmap_prs_ext (
 
   always @(posedge clk) begin
     if (!slot_hold && !slot_phase && ext_vld_c18) begin
-      ext_ep_c19 <= ext_ep_c18;
-      ext_tu_c19 <= ext_tu_c18;
+      ext_epoch_c19 <= ext_epoch_c18;
+      ext_tuser_c19 <= ext_tuser_c18;
       ext_drop_c19 <= ext_drop_f_c18;
-      ext_rsn_c19 <= ext_rsn_f_c18;
+      ext_reason_c19 <= ext_reason_f_c18;
       ext_pend_c19 <= ext_pend_c18;
       ext_hvld_c19 <= ext_hvld_c18;
-      ext_ipf_c19 <= ext_ipf_c18;
+      ext_ip_found_c19 <= ext_ip_found_c18;
       ext_iphdr_c19 <= ext_iphdr_c18;
       ext_addr_c19 <= ext_addr_c18;
       ext_ok_c19 <= ext_ok_c18;
     end
   end
 
-  // window, metadata list, zero
+  // byte source select
   assign ext_src_c19[0+:WIN_W] = ext_win_c18;
   assign ext_src_c19[8*META_BASE+:8*MDB_BYTES] = {
     {8 * (MDB_BYTES - MDB_TS - 8) {1'b0}},
-    ext_tu_c19[TU_TS_LO+0+:8],
-    ext_tu_c19[TU_TS_LO+8+:8],
-    ext_tu_c19[TU_TS_LO+16+:8],
-    ext_tu_c19[TU_TS_LO+24+:8],
-    ext_tu_c19[TU_TS_LO+32+:8],
-    ext_tu_c19[TU_TS_LO+40+:8],
-    ext_tu_c19[TU_TS_LO+48+:8],
-    ext_tu_c19[TU_TS_LO+56+:8],
-    ext_tu_c19[TU_FLEN_LO+0+:8],
-    ext_tu_c19[TU_FLEN_LO+8+:8],
-    ext_tu_c19[TU_PORT_LO+:TU_PORT_W]
+    ext_tuser_c19[TU_TS_LO+0+:8],
+    ext_tuser_c19[TU_TS_LO+8+:8],
+    ext_tuser_c19[TU_TS_LO+16+:8],
+    ext_tuser_c19[TU_TS_LO+24+:8],
+    ext_tuser_c19[TU_TS_LO+32+:8],
+    ext_tuser_c19[TU_TS_LO+40+:8],
+    ext_tuser_c19[TU_TS_LO+48+:8],
+    ext_tuser_c19[TU_TS_LO+56+:8],
+    ext_tuser_c19[TU_FLEN_LO+0+:8],
+    ext_tuser_c19[TU_FLEN_LO+8+:8],
+    ext_tuser_c19[TU_PORT_LO+:TU_PORT_W]
   };
   assign ext_src_c19[8*META_END+:8*(SRC_BYTES-META_END)] = {(8 * (SRC_BYTES - META_END)) {1'b0}};
 
@@ -232,13 +235,13 @@ module kmap_prs_ext (
 
   always @(posedge clk) begin
     if (!slot_hold && slot_phase && ext_vld_c19) begin
-      ext_ep_c20 <= ext_ep_c19;
-      ext_tu_c20 <= ext_tu_c19;
+      ext_epoch_c20 <= ext_epoch_c19;
+      ext_tuser_c20 <= ext_tuser_c19;
       ext_drop_c20 <= ext_drop_c19;
-      ext_rsn_c20 <= ext_rsn_c19;
+      ext_reason_c20 <= ext_reason_c19;
       ext_pend_c20 <= ext_pend_c19;
       ext_hvld_c20 <= ext_hvld_c19;
-      ext_ipf_c20 <= ext_ipf_c19;
+      ext_ip_found_c20 <= ext_ip_found_c19;
       ext_iphdr_c20 <= ext_iphdr_c19;
       ext_cand_c20 <= ext_cand_c19;
       ext_sel_c20 <= ext_sel_c19;
@@ -246,7 +249,7 @@ module kmap_prs_ext (
     end
   end
 
-  // second half of the byte mux, held in cycles 20 and 21
+  // byte mux second half
   generate
     for (c = 0; c < N_CONT; c = c + 1) begin : g_fin
       localparam integer CW = (c < CONT_H_BASE) ? 1 : (c < CONT_W_BASE) ? 2 : 4;
@@ -266,23 +269,23 @@ module kmap_prs_ext (
   endgenerate
 
   // metadata
-  assign ext_first_c21 = ext_ep_c20 ? cfg_start_b1[START_FIRST_LO+:MD_NTBL_W] :
-      cfg_start_b0[START_FIRST_LO+:MD_NTBL_W];
-  assign ext_ipvld_c21 = ext_ipf_c20 & ~ext_drop_c20;
-  assign ext_md_c21[MD_PORT_LO+:MD_PORT_W] = ext_tu_c20[TU_PORT_LO+:TU_PORT_W];
-  assign ext_md_c21[MD_FLEN_LO+:MD_FLEN_W] = ext_tu_c20[TU_FLEN_LO+:TU_FLEN_W];
-  assign ext_md_c21[MD_TS_LO+:MD_TS_W] = ext_tu_c20[TU_TS_LO+:TU_TS_W];
-  assign ext_md_c21[MD_EPOCH] = ext_ep_c20;
+  assign ext_first_c21 = ext_epoch_c20 ? prs_start_b1[START_FIRST_LO+:MD_NTBL_W] :
+      prs_start_b0[START_FIRST_LO+:MD_NTBL_W];
+  assign ext_ipvld_c21 = ext_ip_found_c20 & ~ext_drop_c20;
+  assign ext_md_c21[MD_PORT_LO+:MD_PORT_W] = ext_tuser_c20[TU_PORT_LO+:TU_PORT_W];
+  assign ext_md_c21[MD_FLEN_LO+:MD_FLEN_W] = ext_tuser_c20[TU_FLEN_LO+:TU_FLEN_W];
+  assign ext_md_c21[MD_TS_LO+:MD_TS_W] = ext_tuser_c20[TU_TS_LO+:TU_TS_W];
+  assign ext_md_c21[MD_EPOCH] = ext_epoch_c20;
   assign ext_md_c21[MD_NTBL_LO+:MD_NTBL_W] = ext_first_c21;
   assign ext_md_c21[MD_DROP] = ext_drop_c20;
-  assign ext_md_c21[MD_REASON_LO+:MD_REASON_W] = ext_rsn_c20;
+  assign ext_md_c21[MD_REASON_LO+:MD_REASON_W] = ext_reason_c20;
   assign ext_md_c21[MD_PEND_LO+:MD_PEND_W] = ext_drop_c20 ? {MD_PEND_W{1'b0}} : ext_pend_c20;
   assign ext_md_c21[MD_IPSUM_LO+:MD_IPSUM_W] = ext_ipvld_c21 ? csum_sum_c21 : {MD_IPSUM_W{1'b0}};
   assign ext_md_c21[MD_IPVLD] = ext_ipvld_c21;
   assign ext_md_c21[MD_IPHDR_LO+:MD_IPHDR_W] = ext_ipvld_c21 ? ext_iphdr_c20 : {MD_IPHDR_W{1'b0}};
   assign ext_md_c21[MD_ERR] = 1'b0;
 
-  // unit boundary, cycles 22 and 23
+  // unit boundary
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prs_vld_o <= 1'b0;

@@ -17,18 +17,18 @@ module kmap_prs_in (
     prs_flip_ack,
     prs_epoch,
     prs_pkt_in,
-    cfg_start_b0,
-    cfg_start_b1,
-    cfg_pace_b0,
-    cfg_pace_b1,
+    prs_start_b0,
+    prs_start_b1,
+    prs_pace_b0,
+    prs_pace_b1,
     in_vld_c2,
-    in_ep_c2,
+    in_epoch_c2,
     in_win_c2,
-    in_tu_c2,
+    in_tuser_c2,
     in_state_c2,
     in_la_c2,
     in_drop_c2,
-    in_rsn_c2,
+    in_reason_c2,
     in_bank_en
 );
 
@@ -69,20 +69,20 @@ module kmap_prs_in (
 
   // verilator lint_off UNUSEDSIGNAL
   // the first-table field is read at the parser output
-  input wire [START_W-1:0] cfg_start_b0;
-  input wire [START_W-1:0] cfg_start_b1;
+  input wire [START_W-1:0] prs_start_b0;
+  input wire [START_W-1:0] prs_start_b1;
   // verilator lint_on UNUSEDSIGNAL
-  input wire [PACE_W-1:0] cfg_pace_b0;
-  input wire [PACE_W-1:0] cfg_pace_b1;
+  input wire [PACE_W-1:0] prs_pace_b0;
+  input wire [PACE_W-1:0] prs_pace_b1;
 
   output reg in_vld_c2;
-  output reg in_ep_c2;
+  output reg in_epoch_c2;
   output reg [WIN_W-1:0] in_win_c2;
-  output reg [IN_TUSER_W-1:0] in_tu_c2;
+  output reg [IN_TUSER_W-1:0] in_tuser_c2;
   output reg [PST_W-1:0] in_state_c2;
   output reg [LA_W-1:0] in_la_c2;
   output reg in_drop_c2;
-  output reg [MD_REASON_W-1:0] in_rsn_c2;
+  output reg [MD_REASON_W-1:0] in_reason_c2;
   output wire in_bank_en;
 
   reg in_open_q;
@@ -93,11 +93,11 @@ module kmap_prs_in (
   reg [BLANK_W-1:0] in_blank_q;
 
   reg in_vld_c1;
-  reg in_ep_c1;
+  reg in_epoch_c1;
   reg in_last_c1;
   reg in_pace0_c1;
   reg [AXIS_W-1:0] in_beat_c1;
-  reg [IN_TUSER_W-1:0] in_tu_c1;
+  reg [IN_TUSER_W-1:0] in_tuser_c1;
 
   wire [AXIS_W-1:0] in_keep_mask;
   wire in_wait;
@@ -131,7 +131,7 @@ module kmap_prs_in (
     end
   endgenerate
 
-  // handshake, from flops only
+  // handshake from flops
   assign in_wait = slot_phase & in_vld_c1 & ~in_last_c1;
   assign in_slot_open = in_open_q & ~in_skip_q & ~in_pace_q & ~in_bubble_q &
       (in_blank_q == {BLANK_W{1'b0}});
@@ -143,7 +143,8 @@ module kmap_prs_in (
   assign in_second_c1 = s_axis_tvalid & ~slot_hold & in_wait;
   assign in_gap_c1 = ~s_axis_tvalid & ~slot_hold & in_wait;
   assign in_drain = s_axis_tvalid & ~slot_hold & in_skip_q;
-  assign in_skip_d = (in_second_c1 & ~s_axis_tlast) | in_gap_c1 | (in_skip_q & ~(in_drain & s_axis_tlast));
+  assign in_skip_d = (in_second_c1 & ~s_axis_tlast) | in_gap_c1 |
+      (in_skip_q & ~(in_drain & s_axis_tlast));
 
   // a bubble request closes the next slot that would otherwise be open
   assign in_bubble_go = in_bubble_q & ~slot_hold & ~slot_phase & in_open_q & ~in_skip_q &
@@ -154,13 +155,13 @@ module kmap_prs_in (
 
   // min(window, max_parse) + max_growth > 128 is split into two compares.
   // With contiguous tkeep the window compare is one keep bit.
-  assign in_grow_now = prs_epoch ? cfg_pace_b1[PACE_GROW_LO+:PACE_FIELD_W] :
-      cfg_pace_b0[PACE_GROW_LO+:PACE_FIELD_W];
+  assign in_grow_now = prs_epoch ? prs_pace_b1[PACE_GROW_LO+:PACE_FIELD_W] :
+      prs_pace_b0[PACE_GROW_LO+:PACE_FIELD_W];
   assign in_idx0 = WIN_BYTES_8[KEEP_IDX_W-1:0] - in_grow_now[KEEP_IDX_W-1:0];
   assign in_pace0 = (in_grow_now > WIN_BYTES_8) |
       ((in_grow_now > BEAT_BYTES) & s_axis_tkeep[in_idx0]);
 
-  assign in_pace_c1 = in_ep_c1 ? cfg_pace_b1 : cfg_pace_b0;
+  assign in_pace_c1 = in_epoch_c1 ? prs_pace_b1 : prs_pace_b0;
   assign in_grow_c1 = in_pace_c1[PACE_GROW_LO+:PACE_FIELD_W];
   assign in_parse_c1 = in_pace_c1[PACE_PARSE_LO+:PACE_FIELD_W];
   assign in_idx1 = BEAT_BYTES[KEEP_IDX_W-1:0] - in_grow_c1[KEEP_IDX_W-1:0];
@@ -208,7 +209,7 @@ module kmap_prs_in (
     end
   end
 
-  // first beat, the last flag is read only beside the valid bit
+  // first beat
   always @(posedge gclk_pipe or negedge rst_n) begin
     if (!rst_n) begin
       in_vld_c1  <= 1'b0;
@@ -225,9 +226,9 @@ module kmap_prs_in (
 
   always @(posedge gclk_pipe) begin
     if (in_first_c0) begin
-      in_ep_c1 <= prs_epoch;
-      in_beat_c1 <= s_axis_tdata & in_keep_mask;
-      in_tu_c1 <= s_axis_tuser;
+      in_epoch_c1 <= prs_epoch;
+      in_beat_c1  <= s_axis_tdata & in_keep_mask;
+      in_tuser_c1 <= s_axis_tuser;
       in_pace0_c1 <= in_pace0;
     end
   end
@@ -243,13 +244,14 @@ module kmap_prs_in (
 
   always @(posedge gclk_pipe) begin
     if (!slot_hold && slot_phase && in_vld_c1) begin
-      in_ep_c2 <= in_ep_c1;
+      in_epoch_c2 <= in_epoch_c1;
       in_win_c2 <= {(in_second_c1 ? (s_axis_tdata & in_keep_mask) : {AXIS_W{1'b0}}), in_beat_c1};
-      in_tu_c2 <= in_tu_c1;
-      in_state_c2 <= in_ep_c1 ? cfg_start_b1[START_STATE_LO+:PST_W] : cfg_start_b0[START_STATE_LO+:PST_W];
-      in_la_c2 <= in_ep_c1 ? cfg_start_b1[START_LA_LO+:LA_W] : cfg_start_b0[START_LA_LO+:LA_W];
+      in_tuser_c2 <= in_tuser_c1;
+      in_state_c2 <= in_epoch_c1 ? prs_start_b1[START_STATE_LO+:PST_W] :
+          prs_start_b0[START_STATE_LO+:PST_W];
+      in_la_c2 <= in_epoch_c1 ? prs_start_b1[START_LA_LO+:LA_W] : prs_start_b0[START_LA_LO+:LA_W];
       in_drop_c2 <= in_gap_c1;
-      in_rsn_c2 <= in_gap_c1 ? RSN_GAP : RSN_NONE;
+      in_reason_c2 <= in_gap_c1 ? RSN_GAP : RSN_NONE;
     end
   end
 

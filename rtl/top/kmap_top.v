@@ -163,7 +163,7 @@ module kmap_top #(
       .rst_sync_n(rst_sync_n)
   );
 
-  // reference slot copy, used by the control unit
+  // reference slot copy
   kmap_slot u_slot (
       .clk           (clk),
       .rst_n         (rst_sync_n),

@@ -12,8 +12,8 @@ module kmap_csr_cov (
     input logic       csr_commit_refuse_c1,
     input logic       csr_shadow_refuse_c1,
     input logic       csr_sweep_done,
-    input logic       csr_dbe_evt,
-    input logic       csr_sbe_evt
+    input logic       csr_dbe_event,
+    input logic       csr_sbe_event
 );
 
   `include "kmap_regs.vh"
