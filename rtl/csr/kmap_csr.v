@@ -263,7 +263,7 @@ module kmap_csr #(
   wire csr_rsp_fail_c3;
   wire [AXIL_DW-1:0] csr_rsp_rdata_c3;
 
-  // registers
+  // staging and command registers
   reg [AXIL_DW-1:0] csr_staging_word[0:N_STAGING-1];
   wire [STAGING_W-1:0] csr_staging;
   reg [STAGING_W-1:0] csr_rdata;
@@ -712,7 +712,7 @@ module kmap_csr #(
       .csr_dbe_event(csr_dbe_event)
   );
 
-  // interrupt
+  // interrupt line
   assign csr_irq_set[IRQ_DBE] = csr_dbe_event;
   assign csr_irq_set[IRQ_SBE] = csr_sbe_event;
   assign csr_irq_set[IRQ_COMMIT] = csr_commit_done;

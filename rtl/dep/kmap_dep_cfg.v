@@ -79,7 +79,7 @@ module kmap_dep_cfg (
   wire [N_DEP_DSC*AXIL_DW-1:0] dep_cfg_dsc_words;
   reg [AXIL_DW-1:0] dep_cfg_read;
 
-  // decode
+  // address decode
   assign dep_cfg_off = csr_cfg_addr[OFF_W-1:0];
   assign dep_cfg_rgn = (csr_cfg_addr[CFG_AW-1:CFG_AW-RGN_W] == RGN_NUM);
   assign dep_cfg_active_view = csr_cfg_addr[VIEW_ABIT];
@@ -101,7 +101,7 @@ module kmap_dep_cfg (
   // program bank enable
   assign dep_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & dep_cfg_rgn) | dep_cfg_hit;
 
-  // control
+  // checksum enable
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dep_csum_b0 <= 1'b0;

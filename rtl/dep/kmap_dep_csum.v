@@ -116,7 +116,7 @@ module kmap_dep_csum (
       };
     end
 
-    // four rows to two in place
+    // in-place row reduction
     for (level = 0; level < CSA_LVLS; level = level + 1) begin
       for (group = 0; group < N_ROW / 4; group = group + 1) begin
         if (group < ((N_ROW / 4) >> level)) begin

@@ -27,7 +27,7 @@ module kmap_dep_dsc (
   localparam integer BYTE_W = 8;
   localparam integer CONT_H_W = (PHV_W_LO - PHV_H_LO) / N_CONT_CLASS;
 
-  // descriptor select slots in register order
+  // descriptor select slots
 
   // raw fields captured in c0
   localparam integer RAW_PORTMAP = 0;

@@ -97,7 +97,7 @@ module kmap_dep_obuf (
   assign dep_pkt_out   = buf_pop;
   assign dep_pkt_drop  = buf_pop & buf_head_dsc[DSC_DROP];
 
-  // entries
+  // entry storage
   always @(posedge clk) begin
     if (buf_wr && !buf_wr_ptr) begin
       buf_data0_q <= dep_data_c11;

@@ -177,7 +177,7 @@ module kmap_dep_plan (
     end
   end
 
-  // c2: prefix levels 8 and 16, inclusive sums
+  // c2: prefix levels 8 and 16
   reg [N_DEP_ORDER*(SUM3_W+1)-1:0] plan_sum4_c2;
   reg [ N_DEP_ORDER*OUT_LEN_W-1:0] plan_sum5_c2;
 

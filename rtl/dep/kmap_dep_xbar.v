@@ -85,7 +85,7 @@ module kmap_dep_xbar (
             dep_byte_off_c5[(u+HALF_BYTES-LOOKAHEAD)*HLEN_W+:HLEN_W];
       end
 
-      // container c starts at this byte
+      // container start match
       always @(*) begin
         for (c = 0; c < N_CONT; c = c + 1) begin
           starts[c] = win_vld & (win_hdr == xbar_fmap_c5[c*FM_W+FM_HDR_LO+:HDR_W]) &

@@ -82,7 +82,7 @@ localparam integer MD_IPHDR_W = 5;
 localparam integer MD_ERR = 132;
 localparam integer MD_W = 133;
 
-// metadata bytes for the field map
+// field map metadata bytes
 localparam integer MDB_PORT = 0;
 localparam integer MDB_FLEN = 1;
 localparam integer MDB_TS = 3;
@@ -170,7 +170,7 @@ localparam [31:0] POLY_CRC32C = 32'h1EDC_6F41;
 localparam [31:0] POLY_CRC32K = 32'h741B_8CD7;
 localparam [31:0] POLY_CRC32Q = 32'h8141_41AB;
 
-// keys
+// key widths
 localparam integer XKEY_W = 128;
 localparam integer XKEY_LANES = 16;
 localparam integer TKEY_W = 80;
@@ -183,7 +183,7 @@ localparam integer TC_DEPTH = 64;
 localparam integer TC_AW = 6;
 localparam integer TC_RES_W = 53;
 
-// ternary entry in the staging vector
+// ternary staging layout
 localparam integer TCS_VAL_LO = 0;
 localparam integer TCS_MASK_LO = 80;
 localparam integer TCS_HVAL_LO = 160;
@@ -197,7 +197,7 @@ localparam integer TCS_W = 374;
 localparam integer DEP_SEL_W = 6;
 localparam integer DEP_SEL_EN = 5;
 
-// parser entry in the staging vector
+// parser staging layout
 localparam integer PSG_STATE_VAL_LO = 0;
 localparam integer PSG_LOOK_VAL_LO = 32;
 localparam integer PSG_STATE_MASK_LO = 64;

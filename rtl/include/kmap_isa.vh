@@ -31,7 +31,7 @@ localparam [1:0] KIND_AD = 2'd1;
 localparam [1:0] KIND_CONST = 2'd2;
 localparam [1:0] KIND_IMM = 2'd3;
 
-// opcodes
+// alu opcodes
 localparam [3:0] OPC_SET = 4'd0;
 localparam [3:0] OPC_COPY = 4'd1;
 localparam [3:0] OPC_ADD = 4'd2;
@@ -65,7 +65,7 @@ localparam integer CTL_SFU1_PROG_LO = 19;
 localparam integer CTL_USED_W = 21;
 localparam integer CTL_W = 32;
 
-// index sources of the side-effect controls
+// side-effect index sources
 localparam integer CTL_SRC_W = 2;
 localparam [1:0] SRC_IMM = 2'd0;
 localparam [1:0] SRC_HASH = 2'd1;

@@ -1,4 +1,4 @@
-// regions
+// region bases
 localparam [15:0] RGN_GLOBAL = 16'h0000;
 localparam [15:0] RGN_PRS = 16'h1000;
 localparam [15:0] RGN_DEP = 16'h2000;

@@ -46,7 +46,7 @@ module kmap_secded_dec #(
   assign secded_syndrome = secded_expect[HAM_W-1:0] ^ secded_chk[HAM_W-1:0];
   assign secded_parity   = secded_expect[HAM_W] ^ secded_chk[HAM_W] ^ (^secded_syndrome);
 
-  // data bit named by the syndrome
+  // corrected data bit
   genvar bit_index;
   generate
     for (bit_index = 0; bit_index < DATA_W; bit_index = bit_index + 1) begin : g_flip

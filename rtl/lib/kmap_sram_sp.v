@@ -32,7 +32,7 @@ module kmap_sram_sp #(
     end
   endgenerate
 
-  // macro clock, pulsed only for an access
+  // macro clock gate
   kmap_icg u_icg (
       .clk        (clk),
       .icg_en     (sram_men),
@@ -96,7 +96,7 @@ module kmap_sram_sp #(
 
 `else
 
-  // behavioural array with the macro's read timing
+  // behavioural model
   reg [PAD_W-1:0] sram_array[0:DEPTH-1];
   reg [PAD_W-1:0] sram_dout;
 

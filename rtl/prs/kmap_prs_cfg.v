@@ -97,7 +97,7 @@ module kmap_prs_cfg (
   wire [HLEN_WORDS*AXIL_DW-1:0] prs_cfg_hlen_words;
   reg [AXIL_DW-1:0] prs_cfg_read;
 
-  // decode
+  // address decode
   assign prs_cfg_off = csr_cfg_addr[OFF_W-1:0];
   assign prs_cfg_rgn = (csr_cfg_addr[CFG_AW-1:CFG_AW-RGN_W] == RGN_NUM);
   assign prs_cfg_active_view = csr_cfg_addr[VIEW_ABIT];

@@ -268,7 +268,7 @@ module kmap_prs_ext (
     end
   endgenerate
 
-  // metadata
+  // metadata bytes
   assign ext_first_c21 = ext_epoch_c20 ? prs_start_b1[START_FIRST_LO+:MD_NTBL_W] :
       prs_start_b0[START_FIRST_LO+:MD_NTBL_W];
   assign ext_ipvld_c21 = ext_ip_found_c20 & ~ext_drop_c20;

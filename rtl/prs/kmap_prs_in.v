@@ -233,7 +233,7 @@ module kmap_prs_in (
     end
   end
 
-  // second beat and step 0 start
+  // second beat
   always @(posedge gclk_pipe or negedge rst_n) begin
     if (!rst_n) begin
       in_vld_c2 <= 1'b0;

@@ -145,7 +145,7 @@ module kmap_top #(
   wire [STAGES*ERR_DBE_W-1:0] stg_err_dbe;
   wire [STAGES*ERR_LOC_W-1:0] stg_err_loc;
 
-  // parser tables used by the deparser
+  // parser tables to deparser
   wire [FMAP_W-1:0] prs_fmap_b0;
   wire [FMAP_W-1:0] prs_fmap_b1;
   wire [HLENS_W-1:0] prs_hlen_b0;
