@@ -72,16 +72,10 @@ module kmap_csr #(
   // verilator lint_on UNUSEDPARAM
 
   // control port
-  localparam integer AXIL_AW = 16;
-  localparam integer AXIL_DW = 32;
-  localparam integer CFG_AW = AXIL_AW - 2;
   localparam integer WORD_W = 10;
   localparam integer RGN_W = 4;
-  localparam integer SBE_W = 4;
 
   // command register
-  localparam integer CMD_STAGE_W = 3;
-  localparam integer CMD_UNIT_W = 3;
   localparam integer CMD_W = CMD_INDEX_LO + CMD_INDEX_W;
   localparam integer STG_IDX_W = 5;
   localparam integer WORDS_PAD_W = (1 << STG_IDX_W) * AXIL_DW;
@@ -89,7 +83,7 @@ module kmap_csr #(
   localparam integer STATUS_W = ST_WRITE_REFUSED + 1;
   localparam integer IRQ_W = IRQ_REFUSED + 1;
 
-  // region numbers, one region per 4 KiB
+  // region numbers
   localparam [RGN_W-1:0] RNUM_GLOBAL = RGN_GLOBAL[AXIL_AW-1:AXIL_AW-RGN_W];
   localparam [RGN_W-1:0] RNUM_PRS = RGN_PRS[AXIL_AW-1:AXIL_AW-RGN_W];
   localparam [RGN_W-1:0] RNUM_DEP = RGN_DEP[AXIL_AW-1:AXIL_AW-RGN_W];
@@ -127,6 +121,7 @@ module kmap_csr #(
   localparam integer DRAIN_CYCLES = LAT_PRS + STAGES * LAT_STAGE + LAT_DEP + LAT_OUT + 8;
   localparam [CM_CNT_W-1:0] DRAIN_LOAD = DRAIN_CYCLES[CM_CNT_W-1:0];
   localparam [CM_CNT_W-1:0] SETTLE_LOAD = 8'd2;
+  localparam [CM_CNT_W-1:0] DRAIN_LAST = {{(CM_CNT_W - 1) {1'b0}}, 1'b1};
 
   input wire clk;
   input wire rst_n;
@@ -191,7 +186,7 @@ module kmap_csr #(
   output reg csr_sweep_done;
   input wire [STAGES-1:0] stg_copy_busy;
   input wire [STAGES-1:0] stg_sweep_done;
-  input wire [STAGES*SBE_W-1:0] stg_err_sbe;
+  input wire [STAGES*ERR_SBE_W-1:0] stg_err_sbe;
   input wire [STAGES*ERR_DBE_W-1:0] stg_err_dbe;
   input wire [STAGES*ERR_LOC_W-1:0] stg_err_loc;
 
@@ -218,12 +213,12 @@ module kmap_csr #(
   wire [WORDS_PAD_W-1:0] csr_rdata_pad;
   wire [AXIL_DW-1:0] csr_staging_rd_c1;
   wire [AXIL_DW-1:0] csr_rdata_rd_c1;
-  reg [AXIL_DW-1:0] csr_grd_data_c1;
-  reg csr_grd_hit_c1;
-  reg csr_gwr_hit_c1;
+  reg [AXIL_DW-1:0] csr_global_rd_data_c1;
+  reg csr_global_rd_hit_c1;
+  reg csr_global_wr_hit_c1;
 
   // global writes
-  wire csr_gwr_c1;
+  wire csr_global_wr_c1;
   wire csr_wr_status_c1;
   wire csr_wr_commit_c1;
   wire csr_wr_cmd_c1;
@@ -248,8 +243,8 @@ module kmap_csr #(
   wire csr_shadow_refuse_c1;
   wire csr_shadow_wr_c1;
   wire csr_cfg_go_c1;
-  wire csr_gwr_err_c1;
-  wire csr_grd_err_c1;
+  wire csr_global_wr_err_c1;
+  wire csr_global_rd_err_c1;
   wire csr_rsp_err_c1;
 
   // response pipeline
@@ -268,7 +263,7 @@ module kmap_csr #(
   wire csr_rsp_fail_c3;
   wire [AXIL_DW-1:0] csr_rsp_rdata_c3;
 
-  // registers
+  // staging and command registers
   reg [AXIL_DW-1:0] csr_staging_word[0:N_STAGING-1];
   wire [STAGING_W-1:0] csr_staging;
   reg [STAGING_W-1:0] csr_rdata;
@@ -312,10 +307,17 @@ module kmap_csr #(
   wire [AXIL_DW-1:0] csr_err_sbe;
   wire [AXIL_DW-1:0] csr_err_dbe;
   wire [LOG_W-1:0] csr_err_log;
-  wire csr_sbe_evt;
-  wire csr_dbe_evt;
+  wire csr_sbe_event;
+  wire csr_dbe_event;
 
   integer stage;
+
+  // a drain longer than the counter stops elaboration on an undefined module
+  generate
+    if (DRAIN_CYCLES >= (1 << CM_CNT_W)) begin : g_drain_too_long
+      kmap_csr_drain_counter_too_narrow u_stop ();
+    end
+  endgenerate
 
   kmap_csr_axil u_axil (
       .clk             (clk),
@@ -374,28 +376,28 @@ module kmap_csr #(
 
   // global read data
   always @* begin
-    csr_grd_hit_c1  = 1'b1;
-    csr_grd_data_c1 = {AXIL_DW{1'b0}};
+    csr_global_rd_hit_c1  = 1'b1;
+    csr_global_rd_data_c1 = {AXIL_DW{1'b0}};
     case (csr_word_c1)
-      W_ID: csr_grd_data_c1 = KMAP_ID;
-      W_VERSION: csr_grd_data_c1 = KMAP_VERSION;
-      W_STATUS: csr_grd_data_c1[STATUS_W-1:0] = csr_status;
-      W_COMMIT: csr_grd_data_c1 = {AXIL_DW{1'b0}};
-      W_CMD: csr_grd_data_c1[CMD_W-1:0] = csr_cmd;
-      W_ERR_SBE: csr_grd_data_c1 = csr_err_sbe;
-      W_ERR_DBE: csr_grd_data_c1 = csr_err_dbe;
-      W_ERR_LOG: csr_grd_data_c1[LOG_W-1:0] = csr_err_log;
-      W_IRQ_STATUS: csr_grd_data_c1[IRQ_W-1:0] = csr_irq_status;
-      W_IRQ_ENABLE: csr_grd_data_c1[IRQ_W-1:0] = csr_irq_enable;
-      W_PKT_IN: csr_grd_data_c1 = csr_pkt_in;
-      W_PKT_OUT: csr_grd_data_c1 = csr_pkt_out;
-      W_PKT_DROP: csr_grd_data_c1 = csr_pkt_drop;
+      W_ID: csr_global_rd_data_c1 = KMAP_ID;
+      W_VERSION: csr_global_rd_data_c1 = KMAP_VERSION;
+      W_STATUS: csr_global_rd_data_c1[STATUS_W-1:0] = csr_status;
+      W_COMMIT: csr_global_rd_data_c1 = {AXIL_DW{1'b0}};
+      W_CMD: csr_global_rd_data_c1[CMD_W-1:0] = csr_cmd;
+      W_ERR_SBE: csr_global_rd_data_c1 = csr_err_sbe;
+      W_ERR_DBE: csr_global_rd_data_c1 = csr_err_dbe;
+      W_ERR_LOG: csr_global_rd_data_c1[LOG_W-1:0] = csr_err_log;
+      W_IRQ_STATUS: csr_global_rd_data_c1[IRQ_W-1:0] = csr_irq_status;
+      W_IRQ_ENABLE: csr_global_rd_data_c1[IRQ_W-1:0] = csr_irq_enable;
+      W_PKT_IN: csr_global_rd_data_c1 = csr_pkt_in;
+      W_PKT_OUT: csr_global_rd_data_c1 = csr_pkt_out;
+      W_PKT_DROP: csr_global_rd_data_c1 = csr_pkt_drop;
       default: begin
-        csr_grd_hit_c1 = csr_in_staging_c1 | csr_in_rdata_c1;
+        csr_global_rd_hit_c1 = csr_in_staging_c1 | csr_in_rdata_c1;
         if (csr_in_staging_c1) begin
-          csr_grd_data_c1 = csr_staging_rd_c1;
+          csr_global_rd_data_c1 = csr_staging_rd_c1;
         end else if (csr_in_rdata_c1) begin
-          csr_grd_data_c1 = csr_rdata_rd_c1;
+          csr_global_rd_data_c1 = csr_rdata_rd_c1;
         end
       end
     endcase
@@ -405,21 +407,21 @@ module kmap_csr #(
   always @* begin
     case (csr_word_c1)
       W_STATUS, W_COMMIT, W_CMD, W_ERR_SBE, W_ERR_DBE, W_ERR_LOG, W_IRQ_STATUS, W_IRQ_ENABLE:
-      csr_gwr_hit_c1 = 1'b1;
-      default: csr_gwr_hit_c1 = csr_in_staging_c1;
+      csr_global_wr_hit_c1 = 1'b1;
+      default: csr_global_wr_hit_c1 = csr_in_staging_c1;
     endcase
   end
 
-  assign csr_gwr_c1 = csr_wr_c1 & csr_global_c1;
-  assign csr_wr_status_c1 = csr_gwr_c1 & (csr_word_c1 == W_STATUS);
-  assign csr_wr_commit_c1 = csr_gwr_c1 & (csr_word_c1 == W_COMMIT);
-  assign csr_wr_cmd_c1 = csr_gwr_c1 & (csr_word_c1 == W_CMD);
-  assign csr_wr_staging_c1 = csr_gwr_c1 & csr_in_staging_c1;
-  assign csr_wr_sbe_c1 = csr_gwr_c1 & (csr_word_c1 == W_ERR_SBE);
-  assign csr_wr_dbe_c1 = csr_gwr_c1 & (csr_word_c1 == W_ERR_DBE);
-  assign csr_wr_log_c1 = csr_gwr_c1 & (csr_word_c1 == W_ERR_LOG);
-  assign csr_wr_irq_status_c1 = csr_gwr_c1 & (csr_word_c1 == W_IRQ_STATUS);
-  assign csr_wr_irq_enable_c1 = csr_gwr_c1 & (csr_word_c1 == W_IRQ_ENABLE);
+  assign csr_global_wr_c1 = csr_wr_c1 & csr_global_c1;
+  assign csr_wr_status_c1 = csr_global_wr_c1 & (csr_word_c1 == W_STATUS);
+  assign csr_wr_commit_c1 = csr_global_wr_c1 & (csr_word_c1 == W_COMMIT);
+  assign csr_wr_cmd_c1 = csr_global_wr_c1 & (csr_word_c1 == W_CMD);
+  assign csr_wr_staging_c1 = csr_global_wr_c1 & csr_in_staging_c1;
+  assign csr_wr_sbe_c1 = csr_global_wr_c1 & (csr_word_c1 == W_ERR_SBE);
+  assign csr_wr_dbe_c1 = csr_global_wr_c1 & (csr_word_c1 == W_ERR_DBE);
+  assign csr_wr_log_c1 = csr_global_wr_c1 & (csr_word_c1 == W_ERR_LOG);
+  assign csr_wr_irq_status_c1 = csr_global_wr_c1 & (csr_word_c1 == W_IRQ_STATUS);
+  assign csr_wr_irq_enable_c1 = csr_global_wr_c1 & (csr_word_c1 == W_IRQ_ENABLE);
 
   // command acceptance
   assign csr_new_tgt_c1 = csr_acc_wdata_c1[CMD_TGT_LO+:CMD_TGT_W];
@@ -427,7 +429,7 @@ module kmap_csr #(
   assign csr_new_view_c1 = csr_acc_wdata_c1[CMD_VIEW];
   assign csr_new_stage_c1 = csr_acc_wdata_c1[CMD_STAGE_LO+:CMD_STAGE_W];
   assign csr_new_tgt_ok_c1 = (csr_new_tgt_c1 == TGT_PARSER) ||
-      ((csr_new_tgt_c1 != {CMD_TGT_W{1'b1}}) &&
+      ((csr_new_tgt_c1 != TGT_REFUSED) &&
       ({1'b0, csr_new_stage_c1} < STAGES[CMD_STAGE_W:0]));
   assign csr_new_active_wr_c1 = csr_new_view_c1 &&
       ((csr_new_tgt_c1 == TGT_INSTR) || (csr_new_tgt_c1 == TGT_PARSER)) &&
@@ -441,14 +443,14 @@ module kmap_csr #(
   assign csr_commit_refuse_c1 = csr_wr_commit_c1 & csr_acc_wdata_c1[0] & csr_commit_busy;
   assign csr_shadow_refuse_c1 = csr_wr_c1 & csr_prog_c1 & ~csr_active_c1 & csr_commit_busy;
 
-  // program accesses go out on the configuration bus
+  // configuration bus
   assign csr_shadow_wr_c1 = csr_wr_c1 & ~csr_active_c1 & ~csr_commit_busy;
   assign csr_cfg_go_c1 = csr_prog_c1 & (csr_rd_c1 | csr_shadow_wr_c1);
 
-  assign csr_gwr_err_c1 = ~csr_gwr_hit_c1 | csr_cmd_refuse_c1 | csr_commit_refuse_c1;
-  assign csr_grd_err_c1 = ~csr_grd_hit_c1;
-  assign csr_rsp_err_c1 = csr_global_c1 ? (csr_acc_wr_c1 ? csr_gwr_err_c1 : csr_grd_err_c1) :
-      ~csr_cfg_go_c1;
+  assign csr_global_wr_err_c1 = ~csr_global_wr_hit_c1 | csr_cmd_refuse_c1 | csr_commit_refuse_c1;
+  assign csr_global_rd_err_c1 = ~csr_global_rd_hit_c1;
+  assign csr_rsp_err_c1 = csr_global_c1 ?
+      (csr_acc_wr_c1 ? csr_global_wr_err_c1 : csr_global_rd_err_c1) : ~csr_cfg_go_c1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -480,15 +482,16 @@ module kmap_csr #(
       csr_rsp_err_c3  <= 1'b0;
       csr_rsp_data_c3 <= {AXIL_DW{1'b0}};
     end else begin
-      csr_rsp_vld_c2  <= csr_acc_vld_c1;
-      csr_rsp_wr_c2   <= csr_acc_wr_c1;
-      csr_rsp_cfg_c2  <= csr_cfg_go_c1;
-      csr_rsp_err_c2  <= csr_rsp_err_c1;
-      csr_rsp_data_c2 <= (csr_global_c1 && !csr_acc_wr_c1) ? csr_grd_data_c1 : {AXIL_DW{1'b0}};
-      csr_rsp_vld_c3  <= csr_rsp_vld_c2;
-      csr_rsp_wr_c3   <= csr_rsp_wr_c2;
-      csr_rsp_cfg_c3  <= csr_rsp_cfg_c2;
-      csr_rsp_err_c3  <= csr_rsp_err_c2;
+      csr_rsp_vld_c2 <= csr_acc_vld_c1;
+      csr_rsp_wr_c2 <= csr_acc_wr_c1;
+      csr_rsp_cfg_c2 <= csr_cfg_go_c1;
+      csr_rsp_err_c2 <= csr_rsp_err_c1;
+      csr_rsp_data_c2 <= (csr_global_c1 && !csr_acc_wr_c1) ? csr_global_rd_data_c1 :
+          {AXIL_DW{1'b0}};
+      csr_rsp_vld_c3 <= csr_rsp_vld_c2;
+      csr_rsp_wr_c3 <= csr_rsp_wr_c2;
+      csr_rsp_cfg_c3 <= csr_rsp_cfg_c2;
+      csr_rsp_err_c3 <= csr_rsp_err_c2;
       csr_rsp_data_c3 <= csr_rsp_data_c2;
     end
   end
@@ -522,7 +525,7 @@ module kmap_csr #(
     end
   endgenerate
 
-  // command register and its copy of the staging vector
+  // command register
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_cmd       <= {CMD_W{1'b0}};
@@ -556,7 +559,7 @@ module kmap_csr #(
     csr_stg_dbe[STAGES-1:0] = stg_tbl_dbe;
   end
 
-  // answer of the addressed target
+  // target answer
   assign csr_tbl_ack_sel = (csr_tbl_tgt == TGT_PARSER) ? prs_tbl_ack : csr_stg_ack[csr_tbl_stage];
   assign csr_tbl_rdata_sel = (csr_tbl_tgt == TGT_PARSER) ?
       prs_tbl_rdata : csr_stg_rdata[csr_tbl_stage*STAGING_W+:STAGING_W];
@@ -584,7 +587,7 @@ module kmap_csr #(
     end
   end
 
-  // status, sticky bits are write-one-to-clear and a set in the same cycle wins
+  // status register
   assign csr_status = {
     csr_write_refused,
     csr_commit_refused,
@@ -654,7 +657,7 @@ module kmap_csr #(
         end
         CM_DRAIN: begin
           if (!slot_hold) begin
-            if (csr_cm_count == 8'd1) begin
+            if (csr_cm_count == DRAIN_LAST) begin
               csr_cm_state <= CM_SETTLE;
               csr_cm_count <= SETTLE_LOAD;
               csr_cfg_copy <= 1'b1;
@@ -694,24 +697,24 @@ module kmap_csr #(
   kmap_csr_err #(
       .STAGES(STAGES)
   ) u_err (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .stg_err_sbe(stg_err_sbe),
-      .stg_err_dbe(stg_err_dbe),
-      .stg_err_loc(stg_err_loc),
-      .csr_sbe_clr(csr_wr_sbe_c1),
-      .csr_dbe_clr(csr_wr_dbe_c1),
-      .csr_log_clr(csr_wr_log_c1),
-      .csr_err_sbe(csr_err_sbe),
-      .csr_err_dbe(csr_err_dbe),
-      .csr_err_log(csr_err_log),
-      .csr_sbe_evt(csr_sbe_evt),
-      .csr_dbe_evt(csr_dbe_evt)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .stg_err_sbe  (stg_err_sbe),
+      .stg_err_dbe  (stg_err_dbe),
+      .stg_err_loc  (stg_err_loc),
+      .csr_sbe_clr  (csr_wr_sbe_c1),
+      .csr_dbe_clr  (csr_wr_dbe_c1),
+      .csr_log_clr  (csr_wr_log_c1),
+      .csr_err_sbe  (csr_err_sbe),
+      .csr_err_dbe  (csr_err_dbe),
+      .csr_err_log  (csr_err_log),
+      .csr_sbe_event(csr_sbe_event),
+      .csr_dbe_event(csr_dbe_event)
   );
 
-  // interrupt
-  assign csr_irq_set[IRQ_DBE] = csr_dbe_evt;
-  assign csr_irq_set[IRQ_SBE] = csr_sbe_evt;
+  // interrupt line
+  assign csr_irq_set[IRQ_DBE] = csr_dbe_event;
+  assign csr_irq_set[IRQ_SBE] = csr_sbe_event;
   assign csr_irq_set[IRQ_COMMIT] = csr_commit_done;
   assign csr_irq_set[IRQ_CMD] = csr_cmd_ack;
   assign csr_irq_set[IRQ_REFUSED] = csr_cmd_refuse_c1 | csr_commit_refuse_c1 | csr_shadow_refuse_c1;

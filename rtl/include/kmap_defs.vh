@@ -1,5 +1,3 @@
-// shared dimensions and field positions, included inside module bodies
-
 // pipeline shape
 localparam integer N_STAGE = 8;
 localparam integer N_UNIT = 8;
@@ -14,7 +12,6 @@ localparam integer LAT_PRS = LAT_IN + LAT_PSTEPS + LAT_EXTRACT;
 localparam integer LAT_STAGE = 12;
 localparam integer LAT_DEP = 10;
 localparam integer LAT_OUT = 2;
-localparam integer LAT_TOTAL = LAT_PRS + N_STAGE * LAT_STAGE + LAT_DEP + LAT_OUT;
 
 // stream widths
 localparam integer AXIS_W = 512;
@@ -25,6 +22,14 @@ localparam integer DSC_W = 128;
 localparam integer WIN_BYTES = 128;
 localparam integer WIN_W = 1024;
 localparam integer OUT_MAX_BYTES = 160;
+localparam integer OUT_LEN_W = 12;
+localparam integer POS_W = 8;
+localparam integer BEAT_W = 2;
+
+// control port
+localparam integer AXIL_AW = 16;
+localparam integer AXIL_DW = 32;
+localparam integer CFG_AW = AXIL_AW - 2;
 
 // input tuser fields
 localparam integer TU_PORT_LO = 0;
@@ -48,12 +53,13 @@ localparam integer PHV_W_BYTE = 96;
 localparam integer CONT_H_BASE = 32;
 localparam integer CONT_W_BASE = 64;
 localparam integer N_HDR = 32;
+localparam integer HDR_W = 5;
 
-// operand isolation groups, one flag copy each
+// operand isolation groups
 localparam integer ISO_GROUP_W = 64;
 localparam integer N_ISO_GROUP = PHV_W / ISO_GROUP_W;
 
-// intrinsic metadata beside the vector
+// intrinsic metadata
 localparam integer MD_PORT_LO = 0;
 localparam integer MD_PORT_W = 8;
 localparam integer MD_FLEN_LO = 8;
@@ -76,14 +82,19 @@ localparam integer MD_IPHDR_W = 5;
 localparam integer MD_ERR = 132;
 localparam integer MD_W = 133;
 
-// metadata bytes that the field map can copy into containers
+// field map metadata bytes
 localparam integer MDB_PORT = 0;
 localparam integer MDB_FLEN = 1;
 localparam integer MDB_TS = 3;
 localparam integer MDB_BYTES = 16;
 
-// next-table numbers of 8 and above apply no further stage
+// next-table number that applies no further stage, as does any number above
+// the last stage
 localparam integer NTBL_END = 15;
+
+// ipv4 header checksum bytes
+localparam integer IPV4_CSUM_MSB = 10;
+localparam integer IPV4_CSUM_LSB = 11;
 
 // output descriptor
 localparam integer DSC_PORTMAP_LO = 0;
@@ -107,7 +118,7 @@ localparam integer DSC_OUTLEN_W = 8;
 localparam integer DSC_PEND_LO = 80;
 localparam integer DSC_PEND_W = 8;
 
-// drop reasons set by hardware, program reasons start at RSN_PROGRAM
+// drop reasons
 localparam [7:0] RSN_NONE = 8'h00;
 localparam [7:0] RSN_RUNT = 8'h01;
 localparam [7:0] RSN_DEPTH = 8'h02;
@@ -130,14 +141,12 @@ localparam [3:0] ROLE_REG1 = 4'd8;
 localparam [3:0] ROLE_METER = 4'd9;
 localparam [3:0] ROLE_COUNT = 4'd10;
 
-// memory unit word: payload, entry immediates, overhead, check bits
+// memory unit word
 localparam integer MU_DEPTH = 512;
 localparam integer MU_AW = 9;
 localparam integer MU_PAY_W = 128;
 localparam integer MU_EXT_LO = 128;
 localparam integer MU_EXT_W = 48;
-localparam integer MU_OVH_LO = 176;
-localparam integer MU_OVH_W = 7;
 localparam integer MU_DATA_W = 183;
 localparam integer MU_CHK_W = 9;
 localparam integer MU_W = 192;
@@ -154,14 +163,14 @@ localparam integer EXT_MTR_W = 9;
 localparam integer EXT_CNT_LO = 31;
 localparam integer EXT_CNT_W = 9;
 
-// crc hash polynomials, selected per hash unit
+// crc polynomials
 localparam integer N_POLY = 4;
 localparam [31:0] POLY_CRC32 = 32'h04C1_1DB7;
 localparam [31:0] POLY_CRC32C = 32'h1EDC_6F41;
 localparam [31:0] POLY_CRC32K = 32'h741B_8CD7;
 localparam [31:0] POLY_CRC32Q = 32'h8141_41AB;
 
-// keys
+// key widths
 localparam integer XKEY_W = 128;
 localparam integer XKEY_LANES = 16;
 localparam integer TKEY_W = 80;
@@ -172,10 +181,9 @@ localparam [7:0] LANE_ZERO = 8'hFF;
 localparam integer N_TBLK = 2;
 localparam integer TC_DEPTH = 64;
 localparam integer TC_AW = 6;
-localparam integer TC_IDX_W = 7;
 localparam integer TC_RES_W = 53;
 
-// ternary entry in the staging vector
+// ternary staging layout
 localparam integer TCS_VAL_LO = 0;
 localparam integer TCS_MASK_LO = 80;
 localparam integer TCS_HVAL_LO = 160;
@@ -185,14 +193,25 @@ localparam integer TCS_INSTR_LO = 321;
 localparam integer TCS_EXT_LO = 326;
 localparam integer TCS_W = 374;
 
-// read-modify-write clients of a stage: two stateful ALUs, meter, counter
+// deparser select
+localparam integer DEP_SEL_W = 6;
+localparam integer DEP_SEL_EN = 5;
+
+// parser staging layout
+localparam integer PSG_STATE_VAL_LO = 0;
+localparam integer PSG_LOOK_VAL_LO = 32;
+localparam integer PSG_STATE_MASK_LO = 64;
+localparam integer PSG_LOOK_MASK_LO = 96;
+localparam integer PSG_RES_LO = 128;
+
+// read-modify-write clients
 localparam integer N_RMW = 4;
 localparam integer RMW_SFU0 = 0;
 localparam integer RMW_SFU1 = 1;
 localparam integer RMW_MTR = 2;
 localparam integer RMW_CNT = 3;
 
-// memory enables seen by verification: units, instruction memory, ternary blocks
+// memory enable bits
 localparam integer MEN_IMEM = 8;
 localparam integer MEN_TBLK_LO = 9;
 localparam integer MEN_W = 11;
@@ -202,3 +221,4 @@ localparam integer ERR_MEM_W = 4;
 localparam [3:0] ERR_MEM_IMEM = 4'd8;
 localparam integer ERR_LOC_W = 13;
 localparam integer ERR_DBE_W = 3;
+localparam integer ERR_SBE_W = 4;

@@ -1,6 +1,4 @@
-// control port register map, byte addresses
-
-// regions
+// region bases
 localparam [15:0] RGN_GLOBAL = 16'h0000;
 localparam [15:0] RGN_PRS = 16'h1000;
 localparam [15:0] RGN_DEP = 16'h2000;
@@ -53,7 +51,9 @@ localparam integer CMD_OP_LO = 3;
 localparam integer CMD_OP_W = 2;
 localparam integer CMD_VIEW = 5;
 localparam integer CMD_STAGE_LO = 6;
+localparam integer CMD_STAGE_W = 3;
 localparam integer CMD_UNIT_LO = 9;
+localparam integer CMD_UNIT_W = 3;
 localparam integer CMD_INDEX_LO = 12;
 localparam integer CMD_INDEX_W = 12;
 localparam [2:0] TGT_MEM = 3'd0;
@@ -63,6 +63,7 @@ localparam [2:0] TGT_PARSER = 3'd3;
 localparam [2:0] TGT_REG = 3'd4;
 localparam [2:0] TGT_METER = 3'd5;
 localparam [2:0] TGT_COUNT = 3'd6;
+localparam [2:0] TGT_REFUSED = 3'd7;
 localparam [1:0] OP_READ = 2'd0;
 localparam [1:0] OP_WRITE = 2'd1;
 localparam [1:0] OP_READ_RAW = 2'd2;
@@ -82,12 +83,23 @@ localparam integer LOG_STAGE_LO = 2;
 localparam integer LOG_MEM_LO = 5;
 localparam integer LOG_ADDR_LO = 9;
 
-// parser program, offsets within the region
+// parser program
 localparam [10:0] PRS_START = 11'h000;
 localparam [10:0] PRS_PACE = 11'h004;
 localparam [10:0] PRS_IPV4 = 11'h008;
 localparam [10:0] PRS_HLEN = 11'h040;
 localparam [10:0] PRS_FMAP = 11'h100;
+
+// fields of PRS_START and PRS_PACE
+localparam integer START_STATE_LO = 0;
+localparam integer START_LA_LO = 8;
+localparam integer START_FIRST_LO = 16;
+localparam integer START_W = 20;
+localparam integer LA_W = 8;
+localparam integer PACE_GROW_LO = 0;
+localparam integer PACE_PARSE_LO = 8;
+localparam integer PACE_FIELD_W = 8;
+localparam integer PACE_W = 16;
 
 // deparser program
 localparam [10:0] DEP_CTRL = 11'h000;
@@ -98,7 +110,18 @@ localparam [10:0] DEP_DSC_QUEUE = 11'h088;
 localparam [10:0] DEP_DSC_FLAGS = 11'h08C;
 localparam [10:0] DEP_DSC_REASON = 11'h090;
 
-// stage program, offsets within a stage region
+// fields of DEP_ORDER and DEP_DSC_*
+localparam integer N_DEP_ORDER = 32;
+localparam integer N_DEP_DSC = 5;
+localparam integer DSEL_IDX_W = 5;
+localparam integer DSEL_EN = 7;
+localparam integer DSC_SEL_PORT = 0;
+localparam integer DSC_SEL_MCAST = 1;
+localparam integer DSC_SEL_QUEUE = 2;
+localparam integer DSC_SEL_FLAGS = 3;
+localparam integer DSC_SEL_REASON = 4;
+
+// stage program
 localparam [10:0] KX_XLANE = 11'h000;
 localparam [10:0] KX_TLANE = 11'h010;
 localparam [10:0] KX_HASH0 = 11'h020;
@@ -120,9 +143,6 @@ localparam [10:0] SEQ_IDX = 11'h124;
 localparam [10:0] EM_ROLES = 11'h200;
 localparam [10:0] EM_CTRL = 11'h204;
 localparam [10:0] ACT_CTL = 11'h300;
-localparam [10:0] TC_BASE = 11'h400;
-localparam [10:0] SFU_BASE = 11'h500;
-localparam [10:0] MTR_BASE = 11'h600;
 localparam [10:0] PWR_BASE = 11'h700;
 localparam [10:0] TC_CTRL = 11'h400;
 localparam [10:0] SFU_PCTL = 11'h500;
@@ -156,7 +176,7 @@ localparam integer BANK_CFG = 5;
 localparam integer BANK_IMEM = 6;
 localparam integer BANK_CNT = 7;
 
-// gates of the stage carriage (bank 0), one per slot register
+// stage carriage gates
 localparam integer N_CARRIAGE = 6;
 localparam integer N_SEQ_SLOT = 4;
 localparam integer CARRIAGE_SEQ = 0;
