@@ -227,7 +227,7 @@ module kmap_kx (
 
   always @* begin
     for (lane = 0; lane < XKEY_LANES; lane = lane + 1) begin
-      kx_xkey_c0[8*lane+:8] = kx_phv_pad[{kx_prog_c0[KXC_XLANE_LO+8*lane+:8], 3'b000}+:8];
+      kx_xkey_c0[8*lane+:8] = kx_phv_pad[kx_prog_c0[KXC_XLANE_LO+8*lane+:8]*8+:8];
     end
   end
 
@@ -236,7 +236,7 @@ module kmap_kx (
   // the ternary key is taken from the vector still held in cycle 1
   always @* begin
     for (tlane = 0; tlane < TKEY_LANES; tlane = tlane + 1) begin
-      kx_tkey_c1[8*tlane+:8] = kx_phv_pad[{kx_prog_c0[KXC_TLANE_LO+8*tlane+:8], 3'b000}+:8];
+      kx_tkey_c1[8*tlane+:8] = kx_phv_pad[kx_prog_c0[KXC_TLANE_LO+8*tlane+:8]*8+:8];
     end
   end
 

@@ -107,8 +107,8 @@ module kmap_mtr (
   output reg [31:0] mtr_cfg_rdata;
   output reg mtr_cfg_hit;
   input wire csr_tbl_req;
-  input wire [2:0] csr_tbl_tgt;
-  input wire [1:0] csr_tbl_op;
+  input wire [CMD_TGT_W-1:0] csr_tbl_tgt;
+  input wire [CMD_OP_W-1:0] csr_tbl_op;
   input wire csr_tbl_view;
   input wire [2:0] csr_tbl_stage;
   input wire [TBL_UNIT_W-1:0] csr_tbl_unit;

@@ -13,6 +13,7 @@ module kmap_mtr_mul (
 
   localparam integer N_ROW = MTRR_MANT_W;
   localparam integer PROD_W = MTR_Q_W + MTRR_MANT_W;
+  localparam integer TREE_ROWS = 12;
 
   input wire [MTR_Q_W-1:0] mul_q;
   input wire [MTRR_MANT_W-1:0] mul_m;
@@ -39,6 +40,14 @@ module kmap_mtr_mul (
       csa_carry = ((a & b) | (a & c) | (b & c)) << 1;
     end
   endfunction
+
+  // The 3:2 tree below is wired by hand for twelve rows. Any other mantissa
+  // width instances a module that does not exist, so elaboration stops.
+  generate
+    if (N_ROW != TREE_ROWS) begin : g_rows_mismatch
+      kmap_mtr_mul_rows_mismatch u_stop ();
+    end
+  endgenerate
 
   // one row per mantissa bit
   wire [PROD_W-1:0] mul_row[0:N_ROW-1];

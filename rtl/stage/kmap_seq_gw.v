@@ -84,18 +84,18 @@ module kmap_seq_gw (
   genvar gw;
   generate
     for (gw = 0; gw < N_GW; gw = gw + 1) begin : g_gw
-      wire [6:0] cont_sel;
+      wire [CONT_NUM_W-1:0] cont_sel;
       wire [1:0] op;
       wire [GW_W-1:0] field;
       wire [GW_W-1:0] value;
       wire [GW_W-1:0] limit;
 
-      assign cont_sel = seq_prog_c0[SQC_GW_LO+SQC_GW_W*gw+SQC_GW_CONT+:7];
+      assign cont_sel = seq_prog_c0[SQC_GW_LO+SQC_GW_W*gw+SQC_GW_CONT+:CONT_NUM_W];
       assign op = seq_prog_c0[SQC_GW_LO+SQC_GW_W*gw+SQC_GW_OP+:2];
       assign limit = seq_prog_c0[SQC_GW_LO+SQC_GW_W*gw+SQC_GW_CONST+:GW_W];
 
       // container numbers 96 to 127 read as zero
-      assign field = (cont_sel < N_CONT[6:0]) ? seq_cont_c0[cont_sel] : {GW_W{1'b0}};
+      assign field = (cont_sel < N_CONT[CONT_NUM_W-1:0]) ? seq_cont_c0[cont_sel] : {GW_W{1'b0}};
       assign value = field & seq_prog_c0[SQC_GW_LO+SQC_GW_W*gw+SQC_GW_MASK+:GW_W];
 
       always @* begin
@@ -120,7 +120,7 @@ module kmap_seq_gw (
 
   // cycle 1: what applies
   wire [1:0] seq_apply_c1;
-  wire [3:0] seq_ntbl_in_c1;
+  wire [MD_NTBL_W-1:0] seq_ntbl_in_c1;
 
   assign seq_mode_c1 = seq_prog_c0[SQC_MODE_LO+:2];
   assign seq_ntbl_in_c1 = stg_md_i[MD_NTBL_LO+:MD_NTBL_W];

@@ -284,8 +284,8 @@ module kmap_sfu (
       // cycle 7. The bank of a header's epoch is not written while the header
       // is in flight, so the early select reads the same word.
       assign prog_next_c7 = epoch_c7 ?
-          sfu_bank1_q[PG_W*(N_SFU_PROG*alu+{30'd0, prog_c7})+:PG_W] :
-          sfu_bank0_q[PG_W*(N_SFU_PROG*alu+{30'd0, prog_c7})+:PG_W];
+          sfu_bank1_q[PG_W*N_SFU_PROG*alu+PG_W*prog_c7+:PG_W] :
+          sfu_bank0_q[PG_W*N_SFU_PROG*alu+PG_W*prog_c7+:PG_W];
 
       assign sfu_prog_en[alu] = sfu_step & (seq_rmw_req_c6[alu] | req_c7 | req_c9);
 

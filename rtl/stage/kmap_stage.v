@@ -83,7 +83,7 @@ module kmap_stage (
   input wire [CMD_OP_W-1:0] csr_tbl_op;
   input wire csr_tbl_view;
   input wire [2:0] csr_tbl_stage;
-  input wire [2:0] csr_tbl_unit;
+  input wire [UNIT_W-1:0] csr_tbl_unit;
   input wire [CMD_INDEX_W-1:0] csr_tbl_index;
   input wire [STAGING_W-1:0] csr_tbl_wdata;
   output wire stg_tbl_ack;
@@ -832,7 +832,9 @@ module kmap_stage (
   assign stg_copy_busy = act_copy_busy;
   assign stg_roles_diff = em_roles_diff;
   assign stg_bubble_req = sfu_bubble_req | mtr_bubble_req;
-  assign stg_mem_en = {tc_mem_en, act_mem_en, em_mem_en};
+  assign stg_mem_en[MEN_IMEM-1:0] = em_mem_en;
+  assign stg_mem_en[MEN_IMEM] = act_mem_en;
+  assign stg_mem_en[MEN_TBLK_LO+:N_TBLK] = tc_mem_en;
   assign stg_ord_go = sfu_ord_go | (|mtr_ord_go);
   assign stg_tc_wr = tc_wr_go;
 

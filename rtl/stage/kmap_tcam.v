@@ -84,8 +84,8 @@ module kmap_tcam #(
   output reg tc_cfg_hit;
   output wire tc_cfg_en;
   input wire csr_tbl_req;
-  input wire [2:0] csr_tbl_tgt;
-  input wire [1:0] csr_tbl_op;
+  input wire [CMD_TGT_W-1:0] csr_tbl_tgt;
+  input wire [CMD_OP_W-1:0] csr_tbl_op;
   // verilator lint_off UNUSEDSIGNAL
   // entries have no view or unit, a 7-bit index and fewer than 768 data bits
   input wire csr_tbl_view;
