@@ -643,8 +643,8 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
    * - ``kmap_kx``
      - ``gclk_match``, ``gclk_cfg`` (instead of ``clk``), ``stg_vld_i``,
        ``stg_phv_i``, ``stg_md_i``, ``seq_look_group_c0[27:0]``,
-       ``seq_active_c1``, ``seq_run_c1``, ``seq_xapply_c1``
-     - ``kx_phv_c0``, ``kx_xkey_c1``, ``kx_tkey_c1``, ``kx_xkey_c2``,
+       ``seq_active_c0``, ``seq_run_c1``, ``seq_xapply_c1``
+     - ``kx_phv_c0``, ``kx_xkey_c1``, ``kx_tkey_c0``, ``kx_xkey_c2``,
        ``kx_hash0_c2``, ``kx_hash1_c2``, ``kx_match_en``, ``kx_cfg_en``
    * - ``kmap_seq``
      - ``gclk_slot2``, ``gclk_slot4``, ``gclk_slot6``, ``gclk_slot8``,
@@ -653,7 +653,7 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
        ``kx_hash0_c2``, ``kx_hash1_c2``, ``em_xhit_c5``, ``em_xdbe_c5``,
        ``em_xinstr_c5``, ``em_xext_c5``, ``tc_hit_c5``, ``tc_instr_c5``,
        ``tc_ext_c5``, ``act_ctl_c5``
-     - ``seq_look_group_c0[27:0]``, ``seq_active_c1``, ``seq_run_c1``,
+     - ``seq_look_group_c0[27:0]``, ``seq_active_c0``, ``seq_run_c1``,
        ``seq_xapply_c1``, ``seq_tapply_c1``, ``seq_tepoch_c1``, ``seq_xapply_c2``,
        ``seq_epoch_c2``, ``seq_instr_c5``, ``seq_epoch_c5``,
        ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``, ``seq_ad_tern_c6``,
@@ -690,7 +690,7 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
        ``act_err_loc[12:0]``, ``act_vliw_en``, ``act_cfg_en``,
        ``act_imem_en``, ``act_slot_en[1:0]``
    * - ``kmap_tcam``
-     - ``gclk_key``, ``gclk_cfg``, ``kx_tkey_c1``, ``kx_xkey_c1``, ``seq_tapply_c1``,
+     - ``gclk_key``, ``gclk_cfg``, ``kx_tkey_c0``, ``kx_xkey_c1``, ``seq_tapply_c1``,
        ``seq_tepoch_c1``
      - ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``, ``tc_mem_en``,
        ``tc_wr_go``, ``tc_key_en``, ``tc_ent_en``, ``tc_cfg_en``
@@ -746,7 +746,7 @@ of them read, is in ``rtl/include/kmap_seq_word.vh``.
    * - ``kmap_seq_res``
      - ``u_res``
      - slot registers of cycles 2 and 4, hash and container indexes
-       (``seq_hidx0_c4``, ``seq_hidx1_c4``, ``seq_cidx_c5``) and the
+       (``seq_hash_idx0_c4``, ``seq_hash_idx1_c4``, ``seq_cont_idx_c5``) and the
        resolution by table priority in cycle 5
    * - ``kmap_seq_req``
      - ``u_req``
@@ -788,7 +788,7 @@ access.
    * - cycle
      - work
    * - 1
-     - ``kx`` drives the ternary key ``kx_tkey_c1`` from the held PHV, ``seq``
+     - ``kx`` drives the ternary key ``kx_tkey_c0`` from the held PHV, ``seq``
        decides ``seq_tapply_c1``, ``tc`` loads its key register at the end of
        the cycle only when it applies
    * - 2
@@ -812,7 +812,7 @@ access.
      - ``rmw`` corrects the word, zeroes it on a double-bit error, and
        compares the word address with those of the two operations ahead of
        it, all registered. ``sfu`` registers the program word as
-       ``prog_word_c9`` and operand B from the PHV, the constant, the
+       ``sfu_prog_word_c9`` and operand B from the PHV, the constant, the
        timestamp or, on a miss, the default action data
    * - 9
      - ``rmw`` selects the newest of the word read and the two write-backs
@@ -841,19 +841,19 @@ the 96 containers, a constant flag, a timestamp flag and a one-hot pick of the
 four action data words. In cycle 8 an AND-OR applies the picks to
 ``seq_phv_c8``, the constant, the timestamp and, for a header without a hit
 (``seq_hit_c8`` clear), the default action data ``seq_def_ad_c8``, and the
-result is registered as ``alu_bpre_c9``. The default action data is held in
+result is registered as ``alu_b_partial_c9``. The default action data is held in
 program flops, so it can join the early select. A hit's action data is
 corrected by the shared decoder of ``kmap_em`` and registered only at the end
 of cycle 8 as ``em_ad_c9``, so its word cannot be selected earlier. Its pick
-is registered instead (``alu_adpick_c9``, cleared without a hit) and joins
-``alu_bpre_c9`` in cycle 9 through an AND-OR of one level. A default action
+is registered instead (``alu_ad_pick_c9``, cleared without a hit) and joins
+``alu_b_partial_c9`` in cycle 9 through an AND-OR of one level. A default action
 that replaces a hit after a double-bit error runs no stateful operation, so
 only a miss needs the default word. Cycle 9 then holds the compares against
 the forwarded cell, the expression choice and the X select.
 
 The cycle 7 and cycle 8 registers load only when the header's action enables
-the ALU (``req_c7``). In cycle 8 every pick is also gated with ``req_c7``, and
-in cycle 9 the action data term with ``req_c9``. ``seq_phv_c8``, the
+the ALU (``sfu_req_c7``). In cycle 8 every pick is also gated with ``sfu_req_c7``, and
+in cycle 9 the action data term with ``sfu_req_c9``. ``seq_phv_c8``, the
 timestamp and ``seq_hit_c8`` change with every header, also in a bypassed
 stage, and the held picks alone would pass those changes through the AND-OR
 of the last selected source. With the gating, a header that does not use the
@@ -861,7 +861,7 @@ ALU toggles only the inputs of the first gate level of the AND-OR. Its
 output and the operand registers stay still, so operand B of the predicate
 compares does not change. The gating adds one AND level in cycle 8, which is
 not on the path that limits ``kmap_sfu``. Bound checkers assert that these
-registers hold in every cycle without ``req_c7``, that the cycle 8 select is
+registers hold in every cycle without ``sfu_req_c7``, that the cycle 8 select is
 zero without it, and that operand B in cycle 9 is the one the interface
 specification gives.
 
@@ -872,7 +872,7 @@ specification gives.
      - from, to
      - width
      - meaning
-   * - ``kx_tkey_c1``
+   * - ``kx_tkey_c0``
      - kx, tc
      - 80
      - ternary key, combinational from the held PHV in cycle 1
@@ -1092,8 +1092,8 @@ no falling edge to clear the flops of a closed bank.
 The units drive events already qualified with the hold. A bank counts as open
 in a cycle in which its enable or ``pwr_test_en`` is high, and a split bank 0
 in a cycle in which any ``pwr_carriage_en`` bit is high. The events of
-a cycle (``inc_q``, and ``own_inc_q`` for ``PWR_OPEN[7]``) and the clears
-(``clear_q``) are registered on ``clk`` at its end and reach the counters at
+a cycle (``pwr_inc_q``, and ``pwr_own_inc_q`` for ``PWR_OPEN[7]``) and the clears
+(``pwr_clear_q``) are registered on ``clk`` at its end and reach the counters at
 the end of the next cycle. The memory enable count is formed from the stage
 inputs late in the cycle, too late for the 32-bit saturating add to follow it
 within one cycle at 96 MHz and the slow corner, so the add starts from flops.
@@ -1171,7 +1171,7 @@ control flop that is cleared by the next slot, the flop itself, so that it can
 return to zero. Each register keeps its own load condition inside the bank,
 because the bank opens for the loads of its other registers too. A header
 that is dropped or meets a bypassed stage, or whose next-table number names a
-later stage, makes ``seq_active_c1`` low (the sequencer's active flag, valid in
+later stage, makes ``seq_active_c0`` low (the sequencer's active flag, valid in
 cycles 0 and 1). Banks 1 to 4 and 6 then see no load, so a bypassed stage
 keeps them gated while headers pass, and only bank 0 runs for them.
 
@@ -1214,13 +1214,13 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
    * - 1 match path
      - ``kx``: ``kx_vld_c1``, ``kx_epoch_c1``, ``kx_xkey_c1``,
        ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``. ``seq``:
-       ``seq_cond_c1``, ``seq_hidx0_c4``, ``seq_hidx1_c4``, ``seq_cidx_c5``.
+       ``seq_cond_c1``, ``seq_hash_idx0_c4``, ``seq_hash_idx1_c4``, ``seq_cont_idx_c5``.
        ``em``: ``em_look_c3``, ``em_epoch_c3``, ``em_look_c4``,
        ``em_key_c4``, ``em_kmask_c4``, ``em_ways_c4``, ``em_way_addr_c4``,
        ``em_rd_q``, ``em_rmw_sel_q``, ``em_xhit_c5``,
        ``em_xdbe_c5``, ``em_xinstr_c5``, ``em_xext_c5``
      - ``kx_match_en``, and ``seq_match_en = !slot_hold && (slot_phase ?
-       seq_run_c2 : seq_active_c1 || seq_run_c4)``, and ``em_match_en =
+       seq_run_c2 : seq_active_c0 || seq_run_c4)``, and ``em_match_en =
        (even && (seq_xapply_c2 || em_look_c3 || em_look_c4 || em_xhit_c5 ||
        em_xdbe_c5)) || (odd && (em_look_c3 || em_look_c4)) || (!slot_hold &&
        (|(em_men & ~em_wen) || |em_rd_q || |(rmw_men & ~rmw_wen)))``
@@ -1239,7 +1239,7 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
    * - 4 read-modify-write
      - every register of the four ``kmap_rmw`` (command, wait and bubble
        flops, operation registers of cycles 7 to 12, forwarding registers,
-       answer and error report). ``sfu``: ``req_c7`` to ``prog_word_c9`` of each
+       answer and error report). ``sfu``: ``sfu_req_c7`` to ``sfu_prog_word_c9`` of each
        ALU, the registers of ``kmap_sfu_alu``, ``sfu_pkt_dbe_c11``.
        ``mtr``: ``mtr_req_c7`` to ``mtr_col_c11``, the registers of
        ``kmap_mtr_meter`` and ``kmap_mtr_count``
@@ -1318,7 +1318,7 @@ in reset like the bank gates. A register on a local gate keeps its value while
 held, so a memory unit's read data stays in ``em_word_q`` until the unit reads
 again.
 
-``kx`` loads ``kx_xkey_c1`` only for ``seq_active_c1``, ``kx_xkey_c2``
+``kx`` loads ``kx_xkey_c1`` only for ``seq_active_c0``, ``kx_xkey_c2``
 only for a header that applies the exact table (``seq_xapply_c1``) and the
 hashes of cycle 2 only for a header that runs (``seq_run_c1``), so the key
 and hashes of an inactive header are not computed (no unit reads them). The
@@ -1331,7 +1331,7 @@ the stateful result and the meter color is combinational into ``act_phv_o``,
 so a header that meets a bypassed stage passes while bank 3 stays gated.
 
 - ``kx_match_en = !slot_hold && (slot_phase ? kx_vld_c1 && seq_run_c1 :
-  seq_active_c1 || kx_vld_c1)``
+  seq_active_c0 || kx_vld_c1)``
 - ``act_vliw_en = !slot_hold && (slot_phase ? vliw_run_c9 || vliw_run_c10 :
   vliw_run_c10 || vliw_run_c11)``
 - ``<unit>_cfg_en = csr_cfg_copy || strobe || <unit>_cfg_hit``
@@ -1367,9 +1367,9 @@ placing the registers:
   An action without action data therefore still reads zeros, and bank 3 needs
   no term from the carriage (``seq_run_c8``).
 - The hash and container indexes of the stateful, meter and counter requests
-  (``seq_hidx*_c4``, ``seq_cidx_c5``) and the gateway conditions load only
+  (``seq_hash_idx*_c4``, ``seq_cont_idx_c5``) and the gateway conditions load only
   for a header that runs, so they are in bank 1. ``seq_cond_c1`` loads only
-  with ``seq_active_c1``, because every use of it is qualified by that flag.
+  with ``seq_active_c0``, because every use of it is qualified by that flag.
 
 A checker bound in each unit (``kmap_seq_sva``, ``kmap_em_sva``,
 ``kmap_tcam_sva``, ``kmap_act_imem_sva``, ``kmap_act_vliw_sva``) asserts that
@@ -1387,15 +1387,15 @@ pipeline: a command for the client (``rmw_cmd_mine``) and its start
 (``rmw_cmd_go``), a slot in which a waiting command meets a header
 (``rmw_wait_slot``), a raised bubble request, the even cycle of a slot while
 an operation or a write-back is in flight (``rmw_go_c6``, ``rmw_vld_c7``,
-``rmw_vld_c9``, ``rmw_wb_vld``), the odd cycle
-while ``rmw_vld_c9``, ``rmw_wb_cmd``, ``rmw_keep_c10`` or ``rmw_pkt_dbe_c10``
+``rmw_vld_c9``, ``rmw_write_back_vld``), the odd cycle
+while ``rmw_vld_c9``, ``rmw_write_back_cmd``, ``rmw_keep_c10`` or ``rmw_pkt_dbe_c10``
 is set, and the cycle of an error report or acknowledge and the one after it.
 An ordered command and a counter clear (a read with the view bit) run through
 the same registers as a header's operation, and a bubble is asked for only
 while a command waits, so the same terms cover them. The forwarding registers
 (``rmw_wb_*``, ``rmw_old_*``) load only in even cycles in which ``rmw_vld_c9``
-or ``rmw_wb_vld`` is set. The far hit is compared in cycle 8 against
-``rmw_wb_wr``, so the ``rmw_old_*`` registers carry no write flag, and the
+or ``rmw_write_back_vld`` is set. The far hit is compared in cycle 8 against
+``rmw_write_back_wr``, so the ``rmw_old_*`` registers carry no write flag, and the
 bank closes in the even cycle after the step that loads the last write-back
 into them. The registered hits ``rmw_near_c9`` and
 ``rmw_far_c9`` load in every even cycle in which the bank is open. A hit is
@@ -1404,10 +1404,10 @@ set only with ``rmw_vld_c7``, and the next even cycle is open for
 no edge. The units add their own terms:
 
 - ``sfu_bank_en`` is the OR of both ``rmw_bank_en``, of each ALU's
-  ``alu_bank_en`` (both cycles of ``req_c7`` for the operand B registers,
+  ``alu_bank_en`` (both cycles of ``sfu_req_c7`` for the operand B registers,
   the odd cycle of ``rmw_op_c9`` or ``alu_vld_c10``, the even cycle of
   ``alu_vld_c10`` or ``alu_res_vld_c11``), of the even cycles
-  of ``seq_rmw_req_c6``, ``req_c7`` or ``req_c9`` of each ALU, and of the even
+  of ``seq_rmw_req_c6``, ``sfu_req_c7`` or ``sfu_req_c9`` of each ALU, and of the even
   cycle of ``sfu_pkt_dbe_c11`` or of a set ``rmw_pkt_dbe_c10``.
 - ``mtr_bank_en`` is the OR of both ``rmw_bank_en``, of ``mtr_load_c9`` and
   ``mtr_load_c10``, and of the even cycles of ``seq_rmw_req_c6[2]`` or
@@ -1506,9 +1506,9 @@ unit opens the bank.
    * - stage 4
      - ``rmw_bank_en`` of each ``kmap_rmw``
      - ``rmw_cmd_pend``, ``rmw_wait_q``, ``rmw_bubble_req``, ``rmw_vld_c7``,
-       ``rmw_idx_c7``, ``rmw_vld_c9``, ``rmw_data_c9``, ``rmw_wb_vld``,
-       ``rmw_wb_wr``, ``rmw_wb_addr``, ``rmw_wb_data``, ``rmw_old_data``,
-       ``rmw_tbl_ack``, ``rmw_ans_word``, ``rmw_err_dbe``
+       ``rmw_idx_c7``, ``rmw_vld_c9``, ``rmw_data_c9``, ``rmw_write_back_vld``,
+       ``rmw_write_back_wr``, ``rmw_write_back_addr``, ``rmw_write_back_data``, ``rmw_old_data``,
+       ``rmw_tbl_ack``, ``rmw_answer_word``, ``rmw_err_dbe``
    * - stage 4
      - ``sfu_bank_en``
      - ``sfu_pkt_dbe_c11``, ``sfu_res_vld_c11``, ``sfu_res_cont_c11``,
@@ -1547,7 +1547,7 @@ unit opens the bank.
 
 ``kmap_rmw_gate_sva``, bound in ``kmap_stage``, checks that bank 4 stays
 closed while the stage's headers apply nothing, as in a bypassed stage. Its
-enable may be high only within 20 unheld cycles after ``seq_active_c1``, or
+enable may be high only within 20 unheld cycles after ``seq_active_c0``, or
 from a stateful, meter or counter command for the stage until 8 unheld cycles
 after its acknowledge. A bubble is asked for only while such a command waits.
 
@@ -1581,7 +1581,7 @@ none adds a cycle.
      - cycle 0, from ``stg_md_i`` and copies of the bypass bits
    * - CRC hashes
      - ``kx_xkey_c1``
-     - register, loads with ``seq_active_c1``
+     - register, loads with ``seq_active_c0``
      - end of cycle 0
    * - exact key and hashes of cycle 2 (way addresses, key compare,
        hash indexes)
@@ -1615,7 +1615,7 @@ these flops, so synthesis cannot merge them into one net. A copy adds an
 epoch select and an AND gate after ``seq_reach_c0``. The copy flops of
 both flags carry a ``keep`` attribute on their ``always`` block, because
 Yosys merges equal flops otherwise. ``kmap_seq_gw`` keeps the single
-``seq_look_c0`` from the program banks for ``seq_active_c1``.
+``seq_look_c0`` from the program banks for ``seq_active_c0``.
 
 The apply decision is made in cycle 1, after the crossbars have run, so the
 crossbars and the gateway of an active header toggle whether or not it then
@@ -1627,7 +1627,7 @@ meter read ``seq_phv_c8`` directly and are not isolated.
 
 ``kmap_seq_sva`` asserts that every copy of the crossbar flag equals
 ``seq_look_c0`` and ``kmap_act_vliw_sva`` that the copies of ``seq_used_c8``
-are equal. ``kmap_stage_sva`` asserts that ``kx_phv_c0`` and ``kx_tkey_c1``
+are equal. ``kmap_stage_sva`` asserts that ``kx_phv_c0`` and ``kx_tkey_c0``
 hold while the crossbar flags stay low, that ``kx_xkey_c1`` holds unless an
 active header loads it and that the cycle-2 key and hashes hold unless a
 header applies the exact table or runs. ``kmap_act_vliw_sva`` asserts that

@@ -248,9 +248,7 @@ module kmap_act_vliw (
   wire [ PHV_W-1:0] vliw_phv_c11;
   reg  [ PHV_W-1:0] vliw_phv_c10;
 
-  // The alu registers sit on the engine bank, which opens only around a
-  // running header and may have missed the reset edge. A header that runs no
-  // action therefore takes no alu result, whatever those registers hold.
+  // no alu result for a header that runs no action
   assign vliw_take_c11 = vliw_wr_c11 & {N_CONT{vliw_run_c11}};
 
   generate

@@ -17,12 +17,12 @@ module kmap_kx (
     stg_phv_i,
     stg_md_i,
     seq_look_group_c0,
-    seq_active_c1,
+    seq_active_c0,
     seq_run_c1,
     seq_xapply_c1,
     kx_phv_c0,
     kx_xkey_c1,
-    kx_tkey_c1,
+    kx_tkey_c0,
     kx_xkey_c2,
     kx_hash0_c2,
     kx_hash1_c2,
@@ -81,12 +81,12 @@ module kmap_kx (
   input wire [MD_W-1:0] stg_md_i;
   // verilator lint_on UNUSEDSIGNAL
   input wire [N_ISO_GROUP-1:0] seq_look_group_c0;
-  input wire seq_active_c1;
+  input wire seq_active_c0;
   input wire seq_run_c1;
   input wire seq_xapply_c1;
   output wire [PHV_W-1:0] kx_phv_c0;
   output reg [XKEY_W-1:0] kx_xkey_c1;
-  output reg [TKEY_W-1:0] kx_tkey_c1;
+  output reg [TKEY_W-1:0] kx_tkey_c0;
   output reg [XKEY_W-1:0] kx_xkey_c2;
   output reg [CRC_W-1:0] kx_hash0_c2;
   output reg [CRC_W-1:0] kx_hash1_c2;
@@ -231,12 +231,12 @@ module kmap_kx (
     end
   end
 
-  assign kx_load_c0 = seq_active_c1 & ~slot_phase & ~slot_hold;
+  assign kx_load_c0 = seq_active_c0 & ~slot_phase & ~slot_hold;
 
   // the ternary key is taken from the vector still held in cycle 1
   always @* begin
     for (tlane = 0; tlane < TKEY_LANES; tlane = tlane + 1) begin
-      kx_tkey_c1[8*tlane+:8] = kx_phv_pad[kx_prog_c0[KXC_TLANE_LO+8*tlane+:8]*8+:8];
+      kx_tkey_c0[8*tlane+:8] = kx_phv_pad[kx_prog_c0[KXC_TLANE_LO+8*tlane+:8]*8+:8];
     end
   end
 
@@ -244,13 +244,13 @@ module kmap_kx (
   reg kx_epoch_c1;
 
   // match bank, open only for headers that are active in this stage
-  assign kx_match_en = ~slot_hold & (slot_phase ? kx_vld_c1 & seq_run_c1 : seq_active_c1 | kx_vld_c1);
+  assign kx_match_en = ~slot_hold & (slot_phase ? kx_vld_c1 & seq_run_c1 : seq_active_c0 | kx_vld_c1);
 
   always @(posedge gclk_match or negedge rst_n) begin
     if (!rst_n) begin
       kx_vld_c1 <= 1'b0;
     end else if (!slot_hold && !slot_phase) begin
-      kx_vld_c1 <= seq_active_c1;
+      kx_vld_c1 <= seq_active_c0;
     end
   end
 

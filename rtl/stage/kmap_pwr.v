@@ -141,75 +141,77 @@ module kmap_pwr #(
   genvar cnt;
   generate
     if (COUNTERS != 0) begin : g_count
-      wire cfg_match;
-      wire cfg_view;
-      wire cfg_block;
-      wire [N_COUNT-1:0] cfg_sel;
-      reg [31:0] cfg_value;
-      reg [31:0] cfg_rdata_q;
-      reg cfg_hit_q;
-      reg [N_GCOUNT*INC_W-1:0] inc;
-      reg [N_GCOUNT*INC_W-1:0] inc_q;
-      reg [N_COUNT-1:0] clear_q;
-      reg [N_GCOUNT*COUNT_W-1:0] next;
-      reg [N_GCOUNT-1:0] change;
-      reg [COUNT_W:0] sum;
-      reg [N_GCOUNT*COUNT_W-1:0] count_q;
-      wire own_inc;
-      reg own_inc_q;
-      reg [COUNT_W-1:0] own_q;
+      wire pwr_cfg_match;
+      wire pwr_cfg_view;
+      wire pwr_cfg_block;
+      wire [N_COUNT-1:0] pwr_cfg_sel;
+      reg [31:0] pwr_cfg_value;
+      reg [31:0] pwr_cfg_rdata_q;
+      reg pwr_cfg_hit_q;
+      reg [N_GCOUNT*INC_W-1:0] pwr_inc;
+      reg [N_GCOUNT*INC_W-1:0] pwr_inc_q;
+      reg [N_COUNT-1:0] pwr_clear_q;
+      reg [N_GCOUNT*COUNT_W-1:0] pwr_next;
+      reg [N_GCOUNT-1:0] pwr_change;
+      reg [COUNT_W:0] pwr_sum;
+      reg [N_GCOUNT*COUNT_W-1:0] pwr_count_q;
+      wire pwr_own_inc;
+      reg pwr_own_inc_q;
+      reg [COUNT_W-1:0] pwr_own_q;
       integer rd;
       integer gate;
       integer add;
 
       // register access
-      assign cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
-      assign cfg_view  = csr_cfg_addr[VIEW_BIT-2];
-      assign cfg_block = csr_cfg_addr[8:4] == WORD_BASE[8:4];
+      assign pwr_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
+      assign pwr_cfg_view  = csr_cfg_addr[VIEW_BIT-2];
+      assign pwr_cfg_block = csr_cfg_addr[8:4] == WORD_BASE[8:4];
 
       for (cnt = 0; cnt < N_COUNT; cnt = cnt + 1) begin : g_sel
         localparam integer INDEX = cnt;
         localparam integer OPEN = cnt - CNT_OPEN;
         localparam [3:0] WORD = (cnt < CNT_OPEN) ? INDEX[3:0] : WORD_OPEN + OPEN[3:0];
-        assign cfg_sel[cnt] = cfg_block & (csr_cfg_addr[3:0] == WORD);
+        assign pwr_cfg_sel[cnt] = pwr_cfg_block & (csr_cfg_addr[3:0] == WORD);
       end
 
-      assign pwr_clear = {N_COUNT{csr_cfg_wr & cfg_match & ~cfg_view}} & cfg_sel;
+      assign pwr_clear = {N_COUNT{csr_cfg_wr & pwr_cfg_match & ~pwr_cfg_view}} & pwr_cfg_sel;
 
       always @* begin
-        cfg_value = 32'd0;
+        pwr_cfg_value = 32'd0;
         for (rd = 0; rd < N_COUNT; rd = rd + 1) begin
-          if (cfg_sel[rd]) begin
-            cfg_value[COUNT_W-1:0] = cfg_value[COUNT_W-1:0] | pwr_counts[COUNT_W*rd+:COUNT_W];
+          if (pwr_cfg_sel[rd]) begin
+            pwr_cfg_value[COUNT_W-1:0] = pwr_cfg_value[COUNT_W-1:0] | pwr_counts[COUNT_W*rd+:COUNT_W];
           end
         end
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cfg_hit_q   <= 1'b0;
-          cfg_rdata_q <= 32'd0;
+          pwr_cfg_hit_q   <= 1'b0;
+          pwr_cfg_rdata_q <= 32'd0;
         end else begin
-          cfg_hit_q   <= (csr_cfg_wr | csr_cfg_rd) & cfg_match & (|cfg_sel);
-          cfg_rdata_q <= (csr_cfg_rd & cfg_match) ? cfg_value : 32'd0;
+          pwr_cfg_hit_q   <= (csr_cfg_wr | csr_cfg_rd) & pwr_cfg_match & (|pwr_cfg_sel);
+          pwr_cfg_rdata_q <= (csr_cfg_rd & pwr_cfg_match) ? pwr_cfg_value : 32'd0;
         end
       end
 
-      assign pwr_cfg_hit   = cfg_hit_q;
-      assign pwr_cfg_rdata = cfg_rdata_q;
+      assign pwr_cfg_hit   = pwr_cfg_hit_q;
+      assign pwr_cfg_rdata = pwr_cfg_rdata_q;
 
       // increments of this cycle
       always @* begin
-        inc = {N_GCOUNT * INC_W{1'b0}};
-        inc[INC_W*CNT_SLOTS+:INC_W] = {{(INC_W - 1) {1'b0}}, pwr_ev_slot};
-        inc[INC_W*CNT_XLOOK+:INC_W] = {{(INC_W - 1) {1'b0}}, pwr_ev_xlook};
-        inc[INC_W*CNT_TLOOK+:INC_W] = {{(INC_W - 1) {1'b0}}, pwr_ev_tlook};
-        inc[INC_W*CNT_RMW+:INC_W] = {{(INC_W - PWR_RMW_W) {1'b0}}, pwr_ev_rmw};
-        inc[INC_W*CNT_MEMEN+:INC_W] = pwr_ev_memen;
+        pwr_inc = {N_GCOUNT * INC_W{1'b0}};
+        pwr_inc[INC_W*CNT_SLOTS+:INC_W] = {{(INC_W - 1) {1'b0}}, pwr_ev_slot};
+        pwr_inc[INC_W*CNT_XLOOK+:INC_W] = {{(INC_W - 1) {1'b0}}, pwr_ev_xlook};
+        pwr_inc[INC_W*CNT_TLOOK+:INC_W] = {{(INC_W - 1) {1'b0}}, pwr_ev_tlook};
+        pwr_inc[INC_W*CNT_RMW+:INC_W] = {{(INC_W - PWR_RMW_W) {1'b0}}, pwr_ev_rmw};
+        pwr_inc[INC_W*CNT_MEMEN+:INC_W] = pwr_ev_memen;
 
         // open cycles, test mode included
         for (gate = 0; gate < BANK_OWN; gate = gate + 1) begin
-          inc[INC_W*(CNT_OPEN+gate)+:INC_W] = {{(INC_W - 1) {1'b0}}, pwr_open[gate] | pwr_test_en};
+          pwr_inc[INC_W*(CNT_OPEN+gate)+:INC_W] = {
+            {(INC_W - 1) {1'b0}}, pwr_open[gate] | pwr_test_en
+          };
         end
       end
 
@@ -218,58 +220,58 @@ module kmap_pwr #(
       // inputs through its memory enables, too late for an add in the same cycle.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          inc_q     <= {N_GCOUNT * INC_W{1'b0}};
-          own_inc_q <= 1'b0;
-          clear_q   <= {N_COUNT{1'b0}};
+          pwr_inc_q     <= {N_GCOUNT * INC_W{1'b0}};
+          pwr_own_inc_q <= 1'b0;
+          pwr_clear_q   <= {N_COUNT{1'b0}};
         end else begin
-          inc_q     <= inc;
-          own_inc_q <= own_inc;
-          clear_q   <= pwr_clear;
+          pwr_inc_q     <= pwr_inc;
+          pwr_own_inc_q <= pwr_own_inc;
+          pwr_clear_q   <= pwr_clear;
         end
       end
 
       // saturating add, and a clear wins over the increment of its cycle
       always @* begin
         for (add = 0; add < N_GCOUNT; add = add + 1) begin
-          sum = {1'b0, count_q[COUNT_W*add+:COUNT_W]} +
-              {{(COUNT_W + 1 - INC_W) {1'b0}}, inc_q[INC_W*add+:INC_W]};
-          change[add] = (|inc_q[INC_W*add+:INC_W]) & (count_q[COUNT_W*add+:COUNT_W] != COUNT_MAX);
-          if (clear_q[add]) begin
-            next[COUNT_W*add+:COUNT_W] = {COUNT_W{1'b0}};
-          end else if (sum[COUNT_W]) begin
-            next[COUNT_W*add+:COUNT_W] = COUNT_MAX;
+          pwr_sum = {1'b0, pwr_count_q[COUNT_W*add+:COUNT_W]} +
+              {{(COUNT_W + 1 - INC_W) {1'b0}}, pwr_inc_q[INC_W*add+:INC_W]};
+          pwr_change[add] = (|pwr_inc_q[INC_W*add+:INC_W]) & (pwr_count_q[COUNT_W*add+:COUNT_W] != COUNT_MAX);
+          if (pwr_clear_q[add]) begin
+            pwr_next[COUNT_W*add+:COUNT_W] = {COUNT_W{1'b0}};
+          end else if (pwr_sum[COUNT_W]) begin
+            pwr_next[COUNT_W*add+:COUNT_W] = COUNT_MAX;
           end else begin
-            next[COUNT_W*add+:COUNT_W] = sum[COUNT_W-1:0];
+            pwr_next[COUNT_W*add+:COUNT_W] = pwr_sum[COUNT_W-1:0];
           end
         end
       end
 
-      assign pwr_count_en = |(change | clear_q[N_GCOUNT-1:0]);
+      assign pwr_count_en = |(pwr_change | pwr_clear_q[N_GCOUNT-1:0]);
 
       // counter bank, loaded whole because an unchanged counter's next value is its own
       always @(posedge pwr_gclk[BANK_OWN] or negedge rst_n) begin
         if (!rst_n) begin
-          count_q <= {N_GCOUNT * COUNT_W{1'b0}};
+          pwr_count_q <= {N_GCOUNT * COUNT_W{1'b0}};
         end else begin
-          count_q <= next;
+          pwr_count_q <= pwr_next;
         end
       end
 
       // The counter bank's own open count changes in the cycle after each
       // open cycle of that bank, so it runs on the free clock.
-      assign own_inc = pwr_gate_en[BANK_OWN] | pwr_test_en;
+      assign pwr_own_inc = pwr_gate_en[BANK_OWN] | pwr_test_en;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          own_q <= {COUNT_W{1'b0}};
-        end else if (clear_q[CNT_OWN]) begin
-          own_q <= {COUNT_W{1'b0}};
-        end else if (own_inc_q && own_q != COUNT_MAX) begin
-          own_q <= own_q + 1'b1;
+          pwr_own_q <= {COUNT_W{1'b0}};
+        end else if (pwr_clear_q[CNT_OWN]) begin
+          pwr_own_q <= {COUNT_W{1'b0}};
+        end else if (pwr_own_inc_q && pwr_own_q != COUNT_MAX) begin
+          pwr_own_q <= pwr_own_q + 1'b1;
         end
       end
 
-      assign pwr_counts = {own_q, count_q};
+      assign pwr_counts = {pwr_own_q, pwr_count_q};
     end else begin : g_plain
       assign pwr_count_en  = 1'b0;
       assign pwr_clear     = {N_COUNT{1'b0}};

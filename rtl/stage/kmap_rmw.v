@@ -306,14 +306,14 @@ module kmap_rmw #(
   end
 
   // cycles 9 and 10: the newest of the two write-backs in flight and the word read
-  reg rmw_wb_wr;
-  reg rmw_wb_cmd;
-  reg rmw_wb_raw;
-  reg rmw_wb_epoch;
-  reg [UNIT_W-1:0] rmw_wb_unit;
-  reg [WORD_AW-1:0] rmw_wb_addr;
-  reg [DATA_W-1:0] rmw_wb_data;
-  reg [CHK_W-1:0] rmw_wb_chk;
+  reg rmw_write_back_wr;
+  reg rmw_write_back_cmd;
+  reg rmw_write_back_raw;
+  reg rmw_write_back_epoch;
+  reg [UNIT_W-1:0] rmw_write_back_unit;
+  reg [WORD_AW-1:0] rmw_write_back_addr;
+  reg [DATA_W-1:0] rmw_write_back_data;
+  reg [CHK_W-1:0] rmw_write_back_chk;
   reg rmw_old_raw;
   reg [DATA_W-1:0] rmw_old_data;
   reg [CHK_W-1:0] rmw_old_chk;
@@ -339,9 +339,9 @@ module kmap_rmw #(
 
   assign rmw_fwd_c9 = rmw_near_c9 | rmw_far_c9;
 
-  assign rmw_cur_data = rmw_near_c9 ? rmw_wb_data : rmw_far_c9 ? rmw_old_data : rmw_data_c9;
-  assign rmw_cur_chk = rmw_near_c9 ? rmw_wb_chk : rmw_far_c9 ? rmw_old_chk : rmw_chk_c9;
-  assign rmw_cur_raw = rmw_near_c9 ? rmw_wb_raw : rmw_far_c9 ? rmw_old_raw : rmw_raw_c9;
+  assign rmw_cur_data = rmw_near_c9 ? rmw_write_back_data : rmw_far_c9 ? rmw_old_data : rmw_data_c9;
+  assign rmw_cur_chk = rmw_near_c9 ? rmw_write_back_chk : rmw_far_c9 ? rmw_old_chk : rmw_chk_c9;
+  assign rmw_cur_raw = rmw_near_c9 ? rmw_write_back_raw : rmw_far_c9 ? rmw_old_raw : rmw_raw_c9;
 
   assign rmw_op_c9 = slot_phase & rmw_hdr_c9;
   assign rmw_word_c9 = rmw_cur_data[PAY_W-1:0];
@@ -430,8 +430,8 @@ module kmap_rmw #(
   assign rmw_addr_c7 = rmw_idx_c7[IDX_W-1:SEL_W];
   assign rmw_near_c8 = rmw_live_c7 & rmw_vld_c9 & rmw_writes_c10 & (rmw_unit_c9 == rmw_unit_c7) &
       (rmw_addr_c9 == rmw_addr_c7);
-  assign rmw_far_c8 = rmw_live_c7 & rmw_wb_wr & (rmw_wb_unit == rmw_unit_c7) &
-      (rmw_wb_addr == rmw_addr_c7);
+  assign rmw_far_c8 = rmw_live_c7 & rmw_write_back_wr & (rmw_write_back_unit == rmw_unit_c7) &
+      (rmw_write_back_addr == rmw_addr_c7);
 
   always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
@@ -444,8 +444,8 @@ module kmap_rmw #(
   end
 
   // cycles 11 and 12: the write-back of this slot and that of the slot before
-  reg rmw_wb_vld;
-  reg [CELL_W-1:0] rmw_ans_cell;
+  reg rmw_write_back_vld;
+  reg [CELL_W-1:0] rmw_answer_cell;
   wire rmw_raw_wr_c10;
   wire rmw_raw_rd_c10;
   wire rmw_load_c10;
@@ -454,97 +454,97 @@ module kmap_rmw #(
   assign rmw_raw_wr_c10 = ~rmw_hdr_c9 & (csr_tbl_op == OP_WRITE_RAW);
   assign rmw_raw_rd_c10 = ~rmw_hdr_c9 & (csr_tbl_op == OP_READ_RAW);
   assign rmw_load_c10   = rmw_step & rmw_vld_c9;
-  assign rmw_load_c12   = rmw_step & rmw_wb_vld;
+  assign rmw_load_c12   = rmw_step & rmw_write_back_vld;
 
   always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
-      rmw_wb_vld <= 1'b0;
-      rmw_wb_wr  <= 1'b0;
-      rmw_wb_cmd <= 1'b0;
+      rmw_write_back_vld <= 1'b0;
+      rmw_write_back_wr  <= 1'b0;
+      rmw_write_back_cmd <= 1'b0;
     end else if (rmw_step) begin
-      rmw_wb_vld <= rmw_vld_c9;
-      rmw_wb_wr  <= rmw_vld_c9 & rmw_writes_c10;
-      rmw_wb_cmd <= rmw_vld_c9 & ~rmw_hdr_c9;
+      rmw_write_back_vld <= rmw_vld_c9;
+      rmw_write_back_wr  <= rmw_vld_c9 & rmw_writes_c10;
+      rmw_write_back_cmd <= rmw_vld_c9 & ~rmw_hdr_c9;
     end
   end
 
   // a raw read passes the stored bits on for its answer and is never forwarded
   always @(posedge gclk_rmw) begin
     if (rmw_load_c10) begin
-      rmw_wb_epoch <= rmw_epoch_c9;
-      rmw_wb_unit  <= rmw_unit_c9;
-      rmw_wb_addr  <= rmw_addr_c9;
-      rmw_ans_cell <= rmw_cell_c9;
+      rmw_write_back_epoch <= rmw_epoch_c9;
+      rmw_write_back_unit <= rmw_unit_c9;
+      rmw_write_back_addr <= rmw_addr_c9;
+      rmw_answer_cell <= rmw_cell_c9;
       if (rmw_raw_wr_c10) begin
-        rmw_wb_data <= csr_tbl_wdata[DATA_W-1:0];
-        rmw_wb_chk  <= csr_tbl_wdata[WORD_W-1:DATA_W];
-        rmw_wb_raw  <= 1'b1;
+        rmw_write_back_data <= csr_tbl_wdata[DATA_W-1:0];
+        rmw_write_back_chk  <= csr_tbl_wdata[WORD_W-1:DATA_W];
+        rmw_write_back_raw  <= 1'b1;
       end else begin
-        rmw_wb_data <= rmw_new_data;
-        rmw_wb_chk  <= rmw_cur_chk;
-        rmw_wb_raw  <= rmw_raw_rd_c10 & rmw_cur_raw;
+        rmw_write_back_data <= rmw_new_data;
+        rmw_write_back_chk  <= rmw_cur_chk;
+        rmw_write_back_raw  <= rmw_raw_rd_c10 & rmw_cur_raw;
       end
     end
     if (rmw_load_c12) begin
-      rmw_old_raw  <= rmw_wb_raw;
-      rmw_old_data <= rmw_wb_data;
-      rmw_old_chk  <= rmw_wb_chk;
+      rmw_old_raw  <= rmw_write_back_raw;
+      rmw_old_data <= rmw_write_back_data;
+      rmw_old_chk  <= rmw_write_back_chk;
     end
   end
 
   // cycle 11: write-back with new check bits, or as given by a raw write
   wire [CHK_W-1:0] rmw_enc_chk;
-  wire [CHK_W-1:0] rmw_wb_word_chk;
+  wire [CHK_W-1:0] rmw_write_back_word_chk;
   wire rmw_wr_c11;
 
   kmap_secded_enc #(
       .DATA_W(DATA_W),
       .CHK_W (CHK_W)
   ) u_enc (
-      .secded_data(rmw_wb_data),
+      .secded_data(rmw_write_back_data),
       .secded_chk (rmw_enc_chk)
   );
 
-  assign rmw_wb_word_chk = rmw_wb_raw ? rmw_wb_chk : rmw_enc_chk;
-  assign rmw_wr_c11 = rmw_slot_end & rmw_wb_wr;
+  assign rmw_write_back_word_chk = rmw_write_back_raw ? rmw_write_back_chk : rmw_enc_chk;
+  assign rmw_wr_c11 = rmw_slot_end & rmw_write_back_wr;
 
   assign rmw_men = rmw_rd_c6 | rmw_wr_c11;
   assign rmw_wen = rmw_wr_c11;
-  assign rmw_addr = slot_phase ? rmw_wb_addr : rmw_idx_c6[IDX_W-1:SEL_W];
-  assign rmw_wdata = {rmw_wb_word_chk, rmw_wb_data};
-  assign rmw_epoch = slot_phase ? rmw_wb_epoch : rmw_epoch_c6;
+  assign rmw_addr = slot_phase ? rmw_write_back_addr : rmw_idx_c6[IDX_W-1:SEL_W];
+  assign rmw_wdata = {rmw_write_back_word_chk, rmw_write_back_data};
+  assign rmw_epoch = slot_phase ? rmw_write_back_epoch : rmw_epoch_c6;
 
   // command answer
-  reg [WORD_W-1:0] rmw_ans_word;
+  reg [WORD_W-1:0] rmw_answer_word;
 
   always @(posedge gclk_rmw or negedge rst_n) begin
     if (!rst_n) begin
-      rmw_tbl_ack  <= 1'b0;
-      rmw_tbl_sbe  <= 1'b0;
-      rmw_tbl_dbe  <= 1'b0;
-      rmw_ans_word <= {WORD_W{1'b0}};
+      rmw_tbl_ack <= 1'b0;
+      rmw_tbl_sbe <= 1'b0;
+      rmw_tbl_dbe <= 1'b0;
+      rmw_answer_word <= {WORD_W{1'b0}};
     end else begin
-      rmw_tbl_ack <= rmw_slot_end & rmw_wb_cmd;
-      rmw_tbl_sbe <= rmw_slot_end & rmw_wb_cmd & rmw_cmd_sbe_q;
-      rmw_tbl_dbe <= rmw_slot_end & rmw_wb_cmd & rmw_cmd_dbe_q;
-      if (!(rmw_slot_end && rmw_wb_cmd)) begin
-        rmw_ans_word <= {WORD_W{1'b0}};
+      rmw_tbl_ack <= rmw_slot_end & rmw_write_back_cmd;
+      rmw_tbl_sbe <= rmw_slot_end & rmw_write_back_cmd & rmw_cmd_sbe_q;
+      rmw_tbl_dbe <= rmw_slot_end & rmw_write_back_cmd & rmw_cmd_dbe_q;
+      if (!(rmw_slot_end && rmw_write_back_cmd)) begin
+        rmw_answer_word <= {WORD_W{1'b0}};
       end else if (csr_tbl_op == OP_READ_RAW) begin
-        rmw_ans_word <= {rmw_wb_word_chk, rmw_wb_data};
+        rmw_answer_word <= {rmw_write_back_word_chk, rmw_write_back_data};
       end else if (csr_tbl_op == OP_READ) begin
-        rmw_ans_word <= {{(WORD_W - CELL_W) {1'b0}}, rmw_ans_cell};
+        rmw_answer_word <= {{(WORD_W - CELL_W) {1'b0}}, rmw_answer_cell};
       end else begin
-        rmw_ans_word <= {WORD_W{1'b0}};
+        rmw_answer_word <= {WORD_W{1'b0}};
       end
     end
   end
 
-  assign rmw_tbl_rdata = {{(STAGING_W - WORD_W) {1'b0}}, rmw_ans_word};
+  assign rmw_tbl_rdata = {{(STAGING_W - WORD_W) {1'b0}}, rmw_answer_word};
 
   // clock enable of the bank
   assign rmw_bank_en = rmw_cmd_mine | rmw_cmd_go | rmw_wait_slot | rmw_bubble_req |
-      (rmw_step & (rmw_go_c6 | rmw_vld_c7 | rmw_vld_c9 | rmw_wb_vld)) |
-      (rmw_slot_end & (rmw_vld_c9 | rmw_wb_cmd | rmw_keep_c10 | rmw_pkt_dbe_c10)) |
+      (rmw_step & (rmw_go_c6 | rmw_vld_c7 | rmw_vld_c9 | rmw_write_back_vld)) |
+      (rmw_slot_end & (rmw_vld_c9 | rmw_write_back_cmd | rmw_keep_c10 | rmw_pkt_dbe_c10)) |
       rmw_report_c9 | rmw_err_sbe | rmw_err_dbe | rmw_tbl_ack;
 
 endmodule

@@ -30,7 +30,7 @@ module kmap_seq (
     seq_xapply_c2,
     seq_epoch_c2,
     seq_look_group_c0,
-    seq_active_c1,
+    seq_active_c0,
     seq_run_c1,
     seq_xapply_c1,
     seq_tapply_c1,
@@ -112,7 +112,7 @@ module kmap_seq (
   output wire seq_xapply_c2;
   output wire seq_epoch_c2;
   output wire [N_ISO_GROUP-1:0] seq_look_group_c0;
-  output wire seq_active_c1;
+  output wire seq_active_c0;
   output wire seq_run_c1;
   output wire seq_xapply_c1;
   output wire seq_tapply_c1;
@@ -171,9 +171,9 @@ module kmap_seq (
   wire seq_run_c4;
   wire [PHV_W-1:0] seq_phv_c4;
   wire [N_HDR-1:0] seq_hv_c4;
-  wire [RMW_IDX_W-1:0] seq_hidx0_c4;
-  wire [RMW_IDX_W-1:0] seq_hidx1_c4;
-  wire [N_RMW*RMW_IDX_W-1:0] seq_cidx_c5;
+  wire [RMW_IDX_W-1:0] seq_hash_idx0_c4;
+  wire [RMW_IDX_W-1:0] seq_hash_idx1_c4;
+  wire [N_RMW*RMW_IDX_W-1:0] seq_cont_idx_c5;
   wire seq_tern_c5;
   wire seq_hit_c5;
   wire [MU_EXT_W-1:0] seq_ext_c5;
@@ -240,7 +240,7 @@ module kmap_seq (
       .seq_mode_c1(seq_mode_c1),
       .seq_gate_c1(seq_gate_c1),
       .seq_skip_c1(seq_skip_c1),
-      .seq_active_c1(seq_active_c1),
+      .seq_active_c0(seq_active_c0),
       .seq_run_c1(seq_run_c1),
       .seq_xapply_c1(seq_xapply_c1),
       .seq_tapply_run_c1(seq_tapply_run_c1),
@@ -291,9 +291,9 @@ module kmap_seq (
       .seq_phv_c4(seq_phv_c4),
       .seq_hv_c4(seq_hv_c4),
       .seq_md_c4(seq_md_c4),
-      .seq_hidx0_c4(seq_hidx0_c4),
-      .seq_hidx1_c4(seq_hidx1_c4),
-      .seq_cidx_c5(seq_cidx_c5),
+      .seq_hash_idx0_c4(seq_hash_idx0_c4),
+      .seq_hash_idx1_c4(seq_hash_idx1_c4),
+      .seq_cont_idx_c5(seq_cont_idx_c5),
       .seq_epoch_c5(seq_epoch_c5),
       .seq_xwin_c5(seq_xwin_c5),
       .seq_twin_c5(seq_twin_c5),
@@ -313,9 +313,9 @@ module kmap_seq (
       .rst_n(rst_n),
       .seq_slot_end(seq_slot_end),
       .seq_run_c4(seq_run_c4),
-      .seq_hidx0_c4(seq_hidx0_c4),
-      .seq_hidx1_c4(seq_hidx1_c4),
-      .seq_cidx_c5(seq_cidx_c5),
+      .seq_hash_idx0_c4(seq_hash_idx0_c4),
+      .seq_hash_idx1_c4(seq_hash_idx1_c4),
+      .seq_cont_idx_c5(seq_cont_idx_c5),
       .seq_hit_c5(seq_hit_c5),
       .seq_tern_c5(seq_tern_c5),
       .seq_instr_c5(seq_instr_c5),
@@ -340,8 +340,9 @@ module kmap_seq (
   reg [N_HDR-1:0] seq_hv_c6;
   reg [MD_W-1:0] seq_md_c6;
 
-  // The epoch of cycle 6 stays with the carriage, because the default
-  // action's stateful, meter and counter requests use it without a hit.
+  // The epoch of cycle 6 loads for running headers only and holds across the
+  // others. Every reader qualifies it with a request, and the requests of a
+  // default action use it without a hit.
   always @(posedge gclk_slot6 or negedge rst_n) begin
     if (!rst_n) begin
       seq_epoch_c6 <= 1'b0;
@@ -412,7 +413,7 @@ module kmap_seq (
   assign seq_slot_en = {N_SEQ_SLOT{seq_slot_end}} & {
     seq_vld_c6 | seq_vld_c8, seq_vld_c4 | seq_vld_c6, seq_vld_c2 | seq_vld_c4, stg_vld_i | seq_vld_c2
   };
-  assign seq_match_en = ~slot_hold & (slot_phase ? seq_run_c2 : seq_active_c1 | seq_run_c4);
+  assign seq_match_en = ~slot_hold & (slot_phase ? seq_run_c2 : seq_active_c0 | seq_run_c4);
   assign seq_imem_en = seq_slot_end & (seq_hit_c5 | seq_ins_rd_c6);
 
   // default action of the packet epoch

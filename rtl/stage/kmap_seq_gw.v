@@ -18,7 +18,7 @@ module kmap_seq_gw (
     seq_mode_c1,
     seq_gate_c1,
     seq_skip_c1,
-    seq_active_c1,
+    seq_active_c0,
     seq_run_c1,
     seq_xapply_c1,
     seq_tapply_run_c1,
@@ -54,7 +54,7 @@ module kmap_seq_gw (
   output wire [1:0] seq_mode_c1;
   output reg seq_gate_c1;
   output wire seq_skip_c1;
-  output wire seq_active_c1;
+  output wire seq_active_c0;
   output wire seq_run_c1;
   output wire seq_xapply_c1;
   output wire seq_tapply_run_c1;
@@ -109,21 +109,21 @@ module kmap_seq_gw (
     end
   endgenerate
 
-  // every use of the conditions is qualified by seq_active_c1
+  // every use of the conditions is qualified by seq_active_c0
   always @(posedge gclk_match or negedge rst_n) begin
     if (!rst_n) begin
       seq_cond_c1 <= {N_GW{1'b0}};
-    end else if (!slot_hold && !slot_phase && seq_active_c1) begin
+    end else if (!slot_hold && !slot_phase && seq_active_c0) begin
       seq_cond_c1 <= seq_cond_c0;
     end
   end
 
   // cycle 1: what applies
   wire [1:0] seq_apply_c1;
-  wire [MD_NTBL_W-1:0] seq_ntbl_in_c1;
+  wire [MD_NTBL_W-1:0] seq_ntbl_in_c0;
 
   assign seq_mode_c1 = seq_prog_c0[SQC_MODE_LO+:2];
-  assign seq_ntbl_in_c1 = stg_md_i[MD_NTBL_LO+:MD_NTBL_W];
+  assign seq_ntbl_in_c0 = stg_md_i[MD_NTBL_LO+:MD_NTBL_W];
 
   always @* begin
     case (seq_mode_c1)
@@ -137,15 +137,15 @@ module kmap_seq_gw (
   // The look flag leaves out the valid bit, so that it holds between headers
   // and the key operands it isolates change only when a header arrives.
   assign seq_look_c0 = ~stg_md_i[MD_DROP] & ~seq_prog_c0[SQC_CTRL_LO+SEQC_BYPASS] &
-      (seq_ntbl_in_c1 <= {1'b0, stg_id});
-  assign seq_active_c1 = stg_vld_i & seq_look_c0;
+      (seq_ntbl_in_c0 <= {1'b0, stg_id});
+  assign seq_active_c0 = stg_vld_i & seq_look_c0;
 
   // The flag copies of the crossbar isolation take the bypass bits from
   // their own flops, which stop synthesis from merging them into one net of
   // 1,792 loads. The keep attribute stops the flops from being merged.
   wire seq_reach_c0;
 
-  assign seq_reach_c0 = ~stg_md_i[MD_DROP] & (seq_ntbl_in_c1 <= {1'b0, stg_id});
+  assign seq_reach_c0 = ~stg_md_i[MD_DROP] & (seq_ntbl_in_c0 <= {1'b0, stg_id});
 
   genvar group;
   generate
@@ -172,7 +172,7 @@ module kmap_seq_gw (
   endgenerate
 
   assign seq_skip_c1 = ~seq_gate_c1 & seq_prog_c0[SQC_SKIP];
-  assign seq_run_c1 = seq_active_c1 & ~seq_skip_c1;
+  assign seq_run_c1 = seq_active_c0 & ~seq_skip_c1;
   assign seq_apply_c1 = seq_gate_c1 ? seq_prog_c0[SQC_APT_LO+:2] : seq_prog_c0[SQC_APF_LO+:2];
   assign seq_xapply_c1 = seq_run_c1 & seq_prog_c0[SQC_CTRL_LO+SEQC_XEN] & seq_apply_c1[0];
   assign seq_tapply_run_c1 = seq_run_c1 & seq_prog_c0[SQC_CTRL_LO+SEQC_TEN] & seq_apply_c1[1];
@@ -183,7 +183,7 @@ module kmap_seq_gw (
 
   always @* begin
     seq_md_c1 = stg_md_i;
-    if (seq_active_c1 && seq_skip_c1) begin
+    if (seq_active_c0 && seq_skip_c1) begin
       seq_md_c1[MD_NTBL_LO+:MD_NTBL_W] = seq_prog_c0[SQC_FNEXT_LO+:4];
     end
   end

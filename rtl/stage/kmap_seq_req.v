@@ -4,9 +4,9 @@ module kmap_seq_req (
     rst_n,
     seq_slot_end,
     seq_run_c4,
-    seq_hidx0_c4,
-    seq_hidx1_c4,
-    seq_cidx_c5,
+    seq_hash_idx0_c4,
+    seq_hash_idx1_c4,
+    seq_cont_idx_c5,
     seq_hit_c5,
     seq_tern_c5,
     seq_instr_c5,
@@ -35,9 +35,9 @@ module kmap_seq_req (
   input wire rst_n;
   input wire seq_slot_end;
   input wire seq_run_c4;
-  input wire [RMW_IDX_W-1:0] seq_hidx0_c4;
-  input wire [RMW_IDX_W-1:0] seq_hidx1_c4;
-  input wire [N_RMW*RMW_IDX_W-1:0] seq_cidx_c5;
+  input wire [RMW_IDX_W-1:0] seq_hash_idx0_c4;
+  input wire [RMW_IDX_W-1:0] seq_hash_idx1_c4;
+  input wire [N_RMW*RMW_IDX_W-1:0] seq_cont_idx_c5;
   input wire seq_hit_c5;
   input wire seq_tern_c5;
   input wire [4:0] seq_instr_c5;
@@ -84,11 +84,11 @@ module kmap_seq_req (
   };
   assign seq_rmw_hash_c5 = {
     {(RMW_IDX_W - CNT_IDX_W) {1'b0}},
-    seq_hidx1_c4[RMW_IDX_W-1-:CNT_IDX_W],
+    seq_hash_idx1_c4[RMW_IDX_W-1-:CNT_IDX_W],
     {(RMW_IDX_W - MTR_IDX_W) {1'b0}},
-    seq_hidx0_c4[RMW_IDX_W-1-:MTR_IDX_W],
-    seq_hidx1_c4,
-    seq_hidx0_c4
+    seq_hash_idx0_c4[RMW_IDX_W-1-:MTR_IDX_W],
+    seq_hash_idx1_c4,
+    seq_hash_idx0_c4
   };
 
   always @* begin
@@ -102,7 +102,7 @@ module kmap_seq_req (
             seq_rmw_hash_c5[RMW_IDX_W*req_client+:RMW_IDX_W];
         SRC_CONT:
         seq_rmw_idx_c5[RMW_IDX_W*req_client+:RMW_IDX_W] =
-            seq_cidx_c5[RMW_IDX_W*req_client+:RMW_IDX_W];
+            seq_cont_idx_c5[RMW_IDX_W*req_client+:RMW_IDX_W];
         default: seq_rmw_idx_c5[RMW_IDX_W*req_client+:RMW_IDX_W] = {RMW_IDX_W{1'b0}};
       endcase
     end

@@ -36,9 +36,9 @@ module kmap_seq_res (
     seq_phv_c4,
     seq_hv_c4,
     seq_md_c4,
-    seq_hidx0_c4,
-    seq_hidx1_c4,
-    seq_cidx_c5,
+    seq_hash_idx0_c4,
+    seq_hash_idx1_c4,
+    seq_cont_idx_c5,
     seq_epoch_c5,
     seq_xwin_c5,
     seq_twin_c5,
@@ -104,9 +104,9 @@ module kmap_seq_res (
   output reg [PHV_W-1:0] seq_phv_c4;
   output reg [N_HDR-1:0] seq_hv_c4;
   output reg [MD_W-1:0] seq_md_c4;
-  output reg [RMW_IDX_W-1:0] seq_hidx0_c4;
-  output reg [RMW_IDX_W-1:0] seq_hidx1_c4;
-  output reg [N_RMW*RMW_IDX_W-1:0] seq_cidx_c5;
+  output reg [RMW_IDX_W-1:0] seq_hash_idx0_c4;
+  output reg [RMW_IDX_W-1:0] seq_hash_idx1_c4;
+  output reg [N_RMW*RMW_IDX_W-1:0] seq_cont_idx_c5;
   output wire seq_epoch_c5;
   output wire seq_xwin_c5;
   output wire seq_twin_c5;
@@ -170,15 +170,15 @@ module kmap_seq_res (
   // hash indexes of the stateful, meter and counter requests
   always @(posedge gclk_match) begin
     if (seq_slot_end && seq_run_c2) begin
-      seq_hidx0_c4 <= kx_hash0_c2[HASH_IDX_LO+:RMW_IDX_W];
-      seq_hidx1_c4 <= kx_hash1_c2[HASH_IDX_LO+:RMW_IDX_W];
+      seq_hash_idx0_c4 <= kx_hash0_c2[HASH_IDX_LO+:RMW_IDX_W];
+      seq_hash_idx1_c4 <= kx_hash1_c2[HASH_IDX_LO+:RMW_IDX_W];
     end
   end
 
   // cycle 4: index containers, low bits of the vector as the stage received it
   wire [RMW_IDX_W-1:0] seq_clow_c4[0:N_CONT-1];
   wire [SQC_IDX_W-1:0] seq_idx_sel_c4;
-  reg [N_RMW*RMW_IDX_W-1:0] seq_cidx_c4;
+  reg [N_RMW*RMW_IDX_W-1:0] seq_cont_idx_c4;
   integer idx_client;
 
   genvar cont;
@@ -200,17 +200,17 @@ module kmap_seq_res (
   always @* begin
     for (idx_client = 0; idx_client < N_RMW; idx_client = idx_client + 1) begin
       if (seq_idx_sel_c4[CONT_NUM_W*idx_client+:CONT_NUM_W] < N_CONT[CONT_NUM_W-1:0]) begin
-        seq_cidx_c4[RMW_IDX_W*idx_client+:RMW_IDX_W] =
+        seq_cont_idx_c4[RMW_IDX_W*idx_client+:RMW_IDX_W] =
             seq_clow_c4[seq_idx_sel_c4[CONT_NUM_W*idx_client+:CONT_NUM_W]];
       end else begin
-        seq_cidx_c4[RMW_IDX_W*idx_client+:RMW_IDX_W] = {RMW_IDX_W{1'b0}};
+        seq_cont_idx_c4[RMW_IDX_W*idx_client+:RMW_IDX_W] = {RMW_IDX_W{1'b0}};
       end
     end
   end
 
   always @(posedge gclk_match) begin
     if (!slot_phase && !slot_hold && seq_run_c4) begin
-      seq_cidx_c5 <= seq_cidx_c4;
+      seq_cont_idx_c5 <= seq_cont_idx_c4;
     end
   end
 

@@ -243,38 +243,38 @@ module kmap_sfu (
   genvar alu;
   generate
     for (alu = 0; alu < N_SFU; alu = alu + 1) begin : g_alu
-      reg req_c7;
-      reg req_c9;
-      reg epoch_c7;
-      reg [PROG_SEL_W-1:0] prog_c7;
-      wire [PG_W-1:0] prog_next_c7;
-      reg [PG_W-1:0] prog_word_c9;
-      wire op_c9;
-      wire [SFU_CELL_W-1:0] cell_c9;
+      reg sfu_req_c7;
+      reg sfu_req_c9;
+      reg sfu_epoch_c7;
+      reg [PROG_SEL_W-1:0] sfu_prog_sel_c7;
+      wire [PG_W-1:0] sfu_prog_next_c7;
+      reg [PG_W-1:0] sfu_prog_word_c9;
+      wire sfu_op_c9;
+      wire [SFU_CELL_W-1:0] sfu_cell_c9;
       // verilator lint_off UNUSEDSIGNAL
       // the ALU works on its cell, the whole payload is for other clients
-      wire [MU_PAY_W-1:0] word_c9;
+      wire [MU_PAY_W-1:0] sfu_word_c9;
       // verilator lint_on UNUSEDSIGNAL
-      wire [SFU_CELL_W-1:0] upd_c10;
+      wire [SFU_CELL_W-1:0] sfu_upd_c10;
 
       // program number and epoch from cycle 6, program word in cycle 9
       always @(posedge gclk_rmw or negedge rst_n) begin
         if (!rst_n) begin
-          req_c7 <= 1'b0;
-          req_c9 <= 1'b0;
+          sfu_req_c7 <= 1'b0;
+          sfu_req_c9 <= 1'b0;
         end else if (sfu_step) begin
-          req_c7 <= seq_rmw_req_c6[alu];
-          req_c9 <= req_c7;
+          sfu_req_c7 <= seq_rmw_req_c6[alu];
+          sfu_req_c9 <= sfu_req_c7;
         end
       end
 
       always @(posedge gclk_rmw) begin
         if (sfu_step && seq_rmw_req_c6[alu]) begin
-          epoch_c7 <= seq_epoch_c6;
-          prog_c7  <= seq_sfu_prog_c6[PROG_SEL_W*alu+:PROG_SEL_W];
+          sfu_epoch_c7 <= seq_epoch_c6;
+          sfu_prog_sel_c7 <= seq_sfu_prog_c6[PROG_SEL_W*alu+:PROG_SEL_W];
         end
-        if (sfu_step && req_c7) begin
-          prog_word_c9 <= prog_next_c7;
+        if (sfu_step && sfu_req_c7) begin
+          sfu_prog_word_c9 <= sfu_prog_next_c7;
         end
       end
 
@@ -283,11 +283,11 @@ module kmap_sfu (
       // cycle 9. The ALU decodes its operand B fields from the same select in
       // cycle 7. The bank of a header's epoch is not written while the header
       // is in flight, so the early select reads the same word.
-      assign prog_next_c7 = epoch_c7 ?
-          sfu_bank1_q[PG_W*N_SFU_PROG*alu+PG_W*prog_c7+:PG_W] :
-          sfu_bank0_q[PG_W*N_SFU_PROG*alu+PG_W*prog_c7+:PG_W];
+      assign sfu_prog_next_c7 = sfu_epoch_c7 ?
+          sfu_bank1_q[PG_W*N_SFU_PROG*alu+PG_W*sfu_prog_sel_c7+:PG_W] :
+          sfu_bank0_q[PG_W*N_SFU_PROG*alu+PG_W*sfu_prog_sel_c7+:PG_W];
 
-      assign sfu_prog_en[alu] = sfu_step & (seq_rmw_req_c6[alu] | req_c7 | req_c9);
+      assign sfu_prog_en[alu] = sfu_step & (seq_rmw_req_c6[alu] | sfu_req_c7 | sfu_req_c9);
 
       kmap_rmw #(
           .CLIENT(alu),
@@ -327,10 +327,10 @@ module kmap_sfu (
           .em_rmw_has_b1  (em_rmw_has_b1[alu]),
           .em_rmw_unit_b0 (em_rmw_unit_b0[UNIT_W*alu+:UNIT_W]),
           .em_rmw_unit_b1 (em_rmw_unit_b1[UNIT_W*alu+:UNIT_W]),
-          .rmw_op_c9      (op_c9),
-          .rmw_cell_c9    (cell_c9),
-          .rmw_word_c9    (word_c9),
-          .upd_cell_c10   (upd_c10),
+          .rmw_op_c9      (sfu_op_c9),
+          .rmw_cell_c9    (sfu_cell_c9),
+          .rmw_word_c9    (sfu_word_c9),
+          .upd_cell_c10   (sfu_upd_c10),
           .rmw_pkt_dbe_c10(sfu_pkt_dbe_c10[alu]),
           .rmw_err_sbe    (sfu_err_sbe[alu]),
           .rmw_err_dbe    (sfu_err_dbe[alu]),
@@ -345,22 +345,22 @@ module kmap_sfu (
           .rst_n           (rst_n),
           .slot_phase      (slot_phase),
           .slot_hold       (slot_hold),
-          .alu_issue_c7    (req_c7),
-          .alu_issue_c9    (req_c9),
-          .alu_pctl_c7     (prog_next_c7[PG_PCTL_LO+:SFUP_PCTL_W]),
-          .alu_k_c7        (prog_next_c7[PG_K_LO+:SFU_CELL_W]),
-          .rmw_op_c9       (op_c9),
-          .rmw_cell_c9     (cell_c9),
+          .alu_issue_c7    (sfu_req_c7),
+          .alu_issue_c9    (sfu_req_c9),
+          .alu_pctl_c7     (sfu_prog_next_c7[PG_PCTL_LO+:SFUP_PCTL_W]),
+          .alu_k_c7        (sfu_prog_next_c7[PG_K_LO+:SFU_CELL_W]),
+          .rmw_op_c9       (sfu_op_c9),
+          .rmw_cell_c9     (sfu_cell_c9),
           .act_cancel_c9   (act_cancel_c9),
-          .alu_pctl_c9     (prog_word_c9[PG_PCTL_LO+:SFUP_PCTL_W]),
-          .alu_pexp_c9     (prog_word_c9[PG_PEXP_LO+:32]),
-          .alu_k_c9        (prog_word_c9[PG_K_LO+:SFU_CELL_W]),
+          .alu_pctl_c9     (sfu_prog_word_c9[PG_PCTL_LO+:SFUP_PCTL_W]),
+          .alu_pexp_c9     (sfu_prog_word_c9[PG_PEXP_LO+:32]),
+          .alu_k_c9        (sfu_prog_word_c9[PG_K_LO+:SFU_CELL_W]),
           .seq_phv_c8      (seq_phv_c8),
           .seq_md_c8       (seq_md_c8),
           .seq_hit_c8      (seq_hit_c8),
           .seq_def_ad_c8   (seq_def_ad_c8),
           .em_ad_c9        (em_ad_c9),
-          .alu_upd_c10     (upd_c10),
+          .alu_upd_c10     (sfu_upd_c10),
           .alu_res_vld_c11 (sfu_res_vld_c11[alu]),
           .alu_res_cont_c11(sfu_res_cont_c11[CONT_W*alu+:CONT_W]),
           .alu_res_val_c11 (sfu_res_val_c11[SFU_CELL_W*alu+:SFU_CELL_W]),

@@ -185,7 +185,7 @@ module kmap_sfu_alu (
   reg [N_CONT-1:0] alu_bpick_c8;
   reg alu_bconst_c8;
   reg alu_btime_c8;
-  reg [AD_WORDS-1:0] alu_adpick_c8;
+  reg [AD_WORDS-1:0] alu_ad_pick_c8;
   integer cont;
 
   assign alu_bkind_c7 = alu_pctl_c7[SFUP_BKIND_LO+:2];
@@ -202,49 +202,50 @@ module kmap_sfu_alu (
       alu_bpick_c8 <= alu_bpick_c7;
       alu_bconst_c8 <= alu_bkind_c7 == SBK_CONST;
       alu_btime_c8 <= alu_bkind_c7 == SBK_TIME;
-      alu_adpick_c8 <= {AD_WORDS{alu_bkind_c7 == SBK_AD}} &
+      alu_ad_pick_c8 <= {AD_WORDS{alu_bkind_c7 == SBK_AD}} &
           ({{(AD_WORDS - 1) {1'b0}}, 1'b1} << alu_pctl_c7[SFUP_ADW_LO+:AD_WORD_SEL_W]);
     end
   end
 
   // cycle 8: operand B from the header vector, the constant, the timestamp
   // or the default action data
-  // The picks are gated with the issue flag, so the AND-OR stays at zero
-  // while the PHV and the timestamp change under headers that skip the ALU.
+  // The picks are gated with the issue flag, a slot register that holds
+  // through cycles 7 and 8, so the AND-OR stays at zero while the PHV and the
+  // timestamp change under headers that skip the ALU.
   // A miss runs the default action, whose action data comes from program
   // flops and is taken here, while em_ad_c9 serves hits only.
   wire [N_CONT-1:0] alu_cont_sel_c8;
   wire alu_const_sel_c8;
   wire alu_time_sel_c8;
   wire [AD_WORDS-1:0] alu_defad_sel_c8;
-  reg [WORD_W-1:0] alu_bpre_c8;
-  reg [WORD_W-1:0] alu_bpre_c9;
-  reg [AD_WORDS-1:0] alu_adpick_c9;
+  reg [WORD_W-1:0] alu_b_partial_c8;
+  reg [WORD_W-1:0] alu_b_partial_c9;
+  reg [AD_WORDS-1:0] alu_ad_pick_c9;
   integer source;
   integer word;
 
   assign alu_cont_sel_c8  = alu_bpick_c8 & {N_CONT{alu_issue_c7}};
   assign alu_const_sel_c8 = alu_bconst_c8 & alu_issue_c7;
   assign alu_time_sel_c8  = alu_btime_c8 & alu_issue_c7;
-  assign alu_defad_sel_c8 = alu_adpick_c8 & {AD_WORDS{alu_issue_c7 & ~seq_hit_c8}};
+  assign alu_defad_sel_c8 = alu_ad_pick_c8 & {AD_WORDS{alu_issue_c7 & ~seq_hit_c8}};
 
   always @* begin
-    alu_bpre_c8 = ({WORD_W{alu_const_sel_c8}} & alu_k_c7) |
+    alu_b_partial_c8 = ({WORD_W{alu_const_sel_c8}} & alu_k_c7) |
         ({WORD_W{alu_time_sel_c8}} & seq_md_c8[MD_TS_LO+:WORD_W]);
     for (source = 0; source < N_CONT; source = source + 1) begin
-      alu_bpre_c8 = alu_bpre_c8 |
+      alu_b_partial_c8 = alu_b_partial_c8 |
           ({WORD_W{alu_cont_sel_c8[source]}} & sfu_cont(seq_phv_c8, source[CONT_W-1:0]));
     end
     for (word = 0; word < AD_WORDS; word = word + 1) begin
-      alu_bpre_c8 = alu_bpre_c8 |
+      alu_b_partial_c8 = alu_b_partial_c8 |
           ({WORD_W{alu_defad_sel_c8[word]}} & seq_def_ad_c8[WORD_W*word+:WORD_W]);
     end
   end
 
   always @(posedge clk) begin
     if (alu_issue_c7 && !slot_phase && !slot_hold) begin
-      alu_bpre_c9   <= alu_bpre_c8;
-      alu_adpick_c9 <= alu_adpick_c8 & {AD_WORDS{seq_hit_c8}};
+      alu_b_partial_c9 <= alu_b_partial_c8;
+      alu_ad_pick_c9   <= alu_ad_pick_c8 & {AD_WORDS{seq_hit_c8}};
     end
   end
 
@@ -275,12 +276,12 @@ module kmap_sfu_alu (
   always @* begin
     alu_b_ad_c9 = {WORD_W{1'b0}};
     for (part = 0; part < AD_WORDS; part = part + 1) begin
-      alu_b_ad_c9 = alu_b_ad_c9 | ({WORD_W{alu_issue_c9 & alu_adpick_c9[part]}} &
+      alu_b_ad_c9 = alu_b_ad_c9 | ({WORD_W{alu_issue_c9 & alu_ad_pick_c9[part]}} &
           em_ad_c9[WORD_W*part+:WORD_W]);
     end
   end
 
-  assign alu_b_c9 = alu_bpre_c9 | alu_b_ad_c9;
+  assign alu_b_c9 = alu_b_partial_c9 | alu_b_ad_c9;
   assign alu_p0_lhs_c9 = alu_pctl_c9[SFUP_P0LHS] ? alu_b_c9 : rmw_cell_c9;
   assign alu_p0_rhs_c9 = alu_pctl_c9[SFUP_P0RHS] ? alu_k_c9 : alu_b_c9;
   assign alu_p1_lhs_c9 = alu_pctl_c9[SFUP_P1LHS] ? alu_b_c9 : rmw_cell_c9;

@@ -149,7 +149,7 @@ module kmap_stage (
 
   // ternary path
   wire [XKEY_W-1:0] kx_xkey_c1;
-  wire [TKEY_W-1:0] kx_tkey_c1;
+  wire [TKEY_W-1:0] kx_tkey_c0;
   wire seq_tapply_c1;
   wire seq_tepoch_c1;
   wire tc_hit_c5;
@@ -211,7 +211,7 @@ module kmap_stage (
 
   // clock banks
   wire [N_ISO_GROUP-1:0] seq_look_group_c0;
-  wire seq_active_c1;
+  wire seq_active_c0;
   wire seq_run_c1;
   wire seq_xapply_c1;
   wire [PHV_W-1:0] kx_phv_c0;
@@ -365,12 +365,12 @@ module kmap_stage (
       .stg_phv_i        (stg_phv_i),
       .stg_md_i         (stg_md_i),
       .seq_look_group_c0(seq_look_group_c0),
-      .seq_active_c1    (seq_active_c1),
+      .seq_active_c0    (seq_active_c0),
       .seq_run_c1       (seq_run_c1),
       .seq_xapply_c1    (seq_xapply_c1),
       .kx_phv_c0        (kx_phv_c0),
       .kx_xkey_c1       (kx_xkey_c1),
-      .kx_tkey_c1       (kx_tkey_c1),
+      .kx_tkey_c0       (kx_tkey_c0),
       .kx_xkey_c2       (kx_xkey_c2),
       .kx_hash0_c2      (kx_hash0_c2),
       .kx_hash1_c2      (kx_hash1_c2),
@@ -476,7 +476,7 @@ module kmap_stage (
       .seq_xapply_c2    (seq_xapply_c2),
       .seq_epoch_c2     (seq_epoch_c2),
       .seq_look_group_c0(seq_look_group_c0),
-      .seq_active_c1    (seq_active_c1),
+      .seq_active_c0    (seq_active_c0),
       .seq_run_c1       (seq_run_c1),
       .seq_xapply_c1    (seq_xapply_c1),
       .seq_tapply_c1    (seq_tapply_c1),
@@ -620,7 +620,7 @@ module kmap_stage (
       .tc_tbl_rdata(tc_tbl_rdata),
       .tc_tbl_sbe(tc_tbl_sbe),
       .tc_tbl_dbe(tc_tbl_dbe),
-      .kx_tkey_c1(kx_tkey_c1),
+      .kx_tkey_c0(kx_tkey_c0),
       .kx_xkey_c1(kx_xkey_c1),
       .seq_tapply_c1(seq_tapply_c1),
       .seq_tepoch_c1(seq_tepoch_c1),

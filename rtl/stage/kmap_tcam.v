@@ -30,7 +30,7 @@ module kmap_tcam #(
     tc_tbl_rdata,
     tc_tbl_sbe,
     tc_tbl_dbe,
-    kx_tkey_c1,
+    kx_tkey_c0,
     kx_xkey_c1,
     seq_tapply_c1,
     seq_tepoch_c1,
@@ -98,7 +98,7 @@ module kmap_tcam #(
   output wire [STAGING_W-1:0] tc_tbl_rdata;
   output wire tc_tbl_sbe;
   output wire tc_tbl_dbe;
-  input wire [KEY_W-1:0] kx_tkey_c1;
+  input wire [KEY_W-1:0] kx_tkey_c0;
   // verilator lint_off UNUSEDSIGNAL
   // the chained high half compares the low bits of the exact key
   input wire [XKEY_W-1:0] kx_xkey_c1;
@@ -337,8 +337,8 @@ module kmap_tcam #(
   always @(posedge gclk_key) begin
     if (tc_key_load) begin
       tc_chain_q <= tc_chain_c1;
-      tc_key0_q  <= kx_tkey_c1;
-      tc_key1_q  <= tc_chain_c1 ? kx_xkey_c1[KEY_W-1:0] : kx_tkey_c1;
+      tc_key0_q  <= kx_tkey_c0;
+      tc_key1_q  <= tc_chain_c1 ? kx_xkey_c1[KEY_W-1:0] : kx_tkey_c0;
     end
   end
 

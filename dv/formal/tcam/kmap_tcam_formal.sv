@@ -18,7 +18,7 @@ module kmap_tcam_formal (
     input logic [  2:0] cmd_unit,
     input logic [ 11:0] cmd_index,
     input logic [767:0] cmd_wdata,
-    input logic [  3:0] kx_tkey_c1,
+    input logic [  3:0] kx_tkey_c0,
     input logic [127:0] kx_xkey_c1,
     input logic         seq_tapply_c1,
     input logic         seq_tepoch_c1
@@ -118,7 +118,7 @@ module kmap_tcam_formal (
       .tc_tbl_rdata(tc_tbl_rdata),
       .tc_tbl_sbe(tc_tbl_sbe),
       .tc_tbl_dbe(tc_tbl_dbe),
-      .kx_tkey_c1(kx_tkey_c1),
+      .kx_tkey_c0(kx_tkey_c0),
       .kx_xkey_c1(kx_xkey_c1),
       .seq_tapply_c1(seq_tapply_c1),
       .seq_tepoch_c1(seq_tepoch_c1),
@@ -264,7 +264,7 @@ module kmap_tcam_formal (
         look <= seq_tapply_c1;
         if (seq_tapply_c1) begin
           look_chain <= seq_tepoch_c1 ? ref_chain[1] : ref_chain[0];
-          look_tkey  <= kx_tkey_c1;
+          look_tkey  <= kx_tkey_c0;
           look_xkey  <= kx_xkey_c1[KEY_W-1:0];
         end
       end

@@ -7,7 +7,7 @@ module kmap_seq_cov (
     input logic         stg_vld_i,
     input logic [132:0] stg_md_i,
     input logic         seq_bypass_c1,
-    input logic         seq_active_c1,
+    input logic         seq_active_c0,
     input logic         seq_skip_c1,
     input logic [  1:0] seq_mode_c1,
     input logic         seq_gate_c1,
@@ -35,7 +35,7 @@ module kmap_seq_cov (
   c_ntbl_jump :
   cover property (@(posedge clk) disable iff (!rst_n) live_c1 && !seq_bypass_c1 &&
                   stg_md_i[MD_NTBL_LO+:MD_NTBL_W] > {1'b0, stg_id});
-  c_gate_skip : cover property (@(posedge clk) disable iff (!rst_n) odd && seq_active_c1 && seq_skip_c1);
+  c_gate_skip : cover property (@(posedge clk) disable iff (!rst_n) odd && seq_active_c0 && seq_skip_c1);
 
   // table priority
   c_tern_beats_exact :

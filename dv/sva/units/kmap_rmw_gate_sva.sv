@@ -3,7 +3,7 @@ module kmap_rmw_gate_sva (
     input logic       rst_n,
     input logic       slot_hold,
     input logic [2:0] stg_id,
-    input logic       seq_active_c1,
+    input logic       seq_active_c0,
     input logic       csr_tbl_req,
     input logic [2:0] csr_tbl_tgt,
     input logic [2:0] csr_tbl_stage,
@@ -35,7 +35,7 @@ module kmap_rmw_gate_sva (
       cmd_busy <= 1'b0;
       cmd_left <= '0;
     end else begin
-      if (seq_active_c1) hdr_left <= HDR_SPAN;
+      if (seq_active_c0) hdr_left <= HDR_SPAN;
       else if (!slot_hold && hdr_left != '0) hdr_left <= hdr_left - 5'd1;
       if (cmd_mine) cmd_busy <= 1'b1;
       else if (sfu_tbl_ack || mtr_tbl_ack) cmd_busy <= 1'b0;

@@ -28,20 +28,20 @@ module kmap_rmw_sva #(
     input logic [       WORD_AW-1:0] rmw_addr_c9,
     input logic [        DATA_W-1:0] rmw_data_c9,
     input logic [        DATA_W-1:0] rmw_cur_data,
-    input logic [               2:0] rmw_wb_unit,
-    input logic [       WORD_AW-1:0] rmw_wb_addr,
+    input logic [               2:0] rmw_write_back_unit,
+    input logic [       WORD_AW-1:0] rmw_write_back_addr,
     input logic                      rmw_near_c9,
     input logic                      rmw_far_c9,
     input logic [               6:0] rmw_wait_q,
     input logic                      rmw_vld_c7,
     input logic                      rmw_vld_c9,
-    input logic                      rmw_wb_vld,
-    input logic                      rmw_wb_wr,
+    input logic                      rmw_write_back_vld,
+    input logic                      rmw_write_back_wr,
     input logic                      rmw_keep_c10,
     input logic                      rmw_pkt_dbe_c10,
     input logic                      rmw_err_sbe,
     input logic                      rmw_err_dbe,
-    input logic [        DATA_W-1:0] rmw_wb_data,
+    input logic [        DATA_W-1:0] rmw_write_back_data,
     input logic [        DATA_W-1:0] rmw_old_data
 );
 
@@ -70,7 +70,7 @@ module kmap_rmw_sva #(
       for (int i = 1; i < 5; i++) rd_addr_hist[i] <= rd_addr_hist[i-1];
       wr_prev <= rmw_wen;
       wr_prev2 <= wr_prev;
-      wr_unit_prev <= rmw_wb_unit;
+      wr_unit_prev <= rmw_write_back_unit;
       wr_unit_prev2 <= wr_unit_prev;
       wr_addr_prev <= rmw_addr;
       wr_addr_prev2 <= wr_addr_prev;
@@ -101,7 +101,7 @@ module kmap_rmw_sva #(
   logic check_operand;
 
   assign check_operand = rst_n && slot_phase && !slot_hold && rmw_live_c9;
-  assign newest = (rmw_wen && rmw_wb_unit == rmw_unit_c9 && rmw_addr == rmw_addr_c9) ?
+  assign newest = (rmw_wen && rmw_write_back_unit == rmw_unit_c9 && rmw_addr == rmw_addr_c9) ?
       rmw_wdata[DATA_W-1:0] :
       (wr_prev2 && wr_unit_prev2 == rmw_unit_c9 && wr_addr_prev2 == rmw_addr_c9) ?
       wr_data_prev2 : rmw_data_c9;
@@ -121,8 +121,8 @@ module kmap_rmw_sva #(
   a_operand :
   assert property (@(posedge clk) disable iff (!rst_n) check_operand |-> rmw_cur_data == newest);
   a_near_early :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_near_c9 == (rmw_live_c9 && rmw_wb_wr &&
-      rmw_wb_unit == rmw_unit_c9 && rmw_wb_addr == rmw_addr_c9));
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_near_c9 == (rmw_live_c9 && rmw_write_back_wr &&
+      rmw_write_back_unit == rmw_unit_c9 && rmw_write_back_addr == rmw_addr_c9));
   a_far_early :
   assert property (@(posedge clk) disable iff (!rst_n) check_operand |-> rmw_far_c9 == (wr_prev2 &&
       wr_unit_prev2 == rmw_unit_c9 && wr_addr_prev2 == rmw_addr_c9));
@@ -144,9 +144,9 @@ module kmap_rmw_sva #(
   // a bank that is not enabled keeps every register
   a_gated :
   assert property (@(posedge clk) disable iff (!rst_n) !rmw_bank_en |=> $stable(
-      {rmw_cmd_pend, rmw_wait_q, rmw_vld_c7, rmw_vld_c9, rmw_wb_vld, rmw_wb_wr,
+      {rmw_cmd_pend, rmw_wait_q, rmw_vld_c7, rmw_vld_c9, rmw_write_back_vld, rmw_write_back_wr,
        rmw_keep_c10, rmw_pkt_dbe_c10, rmw_err_sbe, rmw_err_dbe, rmw_tbl_ack, rmw_bubble_req,
-       rmw_data_c9, rmw_wb_data, rmw_old_data}
+       rmw_data_c9, rmw_write_back_data, rmw_old_data}
   ));
 
 endmodule

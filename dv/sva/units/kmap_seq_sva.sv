@@ -17,15 +17,15 @@ module kmap_seq_sva (
     input logic         seq_run_c8,
     input logic         seq_hit_c8,
     input logic         stg_vld_i,
-    input logic         seq_active_c1,
+    input logic         seq_active_c0,
     input logic         seq_look_c0,
     input logic [ 27:0] seq_look_group_c0,
     input logic [  3:0] seq_slot_en,
     input logic         seq_match_en,
     input logic         seq_imem_en,
     input logic [  1:0] seq_cond_c1,
-    input logic [ 10:0] seq_hidx0_c4,
-    input logic [ 43:0] seq_cidx_c5,
+    input logic [ 10:0] seq_hash_idx0_c4,
+    input logic [ 43:0] seq_cont_idx_c5,
     input logic [132:0] seq_md_c4,
     input logic [132:0] seq_md_c6,
     input logic         seq_vld_c4,
@@ -78,7 +78,7 @@ module kmap_seq_sva (
                    $stable(seq_vld_c8) && $stable(seq_run_c8) && $stable(seq_hit_c8));
   a_match_bank :
   assert property (@(posedge clk) disable iff (!rst_n) !seq_match_en |=>
-                   $stable(seq_cond_c1) && $stable(seq_hidx0_c4) && $stable(seq_cidx_c5));
+                   $stable(seq_cond_c1) && $stable(seq_hash_idx0_c4) && $stable(seq_cont_idx_c5));
   a_imem_bank :
   assert property (@(posedge clk) disable iff (!rst_n) !seq_imem_en |=>
                    $stable(seq_ins_rd_c6) && $stable(seq_ad_rd_c6) && $stable(seq_instr_c6) &&
@@ -88,6 +88,6 @@ module kmap_seq_sva (
   a_slot_reason :
   assert property (@(posedge clk) disable iff (!rst_n) seq_slot_en != '0 |->
                    stg_vld_i || seq_vld_c2 || seq_vld_c4 || seq_vld_c6 || seq_vld_c8);
-  a_active_vld : assert property (@(posedge clk) disable iff (!rst_n) seq_active_c1 |-> stg_vld_i);
+  a_active_vld : assert property (@(posedge clk) disable iff (!rst_n) seq_active_c0 |-> stg_vld_i);
 
 endmodule

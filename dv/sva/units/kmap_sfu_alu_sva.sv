@@ -8,10 +8,10 @@ module kmap_sfu_alu_sva (
     input logic [  95:0] alu_bpick_c8,
     input logic          alu_bconst_c8,
     input logic          alu_btime_c8,
-    input logic [   3:0] alu_adpick_c8,
-    input logic [  31:0] alu_bpre_c8,
-    input logic [  31:0] alu_bpre_c9,
-    input logic [   3:0] alu_adpick_c9,
+    input logic [   3:0] alu_ad_pick_c8,
+    input logic [  31:0] alu_b_partial_c8,
+    input logic [  31:0] alu_b_partial_c9,
+    input logic [   3:0] alu_ad_pick_c9,
     input logic [  31:0] alu_b_ad_c9,
     input logic [  31:0] alu_b_c9,
     input logic [  30:0] alu_pctl_c9,
@@ -50,23 +50,23 @@ module kmap_sfu_alu_sva (
   // operand isolation: the early operand registers load only for an issued operation
   a_operands_held :
   assert property (@(posedge clk) disable iff (!rst_n) !alu_issue_c7 |=> $stable(
-      {alu_bpick_c8, alu_bconst_c8, alu_btime_c8, alu_adpick_c8, alu_bpre_c9, alu_adpick_c9}
+      {alu_bpick_c8, alu_bconst_c8, alu_btime_c8, alu_ad_pick_c8, alu_b_partial_c9, alu_ad_pick_c9}
   ));
   a_pick_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !alu_issue_c7 |-> alu_bpre_c8 == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) !alu_issue_c7 |-> alu_b_partial_c8 == 0);
   a_ad_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !alu_issue_c9 |-> alu_b_ad_c9 == 0);
 
   // one operand B source at most
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) alu_issue_c7 && !slot_phase |-> $onehot0(
-      {alu_bpick_c8, alu_bconst_c8, alu_btime_c8, alu_adpick_c8}
+      {alu_bpick_c8, alu_bconst_c8, alu_btime_c8, alu_ad_pick_c8}
   ));
 
   // a miss takes the default action data, a hit the word read
   a_ad_hit_only :
   assert property (@(posedge clk) disable iff (!rst_n) alu_issue_c9 && slot_phase && !seq_hit_c8 |->
-                   alu_adpick_c9 == 0);
+                   alu_ad_pick_c9 == 0);
   a_operand_b :
   assert property (@(posedge clk) disable iff (!rst_n) alu_issue_c9 && slot_phase |-> alu_b_c9 ==
                    operand_b(

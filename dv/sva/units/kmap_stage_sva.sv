@@ -27,7 +27,7 @@ module kmap_stage_sva (
     input logic          stg_sweep_done,
     input logic          stg_ord_go,
     input logic          stg_bubble_req,
-    input logic          seq_active_c1,
+    input logic          seq_active_c0,
     input logic [   7:0] pwr_bank_en,
     input logic [   5:0] pwr_carriage_en,
     input logic [ 127:0] kx_xkey_c2,
@@ -45,7 +45,7 @@ module kmap_stage_sva (
     input logic          seq_run_c1,
     input logic          seq_xapply_c1,
     input logic [1791:0] kx_phv_c0,
-    input logic [  79:0] kx_tkey_c1,
+    input logic [  79:0] kx_tkey_c0,
     input logic [ 127:0] kx_xkey_c1
 );
 
@@ -89,9 +89,9 @@ module kmap_stage_sva (
   a_iso_crossbar :
   assert property (@(posedge clk) disable iff (!rst_n)
                    seq_look_group_c0 == 28'd0 && $past(seq_look_group_c0) == 28'd0 |->
-                   $stable(kx_phv_c0) && $stable(kx_tkey_c1));
+                   $stable(kx_phv_c0) && $stable(kx_tkey_c0));
   a_iso_hash_in :
-  assert property (@(posedge clk) disable iff (!rst_n) !(even && seq_active_c1) |=> $stable(kx_xkey_c1));
+  assert property (@(posedge clk) disable iff (!rst_n) !(even && seq_active_c0) |=> $stable(kx_xkey_c1));
   a_iso_hash :
   assert property (@(posedge clk) disable iff (!rst_n) !(odd && seq_run_c1) |=>
                    $stable(kx_hash0_c2) && $stable(kx_hash1_c2));
@@ -111,7 +111,7 @@ module kmap_stage_sva (
   logic busy;
   int quiet_count;
 
-  assign busy = seq_active_c1 || (csr_tbl_req && csr_tbl_stage == stg_id) || cmd_open || csr_cfg_copy ||
+  assign busy = seq_active_c0 || (csr_tbl_req && csr_tbl_stage == stg_id) || cmd_open || csr_cfg_copy ||
       stg_copy_busy || !stg_sweep_done || stg_ord_go || stg_bubble_req;
 
   always @(posedge clk or negedge rst_n) begin

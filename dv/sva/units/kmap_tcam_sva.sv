@@ -8,7 +8,7 @@ module kmap_tcam_sva #(
     input logic                     slot_hold,
     input logic                     seq_tapply_c1,
     input logic                     seq_tepoch_c1,
-    input logic [        KEY_W-1:0] kx_tkey_c1,
+    input logic [        KEY_W-1:0] kx_tkey_c0,
     input logic [            127:0] kx_xkey_c1,
     input logic                     tc_bank0_q,
     input logic                     tc_bank1_q,
@@ -80,7 +80,7 @@ module kmap_tcam_sva #(
   always_ff @(posedge clk) begin
     if (step_odd && seq_tapply_c1) begin
       chain_q <= seq_tepoch_c1 ? tc_bank1_q : tc_bank0_q;
-      tkey_q  <= kx_tkey_c1;
+      tkey_q  <= kx_tkey_c0;
       xkey_q  <= kx_xkey_c1[KEY_W-1:0];
     end
     if (step_even && applied_q) begin

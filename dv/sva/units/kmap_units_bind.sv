@@ -49,8 +49,8 @@ bind kmap_rmw kmap_bank_sva #(
     .BANK("read-modify-write pipeline"),
     .W($bits({
         rmw_cmd_pend, rmw_wait_q, rmw_bubble_req, rmw_vld_c7, rmw_idx_c7, rmw_vld_c9, rmw_data_c9,
-        rmw_wb_vld, rmw_wb_wr, rmw_wb_addr, rmw_wb_data, rmw_old_data, rmw_tbl_ack,
-        rmw_ans_word, rmw_err_dbe
+        rmw_write_back_vld, rmw_write_back_wr, rmw_write_back_addr, rmw_write_back_data, rmw_old_data, rmw_tbl_ack,
+        rmw_answer_word, rmw_err_dbe
     }))
 ) u_bank_sva (
     .clk(clk),
@@ -58,8 +58,8 @@ bind kmap_rmw kmap_bank_sva #(
     .bank_en(rmw_bank_en),
     .bank_q({
         rmw_cmd_pend, rmw_wait_q, rmw_bubble_req, rmw_vld_c7, rmw_idx_c7, rmw_vld_c9, rmw_data_c9,
-        rmw_wb_vld, rmw_wb_wr, rmw_wb_addr, rmw_wb_data, rmw_old_data, rmw_tbl_ack,
-        rmw_ans_word, rmw_err_dbe
+        rmw_write_back_vld, rmw_write_back_wr, rmw_write_back_addr, rmw_write_back_data, rmw_old_data, rmw_tbl_ack,
+        rmw_answer_word, rmw_err_dbe
     })
 );
 bind kmap_sfu kmap_bank_sva #(

@@ -43,7 +43,7 @@ module tb_tcam;
   staging_t tc_tbl_rdata;
   logic tc_tbl_sbe;
   logic tc_tbl_dbe;
-  key_t kx_tkey_c1 = '0;
+  key_t kx_tkey_c0 = '0;
   logic [XKEY_W-1:0] kx_xkey_c1 = '0;
   logic seq_tapply_c1 = 1'b0;
   logic seq_tepoch_c1 = 1'b0;
@@ -105,7 +105,7 @@ module tb_tcam;
       .tc_tbl_rdata(tc_tbl_rdata),
       .tc_tbl_sbe(tc_tbl_sbe),
       .tc_tbl_dbe(tc_tbl_dbe),
-      .kx_tkey_c1(kx_tkey_c1),
+      .kx_tkey_c0(kx_tkey_c0),
       .kx_xkey_c1(kx_xkey_c1),
       .seq_tapply_c1(seq_tapply_c1),
       .seq_tepoch_c1(seq_tepoch_c1),
@@ -384,13 +384,13 @@ module tb_tcam;
     if (!slot_phase) begin
       seq_tapply_c1 = 1'(rand32());
       seq_tepoch_c1 = 1'(rand32());
-      kx_tkey_c1 = rand_key();
+      kx_tkey_c0 = rand_key();
       kx_xkey_c1 = {rand_key(), rand_key()};
     end else if (!prev_odd_held) begin
       k = below(N_PATTERN);
       seq_tapply_c1 = chance(p_apply);
       seq_tepoch_c1 = chance(p_other_epoch) ? !prs_epoch : prs_epoch;
-      kx_tkey_c1 = fixed_key ? fixed_tkey : chance(70) ? near(pattern[k]) : rand_key();
+      kx_tkey_c0 = fixed_key ? fixed_tkey : chance(70) ? near(pattern[k]) : rand_key();
       kx_xkey_c1 = {
         rand_key(), fixed_key ? fixed_xkey : chance(85) ? near(xpattern[k]) : rand_key()
       };
@@ -564,7 +564,7 @@ module tb_tcam;
     if (go && write) begin
       n_writes++;
       if (load)
-        ref_lookup(kx_tkey_c1, kx_xkey_c1[TKEY_W-1:0], m_chain[seq_tepoch_c1], before_hit,
+        ref_lookup(kx_tkey_c0, kx_xkey_c1[TKEY_W-1:0], m_chain[seq_tepoch_c1], before_hit,
                    before_res);
       ref_write(csr_tbl_index, csr_tbl_wdata, chain);
 
@@ -575,7 +575,7 @@ module tb_tcam;
         if (after_hit != m_cmp_hit || (after_hit && after_res != m_cmp_res)) n_torn_old++;
       end
       if (load) begin
-        ref_lookup(kx_tkey_c1, kx_xkey_c1[TKEY_W-1:0], m_chain[seq_tepoch_c1], after_hit,
+        ref_lookup(kx_tkey_c0, kx_xkey_c1[TKEY_W-1:0], m_chain[seq_tepoch_c1], after_hit,
                    after_res);
         if (after_hit != before_hit || (after_hit && after_res != before_res)) n_torn_new++;
       end
@@ -584,7 +584,7 @@ module tb_tcam;
     if (slot_phase && !slot_hold) begin
       m_look = seq_tapply_c1;
       if (seq_tapply_c1) begin
-        m_key0 = kx_tkey_c1;
+        m_key0 = kx_tkey_c0;
         m_key1 = kx_xkey_c1[TKEY_W-1:0];
         m_look_chain = m_chain[seq_tepoch_c1];
       end
