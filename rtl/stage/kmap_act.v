@@ -73,7 +73,7 @@ module kmap_act (
     act_err_loc
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
@@ -105,7 +105,7 @@ module kmap_act (
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
   // verilator lint_off UNUSEDSIGNAL
-  // control bits 31:21 are reserved
+  // reserved control bits 31:21
   input wire [31:0] csr_cfg_wdata;
   // verilator lint_on UNUSEDSIGNAL
   input wire csr_cfg_copy;
@@ -117,7 +117,7 @@ module kmap_act (
   input wire csr_tbl_view;
   input wire [2:0] csr_tbl_stage;
   // verilator lint_off UNUSEDSIGNAL
-  // the instruction memory has no unit number
+  // instruction memory has no unit
   input wire [2:0] csr_tbl_unit;
   // verilator lint_on UNUSEDSIGNAL
   input wire [CMD_INDEX_W-1:0] csr_tbl_index;
@@ -169,7 +169,7 @@ module kmap_act (
   output wire act_err_dbe;
   output wire [ERR_LOC_W-1:0] act_err_loc;
 
-  // action controls, one bank per epoch
+  // action controls per epoch
   reg [ACC_W-1:0] act_bank0_q;
   reg [ACC_W-1:0] act_bank1_q;
   wire [ACC_W-1:0] act_active;
@@ -201,7 +201,7 @@ module kmap_act (
       (csr_cfg_wr & act_cfg_match & ~act_cfg_view & act_cfg_known);
   assign act_shadow_load = csr_cfg_copy ? act_active : act_shadow_next;
 
-  // the answer registers return to zero in the cycle after a hit
+  // answer registers
   assign act_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & act_cfg_match) | act_cfg_hit;
 
   always @(posedge gclk_cfg or negedge rst_n) begin
@@ -228,7 +228,7 @@ module kmap_act (
     end
   end
 
-  // cycle 5: controls of the resolved instruction
+  // cycle 5 instruction controls
   assign act_prog_c5 = seq_epoch_c5 ? act_bank1_q : act_bank0_q;
   assign act_ctl_c5  = {{(CTL_W - ACTL_W) {1'b0}}, act_prog_c5[ACTL_W*seq_instr_c5+:ACTL_W]};
 

@@ -13,7 +13,7 @@ module kmap_act_alu #(
     alu_wr_c11
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_isa.vh"
   // verilator lint_on UNUSEDPARAM
@@ -31,7 +31,7 @@ module kmap_act_alu #(
   output reg [WIDTH-1:0] alu_res_c11;
   output reg alu_wr_c11;
 
-  // cycle 9: the winning slot, at most one bit of alu_sel_c9 is set
+  // cycle 9 winning slot
   reg [OPF_OPC_W-1:0] alu_opc_pick;
   reg [WIDTH-1:0] alu_opa_pick;
   reg [WIDTH-1:0] alu_opb_pick;
@@ -70,7 +70,7 @@ module kmap_act_alu #(
     end
   end
 
-  // cycle 10: operation
+  // cycle 10 operation
   reg [WIDTH-1:0] alu_res_c10;
   reg alu_wr_c10;
   wire alu_far_c10;

@@ -36,7 +36,7 @@ module kmap_act_imem (
     imem_bank_en
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
@@ -45,7 +45,7 @@ module kmap_act_imem (
 
   localparam integer INS_AW = IMEM_AW - 1;
 
-  // source of a read, carried to its decode
+  // read source
   localparam [1:0] RD_PKT = 2'd0;
   localparam [1:0] RD_CMD = 2'd1;
   localparam [1:0] RD_RAW = 2'd2;
@@ -65,8 +65,7 @@ module kmap_act_imem (
   input wire csr_tbl_view;
   input wire [2:0] csr_tbl_stage;
   // verilator lint_off UNUSEDSIGNAL
-  // a bank holds 32 instructions, so only the low index bits and the low
-  // 523 staging bits are used
+  // low index and staging bits
   input wire [CMD_INDEX_W-1:0] csr_tbl_index;
   input wire [STAGING_W-1:0] csr_tbl_wdata;
   // verilator lint_on UNUSEDSIGNAL
@@ -195,7 +194,7 @@ module kmap_act_imem (
     end
   end
 
-  // read pipeline: issue, raw register, decode
+  // read pipeline
   reg imem_rd_q;
   reg [1:0] imem_rd_src_q;
   reg [IMEM_AW-1:0] imem_rd_addr_q;
@@ -225,7 +224,7 @@ module kmap_act_imem (
     end
   end
 
-  // raw and decoded words each on a gate of their own, opened only to load
+  // raw and decoded word gates
   wire imem_raw_gclk;
   wire imem_word_gclk;
 

@@ -38,7 +38,7 @@ module kmap_act_vliw (
     vliw_slot_en
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
@@ -86,7 +86,7 @@ module kmap_act_vliw (
   output wire act_vliw_en;
   output wire [1:0] vliw_slot_en;
 
-  // cycle 9: hit or default action
+  // cycle 9 action select
   wire vliw_run_c9;
   wire vliw_subst_c9;
   wire vliw_use_hit_c9;
@@ -172,7 +172,7 @@ module kmap_act_vliw (
 
       assign vliw_win_c9[slot] = vliw_run_c9 & op[OPF_EN] & ~shadowed;
 
-      // destination decode, values 96 to 127 name no container
+      // destination decode
       for (cont = 0; cont < N_CONT; cont = cont + 1) begin : g_hot
         assign vliw_hot_c9[N_CONT*slot+cont] = op[OPF_DST_LO+:OPF_DST_W] == cont;
       end
@@ -221,7 +221,7 @@ module kmap_act_vliw (
     end
   endgenerate
 
-  // engine bank: a running header in the alu registers of cycle 10 or 11
+  // engine bank enable
   reg vliw_run_c10;
   reg vliw_run_c11;
 
@@ -241,14 +241,14 @@ module kmap_act_vliw (
   assign act_vliw_en = ~slot_hold &
       (slot_phase ? vliw_run_c9 | vliw_run_c10 : vliw_run_c10 | vliw_run_c11);
 
-  // one alu per container, merged into the vector in cycle 11
+  // one alu per container
   wire [ PHV_W-1:0] vliw_res_c11;
   wire [N_CONT-1:0] vliw_wr_c11;
   wire [N_CONT-1:0] vliw_take_c11;
   wire [ PHV_W-1:0] vliw_phv_c11;
   reg  [ PHV_W-1:0] vliw_phv_c10;
 
-  // no alu result for a header that runs no action
+  // idle headers take no result
   assign vliw_take_c11 = vliw_wr_c11 & {N_CONT{vliw_run_c11}};
 
   generate
@@ -295,7 +295,8 @@ module kmap_act_vliw (
         );
 
         assign vliw_phv_c11[PHV_H_LO+16*(cont-CONT_H_BASE)+:16] = vliw_take_c11[cont] ?
-            vliw_res_c11[PHV_H_LO+16*(cont-CONT_H_BASE)+:16] : vliw_phv_c10[PHV_H_LO+16*(cont-CONT_H_BASE)+:16];
+            vliw_res_c11[PHV_H_LO+16*(cont-CONT_H_BASE)+:16] :
+            vliw_phv_c10[PHV_H_LO+16*(cont-CONT_H_BASE)+:16];
       end else begin : g_word
         kmap_act_alu #(
             .WIDTH(32)
@@ -313,12 +314,13 @@ module kmap_act_vliw (
         );
 
         assign vliw_phv_c11[PHV_W_LO+32*(cont-CONT_W_BASE)+:32] = vliw_take_c11[cont] ?
-            vliw_res_c11[PHV_W_LO+32*(cont-CONT_W_BASE)+:32] : vliw_phv_c10[PHV_W_LO+32*(cont-CONT_W_BASE)+:32];
+            vliw_res_c11[PHV_W_LO+32*(cont-CONT_W_BASE)+:32] :
+            vliw_phv_c10[PHV_W_LO+32*(cont-CONT_W_BASE)+:32];
       end
     end
   endgenerate
 
-  // slot register, cycles 10 and 11
+  // cycles 10 and 11 register
   reg vliw_vld_c10;
   reg [N_HDR-1:0] vliw_hv_c10;
   reg [MD_W-1:0] vliw_md_c10;
@@ -339,7 +341,7 @@ module kmap_act_vliw (
     end
   end
 
-  // stateful results, then the meter color, each cut to its container
+  // stateful results, meter color
   wire [PHV_W-1:0] vliw_merge_c11;
   reg  [ MD_W-1:0] vliw_md_c11;
 
@@ -385,7 +387,7 @@ module kmap_act_vliw (
     end
   end
 
-  // carriage gates, cycle 10 and the output
+  // carriage gates
   assign vliw_slot_en = {2{slot_phase & ~slot_hold}} & {
     vliw_vld_c10 | act_vld_o, seq_vld_c8 | vliw_vld_c10
   };

@@ -31,7 +31,7 @@ module kmap_kx (
 );
 
   // verilator lint_off UNUSEDPARAM
-  // shared definitions, not every one is used here
+  // shared constants, partly used
   `include "kmap_defs.vh"
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
@@ -74,8 +74,7 @@ module kmap_kx (
   output reg [31:0] kx_cfg_rdata;
   output reg kx_cfg_hit;
   // verilator lint_off UNUSEDSIGNAL
-  // the sequencer's active flag already holds the valid and drop bits, and
-  // only the epoch steers the key
+  // only the epoch is read
   input wire stg_vld_i;
   input wire [PHV_W-1:0] stg_phv_i;
   input wire [MD_W-1:0] stg_md_i;
@@ -127,7 +126,7 @@ module kmap_kx (
   reg [31:0] kx_cfg_value;
   wire [TLANE_PAD_W-1:0] kx_tlane_pad;
   // verilator lint_off UNUSEDSIGNAL
-  // bytes past lane 9 have no register
+  // no register past lane 9
   reg [TLANE_PAD_W-1:0] kx_tlane_next;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -139,7 +138,7 @@ module kmap_kx (
   assign kx_shadow = prs_epoch ? kx_bank0_q : kx_bank1_q;
   assign kx_cfg_bank = kx_cfg_view ? kx_active : kx_shadow;
 
-  // ternary lanes take three words, the last one half used
+  // ternary lane words
   assign kx_tlane_pad = {{(TLANE_PAD_W - TKEY_W) {1'b0}}, kx_cfg_bank[KXC_TLANE_LO+:TKEY_W]};
 
   always @* begin
@@ -174,7 +173,7 @@ module kmap_kx (
   assign kx_shadow_en = csr_cfg_copy | (csr_cfg_wr & kx_cfg_match & ~kx_cfg_view & kx_cfg_known);
   assign kx_shadow_load = csr_cfg_copy ? kx_active : kx_shadow_next;
 
-  // the answer registers return to zero in the cycle after a hit
+  // answer registers
   assign kx_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & kx_cfg_match) | kx_cfg_hit;
 
   always @(posedge gclk_cfg or negedge rst_n) begin
@@ -200,7 +199,7 @@ module kmap_kx (
     end
   end
 
-  // cycle 0: byte lanes
+  // cycle 0 byte lanes
   wire kx_epoch_c0;
   wire [KXC_W-1:0] kx_prog_c0;
   wire [PAD_W-1:0] kx_phv_pad;
@@ -243,8 +242,9 @@ module kmap_kx (
   reg kx_vld_c1;
   reg kx_epoch_c1;
 
-  // match bank, open only for headers that are active in this stage
-  assign kx_match_en = ~slot_hold & (slot_phase ? kx_vld_c1 & seq_run_c1 : seq_active_c0 | kx_vld_c1);
+  // match bank enable
+  assign kx_match_en = ~slot_hold &
+      (slot_phase ? kx_vld_c1 & seq_run_c1 : seq_active_c0 | kx_vld_c1);
 
   always @(posedge gclk_match or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,7 +261,7 @@ module kmap_kx (
     end
   end
 
-  // cycle 1: crc matrices for every polynomial
+  // cycle 1 crc matrices
   wire [CRC_W-1:0] kx_seed0_c1;
   wire [CRC_W-1:0] kx_seed1_c1;
   wire [KXC_HSEL_W-1:0] kx_sel0_c1;
@@ -274,8 +274,10 @@ module kmap_kx (
   wire kx_xload_c1;
   wire kx_hload_c1;
 
-  assign kx_seed0_c1 = kx_epoch_c1 ? kx_bank1_q[KXC_SEED0_LO+:CRC_W] : kx_bank0_q[KXC_SEED0_LO+:CRC_W];
-  assign kx_seed1_c1 = kx_epoch_c1 ? kx_bank1_q[KXC_SEED1_LO+:CRC_W] : kx_bank0_q[KXC_SEED1_LO+:CRC_W];
+  assign kx_seed0_c1 = kx_epoch_c1 ? kx_bank1_q[KXC_SEED0_LO+:CRC_W] :
+      kx_bank0_q[KXC_SEED0_LO+:CRC_W];
+  assign kx_seed1_c1 = kx_epoch_c1 ? kx_bank1_q[KXC_SEED1_LO+:CRC_W] :
+      kx_bank0_q[KXC_SEED1_LO+:CRC_W];
   assign kx_sel0_c1 = kx_epoch_c1 ? kx_bank1_q[KXC_HASH0_LO+:KXC_HSEL_W] :
       kx_bank0_q[KXC_HASH0_LO+:KXC_HSEL_W];
   assign kx_sel1_c1 = kx_epoch_c1 ? kx_bank1_q[KXC_HASH1_LO+:KXC_HSEL_W] :
@@ -326,7 +328,7 @@ module kmap_kx (
   assign kx_hash0_c1 = kx_key_crc[CRC_W*kx_sel0_c1+:CRC_W] ^ kx_seed0_crc[CRC_W*kx_sel0_c1+:CRC_W];
   assign kx_hash1_c1 = kx_key_crc[CRC_W*kx_sel1_c1+:CRC_W] ^ kx_seed1_crc[CRC_W*kx_sel1_c1+:CRC_W];
 
-  // the key goes on only to an exact lookup, the hashes also to the indexes of a running header
+  // key and hash registers
   assign kx_xload_c1 = kx_vld_c1 & seq_xapply_c1 & slot_phase & ~slot_hold;
   assign kx_hload_c1 = kx_vld_c1 & seq_run_c1 & slot_phase & ~slot_hold;
 

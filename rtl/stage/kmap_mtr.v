@@ -55,14 +55,14 @@ module kmap_mtr (
     mtr_cfg_en
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  // clients of this unit: meter low, counter high
+  // meter and counter clients
   localparam integer N_CLIENT = 2;
   localparam integer CL_MTR = 0;
   localparam integer CL_CNT = 1;
@@ -227,7 +227,7 @@ module kmap_mtr (
       (csr_cfg_wr & mtr_cfg_match & ~mtr_cfg_view & mtr_cfg_known);
   assign mtr_shadow_load = csr_cfg_copy ? mtr_active : mtr_shadow_next;
 
-  // the answer registers return to zero in the cycle after a hit
+  // answer registers
   assign mtr_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & mtr_cfg_match) | mtr_cfg_hit;
 
   always @(posedge gclk_cfg or negedge rst_n) begin
@@ -261,7 +261,7 @@ module kmap_mtr (
   wire [N_CLIENT-1:0] mtr_op_c9;
   wire [N_CLIENT*MU_PAY_W-1:0] mtr_cell_c9;
   // verilator lint_off UNUSEDSIGNAL
-  // a meter or counter cell is the whole payload
+  // cell is the whole payload
   wire [N_CLIENT*MU_PAY_W-1:0] mtr_word_c9;
   // verilator lint_on UNUSEDSIGNAL
   wire [N_CLIENT*MU_PAY_W-1:0] mtr_upd_c10;
@@ -371,7 +371,7 @@ module kmap_mtr (
       .rmw_bank_en    (mtr_rmw_bank_en[CL_CNT])
   );
 
-  // one command at a time, so at most one client answers
+  // client answers
   assign mtr_tbl_ack = |mtr_rmw_ack;
   assign mtr_tbl_rdata = mtr_rmw_rdata[STAGING_W*CL_MTR+:STAGING_W] |
       mtr_rmw_rdata[STAGING_W*CL_CNT+:STAGING_W];
@@ -379,7 +379,7 @@ module kmap_mtr (
   assign mtr_tbl_dbe = |mtr_rmw_dbe;
   assign mtr_bubble_req = |mtr_rmw_bubble;
 
-  // cycles 7 and 8: a meter request, its epoch taken from the port at the end of cycle 8
+  // cycles 7 and 8 request
   reg mtr_req_c7;
   reg mtr_epoch_c9;
 
@@ -397,7 +397,7 @@ module kmap_mtr (
     end
   end
 
-  // cycle 9: program of the header epoch, pre-color container
+  // cycle 9 program, pre-color
   wire [MTC_W-1:0] mtr_prog_c9;
   wire [MANTS_W-1:0] mtr_cmant_c9;
   wire [MANTS_W-1:0] mtr_pmant_c9;
@@ -475,7 +475,7 @@ module kmap_mtr (
 
   assign mtr_upd_c10 = {count_cell_c10, meter_cell_c10};
 
-  // color result, cycles 9 to 11
+  // color result
   reg [N_CLIENT-1:0] mtr_op_c10;
   reg mtr_cancel_c10;
   reg [CONT_SEL_W-1:0] mtr_dst_c10;

@@ -10,7 +10,7 @@ module kmap_mtr_bucket (
     bucket_drop
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
@@ -46,7 +46,7 @@ module kmap_mtr_bucket (
   assign bucket_cap_ext = {{(CMP_W - CAP_W) {1'b0}}, bucket_burst, {MTR_FRAC_W{1'b0}}};
   assign bucket_take_ext = {{(CMP_W - TAKE_W) {1'b0}}, bucket_take};
 
-  // level plus product as one sum and carry, in two 3:2 stages
+  // level plus product
   wire [CMP_W-1:0] bucket_hs;
   wire [CMP_W-1:0] bucket_hc;
   wire [CMP_W-1:0] bucket_fs;
@@ -74,7 +74,7 @@ module kmap_mtr_bucket (
   wire [MTR_LEVEL_W-1:0] bucket_cap_left;
   wire bucket_cap_carry;
   // verilator lint_off UNUSEDSIGNAL
-  // only the sign of the margin over the cap is used
+  // cap margin sign only
   wire [CMP_W-1:0] bucket_over;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -119,7 +119,7 @@ module kmap_mtr_bucket (
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // a full bucket takes from the cap, formed from flops
+  // take from a full bucket
   kmap_mtr_add #(
       .WIDTH(MTR_LEVEL_W)
   ) u_cap_left (

@@ -8,7 +8,7 @@ module kmap_mtr_count (
     count_cell_c10
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
@@ -20,7 +20,7 @@ module kmap_mtr_count (
   input wire rmw_op_c9;
   input wire [MU_PAY_W-1:0] rmw_cell_c9;
   // verilator lint_off UNUSEDSIGNAL
-  // only the frame length is counted
+  // frame length only
   input wire [MD_W-1:0] seq_md_c8;
   // verilator lint_on UNUSEDSIGNAL
   output wire [MU_PAY_W-1:0] count_cell_c10;

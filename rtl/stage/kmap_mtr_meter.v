@@ -18,7 +18,7 @@ module kmap_mtr_meter (
     meter_color_c10
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
@@ -38,7 +38,7 @@ module kmap_mtr_meter (
   input wire rmw_op_c9;
   input wire [MU_PAY_W-1:0] rmw_cell_c9;
   // verilator lint_off UNUSEDSIGNAL
-  // the meter uses the frame length and the timestamp
+  // frame length and timestamp only
   input wire [MD_W-1:0] seq_md_c8;
   // verilator lint_on UNUSEDSIGNAL
   input wire [N_MTR_PROF*MTRR_MANT_W-1:0] mtr_cmant_c9;
@@ -63,7 +63,7 @@ module kmap_mtr_meter (
     end
   end
 
-  // cycle 9: profile of the word
+  // cycle 9 word profile
   wire [MTRW_PROF_W-1:0] meter_prof_c9;
   wire [ MTRR_EXP_W-1:0] meter_exp_c9;
   wire [MTRR_MANT_W-1:0] meter_cmant_c9;
@@ -168,7 +168,7 @@ module kmap_mtr_meter (
   wire [MTR_TIME_W-1:0] meter_step_c9;
   wire [MTR_TIME_W-1:0] meter_time_new_c9;
   // verilator lint_off UNUSEDSIGNAL
-  // only the borrow of the low bits is used
+  // low borrow only
   wire [MTR_Q_W-1:0] meter_part_diff_c9;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -201,7 +201,7 @@ module kmap_mtr_meter (
   assign meter_time_new_c9 = meter_old_c9 ? meter_time_c9 : meter_long_c9 ? meter_ts_c9 :
       meter_step_c9;
 
-  // token products as three words each
+  // token products in three words
   wire [PROD_W-1:0] meter_cfirst_c9;
   wire [PROD_W-1:0] meter_csecond_c9;
   wire [PROD_W-1:0] meter_cthird_c9;
@@ -277,7 +277,7 @@ module kmap_mtr_meter (
     end
   end
 
-  // cycle 10: products of the quanta, or of the largest quanta, or none
+  // cycle 10 quanta products
   wire meter_used_c10;
   wire [PROD_W-1:0] meter_cword0_c10;
   wire [PROD_W-1:0] meter_cword1_c10;
@@ -296,7 +296,7 @@ module kmap_mtr_meter (
   assign meter_pword1_c10 = {PROD_W{meter_used_c10}} & meter_psecond_c10;
   assign meter_pword2_c10 = {PROD_W{meter_used_c10}} & meter_pthird_c10;
 
-  // cycle 10: fill, cap, take
+  // cycle 10 fill, cap, take
   wire [MTR_LEVEL_W-1:0] meter_clevel_c10;
   wire [MTR_LEVEL_W-1:0] meter_plevel_c10;
   wire meter_cbelow_c10;

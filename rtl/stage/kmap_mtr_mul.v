@@ -6,7 +6,7 @@ module kmap_mtr_mul (
     mul_third
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_isa.vh"
   // verilator lint_on UNUSEDPARAM
@@ -100,7 +100,8 @@ module kmap_mtr_mul (
   assign mul_c1s = csa_sum(mul_b1c, mul_a3s, mul_a3c);
   assign mul_c1c = csa_carry(mul_b1c, mul_a3s, mul_a3c);
 
-  // four to three, the last stage is left to the next cycle
+  // four to three
+  // The last 3:2 stage is left to the next cycle.
   assign mul_first = csa_sum(mul_c0s, mul_c0c, mul_c1s);
   assign mul_second = csa_carry(mul_c0s, mul_c0c, mul_c1s);
   assign mul_third = mul_c1c;

@@ -26,7 +26,7 @@ module kmap_pwr #(
 );
 
   // verilator lint_off UNUSEDPARAM
-  // shared definitions, not every one is used here
+  // shared constants, partly used
   `include "kmap_defs.vh"
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
@@ -40,7 +40,7 @@ module kmap_pwr #(
   localparam integer CNT_OPEN = 5;
   localparam integer N_COUNT = CNT_OPEN + N_PWR_BANK;
 
-  // with counters there are N_PWR_BANK banks, and the last one holds them
+  // last bank holds the counters
   localparam integer BANK_OWN = BANKS - 1;
   localparam integer CNT_OWN = CNT_OPEN + BANK_OWN;
   localparam integer N_GCOUNT = CNT_OWN;
@@ -53,7 +53,7 @@ module kmap_pwr #(
   input wire clk;
   input wire rst_n;
   // verilator lint_off UNUSEDSIGNAL
-  // a clear takes no data, and without counters only the gates are used
+  // wdata unused, rest without counters
   input wire [2:0] stg_id;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
@@ -63,7 +63,7 @@ module kmap_pwr #(
   output wire [31:0] pwr_cfg_rdata;
   output wire pwr_cfg_hit;
   // verilator lint_off UNUSEDSIGNAL
-  // a split carriage leaves the enable of bank 0 unused, a single one its own gate enables
+  // carriage form leaves one unused
   input wire [BANKS-1:0] pwr_bank_en;
   input wire [CARRIAGE-1:0] pwr_carriage_en;
   // verilator lint_on UNUSEDSIGNAL
@@ -80,7 +80,7 @@ module kmap_pwr #(
 
   wire [BANKS-1:0] pwr_gate_en;
   // verilator lint_off UNUSEDSIGNAL
-  // also read by the bound checker, and unused without counters
+  // read by the bound checker
   wire [BANKS-1:0] pwr_open;
   wire pwr_count_en;
   wire [N_COUNT-1:0] pwr_clear;
@@ -180,7 +180,8 @@ module kmap_pwr #(
         pwr_cfg_value = 32'd0;
         for (rd = 0; rd < N_COUNT; rd = rd + 1) begin
           if (pwr_cfg_sel[rd]) begin
-            pwr_cfg_value[COUNT_W-1:0] = pwr_cfg_value[COUNT_W-1:0] | pwr_counts[COUNT_W*rd+:COUNT_W];
+            pwr_cfg_value[COUNT_W-1:0] = pwr_cfg_value[COUNT_W-1:0] |
+                pwr_counts[COUNT_W*rd+:COUNT_W];
           end
         end
       end
@@ -230,12 +231,13 @@ module kmap_pwr #(
         end
       end
 
-      // saturating add, and a clear wins over the increment of its cycle
+      // saturating add, clear wins
       always @* begin
         for (add = 0; add < N_GCOUNT; add = add + 1) begin
           pwr_sum = {1'b0, pwr_count_q[COUNT_W*add+:COUNT_W]} +
               {{(COUNT_W + 1 - INC_W) {1'b0}}, pwr_inc_q[INC_W*add+:INC_W]};
-          pwr_change[add] = (|pwr_inc_q[INC_W*add+:INC_W]) & (pwr_count_q[COUNT_W*add+:COUNT_W] != COUNT_MAX);
+          pwr_change[add] = (|pwr_inc_q[INC_W*add+:INC_W]) &
+              (pwr_count_q[COUNT_W*add+:COUNT_W] != COUNT_MAX);
           if (pwr_clear_q[add]) begin
             pwr_next[COUNT_W*add+:COUNT_W] = {COUNT_W{1'b0}};
           end else if (pwr_sum[COUNT_W]) begin
@@ -248,7 +250,7 @@ module kmap_pwr #(
 
       assign pwr_count_en = |(pwr_change | pwr_clear_q[N_GCOUNT-1:0]);
 
-      // counter bank, loaded whole because an unchanged counter's next value is its own
+      // counter bank
       always @(posedge pwr_gclk[BANK_OWN] or negedge rst_n) begin
         if (!rst_n) begin
           pwr_count_q <= {N_GCOUNT * COUNT_W{1'b0}};

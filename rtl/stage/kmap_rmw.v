@@ -52,7 +52,7 @@ module kmap_rmw #(
     rmw_bank_en
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_regs.vh"
@@ -74,12 +74,12 @@ module kmap_rmw #(
   localparam [0:0] REG_UNIT = CLIENT[0:0];
   localparam [0:0] CLEARS = CLIENT == RMW_CNT;
 
-  // slots a command waits before it asks the input for an empty one
+  // command wait limit
   localparam integer WAIT_W = 7;
   localparam [WAIT_W-1:0] WAIT_LIMIT = 7'd64;
 
   // verilator lint_off UNUSEDSIGNAL
-  // the free clock is read only by the bound checker
+  // read by the bound checker
   input wire clk;
   // verilator lint_on UNUSEDSIGNAL
   input wire gclk_rmw;
@@ -97,8 +97,7 @@ module kmap_rmw #(
   input wire [CMD_OP_W-1:0] csr_tbl_op;
   input wire [2:0] csr_tbl_stage;
   // verilator lint_off UNUSEDSIGNAL
-  // the view clears counters only, the unit field names an ALU, and the index
-  // and data are used in their low bits
+  // partly used command fields
   input wire csr_tbl_view;
   input wire [2:0] csr_tbl_unit;
   input wire [CMD_INDEX_W-1:0] csr_tbl_index;
@@ -133,7 +132,7 @@ module kmap_rmw #(
   wire rmw_step;
   wire rmw_slot_end;
 
-  // pipeline registers move at the end of every even cycle that is not held
+  // pipeline step
   assign rmw_step = ~slot_phase & ~slot_hold;
   assign rmw_slot_end = slot_phase & ~slot_hold;
 
@@ -153,7 +152,7 @@ module kmap_rmw #(
   assign rmw_cmd_clear = CLEARS && csr_tbl_op == OP_READ && csr_tbl_view;
   assign rmw_cmd_counted = csr_tbl_op == OP_READ || csr_tbl_op == OP_WRITE;
 
-  // cycle 6: a header operation, or a waiting command in a slot without one
+  // cycle 6 operation select
   wire rmw_hdr_has;
   wire rmw_cmd_has;
   wire rmw_hdr_go;
@@ -206,7 +205,7 @@ module kmap_rmw #(
     end
   end
 
-  // cycles 7 and 8: operation registers
+  // cycles 7 and 8 registers
   reg rmw_vld_c7;
   reg rmw_hdr_c7;
   reg rmw_live_c7;
@@ -237,7 +236,8 @@ module kmap_rmw #(
     end
   end
 
-  // cycle 8: correct the word read, the whole word is zero on a double-bit error
+  // cycle 8 correction
+  // The whole word is zero on a double-bit error.
   wire [DATA_W-1:0] rmw_fixed_c8;
   wire rmw_sbe_c8;
   wire rmw_dbe_c8;
@@ -286,7 +286,7 @@ module kmap_rmw #(
     end
   end
 
-  // raw commands keep the stored bits as they are
+  // raw commands skip correction
   always @(posedge gclk_rmw) begin
     if (rmw_load_c8) begin
       rmw_epoch_c9 <= rmw_epoch_c7;
@@ -305,7 +305,7 @@ module kmap_rmw #(
     end
   end
 
-  // cycles 9 and 10: the newest of the two write-backs in flight and the word read
+  // cycles 9 and 10 forwarding
   reg rmw_write_back_wr;
   reg rmw_write_back_cmd;
   reg rmw_write_back_raw;
@@ -388,7 +388,7 @@ module kmap_rmw #(
     end
   end
 
-  // cycle 10: the new cell replaces only its own place in the word
+  // cycle 10 cell merge
   reg [CELL_W-1:0] rmw_new_cell;
   reg [PAY_W-1:0] rmw_new_pay;
   reg [DATA_W-1:0] rmw_new_data;
@@ -443,7 +443,7 @@ module kmap_rmw #(
     end
   end
 
-  // cycles 11 and 12: the write-back of this slot and that of the slot before
+  // cycles 11 and 12 write-backs
   reg rmw_write_back_vld;
   reg [CELL_W-1:0] rmw_answer_cell;
   wire rmw_raw_wr_c10;
@@ -492,7 +492,7 @@ module kmap_rmw #(
     end
   end
 
-  // cycle 11: write-back with new check bits, or as given by a raw write
+  // cycle 11 write-back
   wire [CHK_W-1:0] rmw_enc_chk;
   wire [CHK_W-1:0] rmw_write_back_word_chk;
   wire rmw_wr_c11;

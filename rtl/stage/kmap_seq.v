@@ -70,7 +70,7 @@ module kmap_seq (
     seq_imem_en
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
@@ -79,7 +79,7 @@ module kmap_seq (
   // verilator lint_on UNUSEDPARAM
 
   // verilator lint_off UNUSEDSIGNAL
-  // the free clock is read only by the bound checker
+  // read by the bound checker
   input wire clk;
   // verilator lint_on UNUSEDSIGNAL
   input wire gclk_slot2;
@@ -185,7 +185,7 @@ module kmap_seq (
   wire [N_RMW-1:0] seq_rmw_en_c5;
 
   // verilator lint_off UNUSEDSIGNAL
-  // read only by the bound checker and cover points
+  // read by checkers only
   wire seq_look_c0;
   wire [N_GW-1:0] seq_cond_c1;
   wire [1:0] seq_mode_c1;
@@ -217,7 +217,7 @@ module kmap_seq (
       .seq_shadow_bypass(seq_shadow_bypass)
   );
 
-  // gateway and apply decision, cycles 0 and 1
+  // gateway and apply decision
   assign seq_prog_c0 = stg_md_i[MD_EPOCH] ? seq_bank1_q : seq_bank0_q;
 
   kmap_seq_gw u_gw (
@@ -249,7 +249,7 @@ module kmap_seq (
       .seq_md_c1(seq_md_c1)
   );
 
-  // slot registers and resolution, cycles 2 to 5
+  // slot registers and resolution
   assign seq_slot_end = slot_phase & ~slot_hold;
   assign seq_epoch_c2 = seq_md_c2[MD_EPOCH];
 
@@ -306,7 +306,7 @@ module kmap_seq (
       .seq_md_c5(seq_md_c5)
   );
 
-  // side-effect requests, cycles 5 and 6
+  // requests, cycles 5 and 6
   kmap_seq_req u_req (
       .gclk_slot6(gclk_slot6),
       .gclk_imem(gclk_imem),
@@ -331,7 +331,7 @@ module kmap_seq (
       .seq_sfu_prog_c6(seq_sfu_prog_c6)
   );
 
-  // slot registers, cycles 6 to 9
+  // cycles 6 to 9 registers
   reg seq_vld_c6;
   reg seq_run_c6;
   reg seq_hit_c6;
@@ -411,12 +411,15 @@ module kmap_seq (
 
   // clock bank enables
   assign seq_slot_en = {N_SEQ_SLOT{seq_slot_end}} & {
-    seq_vld_c6 | seq_vld_c8, seq_vld_c4 | seq_vld_c6, seq_vld_c2 | seq_vld_c4, stg_vld_i | seq_vld_c2
+    seq_vld_c6 | seq_vld_c8,
+    seq_vld_c4 | seq_vld_c6,
+    seq_vld_c2 | seq_vld_c4,
+    stg_vld_i | seq_vld_c2
   };
   assign seq_match_en = ~slot_hold & (slot_phase ? seq_run_c2 : seq_active_c0 | seq_run_c4);
   assign seq_imem_en = seq_slot_end & (seq_hit_c5 | seq_ins_rd_c6);
 
-  // default action of the packet epoch
+  // default action of the epoch
   wire seq_epoch_c8;
 
   assign seq_epoch_c8 = seq_md_c8[MD_EPOCH];

@@ -27,7 +27,7 @@ module kmap_seq_gw (
     seq_md_c1
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
@@ -62,7 +62,7 @@ module kmap_seq_gw (
   output wire seq_tepoch_c1;
   output reg [MD_W-1:0] seq_md_c1;
 
-  // cycle 0: gateway conditions
+  // cycle 0 gateway conditions
   wire [GW_W-1:0] seq_cont_c0 [0:N_CONT-1];
   reg  [N_GW-1:0] seq_cond_c0;
 
@@ -109,7 +109,7 @@ module kmap_seq_gw (
     end
   endgenerate
 
-  // every use of the conditions is qualified by seq_active_c0
+  // conditions of active headers
   always @(posedge gclk_match or negedge rst_n) begin
     if (!rst_n) begin
       seq_cond_c1 <= {N_GW{1'b0}};
@@ -118,7 +118,7 @@ module kmap_seq_gw (
     end
   end
 
-  // cycle 1: what applies
+  // cycle 1 apply decision
   wire [1:0] seq_apply_c1;
   wire [MD_NTBL_W-1:0] seq_ntbl_in_c0;
 
@@ -177,7 +177,7 @@ module kmap_seq_gw (
   assign seq_xapply_c1 = seq_run_c1 & seq_prog_c0[SQC_CTRL_LO+SEQC_XEN] & seq_apply_c1[0];
   assign seq_tapply_run_c1 = seq_run_c1 & seq_prog_c0[SQC_CTRL_LO+SEQC_TEN] & seq_apply_c1[1];
 
-  // the ternary key register loads at the end of cycle 1
+  // ternary key load
   assign seq_tapply_c1 = seq_tapply_run_c1 & slot_phase;
   assign seq_tepoch_c1 = stg_md_i[MD_EPOCH];
 

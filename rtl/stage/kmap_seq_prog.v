@@ -17,7 +17,7 @@ module kmap_seq_prog (
     seq_shadow_bypass
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
@@ -130,7 +130,7 @@ module kmap_seq_prog (
       (csr_cfg_wr & seq_cfg_match & ~seq_cfg_view & seq_cfg_known);
   assign seq_shadow_load = csr_cfg_copy ? seq_active : seq_shadow_next;
 
-  // the answer registers return to zero in the cycle after a hit
+  // answer registers
   assign seq_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & seq_cfg_match) | seq_cfg_hit;
 
   // SEQ_CTRL resets to bypass in both banks
@@ -157,7 +157,7 @@ module kmap_seq_prog (
     end
   end
 
-  // bypass bit for the crossbar flag copies
+  // bypass bit for flag copies
   assign seq_shadow_bypass = seq_shadow_load[SQC_CTRL_LO+SEQC_BYPASS];
 
 endmodule

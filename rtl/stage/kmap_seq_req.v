@@ -22,7 +22,7 @@ module kmap_seq_req (
     seq_sfu_prog_c6
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
@@ -52,13 +52,14 @@ module kmap_seq_req (
   output reg [N_RMW*RMW_IDX_W-1:0] seq_rmw_idx_c6;
   output reg [N_SFU*SFU_PROG_W-1:0] seq_sfu_prog_c6;
 
-  // side-effect requests of the action that runs, the default action has no immediates
+  // running action requests
+  // The default action has no immediates.
   wire [N_RMW*CTL_SRC_W-1:0] seq_rmw_src_c5;
   wire [N_RMW*RMW_IDX_W-1:0] seq_rmw_imm_c5;
   wire [N_RMW*RMW_IDX_W-1:0] seq_rmw_hash_c5;
   reg [N_RMW*RMW_IDX_W-1:0] seq_rmw_idx_c5;
   // verilator lint_off UNUSEDSIGNAL
-  // the action data pointer and the reserved bits are no index
+  // pointer and reserved bits unused
   wire [MU_EXT_W-1:0] seq_imm_c5;
   // verilator lint_on UNUSEDSIGNAL
   integer req_client;
@@ -106,12 +107,14 @@ module kmap_seq_req (
         default: seq_rmw_idx_c5[RMW_IDX_W*req_client+:RMW_IDX_W] = {RMW_IDX_W{1'b0}};
       endcase
     end
-    // meter and counter indexes are nine bits wide
-    seq_rmw_idx_c5[RMW_IDX_W*RMW_MTR+MTR_IDX_W+:RMW_IDX_W-MTR_IDX_W] = {(RMW_IDX_W - MTR_IDX_W) {1'b0}};
-    seq_rmw_idx_c5[RMW_IDX_W*RMW_CNT+CNT_IDX_W+:RMW_IDX_W-CNT_IDX_W] = {(RMW_IDX_W - CNT_IDX_W) {1'b0}};
+    // nine-bit meter and counter indexes
+    seq_rmw_idx_c5[RMW_IDX_W*RMW_MTR+MTR_IDX_W+:RMW_IDX_W-MTR_IDX_W] =
+        {(RMW_IDX_W - MTR_IDX_W) {1'b0}};
+    seq_rmw_idx_c5[RMW_IDX_W*RMW_CNT+CNT_IDX_W+:RMW_IDX_W-CNT_IDX_W] =
+        {(RMW_IDX_W - CNT_IDX_W) {1'b0}};
   end
 
-  // instruction and action data reads of a hit
+  // reads of a hit
   always @(posedge gclk_imem or negedge rst_n) begin
     if (!rst_n) begin
       seq_ad_rd_c6   <= 1'b0;

@@ -51,7 +51,7 @@ module kmap_seq_res (
     seq_md_c5
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
@@ -76,7 +76,7 @@ module kmap_seq_res (
   input wire seq_xapply_c1;
   input wire seq_tapply_run_c1;
   // verilator lint_off UNUSEDSIGNAL
-  // the stateful, meter and counter indexes use the top hash bits
+  // top hash bits only
   input wire [CRC_W-1:0] kx_hash0_c2;
   input wire [CRC_W-1:0] kx_hash1_c2;
   // verilator lint_on UNUSEDSIGNAL
@@ -90,7 +90,7 @@ module kmap_seq_res (
   input wire [4:0] tc_instr_c5;
   input wire [MU_EXT_W-1:0] tc_ext_c5;
   // verilator lint_off UNUSEDSIGNAL
-  // control bits 31:21 are reserved
+  // reserved control bits 31:21
   input wire [CTL_W-1:0] act_ctl_c5;
   // verilator lint_on UNUSEDSIGNAL
   output reg seq_vld_c2;
@@ -118,7 +118,7 @@ module kmap_seq_res (
   output wire [CTL_NTBL_W-1:0] seq_ntbl_c5;
   output reg [MD_W-1:0] seq_md_c5;
 
-  // slot registers, cycles 2 to 5
+  // cycles 2 to 5 registers
   reg seq_tapply_c2;
   reg [PHV_W-1:0] seq_phv_c2;
   reg [N_HDR-1:0] seq_hv_c2;
@@ -167,7 +167,7 @@ module kmap_seq_res (
     end
   end
 
-  // hash indexes of the stateful, meter and counter requests
+  // request hash indexes
   always @(posedge gclk_match) begin
     if (seq_slot_end && seq_run_c2) begin
       seq_hash_idx0_c4 <= kx_hash0_c2[HASH_IDX_LO+:RMW_IDX_W];
@@ -214,7 +214,7 @@ module kmap_seq_res (
     end
   end
 
-  // cycle 5: resolution by table priority
+  // cycle 5 table priority
   wire [CTL_USED_W-1:0] seq_def_ctl_c5;
   wire seq_tfirst_c5;
 

@@ -59,7 +59,7 @@ module kmap_sfu (
     sfu_cfg_en
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
@@ -70,7 +70,7 @@ module kmap_sfu (
   localparam integer PROG_SEL_W = 2;
   localparam integer UNIT_W = 3;
 
-  // one program: control word, expressions and constant
+  // program word layout
   localparam integer PG_PCTL_LO = 0;
   localparam integer PG_PEXP_LO = SFUP_PCTL_W;
   localparam integer PG_K_LO = PG_PEXP_LO + 32;
@@ -199,7 +199,7 @@ module kmap_sfu (
       (csr_cfg_wr & sfu_cfg_match & ~sfu_cfg_view & sfu_cfg_known);
   assign sfu_shadow_load = csr_cfg_copy ? sfu_active : sfu_shadow_next;
 
-  // the answer registers return to zero in the cycle after a hit
+  // answer registers
   assign sfu_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & sfu_cfg_match) | sfu_cfg_hit;
 
   always @(posedge gclk_cfg or negedge rst_n) begin
@@ -225,7 +225,7 @@ module kmap_sfu (
     end
   end
 
-  // the two ALUs, each on its own read-modify-write pipeline
+  // two stateful ALUs
   wire [N_SFU-1:0] sfu_ack;
   wire [N_SFU*STAGING_W-1:0] sfu_rdata;
   wire [N_SFU-1:0] sfu_cmd_sbe;
@@ -252,12 +252,12 @@ module kmap_sfu (
       wire sfu_op_c9;
       wire [SFU_CELL_W-1:0] sfu_cell_c9;
       // verilator lint_off UNUSEDSIGNAL
-      // the ALU works on its cell, the whole payload is for other clients
+      // ALU reads its cell only
       wire [MU_PAY_W-1:0] sfu_word_c9;
       // verilator lint_on UNUSEDSIGNAL
       wire [SFU_CELL_W-1:0] sfu_upd_c10;
 
-      // program number and epoch from cycle 6, program word in cycle 9
+      // program number and word
       always @(posedge gclk_rmw or negedge rst_n) begin
         if (!rst_n) begin
           sfu_req_c7 <= 1'b0;
@@ -378,7 +378,7 @@ module kmap_sfu (
     end
   end
 
-  // one command at a time, so the answers never meet
+  // command answers
   assign sfu_tbl_ack = |sfu_ack;
   assign sfu_tbl_rdata = sfu_rdata[0+:STAGING_W] | sfu_rdata[STAGING_W+:STAGING_W];
   assign sfu_tbl_sbe = |sfu_cmd_sbe;

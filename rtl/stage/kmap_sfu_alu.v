@@ -25,7 +25,7 @@ module kmap_sfu_alu (
     alu_bank_en
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
@@ -48,7 +48,7 @@ module kmap_sfu_alu (
   input wire alu_issue_c7;
   input wire alu_issue_c9;
   // verilator lint_off UNUSEDSIGNAL
-  // the early selects use the operand B fields only
+  // operand B fields only
   input wire [SFUP_PCTL_W-1:0] alu_pctl_c7;
   // verilator lint_on UNUSEDSIGNAL
   input wire [WORD_W-1:0] alu_k_c7;
@@ -56,14 +56,14 @@ module kmap_sfu_alu (
   input wire [WORD_W-1:0] rmw_cell_c9;
   input wire act_cancel_c9;
   // verilator lint_off UNUSEDSIGNAL
-  // operand B is selected from the early copy of the control word
+  // early control word copy
   input wire [SFUP_PCTL_W-1:0] alu_pctl_c9;
   // verilator lint_on UNUSEDSIGNAL
   input wire [4*SFUE_W-1:0] alu_pexp_c9;
   input wire [WORD_W-1:0] alu_k_c9;
   input wire [PHV_W-1:0] seq_phv_c8;
   // verilator lint_off UNUSEDSIGNAL
-  // only the low timestamp word is an operand
+  // low timestamp word only
   input wire [MD_W-1:0] seq_md_c8;
   // verilator lint_on UNUSEDSIGNAL
   input wire seq_hit_c8;
@@ -178,7 +178,7 @@ module kmap_sfu_alu (
     end
   endfunction
 
-  // cycle 7: operand B source decoded
+  // cycle 7 operand B decode
   wire [1:0] alu_bkind_c7;
   wire [CONT_W-1:0] alu_bsel_c7;
   reg [N_CONT-1:0] alu_bpick_c7;
@@ -207,8 +207,7 @@ module kmap_sfu_alu (
     end
   end
 
-  // cycle 8: operand B from the header vector, the constant, the timestamp
-  // or the default action data
+  // cycle 8 operand B
   // The picks are gated with the issue flag, a slot register that holds
   // through cycles 7 and 8, so the AND-OR stays at zero while the PHV and the
   // timestamp change under headers that skip the ALU.
@@ -249,7 +248,7 @@ module kmap_sfu_alu (
     end
   end
 
-  // cycle 9: action data word of a hit joins operand B, then the predicates
+  // cycle 9 operand B, predicates
   // Action data is corrected and registered by the memory unit only at the
   // end of cycle 8, so its word is picked here by a registered one-hot mask.
   wire alu_pair_c9;
@@ -307,7 +306,8 @@ module kmap_sfu_alu (
   assign alu_lo_expr_c9 = alu_pexp_c9[SFUE_W*alu_lo_exp_c9+:SFUE_W];
   assign alu_hi_expr_c9 = alu_pexp_c9[SFUE_W*alu_hi_exp_c9+:SFUE_W];
   assign alu_lo_x_c9 = alu_lo_expr_c9[SFUE_X] ? alu_k_c9[HALF_W-1:0] : alu_b_c9[HALF_W-1:0];
-  assign alu_hi_x_c9 = alu_hi_expr_c9[SFUE_X] ? alu_k_c9[WORD_W-1:HALF_W] : alu_b_c9[WORD_W-1:HALF_W];
+  assign alu_hi_x_c9 = alu_hi_expr_c9[SFUE_X] ? alu_k_c9[WORD_W-1:HALF_W] :
+      alu_b_c9[WORD_W-1:HALF_W];
 
   reg alu_vld_c10;
   reg alu_pair_c10;
@@ -340,7 +340,7 @@ module kmap_sfu_alu (
     end
   end
 
-  // cycle 10: update expressions, the new value goes back to the pipeline
+  // cycle 10 update expressions
   wire [WORD_W-1:0] alu_word_c10;
   wire [HALF_W-1:0] alu_lo_c10;
   wire [HALF_W-1:0] alu_hi_c10;
@@ -361,7 +361,7 @@ module kmap_sfu_alu (
     endcase
   end
 
-  // result for the merge, none for a cancelled operation
+  // merge result
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alu_res_vld_c11 <= 1'b0;

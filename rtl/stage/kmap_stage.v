@@ -41,7 +41,7 @@ module kmap_stage (
 );
 
   // verilator lint_off UNUSEDPARAM
-  // shared definitions, not every one is used here
+  // shared constants, partly used
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
   `include "kmap_regs.vh"
@@ -177,7 +177,7 @@ module kmap_stage (
   // read-modify-write clients
   wire [N_RMW-1:0] seq_rmw_req_c6;
   // verilator lint_off UNUSEDSIGNAL
-  // the meter and counter indexes have nine bits
+  // nine-bit meter and counter indexes
   wire [N_RMW*RMW_IDX_W-1:0] seq_rmw_idx_c6;
   // verilator lint_on UNUSEDSIGNAL
   wire [N_SFU*SFU_PROG_W-1:0] seq_sfu_prog_c6;
@@ -249,7 +249,7 @@ module kmap_stage (
   wire [MU_PAY_W-1:0] seq_def_ad_c8;
   wire [CTL_NTBL_W-1:0] seq_def_ntbl_c8;
 
-  // status
+  // stage status
   wire em_sweep_done;
   wire em_roles_diff;
   wire [N_UNIT-1:0] em_mem_en;
@@ -266,15 +266,15 @@ module kmap_stage (
   reg stg_act_dbe_q;
   reg [ERR_LOC_W-1:0] stg_act_loc_q;
 
-  // memory enables and ordered command placement seen by verification
+  // verification signals
   // verilator lint_off UNUSEDSIGNAL
-  // read only by the bound checkers and the testbench
+  // read by checkers and testbench
   wire [MEN_W-1:0] stg_mem_en;
   wire stg_ord_go;
   wire stg_tc_wr;
   // verilator lint_on UNUSEDSIGNAL
 
-  // slot copies, one per unit, the memory units use the stage copy
+  // slot copies per unit
   wire slot_phase;
   wire slot_hold;
   wire kx_slot_phase;
@@ -705,7 +705,7 @@ module kmap_stage (
   assign pwr_bank_en[BANK_IMEM] = seq_imem_en | act_imem_en;
   assign pwr_bank_en[BANK_CNT] = 1'b0;
 
-  // activity events, the sweep enables count nothing
+  // activity events
   wire pwr_ev_slot;
   wire pwr_ev_xlook;
   wire pwr_ev_tlook;
@@ -827,7 +827,7 @@ module kmap_stage (
   assign stg_tbl_sbe = em_tbl_sbe | act_tbl_sbe | tc_tbl_sbe | sfu_tbl_sbe | mtr_tbl_sbe;
   assign stg_tbl_dbe = em_tbl_dbe | act_tbl_dbe | tc_tbl_dbe | sfu_tbl_dbe | mtr_tbl_dbe;
 
-  // status
+  // stage status
   assign stg_sweep_done = em_sweep_done & act_sweep_done;
   assign stg_copy_busy = act_copy_busy;
   assign stg_roles_diff = em_roles_diff;

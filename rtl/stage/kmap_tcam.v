@@ -44,7 +44,7 @@ module kmap_tcam #(
 );
 
   // verilator lint_off UNUSEDPARAM
-  // shared definitions, not every one is used here
+  // shared constants, partly used
   `include "kmap_defs.vh"
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
@@ -87,7 +87,7 @@ module kmap_tcam #(
   input wire [CMD_TGT_W-1:0] csr_tbl_tgt;
   input wire [CMD_OP_W-1:0] csr_tbl_op;
   // verilator lint_off UNUSEDSIGNAL
-  // entries have no view or unit, a 7-bit index and fewer than 768 data bits
+  // partly used command fields
   input wire csr_tbl_view;
   input wire [2:0] csr_tbl_stage;
   input wire [2:0] csr_tbl_unit;
@@ -142,7 +142,7 @@ module kmap_tcam #(
   assign tc_shadow_en = csr_cfg_copy | (csr_cfg_wr & tc_cfg_match & ~tc_cfg_view & tc_cfg_known);
   assign tc_shadow_load = csr_cfg_copy ? tc_active : csr_cfg_wdata[TCC_CHAIN];
 
-  // the answer registers return to zero in the cycle after a hit
+  // answer registers
   assign tc_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & tc_cfg_match) | tc_cfg_hit;
 
   always @(posedge gclk_cfg or negedge rst_n) begin
@@ -182,7 +182,7 @@ module kmap_tcam #(
   assign tc_cmd_wr = csr_tbl_op == OP_WRITE || csr_tbl_op == OP_WRITE_RAW;
   assign tc_wr_go = tc_cmd_go & tc_cmd_wr;
 
-  // the mode of the active epoch places the index
+  // index placement by mode
   assign tc_cmd_entry = csr_tbl_index[AW-1:0];
   assign tc_cmd_low = {csr_tbl_index[AW] & ~tc_active, tc_cmd_entry};
   assign tc_cmd_high = {1'b1, tc_cmd_entry};
@@ -197,7 +197,7 @@ module kmap_tcam #(
     end
   end
 
-  // entries, block 0 then block 1
+  // entries of both blocks
   reg [N_ENT*KEY_W-1:0] tc_value_q;
   reg [N_ENT*KEY_W-1:0] tc_mask_q;
   reg [N_ENT-1:0] tc_valid_q;
@@ -223,7 +223,8 @@ module kmap_tcam #(
       localparam integer BLOCK = ent / DEPTH;
       localparam [ENT_AW-1:0] NUMBER = ent;
 
-      assign tc_ent_wr[ent] = tc_wr_go & (tc_cmd_low == NUMBER || (tc_active && tc_cmd_high == NUMBER));
+      assign tc_ent_wr[ent] = tc_wr_go &
+          (tc_cmd_low == NUMBER || (tc_active && tc_cmd_high == NUMBER));
 
       always @(posedge gclk_cfg or negedge rst_n) begin
         if (!rst_n) begin
@@ -243,7 +244,7 @@ module kmap_tcam #(
 
   assign tc_ent_en = |tc_ent_wr;
 
-  // entry read, answered one cycle after the command goes
+  // entry read
   reg [STAGING_W-1:0] tc_tbl_word;
   reg [KEY_W-1:0] tc_rd_value;
   reg [KEY_W-1:0] tc_rd_mask;
@@ -315,7 +316,7 @@ module kmap_tcam #(
   assign tc_tbl_sbe   = 1'b0;
   assign tc_tbl_dbe   = 1'b0;
 
-  // cycle 1: key register, loaded only for a header that applies the table
+  // cycle 1 key register
   reg tc_look_q;
   reg tc_chain_q;
   reg [KEY_W-1:0] tc_key0_q;
@@ -342,7 +343,7 @@ module kmap_tcam #(
     end
   end
 
-  // cycle 2: compare both blocks
+  // cycle 2 block compare
   wire [N_ENT-1:0] tc_cmp_c2;
   wire [N_ENT-1:0] tc_match_c2;
   wire tc_match_load;
@@ -366,7 +367,7 @@ module kmap_tcam #(
   assign tc_match_load = tc_look_q & ~slot_phase & ~slot_hold;
   assign tc_mem_en = {N_TBLK{tc_match_load}};
 
-  // match vector on its own gate, clocked once per lookup
+  // match vector gate
   wire tc_match_gclk;
 
   kmap_icg u_match_icg (
@@ -382,8 +383,7 @@ module kmap_tcam #(
     end
   end
 
-  // cycle 3: lowest matching entry and its result, from a tree of pairs in
-  // which the lower half wins
+  // cycle 3 priority encode
   localparam integer LEVELS = $clog2(N_ENT);
   localparam integer LEAVES = 1 << LEVELS;
 
