@@ -1001,10 +1001,11 @@ units compute the enable of each bank as the OR of every register load enable
 of that bank in the cycle, with the hold already in it, and clock the bank's
 registers with ``pwr_gclk[b]`` instead of ``clk``. The latch of the gate is open
 while ``clk`` is low, so a bank enable has the timing of a flop's load enable:
-the enable of a cycle decides the rising edge that ends it. Every gate is also
-open while ``rst_n`` is low, so every gated flop sees clock edges in reset.
-Simulation needs this, because a reset that is already low at time zero has
-no falling edge to clear the flops of a closed bank.
+the enable of a cycle decides the rising edge that ends it. A gate opens in
+reset only when its bank enable asks for it. The gated flops that hold control
+state have an asynchronous reset, which needs no clock edge, so every
+testbench starts with ``rst_n`` high and drives it low after the first time
+step.
 
 .. list-table:: ``kmap_pwr`` parameters
    :header-rows: 1
@@ -1298,7 +1299,7 @@ other cycle, as the stage's OR of the unit answers needs.
    * - ``tc``
      - ``u_ans_icg``
      - ``tc_tbl_word`` (374 used bits)
-     - ``tc_cmd_go || tc_tbl_ack || !rst_n``
+     - ``tc_cmd_go || tc_tbl_ack``
    * - ``act_imem``
      - ``u_raw_icg``
      - ``imem_raw_q`` (523)
@@ -1313,8 +1314,8 @@ other cycle, as the stage's OR of the unit answers needs.
      - ``sram_men``
 
 The enables are formed from registers, apart from that of the memory clock.
-The two answer registers have an asynchronous reset, so their gates are open
-in reset like the bank gates. A register on a local gate keeps its value while
+Both answer registers have an asynchronous reset. The gate of ``em_tbl_word``
+is also open in reset, and that of ``tc_tbl_word`` is not. A register on a local gate keeps its value while
 held, so a memory unit's read data stays in ``em_word_q`` until the unit reads
 again.
 
@@ -1337,11 +1338,10 @@ so a header that meets a bypassed stage passes while bank 3 stays gated.
 - ``<unit>_cfg_en = csr_cfg_copy || strobe || <unit>_cfg_hit``
 
 The merge takes a container from its ALU only when both ``alu_wr_c11`` and
-``vliw_run_c11`` are set, so the ALU registers are read only for a header
-that clocked them. In a stage where no header runs an action (a bypassed one,
-for example), bank 3 never opens, and a simulation that starts from a random
-state with the reset already low gives its flops neither a clock nor a reset
-edge.
+``vliw_run_c11`` are set. The second term adds no protection of its own,
+because ``alu_wr_c11`` is cleared by the reset and, after a running header,
+by the next slot before bank 3 closes. It is kept, with its bound checker, so
+that a header that runs no action never depends on the ALU registers.
 
 Every bank clocks every register listed above.
 

@@ -66,10 +66,11 @@ TB_DEPS := $(TB_SV) dv/tb/kmap_tb.vlt dv/tb/kmap_tb_hier.vlt $(TB_PROBES) dv/tb/
 	$(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v rtl/*/*.f dv/tests/cases/zonal_tables.svh \
 	dv/sva/units/*) $(TB_RTL_F)
 TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONAL_TABLES)
-# The reset is low from time zero. --x-initial-edge gives every flop with an
-# asynchronous reset the falling edge it would see at power-up, because a flop
-# on a gated clock that never opens would otherwise keep its random start value
-# in simulation, which a level-sensitive reset in silicon does not allow.
+# The reset falls after the first time step, but the synchronized reset of the
+# top can start low. --x-initial-edge gives every flop with an asynchronous
+# reset the falling edge it would see at power-up, because a flop on a gated
+# clock that never opens would otherwise keep its random start value in
+# simulation, which a level-sensitive reset in silicon does not allow.
 # TB_EXTRA_VFLAGS is for the build of a mutant row that Verilator would refuse
 TB_EXTRA_VFLAGS ?=
 tb_vflags = $(TB_VFLAGS) $(TB_EXTRA_VFLAGS) $(if $(filter 1,$(call tb_hier,$(1))),+define+KMAP_HIER --hierarchical) \

@@ -5,7 +5,7 @@ module tb_top;
   import kmap_pcap_pkg::*;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   // 96 MHz
   always #5.208 clk = ~clk;
@@ -206,6 +206,9 @@ kmap_bench bench;
     $assertoff;
     #1 $asserton;
   end
+
+  // reset falls after the first time step
+  initial #1 rst_n = 1'b0;
 
   initial begin
     km_init(STAGES);

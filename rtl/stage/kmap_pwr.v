@@ -51,9 +51,9 @@ module kmap_pwr #(
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   input wire clk;
-  input wire rst_n;
   // verilator lint_off UNUSEDSIGNAL
   // wdata unused, rest without counters
+  input wire rst_n;
   input wire [2:0] stg_id;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
@@ -87,26 +87,19 @@ module kmap_pwr #(
   wire [N_COUNT*COUNT_W-1:0] pwr_counts;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Every gate is open in reset, so that each gated flop also sees a clock
-  // edge while rst_n is low. A reset that starts without a falling edge of
-  // rst_n (power-up in simulation) then still clears it.
-  wire pwr_reset_open;
-
-  assign pwr_reset_open = ~rst_n;
-
   // bank gates
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       if (COUNTERS != 0 && bank == BANK_OWN) begin : g_own
-        assign pwr_gate_en[bank] = pwr_bank_en[bank] | pwr_count_en | pwr_reset_open;
+        assign pwr_gate_en[bank] = pwr_bank_en[bank] | pwr_count_en;
       end else begin : g_unit
-        assign pwr_gate_en[bank] = pwr_bank_en[bank] | pwr_reset_open;
+        assign pwr_gate_en[bank] = pwr_bank_en[bank];
       end
 
       if (CARRIAGE > 1 && bank == 0) begin : g_split
         assign pwr_gclk[bank] = 1'b0;
-        assign pwr_open[bank] = (|pwr_carriage_en) | pwr_reset_open;
+        assign pwr_open[bank] = |pwr_carriage_en;
       end else begin : g_gate
         assign pwr_open[bank] = pwr_gate_en[bank];
 
@@ -128,7 +121,7 @@ module kmap_pwr #(
       for (carry = 0; carry < CARRIAGE; carry = carry + 1) begin : g_carry
         kmap_icg u_icg (
             .clk        (clk),
-            .icg_en     (pwr_carriage_en[carry] | pwr_reset_open),
+            .icg_en     (pwr_carriage_en[carry]),
             .icg_test_en(pwr_test_en),
             .icg_gclk   (pwr_carriage_gclk[carry])
         );

@@ -291,7 +291,7 @@ module kmap_tcam #(
   wire tc_ans_en;
   wire tc_ans_gclk;
 
-  assign tc_ans_en = tc_cmd_go | tc_tbl_ack | ~rst_n;
+  assign tc_ans_en = tc_cmd_go | tc_tbl_ack;
 
   kmap_icg u_ans_icg (
       .clk        (clk),

@@ -34,18 +34,15 @@ module kmap_pwr_sva #(
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     a_gated : assert property (@(posedge pwr_gclk[bank]) disable iff (!rst_n) pwr_gate_en[bank] || pwr_test_en);
     if (bank != BANK_OWN) begin : g_unit
-      a_enable : assert property (@(posedge clk) pwr_gate_en[bank] == (pwr_bank_en[bank] || !rst_n));
+      a_enable : assert property (@(posedge clk) pwr_gate_en[bank] == pwr_bank_en[bank]);
     end
   end
-
-  // every gate is open in reset
-  a_reset_open : assert property (@(posedge clk) !rst_n |-> pwr_gate_en == '1);
 
   // a split carriage: each gate pulses only when enabled, and bank 0 is open when any is
   if (CARRIAGE > 1) begin : g_carriage
     for (genvar carry = 0; carry < CARRIAGE; carry++) begin : g_carry
       a_carry_gated :
-      assert property (@(posedge pwr_carriage_gclk[carry]) pwr_carriage_en[carry] || pwr_test_en || !rst_n);
+      assert property (@(posedge pwr_carriage_gclk[carry]) pwr_carriage_en[carry] || pwr_test_en);
     end
     a_split_open :
     assert property (@(posedge clk) disable iff (!rst_n) pwr_open[0] == |pwr_carriage_en);

@@ -78,7 +78,7 @@ module tb_mtr;
 
   // dut ports
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic slot_phase = 1'b0;
   logic slot_hold = 1'b0;
   logic prs_epoch = 1'b0;
@@ -843,6 +843,9 @@ module tb_mtr;
   end
 
   always #5 clk = ~clk;
+
+  // reset falls after the first time step
+  initial #1 rst_n = 1'b0;
 
   always @(negedge clk) begin
     tick();

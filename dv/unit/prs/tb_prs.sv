@@ -31,7 +31,7 @@ module tb_prs;
 
   // dut ports
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic slot_phase = 1'b0;
   logic slot_hold = 1'b0;
   logic slot_hold_next = 1'b0;
@@ -122,6 +122,9 @@ module tb_prs;
   );
 
   always #5 clk = ~clk;
+
+  // reset falls after the first time step
+  initial #1 rst_n = 1'b0;
 
   // random numbers
   int unsigned rng_state = 32'h6b4d_4150;

@@ -46,7 +46,7 @@ module tb_pwr;
   };
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic csr_cfg_wr = 1'b0;
   logic csr_cfg_rd = 1'b0;
   logic [13:0] csr_cfg_addr = '0;
@@ -215,13 +215,12 @@ module tb_pwr;
       for (int count = 0; count < N_GCOUNT; count++) begin
         if (pending[dut][count] != 0 && model[dut][count] != top[dut]) own_change = 1'b1;
       end
-      // every gate is open in reset
-      expect_pulse[dut] = pwr_bank_en | {N_PWR_BANK{pwr_test_en || in_reset}};
-      expect_pulse[dut][BANK_OWN] = pwr_bank_en[BANK_OWN] || pwr_test_en || in_reset || own_change;
+      expect_pulse[dut] = pwr_bank_en | {N_PWR_BANK{pwr_test_en}};
+      expect_pulse[dut][BANK_OWN] = pwr_bank_en[BANK_OWN] || pwr_test_en || own_change;
       inc[5+BANK_OWN] = expect_pulse[dut][BANK_OWN];
       if (dut == DUT_SPLIT) begin
         expect_pulse[dut][0] = 1'b0;
-        expect_carriage = pwr_carriage_en | {SPLIT{pwr_test_en || in_reset}};
+        expect_carriage = pwr_carriage_en | {SPLIT{pwr_test_en}};
         if (!in_reset && !pwr_test_en && pwr_carriage_en == '0 && pwr_bank_en[0]) seen_split_gated++;
         if (!in_reset && !pwr_test_en && pwr_carriage_en != '0 && !(&pwr_carriage_en)) seen_split_partly++;
       end
@@ -350,10 +349,11 @@ module tb_pwr;
     end
     pending_clear = -1;
 
+    #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // the gates are open in the first reset too, whose cycles the model does not step
+    // the first reset, whose cycles the model does not step
     for (int dut = 0; dut < N_DUT; dut++) begin
       for (int bank = 0; bank < N_PWR_BANK; bank++) pulses[dut][bank] = 0;
     end

@@ -15,7 +15,7 @@ module tb_rmw;
 
   // clock, reset, slot phase and hold
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic slot_phase = 1'b0;
   logic slot_hold = 1'b0;
   logic prs_epoch = 1'b0;
@@ -1159,6 +1159,8 @@ module tb_rmw;
     for (int b = 0; b < 2; b++) for (int a = 0; a < NA; a++) has_unit[b][a] = 1;
     for (int h = 0; h < 4; h++) hot_words[h] = $urandom_range(WORDS - 1);
 
+    // reset falls after the first time step
+    #1;
     reset_block(4);
     program_random(0, 0);
 

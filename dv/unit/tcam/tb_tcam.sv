@@ -19,7 +19,7 @@ module tb_tcam;
 
   // dut ports
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic slot_phase = 1'b0;
   logic slot_hold = 1'b0;
   logic prs_epoch = 1'b0;
@@ -57,10 +57,10 @@ module tb_tcam;
   logic gclk_key;
 
   // The key registers run on their own gate, so a load missing from tc_key_en
-  // shows in the results. The gate is open in reset, as in the stage.
+  // shows in the results.
   kmap_icg u_key_gate (
       .clk        (clk),
-      .icg_en     (tc_key_en || !rst_n),
+      .icg_en     (tc_key_en),
       .icg_test_en(1'b0),
       .icg_gclk   (gclk_key)
   );
@@ -71,7 +71,7 @@ module tb_tcam;
   // program and entries on the stage's configuration gate
   kmap_icg u_icg_cfg (
       .clk        (clk),
-      .icg_en     (tc_cfg_en || tc_ent_en || !rst_n),
+      .icg_en     (tc_cfg_en || tc_ent_en),
       .icg_test_en(1'b0),
       .icg_gclk   (gclk_cfg)
   );
@@ -119,6 +119,9 @@ module tb_tcam;
   );
 
   always #5 clk = ~clk;
+
+  // reset falls after the first time step
+  initial #1 rst_n = 1'b0;
 
   // random numbers, xorshift with a fixed seed so every simulator draws the same stream
   longint unsigned rng_state;
