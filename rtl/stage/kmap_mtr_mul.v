@@ -6,13 +6,14 @@ module kmap_mtr_mul (
     mul_third
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_isa.vh"
   // verilator lint_on UNUSEDPARAM
 
   localparam integer N_ROW = MTRR_MANT_W;
   localparam integer PROD_W = MTR_Q_W + MTRR_MANT_W;
+  localparam integer TREE_ROWS = 12;
 
   input wire [MTR_Q_W-1:0] mul_q;
   input wire [MTRR_MANT_W-1:0] mul_m;
@@ -39,6 +40,14 @@ module kmap_mtr_mul (
       csa_carry = ((a & b) | (a & c) | (b & c)) << 1;
     end
   endfunction
+
+  // The 3:2 tree below is wired by hand for twelve rows. Any other mantissa
+  // width instances a module that does not exist, so elaboration stops.
+  generate
+    if (N_ROW != TREE_ROWS) begin : g_rows_mismatch
+      kmap_mtr_mul_rows_mismatch u_stop ();
+    end
+  endgenerate
 
   // one row per mantissa bit
   wire [PROD_W-1:0] mul_row[0:N_ROW-1];
@@ -91,7 +100,8 @@ module kmap_mtr_mul (
   assign mul_c1s = csa_sum(mul_b1c, mul_a3s, mul_a3c);
   assign mul_c1c = csa_carry(mul_b1c, mul_a3s, mul_a3c);
 
-  // four to three, the last stage is left to the next cycle
+  // four to three
+  // The last 3:2 stage is left to the next cycle.
   assign mul_first = csa_sum(mul_c0s, mul_c0c, mul_c1s);
   assign mul_second = csa_carry(mul_c0s, mul_c0c, mul_c1s);
   assign mul_third = mul_c1c;

@@ -25,7 +25,7 @@ module kmap_sfu_alu (
     alu_bank_en
 );
 
-  // the shared figures are included whole, each module uses a few
+  // shared constants, partly used
   // verilator lint_off UNUSEDPARAM
   `include "kmap_defs.vh"
   `include "kmap_isa.vh"
@@ -48,7 +48,7 @@ module kmap_sfu_alu (
   input wire alu_issue_c7;
   input wire alu_issue_c9;
   // verilator lint_off UNUSEDSIGNAL
-  // the early selects use the operand B fields only
+  // operand B fields only
   input wire [SFUP_PCTL_W-1:0] alu_pctl_c7;
   // verilator lint_on UNUSEDSIGNAL
   input wire [WORD_W-1:0] alu_k_c7;
@@ -56,14 +56,14 @@ module kmap_sfu_alu (
   input wire [WORD_W-1:0] rmw_cell_c9;
   input wire act_cancel_c9;
   // verilator lint_off UNUSEDSIGNAL
-  // operand B is selected from the early copy of the control word
+  // early control word copy
   input wire [SFUP_PCTL_W-1:0] alu_pctl_c9;
   // verilator lint_on UNUSEDSIGNAL
   input wire [4*SFUE_W-1:0] alu_pexp_c9;
   input wire [WORD_W-1:0] alu_k_c9;
   input wire [PHV_W-1:0] seq_phv_c8;
   // verilator lint_off UNUSEDSIGNAL
-  // only the low timestamp word is an operand
+  // low timestamp word only
   input wire [MD_W-1:0] seq_md_c8;
   // verilator lint_on UNUSEDSIGNAL
   input wire seq_hit_c8;
@@ -178,14 +178,14 @@ module kmap_sfu_alu (
     end
   endfunction
 
-  // cycle 7: operand B source decoded
+  // cycle 7 operand B decode
   wire [1:0] alu_bkind_c7;
   wire [CONT_W-1:0] alu_bsel_c7;
   reg [N_CONT-1:0] alu_bpick_c7;
   reg [N_CONT-1:0] alu_bpick_c8;
   reg alu_bconst_c8;
   reg alu_btime_c8;
-  reg [AD_WORDS-1:0] alu_adpick_c8;
+  reg [AD_WORDS-1:0] alu_ad_pick_c8;
   integer cont;
 
   assign alu_bkind_c7 = alu_pctl_c7[SFUP_BKIND_LO+:2];
@@ -202,53 +202,53 @@ module kmap_sfu_alu (
       alu_bpick_c8 <= alu_bpick_c7;
       alu_bconst_c8 <= alu_bkind_c7 == SBK_CONST;
       alu_btime_c8 <= alu_bkind_c7 == SBK_TIME;
-      alu_adpick_c8 <= {AD_WORDS{alu_bkind_c7 == SBK_AD}} &
+      alu_ad_pick_c8 <= {AD_WORDS{alu_bkind_c7 == SBK_AD}} &
           ({{(AD_WORDS - 1) {1'b0}}, 1'b1} << alu_pctl_c7[SFUP_ADW_LO+:AD_WORD_SEL_W]);
     end
   end
 
-  // cycle 8: operand B from the header vector, the constant, the timestamp
-  // or the default action data
-  // The picks are gated with the issue flag, so the AND-OR stays at zero
-  // while the PHV and the timestamp change under headers that skip the ALU.
+  // cycle 8 operand B
+  // The picks are gated with the issue flag, a slot register that holds
+  // through cycles 7 and 8, so the AND-OR stays at zero while the PHV and the
+  // timestamp change under headers that skip the ALU.
   // A miss runs the default action, whose action data comes from program
   // flops and is taken here, while em_ad_c9 serves hits only.
   wire [N_CONT-1:0] alu_cont_sel_c8;
   wire alu_const_sel_c8;
   wire alu_time_sel_c8;
   wire [AD_WORDS-1:0] alu_defad_sel_c8;
-  reg [WORD_W-1:0] alu_bpre_c8;
-  reg [WORD_W-1:0] alu_bpre_c9;
-  reg [AD_WORDS-1:0] alu_adpick_c9;
+  reg [WORD_W-1:0] alu_b_partial_c8;
+  reg [WORD_W-1:0] alu_b_partial_c9;
+  reg [AD_WORDS-1:0] alu_ad_pick_c9;
   integer source;
   integer word;
 
   assign alu_cont_sel_c8  = alu_bpick_c8 & {N_CONT{alu_issue_c7}};
   assign alu_const_sel_c8 = alu_bconst_c8 & alu_issue_c7;
   assign alu_time_sel_c8  = alu_btime_c8 & alu_issue_c7;
-  assign alu_defad_sel_c8 = alu_adpick_c8 & {AD_WORDS{alu_issue_c7 & ~seq_hit_c8}};
+  assign alu_defad_sel_c8 = alu_ad_pick_c8 & {AD_WORDS{alu_issue_c7 & ~seq_hit_c8}};
 
   always @* begin
-    alu_bpre_c8 = ({WORD_W{alu_const_sel_c8}} & alu_k_c7) |
+    alu_b_partial_c8 = ({WORD_W{alu_const_sel_c8}} & alu_k_c7) |
         ({WORD_W{alu_time_sel_c8}} & seq_md_c8[MD_TS_LO+:WORD_W]);
     for (source = 0; source < N_CONT; source = source + 1) begin
-      alu_bpre_c8 = alu_bpre_c8 |
+      alu_b_partial_c8 = alu_b_partial_c8 |
           ({WORD_W{alu_cont_sel_c8[source]}} & sfu_cont(seq_phv_c8, source[CONT_W-1:0]));
     end
     for (word = 0; word < AD_WORDS; word = word + 1) begin
-      alu_bpre_c8 = alu_bpre_c8 |
+      alu_b_partial_c8 = alu_b_partial_c8 |
           ({WORD_W{alu_defad_sel_c8[word]}} & seq_def_ad_c8[WORD_W*word+:WORD_W]);
     end
   end
 
   always @(posedge clk) begin
     if (alu_issue_c7 && !slot_phase && !slot_hold) begin
-      alu_bpre_c9   <= alu_bpre_c8;
-      alu_adpick_c9 <= alu_adpick_c8 & {AD_WORDS{seq_hit_c8}};
+      alu_b_partial_c9 <= alu_b_partial_c8;
+      alu_ad_pick_c9   <= alu_ad_pick_c8 & {AD_WORDS{seq_hit_c8}};
     end
   end
 
-  // cycle 9: action data word of a hit joins operand B, then the predicates
+  // cycle 9 operand B, predicates
   // Action data is corrected and registered by the memory unit only at the
   // end of cycle 8, so its word is picked here by a registered one-hot mask.
   wire alu_pair_c9;
@@ -275,12 +275,12 @@ module kmap_sfu_alu (
   always @* begin
     alu_b_ad_c9 = {WORD_W{1'b0}};
     for (part = 0; part < AD_WORDS; part = part + 1) begin
-      alu_b_ad_c9 = alu_b_ad_c9 | ({WORD_W{alu_issue_c9 & alu_adpick_c9[part]}} &
+      alu_b_ad_c9 = alu_b_ad_c9 | ({WORD_W{alu_issue_c9 & alu_ad_pick_c9[part]}} &
           em_ad_c9[WORD_W*part+:WORD_W]);
     end
   end
 
-  assign alu_b_c9 = alu_bpre_c9 | alu_b_ad_c9;
+  assign alu_b_c9 = alu_b_partial_c9 | alu_b_ad_c9;
   assign alu_p0_lhs_c9 = alu_pctl_c9[SFUP_P0LHS] ? alu_b_c9 : rmw_cell_c9;
   assign alu_p0_rhs_c9 = alu_pctl_c9[SFUP_P0RHS] ? alu_k_c9 : alu_b_c9;
   assign alu_p1_lhs_c9 = alu_pctl_c9[SFUP_P1LHS] ? alu_b_c9 : rmw_cell_c9;
@@ -306,7 +306,8 @@ module kmap_sfu_alu (
   assign alu_lo_expr_c9 = alu_pexp_c9[SFUE_W*alu_lo_exp_c9+:SFUE_W];
   assign alu_hi_expr_c9 = alu_pexp_c9[SFUE_W*alu_hi_exp_c9+:SFUE_W];
   assign alu_lo_x_c9 = alu_lo_expr_c9[SFUE_X] ? alu_k_c9[HALF_W-1:0] : alu_b_c9[HALF_W-1:0];
-  assign alu_hi_x_c9 = alu_hi_expr_c9[SFUE_X] ? alu_k_c9[WORD_W-1:HALF_W] : alu_b_c9[WORD_W-1:HALF_W];
+  assign alu_hi_x_c9 = alu_hi_expr_c9[SFUE_X] ? alu_k_c9[WORD_W-1:HALF_W] :
+      alu_b_c9[WORD_W-1:HALF_W];
 
   reg alu_vld_c10;
   reg alu_pair_c10;
@@ -339,7 +340,7 @@ module kmap_sfu_alu (
     end
   end
 
-  // cycle 10: update expressions, the new value goes back to the pipeline
+  // cycle 10 update expressions
   wire [WORD_W-1:0] alu_word_c10;
   wire [HALF_W-1:0] alu_lo_c10;
   wire [HALF_W-1:0] alu_hi_c10;
@@ -360,7 +361,7 @@ module kmap_sfu_alu (
     endcase
   end
 
-  // result for the merge, none for a cancelled operation
+  // merge result
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alu_res_vld_c11 <= 1'b0;
