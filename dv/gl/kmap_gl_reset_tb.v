@@ -102,7 +102,8 @@ module kmap_gl_reset_tb;
       end
       @(posedge clk);
     end
-    if (errors == 0) $display("gl_reset: PASS, %0d cycles of reset and %0d after", RESET_CYCLES, RUN_CYCLES);
+    if (errors == 0)
+      $display("gl_reset: PASS, %0d cycles of reset and %0d after", RESET_CYCLES, RUN_CYCLES);
     else $display("gl_reset: FAIL, %0d cycles with an unknown or wrong control output", errors);
     $finish;
   end

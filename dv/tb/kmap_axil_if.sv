@@ -1,53 +1,53 @@
 interface kmap_axil_if (
     input logic clk
 );
-  logic        rst_n;
-  logic        awvalid;
-  logic        awready;
-  logic [15:0] awaddr;
-  logic        wvalid;
-  logic        wready;
-  logic [31:0] wdata;
-  logic [ 3:0] wstrb;
-  logic        bvalid;
-  logic        bready;
-  logic [ 1:0] bresp;
-  logic        arvalid;
-  logic        arready;
-  logic [15:0] araddr;
-  logic        rvalid;
-  logic        rready;
-  logic [31:0] rdata;
-  logic [ 1:0] rresp;
-  logic        irq;
+  logic               rst_n;
+  logic               awvalid;
+  logic               awready;
+  logic        [15:0] awaddr;
+  logic               wvalid;
+  logic               wready;
+  logic        [31:0] wdata;
+  logic        [ 3:0] wstrb;
+  logic               bvalid;
+  logic               bready;
+  logic        [ 1:0] bresp;
+  logic               arvalid;
+  logic               arready;
+  logic        [15:0] araddr;
+  logic               rvalid;
+  logic               rready;
+  logic        [31:0] rdata;
+  logic        [ 1:0] rresp;
+  logic               irq;
 
-  int unsigned cycle = 0;
-  logic        aw_fire_q = 1'b0;
-  logic        w_fire_q = 1'b0;
-  logic        b_fire_q = 1'b0;
-  logic        ar_fire_q = 1'b0;
-  logic        r_fire_q = 1'b0;
-  logic [ 1:0] bresp_q;
-  logic [ 1:0] rresp_q;
-  logic [31:0] rdata_q;
-  logic        irq_q;
+  int unsigned        cycle = 0;
+  logic               aw_fire_q = 1'b0;
+  logic               w_fire_q = 1'b0;
+  logic               b_fire_q = 1'b0;
+  logic               ar_fire_q = 1'b0;
+  logic               r_fire_q = 1'b0;
+  logic        [ 1:0] bresp_q;
+  logic        [ 1:0] rresp_q;
+  logic        [31:0] rdata_q;
+  logic               irq_q;
 
   // cycles in which a write address and a read address are both presented
-  int unsigned both_valid_cycles = 0;
+  int unsigned        both_valid_cycles = 0;
 
   // service order from the handshakes
-  int unsigned aw_count = 0;
-  int unsigned w_count = 0;
-  int unsigned ready_count = 0;
-  int unsigned write_rank = 0;
-  int unsigned read_rank = 0;
-  bit          last_served_read = 1'b0;
-  int unsigned tie_write_first = 0;
-  int unsigned tie_read_first = 0;
-  logic        aw_fire;
-  logic        w_fire;
-  logic        write_ready;
-  logic        read_ready;
+  int unsigned        aw_count = 0;
+  int unsigned        w_count = 0;
+  int unsigned        ready_count = 0;
+  int unsigned        write_rank = 0;
+  int unsigned        read_rank = 0;
+  bit                 last_served_read = 1'b0;
+  int unsigned        tie_write_first = 0;
+  int unsigned        tie_read_first = 0;
+  logic               aw_fire;
+  logic               w_fire;
+  logic               write_ready;
+  logic               read_ready;
 
   // Accesses that have arrived and wait, responses owed, and the rank of every
   // served access by kind, in service order (a ring of RANKS).
@@ -60,8 +60,8 @@ interface kmap_axil_if (
   int unsigned max_read_wait = 0;
   int unsigned writes_served = 0;
   int unsigned reads_served = 0;
-  int unsigned write_rank_of[RANKS];
-  int unsigned read_rank_of[RANKS];
+  int unsigned write_rank_of          [RANKS];
+  int unsigned read_rank_of           [RANKS];
   int unsigned owed_write_waits = 0;
   int unsigned owed_read_waits = 0;
   int unsigned freed_write_serves = 0;
@@ -128,10 +128,12 @@ interface kmap_axil_if (
       read_owed  <= read_owed + serve_read - read_freeing;
       if (write_wait + write_ready - serve_write > max_write_wait)
         max_write_wait <= write_wait + write_ready - serve_write;
-      if (read_wait + read_ready - serve_read > max_read_wait) max_read_wait <= read_wait + read_ready - serve_read;
+      if (read_wait + read_ready - serve_read > max_read_wait)
+        max_read_wait <= read_wait + read_ready - serve_read;
       write_blocked <= (write_wait != 0 || write_ready) && !write_eligible;
       read_blocked  <= (read_wait != 0 || read_ready) && !read_eligible;
-      if ((write_wait != 0 || write_ready) && !write_eligible) owed_write_waits <= owed_write_waits + 1;
+      if ((write_wait != 0 || write_ready) && !write_eligible)
+        owed_write_waits <= owed_write_waits + 1;
       if ((read_wait != 0 || read_ready) && !read_eligible) owed_read_waits <= owed_read_waits + 1;
       if (write_eligible && read_eligible) begin
         if (serve_write) tie_write_first <= tie_write_first + 1;

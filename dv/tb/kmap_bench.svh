@@ -13,8 +13,8 @@ class kmap_bench;
   kmap_scoreboard sb;
   kmap_driver drv;
 
-  function new(virtual kmap_axis_if in_if, virtual kmap_axis_if out_if, virtual kmap_axil_if axil_if,
-               virtual kmap_obs_if obs_if);
+  function new(virtual kmap_axis_if in_if, virtual kmap_axis_if out_if,
+               virtual kmap_axil_if axil_if, virtual kmap_obs_if obs_if);
     this.in_if = in_if;
     this.out_if = out_if;
     this.axil_if = axil_if;
@@ -120,13 +120,17 @@ class kmap_bench;
     p.hlen[H_UDP] = 8;
 
     // parse graph
-    p.parser_entry(0, ST_ETH, 32'h8100_0000, 32'hFFFF_0000, parser_result(ST_VLAN1, H_ETH, 1, 0, 2));
+    p.parser_entry(0, ST_ETH, 32'h8100_0000, 32'hFFFF_0000, parser_result(ST_VLAN1, H_ETH, 1, 0, 2
+                   ));
     p.parser_entry(1, ST_ETH, 32'h0800_0000, 32'hFFFF_0000, parser_result(ST_IP, H_ETH, 1, 0, 0));
     p.parser_entry(2, ST_ETH, 32'h0, 32'h0, parser_result(0, H_ETH, 1, 1, 0));
-    p.parser_entry(3, ST_VLAN1, 32'h8100_0000, 32'hFFFF_0000, parser_result(ST_VLAN2, H_VLAN1, 1, 0, 2));
-    p.parser_entry(4, ST_VLAN1, 32'h0800_0000, 32'hFFFF_0000, parser_result(ST_IP, H_VLAN1, 1, 0, 0));
+    p.parser_entry(3, ST_VLAN1, 32'h8100_0000, 32'hFFFF_0000, parser_result(
+                   ST_VLAN2, H_VLAN1, 1, 0, 2));
+    p.parser_entry(4, ST_VLAN1, 32'h0800_0000, 32'hFFFF_0000, parser_result(ST_IP, H_VLAN1, 1, 0, 0
+                   ));
     p.parser_entry(5, ST_VLAN1, 32'h0, 32'h0, parser_result(0, H_VLAN1, 1, 1, 0));
-    p.parser_entry(6, ST_VLAN2, 32'h0800_0000, 32'hFFFF_0000, parser_result(ST_IP, H_VLAN2, 1, 0, 0));
+    p.parser_entry(6, ST_VLAN2, 32'h0800_0000, 32'hFFFF_0000, parser_result(ST_IP, H_VLAN2, 1, 0, 0
+                   ));
     p.parser_entry(7, ST_VLAN2, 32'h0, 32'h0, parser_result(0, H_VLAN2, 1, 1, 0));
     p.parser_entry(8, ST_IP, 32'h4500_0000, 32'hFF00_0000, parser_result(ST_L4, H_IPV4, 1, 0, -11));
     p.parser_entry(9, ST_IP, 32'h0, 32'h0, parser_result(0, H_IPV4, 1, 1, 0));
@@ -209,7 +213,7 @@ class kmap_bench;
 
     // stage 1, L2 on destination MAC and the received VID
     p.seq_ctrl[ZN_L2] = 1 << SEQC_XEN;
-    p.gw_mode[ZN_L2] = 1 << 2;
+    p.gw_mode[ZN_L2]  = 1 << 2;
     for (int i = 0; i < 4; i++) p.xlane[ZN_L2][i] = phv_byte(cont_w(0), i);
     for (int i = 0; i < 2; i++) p.xlane[ZN_L2][4+i] = phv_byte(cont_h(0), i);
     for (int i = 0; i < 2; i++) p.xlane[ZN_L2][6+i] = phv_byte(cont_h(13), i);
@@ -268,11 +272,11 @@ class kmap_bench;
     p.tlane[ZN_FW] = zn_fw_lanes();
 
     // open counts SYNs in the flow's cell, check returns cell == 0 into B9
-    p.sfu_program(ZN_FW, 0, ZN_SFU_OPEN,
-                  sfu_pctl_of(0, SBK_CONST, 0, 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NONE, 7'h7F),
+    p.sfu_program(ZN_FW, 0, ZN_SFU_OPEN, sfu_pctl_of(
+                  0, SBK_CONST, 0, 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NONE, 7'h7F),
                   sfu_pexp_of(SOP_KEEP, 0, SOP_SADD, 1), 1);
-    p.sfu_program(ZN_FW, 0, ZN_SFU_CHECK,
-                  sfu_pctl_of(0, SBK_CONST, 0, 0, SPR_EQ, 0, 1, SPR_FALSE, 0, 0, SRS_PRED, cont_b(9)),
+    p.sfu_program(ZN_FW, 0, ZN_SFU_CHECK, sfu_pctl_of(
+                  0, SBK_CONST, 0, 0, SPR_EQ, 0, 1, SPR_FALSE, 0, 0, SRS_PRED, cont_b(9)),
                   sfu_pexp_of(SOP_KEEP, 0, SOP_KEEP, 0), 0);
 
     // stage 4, red and closed-flow drops, counters per ingress port
@@ -350,8 +354,8 @@ class kmap_bench;
   endfunction
 
   // either direction of a flow gives the same key
-  function automatic bit [127:0] acl_key(kmap_prog p, bit [31:0] sip, bit [31:0] dip, bit [7:0] proto,
-                                         bit [15:0] sport, bit [15:0] dport);
+  function automatic bit [127:0] acl_key(kmap_prog p, bit [31:0] sip, bit [31:0] dip,
+                                         bit [7:0] proto, bit [15:0] sport, bit [15:0] dport);
     bit [7:0] phv[PHV_BYTES];
     phv_clear(phv);
     set_cont(phv, cont_w(11), (sip < dip) ? sip : dip);
@@ -362,7 +366,8 @@ class kmap_bench;
     return zn_key(p, ZN_FW, phv);
   endfunction
 
-  function automatic bit [127:0] police_key(kmap_prog p, bit [7:0] drop, bit [7:0] color, bit [7:0] verdict);
+  function automatic bit [127:0] police_key(kmap_prog p, bit [7:0] drop, bit [7:0] color,
+                                            bit [7:0] verdict);
     bit [7:0] phv[PHV_BYTES];
     phv_clear(phv);
     set_cont(phv, cont_b(4), drop);
@@ -398,7 +403,9 @@ class kmap_bench;
   // an entry with a counter index in its immediates, in the first free way
   task automatic add_entry_counted(int s, bit [127:0] key, int instr, int count_index);
     int idx[4];
-    bit [182:0] word = entry_word_imm(key, drv.active.key_bytes(s), imm_of(0, 0, 0, count_index), instr);
+    bit [182:0] word = entry_word_imm(
+        key, drv.active.key_bytes(s), imm_of(0, 0, 0, count_index), instr
+    );
     drv.entry_slots(s, key, idx);
     for (int w = 0; w < 4; w++)
       if (drv.active.way_unit(s, w) >= 0 && !drv.tocc[s][w][idx[w]]) begin
@@ -416,30 +423,43 @@ class kmap_bench;
       drv.mem_write(ZN_VLAN, p.ad_unit(ZN_VLAN, 0), i, {167'h0, 4'h0, ZN_PUSH_VID[i]});
       add_entry(ZN_VLAN, vlan_key(p, ZN_PUSH_PORT[i]), 0, i);
     end
-    for (int i = 0; i < ZN_POP_N; i++) drv.tern_write(ZN_VLAN, i, tern_data(pop_tern(ZN_POP_PORT[i]), 80'hFF, 0, 0, 1, 1, 0));
+    for (int i = 0; i < ZN_POP_N; i++)
+      drv.tern_write(ZN_VLAN, i, tern_data(pop_tern(ZN_POP_PORT[i]), 80'hFF, 0, 0, 1, 1, 0));
 
     // L2 and L3
     for (int i = 0; i < ZN_L2_N; i++) begin
-      drv.mem_write(ZN_L2, p.ad_unit(ZN_L2, 0), i, {159'h0, 4'h0, ZN_L2_QUEUE[i], ZN_L2_PORTMAP[i]});
+      drv.mem_write(ZN_L2, p.ad_unit(ZN_L2, 0), i, {159'h0, 4'h0, ZN_L2_QUEUE[i], ZN_L2_PORTMAP[i]
+                    });
       add_entry(ZN_L2, l2_key(p, ZN_L2_MAC[i], ZN_L2_VID[i]), 0, i);
     end
     if (STAGES < ZN_STAGES) return;
     for (int i = 0; i < ZN_L3_N; i++) begin
-      drv.mem_write(ZN_L3, p.ad_unit(ZN_L3, 0), i, {71'h0, ZN_L3_PORTMAP[i], ZN_L3_SMAC[i][15:0],
-                                                   ZN_L3_SMAC[i][47:16], ZN_L3_DMAC[i][15:0], ZN_L3_DMAC[i][47:16]});
+      drv.mem_write(ZN_L3, p.ad_unit(ZN_L3, 0), i, {
+                    71'h0,
+                    ZN_L3_PORTMAP[i],
+                    ZN_L3_SMAC[i][15:0],
+                    ZN_L3_SMAC[i][47:16],
+                    ZN_L3_DMAC[i][15:0],
+                    ZN_L3_DMAC[i][47:16]
+                    });
       add_entry(ZN_L3, l3_key(p, ZN_L3_DIP[i]), 0, i);
     end
 
     // firewall, each rule with its own counter
     for (int i = 0; i < ZN_ACL_N; i++)
-      add_entry_counted(ZN_FW, acl_key(p, ZN_ACL_SIP[i], ZN_ACL_DIP[i], ZN_ACL_PROTO[i], ZN_ACL_SPORT[i],
-                                       ZN_ACL_DPORT[i]), ZN_FW_I_ACL, ZN_ACL_COUNT_BASE + i);
+      add_entry_counted(
+          ZN_FW, acl_key(
+          p, ZN_ACL_SIP[i], ZN_ACL_DIP[i], ZN_ACL_PROTO[i], ZN_ACL_SPORT[i], ZN_ACL_DPORT[i]),
+          ZN_FW_I_ACL, ZN_ACL_COUNT_BASE + i);
     for (int r = 0; r < ZN_FW_N; r++)
-      drv.tern_write(ZN_FW, r, tern_data(fw_tern(r, 0), fw_tern(r, 1), 0, 0, 1, ZN_FW_INSTR[r], imm_of(0, 0, 0, r + 1)));
+      drv.tern_write(ZN_FW, r, tern_data(
+                     fw_tern(r, 0), fw_tern(r, 1), 0, 0, 1, ZN_FW_INSTR[r], imm_of(0, 0, 0, r + 1)
+                     ));
 
     // red headers, and closed flows whatever their color
     add_entry(ZN_POLICE, police_key(p, 0, COLOR_RED, 0), ZN_POLICE_I_RED, 0);
-    for (int c = COLOR_GREEN; c <= COLOR_RED; c++) add_entry(ZN_POLICE, police_key(p, 0, c, 1), ZN_POLICE_I_STATE, 0);
+    for (int c = COLOR_GREEN; c <= COLOR_RED; c++)
+      add_entry(ZN_POLICE, police_key(p, 0, c, 1), ZN_POLICE_I_STATE, 0);
   endtask
 
   task automatic zonal_setup();
@@ -468,10 +488,10 @@ class kmap_bench;
   endfunction
 
   // ethertype 0x0800 builds IPv4 with ihl words, protocol 6 and 17 add TCP and UDP
-  function automatic kmap_frame make_frame(bit [47:0] dmac, bit [47:0] smac, int n_tag, bit [15:0] tci0,
-                                           bit [15:0] tci1, bit [15:0] etype, bit [7:0] proto, bit [31:0] sip,
-                                           bit [31:0] dip, bit [15:0] sport, bit [15:0] dport, int ihl,
-                                           int pay_len, bit [7:0] ttl = 64);
+  function automatic kmap_frame make_frame(
+      bit [47:0] dmac, bit [47:0] smac, int n_tag, bit [15:0] tci0, bit [15:0] tci1,
+      bit [15:0] etype, bit [7:0] proto, bit [31:0] sip, bit [31:0] dip, bit [15:0] sport,
+      bit [15:0] dport, int ihl, int pay_len, bit [7:0] ttl = 64);
     kmap_frame f = new();
     int ip_at;
     int l4_len;
@@ -488,7 +508,7 @@ class kmap_bench;
     end
     put16(f.data, etype);
     if (etype == 16'h0800) begin
-      ip_at = f.data.size();
+      ip_at  = f.data.size();
       l4_len = (proto == 6) ? 20 : (proto == 17) ? 8 : 0;
       put8(f.data, 8'h40 | ihl[7:0]);
       put8(f.data, 8'h00);
@@ -551,7 +571,7 @@ class kmap_bench;
     end else if (pick < 70) n_tag = $urandom_range(2);
     if (n_tag == 0 && $urandom_range(9) == 0) n_tag = 2;
     if (n_tag > 0 && vid == 0 && pick >= 60) vid = $urandom_range(12'hFFF);
-    pick = $urandom_range(99);
+    pick  = $urandom_range(99);
     proto = (pick < 45) ? 8'd6 : (pick < 90) ? 8'd17 : 8'd1;
     if ($urandom_range(1)) dip = ZN_L3_DIP[$urandom_range(ZN_L3_N-1)];
     if ($urandom_range(5) == 0) begin
@@ -564,9 +584,26 @@ class kmap_bench;
       ihl = 5;
     end
     if ($urandom_range(9) == 0) etype = ($urandom_range(1)) ? 16'h0806 : 16'h86DD;
-    f = make_frame(dmac, 48'h02000000_ee00 | $urandom_range(255), n_tag,
-                   {$urandom_range(7) == 0 ? 3'd5 : 3'd0, 1'b0, vid}, 16'h0_00A, etype, proto, sip, dip, sport,
-                   dport, ihl, $urandom_range(max_pay));
+    f = make_frame(
+        dmac,
+        48'h02000000_ee00 | $urandom_range(
+            255
+        ),
+        n_tag,
+        {
+          $urandom_range(7) == 0 ? 3'd5 : 3'd0, 1'b0, vid
+        },
+        16'h0_00A,
+        etype,
+        proto,
+        sip,
+        dip,
+        sport,
+        dport,
+        ihl,
+        $urandom_range(
+            max_pay)
+    );
     f.port = $urandom_range(9);
     ts_now += $urandom_range(20000, 600);
     f.ts = ts_now;
@@ -597,7 +634,9 @@ class kmap_bench;
   endtask
 
   task automatic drain();
-    do @(negedge clk); while (src.q.size() != 0 || src.busy || sb.pend.size() != 0 || sb.in_state != 0);
+    do
+      @(negedge clk);
+    while (src.q.size() != 0 || src.busy || sb.pend.size() != 0 || sb.in_state != 0);
     for (int i = 0; i < 4000 && sb.ord_busy(); i++) @(negedge clk);
     wait_cycles(20);
   endtask
@@ -614,11 +653,12 @@ class kmap_bench;
     drain();
     sb.final_check();
     drv.sync_check();
-    check(sb.n_in == sb.n_out + sb.n_lost, $sformatf("%0d headers accepted, %0d emitted, %0d lost in a reset",
-                                                     sb.n_in, sb.n_out, sb.n_lost));
+    check(sb.n_in == sb.n_out + sb.n_lost, $sformatf(
+          "%0d headers accepted, %0d emitted, %0d lost in a reset", sb.n_in, sb.n_out, sb.n_lost));
     test_done = 1;
-    $display("stats: %0d in, %0d out, %0d gaps, %0d exact latencies, max latency %0d, %0d enable checks, %0d moves",
-             sb.n_in, sb.n_out, sb.n_gap, sb.n_lat_exact, sb.lat_max, sb.n_memchk, drv.n_moves);
+    $display(
+        "stats: %0d in, %0d out, %0d gaps, %0d exact latencies, max latency %0d, %0d enable checks, %0d moves",
+        sb.n_in, sb.n_out, sb.n_gap, sb.n_lat_exact, sb.lat_max, sb.n_memchk, drv.n_moves);
     if (kmap_log::n_err == 0) $display("TEST %s PASS", test_name);
     else $display("TEST %s FAIL with %0d errors", test_name, kmap_log::n_err);
     $finish;

@@ -1,12 +1,12 @@
 interface kmap_obs_if (
     input logic clk
 );
-  logic [10:0] mem_en  [8];
-  logic [10:0] mem_en_q[8];
-  logic        ord_go  [8];
-  logic        ord_go_q[8];
-  logic        tc_wr   [8];
-  logic        tc_wr_q [8];
+  logic [10:0] mem_en         [8];
+  logic [10:0] mem_en_q       [8];
+  logic        ord_go         [8];
+  logic        ord_go_q       [8];
+  logic        tc_wr          [8];
+  logic        tc_wr_q        [8];
   logic        hold;
   logic        hold_q;
   logic        phase;

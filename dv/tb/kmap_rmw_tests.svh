@@ -6,14 +6,17 @@ localparam bit [31:0] REROLE_ROLES = 32'h890A_6571;
 function automatic kmap_prog rmw_prog();
   kmap_prog p = mtr_prog();
   p.seq_idx[0] |= (cont_b(0) << IDXC_SFU0_LO) | (cont_b(0) << IDXC_SFU1_LO);
-  p.def_ctl[0] = ctl_sfu(0, SRC_CONT, 0) | ctl_sfu(1, SRC_CONT, 0) | ctl_mtr(SRC_CONT) | ctl_cnt(SRC_CONT);
+  p.def_ctl[0] = ctl_sfu(0, SRC_CONT, 0) | ctl_sfu(1, SRC_CONT, 0) | ctl_mtr(SRC_CONT) |
+      ctl_cnt(SRC_CONT);
   p.gw_mode[0] = GWM_C0 | (1 << 6);
   p.gw_sel[0][0] = cont_b(1) | (GW_LT << 8);
   p.gw_mask[0][0] = 32'hFF;
   p.gw_const[0][0] = 8'hC0;
-  p.sfu_program(0, 0, 0, sfu_pctl_of(0, SBK_CONT, cont_w(1), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW, cont_w(2)),
+  p.sfu_program(0, 0, 0, sfu_pctl_of(
+                0, SBK_CONT, cont_w(1), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW, cont_w(2)),
                 sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 0), 0);
-  p.sfu_program(0, 1, 0, sfu_pctl_of(0, SBK_CONT, cont_w(4), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_OLD, cont_w(3)),
+  p.sfu_program(0, 1, 0, sfu_pctl_of(
+                0, SBK_CONT, cont_w(4), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_OLD, cont_w(3)),
                 sfu_pexp_of(SOP_KEEP, 0, SOP_XOR, 0), 0);
   return p;
 endfunction
@@ -25,20 +28,22 @@ endfunction
 // A memory unit command that the active program does not perform. It goes around the driver's
 // command bookkeeping, which expects every memory unit command to enable its unit once, so that
 // any enable it causes is reported by the enable check.
-task automatic rmw_mem_cmd(input int s, input int unit, input int op, input int index, input bit [191:0] data,
-                           output bit [191:0] rdata);
+task automatic rmw_mem_cmd(input int s, input int unit, input int op, input int index,
+                           input bit [191:0] data, output bit [191:0] rdata);
   int word = TGT_MEM | (op << CMD_OP_LO) | (s << CMD_STAGE_LO) | (unit << CMD_UNIT_LO) | (index << CMD_INDEX_LO);
   int model;
   int resp;
   int st;
   int v;
-  if (op == OP_WRITE || op == OP_WRITE_RAW) for (int w = 0; w < 6; w++) drv.wr(REG_STAGING + 4 * w, data[32*w+:32]);
+  if (op == OP_WRITE || op == OP_WRITE_RAW)
+    for (int w = 0; w < 6; w++) drv.wr(REG_STAGING + 4 * w, data[32*w+:32]);
   model = sb.model_write(REG_CMD, word, RESP_OKAY);
   bus.write_bus(REG_CMD, word, resp);
-  check(resp == RESP_OKAY && model == RESP_OKAY, $sformatf("command %08h answered %0d, model %0d", word, resp, model));
+  check(resp == RESP_OKAY && model == RESP_OKAY, $sformatf(
+        "command %08h answered %0d, model %0d", word, resp, model));
   drv.wait_cmd(st);
-  check(st[ST_CMD_DONE] && !st[ST_CMD_REFUSED] && !st[ST_CMD_SBE] && !st[ST_CMD_DBE],
-        $sformatf("command %08h to unit %0d ended with status %08h", word, unit, st));
+  check(st[ST_CMD_DONE] && !st[ST_CMD_REFUSED] && !st[ST_CMD_SBE] && !st[ST_CMD_DBE], $sformatf(
+        "command %08h to unit %0d ended with status %08h", word, unit, st));
   rdata = '0;
   if (op == OP_READ || op == OP_READ_RAW) begin
     for (int w = 0; w < 6; w++) begin
@@ -61,17 +66,19 @@ task automatic rmw_compare(string when);
   for (int c = 0; c < 16; c++)
     for (int alu = 0; alu < 2; alu++) begin
       drv.reg_read(0, alu, c, v, st);
-      check(v == km_reg_peek(0, alu, c), $sformatf("%s: alu %0d cell %0d reads %08h, model %08h", when, alu, c, v,
-                                                    km_reg_peek(0, alu, c)));
+      check(v == km_reg_peek(0, alu, c), $sformatf(
+            "%s: alu %0d cell %0d reads %08h, model %08h", when, alu, c, v, km_reg_peek(0, alu, c)
+            ));
     end
   for (int k = 0; k < 16; k++) begin
     drv.count_read(0, k, 0, packets, bytes, st);
     km_count_peek(0, k, words);
-    check({bytes, packets} == {words[3], words[2], words[1], words[0]},
-          $sformatf("%s: counter %0d reads %0d packets and %0d bytes", when, k, packets, bytes));
+    check({bytes, packets} == {words[3], words[2], words[1], words[0]}, $sformatf(
+          "%s: counter %0d reads %0d packets and %0d bytes", when, k, packets, bytes));
     drv.meter_read(0, k, m, st);
     km_meter_peek(0, k, words);
-    check(m == {words[3], words[2], words[1], words[0]}, $sformatf("%s: meter %0d reads %032h", when, k, m));
+    check(m == {words[3], words[2], words[1], words[0]}, $sformatf(
+          "%s: meter %0d reads %032h", when, k, m));
   end
 endtask
 
@@ -104,7 +111,8 @@ task automatic t_rmw_memcmd();
   // an unused unit of another role is accessed as usual
   drv.mem_write(0, FT_TAD, 7, 183'h5_A5A5_0000_1111_2222_3333);
   drv.mem_read(0, FT_TAD, 7, 0, word, st);
-  check(word[182:0] == 183'h5_A5A5_0000_1111_2222_3333, $sformatf("action data word reads %046h", word[182:0]));
+  check(word[182:0] == 183'h5_A5A5_0000_1111_2222_3333, $sformatf(
+        "action data word reads %046h", word[182:0]));
 
   // every operation on the four units, at words the headers hit, with ordered reads between them
   fork
@@ -120,14 +128,16 @@ task automatic t_rmw_memcmd();
     for (int i = 0; i < 64; i++) begin
       int unit = 4 + i % 4;
       int op = (i / 4) % 4;
-      rmw_mem_cmd(0, unit, op, $urandom_range(3) == 0 ? $urandom_range(511) : $urandom_range(15), rmw_random_word(),
-                  rdata);
+      rmw_mem_cmd(0, unit, op, $urandom_range(3) == 0 ? $urandom_range(511) : $urandom_range(15),
+                  rmw_random_word(), rdata);
       n_cmd++;
       if (i % 4 == 3) begin
         bit [31:0] v;
         bit [63:0] packets;
         bit [63:0] bytes;
-        case ($urandom_range(2))
+        case ($urandom_range(
+            2
+        ))
           0: drv.reg_read(0, $urandom_range(1), $urandom_range(15), v, st);
           1: drv.meter_read(0, $urandom_range(15), m, st);
           default: drv.count_read(0, $urandom_range(15), 0, packets, bytes, st);
@@ -194,10 +204,15 @@ task automatic t_rmw_rerole();
     drv.reg_write(0, 1, c, 32'hB000_0000 + 32'h0222 * c);
   end
   for (int k = 0; k < 4; k++) begin
-    drv.mem_write(0, 1, k, {55'h0, 32'hC000_0003 + 32'h10 * k, 32'hC000_0002 + 32'h10 * k,
-                            32'hC000_0001 + 32'h10 * k, 32'hC000_0000 + 32'h10 * k});
-    drv.count_write(0, k, {32'hD000_0001 + 32'h10 * k, 32'hD000_0000 + 32'h10 * k},
-                    {32'hD000_0003 + 32'h10 * k, 32'hD000_0002 + 32'h10 * k});
+    drv.mem_write(0, 1, k, {
+                  55'h0,
+                  32'hC000_0003 + 32'h10 * k,
+                  32'hC000_0002 + 32'h10 * k,
+                  32'hC000_0001 + 32'h10 * k,
+                  32'hC000_0000 + 32'h10 * k
+                  });
+    drv.count_write(0, k, {32'hD000_0001 + 32'h10 * k, 32'hD000_0000 + 32'h10 * k}, {
+                    32'hD000_0003 + 32'h10 * k, 32'hD000_0002 + 32'h10 * k});
   end
   for (int k = 4; k < 16; k++) drv.count_write(0, k, 64'h40 * k, 64'h4000 * k);
   drv.load(pb);
@@ -209,7 +224,8 @@ task automatic t_rmw_rerole();
       if (src.q.size() < 8) begin
         kmap_frame f = ft_frame();
         int pick = $urandom_range(9);
-        ft_set(f, cont_b(0), (pick < 7) ? 5 : (pick < 9) ? $urandom_range(7, 4) : $urandom_range(15));
+        ft_set(f, cont_b(0), (pick < 7) ? 5 : (pick < 9) ? $urandom_range(7, 4) : $urandom_range(15
+               ));
         send_tracked(f);
         n_sent++;
       end
@@ -219,11 +235,11 @@ task automatic t_rmw_rerole();
       while (sb.n_in < flip_at[k]) @(negedge clk);
       sb.flip_index = -1;
       drv.commit();
-      gaps[k] = sb.flip_gap;
+      gaps[k]  = sb.flip_gap;
       flips[k] = sb.flip_index;
       check(sb.flip_index >= 0, $sformatf("commit %0d: no header carried the new epoch", k));
-      check(sb.flip_gap == 12, $sformatf("commit %0d moved the clients with a gap of %0d cycles at the flip", k,
-                                         sb.flip_gap));
+      check(sb.flip_gap == 12, $sformatf(
+            "commit %0d moved the clients with a gap of %0d cycles at the flip", k, sb.flip_gap));
       if (k == 0) drv.load(pa);
     end
   join
@@ -233,8 +249,8 @@ task automatic t_rmw_rerole();
   // the second epoch once more, its cells read where the ordered commands now reach them
   drv.install_program(pb);
   rmw_compare("in the second epoch");
-  $display("rmw_rerole: %0d headers, flips at headers %0d and %0d with gaps of %0d and %0d cycles", sb.n_in,
-           flips[0], flips[1], gaps[0], gaps[1]);
+  $display("rmw_rerole: %0d headers, flips at headers %0d and %0d with gaps of %0d and %0d cycles",
+           sb.n_in, flips[0], flips[1], gaps[0], gaps[1]);
   ft_quiet_checks();
 endtask
 
@@ -269,7 +285,8 @@ endfunction
 // the model's stored word that holds the index of a client
 function automatic bit [191:0] sbe_model_word(int client, int index);
   int unsigned word[6];
-  km_mem_peek(0, drv.rmw_unit(sbe_target(client), 0, client & 1), (client < 2) ? index >> 2 : index, word);
+  km_mem_peek(0, drv.rmw_unit(sbe_target(client), 0, client & 1), (client < 2) ? index >> 2 : index,
+              word);
   return {word[5], word[4], word[3], word[2], word[1], word[0]};
 endfunction
 
@@ -285,16 +302,26 @@ task automatic sbe_raw(input int client, input int index, input bit write, input
 endtask
 
 // one stored bit flipped in a clean word, then two slots before anything uses the word
-task automatic sbe_plant(input int client, input int index, input int bit_no, output bit [191:0] planted);
+task automatic sbe_plant(input int client, input int index, input int bit_no,
+                         output bit [191:0] planted);
   bit [191:0] raw;
   bit [191:0] unused;
   sbe_raw(client, index, 0, '0, raw);
-  check(sbe_codeword(raw) && raw == sbe_model_word(client, index),
-        $sformatf("%s index %0d before the error stores %048h, model %048h", sbe_name(client), index, raw,
-                  sbe_model_word(client, index)));
+  check(sbe_codeword(raw) && raw == sbe_model_word(client, index), $sformatf(
+        "%s index %0d before the error stores %048h, model %048h",
+        sbe_name(
+            client
+        ),
+        index,
+        raw,
+        sbe_model_word(
+            client, index
+        )
+        ));
   planted = raw;
   planted[bit_no] = ~planted[bit_no];
-  check(!sbe_codeword(planted), $sformatf("bit %0d flipped in %048h still reads as a codeword", bit_no, raw));
+  check(!sbe_codeword(planted), $sformatf(
+        "bit %0d flipped in %048h still reads as a codeword", bit_no, raw));
   sbe_raw(client, index, 1, planted, unused);
   wait_cycles(4);
 endtask
@@ -304,10 +331,20 @@ task automatic sbe_stored(int client, int index, string when);
   bit [191:0] raw;
   bit [191:0] unused;
   sbe_raw(client, index, 0, '0, raw);
-  check(sbe_codeword(raw), $sformatf("%s: %s index %0d stores %048h, not a codeword", when, sbe_name(client), index,
-                                     raw));
-  check(raw == sbe_model_word(client, index), $sformatf("%s: %s index %0d stores %048h, model %048h", when,
-                                                        sbe_name(client), index, raw, sbe_model_word(client, index)));
+  check(sbe_codeword(raw), $sformatf(
+        "%s: %s index %0d stores %048h, not a codeword", when, sbe_name(client), index, raw));
+  check(raw == sbe_model_word(client, index), $sformatf(
+        "%s: %s index %0d stores %048h, model %048h",
+        when,
+        sbe_name(
+            client
+        ),
+        index,
+        raw,
+        sbe_model_word(
+            client, index
+        )
+        ));
 endtask
 
 // corrected errors counted, nothing logged, the interrupt raised and then cleared
@@ -379,7 +416,8 @@ task automatic t_sbe_stateful();
       string when = $sformatf("%s index %0d, error %0d", sbe_name(client), index, place);
       case (place)
         0: bit_no = (client < 2) ? 32 * cell_no + $urandom_range(31) : $urandom_range(63);
-        1: bit_no = (client < 2) ? 32 * ((cell_no + 1 + $urandom_range(2)) % 4) + $urandom_range(31) :
+        1:
+        bit_no = (client < 2) ? 32 * ((cell_no + 1 + $urandom_range(2)) % 4) + $urandom_range(31) :
             $urandom_range(127, 64);
         2: bit_no = $urandom_range(MU_DATA_W - 1, 128);
         3: bit_no = MU_DATA_W + $urandom_range(7);
@@ -400,32 +438,55 @@ task automatic t_sbe_stateful();
       new_cell = later[32*cell_no+:32];
       case (client)
         0: begin
-          check(new_cell == old_cell + ft_cont(f, cont_w(1)),
-                $sformatf("%s: cell %08h after adding %08h to %08h", when, new_cell, ft_cont(f, cont_w(1)), old_cell));
-          check(ft_out(r, cont_w(2)) == new_cell,
-                $sformatf("%s: new cell result %08h, expected %08h", when, ft_out(r, cont_w(2)), new_cell));
+          check(new_cell == old_cell + ft_cont(f, cont_w(1)), $sformatf(
+                "%s: cell %08h after adding %08h to %08h",
+                when,
+                new_cell,
+                ft_cont(
+                    f, cont_w(1)
+                ),
+                old_cell
+                ));
+          check(ft_out(r, cont_w(2)) == new_cell, $sformatf(
+                "%s: new cell result %08h, expected %08h", when, ft_out(r, cont_w(2)), new_cell));
         end
         1: begin
-          check(new_cell == (old_cell ^ ft_cont(f, cont_w(4))),
-                $sformatf("%s: cell %08h after XOR of %08h into %08h", when, new_cell, ft_cont(f, cont_w(4)),
-                          old_cell));
-          check(ft_out(r, cont_w(3)) == old_cell,
-                $sformatf("%s: old cell result %08h, expected %08h", when, ft_out(r, cont_w(3)), old_cell));
+          check(new_cell == (old_cell ^ ft_cont(f, cont_w(4))), $sformatf(
+                "%s: cell %08h after XOR of %08h into %08h",
+                when,
+                new_cell,
+                ft_cont(
+                    f, cont_w(4)
+                ),
+                old_cell
+                ));
+          check(ft_out(r, cont_w(3)) == old_cell, $sformatf(
+                "%s: old cell result %08h, expected %08h", when, ft_out(r, cont_w(3)), old_cell));
         end
-        2: check(later[MTRW_PROF_LO+:MTRW_PROF_W] == prior[MTRW_PROF_LO+:MTRW_PROF_W],
-                 $sformatf("%s: profile %0d became %0d", when, prior[MTRW_PROF_LO+:MTRW_PROF_W],
-                           later[MTRW_PROF_LO+:MTRW_PROF_W]));
+        2:
+        check(later[MTRW_PROF_LO+:MTRW_PROF_W] == prior[MTRW_PROF_LO+:MTRW_PROF_W], $sformatf(
+              "%s: profile %0d became %0d",
+              when,
+              prior[MTRW_PROF_LO+:MTRW_PROF_W],
+              later[MTRW_PROF_LO+:MTRW_PROF_W]
+              ));
         default: begin
           drv.count_read(0, index, 0, packets, bytes, st);
-          check(packets == prior[63:0] + 1 && bytes == prior[127:64] + f.frame_len(),
-                $sformatf("%s: %0d packets and %0d bytes after %0d and %0d", when, packets, bytes, prior[63:0],
-                          prior[127:64]));
+          check(packets == prior[63:0] + 1 && bytes == prior[127:64] + f.frame_len(), $sformatf(
+                "%s: %0d packets and %0d bytes after %0d and %0d",
+                when,
+                packets,
+                bytes,
+                prior[63:0],
+                prior[127:64]
+                ));
         end
       endcase
-      for (int other = 0; other < 4; other++)
+      for (int other = 0; other < 4; other++) begin
         if (client < 2 && other != cell_no)
-          check(later[32*other+:32] == prior[32*other+:32],
-                $sformatf("%s: cell %0d of the word changed", when, 4 * (index / 4) + other));
+          check(later[32*other+:32] == prior[32*other+:32], $sformatf(
+                "%s: cell %0d of the word changed", when, 4 * (index / 4) + other));
+      end
       sbe_reports(n_sbe, when);
     end
 
@@ -440,10 +501,13 @@ task automatic t_sbe_stateful();
     int first = sb.outs.size();
     foreach (burst[i]) sbe_send(burst[i]);
     drain();
-    for (int i = first + 1; i < sb.outs.size(); i++)
-      check(sb.outs[i].acc == sb.outs[i-1].acc + 2,
-            $sformatf("burst header %0d accepted %0d cycles after the one ahead", i - first,
-                      sb.outs[i].acc - sb.outs[i-1].acc));
+    for (int i = first + 1; i < sb.outs.size(); i++) begin
+      check(sb.outs[i].acc == sb.outs[i-1].acc + 2, $sformatf(
+            "burst header %0d accepted %0d cycles after the one ahead",
+            i - first,
+            sb.outs[i].acc - sb.outs[i-1].acc
+            ));
+    end
   end
   n_sbe += 3;
   n_header += 9;
@@ -451,12 +515,13 @@ task automatic t_sbe_stateful();
   sbe_stored(2, 26, "forwarded meter word");
   sbe_stored(3, 28, "forwarded counter word");
   later = sbe_model_data(3, 28);
-  check(later[63:0] == prior[63:0] + 3,
-        $sformatf("counter 28 counted %0d of three headers", later[63:0] - prior[63:0]));
+  check(later[63:0] == prior[63:0] + 3, $sformatf(
+        "counter 28 counted %0d of three headers", later[63:0] - prior[63:0]));
   sbe_reports(n_sbe, "forwarded words");
 
   // errors in all four clients' words, met by one header
-  for (int client = 0; client < 4; client++) sbe_plant(client, 29, $urandom_range(MU_DATA_W + 8), planted);
+  for (int client = 0; client < 4; client++)
+    sbe_plant(client, 29, $urandom_range(MU_DATA_W + 8), planted);
   sbe_send(29);
   drain();
   n_sbe += 4;
@@ -470,9 +535,13 @@ task automatic t_sbe_stateful();
   sbe_plant(0, 13, 32 + 5, planted);
   for (int cell_no = 13; cell_no >= 12; cell_no--) begin
     drv.reg_read(0, 0, cell_no, v, st);
-    check(st[ST_CMD_SBE] && !st[ST_CMD_DBE] && v == prior[32*(cell_no%4)+:32],
-          $sformatf("register read of cell %0d: %08h with status %08h, stored %08h", cell_no, v, st,
-                    prior[32*(cell_no%4)+:32]));
+    check(st[ST_CMD_SBE] && !st[ST_CMD_DBE] && v == prior[32*(cell_no%4)+:32], $sformatf(
+          "register read of cell %0d: %08h with status %08h, stored %08h",
+          cell_no,
+          v,
+          st,
+          prior[32*(cell_no%4)+:32]
+          ));
     n_sbe++;
     sbe_raw(0, 13, 0, '0, raw);
     check(raw == planted, "a register read wrote its word back");
@@ -481,13 +550,14 @@ task automatic t_sbe_stateful();
   n_sbe++;
   sbe_stored(0, 13, "register write");
   later = sbe_model_data(0, 13);
-  check(later == {prior[127:96], 32'h5BE0_0014, prior[63:0]},
-        $sformatf("register write over a corrected word left %032h", later));
+  check(later == {prior[127:96], 32'h5BE0_0014, prior[63:0]}, $sformatf(
+        "register write over a corrected word left %032h", later));
 
   prior = sbe_model_data(2, 9);
   sbe_plant(2, 9, 100, planted);
   drv.meter_read(0, 9, m, st);
-  check(st[ST_CMD_SBE] && m == prior, $sformatf("meter read %032h with status %08h, stored %032h", m, st, prior));
+  check(st[ST_CMD_SBE] && m == prior, $sformatf(
+        "meter read %032h with status %08h, stored %032h", m, st, prior));
   n_sbe++;
   m[31:0] = 32'h0000_5BE0;
   drv.meter_write(0, 9, m);
@@ -497,8 +567,8 @@ task automatic t_sbe_stateful();
   prior = sbe_model_data(3, 11);
   sbe_plant(3, 11, 3, planted);
   drv.count_read(0, 11, 1, packets, bytes, st);
-  check(st[ST_CMD_SBE] && {bytes, packets} == prior, $sformatf("clearing counter read %0d and %0d with status %08h",
-                                                                packets, bytes, st));
+  check(st[ST_CMD_SBE] && {bytes, packets} == prior, $sformatf(
+        "clearing counter read %0d and %0d with status %08h", packets, bytes, st));
   n_sbe++;
   sbe_stored(3, 11, "clearing counter read");
   later = sbe_model_data(3, 11);
@@ -533,7 +603,7 @@ function automatic bit [191:0] raw_encode(bit [182:0] data);
     position++;
   end
   word[MU_DATA_W+:8] = syndrome[7:0];
-  word[MU_DATA_W+8] = ^word[MU_DATA_W+7:0];
+  word[MU_DATA_W+8]  = ^word[MU_DATA_W+7:0];
   return word;
 endfunction
 
@@ -553,7 +623,12 @@ task automatic t_rmw_raw_near();
   kmap_prog p = rmw_prog();
   int raw_index[4] = '{9, 9, 8, 8};
   int raw_word[4] = '{2, 2, 8, 8};
-  string variant_name[4] = '{"a codeword", "one data bit flipped", "two data bits flipped", "one check bit flipped"};
+  string variant_name[4] = '{
+      "a codeword",
+      "one data bit flipped",
+      "two data bits flipped",
+      "one check bit flipped"
+  };
   int near[4][4][3];
   int follow_gap[$];
   int unsigned raw_place[$];
@@ -585,7 +660,8 @@ task automatic t_rmw_raw_near();
       if (src.q.size() < 4) begin
         kmap_frame f = ft_frame($urandom_range(1500, FT_FRAME));
         int pick = $urandom_range(99);
-        ft_set(f, cont_b(0), (pick < 55) ? 8 : (pick < 70) ? $urandom_range(11, 9) : $urandom_range(7));
+        ft_set(f, cont_b(0), (pick < 55) ? 8 : (pick < 70) ? $urandom_range(11, 9) : $urandom_range(
+               7));
         ft_set(f, cont_b(1), (pick >= 75) ? $urandom_range(8'hFF, 8'hC0) : $urandom_range(8'hBF));
         ft_set(f, cont_b(3), $urandom_range(3));
         send_tracked(f);
@@ -622,7 +698,8 @@ task automatic t_rmw_raw_near();
           int op = (trial / 8) % 4;
           int view = 0;
           if (op == OP_READ && tgt == TGT_COUNT && trial >= 32) view = 1;
-          drv.ocmd_post(tgt, op, view, 0, client & 1, raw_index[client], {576'h0, raw_encode(data)});
+          drv.ocmd_post(tgt, op, view, 0, client & 1, raw_index[client], {576'h0, raw_encode(data)
+                        });
           do drv.hw_status(st); while (st[ST_CMD_BUSY]);
         end
         while (sb.n_placed < placed + 1 + (trial % 8 >= 4)) @(negedge clk);
@@ -651,17 +728,19 @@ task automatic t_rmw_raw_near();
       int word_no = raw_word_of(raw_client[r], sent[sb.outs[i].index]);
       if (!met && at > raw_place[r] && word_no == raw_word[raw_client[r]]) begin
         int slots = (at - raw_place[r]) / 2;
-        near[raw_client[r]][raw_variant[r]][(slots > 2) ? 0 : slots]++;
+        near[raw_client[r]][raw_variant[r]][(slots>2)?0 : slots]++;
         met = 1;
       end
     end
   end
   for (int c = 0; c < 4; c++)
     for (int k = 0; k < 4; k++) begin
-      $display("rmw_raw_near: %s, %s: first header one slot after %0d times, two slots after %0d, later %0d",
-               sbe_name(c), variant_name[k], near[c][k][1], near[c][k][2], near[c][k][0]);
-      if (k > 0) check(near[c][k][1] + near[c][k][2] > 0, $sformatf("%s, %s: no header within two slots",
-                                                                    sbe_name(c), variant_name[k]));
+      $display(
+          "rmw_raw_near: %s, %s: first header one slot after %0d times, two slots after %0d, later %0d",
+          sbe_name(c), variant_name[k], near[c][k][1], near[c][k][2], near[c][k][0]);
+      if (k > 0)
+        check(near[c][k][1] + near[c][k][2] > 0, $sformatf(
+              "%s, %s: no header within two slots", sbe_name(c), variant_name[k]));
     end
   for (int c = 0; c < 4; c++) begin
     int one = 0;
@@ -670,13 +749,16 @@ task automatic t_rmw_raw_near();
       one += near[c][k][1];
       two += near[c][k][2];
     end
-    check(one > 0 && two > 0, $sformatf("%s: %0d raw writes met one slot and %0d two slots after", sbe_name(c), one,
-                                        two));
+    check(one > 0 && two > 0, $sformatf(
+          "%s: %0d raw writes met one slot and %0d two slots after", sbe_name(c), one, two));
   end
   follow_gap.sort();
   if (follow_gap.size() > 0)
-    $display("rmw_raw_near: the command after a raw write came %0d to %0d slots after it", follow_gap[0],
-             follow_gap[$]);
+    $display(
+        "rmw_raw_near: the command after a raw write came %0d to %0d slots after it",
+        follow_gap[0],
+        follow_gap[$]
+    );
   rmw_compare("after the raw writes");
   $display("rmw_raw_near: %0d raw writes, %0d headers", raw_place.size(), n_sent);
   ft_quiet_checks();
@@ -689,7 +771,15 @@ localparam bit [127:0] DAD_WORDS = {32'h4400_0004, 32'h0033_0003, 32'h0000_2202,
 // cell 0 of ALU 1, and runs the meter and counter 0. Headers with B1 of 0xC0 or more apply no table.
 function automatic kmap_prog dad_prog(int adw);
   kmap_prog p = mtr_prog();
-  bit [31:0] sidefx = ctl_sfu(0, SRC_ZERO, adw) | ctl_sfu(1, SRC_IMM, adw) | ctl_mtr(SRC_IMM) | ctl_cnt(SRC_ZERO);
+  bit [31:0] sidefx = ctl_sfu(
+      0, SRC_ZERO, adw
+  ) | ctl_sfu(
+      1, SRC_IMM, adw
+  ) | ctl_mtr(
+      SRC_IMM
+  ) | ctl_cnt(
+      SRC_ZERO
+  );
   ft_key_lanes(p, 0);
   p.em_ctrl[0] = 6;
   p.seq_ctrl[0] = 1 << SEQC_XEN;
@@ -698,9 +788,11 @@ function automatic kmap_prog dad_prog(int adw);
   p.gw_mask[0][0] = 32'hFF;
   p.gw_const[0][0] = 8'hC0;
   for (int q = 0; q < 4; q++) begin
-    p.sfu_program(0, 0, q, sfu_pctl_of(0, SBK_AD, 0, q, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW, cont_w(2)),
+    p.sfu_program(0, 0, q, sfu_pctl_of(
+                  0, SBK_AD, 0, q, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW, cont_w(2)),
                   sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 0), 0);
-    p.sfu_program(0, 1, q, sfu_pctl_of(0, SBK_AD, 0, 3 - q, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_OLD, cont_w(3)),
+    p.sfu_program(0, 1, q, sfu_pctl_of(
+                  0, SBK_AD, 0, 3 - q, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_OLD, cont_w(3)),
                   sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 0), 0);
   end
   p.def_ad[0] = DAD_WORDS;
@@ -708,7 +800,7 @@ function automatic kmap_prog dad_prog(int adw);
   p.def_instr[0][0+:24] = op(cont_w(5), OPC_SET, 0, KIND_AD, 4 * adw);
   p.def_ctl[0] = sidefx;
   for (int i = 1; i < 4; i++) begin
-    p.instr[0][i] = p.def_instr[0];
+    p.instr[0][i]   = p.def_instr[0];
     p.act_ctl[0][i] = ctl_of(0, i != 3) | sidefx;
   end
   return p;
@@ -758,16 +850,25 @@ task automatic t_sfu_default_ad();
       kmap_frame f = frame_with_w0(32'h5000_0000 | i);
       ft_set(f, cont_b(1), (i % 2) ? 8'hC0 + i : i);
       f.tag = 0;
-      for (int alu = 0; alu < 2; alu++) expect_cell[alu] += dad_operand(f, alu ? 3 - adw : adw, hit_ad);
+      for (int alu = 0; alu < 2; alu++) begin
+        expect_cell[alu] += dad_operand(f, alu ? 3 - adw : adw, hit_ad);
+      end
       send_tracked(f);
     end
     drain();
     n_action += 24;
     for (int alu = 0; alu < 2; alu++) begin
       drv.reg_read(0, alu, 0, v, st);
-      check(v == km_reg_peek(0, alu, 0) && v == expect_cell[alu],
-            $sformatf("adw %0d, misses only: alu %0d cell 0 reads %08h, model %08h, from SEQ_DEF_AD %08h", adw, alu,
-                      v, km_reg_peek(0, alu, 0), expect_cell[alu]));
+      check(v == km_reg_peek(0, alu, 0) && v == expect_cell[alu], $sformatf(
+            "adw %0d, misses only: alu %0d cell 0 reads %08h, model %08h, from SEQ_DEF_AD %08h",
+            adw,
+            alu,
+            v,
+            km_reg_peek(
+                0, alu, 0
+            ),
+            expect_cell[alu]
+            ));
     end
 
     // hits, misses and headers that apply no table, back to back on the same cells
@@ -776,22 +877,32 @@ task automatic t_sfu_default_ad();
       kmap_frame f = frame_with_w0((pick < 3) ? hit_w0[pick+1] : 32'h6000_0000 | i);
       ft_set(f, cont_b(1), (pick == 5) ? $urandom_range(8'hFF, 8'hC0) : $urandom_range(8'hBF));
       f.tag = (pick < 3) ? pick + 1 : 0;
-      for (int alu = 0; alu < 2; alu++) expect_cell[alu] += dad_operand(f, alu ? 3 - adw : adw, hit_ad);
+      for (int alu = 0; alu < 2; alu++) begin
+        expect_cell[alu] += dad_operand(f, alu ? 3 - adw : adw, hit_ad);
+      end
       send_tracked(f);
     end
     drain();
     n_action += 60;
     for (int alu = 0; alu < 2; alu++) begin
       drv.reg_read(0, alu, 0, v, st);
-      check(v == km_reg_peek(0, alu, 0) && v == expect_cell[alu],
-            $sformatf("adw %0d, hits and misses: alu %0d cell 0 reads %08h, model %08h, expected %08h", adw, alu,
-                      v, km_reg_peek(0, alu, 0), expect_cell[alu]));
+      check(v == km_reg_peek(0, alu, 0) && v == expect_cell[alu], $sformatf(
+            "adw %0d, hits and misses: alu %0d cell 0 reads %08h, model %08h, expected %08h",
+            adw,
+            alu,
+            v,
+            km_reg_peek(
+                0, alu, 0
+            ),
+            expect_cell[alu]
+            ));
     end
   end
 
   // meter and counter 0 took every header, and no other cell moved
   drv.count_read(0, 0, 0, packets, bytes, st);
-  check(packets == n_action, $sformatf("counter 0 holds %0d packets, %0d actions ran", packets, n_action));
+  check(packets == n_action, $sformatf(
+        "counter 0 holds %0d packets, %0d actions ran", packets, n_action));
   rmw_compare("after the default action data rounds");
   $display("sfu_default_ad: %0d headers", sb.n_in);
   ft_quiet_checks();
@@ -807,14 +918,16 @@ function automatic kmap_prog cmdrr_prog();
   kmap_prog p = mtr_prog();
   bit [31:0] sidefx = ctl_sfu(1, SRC_CONT, 0) | ctl_cnt(SRC_CONT);
   ft_key_lanes(p, 0);
-  p.em_ctrl[0] = 6;
+  p.em_ctrl[0]  = 6;
   p.seq_ctrl[0] = 1 << SEQC_XEN;
-  p.gw_mode[0] = 1 << 2;
+  p.gw_mode[0]  = 1 << 2;
   p.seq_idx[0] |= (cont_b(0) << IDXC_SFU0_LO) | (cont_b(0) << IDXC_SFU1_LO);
   p.def_ctl[0] = ctl_sfu(0, SRC_CONT, 0) | sidefx;
-  p.sfu_program(0, 0, 0, sfu_pctl_of(0, SBK_CONT, cont_w(1), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW, cont_w(2)),
+  p.sfu_program(0, 0, 0, sfu_pctl_of(
+                0, SBK_CONT, cont_w(1), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW, cont_w(2)),
                 sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 0), 0);
-  p.sfu_program(0, 1, 0, sfu_pctl_of(0, SBK_CONT, cont_w(4), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_OLD, cont_w(3)),
+  p.sfu_program(0, 1, 0, sfu_pctl_of(
+                0, SBK_CONT, cont_w(4), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_OLD, cont_w(3)),
                 sfu_pexp_of(SOP_KEEP, 0, SOP_XOR, 0), 0);
   for (int i = 1; i < 3; i++) begin
     p.instr[0][i][0+:24] = op(cont_w(5), OPC_SET, 0, KIND_AD, 0);
@@ -850,8 +963,9 @@ task automatic t_rmw_cmd_rerole();
     drv.reg_write(0, 1, c, 32'h2000_0000 + 32'h0202 * c);
     drv.count_write(0, c, 64'h100 * c, 64'h1_0000 * c);
   end
-  for (int k = 0; k < 4; k++) drv.mem_write(0, FT_XAD, k, {55'h0, 32'h0AD0_0003 + k, 32'h0AD0_0002, 32'h0AD0_0001,
-                                                           32'h0AD0_0000 + k});
+  for (int k = 0; k < 4; k++)
+    drv.mem_write(0, FT_XAD, k, {
+                  55'h0, 32'h0AD0_0003 + k, 32'h0AD0_0002, 32'h0AD0_0001, 32'h0AD0_0000 + k});
 
   // Way 0 entries whose action data is in the second action data unit, which only the second epoch
   // has. They point above the words rewritten under traffic, because the model applies a memory
@@ -865,7 +979,9 @@ task automatic t_rmw_cmd_rerole();
     while (feeding) begin
       if (src.q.size() < 6) begin
         int pick = $urandom_range(9);
-        kmap_frame f = frame_with_w0((pick < 6) ? live_w0[$urandom_range(live_w0.size() - 1)] : $urandom());
+        kmap_frame f = frame_with_w0(
+            (pick < 6) ? live_w0[$urandom_range(live_w0.size()-1)] : $urandom()
+        );
         ft_set(f, cont_b(0), $urandom_range(15));
         send_tracked(f);
       end
@@ -873,7 +989,7 @@ task automatic t_rmw_cmd_rerole();
     end
     begin
       for (int r = 0; r < 6; r++) begin
-        int gap = gap_slots[r % 3];
+        int gap = gap_slots[r%3];
         int last_op = (r < 3) ? OP_READ : OP_WRITE;
         int last_index = $urandom_range(3);
         int cmd_word = TGT_MEM | (last_op << CMD_OP_LO) | (CMDRR_WAY_UNIT << CMD_UNIT_LO) | (last_index << CMD_INDEX_LO);
@@ -888,7 +1004,8 @@ task automatic t_rmw_cmd_rerole();
         // every operation on both units, waited for
         for (int k = 0; k < 4; k++) begin
           rmw_mem_cmd(0, CMDRR_WAY_UNIT, (k + r) % 4, $urandom_range(3), rmw_random_word(), rdata);
-          rmw_mem_cmd(0, CMDRR_AD_UNIT, (k + r + 1) % 4, $urandom_range(15), rmw_random_word(), rdata);
+          rmw_mem_cmd(0, CMDRR_AD_UNIT, (k + r + 1) % 4, $urandom_range(15), rmw_random_word(),
+                      rdata);
         end
 
         // the last command posted, the commit after the gap
@@ -902,16 +1019,27 @@ task automatic t_rmw_cmd_rerole();
         sb.flip_index = -1;
         drv.commit();
         flips[r] = sb.flip_gap;
-        check(sb.flip_index >= 0 && sb.flip_gap == 12,
-              $sformatf("round %0d: commit to way roles flipped at header %0d with a gap of %0d cycles", r,
-                        sb.flip_index, sb.flip_gap));
+        check(sb.flip_index >= 0 && sb.flip_gap == 12, $sformatf(
+              "round %0d: commit to way roles flipped at header %0d with a gap of %0d cycles",
+              r,
+              sb.flip_index,
+              sb.flip_gap
+              ));
         drv.rd(REG_STATUS, st, 1);
-        check(st[ST_CMD_DONE] && !st[ST_CMD_BUSY] && !st[ST_CMD_REFUSED] && !st[ST_CMD_SBE] && !st[ST_CMD_DBE],
-              $sformatf("round %0d: command %08h %0d slots before the commit left STATUS %08h", r, cmd_word, gap, st));
+        check(
+            st[ST_CMD_DONE] && !st[ST_CMD_BUSY] && !st[ST_CMD_REFUSED] && !st[ST_CMD_SBE] && !st[ST_CMD_DBE],
+            $sformatf(
+            "round %0d: command %08h %0d slots before the commit left STATUS %08h",
+            r,
+            cmd_word,
+            gap,
+            st
+            ));
         if (last_op == OP_READ)
           for (int w = 0; w < 6; w++) begin
             drv.rd(REG_RDATA + 4 * w, v);
-            check(v == 0, $sformatf("round %0d: command %08h returned %08h in RDATA%0d", r, cmd_word, v, w));
+            check(v == 0, $sformatf(
+                  "round %0d: command %08h returned %08h in RDATA%0d", r, cmd_word, v, w));
           end
         drv.wr(REG_STATUS, (1 << ST_CMD_DONE) | (1 << ST_CMD_SBE) | (1 << ST_CMD_DBE));
 
@@ -930,19 +1058,30 @@ task automatic t_rmw_cmd_rerole();
           if (taken) continue;
           way_index.push_back(idx[2]);
           entry.push_back(entry_word(key, pb.key_bytes(0), 512 + way_index.size() - 1, 2));
-          ad.push_back({32'h7A00_0000 | (r << 8) | j, 32'h7B00_0000 | (r << 8), 32'h7C00_0000 | j,
-                        32'h7D00_0000 | r});
+          ad.push_back({
+                       32'h7A00_0000 | (r << 8) | j,
+                       32'h7B00_0000 | (r << 8),
+                       32'h7C00_0000 | j,
+                       32'h7D00_0000 | r
+                       });
           drv.mem_write(0, CMDRR_AD_UNIT, way_index.size() - 1, {55'h0, ad[$]});
           drv.place(0, 2, CMDRR_WAY_UNIT, idx[2], key, entry[$], 0);
           live_w0.push_back(w0);
         end
         foreach (way_index[j]) begin
           drv.mem_read(0, CMDRR_WAY_UNIT, way_index[j], 0, word, st);
-          check(word[182:0] == entry[j], $sformatf("round %0d: way 2 word %0d reads %046h, written %046h", r,
-                                                   way_index[j], word[182:0], entry[j]));
+          check(word[182:0] == entry[j], $sformatf(
+                "round %0d: way 2 word %0d reads %046h, written %046h",
+                r,
+                way_index[j],
+                word[182:0],
+                entry[j]
+                ));
           drv.mem_read(0, CMDRR_AD_UNIT, j, 0, word, st);
-          check(word[127:0] == ad[j], $sformatf("round %0d: action data word %0d reads %032h, written %032h", r, j,
-                                                word[127:0], ad[j]));
+          check(
+              word[127:0] == ad[j], $sformatf(
+              "round %0d: action data word %0d reads %032h, written %032h", r, j, word[127:0], ad[j]
+              ));
         end
         wait_cycles(200);
 
@@ -950,9 +1089,12 @@ task automatic t_rmw_cmd_rerole();
         drv.load(pa);
         sb.flip_index = -1;
         drv.commit();
-        check(sb.flip_index >= 0 && sb.flip_gap == 12,
-              $sformatf("round %0d: commit back flipped at header %0d with a gap of %0d cycles", r, sb.flip_index,
-                        sb.flip_gap));
+        check(sb.flip_index >= 0 && sb.flip_gap == 12, $sformatf(
+              "round %0d: commit back flipped at header %0d with a gap of %0d cycles",
+              r,
+              sb.flip_index,
+              sb.flip_gap
+              ));
         repeat (4) void'(live_w0.pop_back());
         wait_cycles(100);
       end

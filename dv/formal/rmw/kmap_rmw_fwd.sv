@@ -44,8 +44,8 @@ module kmap_rmw_fwd (
     end else if (!slot_hold) begin
       slot_phase <= ~slot_phase;
       if (slot_phase) begin
-        seq_req_c6 <= req_in;
-        seq_idx_c6 <= idx_in;
+        seq_req_c6   <= req_in;
+        seq_idx_c6   <= idx_in;
         seq_epoch_c6 <= epoch_in;
       end
     end
@@ -69,9 +69,9 @@ module kmap_rmw_fwd (
       cmd_req <= 1'b0;
       if (!cmd_busy && issue_in) begin
         cmd_busy <= 1'b1;
-        cmd_req <= 1'b1;
-        cmd_op <= op_in;
-        cmd_idx <= cmd_idx_in;
+        cmd_req  <= 1'b1;
+        cmd_op   <= op_in;
+        cmd_idx  <= cmd_idx_in;
         cmd_data <= cmd_data_in;
       end else if (ack) begin
         cmd_busy <= 1'b0;

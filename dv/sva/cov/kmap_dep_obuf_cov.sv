@@ -8,7 +8,9 @@ module kmap_dep_obuf_cov (
 );
 
   // output lengths and the hold of a full buffer
-  c_out_three_beats : cover property (@(posedge clk) disable iff (!rst_n) buf_wr && dep_last_c11 == 2'd2);
-  c_hold : cover property (@(posedge clk) disable iff (!rst_n) slot_hold);
+  c_out_three_beats :
+  cover property (@(posedge clk) disable iff (!rst_n) buf_wr && dep_last_c11 == 2'd2);
+  c_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_hold);
 
 endmodule

@@ -17,13 +17,18 @@ module kmap_em_cov (
   assign even = !slot_phase && !slot_hold;
 
   // every cuckoo way holds live entries
-  c_hit_way0 : cover property (@(posedge clk) disable iff (!rst_n) even && em_way_hit_c4[0]);
-  c_hit_way1 : cover property (@(posedge clk) disable iff (!rst_n) even && em_way_hit_c4[1]);
-  c_hit_way2 : cover property (@(posedge clk) disable iff (!rst_n) even && em_way_hit_c4[2]);
-  c_hit_way3 : cover property (@(posedge clk) disable iff (!rst_n) even && em_way_hit_c4[3]);
+  c_hit_way0 :
+  cover property (@(posedge clk) disable iff (!rst_n) even && em_way_hit_c4[0]);
+  c_hit_way1 :
+  cover property (@(posedge clk) disable iff (!rst_n) even && em_way_hit_c4[1]);
+  c_hit_way2 :
+  cover property (@(posedge clk) disable iff (!rst_n) even && em_way_hit_c4[2]);
+  c_hit_way3 :
+  cover property (@(posedge clk) disable iff (!rst_n) even && em_way_hit_c4[3]);
 
   // entry writes in the spare cycle of a slot that looks up, as in a cuckoo move
-  c_write_beside_lookup : cover property (@(posedge clk) disable iff (!rst_n) em_pkt_way ##1 (em_cmd_go && em_cmd_wr));
+  c_write_beside_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n) em_pkt_way ##1 (em_cmd_go && em_cmd_wr));
   c_client_beside_lookup :
   cover property (@(posedge clk) disable iff (!rst_n) (em_pkt_way || em_pkt_ad) && em_rmw_req_units != '0);
 

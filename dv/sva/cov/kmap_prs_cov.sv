@@ -32,20 +32,25 @@ module kmap_prs_cov (
   end
 
   // header shapes
-  c_two_beats : cover property (@(posedge clk) disable iff (!rst_n) beat && in_hdr && s_axis_tlast);
+  c_two_beats :
+  cover property (@(posedge clk) disable iff (!rst_n) beat && in_hdr && s_axis_tlast);
 
   // every drop reason of the parser
-  c_drop_runt : cover property (@(posedge clk) disable iff (!rst_n) loaded && prs_md_o[MD_DROP] && reason == RSN_RUNT);
+  c_drop_runt :
+  cover property (@(posedge clk) disable iff (!rst_n) loaded && prs_md_o[MD_DROP] && reason == RSN_RUNT);
   c_drop_depth :
   cover property (@(posedge clk) disable iff (!rst_n) loaded && prs_md_o[MD_DROP] && reason == RSN_DEPTH);
   c_drop_nomatch :
   cover property (@(posedge clk) disable iff (!rst_n) loaded && prs_md_o[MD_DROP] && reason == RSN_NOMATCH);
-  c_drop_gap : cover property (@(posedge clk) disable iff (!rst_n) loaded && prs_md_o[MD_DROP] && reason == RSN_GAP);
+  c_drop_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) loaded && prs_md_o[MD_DROP] && reason == RSN_GAP);
 
   // commit and ordered command slots between headers
   c_flip_between :
   cover property (@(posedge clk) disable iff (!rst_n) first ##[1:8] prs_flip_ack ##[1:16] first);
-  c_flip_roles : cover property (@(posedge clk) disable iff (!rst_n) prs_flip_ack && stg_roles_diff);
-  c_bubble_traffic : cover property (@(posedge clk) disable iff (!rst_n) stg_bubble_req && s_axis_tvalid);
+  c_flip_roles :
+  cover property (@(posedge clk) disable iff (!rst_n) prs_flip_ack && stg_roles_diff);
+  c_bubble_traffic :
+  cover property (@(posedge clk) disable iff (!rst_n) stg_bubble_req && s_axis_tvalid);
 
 endmodule

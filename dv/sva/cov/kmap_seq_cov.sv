@@ -31,11 +31,13 @@ module kmap_seq_cov (
   assign live_c1 = odd && stg_vld_i && !stg_md_i[MD_DROP];
 
   // gateway and next table
-  c_bypass : cover property (@(posedge clk) disable iff (!rst_n) live_c1 && seq_bypass_c1);
+  c_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) live_c1 && seq_bypass_c1);
   c_ntbl_jump :
   cover property (@(posedge clk) disable iff (!rst_n) live_c1 && !seq_bypass_c1 &&
                   stg_md_i[MD_NTBL_LO+:MD_NTBL_W] > {1'b0, stg_id});
-  c_gate_skip : cover property (@(posedge clk) disable iff (!rst_n) odd && seq_active_c1 && seq_skip_c1);
+  c_gate_skip :
+  cover property (@(posedge clk) disable iff (!rst_n) odd && seq_active_c1 && seq_skip_c1);
 
   // table priority
   c_tern_beats_exact :

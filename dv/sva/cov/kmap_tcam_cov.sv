@@ -11,10 +11,13 @@ module kmap_tcam_cov (
 );
 
   // chained and single lookups
-  c_hit_single : cover property (@(posedge clk) disable iff (!rst_n) slot_phase && tc_hit_c5 && !tc_chain_q);
-  c_hit_chained : cover property (@(posedge clk) disable iff (!rst_n) slot_phase && tc_hit_c5 && tc_chain_q);
+  c_hit_single :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_phase && tc_hit_c5 && !tc_chain_q);
+  c_hit_chained :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_phase && tc_hit_c5 && tc_chain_q);
 
   // entry write beside a lookup in flight
-  c_write_beside_lookup : cover property (@(posedge clk) disable iff (!rst_n) tc_cmd_go && tc_cmd_wr && tc_look_q);
+  c_write_beside_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n) tc_cmd_go && tc_cmd_wr && tc_look_q);
 
 endmodule

@@ -1,41 +1,41 @@
 module kmap_act_vliw_sva (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         slot_phase,
-    input logic         slot_hold,
-    input logic         seq_vld_c8,
-    input logic         seq_hit_c8,
-    input logic [511:0] seq_def_instr_c8,
-    input logic [127:0] seq_def_ad_c8,
-    input logic [127:0] em_ad_c9,
-    input logic         em_ad_dbe_c9,
-    input logic [511:0] imem_word_c9,
-    input logic         imem_dbe_c9,
-    input logic         vliw_run_c9,
-    input logic [511:0] vliw_ins_c9,
-    input logic [127:0] vliw_ad_c9,
-    input logic [132:0] vliw_md_c9,
-    input logic         act_vld_o,
-    input logic         vliw_run_c11,
+    input logic          clk,
+    input logic          rst_n,
+    input logic          slot_phase,
+    input logic          slot_hold,
+    input logic          seq_vld_c8,
+    input logic          seq_hit_c8,
+    input logic [ 511:0] seq_def_instr_c8,
+    input logic [ 127:0] seq_def_ad_c8,
+    input logic [ 127:0] em_ad_c9,
+    input logic          em_ad_dbe_c9,
+    input logic [ 511:0] imem_word_c9,
+    input logic          imem_dbe_c9,
+    input logic          vliw_run_c9,
+    input logic [ 511:0] vliw_ins_c9,
+    input logic [ 127:0] vliw_ad_c9,
+    input logic [ 132:0] vliw_md_c9,
+    input logic          act_vld_o,
+    input logic          vliw_run_c11,
     input logic [1791:0] vliw_phv_c10,
     input logic [1791:0] vliw_phv_c11,
-    input logic         act_vliw_en,
-    input logic [  1:0] vliw_slot_en,
-    input logic         vliw_vld_c10,
-    input logic [132:0] vliw_md_c10,
-    input logic [ 31:0] vliw_hv_c10,
-    input logic [ 95:0] vliw_wr_c11,
+    input logic          act_vliw_en,
+    input logic [   1:0] vliw_slot_en,
+    input logic          vliw_vld_c10,
+    input logic [ 132:0] vliw_md_c10,
+    input logic [  31:0] vliw_hv_c10,
+    input logic [  95:0] vliw_wr_c11,
     input logic [1791:0] vliw_res_c11,
-    input logic [132:0] act_md_o,
+    input logic [ 132:0] act_md_o,
     input logic [1791:0] act_phv_o,
     input logic [  27:0] seq_used_c8,
     input logic [1791:0] vliw_cont_c9,
-    input logic [127:0] vliw_opa8_c9,
-    input logic [127:0] vliw_opb8_c9,
-    input logic [255:0] vliw_opa16_c9,
-    input logic [255:0] vliw_opb16_c9,
-    input logic [511:0] vliw_opa32_c9,
-    input logic [511:0] vliw_opb32_c9
+    input logic [ 127:0] vliw_opa8_c9,
+    input logic [ 127:0] vliw_opb8_c9,
+    input logic [ 255:0] vliw_opa16_c9,
+    input logic [ 255:0] vliw_opb16_c9,
+    input logic [ 511:0] vliw_opa32_c9,
+    input logic [ 511:0] vliw_opb32_c9
 );
 
   `include "kmap_defs.vh"
@@ -76,16 +76,23 @@ module kmap_act_vliw_sva (
   a_iso_cont :
   assert property (@(posedge clk) disable iff (!rst_n) quiet_c9 |-> $stable(vliw_cont_c9));
   a_iso_opsel :
-  assert property (@(posedge clk) disable iff (!rst_n) quiet_c9 && $stable(vliw_ins_c9) && $stable(vliw_ad_c9) |->
-                   $stable({vliw_opa8_c9, vliw_opb8_c9, vliw_opa16_c9, vliw_opb16_c9, vliw_opa32_c9,
-                            vliw_opb32_c9}));
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_c9 && $stable(
+      vliw_ins_c9
+  ) && $stable(
+      vliw_ad_c9
+  ) |-> $stable(
+      {vliw_opa8_c9, vliw_opb8_c9, vliw_opa16_c9, vliw_opb16_c9, vliw_opa32_c9, vliw_opb32_c9}
+  ));
   a_used_run :
   assert property (@(posedge clk) disable iff (!rst_n) vliw_run_c9 |-> seq_used_c8[0]);
 
   // stage output register loads at slot ends only
   a_vld_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) !(slot_phase && !slot_hold) |=> $stable(act_vld_o));
-  a_run_vld : assert property (@(posedge clk) disable iff (!rst_n) vliw_run_c9 |-> seq_vld_c8);
+  assert property (@(posedge clk) disable iff (!rst_n) !(slot_phase && !slot_hold) |=> $stable(
+      act_vld_o
+  ));
+  a_run_vld :
+  assert property (@(posedge clk) disable iff (!rst_n) vliw_run_c9 |-> seq_vld_c8);
 
   // a header that runs no action takes nothing from the alu registers
   a_idle_no_alu :
@@ -94,12 +101,26 @@ module kmap_act_vliw_sva (
 
   // carriage and engine registers hold while their gates are closed
   a_slot_c10 :
-  assert property (@(posedge clk) disable iff (!rst_n) !vliw_slot_en[0] |=>
-                   $stable(vliw_vld_c10) && $stable(vliw_md_c10) && $stable(vliw_hv_c10));
+  assert property (@(posedge clk) disable iff (!rst_n) !vliw_slot_en[0] |=> $stable(
+      vliw_vld_c10
+  ) && $stable(
+      vliw_md_c10
+  ) && $stable(
+      vliw_hv_c10
+  ));
   a_slot_out :
-  assert property (@(posedge clk) disable iff (!rst_n) !vliw_slot_en[1] |=>
-                   $stable(act_vld_o) && $stable(act_md_o) && $stable(act_phv_o));
+  assert property (@(posedge clk) disable iff (!rst_n) !vliw_slot_en[1] |=> $stable(
+      act_vld_o
+  ) && $stable(
+      act_md_o
+  ) && $stable(
+      act_phv_o
+  ));
   a_alu_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) !act_vliw_en |=> $stable(vliw_wr_c11) && $stable(vliw_res_c11));
+  assert property (@(posedge clk) disable iff (!rst_n) !act_vliw_en |=> $stable(
+      vliw_wr_c11
+  ) && $stable(
+      vliw_res_c11
+  ));
 
 endmodule

@@ -1,29 +1,29 @@
 module kmap_csr_sva #(
     parameter int STAGES = 8
 ) (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          slot_hold,
-    input logic          csr_cfg_wr,
-    input logic          csr_cfg_rd,
-    input logic [  13:0] csr_cfg_addr,
-    input logic          csr_cfg_copy,
-    input logic          csr_tbl_req,
-    input logic [   2:0] csr_tbl_tgt,
-    input logic [   1:0] csr_tbl_op,
-    input logic          csr_tbl_view,
-    input logic [   2:0] csr_tbl_stage,
-    input logic [   2:0] csr_tbl_unit,
-    input logic [  11:0] csr_tbl_index,
-    input logic [ 767:0] csr_tbl_wdata,
-    input logic          prs_tbl_ack,
+    input logic              clk,
+    input logic              rst_n,
+    input logic              slot_hold,
+    input logic              csr_cfg_wr,
+    input logic              csr_cfg_rd,
+    input logic [      13:0] csr_cfg_addr,
+    input logic              csr_cfg_copy,
+    input logic              csr_tbl_req,
+    input logic [       2:0] csr_tbl_tgt,
+    input logic [       1:0] csr_tbl_op,
+    input logic              csr_tbl_view,
+    input logic [       2:0] csr_tbl_stage,
+    input logic [       2:0] csr_tbl_unit,
+    input logic [      11:0] csr_tbl_index,
+    input logic [     767:0] csr_tbl_wdata,
+    input logic              prs_tbl_ack,
     input logic [STAGES-1:0] stg_tbl_ack,
-    input logic          csr_cmd_busy,
-    input logic          csr_commit_busy,
-    input logic [   2:0] csr_cm_state,
-    input logic          csr_flip_req,
-    input logic          prs_flip_ack,
-    input logic          csr_sweep_done,
+    input logic              csr_cmd_busy,
+    input logic              csr_commit_busy,
+    input logic [       2:0] csr_cm_state,
+    input logic              csr_flip_req,
+    input logic              prs_flip_ack,
+    input logic              csr_sweep_done,
     input logic [STAGES-1:0] stg_copy_busy
 );
 
@@ -82,13 +82,20 @@ module kmap_csr_sva #(
   end
 
   // table bus request and answer
-  a_tbl_req_pulse : assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req |=> !csr_tbl_req);
-  a_tbl_req_idle : assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req |-> !tbl_open);
-  a_tbl_req_busy : assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req |-> csr_cmd_busy);
-  a_tbl_req_swept : assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req |-> csr_sweep_done);
-  a_tbl_req_no_commit : assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req |-> !csr_commit_busy);
-  a_tbl_ack_open : assert property (@(posedge clk) disable iff (!rst_n) any_ack |-> tbl_open);
-  a_tbl_ack_one : assert property (@(posedge clk) disable iff (!rst_n) $onehot0({prs_tbl_ack, stg_tbl_ack}));
+  a_tbl_req_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req |=> !csr_tbl_req);
+  a_tbl_req_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req |-> !tbl_open);
+  a_tbl_req_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req |-> csr_cmd_busy);
+  a_tbl_req_swept :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req |-> csr_sweep_done);
+  a_tbl_req_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req |-> !csr_commit_busy);
+  a_tbl_ack_open :
+  assert property (@(posedge clk) disable iff (!rst_n) any_ack |-> tbl_open);
+  a_tbl_ack_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({prs_tbl_ack, stg_tbl_ack}));
   a_tbl_ack_prs :
   assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_ack |-> csr_tbl_tgt == TGT_PARSER);
   a_tbl_ack_stage :
@@ -97,41 +104,70 @@ module kmap_csr_sva #(
                    (csr_tbl_tgt == TGT_MEM || csr_tbl_tgt == TGT_INSTR || tbl_ordered));
   a_tbl_ack_bound :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_open |-> tbl_age < (tbl_ordered ? ORD_ACK_LIMIT : ACK_LIMIT));
-  a_tbl_busy_open : assert property (@(posedge clk) disable iff (!rst_n) tbl_open |-> csr_cmd_busy);
+  a_tbl_busy_open :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_open |-> csr_cmd_busy);
 
   // command fields held from the request to the acknowledge
   a_tbl_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (csr_tbl_req || tbl_open) && !any_ack |=>
-                   $stable(csr_tbl_tgt) && $stable(csr_tbl_op) && $stable(csr_tbl_view) &&
-                   $stable(csr_tbl_stage) && $stable(csr_tbl_unit) && $stable(csr_tbl_index) &&
-                   $stable(csr_tbl_wdata));
+                   $stable(
+      csr_tbl_tgt
+  ) && $stable(
+      csr_tbl_op
+  ) && $stable(
+      csr_tbl_view
+  ) && $stable(
+      csr_tbl_stage
+  ) && $stable(
+      csr_tbl_unit
+  ) && $stable(
+      csr_tbl_index
+  ) && $stable(
+      csr_tbl_wdata
+  ));
 
   // configuration bus
-  a_cfg_one : assert property (@(posedge clk) disable iff (!rst_n) !(csr_cfg_wr && csr_cfg_rd));
+  a_cfg_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(csr_cfg_wr && csr_cfg_rd));
   a_cfg_wr_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_wr |-> !csr_cfg_addr[VIEW_BIT-2]);
-  a_cfg_wr_no_commit : assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_wr |-> !csr_commit_busy);
-  a_cfg_copy_alone : assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |-> !csr_cfg_wr);
+  a_cfg_wr_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_wr |-> !csr_commit_busy);
+  a_cfg_copy_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |-> !csr_cfg_wr);
 
   // commit sequence
   a_cm_order :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=>
-                   csr_cm_state == $past(csr_cm_state) || csr_cm_state == $past(cm_next));
-  a_cm_legal : assert property (@(posedge clk) disable iff (!rst_n) csr_cm_state <= CM_WAIT_COPY);
-  a_cm_flip_req : assert property (@(posedge clk) disable iff (!rst_n) csr_flip_req == (csr_cm_state == CM_FLIP));
-  a_cm_flip_no_cmd : assert property (@(posedge clk) disable iff (!rst_n) csr_flip_req |-> !csr_cmd_busy);
-  a_cm_flip_ack : assert property (@(posedge clk) disable iff (!rst_n) prs_flip_ack |-> csr_flip_req);
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> csr_cm_state == $past(
+      csr_cm_state
+  ) || csr_cm_state == $past(
+      cm_next
+  ));
+  a_cm_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cm_state <= CM_WAIT_COPY);
+  a_cm_flip_req :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_flip_req == (csr_cm_state == CM_FLIP));
+  a_cm_flip_no_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_flip_req |-> !csr_cmd_busy);
+  a_cm_flip_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_flip_ack |-> csr_flip_req);
   a_cm_copy_step :
   assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |->
-                   csr_cm_state == CM_SETTLE && $past(csr_cm_state) == CM_DRAIN);
-  a_cm_copy_idle : assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |-> stg_copy_busy == '0);
-  a_cm_copy_busy : assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |=> stg_copy_busy != '0);
+                   csr_cm_state == CM_SETTLE && $past(
+      csr_cm_state
+  ) == CM_DRAIN);
+  a_cm_copy_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |-> stg_copy_busy == '0);
+  a_cm_copy_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |=> stg_copy_busy != '0);
   a_cm_copy_drain :
   assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |->
                    drain_age >= LAT_PRS + STAGES * LAT_STAGE + LAT_DEP + LAT_OUT);
-  a_cm_copy_pulse : assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |=> !csr_cfg_copy);
+  a_cm_copy_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_copy |=> !csr_cfg_copy);
 
   // sweep end is final
-  a_sweep_final : assert property (@(posedge clk) disable iff (!rst_n) csr_sweep_done |=> csr_sweep_done);
+  a_sweep_final :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_sweep_done |=> csr_sweep_done);
 
 endmodule

@@ -24,10 +24,14 @@ module kmap_dep_obuf_sva (
   assign head_last = buf_rd_ptr ? buf_last1_q : buf_last0_q;
 
   // no overflow, no underflow
-  a_wr_room : assert property (@(posedge clk) disable iff (!rst_n) buf_wr |-> buf_count < N_ENTRY);
-  a_pop_data : assert property (@(posedge clk) disable iff (!rst_n) buf_pop |-> buf_count != '0);
-  a_count_max : assert property (@(posedge clk) disable iff (!rst_n) buf_count <= N_ENTRY);
-  a_valid_count : assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid == (buf_count != '0));
+  a_wr_room :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_wr |-> buf_count < N_ENTRY);
+  a_pop_data :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_pop |-> buf_count != '0);
+  a_count_max :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_count <= N_ENTRY);
+  a_valid_count :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid == (buf_count != '0));
 
   // a header that arrives while the buffer is full finds the pipeline held, and only then
   a_hold_full :
@@ -42,8 +46,11 @@ module kmap_dep_obuf_sva (
   assert property (@(posedge clk) disable iff (!rst_n) buf_wr |-> dep_last_c11 <= LAST_BEAT);
   a_beat_range :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> buf_beat <= head_last);
-  a_beat_idle : assert property (@(posedge clk) disable iff (!rst_n) !m_axis_tvalid |-> buf_beat == '0);
+  a_beat_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axis_tvalid |-> buf_beat == '0);
   a_xfer_step :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_xfer && !buf_pop |=> buf_beat == $past(buf_beat) + 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n) buf_xfer && !buf_pop |=> buf_beat == $past(
+      buf_beat
+  ) + 2'd1);
 
 endmodule

@@ -19,18 +19,28 @@ module kmap_dep_sva (
   `include "kmap_defs.vh"
 
   // packet valid pipeline moves only when not held
-  a_vld_held : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |=> $stable(dep_vld_q));
+  a_vld_held :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_hold |=> $stable(dep_vld_q));
 
   // the descriptor register takes a header only in its own load cycle
   a_dsc_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !(dep_vld_q[10] && !slot_hold && !slot_phase) |=>
-                   $stable(dep_dsc_c11));
+                   $stable(
+      dep_dsc_c11
+  ));
 
   // output stream
   a_m_hold :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=>
-                   m_axis_tvalid && $stable(m_axis_tdata) && $stable(m_axis_tkeep) &&
-                   $stable(m_axis_tlast) && $stable(m_axis_tuser));
+                   m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tkeep
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tuser
+  ));
   a_m_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !m_axis_tvalid |->
                    m_axis_tkeep == '0 && !m_axis_tlast && m_axis_tuser == '0);
@@ -41,6 +51,7 @@ module kmap_dep_sva (
   // one count per emitted header
   a_pkt_out :
   assert property (@(posedge clk) disable iff (!rst_n) dep_pkt_out == (m_axis_tvalid && m_axis_tready && m_axis_tlast));
-  a_pkt_drop : assert property (@(posedge clk) disable iff (!rst_n) dep_pkt_drop |-> dep_pkt_out);
+  a_pkt_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) dep_pkt_drop |-> dep_pkt_out);
 
 endmodule

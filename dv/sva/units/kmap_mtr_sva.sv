@@ -43,10 +43,11 @@ module kmap_mtr_sva (
   end
 
   // colors are 0 to 2
-  a_color_new : assert property (@(posedge clk) disable iff (!rst_n)
+  a_color_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
                                  !slot_phase && mtr_op_c10[0] |-> meter_color_c10 != 2'd3);
-  a_color_out : assert property (@(posedge clk) disable iff (!rst_n)
-                                 mtr_col_vld_c11 |-> mtr_col_c11 != 2'd3);
+  a_color_out :
+  assert property (@(posedge clk) disable iff (!rst_n) mtr_col_vld_c11 |-> mtr_col_c11 != 2'd3);
 
   // a meter update never leaves a level above its burst
   a_level_c :
@@ -59,8 +60,8 @@ module kmap_mtr_sva (
   // commands: one ack each, from one client, within the slot bound
   logic mine;
   logic pend;
-  int slots;
-  int bubbles;
+  int   slots;
+  int   bubbles;
 
   assign mine = csr_tbl_req && (csr_tbl_tgt == TGT_METER || csr_tbl_tgt == TGT_COUNT) &&
       csr_tbl_stage == stg_id;
@@ -82,19 +83,26 @@ module kmap_mtr_sva (
     end
   end
 
-  a_req_idle : assert property (@(posedge clk) disable iff (!rst_n) mine |-> !pend);
-  a_ack_pend : assert property (@(posedge clk) disable iff (!rst_n) mtr_tbl_ack |-> pend);
-  a_ack_one : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mtr_rmw_ack));
-  a_ack_pulse : assert property (@(posedge clk) disable iff (!rst_n) mtr_tbl_ack |=> !mtr_tbl_ack);
-  a_ack_bound : assert property (@(posedge clk) disable iff (!rst_n) pend |-> slots <= SLOT_LIMIT);
+  a_req_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) mine |-> !pend);
+  a_ack_pend :
+  assert property (@(posedge clk) disable iff (!rst_n) mtr_tbl_ack |-> pend);
+  a_ack_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mtr_rmw_ack));
+  a_ack_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) mtr_tbl_ack |=> !mtr_tbl_ack);
+  a_ack_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pend |-> slots <= SLOT_LIMIT);
 
   // a bubble only for a waiting command, once
-  a_bubble_pend : assert property (@(posedge clk) disable iff (!rst_n) mtr_bubble_req |-> pend);
+  a_bubble_pend :
+  assert property (@(posedge clk) disable iff (!rst_n) mtr_bubble_req |-> pend);
   a_bubble_once :
   assert property (@(posedge clk) disable iff (!rst_n) mtr_bubble_req && !slot_hold |-> bubbles == 0);
 
   // memory: nothing in a held cycle, reads even, writes odd
-  a_men_hold : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> mtr_rmw_men == '0);
+  a_men_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> mtr_rmw_men == '0);
   a_read_even :
   assert property (@(posedge clk) disable iff (!rst_n) (mtr_rmw_men & ~mtr_rmw_wen) != '0 |-> !slot_phase);
   a_write_odd :

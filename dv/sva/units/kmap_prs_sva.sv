@@ -1,23 +1,23 @@
 module kmap_prs_sva (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          slot_phase,
-    input logic          slot_hold,
-    input logic          s_axis_tvalid,
-    input logic          s_axis_tready,
-    input logic          s_axis_tlast,
-    input logic          csr_sweep_done,
-    input logic          csr_flip_req,
-    input logic          stg_roles_diff,
-    input logic          prs_flip_ack,
-    input logic          prs_epoch,
-    input logic          prs_pkt_in,
-    input logic          csr_tbl_req,
-    input logic [   2:0] csr_tbl_tgt,
-    input logic          prs_tbl_ack,
-    input logic [ 767:0] prs_tbl_rdata,
-    input logic          prs_vld_o,
-    input logic [ 132:0] prs_md_o
+    input logic         clk,
+    input logic         rst_n,
+    input logic         slot_phase,
+    input logic         slot_hold,
+    input logic         s_axis_tvalid,
+    input logic         s_axis_tready,
+    input logic         s_axis_tlast,
+    input logic         csr_sweep_done,
+    input logic         csr_flip_req,
+    input logic         stg_roles_diff,
+    input logic         prs_flip_ack,
+    input logic         prs_epoch,
+    input logic         prs_pkt_in,
+    input logic         csr_tbl_req,
+    input logic [  2:0] csr_tbl_tgt,
+    input logic         prs_tbl_ack,
+    input logic [767:0] prs_tbl_rdata,
+    input logic         prs_vld_o,
+    input logic [132:0] prs_md_o
 );
 
   `include "kmap_defs.vh"
@@ -50,30 +50,45 @@ module kmap_prs_sva (
   end
 
   // input handshake
-  a_ready_hold : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> !s_axis_tready);
-  a_ready_sweep : assert property (@(posedge clk) disable iff (!rst_n) !csr_sweep_done |-> !s_axis_tready);
-  a_ready_odd : assert property (@(posedge clk) disable iff (!rst_n) slot_phase && s_axis_tready |-> in_hdr);
-  a_first_even : assert property (@(posedge clk) disable iff (!rst_n) first |-> !slot_phase);
-  a_ready_open : assert property (@(posedge clk) disable iff (!rst_n) in_hdr && !slot_hold |-> s_axis_tready);
+  a_ready_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> !s_axis_tready);
+  a_ready_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !csr_sweep_done |-> !s_axis_tready);
+  a_ready_odd :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_phase && s_axis_tready |-> in_hdr);
+  a_first_even :
+  assert property (@(posedge clk) disable iff (!rst_n) first |-> !slot_phase);
+  a_ready_open :
+  assert property (@(posedge clk) disable iff (!rst_n) in_hdr && !slot_hold |-> s_axis_tready);
   a_blank :
   assert property (@(posedge clk) disable iff (!rst_n) (prs_flip_ack && stg_roles_diff) || blank_left != '0 |->
                    !first);
 
   // one count per accepted header
-  a_pkt_in : assert property (@(posedge clk) disable iff (!rst_n) first |=> prs_pkt_in);
-  a_pkt_in_only : assert property (@(posedge clk) disable iff (!rst_n) !first |=> !prs_pkt_in);
+  a_pkt_in :
+  assert property (@(posedge clk) disable iff (!rst_n) first |=> prs_pkt_in);
+  a_pkt_in_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !first |=> !prs_pkt_in);
 
   // epoch flip
-  a_flip_req : assert property (@(posedge clk) disable iff (!rst_n) prs_flip_ack |-> csr_flip_req);
-  a_flip_pulse : assert property (@(posedge clk) disable iff (!rst_n) prs_flip_ack |=> !prs_flip_ack);
+  a_flip_req :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_flip_ack |-> csr_flip_req);
+  a_flip_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_flip_ack |=> !prs_flip_ack);
   a_flip_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (prs_epoch != $past(prs_epoch)) == prs_flip_ack);
-  a_flip_slot : assert property (@(posedge clk) disable iff (!rst_n) prs_flip_ack |-> !slot_phase && !in_hdr);
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (prs_epoch != $past(
+      prs_epoch
+  )) == prs_flip_ack);
+  a_flip_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_flip_ack |-> !slot_phase && !in_hdr);
 
   // stage 0 boundary loads at the end of odd cycles that are not held
   a_vld_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) !(slot_phase && !slot_hold) |=>
-                   $stable(prs_vld_o) && $stable(prs_md_o));
+  assert property (@(posedge clk) disable iff (!rst_n) !(slot_phase && !slot_hold) |=> $stable(
+      prs_vld_o
+  ) && $stable(
+      prs_md_o
+  ));
   a_drop_reason :
   assert property (@(posedge clk) disable iff (!rst_n) prs_vld_o && prs_md_o[MD_DROP] |->
                    prs_md_o[MD_REASON_LO+:MD_REASON_W] != RSN_NONE);
@@ -86,8 +101,12 @@ module kmap_prs_sva (
   assert property (@(posedge clk) disable iff (!rst_n) csr_tbl_req && csr_tbl_tgt == TGT_PARSER |->
                    ##2 prs_tbl_ack);
   a_tbl_ack_req :
-  assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_ack |->
-                   $past(csr_tbl_req, 2) && $past(csr_tbl_tgt, 2) == TGT_PARSER);
-  a_tbl_rdata_idle : assert property (@(posedge clk) disable iff (!rst_n) !prs_tbl_ack |-> prs_tbl_rdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_ack |-> $past(
+      csr_tbl_req, 2
+  ) && $past(
+      csr_tbl_tgt, 2
+  ) == TGT_PARSER);
+  a_tbl_rdata_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !prs_tbl_ack |-> prs_tbl_rdata == '0);
 
 endmodule

@@ -7,6 +7,4 @@ bind kmap_pwr kmap_pwr_sva #(
     .CARRIAGE(CARRIAGE),
     .RMW_W   (PWR_RMW_W),
     .MEMEN_W (PWR_MEMEN_W)
-) u_pwr_sva (
-    .*
-);
+) u_pwr_sva (.*);

@@ -32,14 +32,17 @@ module kmap_pwr_sva #(
 
   // a gated bank's clock does not pulse
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    a_gated : assert property (@(posedge pwr_gclk[bank]) disable iff (!rst_n) pwr_gate_en[bank] || pwr_test_en);
+    a_gated :
+    assert property (@(posedge pwr_gclk[bank]) disable iff (!rst_n) pwr_gate_en[bank] || pwr_test_en);
     if (bank != BANK_OWN) begin : g_unit
-      a_enable : assert property (@(posedge clk) pwr_gate_en[bank] == (pwr_bank_en[bank] || !rst_n));
+      a_enable :
+      assert property (@(posedge clk) pwr_gate_en[bank] == (pwr_bank_en[bank] || !rst_n));
     end
   end
 
   // every gate is open in reset
-  a_reset_open : assert property (@(posedge clk) !rst_n |-> pwr_gate_en == '1);
+  a_reset_open :
+  assert property (@(posedge clk) !rst_n |-> pwr_gate_en == '1);
 
   // a split carriage: each gate pulses only when enabled, and bank 0 is open when any is
   if (CARRIAGE > 1) begin : g_carriage
@@ -89,8 +92,11 @@ module kmap_pwr_sva #(
 
     // the counter bank changes only on a pulse of its own clock
     a_own_bank :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     $changed(pwr_counts[N_GCOUNT*COUNT_W-1:0]) |-> $changed(own_pulse_q));
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        pwr_counts[N_GCOUNT*COUNT_W-1:0]
+    ) |-> $changed(
+        own_pulse_q
+    ));
 
     // each counter plus its registered events, saturated
     always_ff @(posedge clk) begin
@@ -108,7 +114,9 @@ module kmap_pwr_sva #(
                        pwr_counts[COUNT_W*count+:COUNT_W] == step_q[count]);
       a_rise :
       assert property (@(posedge clk) disable iff (!rst_n) !pwr_clear[count] |=> ##1
-                       pwr_counts[COUNT_W*count+:COUNT_W] >= $past(pwr_counts[COUNT_W*count+:COUNT_W]));
+                       pwr_counts[COUNT_W*count+:COUNT_W] >= $past(
+          pwr_counts[COUNT_W*count+:COUNT_W]
+      ));
       a_clear :
       assert property (@(posedge clk) disable iff (!rst_n) pwr_clear[count] |=> ##1
                        pwr_counts[COUNT_W*count+:COUNT_W] == '0);

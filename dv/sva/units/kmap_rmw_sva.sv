@@ -5,44 +5,44 @@ module kmap_rmw_sva #(
     parameter int DATA_W  = 183,
     parameter int CHK_W   = 9
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      slot_phase,
-    input logic                      slot_hold,
-    input logic                      rmw_men,
-    input logic                      rmw_wen,
-    input logic [       WORD_AW-1:0] rmw_addr,
-    input logic [DATA_W+CHK_W-1:0]   rmw_wdata,
-    input logic                      rmw_hdr_go,
-    input logic                      rmw_cmd_go,
-    input logic                      rmw_rd_c6,
-    input logic                      rmw_cmd_mine,
-    input logic                      rmw_cmd_pend,
-    input logic                      rmw_tbl_ack,
-    input logic                      rmw_tbl_sbe,
-    input logic                      rmw_tbl_dbe,
-    input logic                      rmw_bubble_req,
-    input logic                      rmw_bank_en,
-    input logic                      rmw_live_c9,
-    input logic [               2:0] rmw_unit_c9,
-    input logic [       WORD_AW-1:0] rmw_addr_c9,
-    input logic [        DATA_W-1:0] rmw_data_c9,
-    input logic [        DATA_W-1:0] rmw_cur_data,
-    input logic [               2:0] rmw_wb_unit,
-    input logic [       WORD_AW-1:0] rmw_wb_addr,
-    input logic                      rmw_near_c9,
-    input logic                      rmw_far_c9,
-    input logic [               6:0] rmw_wait_q,
-    input logic                      rmw_vld_c7,
-    input logic                      rmw_vld_c9,
-    input logic                      rmw_wb_vld,
-    input logic                      rmw_wb_wr,
-    input logic                      rmw_keep_c10,
-    input logic                      rmw_pkt_dbe_c10,
-    input logic                      rmw_err_sbe,
-    input logic                      rmw_err_dbe,
-    input logic [        DATA_W-1:0] rmw_wb_data,
-    input logic [        DATA_W-1:0] rmw_old_data
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    slot_phase,
+    input logic                    slot_hold,
+    input logic                    rmw_men,
+    input logic                    rmw_wen,
+    input logic [     WORD_AW-1:0] rmw_addr,
+    input logic [DATA_W+CHK_W-1:0] rmw_wdata,
+    input logic                    rmw_hdr_go,
+    input logic                    rmw_cmd_go,
+    input logic                    rmw_rd_c6,
+    input logic                    rmw_cmd_mine,
+    input logic                    rmw_cmd_pend,
+    input logic                    rmw_tbl_ack,
+    input logic                    rmw_tbl_sbe,
+    input logic                    rmw_tbl_dbe,
+    input logic                    rmw_bubble_req,
+    input logic                    rmw_bank_en,
+    input logic                    rmw_live_c9,
+    input logic [             2:0] rmw_unit_c9,
+    input logic [     WORD_AW-1:0] rmw_addr_c9,
+    input logic [      DATA_W-1:0] rmw_data_c9,
+    input logic [      DATA_W-1:0] rmw_cur_data,
+    input logic [             2:0] rmw_wb_unit,
+    input logic [     WORD_AW-1:0] rmw_wb_addr,
+    input logic                    rmw_near_c9,
+    input logic                    rmw_far_c9,
+    input logic [             6:0] rmw_wait_q,
+    input logic                    rmw_vld_c7,
+    input logic                    rmw_vld_c9,
+    input logic                    rmw_wb_vld,
+    input logic                    rmw_wb_wr,
+    input logic                    rmw_keep_c10,
+    input logic                    rmw_pkt_dbe_c10,
+    input logic                    rmw_err_sbe,
+    input logic                    rmw_err_dbe,
+    input logic [      DATA_W-1:0] rmw_wb_data,
+    input logic [      DATA_W-1:0] rmw_old_data
 );
 
   localparam int WAIT_BOUND = 150;
@@ -81,7 +81,7 @@ module kmap_rmw_sva #(
 
   // commands open until their answer, and the slots they wait
   logic cmd_open;
-  int wait_slots;
+  int   wait_slots;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,11 +107,14 @@ module kmap_rmw_sva #(
       wr_data_prev2 : rmw_data_c9;
 
   // memory port timing
-  a_no_en_held : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> !rmw_men);
+  a_no_en_held :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> !rmw_men);
   a_rd_even :
   assert property (@(posedge clk) disable iff (!rst_n) rmw_men && !rmw_wen |-> !slot_phase);
-  a_wr_odd : assert property (@(posedge clk) disable iff (!rst_n) rmw_wen |-> rmw_men && slot_phase);
-  a_one_op : assert property (@(posedge clk) disable iff (!rst_n) !(rmw_hdr_go && rmw_cmd_go));
+  a_wr_odd :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_wen |-> rmw_men && slot_phase);
+  a_one_op :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rmw_hdr_go && rmw_cmd_go));
   a_wr_after_rd :
   assert property (@(posedge clk) disable iff (!rst_n) rmw_wen |-> rd_hist[4] && rd_addr_hist[4] == rmw_addr);
   a_rd_is_op :
@@ -126,14 +129,18 @@ module kmap_rmw_sva #(
   a_far_early :
   assert property (@(posedge clk) disable iff (!rst_n) check_operand |-> rmw_far_c9 == (wr_prev2 &&
       wr_unit_prev2 == rmw_unit_c9 && wr_addr_prev2 == rmw_addr_c9));
-  a_far_live : assert property (@(posedge clk) disable iff (!rst_n) rmw_far_c9 |-> rmw_live_c9);
+  a_far_live :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_far_c9 |-> rmw_live_c9);
 
   // commands
-  a_ack_open : assert property (@(posedge clk) disable iff (!rst_n) rmw_tbl_ack |-> cmd_open);
+  a_ack_open :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_tbl_ack |-> cmd_open);
   a_ack_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !rmw_tbl_ack |-> !rmw_tbl_sbe && !rmw_tbl_dbe);
-  a_ack_pulse : assert property (@(posedge clk) disable iff (!rst_n) rmw_tbl_ack |=> !rmw_tbl_ack);
-  a_one_cmd : assert property (@(posedge clk) disable iff (!rst_n) rmw_cmd_mine |-> !cmd_open);
+  a_ack_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_tbl_ack |=> !rmw_tbl_ack);
+  a_one_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_cmd_mine |-> !cmd_open);
   a_enter_bound :
   assert property (@(posedge clk) disable iff (!rst_n) rmw_cmd_pend |-> wait_slots < WAIT_BOUND);
   a_bubble_once :
@@ -144,9 +151,23 @@ module kmap_rmw_sva #(
   // a bank that is not enabled keeps every register
   a_gated :
   assert property (@(posedge clk) disable iff (!rst_n) !rmw_bank_en |=> $stable(
-      {rmw_cmd_pend, rmw_wait_q, rmw_vld_c7, rmw_vld_c9, rmw_wb_vld, rmw_wb_wr,
-       rmw_keep_c10, rmw_pkt_dbe_c10, rmw_err_sbe, rmw_err_dbe, rmw_tbl_ack, rmw_bubble_req,
-       rmw_data_c9, rmw_wb_data, rmw_old_data}
+      {
+        rmw_cmd_pend,
+        rmw_wait_q,
+        rmw_vld_c7,
+        rmw_vld_c9,
+        rmw_wb_vld,
+        rmw_wb_wr,
+        rmw_keep_c10,
+        rmw_pkt_dbe_c10,
+        rmw_err_sbe,
+        rmw_err_dbe,
+        rmw_tbl_ack,
+        rmw_bubble_req,
+        rmw_data_c9,
+        rmw_wb_data,
+        rmw_old_data
+      }
   ));
 
 endmodule

@@ -44,50 +44,110 @@ module kmap_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n) seq_look_group_c0 == {28{seq_look_c0}});
 
   // a table applies only for a live packet that runs in this stage
-  a_run_vld : assert property (@(posedge clk) disable iff (!rst_n) seq_run_c2 |-> seq_vld_c2);
-  a_xapply_run : assert property (@(posedge clk) disable iff (!rst_n) seq_xapply_c2 |-> seq_run_c2);
+  a_run_vld :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_run_c2 |-> seq_vld_c2);
+  a_xapply_run :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_xapply_c2 |-> seq_run_c2);
   a_xapply_live :
   assert property (@(posedge clk) disable iff (!rst_n) seq_xapply_c2 |-> !seq_md_c2[MD_DROP]);
-  a_xapply_c4 : assert property (@(posedge clk) disable iff (!rst_n) seq_xapply_c4 |-> seq_run_c4);
+  a_xapply_c4 :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_xapply_c4 |-> seq_run_c4);
 
   // a hit reads its instruction, and action data only with it
-  a_ins_hit : assert property (@(posedge clk) disable iff (!rst_n) seq_ins_rd_c6 == seq_hit_c6);
-  a_hit_vld : assert property (@(posedge clk) disable iff (!rst_n) seq_hit_c6 |-> seq_vld_c6);
-  a_ad_ins : assert property (@(posedge clk) disable iff (!rst_n) seq_ad_rd_c6 |-> seq_ins_rd_c6);
-  a_hit_c8 : assert property (@(posedge clk) disable iff (!rst_n) seq_hit_c8 |-> seq_run_c8 && seq_vld_c8);
+  a_ins_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_ins_rd_c6 == seq_hit_c6);
+  a_hit_vld :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_hit_c6 |-> seq_vld_c6);
+  a_ad_ins :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_ad_rd_c6 |-> seq_ins_rd_c6);
+  a_hit_c8 :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_hit_c8 |-> seq_run_c8 && seq_vld_c8);
 
   // slot registers move together
   a_slot_regs :
-  assert property (@(posedge clk) disable iff (!rst_n) !(slot_phase && !slot_hold) |=>
-                   $stable(seq_vld_c2) && $stable(seq_xapply_c2) && $stable(seq_ins_rd_c6) &&
-                   $stable(seq_ad_rd_c6) && $stable(seq_vld_c8) && $stable(seq_hit_c8));
+  assert property (@(posedge clk) disable iff (!rst_n) !(slot_phase && !slot_hold) |=> $stable(
+      seq_vld_c2
+  ) && $stable(
+      seq_xapply_c2
+  ) && $stable(
+      seq_ins_rd_c6
+  ) && $stable(
+      seq_ad_rd_c6
+  ) && $stable(
+      seq_vld_c8
+  ) && $stable(
+      seq_hit_c8
+  ));
 
   // each register holds while its own part of its bank enable is low
   a_slot_c2 :
-  assert property (@(posedge clk) disable iff (!rst_n) !seq_slot_en[0] |=>
-                   $stable(seq_vld_c2) && $stable(seq_run_c2) && $stable(seq_xapply_c2) && $stable(seq_md_c2));
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_slot_en[0] |=> $stable(
+      seq_vld_c2
+  ) && $stable(
+      seq_run_c2
+  ) && $stable(
+      seq_xapply_c2
+  ) && $stable(
+      seq_md_c2
+  ));
   a_slot_c4 :
-  assert property (@(posedge clk) disable iff (!rst_n) !seq_slot_en[1] |=>
-                   $stable(seq_vld_c4) && $stable(seq_run_c4) && $stable(seq_xapply_c4) && $stable(seq_md_c4));
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_slot_en[1] |=> $stable(
+      seq_vld_c4
+  ) && $stable(
+      seq_run_c4
+  ) && $stable(
+      seq_xapply_c4
+  ) && $stable(
+      seq_md_c4
+  ));
   a_slot_c6 :
-  assert property (@(posedge clk) disable iff (!rst_n) !seq_slot_en[2] |=>
-                   $stable(seq_vld_c6) && $stable(seq_hit_c6) && $stable(seq_epoch_c6) &&
-                   $stable(seq_rmw_req_c6) && $stable(seq_ntbl_c6) && $stable(seq_md_c6));
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_slot_en[2] |=> $stable(
+      seq_vld_c6
+  ) && $stable(
+      seq_hit_c6
+  ) && $stable(
+      seq_epoch_c6
+  ) && $stable(
+      seq_rmw_req_c6
+  ) && $stable(
+      seq_ntbl_c6
+  ) && $stable(
+      seq_md_c6
+  ));
   a_slot_c8 :
-  assert property (@(posedge clk) disable iff (!rst_n) !seq_slot_en[3] |=>
-                   $stable(seq_vld_c8) && $stable(seq_run_c8) && $stable(seq_hit_c8));
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_slot_en[3] |=> $stable(
+      seq_vld_c8
+  ) && $stable(
+      seq_run_c8
+  ) && $stable(
+      seq_hit_c8
+  ));
   a_match_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) !seq_match_en |=>
-                   $stable(seq_cond_c1) && $stable(seq_hidx0_c4) && $stable(seq_cidx_c5));
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_match_en |=> $stable(
+      seq_cond_c1
+  ) && $stable(
+      seq_hidx0_c4
+  ) && $stable(
+      seq_cidx_c5
+  ));
   a_imem_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) !seq_imem_en |=>
-                   $stable(seq_ins_rd_c6) && $stable(seq_ad_rd_c6) && $stable(seq_instr_c6) &&
-                   $stable(seq_ad_ptr_c6) && $stable(seq_ad_tern_c6));
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_imem_en |=> $stable(
+      seq_ins_rd_c6
+  ) && $stable(
+      seq_ad_rd_c6
+  ) && $stable(
+      seq_instr_c6
+  ) && $stable(
+      seq_ad_ptr_c6
+  ) && $stable(
+      seq_ad_tern_c6
+  ));
 
   // no carriage gate opens without a header in or entering its register
   a_slot_reason :
   assert property (@(posedge clk) disable iff (!rst_n) seq_slot_en != '0 |->
                    stg_vld_i || seq_vld_c2 || seq_vld_c4 || seq_vld_c6 || seq_vld_c8);
-  a_active_vld : assert property (@(posedge clk) disable iff (!rst_n) seq_active_c1 |-> stg_vld_i);
+  a_active_vld :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_active_c1 |-> stg_vld_i);
 
 endmodule

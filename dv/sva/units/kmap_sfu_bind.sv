@@ -4,8 +4,6 @@ bind kmap_rmw kmap_rmw_sva #(
     .WORD_AW(WORD_AW),
     .DATA_W (DATA_W),
     .CHK_W  (CHK_W)
-) u_rmw_sva (
-    .*
-);
+) u_rmw_sva (.*);
 bind kmap_sfu kmap_sfu_sva u_sfu_sva (.*);
 bind kmap_sfu_alu kmap_sfu_alu_sva u_alu_sva (.*);

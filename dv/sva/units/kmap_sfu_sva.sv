@@ -26,8 +26,11 @@ module kmap_sfu_sva (
   endgenerate
 
   // one command at a time, so at most one ALU answers
-  a_one_answer : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sfu_ack));
-  a_men_held : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> sfu_rmw_men == 2'b00);
-  a_cfg_quiet : assert property (@(posedge clk) disable iff (!rst_n) !sfu_cfg_hit |-> sfu_cfg_rdata == 0);
+  a_one_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sfu_ack));
+  a_men_held :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> sfu_rmw_men == 2'b00);
+  a_cfg_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !sfu_cfg_hit |-> sfu_cfg_rdata == 0);
 
 endmodule

@@ -53,25 +53,57 @@ module kmap_stage_sva (
 
   // registers of a closed bank hold
   a_bank_match :
-  assert property (@(posedge clk) disable iff (!rst_n) !pwr_bank_en[BANK_MATCH] |=>
-                   $stable(kx_xkey_c2) && $stable(kx_hash0_c2) && $stable(kx_hash1_c2) &&
-                   $stable(em_xhit_c5) && $stable(em_xinstr_c5));
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_bank_en[BANK_MATCH] |=> $stable(
+      kx_xkey_c2
+  ) && $stable(
+      kx_hash0_c2
+  ) && $stable(
+      kx_hash1_c2
+  ) && $stable(
+      em_xhit_c5
+  ) && $stable(
+      em_xinstr_c5
+  ));
   a_bank_tkey :
-  assert property (@(posedge clk) disable iff (!rst_n) !pwr_bank_en[BANK_TKEY] |=>
-                   $stable(tc_hit_c5) && $stable(tc_instr_c5));
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_bank_en[BANK_TKEY] |=> $stable(
+      tc_hit_c5
+  ) && $stable(
+      tc_instr_c5
+  ));
   a_bank_act :
-  assert property (@(posedge clk) disable iff (!rst_n) !pwr_bank_en[BANK_ACT] |=>
-                   $stable(em_ad_c9) && $stable(em_ad_dbe_c9));
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_bank_en[BANK_ACT] |=> $stable(
+      em_ad_c9
+  ) && $stable(
+      em_ad_dbe_c9
+  ));
   a_bank_imem :
-  assert property (@(posedge clk) disable iff (!rst_n) !pwr_bank_en[BANK_IMEM] |=>
-                   $stable(seq_ins_rd_c6) && $stable(seq_ad_rd_c6) && $stable(seq_instr_c6) &&
-                   $stable(seq_ad_ptr_c6));
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_bank_en[BANK_IMEM] |=> $stable(
+      seq_ins_rd_c6
+  ) && $stable(
+      seq_ad_rd_c6
+  ) && $stable(
+      seq_instr_c6
+  ) && $stable(
+      seq_ad_ptr_c6
+  ));
   a_carriage_c8 :
-  assert property (@(posedge clk) disable iff (!rst_n) !pwr_carriage_en[CARRIAGE_SEQ+3] |=>
-                   $stable(seq_vld_c8) && $stable(seq_run_c8) && $stable(seq_hit_c8) && $stable(seq_md_c8));
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_carriage_en[CARRIAGE_SEQ+3] |=> $stable(
+      seq_vld_c8
+  ) && $stable(
+      seq_run_c8
+  ) && $stable(
+      seq_hit_c8
+  ) && $stable(
+      seq_md_c8
+  ));
   a_carriage_out :
-  assert property (@(posedge clk) disable iff (!rst_n) !pwr_carriage_en[CARRIAGE_ACT+1] |=>
-                   $stable(stg_vld_o) && $stable(stg_hv_o) && $stable(stg_md_o));
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_carriage_en[CARRIAGE_ACT+1] |=> $stable(
+      stg_vld_o
+  ) && $stable(
+      stg_hv_o
+  ) && $stable(
+      stg_md_o
+  ));
   a_bank0_or :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_bank_en[BANK_PHV] == |pwr_carriage_en);
 
@@ -87,16 +119,27 @@ module kmap_stage_sva (
   assign even = !slot_phase && !slot_hold;
 
   a_iso_crossbar :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   seq_look_group_c0 == 28'd0 && $past(seq_look_group_c0) == 28'd0 |->
-                   $stable(kx_phv_c0) && $stable(kx_tkey_c1));
+  assert property (@(posedge clk) disable iff (!rst_n) seq_look_group_c0 == 28'd0 && $past(
+      seq_look_group_c0
+  ) == 28'd0 |-> $stable(
+      kx_phv_c0
+  ) && $stable(
+      kx_tkey_c1
+  ));
   a_iso_hash_in :
-  assert property (@(posedge clk) disable iff (!rst_n) !(even && seq_active_c1) |=> $stable(kx_xkey_c1));
+  assert property (@(posedge clk) disable iff (!rst_n) !(even && seq_active_c1) |=> $stable(
+      kx_xkey_c1
+  ));
   a_iso_hash :
-  assert property (@(posedge clk) disable iff (!rst_n) !(odd && seq_run_c1) |=>
-                   $stable(kx_hash0_c2) && $stable(kx_hash1_c2));
+  assert property (@(posedge clk) disable iff (!rst_n) !(odd && seq_run_c1) |=> $stable(
+      kx_hash0_c2
+  ) && $stable(
+      kx_hash1_c2
+  ));
   a_iso_xkey :
-  assert property (@(posedge clk) disable iff (!rst_n) !(odd && seq_xapply_c1) |=> $stable(kx_xkey_c2));
+  assert property (@(posedge clk) disable iff (!rst_n) !(odd && seq_xapply_c1) |=> $stable(
+      kx_xkey_c2
+  ));
 
   // A stage without an active header or control-plane work for QUIET cycles
   // keeps its match, ternary, action, read-modify-write and instruction banks
@@ -109,7 +152,7 @@ module kmap_stage_sva (
 
   logic cmd_open;
   logic busy;
-  int quiet_count;
+  int   quiet_count;
 
   assign busy = seq_active_c1 || (csr_tbl_req && csr_tbl_stage == stg_id) || cmd_open || csr_cfg_copy ||
       stg_copy_busy || !stg_sweep_done || stg_ord_go || stg_bubble_req;
@@ -142,22 +185,33 @@ module kmap_stage_sva (
   else $error("memory enables %03h in reset", stg_mem_en);
 
   // memories and the stage boundary are frozen by the hold
-  a_mem_hold : assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> stg_mem_en == '0);
+  a_mem_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> stg_mem_en == '0);
   a_vld_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) !(slot_phase && !slot_hold) |=>
-                   $stable(stg_vld_o) && $stable(stg_hv_o) && $stable(stg_md_o));
+  assert property (@(posedge clk) disable iff (!rst_n) !(slot_phase && !slot_hold) |=> $stable(
+      stg_vld_o
+  ) && $stable(
+      stg_hv_o
+  ) && $stable(
+      stg_md_o
+  ));
 
   // table answers
-  a_tbl_ack_one : assert property (@(posedge clk) disable iff (!rst_n) !(em_tbl_ack && act_tbl_ack));
+  a_tbl_ack_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(em_tbl_ack && act_tbl_ack));
   a_tbl_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !stg_tbl_ack |->
                    stg_tbl_rdata == '0 && !stg_tbl_sbe && !stg_tbl_dbe);
-  a_tbl_err_one : assert property (@(posedge clk) disable iff (!rst_n) !(stg_tbl_sbe && stg_tbl_dbe));
+  a_tbl_err_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stg_tbl_sbe && stg_tbl_dbe));
 
   // action reads belong to a hit
-  a_ad_with_ins : assert property (@(posedge clk) disable iff (!rst_n) seq_ad_rd_c6 |-> seq_ins_rd_c6);
-  a_run_vld : assert property (@(posedge clk) disable iff (!rst_n) seq_run_c8 |-> seq_vld_c8);
-  a_hit_run : assert property (@(posedge clk) disable iff (!rst_n) seq_hit_c8 |-> seq_run_c8);
+  a_ad_with_ins :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_ad_rd_c6 |-> seq_ins_rd_c6);
+  a_run_vld :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_run_c8 |-> seq_vld_c8);
+  a_hit_run :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_hit_c8 |-> seq_run_c8);
   a_ad_dbe_hit :
   assert property (@(posedge clk) disable iff (!rst_n) slot_phase && em_ad_dbe_c9 |-> seq_vld_c8 && seq_hit_c8);
 

@@ -584,8 +584,14 @@ def write_pcap(path, records):
 
 
 def sv_array(kind, name, count_name, width, values):
-    body = ", ".join("%d'h%0*x" % (width, (width + 3) // 4, v) for v in values)
-    return "localparam %s %s[%s] = '{%s};\n" % (kind, name, count_name, body)
+    items = ["%d'h%0*x" % (width, (width + 3) // 4, v) for v in values]
+    head = "localparam %s %s[%s] = '{" % (kind, name, count_name)
+    line = head + ", ".join(items) + "};"
+    # Past 100 columns the table takes one element per line, as
+    # verible-verilog-format lays it out, so the file passes its --verify.
+    if len(line) <= 100:
+        return line + "\n"
+    return head + "\n" + ",\n".join("    " + item for item in items) + "\n};\n"
 
 
 def mac_int(text):

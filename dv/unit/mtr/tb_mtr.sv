@@ -300,7 +300,7 @@ module tb_mtr;
     bit parity;
     bit named;
     data = word[MU_DATA_W-1:0];
-    syndrome = code_chk(data)[MU_CHK_W-2:0] ^ word[MU_DATA_W+:MU_CHK_W-1];
+    syndrome = code_chk(data) [MU_CHK_W-2:0] ^ word[MU_DATA_W+:MU_CHK_W-1];
     parity = ^word;
     sbe = 1'b0;
     dbe = 1'b0;
@@ -311,7 +311,7 @@ module tb_mtr;
         for (int i = 0; i < MU_DATA_W; i++) begin
           if (ham_pos[i] == syndrome) begin
             data[i] = ~data[i];
-            named = 1'b1;
+            named   = 1'b1;
           end
         end
         if (!named) begin
@@ -389,8 +389,8 @@ module tb_mtr;
     forwarded = t - last_wr[cl][bank][w] <= 2;
     if (forwarded) begin
       data = mem_word[cl][bank][w][MU_DATA_W-1:0];
-      sbe = 1'b0;
-      dbe = 1'b0;
+      sbe  = 1'b0;
+      dbe  = 1'b0;
       if (last_wr_raw[cl][bank][w]) cov_raw_fwd++;
     end else begin
       code_read(mem_word[cl][bank][w], data, sbe, dbe);
@@ -458,7 +458,7 @@ module tb_mtr;
     tc = tc + q * p.cm;
     tp = tp + q * p.pm;
     if (tc > cap_c || tp > cap_p) cov_sat++;
-    if (wrapped) cov_wrap[p.bytes][tc >= cap_c || tp >= cap_p]++;
+    if (wrapped) cov_wrap[p.bytes][tc>=cap_c||tp>=cap_p]++;
     if (tc > cap_c) tc = cap_c;
     if (tp > cap_p) tp = cap_p;
 
@@ -466,7 +466,7 @@ module tb_mtr;
     take = p.bytes ? 256 * longint'(flen) : 256;
 
     // 5. color
-    pre = p.aware ? pre_cont : 0;
+    pre  = p.aware ? pre_cont : 0;
     if (pre >= 2 || tp < take) begin
       color = COLOR_RED;
     end else if (pre == 1 || tc < take) begin
@@ -478,7 +478,7 @@ module tb_mtr;
       tp = tp - take;
     end
     cov_color[p.bytes][color]++;
-    cov_pre[pre > 2 ? 2 : pre]++;
+    cov_pre[pre>2?2 : pre]++;
 
     // 6. levels and time written back
     result = word;
@@ -518,7 +518,7 @@ module tb_mtr;
           h.exp_col = color;
           h.exp_cont = ctl_dst[h.epoch];
         end else begin
-          payload[63:0] = data[63:0] + 64'd1;
+          payload[63:0]   = data[63:0] + 64'd1;
           payload[127:64] = data[127:64] + 64'(h.flen);
         end
         data[127:0] = payload;
@@ -641,8 +641,8 @@ module tb_mtr;
       bit cmd_rd = mtr_ord_go[cl];
       bit [8:0] addr = mtr_rmw_addr[9*cl+:9];
       if (cmd_rd) begin
-        expect_that(cmd_busy && !cmd.foreign && cmd.cl == cl && !cmd.placed,
-                    $sformatf("client %0d placement without its command", cl));
+        expect_that(cmd_busy && !cmd.foreign && cmd.cl == cl && !cmd.placed, $sformatf(
+                    "client %0d placement without its command", cl));
         expect_that(!hdr_rd, $sformatf("client %0d command placed beside a header", cl));
         // a command without a unit takes its slot and reads nothing
         if (!has_unit(prs_epoch, cl)) begin
@@ -650,16 +650,16 @@ module tb_mtr;
           if (cmd_busy && cmd.cl == cl) cmd.nounit = 1'b1;
         end
       end
-      expect_that(mtr_rmw_men[cl] == (hdr_rd | cmd_rd) && !(mtr_rmw_men[cl] && mtr_rmw_wen[cl]),
-                  $sformatf("client %0d read enable %0b, header %0b command %0b", cl,
-                            mtr_rmw_men[cl], hdr_rd, cmd_rd));
+      expect_that(
+          mtr_rmw_men[cl] == (hdr_rd | cmd_rd) && !(mtr_rmw_men[cl] && mtr_rmw_wen[cl]), $sformatf(
+          "client %0d read enable %0b, header %0b command %0b", cl, mtr_rmw_men[cl], hdr_rd, cmd_rd
+          ));
       if (hdr_rd) begin
-        expect_that(addr == s6.idx[cl] && mtr_rmw_epoch[cl] == s6.epoch,
-                    $sformatf("client %0d header read address %0d epoch %0b", cl, addr,
-                              mtr_rmw_epoch[cl]));
+        expect_that(addr == s6.idx[cl] && mtr_rmw_epoch[cl] == s6.epoch, $sformatf(
+                    "client %0d header read address %0d epoch %0b", cl, addr, mtr_rmw_epoch[cl]));
       end else if (cmd_rd && cmd_busy && cmd.cl == cl) begin
-        expect_that(addr == cmd.index[8:0] && mtr_rmw_epoch[cl] == prs_epoch,
-                    $sformatf("client %0d command read address %0d", cl, addr));
+        expect_that(addr == cmd.index[8:0] && mtr_rmw_epoch[cl] == prs_epoch, $sformatf(
+                    "client %0d command read address %0d", cl, addr));
         model_command(cmd, slot);
       end
     end
@@ -671,30 +671,39 @@ module tb_mtr;
       if (exp_wr[cl].exists(slot)) begin
         wr_t e = exp_wr[cl][slot];
         expect_that(mtr_rmw_men[cl] && mtr_rmw_wen[cl], $sformatf("client %0d write missing", cl));
-        expect_that(mtr_rmw_addr[9*cl+:9] == e.addr && mtr_rmw_epoch[cl] == e.bank,
-                    $sformatf("client %0d write address %0d, expected %0d", cl,
-                              mtr_rmw_addr[9*cl+:9], e.addr));
-        expect_that(mtr_rmw_wdata[MU_W*cl+:MU_W] == e.word,
-                    $sformatf("client %0d word %0d written %h, expected %h", cl, e.addr,
-                              mtr_rmw_wdata[MU_W*cl+:MU_W], e.word));
+        expect_that(mtr_rmw_addr[9*cl+:9] == e.addr && mtr_rmw_epoch[cl] == e.bank, $sformatf(
+                    "client %0d write address %0d, expected %0d", cl, mtr_rmw_addr[9*cl+:9], e.addr
+                    ));
+        expect_that(mtr_rmw_wdata[MU_W*cl+:MU_W] == e.word, $sformatf(
+                    "client %0d word %0d written %h, expected %h",
+                    cl,
+                    e.addr,
+                    mtr_rmw_wdata[MU_W*cl+:MU_W],
+                    e.word
+                    ));
         exp_wr[cl].delete(slot);
       end else begin
         expect_that(!mtr_rmw_men[cl], $sformatf("client %0d enabled in an odd cycle", cl));
       end
     end
     if (s10.valid && s10.req[CL_MTR]) begin
-      expect_that(mtr_col_vld_c11 == s10.exp_col_vld,
-                  $sformatf("header %0d color valid %0b", s10.id, mtr_col_vld_c11));
+      expect_that(mtr_col_vld_c11 == s10.exp_col_vld, $sformatf(
+                  "header %0d color valid %0b", s10.id, mtr_col_vld_c11));
       if (s10.exp_col_vld) begin
-        expect_that(mtr_col_c11 == s10.exp_col && mtr_col_cont_c11 == s10.exp_cont,
-                    $sformatf("header %0d color %0d to %0d, expected %0d to %0d", s10.id,
-                              mtr_col_c11, mtr_col_cont_c11, s10.exp_col, s10.exp_cont));
+        expect_that(mtr_col_c11 == s10.exp_col && mtr_col_cont_c11 == s10.exp_cont, $sformatf(
+                    "header %0d color %0d to %0d, expected %0d to %0d",
+                    s10.id,
+                    mtr_col_c11,
+                    mtr_col_cont_c11,
+                    s10.exp_col,
+                    s10.exp_cont
+                    ));
       end
     end else begin
       expect_that(!mtr_col_vld_c11, "color without a meter operation");
     end
-    expect_that(mtr_pkt_dbe_c11 == (s10.valid && s10.exp_dbe),
-                $sformatf("header %0d error flag %0b", s10.id, mtr_pkt_dbe_c11));
+    expect_that(mtr_pkt_dbe_c11 == (s10.valid && s10.exp_dbe), $sformatf(
+                "header %0d error flag %0b", s10.id, mtr_pkt_dbe_c11));
   endfunction
 
   function automatic void check_answer();
@@ -713,21 +722,32 @@ module tb_mtr;
       cov_nounit++;
     end else begin
       if (cmd.check_rdata) begin
-        expect_that(mtr_tbl_rdata == cmd.exp_rdata,
-                    $sformatf("tgt %0d op %0d view %0b index %0d read %h, expected %h", cmd.tgt,
-                              cmd.op, cmd.view, cmd.index[8:0], mtr_tbl_rdata[MU_W-1:0],
-                              cmd.exp_rdata[MU_W-1:0]));
+        expect_that(mtr_tbl_rdata == cmd.exp_rdata, $sformatf(
+                    "tgt %0d op %0d view %0b index %0d read %h, expected %h",
+                    cmd.tgt,
+                    cmd.op,
+                    cmd.view,
+                    cmd.index[8:0],
+                    mtr_tbl_rdata[MU_W-1:0],
+                    cmd.exp_rdata[MU_W-1:0]
+                    ));
       end
-      expect_that(mtr_tbl_sbe == cmd.exp_sbe && mtr_tbl_dbe == cmd.exp_dbe,
-                  $sformatf("tgt %0d op %0d index %0d sbe %0b dbe %0b, expected %0b %0b",
-                            cmd.tgt, cmd.op, cmd.index[8:0], mtr_tbl_sbe, mtr_tbl_dbe,
-                            cmd.exp_sbe, cmd.exp_dbe));
+      expect_that(mtr_tbl_sbe == cmd.exp_sbe && mtr_tbl_dbe == cmd.exp_dbe, $sformatf(
+                  "tgt %0d op %0d index %0d sbe %0b dbe %0b, expected %0b %0b",
+                  cmd.tgt,
+                  cmd.op,
+                  cmd.index[8:0],
+                  mtr_tbl_sbe,
+                  mtr_tbl_dbe,
+                  cmd.exp_sbe,
+                  cmd.exp_dbe
+                  ));
     end
-    expect_that(cmd_unheld_slots <= CMD_SLOT_LIMIT,
-                $sformatf("command took %0d slots", cmd_unheld_slots));
+    expect_that(cmd_unheld_slots <= CMD_SLOT_LIMIT, $sformatf(
+                "command took %0d slots", cmd_unheld_slots));
     if (cmd.check_rdata) last_rdata = mtr_tbl_rdata;
     cmd_busy = 1'b0;
-    cmd_gap = $urandom_range(3);
+    cmd_gap  = $urandom_range(3);
   endfunction
 
   function automatic void check_errors();
@@ -739,9 +759,12 @@ module tb_mtr;
           fail($sformatf("client %0d unexpected double-bit report", cl));
         end else begin
           bit [ERR_LOC_W-1:0] loc = exp_loc[cl].pop_front();
-          expect_that(mtr_err_loc[ERR_LOC_W*cl+:ERR_LOC_W] == loc,
-                      $sformatf("client %0d error location %h, expected %h", cl,
-                                mtr_err_loc[ERR_LOC_W*cl+:ERR_LOC_W], loc));
+          expect_that(mtr_err_loc[ERR_LOC_W*cl+:ERR_LOC_W] == loc, $sformatf(
+                      "client %0d error location %h, expected %h",
+                      cl,
+                      mtr_err_loc[ERR_LOC_W*cl+:ERR_LOC_W],
+                      loc
+                      ));
         end
       end
     end
@@ -821,7 +844,7 @@ module tb_mtr;
       slot++;
       if (cmd_busy) cmd_unheld_slots++;
       s10 = s8;
-      s8 = s6;
+      s8  = s6;
       if (bubble_delay == 0) begin
         s6 = empty_slot();
         bubble_delay = -1;
@@ -888,13 +911,20 @@ module tb_mtr;
   endtask
 
   task automatic cfg_read(bit [13:0] word, bit expect_hit, bit [31:0] expected);
-    csr_cfg_rd = 1'b1;
+    csr_cfg_rd   = 1'b1;
     csr_cfg_addr = word;
     step();
     csr_cfg_rd = 1'b0;
-    expect_that(mtr_cfg_hit == expect_hit && mtr_cfg_rdata == expected,
-                $sformatf("read %h: hit %0b data %h, expected %0b %h", {word, 2'b00},
-                          mtr_cfg_hit, mtr_cfg_rdata, expect_hit, expected));
+    expect_that(mtr_cfg_hit == expect_hit && mtr_cfg_rdata == expected, $sformatf(
+                "read %h: hit %0b data %h, expected %0b %h",
+                {
+                  word, 2'b00
+                },
+                mtr_cfg_hit,
+                mtr_cfg_rdata,
+                expect_hit,
+                expected
+                ));
   endtask
 
   function automatic bit [31:0] reg_image(int bank, int p, int r);
@@ -1006,9 +1036,14 @@ module tb_mtr;
     step(12);
     for (int cl = 0; cl < N_CL; cl++) begin
       expect_that(exp_wr[cl].size() == 0, $sformatf("client %0d writes still expected", cl));
-      expect_that(got_sbe_n[cl] == exp_sbe_n[cl] && got_dbe_n[cl] == exp_dbe_n[cl],
-                  $sformatf("client %0d reports sbe %0d dbe %0d, expected %0d %0d", cl,
-                            got_sbe_n[cl], got_dbe_n[cl], exp_sbe_n[cl], exp_dbe_n[cl]));
+      expect_that(got_sbe_n[cl] == exp_sbe_n[cl] && got_dbe_n[cl] == exp_dbe_n[cl], $sformatf(
+                  "client %0d reports sbe %0d dbe %0d, expected %0d %0d",
+                  cl,
+                  got_sbe_n[cl],
+                  got_dbe_n[cl],
+                  exp_sbe_n[cl],
+                  exp_dbe_n[cl]
+                  ));
     end
   endtask
 
@@ -1023,16 +1058,20 @@ module tb_mtr;
     h.req = req;
     if (req[CL_MTR]) h.idx[CL_MTR] = 9'(midx);
     if (req[CL_CNT]) h.idx[CL_CNT] = 9'(cidx);
-    h.epoch = epoch;
+    h.epoch  = epoch;
     h.cancel = cancel;
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0: h.flen = 16'hFFFF - 16'($urandom_range(3));
       1, 2: h.flen = 16'($urandom_range(60, 70));
       default: h.flen = 16'($urandom_range(64, 1518));
     endcase
     // timestamps advance, now and then by 2^32 ns or more, and seldom run
     // back
-    case ($urandom_range(49))
+    case ($urandom_range(
+        49
+    ))
       0: now_ts += 64'h0100_0000 + 64'($urandom_range(1 << 20));
       4: now_ts += 64'h1_0000_0000 + 64'($urandom);
       1: now_ts += 64'h8000_0000;
@@ -1077,22 +1116,31 @@ module tb_mtr;
   endfunction
 
   function automatic void random_command(int max_index);
-    int cl = $urandom_range(1);
-    int index = $urandom_range(max_index);
+    int   cl = $urandom_range(1);
+    int   index = $urandom_range(max_index);
     cmd_t c;
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0, 1, 2: c = new_command(cl, OP_READ, index, 1'($urandom));
       3, 4: begin
         c = new_command(cl, OP_WRITE, index);
-        if (cl == CL_MTR) c.wdata[127:0] = meter_word($urandom_range(7), $urandom, $urandom, now_ts[55:0]);
+        if (cl == CL_MTR)
+          c.wdata[127:0] = meter_word($urandom_range(7), $urandom, $urandom, now_ts[55:0]);
       end
       5: c = new_command(cl, OP_READ_RAW, index);
       6: begin
         c = new_command(cl, OP_WRITE_RAW, index);
-        c.wdata[MU_W-1:0] = planted({55'($urandom), meter_word($urandom_range(7),
-                                                                $urandom_range(4000000),
-                                                                $urandom_range(4000000),
-                                                                now_ts[55:0])}, $urandom_range(2));
+        c.wdata[MU_W-1:0] = planted(
+            {
+              55'($urandom),
+              meter_word(
+                  $urandom_range(7), $urandom_range(4000000), $urandom_range(4000000), now_ts[55:0]
+              )
+            },
+            $urandom_range(
+                2)
+        );
       end
       default: c = new_command(cl, OP_READ, index, 1'b1);
     endcase
@@ -1163,11 +1211,21 @@ module tb_mtr;
     wait_idle();
     cmd_q.push_back(new_command(CL_MTR, OP_READ, m));
     wait_idle();
-    expect_that(last_rdata[31:0] == exp_tc && last_rdata[63:32] == exp_tp &&
+    expect_that(
+        last_rdata[31:0] == exp_tc && last_rdata[63:32] == exp_tp &&
                     last_rdata[119:64] == exp_t && last_rdata[122:120] == 3'(p),
-                $sformatf("%s: levels %0d %0d time %h profile %0d, expected %0d %0d %h %0d", what,
-                          last_rdata[31:0], last_rdata[63:32], last_rdata[119:64],
-                          last_rdata[122:120], exp_tc, exp_tp, exp_t, p));
+        $sformatf(
+        "%s: levels %0d %0d time %h profile %0d, expected %0d %0d %h %0d",
+        what,
+        last_rdata[31:0],
+        last_rdata[63:32],
+        last_rdata[119:64],
+        last_rdata[122:120],
+        exp_tc,
+        exp_tp,
+        exp_t,
+        p
+        ));
   endtask
 
   task automatic run();
@@ -1204,8 +1262,12 @@ module tb_mtr;
       now_ts[31:0] = 32'hFFFF_FFFF - 32'd12000;
       for (int m = 0; m < 4; m++) begin
         cmd_t c = new_command(CL_MTR, OP_WRITE, 32 + m);
-        c.wdata[127:0] = meter_word(m, 256 * prof[0][m].cbs - 32'd100,
-                                    256 * prof[0][m].pbs - 32'd100, now_ts[55:0] - 56'd100);
+        c.wdata[127:0] = meter_word(
+            m,
+            256 * prof[0][m].cbs - 32'd100,
+            256 * prof[0][m].pbs - 32'd100,
+            now_ts[55:0] - 56'd100
+        );
         cmd_q.push_back(c);
       end
       wait_idle();
@@ -1257,18 +1319,17 @@ module tb_mtr;
       // idle for 2^33 ns on profile 3 (x = 31): q is one quantum, not four,
       // and T moves to the timestamp
       times = '{start};
-      meter_probe(44, 3, 0, 0, start - 56'h2_0000_3039, times, 4095, 1, start,
-                  "idle over 2^32 ns");
+      meter_probe(44, 3, 0, 0, start - 56'h2_0000_3039, times, 4095, 1, start, "idle over 2^32 ns");
     end
 
     // counters: clears interleaved with headers on the same index
     $display("phase counters");
-    cnt_sent_pkts = 0;
+    cnt_sent_pkts  = 0;
     cnt_sent_bytes = 0;
-    cnt_read_pkts = 0;
+    cnt_read_pkts  = 0;
     cnt_read_bytes = 0;
     for (int n = 0; n < 600; n++) begin
-      int c = $urandom_range(3) == 0 ? 18 : 17;
+      int   c = $urandom_range(3) == 0 ? 18 : 17;
       hdr_t h = new_header(2'b10, 0, c, 1'b0);
       if (c == 17) begin
         cnt_sent_pkts++;
@@ -1289,9 +1350,13 @@ module tb_mtr;
     wait_idle();
     cnt_read_pkts += last_rdata[63:0];
     cnt_read_bytes += last_rdata[127:64];
-    expect_that(cnt_read_pkts == cnt_sent_pkts && cnt_read_bytes == cnt_sent_bytes,
-                $sformatf("counter 17 read %0d packets %0d bytes, sent %0d %0d", cnt_read_pkts,
-                          cnt_read_bytes, cnt_sent_pkts, cnt_sent_bytes));
+    expect_that(cnt_read_pkts == cnt_sent_pkts && cnt_read_bytes == cnt_sent_bytes, $sformatf(
+                "counter 17 read %0d packets %0d bytes, sent %0d %0d",
+                cnt_read_pkts,
+                cnt_read_bytes,
+                cnt_sent_pkts,
+                cnt_sent_bytes
+                ));
 
     // counts near the wrap
     begin
@@ -1334,9 +1399,9 @@ module tb_mtr;
       cmd_q.push_back(new_command(CL_MTR, OP_READ, 7));
       cmd_q.push_back(new_command(CL_MTR, OP_READ_RAW, 7));
       wait_idle();
-      expect_that(cov_dbe[CL_MTR] > 0 && cov_dbe[CL_CNT] > 0 && cov_sbe > 0,
-                  $sformatf("planted errors found: dbe %0d/%0d sbe %0d", cov_dbe[CL_MTR],
-                            cov_dbe[CL_CNT], cov_sbe));
+      expect_that(
+          cov_dbe[CL_MTR] > 0 && cov_dbe[CL_CNT] > 0 && cov_sbe > 0, $sformatf(
+          "planted errors found: dbe %0d/%0d sbe %0d", cov_dbe[CL_MTR], cov_dbe[CL_CNT], cov_sbe));
     end
 
     // random traffic on few words, commands, cancels, holds
@@ -1347,9 +1412,22 @@ module tb_mtr;
       if ($urandom_range(9) < 3) begin
         hdr_q.push_back(empty_slot());
       end else begin
-        hdr_q.push_back(new_header(2'($urandom_range(1, 3)), $urandom_range(5),
-                                   $urandom_range(5), $urandom_range(4) == 0,
-                                   $urandom_range(19) == 0));
+        hdr_q.push_back(new_header(
+                        2'($urandom_range(
+                            1, 3
+                        )),
+                        $urandom_range(
+                            5
+                        ),
+                        $urandom_range(
+                            5
+                        ),
+                        $urandom_range(
+                            4
+                        ) == 0,
+                        $urandom_range(
+                            19) == 0
+                        ));
       end
       if (n % 16 == 0) random_command(5);
     end
@@ -1369,7 +1447,7 @@ module tb_mtr;
     $display("phase foreign");
     begin
       cmd_t c = new_command(CL_MTR, OP_READ, 1);
-      c.stage = STG + 3'd2;
+      c.stage   = STG + 3'd2;
       c.foreign = 1'b1;
       cmd_q.push_back(c);
       c = new_command(CL_CNT, OP_WRITE, 1);
@@ -1414,8 +1492,8 @@ module tb_mtr;
     $display("phase reset");
     hold_pct = 10;
     for (int n = 0; n < 300; n++) begin
-      hdr_q.push_back(new_header(2'($urandom_range(1, 3)), $urandom_range(5), $urandom_range(5),
-                                 1'($urandom)));
+      hdr_q.push_back(
+          new_header(2'($urandom_range(1, 3)), $urandom_range(5), $urandom_range(5), 1'($urandom)));
       if (n % 20 == 0) random_command(5);
     end
     step($urandom_range(200, 400));
@@ -1426,8 +1504,8 @@ module tb_mtr;
     program_both();
     init_meters(0, 4);
     for (int n = 0; n < 300; n++) begin
-      hdr_q.push_back(new_header(2'($urandom_range(1, 3)), $urandom_range(3), $urandom_range(3),
-                                 1'($urandom)));
+      hdr_q.push_back(
+          new_header(2'($urandom_range(1, 3)), $urandom_range(3), $urandom_range(3), 1'($urandom)));
       if (n % 30 == 0) random_command(3);
     end
     wait_idle();
@@ -1448,8 +1526,8 @@ module tb_mtr;
     expect_that(cov_reset > 0 && cov_nounit > 0 && cov_foreign > 0, "reset, no unit, foreign");
 
     $display("coverage: colors bytes %0d/%0d/%0d packets %0d/%0d/%0d idle %0d sat %0d",
-             cov_color[1][0], cov_color[1][1], cov_color[1][2], cov_color[0][0],
-             cov_color[0][1], cov_color[0][2], cov_idle, cov_sat);
+             cov_color[1][0], cov_color[1][1], cov_color[1][2], cov_color[0][0], cov_color[0][1],
+             cov_color[0][2], cov_idle, cov_sat);
     $display("coverage: older timestamps %0d, time kept between quanta %0d", cov_old, cov_part);
     $display("coverage: across the wrap bytes %0d saturated %0d, packets %0d saturated %0d",
              cov_wrap[1][0], cov_wrap[1][1], cov_wrap[0][0], cov_wrap[0][1]);

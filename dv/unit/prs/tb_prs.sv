@@ -7,14 +7,24 @@ module tb_prs;
   import kmap_pcap_pkg::*;
 
   import "DPI-C" function void km_reset();
-  import "DPI-C" function int km_axil_write(input int addr, input int data);
+  import "DPI-C" function int km_axil_write(
+    input int addr,
+    input int data
+  );
   import "DPI-C" function void km_commit_flip();
   import "DPI-C" function void km_commit_done();
   import "DPI-C" function void km_set_sweep_done(input int done);
-  import "DPI-C" function void km_parse(input byte unsigned in_bytes[WIN_BYTES], input int win_len,
-                                        input int port, input int frame_len, input longint ts, input int gap,
-                                        output int unsigned phv[PHV_W/32], output int unsigned hv,
-                                        output int unsigned md[5]);
+  import "DPI-C" function void km_parse(
+    input byte unsigned in_bytes[WIN_BYTES],
+    input int win_len,
+    input int port,
+    input int frame_len,
+    input longint ts,
+    input int gap,
+    output int unsigned phv[PHV_W/32],
+    output int unsigned hv,
+    output int unsigned md[5]
+  );
 
   localparam int WATCHDOG = 3_000_000;
   localparam int TBL_TIMEOUT = 200;
@@ -165,18 +175,19 @@ module tb_prs;
   task automatic clear_program();
     for (int b = 0; b < 2; b++) begin
       t_start[b] = '0;
-      t_pace[b] = '0;
-      t_ipv4[b] = '0;
+      t_pace[b]  = '0;
+      t_ipv4[b]  = '0;
       for (int w = 0; w < 8; w++) t_hlen[b][w] = '0;
       for (int c = 0; c < N_CONT; c++) t_fmap[b][c] = '0;
-      for (int s = 0; s < N_PSTEP; s++)
+      for (int s = 0; s < N_PSTEP; s++) begin
         for (int e = 0; e < N_PENT; e++) begin
-          t_evs[b][s][e] = '0;
+          t_evs[b][s][e]  = '0;
           t_evla[b][s][e] = '0;
-          t_ems[b][s][e] = '0;
+          t_ems[b][s][e]  = '0;
           t_emla[b][s][e] = '0;
           t_eres[b][s][e] = '0;
         end
+      end
     end
     epoch_exp = 1'b0;
   endtask
@@ -193,9 +204,9 @@ module tb_prs;
     for (int c = 0; c < N_CONT; c++) t_fmap[shadow][c] = t_fmap[active][c];
     for (int s = 0; s < N_PSTEP; s++)
       for (int e = 0; e < N_PENT; e++) begin
-        t_evs[shadow][s][e] = t_evs[active][s][e];
+        t_evs[shadow][s][e]  = t_evs[active][s][e];
         t_evla[shadow][s][e] = t_evla[active][s][e];
-        t_ems[shadow][s][e] = t_ems[active][s][e];
+        t_ems[shadow][s][e]  = t_ems[active][s][e];
         t_emla[shadow][s][e] = t_emla[active][s][e];
         t_eres[shadow][s][e] = t_eres[active][s][e];
       end
@@ -349,7 +360,7 @@ module tb_prs;
     expect_t e;
     for (int i = 0; i < WIN_BYTES; i++) window[i] = (i < win) ? s.data[i] : 8'h00;
     km_parse(window, win, s.port, s.flen, s.ts, int'(gap), phv_words, hv_word, md_words);
-    e.id = s.id;
+    e.id  = s.id;
     e.due = accept_ncyc + LAT_PRS;
     for (int w = 0; w < PHV_W / 32; w++) e.phv[32*w+:32] = phv_words[w];
     e.hv = hv_word;
@@ -359,7 +370,7 @@ module tb_prs;
 
     reason_seen[e.md[MD_REASON_LO+:MD_REASON_W]]++;
     if (!e.md[MD_DROP]) begin
-      depth_seen[popcount32(e.hv) > 8 ? 8 : popcount32(e.hv)]++;
+      depth_seen[popcount32(e.hv)>8?8 : popcount32(e.hv)]++;
       if (e.md[MD_IPVLD]) ipvld_seen++;
       if (zonal_program && (e.hv[4] || e.hv[5])) alt_seen++;
       if (zonal_program && (e.hv[7] || e.hv[8])) negla_seen++;
@@ -370,9 +381,19 @@ module tb_prs;
   function automatic string md_text(logic [MD_W-1:0] md);
     return $sformatf(
         "port %0d flen %0d ts %0h epoch %0d ntbl %0d drop %0d reason %02h pend %0d ipsum %04h ipvld %0d iphdr %0d err %0d",
-        md[MD_PORT_LO+:MD_PORT_W], md[MD_FLEN_LO+:MD_FLEN_W], md[MD_TS_LO+:MD_TS_W], md[MD_EPOCH],
-        md[MD_NTBL_LO+:MD_NTBL_W], md[MD_DROP], md[MD_REASON_LO+:MD_REASON_W], md[MD_PEND_LO+:MD_PEND_W],
-        md[MD_IPSUM_LO+:MD_IPSUM_W], md[MD_IPVLD], md[MD_IPHDR_LO+:MD_IPHDR_W], md[MD_ERR]);
+        md[MD_PORT_LO+:MD_PORT_W],
+        md[MD_FLEN_LO+:MD_FLEN_W],
+        md[MD_TS_LO+:MD_TS_W],
+        md[MD_EPOCH],
+        md[MD_NTBL_LO+:MD_NTBL_W],
+        md[MD_DROP],
+        md[MD_REASON_LO+:MD_REASON_W],
+        md[MD_PEND_LO+:MD_PEND_W],
+        md[MD_IPSUM_LO+:MD_IPSUM_W],
+        md[MD_IPVLD],
+        md[MD_IPHDR_LO+:MD_IPHDR_W],
+        md[MD_ERR]
+    );
   endfunction
 
   // containers, parse end and ipv4 fields of a dropped header are undefined, so they are counted but not checked
@@ -389,22 +410,42 @@ module tb_prs;
   task automatic compare_output(expect_t e, bit first);
     logic [MD_W-1:0] open_fields;
     open_fields = e.md[MD_DROP] ? drop_open_fields() : '0;
-    if (prs_hv_o !== e.hv) fail($sformatf("header %0d hv %08h, expected %08h", e.id, prs_hv_o, e.hv));
+    if (prs_hv_o !== e.hv)
+      fail($sformatf("header %0d hv %08h, expected %08h", e.id, prs_hv_o, e.hv));
     if ((prs_md_o & ~open_fields) !== (e.md & ~open_fields))
-      fail($sformatf("header %0d md\n  got      %s\n  expected %s", e.id, md_text(prs_md_o), md_text(e.md)));
+      fail($sformatf(
+           "header %0d md\n  got      %s\n  expected %s", e.id, md_text(prs_md_o), md_text(e.md)));
     if (first && e.md[MD_DROP] && (prs_md_o !== e.md || prs_phv_o !== e.phv)) begin
       drop_open_diffs++;
       if (show_open && drop_open_diffs <= 5)
-        $display("open fields of dropped header %0d: phv %s\n  got      %s\n  model    %s", e.id,
-                 prs_phv_o === e.phv ? "same" : "diff", md_text(prs_md_o), md_text(e.md));
+        $display(
+            "open fields of dropped header %0d: phv %s\n  got      %s\n  model    %s",
+            e.id,
+            prs_phv_o === e.phv ? "same" : "diff",
+            md_text(
+                prs_md_o
+            ),
+            md_text(
+                e.md
+            )
+        );
     end
     if (!e.md[MD_DROP] && prs_phv_o !== e.phv) begin
-      for (int b = 0; b < PHV_BYTES; b++)
+      for (int b = 0; b < PHV_BYTES; b++) begin
         if (prs_phv_o[8*b+:8] !== e.phv[8*b+:8]) begin
-          fail($sformatf("header %0d phv byte %0d %02h, expected %02h (%s)", e.id, b, prs_phv_o[8*b+:8],
-                         e.phv[8*b+:8], md_text(e.md)));
+          fail($sformatf(
+               "header %0d phv byte %0d %02h, expected %02h (%s)",
+               e.id,
+               b,
+               prs_phv_o[8*b+:8],
+               e.phv[8*b+:8],
+               md_text(
+                   e.md
+               )
+               ));
           break;
         end
+      end
     end
     if (first) checked++;
   endtask
@@ -449,14 +490,22 @@ module tb_prs;
     bit held;
     bit odd;
     held = slot_hold;
-    odd = slot_phase;
+    odd  = slot_phase;
     if (held) hold_seen++;
 
     // input handshake
     want = expected_ready();
     if (want >= 0 && s_axis_tready !== want[0])
-      fail($sformatf("s_axis_tready %b, expected %0d (state %0d phase %b hold %b pace %b roles %0d)",
-                     s_axis_tready, want, in_state, slot_phase, slot_hold, pace_block, roles_block));
+      fail($sformatf(
+           "s_axis_tready %b, expected %0d (state %0d phase %b hold %b pace %b roles %0d)",
+           s_axis_tready,
+           want,
+           in_state,
+           slot_phase,
+           slot_hold,
+           pace_block,
+           roles_block
+           ));
     if (want == 0 && s_axis_tvalid && !slot_phase && !held && in_state == IN_IDLE) begin
       if (pace_block) pace_seen++;
       if (roles_block > 0) roles_seen++;
@@ -557,7 +606,8 @@ module tb_prs;
   task automatic check_output();
     while (exp_q.size() > 0 && ncyc > exp_q[0].due + 1) void'(exp_q.pop_front());
     if (exp_q.size() > 0 && (ncyc == exp_q[0].due || ncyc == exp_q[0].due + 1)) begin
-      if (prs_vld_o !== 1'b1) fail($sformatf("header %0d: prs_vld_o low in its output slot", exp_q[0].id));
+      if (prs_vld_o !== 1'b1)
+        fail($sformatf("header %0d: prs_vld_o low in its output slot", exp_q[0].id));
       else compare_output(exp_q[0], ncyc == exp_q[0].due && !slot_hold);
     end else if (prs_vld_o !== 1'b0) fail("prs_vld_o high outside an output slot");
   endtask
@@ -565,22 +615,36 @@ module tb_prs;
   task automatic check_cfg();
     if (cfg_check) begin
       if (prs_cfg_hit !== cfg_last.exp_hit)
-        fail($sformatf("cfg %s %04h: hit %b, expected %b", cfg_last.wr ? "write" : "read", {cfg_last.addr, 2'b00},
-                       prs_cfg_hit, cfg_last.exp_hit));
+        fail($sformatf(
+             "cfg %s %04h: hit %b, expected %b",
+             cfg_last.wr ? "write" : "read",
+             {
+               cfg_last.addr, 2'b00
+             },
+             prs_cfg_hit,
+             cfg_last.exp_hit
+             ));
       if (!cfg_last.wr && cfg_last.exp_hit) begin
         readback_seen++;
         if (prs_cfg_rdata !== cfg_last.exp_rdata)
-          fail($sformatf("cfg read %04h: %08h, expected %08h", {cfg_last.addr, 2'b00}, prs_cfg_rdata,
-                         cfg_last.exp_rdata));
+          fail($sformatf(
+               "cfg read %04h: %08h, expected %08h",
+               {
+                 cfg_last.addr, 2'b00
+               },
+               prs_cfg_rdata,
+               cfg_last.exp_rdata
+               ));
       end else if (prs_cfg_rdata !== 32'd0)
-        fail($sformatf("cfg %04h: rdata %08h without a read hit", {cfg_last.addr, 2'b00}, prs_cfg_rdata));
+        fail($sformatf(
+             "cfg %04h: rdata %08h without a read hit", {cfg_last.addr, 2'b00}, prs_cfg_rdata));
       cfg_seen++;
     end else begin
       if (prs_cfg_hit !== 1'b0) fail("prs_cfg_hit without an access");
       if (prs_cfg_rdata !== 32'd0) fail("prs_cfg_rdata not zero without an access");
     end
-    cfg_check = cfg_issued;
-    cfg_last = cfg_issue;
+    cfg_check  = cfg_issued;
+    cfg_last   = cfg_issue;
     cfg_issued = 1'b0;
   endtask
 
@@ -589,14 +653,21 @@ module tb_prs;
       if (!tbl_busy) fail("prs_tbl_ack without a command");
       else if (!tbl_cur.exp_ack) fail($sformatf("prs_tbl_ack for target %0d", tbl_cur.tgt));
       else begin
-        if (prs_tbl_sbe !== 1'b0 || prs_tbl_dbe !== 1'b0) fail("parser entry access reports a memory error");
+        if (prs_tbl_sbe !== 1'b0 || prs_tbl_dbe !== 1'b0)
+          fail("parser entry access reports a memory error");
         if (tbl_cur.check_rdata) begin
           if (prs_tbl_rdata[7:0] !== tbl_cur.exp_rdata[7:0] || prs_tbl_rdata[63:32] !== tbl_cur.exp_rdata[63:32] ||
               prs_tbl_rdata[71:64] !== tbl_cur.exp_rdata[71:64] ||
               prs_tbl_rdata[127:96] !== tbl_cur.exp_rdata[127:96] ||
               prs_tbl_rdata[151:128] !== tbl_cur.exp_rdata[151:128])
-            fail($sformatf("entry read step %0d index %0d view %0d: %038h, expected %038h", tbl_cur.unit,
-                           tbl_cur.index, tbl_cur.view, prs_tbl_rdata[151:0], tbl_cur.exp_rdata));
+            fail($sformatf(
+                 "entry read step %0d index %0d view %0d: %038h, expected %038h",
+                 tbl_cur.unit,
+                 tbl_cur.index,
+                 tbl_cur.view,
+                 prs_tbl_rdata[151:0],
+                 tbl_cur.exp_rdata
+                 ));
         end
         tbl_seen++;
       end
@@ -628,8 +699,8 @@ module tb_prs;
     count = bfm_cur.nbytes - lo;
     if (count > AXIS_BYTES) count = AXIS_BYTES;
     s_axis_tvalid = 1'b1;
-    s_axis_tdata = '0;
-    s_axis_tkeep = '0;
+    s_axis_tdata  = '0;
+    s_axis_tkeep  = '0;
     for (int i = 0; i < count; i++) begin
       s_axis_tdata[8*i+:8] = bfm_cur.data[lo+i];
       s_axis_tkeep[i] = 1'b1;
@@ -676,7 +747,7 @@ module tb_prs;
       next_hold = 1'b1;
     end else if (hold_percent > 0 && chance(hold_percent)) begin
       hold_burst = urange(0, 2);
-      next_hold = 1'b1;
+      next_hold  = 1'b1;
     end
     // the parser registers its own copy of the hold, so the hold is driven one cycle ahead
     slot_hold = slot_hold_next;
@@ -695,7 +766,7 @@ module tb_prs;
         if (bfm_idle < stim_q[0].idle_before) bfm_idle++;
         else begin
           bfm_idle = 0;
-          bfm_cur = stim_q.pop_front();
+          bfm_cur  = stim_q.pop_front();
           bfm_beat = 0;
           drive_beat();
         end
@@ -782,7 +853,7 @@ module tb_prs;
   // control plane, applied to the design and the model alike
   task automatic cfg_write(int offset, logic [31:0] data);
     cfg_t op;
-    bit shadow;
+    bit   shadow;
     shadow = !epoch_exp;
     op.wr = 1'b1;
     op.addr = 14'((int'(RGN_PRS) + offset) >> 2);
@@ -802,8 +873,8 @@ module tb_prs;
 
   task automatic cfg_read(int address);
     cfg_t op;
-    int offset;
-    bit active;
+    int   offset;
+    bit   active;
     op.wr = 1'b0;
     op.addr = 14'(address >> 2);
     op.wdata = '0;
@@ -818,8 +889,9 @@ module tb_prs;
     cfg_q.push_back(op);
   endtask
 
-  task automatic entry_write(int step, int index, logic [7:0] vstate, logic [31:0] vla, logic [7:0] mstate,
-                             logic [31:0] mla, logic [23:0] result, bit raw = 1'b0);
+  task automatic entry_write(int step, int index, logic [7:0] vstate, logic [31:0] vla,
+                             logic [7:0] mstate, logic [31:0] mla, logic [23:0] result,
+                             bit raw = 1'b0);
     tbl_t op;
     bit shadow;
     logic [31:0] command;
@@ -839,9 +911,9 @@ module tb_prs;
     op.check_rdata = 1'b0;
     op.exp_rdata = '0;
     tbl_q.push_back(op);
-    t_evs[shadow][step][index] = vstate;
+    t_evs[shadow][step][index]  = vstate;
     t_evla[shadow][step][index] = vla;
-    t_ems[shadow][step][index] = mstate;
+    t_ems[shadow][step][index]  = mstate;
     t_emla[shadow][step][index] = mla;
     t_eres[shadow][step][index] = result;
 
@@ -860,7 +932,7 @@ module tb_prs;
 
   task automatic entry_read(int step, int index, bit view, bit raw = 1'b0);
     tbl_t op;
-    bit bank;
+    bit   bank;
     bank = view ? epoch_exp : !epoch_exp;
     op.tgt = TGT_PARSER;
     op.op = raw ? OP_READ_RAW : OP_READ;
@@ -898,7 +970,8 @@ module tb_prs;
   endtask
 
   task automatic wait_control();
-    while (cfg_q.size() > 0 || cfg_issued || cfg_check || tbl_q.size() > 0 || tbl_busy) @(negedge clk);
+    while (cfg_q.size() > 0 || cfg_issued || cfg_check || tbl_q.size() > 0 || tbl_busy)
+      @(negedge clk);
     wait_cycles(2);
   endtask
 
@@ -918,7 +991,7 @@ module tb_prs;
     void'(km_axil_write(int'(RGN_GLOBAL) + int'(REG_COMMIT), 1));
     flip_request = 1'b1;
     while (!flip_done) @(negedge clk);
-    flip_request = 1'b0;
+    flip_request  = 1'b0;
     flip_ack_seen = 1'b0;
     wait_cycles(DRAIN_CYCLES);
     copy_request = 1'b1;
@@ -936,13 +1009,16 @@ module tb_prs;
       cfg_read(base + int'(PRS_PACE));
       cfg_read(base + int'(PRS_IPV4));
       for (int w = 0; w < 8; w++) cfg_read(base + int'(PRS_HLEN) + 4 * w);
-      for (int c = 0; c < N_CONT; c++) if (c % 7 == 0 || c == N_CONT - 1) cfg_read(base + int'(PRS_FMAP) + 4 * c);
+      for (int c = 0; c < N_CONT; c++) begin
+        if (c % 7 == 0 || c == N_CONT - 1) cfg_read(base + int'(PRS_FMAP) + 4 * c);
+      end
       cfg_read(base + 12'h00C);
       cfg_read(base + 12'h060);
       cfg_read(base + 12'h280);
       if (entries)
-        for (int s = 0; s < N_PSTEP; s++)
+        for (int s = 0; s < N_PSTEP; s++) begin
           for (int e = 0; e < N_PENT; e += 5) entry_read(s, e, view[0], e == 10);
+        end
     end
     cfg_read(int'(RGN_DEP) + int'(DEP_CTRL));
     cfg_read(int'(RGN_STAGE0) + int'(SEQ_CTRL));
@@ -955,14 +1031,26 @@ module tb_prs;
     for (int b = 0; b < 2; b++) begin
       fmap = b == 0 ? prs_fmap_b0 : prs_fmap_b1;
       hlen = b == 0 ? prs_hlen_b0 : prs_hlen_b1;
-      for (int c = 0; c < N_CONT; c++)
+      for (int c = 0; c < N_CONT; c++) begin
         if (fmap[FM_FIELD_W*c+:FM_FIELD_W] !== t_fmap[b][c][FM_FIELD_W-1:0])
-          fail($sformatf("prs_fmap_b%0d container %0d %04h, expected %04h", b, c, fmap[FM_FIELD_W*c+:FM_FIELD_W],
-                         t_fmap[b][c][FM_FIELD_W-1:0]));
-      for (int h = 0; h < N_HDR; h++)
+          fail($sformatf(
+               "prs_fmap_b%0d container %0d %04h, expected %04h",
+               b,
+               c,
+               fmap[FM_FIELD_W*c+:FM_FIELD_W],
+               t_fmap[b][c][FM_FIELD_W-1:0]
+               ));
+      end
+      for (int h = 0; h < N_HDR; h++) begin
         if (hlen[HLEN_W*h+:HLEN_W] !== t_hlen[b][h/4][8*(h%4)+:HLEN_W])
-          fail($sformatf("prs_hlen_b%0d header %0d %0d, expected %0d", b, h, hlen[HLEN_W*h+:HLEN_W],
-                         t_hlen[b][h/4][8*(h%4)+:HLEN_W]));
+          fail($sformatf(
+               "prs_hlen_b%0d header %0d %0d, expected %0d",
+               b,
+               h,
+               hlen[HLEN_W*h+:HLEN_W],
+               t_hlen[b][h/4][8*(h%4)+:HLEN_W]
+               ));
+      end
     end
   endtask
 
@@ -975,7 +1063,8 @@ module tb_prs;
     return {17'd0, 7'(offset), 1'b0, 5'd0, 1'b1, 1'b1};
   endfunction
 
-  function automatic logic [23:0] result(int next_state, int hdr, bit hdr_en, bit accept, int la_next);
+  function automatic logic [23:0] result(int next_state, int hdr, bit hdr_en, bit accept,
+                                         int la_next);
     return {8'(la_next), 1'b1, accept, hdr_en, 5'(hdr), 8'(next_state)};
   endfunction
 
@@ -1000,34 +1089,34 @@ module tb_prs;
     for (int w = 3; w < 8; w++) cfg_write(int'(PRS_HLEN) + 4 * w, 32'd0);
 
     for (int c = 0; c < N_CONT; c++) fmap[c] = '0;
-    fmap[cont_index(2, 0)] = fmap_hdr(0, 0);
-    fmap[cont_index(1, 0)] = fmap_hdr(0, 4);
-    fmap[cont_index(2, 1)] = fmap_hdr(0, 6);
-    fmap[cont_index(1, 1)] = fmap_hdr(0, 10);
-    fmap[cont_index(1, 2)] = fmap_hdr(0, 12);
-    fmap[cont_index(1, 3)] = fmap_hdr(1, 0);
-    fmap[cont_index(1, 4)] = fmap_hdr(1, 2);
-    fmap[cont_index(1, 5)] = fmap_hdr(2, 0);
-    fmap[cont_index(0, 0)] = fmap_hdr(3, 8);
-    fmap[cont_index(0, 1)] = fmap_hdr(3, 9);
-    fmap[cont_index(1, 6)] = fmap_hdr(3, 10);
-    fmap[cont_index(2, 2)] = fmap_hdr(3, 12);
-    fmap[cont_index(2, 3)] = fmap_hdr(3, 16);
-    fmap[cont_index(2, 4)] = fmap_hdr(4, 16);
-    fmap[cont_index(2, 5)] = fmap_hdr(5, 20);
-    fmap[cont_index(2, 6)] = fmap_hdr(6, 12);
-    fmap[cont_index(1, 7)] = fmap_hdr(7, 0);
-    fmap[cont_index(1, 8)] = fmap_hdr(7, 2);
-    fmap[cont_index(2, 7)] = fmap_hdr(7, 4);
-    fmap[cont_index(1, 9)] = fmap_hdr(8, 0);
+    fmap[cont_index(2, 0)]  = fmap_hdr(0, 0);
+    fmap[cont_index(1, 0)]  = fmap_hdr(0, 4);
+    fmap[cont_index(2, 1)]  = fmap_hdr(0, 6);
+    fmap[cont_index(1, 1)]  = fmap_hdr(0, 10);
+    fmap[cont_index(1, 2)]  = fmap_hdr(0, 12);
+    fmap[cont_index(1, 3)]  = fmap_hdr(1, 0);
+    fmap[cont_index(1, 4)]  = fmap_hdr(1, 2);
+    fmap[cont_index(1, 5)]  = fmap_hdr(2, 0);
+    fmap[cont_index(0, 0)]  = fmap_hdr(3, 8);
+    fmap[cont_index(0, 1)]  = fmap_hdr(3, 9);
+    fmap[cont_index(1, 6)]  = fmap_hdr(3, 10);
+    fmap[cont_index(2, 2)]  = fmap_hdr(3, 12);
+    fmap[cont_index(2, 3)]  = fmap_hdr(3, 16);
+    fmap[cont_index(2, 4)]  = fmap_hdr(4, 16);
+    fmap[cont_index(2, 5)]  = fmap_hdr(5, 20);
+    fmap[cont_index(2, 6)]  = fmap_hdr(6, 12);
+    fmap[cont_index(1, 7)]  = fmap_hdr(7, 0);
+    fmap[cont_index(1, 8)]  = fmap_hdr(7, 2);
+    fmap[cont_index(2, 7)]  = fmap_hdr(7, 4);
+    fmap[cont_index(1, 9)]  = fmap_hdr(8, 0);
     fmap[cont_index(1, 10)] = fmap_hdr(8, 2);
-    fmap[cont_index(2, 8)] = fmap_hdr(7, 18);
-    fmap[cont_index(2, 9)] = fmap_hdr(0, 126);
-    fmap[cont_index(0, 2)] = fmap_meta(MDB_PORT);
+    fmap[cont_index(2, 8)]  = fmap_hdr(7, 18);
+    fmap[cont_index(2, 9)]  = fmap_hdr(0, 126);
+    fmap[cont_index(0, 2)]  = fmap_meta(MDB_PORT);
     fmap[cont_index(1, 11)] = fmap_meta(MDB_FLEN);
     fmap[cont_index(2, 10)] = fmap_meta(MDB_TS);
     fmap[cont_index(2, 11)] = fmap_meta(MDB_TS + 4);
-    fmap[cont_index(0, 3)] = fmap_meta(11);
+    fmap[cont_index(0, 3)]  = fmap_meta(11);
     fmap[cont_index(1, 12)] = fmap_meta(14);
     fmap[cont_index(2, 12)] = fmap_meta(2);
     for (int c = 0; c < N_CONT; c++) cfg_write(int'(PRS_FMAP) + 4 * c, fmap[c]);
@@ -1056,7 +1145,9 @@ module tb_prs;
 
   // random parse graph over a few states and a small byte alphabet
   function automatic byte unsigned alphabet_byte();
-    case (urange(0, 7))
+    case (urange(
+        0, 7
+    ))
       0: return 8'h00;
       1: return 8'h45;
       2: return 8'h81;
@@ -1109,7 +1200,9 @@ module tb_prs;
         end
         vs = 8'(urange(0, 3));
         ms = chance(10) ? 8'h00 : (chance(10) ? 8'h03 : 8'hFF);
-        case (urange(0, 5))
+        case (urange(
+            0, 5
+        ))
           0: mla = 32'h0000_0000;
           1: mla = 32'hFF00_0000;
           2: mla = 32'hF000_0000;
@@ -1118,8 +1211,14 @@ module tb_prs;
           default: mla = 32'h0000_FF00;
         endcase
         vla = {alphabet_byte(), alphabet_byte(), alphabet_byte(), alphabet_byte()} & mla;
-        word = {8'(urange(-16, 16)), chance(92) ? 1'b1 : 1'b0, chance(25) ? 1'b1 : 1'b0,
-                chance(75) ? 1'b1 : 1'b0, 5'(urange(0, hdr_max)), 8'(urange(0, 3))};
+        word = {
+          8'(urange(-16, 16)),
+          chance(92) ? 1'b1 : 1'b0,
+          chance(25) ? 1'b1 : 1'b0,
+          chance(75) ? 1'b1 : 1'b0,
+          5'(urange(0, hdr_max)),
+          8'(urange(0, 3))
+        };
         entry_write(s, e, vs & ms, vla, ms, mla, word[23:0], chance(10));
       end
     end
@@ -1133,7 +1232,8 @@ module tb_prs;
     cfg_write(int'(PRS_HLEN), 32'h0000_0101);
     for (int s = 0; s < N_PSTEP; s++)
       for (int e = 0; e < N_PENT; e++)
-        entry_write(s, e, 8'd0, 32'd0, 8'd0, 32'd0, (e == 0) ? {8'd0, 1'b1, 1'b0, 1'b1, 5'd1, 8'd0} : 24'd0);
+        entry_write(s, e, 8'd0, 32'd0, 8'd0, 32'd0,
+                    (e == 0) ? {8'd0, 1'b1, 1'b0, 1'b1, 5'd1, 8'd0} : 24'd0);
   endtask
 
   // traffic
@@ -1154,10 +1254,12 @@ module tb_prs;
 
   task automatic send_random(int count);
     Stim s;
-    int win;
+    int  win;
     for (int n = 0; n < count; n++) begin
       s = new_stim(random_idle());
-      case (urange(0, 9))
+      case (urange(
+          0, 9
+      ))
         0, 1: win = urange(1, 40);
         2: win = AXIS_BYTES;
         3: win = WIN_BYTES;
@@ -1184,13 +1286,15 @@ module tb_prs;
     longint unused1;
     byte unsigned frame[KP_MAX_FRAME];
     Stim s;
-    hin = kp_open_read(frames_path);
+    hin   = kp_open_read(frames_path);
     hside = kp_side_open(side_path);
     if (hin < 0 || hside < 0) begin
       fail($sformatf("cannot open %s or %s", frames_path, side_path));
       return;
     end
-    while (kp_read(hin, frame, KP_MAX_FRAME, len, ts) == 1) begin
+    while (kp_read(
+        hin, frame, KP_MAX_FRAME, len, ts
+    ) == 1) begin
       if (kp_side_read(hside, port, side_ts, unused0, unused1) != 2 || side_ts != ts)
         fail("sidecar does not match the frames");
       s = new_stim(random_idle());
@@ -1198,7 +1302,8 @@ module tb_prs;
       s.ts = ts;
       s.flen = len;
       s.nbytes = len < WIN_BYTES ? len : WIN_BYTES;
-      if (len > WIN_BYTES && chance(extra_beats_percent)) s.nbytes = len < MAX_BYTES ? len : MAX_BYTES;
+      if (len > WIN_BYTES && chance(extra_beats_percent))
+        s.nbytes = len < MAX_BYTES ? len : MAX_BYTES;
       for (int i = 0; i < MAX_BYTES; i++) s.data[i] = i < len ? frame[i] : 8'h00;
       stim_q.push_back(s);
       while (stim_q.size() > 16) @(negedge clk);
@@ -1226,7 +1331,8 @@ module tb_prs;
     // coverage that the run must reach
     for (int r = 0; r <= 4; r++)
       if (reason_seen[r] == 0) fail($sformatf("no header with reason %02h", r));
-    for (int d = 1; d <= 3; d++) if (depth_seen[d] == 0) fail($sformatf("no parse with %0d headers", d));
+    for (int d = 1; d <= 3; d++)
+      if (depth_seen[d] == 0) fail($sformatf("no parse with %0d headers", d));
     if (alt_seen == 0) fail("no alternative header number chosen");
     if (negla_seen == 0) fail("no header found through a negative lookahead");
     if (ipvld_seen == 0) fail("no IPv4 sum recorded");
@@ -1239,16 +1345,21 @@ module tb_prs;
     if (readback_seen == 0 || tbl_seen == 0) fail("no control plane access");
     if (checked == 0) fail("no header checked");
 
-    $display("headers checked %0d, reasons ok %0d runt %0d depth %0d nomatch %0d gap %0d", checked, reason_seen[0],
-             reason_seen[1], reason_seen[2], reason_seen[3], reason_seen[4]);
-    $display("parse depth 1 %0d, 2 %0d, 3 %0d, 4+ %0d, alternative %0d, negative lookahead %0d, ipv4 %0d",
-             depth_seen[1], depth_seen[2], depth_seen[3], depth_seen[4] + depth_seen[5] + depth_seen[6] +
-             depth_seen[7] + depth_seen[8], alt_seen, negla_seen, ipvld_seen);
+    $display("headers checked %0d, reasons ok %0d runt %0d depth %0d nomatch %0d gap %0d", checked,
+             reason_seen[0], reason_seen[1], reason_seen[2], reason_seen[3], reason_seen[4]);
+    $display(
+        "parse depth 1 %0d, 2 %0d, 3 %0d, 4+ %0d, alternative %0d, negative lookahead %0d, ipv4 %0d",
+        depth_seen[1], depth_seen[2], depth_seen[3],
+        depth_seen[4] + depth_seen[5] + depth_seen[6] + depth_seen[7] + depth_seen[8], alt_seen,
+        negla_seen, ipvld_seen);
     if (drop_open_diffs > 0)
-      $display("note: %0d dropped headers differ from the model only in fields the specification leaves open",
-               drop_open_diffs);
-    $display("epochs %0d/%0d, paced %0d, role slots %0d, held %0d, cfg %0d, entries %0d, reads %0d", epoch_seen[0],
-             epoch_seen[1], pace_seen, roles_seen, hold_seen, cfg_seen, tbl_seen, readback_seen);
+      $display(
+          "note: %0d dropped headers differ from the model only in fields the specification leaves open",
+          drop_open_diffs
+      );
+    $display("epochs %0d/%0d, paced %0d, role slots %0d, held %0d, cfg %0d, entries %0d, reads %0d",
+             epoch_seen[0], epoch_seen[1], pace_seen, roles_seen, hold_seen, cfg_seen, tbl_seen,
+             readback_seen);
     if (errors == 0) $display("TEST prs_unit PASS");
     else $display("TEST prs_unit FAIL (%0d errors)", errors);
     $finish;

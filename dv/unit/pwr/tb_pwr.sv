@@ -67,75 +67,75 @@ module tb_pwr;
   logic [SPLIT-1:0] carriage_gclk;
 
   kmap_pwr u_wide (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .stg_id       (STAGE),
-      .csr_cfg_wr   (csr_cfg_wr),
-      .csr_cfg_rd   (csr_cfg_rd),
-      .csr_cfg_addr (csr_cfg_addr),
-      .csr_cfg_wdata(csr_cfg_wdata),
-      .pwr_cfg_rdata(cfg_rdata[0]),
-      .pwr_cfg_hit  (cfg_hit[0]),
-      .pwr_bank_en  (pwr_bank_en),
-      .pwr_test_en  (pwr_test_en),
-      .pwr_gclk     (gclk[0]),
-      .pwr_carriage_en(1'b0),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .stg_id           (STAGE),
+      .csr_cfg_wr       (csr_cfg_wr),
+      .csr_cfg_rd       (csr_cfg_rd),
+      .csr_cfg_addr     (csr_cfg_addr),
+      .csr_cfg_wdata    (csr_cfg_wdata),
+      .pwr_cfg_rdata    (cfg_rdata[0]),
+      .pwr_cfg_hit      (cfg_hit[0]),
+      .pwr_bank_en      (pwr_bank_en),
+      .pwr_test_en      (pwr_test_en),
+      .pwr_gclk         (gclk[0]),
+      .pwr_carriage_en  (1'b0),
       .pwr_carriage_gclk(whole_gclk[0]),
-      .pwr_ev_slot  (pwr_ev_slot),
-      .pwr_ev_xlook (pwr_ev_xlook),
-      .pwr_ev_tlook (pwr_ev_tlook),
-      .pwr_ev_rmw   (pwr_ev_rmw),
-      .pwr_ev_memen (pwr_ev_memen)
+      .pwr_ev_slot      (pwr_ev_slot),
+      .pwr_ev_xlook     (pwr_ev_xlook),
+      .pwr_ev_tlook     (pwr_ev_tlook),
+      .pwr_ev_rmw       (pwr_ev_rmw),
+      .pwr_ev_memen     (pwr_ev_memen)
   );
 
   // a narrow copy reaches the top of its counters within the run
   kmap_pwr #(
       .COUNT_W(NARROW_W)
   ) u_narrow (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .stg_id       (STAGE),
-      .csr_cfg_wr   (csr_cfg_wr),
-      .csr_cfg_rd   (csr_cfg_rd),
-      .csr_cfg_addr (csr_cfg_addr),
-      .csr_cfg_wdata(csr_cfg_wdata),
-      .pwr_cfg_rdata(cfg_rdata[1]),
-      .pwr_cfg_hit  (cfg_hit[1]),
-      .pwr_bank_en  (pwr_bank_en),
-      .pwr_test_en  (pwr_test_en),
-      .pwr_gclk     (gclk[1]),
-      .pwr_carriage_en(1'b0),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .stg_id           (STAGE),
+      .csr_cfg_wr       (csr_cfg_wr),
+      .csr_cfg_rd       (csr_cfg_rd),
+      .csr_cfg_addr     (csr_cfg_addr),
+      .csr_cfg_wdata    (csr_cfg_wdata),
+      .pwr_cfg_rdata    (cfg_rdata[1]),
+      .pwr_cfg_hit      (cfg_hit[1]),
+      .pwr_bank_en      (pwr_bank_en),
+      .pwr_test_en      (pwr_test_en),
+      .pwr_gclk         (gclk[1]),
+      .pwr_carriage_en  (1'b0),
       .pwr_carriage_gclk(whole_gclk[1]),
-      .pwr_ev_slot  (pwr_ev_slot),
-      .pwr_ev_xlook (pwr_ev_xlook),
-      .pwr_ev_tlook (pwr_ev_tlook),
-      .pwr_ev_rmw   (pwr_ev_rmw),
-      .pwr_ev_memen (pwr_ev_memen)
+      .pwr_ev_slot      (pwr_ev_slot),
+      .pwr_ev_xlook     (pwr_ev_xlook),
+      .pwr_ev_tlook     (pwr_ev_tlook),
+      .pwr_ev_rmw       (pwr_ev_rmw),
+      .pwr_ev_memen     (pwr_ev_memen)
   );
 
   // bank 0 split into carriage gates, counted as open when any of them is
   kmap_pwr #(
       .CARRIAGE(SPLIT)
   ) u_split (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .stg_id       (STAGE),
-      .csr_cfg_wr   (csr_cfg_wr),
-      .csr_cfg_rd   (csr_cfg_rd),
-      .csr_cfg_addr (csr_cfg_addr),
-      .csr_cfg_wdata(csr_cfg_wdata),
-      .pwr_cfg_rdata(cfg_rdata[DUT_SPLIT]),
-      .pwr_cfg_hit  (cfg_hit[DUT_SPLIT]),
-      .pwr_bank_en  (pwr_bank_en),
-      .pwr_test_en  (pwr_test_en),
-      .pwr_gclk     (gclk[DUT_SPLIT]),
-      .pwr_carriage_en(pwr_carriage_en),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .stg_id           (STAGE),
+      .csr_cfg_wr       (csr_cfg_wr),
+      .csr_cfg_rd       (csr_cfg_rd),
+      .csr_cfg_addr     (csr_cfg_addr),
+      .csr_cfg_wdata    (csr_cfg_wdata),
+      .pwr_cfg_rdata    (cfg_rdata[DUT_SPLIT]),
+      .pwr_cfg_hit      (cfg_hit[DUT_SPLIT]),
+      .pwr_bank_en      (pwr_bank_en),
+      .pwr_test_en      (pwr_test_en),
+      .pwr_gclk         (gclk[DUT_SPLIT]),
+      .pwr_carriage_en  (pwr_carriage_en),
       .pwr_carriage_gclk(carriage_gclk),
-      .pwr_ev_slot  (pwr_ev_slot),
-      .pwr_ev_xlook (pwr_ev_xlook),
-      .pwr_ev_tlook (pwr_ev_tlook),
-      .pwr_ev_rmw   (pwr_ev_rmw),
-      .pwr_ev_memen (pwr_ev_memen)
+      .pwr_ev_slot      (pwr_ev_slot),
+      .pwr_ev_xlook     (pwr_ev_xlook),
+      .pwr_ev_tlook     (pwr_ev_tlook),
+      .pwr_ev_rmw       (pwr_ev_rmw),
+      .pwr_ev_memen     (pwr_ev_memen)
   );
 
   always #5 clk = ~clk;
@@ -222,18 +222,21 @@ module tb_pwr;
       if (dut == DUT_SPLIT) begin
         expect_pulse[dut][0] = 1'b0;
         expect_carriage = pwr_carriage_en | {SPLIT{pwr_test_en || in_reset}};
-        if (!in_reset && !pwr_test_en && pwr_carriage_en == '0 && pwr_bank_en[0]) seen_split_gated++;
-        if (!in_reset && !pwr_test_en && pwr_carriage_en != '0 && !(&pwr_carriage_en)) seen_split_partly++;
+        if (!in_reset && !pwr_test_en && pwr_carriage_en == '0 && pwr_bank_en[0])
+          seen_split_gated++;
+        if (!in_reset && !pwr_test_en && pwr_carriage_en != '0 && !(&pwr_carriage_en))
+          seen_split_partly++;
       end
       if (dut == 0) begin
         if (expect_pulse[0][BANK_OWN]) seen_own_open++;
         else seen_own_gated++;
-        if (!expect_pulse[0][BANK_OWN] && !in_reset && pwr_bank_en[BANK_OWN-1:0] == '0) seen_idle_closed++;
+        if (!expect_pulse[0][BANK_OWN] && !in_reset && pwr_bank_en[BANK_OWN-1:0] == '0)
+          seen_idle_closed++;
       end
 
       if (in_reset) begin
         for (int count = 0; count < N_COUNT; count++) begin
-          model[dut][count] = 0;
+          model[dut][count]   = 0;
           pending[dut][count] = 0;
         end
         continue;
@@ -245,7 +248,8 @@ module tb_pwr;
         end else if (model[dut][count] + pending[dut][count] >= top[dut]) begin
           if (dut == 1 && model[dut][count] != top[dut]) begin
             seen_saturate++;
-            if (count == 4 && model[dut][count] + pending[dut][count] > top[dut]) seen_memen_cross++;
+            if (count == 4 && model[dut][count] + pending[dut][count] > top[dut])
+              seen_memen_cross++;
           end
           model[dut][count] = top[dut];
         end else begin
@@ -259,10 +263,10 @@ module tb_pwr;
 
   // random inputs for the next cycle, with long idle runs
   task automatic drive_inputs(int cycle);
-    pwr_ev_slot = ($urandom_range(0, 3) == 0);
+    pwr_ev_slot  = ($urandom_range(0, 3) == 0);
     pwr_ev_xlook = pwr_ev_slot && $urandom_range(0, 1);
     pwr_ev_tlook = pwr_ev_slot && $urandom_range(0, 2) == 0;
-    pwr_ev_rmw = $urandom_range(0, 5) == 0 ? PWR_RMW_W'($urandom_range(1, 4)) : '0;
+    pwr_ev_rmw   = $urandom_range(0, 5) == 0 ? PWR_RMW_W'($urandom_range(1, 4)) : '0;
     pwr_ev_memen = $urandom_range(0, 2) == 0 ? PWR_MEMEN_W'($urandom_range(1, 9)) : '0;
     for (int bank = 0; bank < N_PWR_BANK; bank++) begin
       pwr_bank_en[bank] = ($urandom_range(0, 4) == 0);
@@ -304,7 +308,7 @@ module tb_pwr;
 
     // often read the counter cleared in the cycle before, which still shows its old count
     if (pending_clear >= 0 && $urandom_range(0, 1)) begin
-      kind = 0;
+      kind  = 0;
       count = pending_clear;
     end
     if (kind > 5) return;
@@ -393,28 +397,37 @@ module tb_pwr;
       for (int dut = 0; dut < N_DUT; dut++) begin
         for (int bank = 0; bank < N_PWR_BANK; bank++) begin
           if (!(in_reset && bank == BANK_OWN)) begin
-            expect_that(gclk[dut][bank] == expect_pulse[dut][bank],
-                        $sformatf("dut %0d bank %0d clock %0b, expected %0b", dut, bank,
-                                  gclk[dut][bank], expect_pulse[dut][bank]));
+            expect_that(gclk[dut][bank] == expect_pulse[dut][bank], $sformatf(
+                        "dut %0d bank %0d clock %0b, expected %0b",
+                        dut,
+                        bank,
+                        gclk[dut][bank],
+                        expect_pulse[dut][bank]
+                        ));
           end
           if (expect_pulse[dut][bank]) expect_pulses[dut][bank]++;
         end
         if (dut < DUT_SPLIT) begin
-          expect_that(whole_gclk[dut] == gclk[dut][0], $sformatf("dut %0d carriage clock is not bank 0", dut));
+          expect_that(whole_gclk[dut] == gclk[dut][0], $sformatf(
+                      "dut %0d carriage clock is not bank 0", dut));
         end else begin
           for (int carry = 0; carry < SPLIT; carry++) begin
-            expect_that(carriage_gclk[carry] == expect_carriage[carry],
-                        $sformatf("carriage gate %0d clock %0b, expected %0b", carry, carriage_gclk[carry],
-                                  expect_carriage[carry]));
+            expect_that(carriage_gclk[carry] == expect_carriage[carry], $sformatf(
+                        "carriage gate %0d clock %0b, expected %0b",
+                        carry,
+                        carriage_gclk[carry],
+                        expect_carriage[carry]
+                        ));
             if (expect_carriage[carry]) expect_carriage_pulses[carry]++;
           end
         end
         if (!in_reset) begin
-          expect_that(cfg_hit[dut] == hit, $sformatf("dut %0d hit %0b at %h", dut, cfg_hit[dut],
-                                                     {csr_cfg_addr, 2'b00}));
-          expect_that(cfg_rdata[dut] == expect_rdata[dut],
-                      $sformatf("dut %0d read %0d got %h, expected %h", dut, read, cfg_rdata[dut],
-                                expect_rdata[dut]));
+          expect_that(cfg_hit[dut] == hit, $sformatf(
+                      "dut %0d hit %0b at %h", dut, cfg_hit[dut], {csr_cfg_addr, 2'b00}));
+          expect_that(
+              cfg_rdata[dut] == expect_rdata[dut], $sformatf(
+              "dut %0d read %0d got %h, expected %h", dut, read, cfg_rdata[dut], expect_rdata[dut]
+              ));
           if (read >= 0 && hit && expect_rdata[dut] != 0) seen_read_hit++;
         end
       end
@@ -422,14 +435,14 @@ module tb_pwr;
     end
 
     // every counter through the bus, both views, then the pulse totals
-    csr_cfg_wr = 1'b0;
-    pwr_ev_slot = 1'b0;
+    csr_cfg_wr   = 1'b0;
+    pwr_ev_slot  = 1'b0;
     pwr_ev_xlook = 1'b0;
     pwr_ev_tlook = 1'b0;
-    pwr_ev_rmw = '0;
+    pwr_ev_rmw   = '0;
     pwr_ev_memen = '0;
-    pwr_bank_en = '1;
-    pwr_test_en = 1'b0;
+    pwr_bank_en  = '1;
+    pwr_test_en  = 1'b0;
     for (int count = 0; count < N_COUNT; count++) begin
       for (int view = 0; view < 2; view++) begin
         logic [15:0] address;
@@ -441,9 +454,13 @@ module tb_pwr;
         @(posedge clk);
         #1;
         for (int dut = 0; dut < N_DUT; dut++) begin
-          expect_that(cfg_hit[dut] && cfg_rdata[dut] == expect_rdata[dut],
-                      $sformatf("dut %0d final counter %0d got %h, expected %h", dut, count,
-                                cfg_rdata[dut], expect_rdata[dut]));
+          expect_that(cfg_hit[dut] && cfg_rdata[dut] == expect_rdata[dut], $sformatf(
+                      "dut %0d final counter %0d got %h, expected %h",
+                      dut,
+                      count,
+                      cfg_rdata[dut],
+                      expect_rdata[dut]
+                      ));
           for (int bank = 0; bank < N_PWR_BANK; bank++) begin
             if (expect_pulse[dut][bank]) expect_pulses[dut][bank]++;
           end
@@ -459,22 +476,30 @@ module tb_pwr;
     // pulses in reset are not predicted for the counter bank
     for (int dut = 0; dut < N_DUT; dut++) begin
       for (int bank = 0; bank < BANK_OWN; bank++) begin
-        expect_that(pulses[dut][bank] == expect_pulses[dut][bank],
-                    $sformatf("dut %0d bank %0d pulses %0d, expected %0d", dut, bank, pulses[dut][bank],
-                              expect_pulses[dut][bank]));
+        expect_that(pulses[dut][bank] == expect_pulses[dut][bank], $sformatf(
+                    "dut %0d bank %0d pulses %0d, expected %0d",
+                    dut,
+                    bank,
+                    pulses[dut][bank],
+                    expect_pulses[dut][bank]
+                    ));
       end
     end
 
     for (int carry = 0; carry < SPLIT; carry++) begin
-      expect_that(carriage_pulses[carry] == expect_carriage_pulses[carry],
-                  $sformatf("carriage gate %0d pulses %0d, expected %0d", carry, carriage_pulses[carry],
-                            expect_carriage_pulses[carry]));
+      expect_that(carriage_pulses[carry] == expect_carriage_pulses[carry], $sformatf(
+                  "carriage gate %0d pulses %0d, expected %0d",
+                  carry,
+                  carriage_pulses[carry],
+                  expect_carriage_pulses[carry]
+                  ));
     end
 
     expect_that(seen_split_gated > 1000, "split carriage closed while the bank 0 enable was high");
     expect_that(seen_split_partly > 1000, "split carriage partly open");
     expect_that(seen_clear_inc > 10, "a clear met an increment of its counter");
-    expect_that(seen_read_after_clear > 100, "reads in the cycle after a clear returned the old count");
+    expect_that(seen_read_after_clear > 100,
+                "reads in the cycle after a clear returned the old count");
     expect_that(seen_saturate >= N_COUNT, "every narrow counter reached the top");
     expect_that(seen_memen_cross > 0, "an enable count stepped past the top");
     expect_that(seen_read_hit > 100, "reads returned counts");
@@ -483,9 +508,10 @@ module tb_pwr;
     expect_that(seen_idle_closed > 1000, "counter bank closed while every other bank was gated");
     expect_that(seen_after_reset == 2, "reads in the first cycle after each reset");
 
-    $display("checks %0d, errors %0d, clears on increments %0d, reads after clears %0d, saturations %0d, counter bank gated %0d of %0d",
-             checks, errors, seen_clear_inc, seen_read_after_clear, seen_saturate, seen_own_gated,
-             seen_own_gated + seen_own_open);
+    $display(
+        "checks %0d, errors %0d, clears on increments %0d, reads after clears %0d, saturations %0d, counter bank gated %0d of %0d",
+        checks, errors, seen_clear_inc, seen_read_after_clear, seen_saturate, seen_own_gated,
+        seen_own_gated + seen_own_open);
     if (errors == 0) $display("TEST pwr_unit PASS");
     else $display("TEST pwr_unit FAIL");
     $finish;

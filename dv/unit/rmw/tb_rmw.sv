@@ -200,7 +200,7 @@ module tb_rmw;
       new_cell[31:16] = update(expr_hi[3:0], cell_value[31:16], x_hi[31:16], 16);
     end
 
-    res_vld = rsel != 0 && rdst < 96;
+    res_vld  = rsel != 0 && rdst < 96;
     res_cont = rdst;
     case (rsel)
       1: res_val = cell_value;
@@ -237,7 +237,7 @@ module tb_rmw;
   endfunction
 
   function automatic void store(int alu, int word, logic [MU_W-1:0] value);
-    model_mem[alu][word] = value;
+    model_mem[alu][word]  = value;
     last_write[alu][word] = slot_count;
     model_writes[alu]++;
   endfunction
@@ -489,8 +489,8 @@ module tb_rmw;
     header_t h = empty_header();
     h.live = 1;
     for (int a = 0; a < NA; a++) begin
-      h.req[a] = all_busy ? 1'b1 : $urandom_range(99) < 70;
-      h.idx[a] = pick_index();
+      h.req[a]  = all_busy ? 1'b1 : $urandom_range(99) < 70;
+      h.idx[a]  = pick_index();
       h.prog[a] = $urandom_range(3);
     end
     h.epoch = $urandom_range(1);
@@ -581,7 +581,7 @@ module tb_rmw;
     for (int a = 0; a < NA; a++) begin
       h.res_vld[a] = 0;
       if (h.req[a] && has_unit[h.epoch][a]) begin
-        word = h.idx[a] / 4;
+        word  = h.idx[a] / 4;
         place = h.idx[a] % 4;
         model_reads[a]++;
         status = operand(a, word, data);
@@ -626,21 +626,24 @@ module tb_rmw;
         // odd cycle ends: results of cycle 11, then a new slot
         for (int a = 0; a < NA; a++) begin
           if (hdr_c10.live) begin
-            expect_that(sfu_res_vld_c11[a] == hdr_c10.res_vld[a], $sformatf(
-                        "alu %0d result valid %0d, model %0d", a, sfu_res_vld_c11[a],
-                        hdr_c10.res_vld[a]));
+            expect_that(
+                sfu_res_vld_c11[a] == hdr_c10.res_vld[a], $sformatf(
+                "alu %0d result valid %0d, model %0d", a, sfu_res_vld_c11[a], hdr_c10.res_vld[a]));
             if (hdr_c10.res_vld[a] && sfu_res_vld_c11[a]) begin
               int width;
               logic [31:0] mask;
               width = container_width(hdr_c10.res_cont[a]);
-              mask = width == 32 ? 32'hFFFF_FFFF : (32'd1 << width) - 1;
+              mask  = width == 32 ? 32'hFFFF_FFFF : (32'd1 << width) - 1;
               results_seen++;
               expect_that(sfu_res_cont_c11[7*a+:7] == 7'(hdr_c10.res_cont[a]), $sformatf(
-                          "alu %0d result container %0d, model %0d", a, sfu_res_cont_c11[7*a+:7],
-                          hdr_c10.res_cont[a]));
-              expect_that((sfu_res_val_c11[32*a+:32] & mask) == (hdr_c10.res_val[a] & mask),
-                          $sformatf("alu %0d result %h, model %h", a, sfu_res_val_c11[32*a+:32],
-                                    hdr_c10.res_val[a]));
+                          "alu %0d result container %0d, model %0d",
+                          a,
+                          sfu_res_cont_c11[7*a+:7],
+                          hdr_c10.res_cont[a]
+                          ));
+              expect_that(
+                  (sfu_res_val_c11[32*a+:32] & mask) == (hdr_c10.res_val[a] & mask), $sformatf(
+                  "alu %0d result %h, model %h", a, sfu_res_val_c11[32*a+:32], hdr_c10.res_val[a]));
             end
           end else begin
             expect_that(!sfu_res_vld_c11[a], "result without a header");
@@ -652,12 +655,12 @@ module tb_rmw;
         // a bubble request is answered with the next slot left empty
         if (sfu_bubble_req) begin
           bubble_seen = 1;
-          bubble_at = cmd_wait_slots;
+          bubble_at   = cmd_wait_slots;
           if (all_busy) empty_slots = 1;
         end
 
         hdr_c10 <= hdr_c8;
-        hdr_c8 <= hdr_c6;
+        hdr_c8  <= hdr_c6;
         begin
           header_t h;
           h = new_header();
@@ -703,14 +706,16 @@ module tb_rmw;
                         "alu %0d error kind dbe=%0d, model dbe=%0d", a, sfu_err_dbe[a], entry.dbe));
             if (entry.dbe) begin
               expect_that(sfu_err_loc[13*a+:13] == entry.loc, $sformatf(
-                          "alu %0d error location %h, model %h", a, sfu_err_loc[13*a+:13],
-                          entry.loc));
+                          "alu %0d error location %h, model %h", a, sfu_err_loc[13*a+:13], entry.loc
+                          ));
             end
           end
         end
       end
       if (sfu_tbl_ack) cmd_acks++;
-      else expect_that(!sfu_tbl_sbe && !sfu_tbl_dbe && sfu_tbl_rdata == '0, "answer outside its cycle");
+      else
+        expect_that(!sfu_tbl_sbe && !sfu_tbl_dbe && sfu_tbl_rdata == '0,
+                    "answer outside its cycle");
     end
   end
 
@@ -733,13 +738,13 @@ module tb_rmw;
 
   task automatic cfg_read(logic [13:0] addr, output logic [31:0] data, output bit hit);
     @(posedge clk);
-    csr_cfg_rd <= 1'b1;
+    csr_cfg_rd   <= 1'b1;
     csr_cfg_addr <= addr;
     @(posedge clk);
     csr_cfg_rd <= 1'b0;
     @(posedge clk);
     data = sfu_cfg_rdata;
-    hit = sfu_cfg_hit;
+    hit  = sfu_cfg_hit;
   endtask
 
   function automatic program_t random_program();
@@ -850,11 +855,20 @@ module tb_rmw;
       commands_run++;
       expect_that(cmd_placed, "answer before the command read its unit");
       expect_that(sfu_tbl_rdata == cmd_expect_data, $sformatf(
-                  "command op %0d index %0d answer %h, model %h", op, index,
-                  sfu_tbl_rdata[MU_W-1:0], cmd_expect_data[MU_W-1:0]));
-      expect_that(sfu_tbl_sbe == cmd_expect_sbe && sfu_tbl_dbe == cmd_expect_dbe,
-                  $sformatf("command op %0d error flags %0d%0d, model %0d%0d", op, sfu_tbl_sbe,
-                            sfu_tbl_dbe, cmd_expect_sbe, cmd_expect_dbe));
+                  "command op %0d index %0d answer %h, model %h",
+                  op,
+                  index,
+                  sfu_tbl_rdata[MU_W-1:0],
+                  cmd_expect_data[MU_W-1:0]
+                  ));
+      expect_that(sfu_tbl_sbe == cmd_expect_sbe && sfu_tbl_dbe == cmd_expect_dbe, $sformatf(
+                  "command op %0d error flags %0d%0d, model %0d%0d",
+                  op,
+                  sfu_tbl_sbe,
+                  sfu_tbl_dbe,
+                  cmd_expect_sbe,
+                  cmd_expect_dbe
+                  ));
       expect_that(cmd_wait_slots <= 160, "command waited past its bound");
       if (expect_bubble) begin
         expect_that(bubble_seen && bubble_at == 64, $sformatf(
@@ -913,14 +927,20 @@ module tb_rmw;
         if (stored !== model_mem[a][w]) begin
           bad++;
           if (bad < 4) begin
-            fail($sformatf("%s: alu %0d word %0d holds %h, model %h", phase, a, w, stored,
-                           model_mem[a][w]));
+            fail($sformatf(
+                 "%s: alu %0d word %0d holds %h, model %h", phase, a, w, stored, model_mem[a][w]));
           end
         end
       end
       expect_that(seen_reads[a] == model_reads[a] && seen_writes[a] == model_writes[a], $sformatf(
-                  "%s: alu %0d enables %0d reads %0d writes, model %0d and %0d", phase, a,
-                  seen_reads[a], seen_writes[a], model_reads[a], model_writes[a]));
+                  "%s: alu %0d enables %0d reads %0d writes, model %0d and %0d",
+                  phase,
+                  a,
+                  seen_reads[a],
+                  seen_writes[a],
+                  model_reads[a],
+                  model_writes[a]
+                  ));
       expect_that(expect_reports[a].size() == 0, $sformatf(
                   "%s: alu %0d has %0d error reports missing", phase, a, expect_reports[a].size()));
     end
@@ -944,13 +964,13 @@ module tb_rmw;
     sweep_on <= 1'b0;
     for (int a = 0; a < NA; a++) begin
       for (int w = 0; w < WORDS; w++) begin
-        model_mem[a][w] = '0;
+        model_mem[a][w]  = '0;
         last_write[a][w] = -1;
       end
-      model_reads[a] = 0;
+      model_reads[a]  = 0;
       model_writes[a] = 0;
-      seen_reads[a] = 0;
-      seen_writes[a] = 0;
+      seen_reads[a]   = 0;
+      seen_writes[a]  = 0;
       expect_reports[a].delete();
     end
     @(posedge clk);
@@ -986,8 +1006,8 @@ module tb_rmw;
 
     // a command meets a planted error, and the word stays uncorrectable
     data[MU_W-1:0] = encode(payload);
-    data[bits[0]] = ~data[bits[0]];
-    data[bits[1]] = ~data[bits[1]];
+    data[bits[0]]  = ~data[bits[0]];
+    data[bits[1]]  = ~data[bits[1]];
     command(alu, OP_WRITE_RAW, 4 * word + 2, data);
     repeat (8) @(posedge clk);
     command(alu, OP_READ, 4 * word + 2, '0);
@@ -995,7 +1015,7 @@ module tb_rmw;
 
     // single-bit errors: a command read corrects without writing, a header writes back
     data[MU_W-1:0] = encode(payload);
-    data[bits[0]] = ~data[bits[0]];
+    data[bits[0]]  = ~data[bits[0]];
     command(alu, OP_WRITE_RAW, 4 * word, data);
     repeat (8) @(posedge clk);
     command(alu, OP_READ, 4 * word + 3, '0);
@@ -1011,8 +1031,8 @@ module tb_rmw;
 
     // a raw write followed at once by headers is used as written
     data[MU_W-1:0] = encode(payload);
-    data[bits[0]] = ~data[bits[0]];
-    data[bits[1]] = ~data[bits[1]];
+    data[bits[0]]  = ~data[bits[0]];
+    data[bits[1]]  = ~data[bits[1]];
     fork
       command(alu, OP_WRITE_RAW, 4 * word + 1, data);
       begin
@@ -1074,8 +1094,9 @@ module tb_rmw;
     end
     drain();
     for (int a = 0; a < NA; a++) final_cell[a] = model_mem[a][index[a]/4][32*(index[a]%4)+:32];
-    expect_that(final_cell[0] == 32'd50 && final_cell[1] == 32'd620, $sformatf(
-                "default operand cells %0d and %0d, expected 50 and 620", final_cell[0], final_cell[1]));
+    expect_that(
+        final_cell[0] == 32'd50 && final_cell[1] == 32'd620, $sformatf(
+        "default operand cells %0d and %0d, expected 50 and 620", final_cell[0], final_cell[1]));
     check_memories("default action operand");
   endtask
 
@@ -1181,7 +1202,7 @@ module tb_rmw;
     neighbours(1, 511);
     hold_percent = 0;
 
-    hot_percent = 40;
+    hot_percent  = 40;
     for (int h = 0; h < 4; h++) hot_words[h] = $urandom_range(WORDS - 1);
     program_random(0, 0);
     traffic(6000, 90, 30, "random programs");

@@ -24,22 +24,34 @@ module tb_secded;
   int errors = 0;
   int checks = 0;
 
-  kmap_secded_enc #(.DATA_W(MU_DATA), .CHK_W(MU_CHK)) u_mu_enc (
+  kmap_secded_enc #(
+      .DATA_W(MU_DATA),
+      .CHK_W (MU_CHK)
+  ) u_mu_enc (
       .secded_data(mu_data),
       .secded_chk (mu_chk)
   );
-  kmap_secded_dec #(.DATA_W(MU_DATA), .CHK_W(MU_CHK)) u_mu_dec (
+  kmap_secded_dec #(
+      .DATA_W(MU_DATA),
+      .CHK_W (MU_CHK)
+  ) u_mu_dec (
       .secded_data (mu_rd_data),
       .secded_chk  (mu_rd_chk),
       .secded_fixed(mu_fixed),
       .secded_sbe  (mu_sbe),
       .secded_dbe  (mu_dbe)
   );
-  kmap_secded_enc #(.DATA_W(IM_DATA), .CHK_W(IM_CHK)) u_im_enc (
+  kmap_secded_enc #(
+      .DATA_W(IM_DATA),
+      .CHK_W (IM_CHK)
+  ) u_im_enc (
       .secded_data(im_data),
       .secded_chk (im_chk)
   );
-  kmap_secded_dec #(.DATA_W(IM_DATA), .CHK_W(IM_CHK)) u_im_dec (
+  kmap_secded_dec #(
+      .DATA_W(IM_DATA),
+      .CHK_W (IM_CHK)
+  ) u_im_dec (
       .secded_data (im_rd_data),
       .secded_chk  (im_rd_chk),
       .secded_fixed(im_fixed),
@@ -59,7 +71,7 @@ module tb_secded;
   function automatic int ref_pos(int bit_index);
     int position = 0;
     int count = 0;
-    for (position = 1; ; position++) begin
+    for (position = 1;; position++) begin
       if (position > 2 && (position & (position - 1)) != 0) begin
         if (count == bit_index) return position;
         count++;

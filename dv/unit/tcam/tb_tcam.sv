@@ -66,7 +66,7 @@ module tb_tcam;
   );
 
   logic tc_cfg_en;
-  wire gclk_cfg;
+  wire  gclk_cfg;
 
   // program and entries on the stage's configuration gate
   kmap_icg u_icg_cfg (
@@ -490,8 +490,8 @@ module tb_tcam;
     expect_that(tc_mem_en == (compare ? 2'b11 : 2'b00), $sformatf("mem_en %b", tc_mem_en));
     expect_that(tc_wr_go == (go && write), $sformatf("wr_go %0b", tc_wr_go));
     expect_that(tc_ent_en == (go && write), $sformatf("ent_en %0b", tc_ent_en));
-    expect_that(tc_key_en == (load || select || (m_hit && slot_phase && !slot_hold)),
-                $sformatf("key_en %0b", tc_key_en));
+    expect_that(tc_key_en == (load || select || (m_hit && slot_phase && !slot_hold)), $sformatf(
+                "key_en %0b", tc_key_en));
     expect_that(tc_tbl_ack == m_ack, $sformatf("ack %0b, expected %0b", tc_tbl_ack, m_ack));
     expect_that(tc_tbl_rdata == m_rdata, $sformatf("rdata %h, expected %h", tc_tbl_rdata, m_rdata));
     expect_that(!tc_tbl_sbe && !tc_tbl_dbe, "sbe or dbe set");
