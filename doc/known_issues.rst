@@ -51,13 +51,10 @@ Features
        rather than as a ``kmap_slot`` instance. They are 16 flops on the free
        clock per stage, which toggle in a bypassed stage too.
    * - testbench formatting
-     - Every file of ``rtl/`` and ``syn/pnr/`` passes
-       ``verible-verilog-format --verify``, and 39 files of ``dv/`` do not:
-       the checkers and cover points of ``dv/sva``, the interfaces and
-       package of ``dv/tb``, the unit testbenches, the pcap package, the
-       forwarding proof harness and the gate-level reset testbench. They
-       have not been reformatted, because the change would need a run of
-       every test.
+     - Every file of ``rtl/``, ``syn/pnr/`` and ``dv/`` passes
+       ``verible-verilog-format --verify`` except
+       ``dv/sva/units/kmap_units_bind.sv``. It is left for the change to its
+       exact-match binds that is under way.
    * - clock gate test enable
      - Every ``kmap_icg`` instance ties ``icg_test_en`` low, because the top
        has no scan enable. A scan insertion must connect it.
