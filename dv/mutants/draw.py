@@ -16,7 +16,7 @@ UNITS = [
     ("csr", r"^rtl/csr/"),
     ("dep", r"^rtl/dep/"),
     ("kx", r"^rtl/stage/kmap_kx\.v$"),
-    ("em", r"^rtl/stage/kmap_em(_mu)?\.v$"),
+    ("em", r"^rtl/stage/kmap_em(_(prog|cmd|client|way|ad|err|mu))?\.v$"),
     ("seq", r"^rtl/stage/kmap_seq(_(prog|gw|res|req))?\.v$"),
     ("act", r"^rtl/stage/kmap_act"),
     ("pwr", r"^rtl/stage/kmap_pwr\.v$"),

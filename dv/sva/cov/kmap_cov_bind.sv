@@ -16,7 +16,10 @@ bind kmap_seq kmap_seq_cov u_seq_cov (
     .seq_bypass_c1(seq_prog_c0[0]),
     .*
 );
-bind kmap_em kmap_em_cov u_em_cov (.*);
+bind kmap_em kmap_em_cov u_em_cov (
+    .em_way_hit_c4(u_way.em_way_hit_c4),
+    .*
+);
 bind kmap_tcam kmap_tcam_cov u_tc_cov (.*);
 bind kmap_rmw kmap_rmw_cov #(.CLIENT(CLIENT)) u_rmw_cov (.*);
 bind kmap_act_alu kmap_act_alu_cov #(.WIDTH(WIDTH)) u_alu_cov (.*);

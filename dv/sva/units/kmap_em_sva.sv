@@ -5,7 +5,6 @@ module kmap_em_sva (
     input logic         slot_hold,
     input logic         seq_xapply_c2,
     input logic         seq_ad_rd_c6,
-    input logic         em_sweep_on,
     input logic         em_sweep_done,
     input logic [  7:0] em_men,
     input logic [  7:0] em_wen,
@@ -13,22 +12,16 @@ module kmap_em_sva (
     input logic         em_pkt_ad,
     input logic [  7:0] em_way_units_c2,
     input logic [  7:0] em_ad_unit_c6,
-    input logic         em_cmd_mine,
-    input logic         em_cmd_pend,
     input logic         em_cmd_go,
     input logic         em_cmd_wr,
     input logic [  7:0] em_cmd_port,
     input logic [  7:0] em_rmw_req_units,
     input logic [  7:0] em_rmw_wr_units,
-    input logic         em_tbl_ack,
     input logic         em_xhit_c5,
     input logic         em_xdbe_c5,
     input logic         em_match_en,
     input logic         em_ad_en,
     input logic [  7:0] em_rd_q,
-    input logic         em_cmd_done,
-    input logic         em_ans_en,
-    input logic [191:0] em_tbl_word,
     input logic [ 31:0] em_rmw_sel_q,
     input logic         em_look_c3,
     input logic         em_look_c4,
@@ -89,22 +82,6 @@ module kmap_em_sva (
   a_ad_unit_rd :
   assert property (@(posedge clk) disable iff (!rst_n) em_ad_unit_c6 != '0 |-> seq_ad_rd_c6);
 
-  // sweep runs alone
-  a_sweep_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) em_sweep_on |-> !seq_xapply_c2 && !seq_ad_rd_c6 && !em_cmd_pend);
-  a_sweep_final :
-  assert property (@(posedge clk) disable iff (!rst_n) em_sweep_done |=> em_sweep_done);
-
-  // commands
-  a_cmd_single :
-  assert property (@(posedge clk) disable iff (!rst_n) em_cmd_mine |-> !em_cmd_pend);
-  a_cmd_go_once :
-  assert property (@(posedge clk) disable iff (!rst_n) em_cmd_go |=> !em_cmd_pend);
-  a_cmd_wr_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) em_cmd_go && em_cmd_wr |=> em_tbl_ack);
-  a_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) em_tbl_ack |=> !em_tbl_ack);
-
   // a double-bit error in a way word never hits
   a_dbe_no_hit :
   assert property (@(posedge clk) disable iff (!rst_n) em_xdbe_c5 |-> !em_xhit_c5);
@@ -142,14 +119,6 @@ module kmap_em_sva (
   ) && $stable(
       em_ad_dbe_c9
   ));
-
-  // the answer word holds outside a read return and its acknowledge, and is zero unless acknowledged
-  a_ans_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !em_ans_en |=> $stable(em_tbl_word));
-  a_ans_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) !em_tbl_ack |-> em_tbl_word == '0);
-  a_ans_en :
-  assert property (@(posedge clk) disable iff (!rst_n) em_ans_en |-> em_cmd_done || em_tbl_ack);
 
   // action data is zero in every slot that read none
   a_ad_zero :

@@ -1,14 +1,8 @@
-bind kmap_csr kmap_csr_sva #(
-    .STAGES(STAGES)
-) u_csr_sva (
-    .*
-);
+bind kmap_csr kmap_csr_sva #(.STAGES(STAGES)) u_csr_sva (.*);
 bind kmap_csr_rspq kmap_csr_rspq_sva #(
     .DEPTH(DEPTH),
     .PTR_W(PTR_W)
-) u_rspq_sva (
-    .*
-);
+) u_rspq_sva (.*);
 // A hierarchical build leaves the binds into the stage, parser and deparser
 // out of the top model, which sees those blocks by their ports only.
 `ifndef KMAP_HIER_TOP
@@ -18,13 +12,23 @@ bind kmap_prs kmap_prs_sva u_prs_sva (.*);
 bind kmap_stage kmap_stage_sva u_stage_sva (.*);
 `endif
 bind kmap_seq kmap_seq_sva u_seq_sva (.*);
-bind kmap_em kmap_em_sva u_em_sva (.*);
-// each memory unit's copies against the registers of kmap_em that they copy
+// the match bank check also covers the key and client select registers
+bind kmap_em kmap_em_sva u_em_sva (
+    .em_key_c4   (u_way.em_key_c4),
+    .em_rmw_sel_q(u_client.em_rmw_sel_q),
+    .*
+);
+bind kmap_em_cmd kmap_em_cmd_sva u_cmd_sva (
+    .seq_xapply_c2(kmap_em.seq_xapply_c2),
+    .seq_ad_rd_c6 (kmap_em.seq_ad_rd_c6),
+    .*
+);
+// each memory unit's copies against the registers of kmap_em_cmd that they copy
 bind kmap_em_mu kmap_em_mu_sva u_mu_sva (
     .slot_phase   (kmap_em.slot_phase),
-    .em_sweep_on  (kmap_em.em_sweep_on),
-    .em_sweep_addr(kmap_em.em_sweep_addr),
-    .em_cmd_pend  (kmap_em.em_cmd_pend),
+    .em_sweep_on  (kmap_em.u_cmd.em_sweep_on),
+    .em_sweep_addr(kmap_em.u_cmd.em_sweep_addr),
+    .em_cmd_pend  (kmap_em.u_cmd.em_cmd_pend),
     .*
 );
 bind kmap_act_imem kmap_act_imem_sva u_imem_sva (.*);
@@ -37,9 +41,7 @@ bind kmap_slot kmap_slot_sva u_slot_sva (.*);
 bind kmap_tcam kmap_tcam_sva #(
     .DEPTH(DEPTH),
     .KEY_W(KEY_W)
-) u_tc_sva (
-    .*
-);
+) u_tc_sva (.*);
 
 // gated banks, each checked on registers that its enable must cover
 `ifndef KMAP_HIER_TOP
@@ -47,205 +49,281 @@ bind kmap_stage kmap_rmw_gate_sva u_rmw_gate_sva (.*);
 `endif
 bind kmap_rmw kmap_bank_sva #(
     .BANK("read-modify-write pipeline"),
-    .W($bits({
-        rmw_cmd_pend, rmw_wait_q, rmw_bubble_req, rmw_vld_c7, rmw_idx_c7, rmw_vld_c9, rmw_data_c9,
-        rmw_wb_vld, rmw_wb_wr, rmw_wb_addr, rmw_wb_data, rmw_old_data, rmw_tbl_ack,
-        rmw_ans_word, rmw_err_dbe
-    }))
+    .W($bits(
+        {
+          rmw_cmd_pend,
+          rmw_wait_q,
+          rmw_bubble_req,
+          rmw_vld_c7,
+          rmw_idx_c7,
+          rmw_vld_c9,
+          rmw_data_c9,
+          rmw_wb_vld,
+          rmw_wb_wr,
+          rmw_wb_addr,
+          rmw_wb_data,
+          rmw_old_data,
+          rmw_tbl_ack,
+          rmw_ans_word,
+          rmw_err_dbe
+        }
+    ))
 ) u_bank_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bank_en(rmw_bank_en),
     .bank_q({
-        rmw_cmd_pend, rmw_wait_q, rmw_bubble_req, rmw_vld_c7, rmw_idx_c7, rmw_vld_c9, rmw_data_c9,
-        rmw_wb_vld, rmw_wb_wr, rmw_wb_addr, rmw_wb_data, rmw_old_data, rmw_tbl_ack,
-        rmw_ans_word, rmw_err_dbe
+      rmw_cmd_pend,
+      rmw_wait_q,
+      rmw_bubble_req,
+      rmw_vld_c7,
+      rmw_idx_c7,
+      rmw_vld_c9,
+      rmw_data_c9,
+      rmw_wb_vld,
+      rmw_wb_wr,
+      rmw_wb_addr,
+      rmw_wb_data,
+      rmw_old_data,
+      rmw_tbl_ack,
+      rmw_ans_word,
+      rmw_err_dbe
     })
 );
 bind kmap_sfu kmap_bank_sva #(
     .BANK("stateful update"),
-    .W($bits({
-        sfu_pkt_dbe_c11, sfu_res_vld_c11, sfu_res_cont_c11, sfu_res_val_c11
-    }))
+    .W($bits({sfu_pkt_dbe_c11, sfu_res_vld_c11, sfu_res_cont_c11, sfu_res_val_c11}))
 ) u_bank_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bank_en(sfu_bank_en),
-    .bank_q({
-        sfu_pkt_dbe_c11, sfu_res_vld_c11, sfu_res_cont_c11, sfu_res_val_c11
-    })
+    .bank_q({sfu_pkt_dbe_c11, sfu_res_vld_c11, sfu_res_cont_c11, sfu_res_val_c11})
 );
 bind kmap_sfu kmap_bank_sva #(
     .BANK("stateful program"),
-    .W($bits({
-        sfu_bank0_q, sfu_bank1_q, sfu_cfg_hit, sfu_cfg_rdata
-    }))
+    .W($bits({sfu_bank0_q, sfu_bank1_q, sfu_cfg_hit, sfu_cfg_rdata}))
 ) u_cfg_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bank_en(sfu_cfg_en),
-    .bank_q({
-        sfu_bank0_q, sfu_bank1_q, sfu_cfg_hit, sfu_cfg_rdata
-    })
+    .bank_q({sfu_bank0_q, sfu_bank1_q, sfu_cfg_hit, sfu_cfg_rdata})
 );
 bind kmap_mtr kmap_bank_sva #(
     .BANK("meter update"),
-    .W($bits({
-        mtr_req_c7, mtr_epoch_c9, mtr_op_c10, mtr_cancel_c10, mtr_dst_c10, mtr_col_vld_c11,
-        mtr_col_cont_c11, mtr_col_c11, mtr_pkt_dbe_c11
-    }))
+    .W($bits(
+        {
+          mtr_req_c7,
+          mtr_epoch_c9,
+          mtr_op_c10,
+          mtr_cancel_c10,
+          mtr_dst_c10,
+          mtr_col_vld_c11,
+          mtr_col_cont_c11,
+          mtr_col_c11,
+          mtr_pkt_dbe_c11
+        }
+    ))
 ) u_bank_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bank_en(mtr_bank_en),
     .bank_q({
-        mtr_req_c7, mtr_epoch_c9, mtr_op_c10, mtr_cancel_c10, mtr_dst_c10, mtr_col_vld_c11,
-        mtr_col_cont_c11, mtr_col_c11, mtr_pkt_dbe_c11
+      mtr_req_c7,
+      mtr_epoch_c9,
+      mtr_op_c10,
+      mtr_cancel_c10,
+      mtr_dst_c10,
+      mtr_col_vld_c11,
+      mtr_col_cont_c11,
+      mtr_col_c11,
+      mtr_pkt_dbe_c11
     })
 );
 bind kmap_mtr kmap_bank_sva #(
     .BANK("meter program"),
-    .W($bits({
-        mtr_bank0_q, mtr_bank1_q, mtr_cfg_hit, mtr_cfg_rdata
-    }))
+    .W($bits({mtr_bank0_q, mtr_bank1_q, mtr_cfg_hit, mtr_cfg_rdata}))
 ) u_cfg_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bank_en(mtr_cfg_en),
-    .bank_q({
-        mtr_bank0_q, mtr_bank1_q, mtr_cfg_hit, mtr_cfg_rdata
-    })
+    .bank_q({mtr_bank0_q, mtr_bank1_q, mtr_cfg_hit, mtr_cfg_rdata})
 );
 bind kmap_seq kmap_bank_sva #(
     .BANK("sequencer program"),
-    .W($bits({
-        seq_bank0_q, seq_bank1_q, seq_cfg_hit, seq_cfg_rdata
-    }))
+    .W($bits({seq_bank0_q, seq_bank1_q, seq_cfg_hit, seq_cfg_rdata}))
 ) u_cfg_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bank_en(seq_cfg_en),
-    .bank_q({
-        seq_bank0_q, seq_bank1_q, seq_cfg_hit, seq_cfg_rdata
-    })
+    .bank_q({seq_bank0_q, seq_bank1_q, seq_cfg_hit, seq_cfg_rdata})
 );
-bind kmap_em kmap_bank_sva #(
+bind kmap_em_prog kmap_bank_sva #(
     .BANK("exact match program"),
-    .W($bits({
-        em_bank0_q, em_bank1_q, em_cfg_hit, em_cfg_rdata
-    }))
+    .W($bits({em_bank0_q, em_bank1_q, em_cfg_hit, em_cfg_rdata}))
 ) u_cfg_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bank_en(em_cfg_en),
-    .bank_q({
-        em_bank0_q, em_bank1_q, em_cfg_hit, em_cfg_rdata
-    })
+    .bank_q({em_bank0_q, em_bank1_q, em_cfg_hit, em_cfg_rdata})
 );
 bind kmap_kx kmap_bank_sva #(
     .BANK("key crossbar"),
-    .W($bits({
-        kx_vld_c1, kx_epoch_c1, kx_xkey_c1, kx_xkey_c2, kx_hash0_c2, kx_hash1_c2
-    }))
+    .W($bits({kx_vld_c1, kx_epoch_c1, kx_xkey_c1, kx_xkey_c2, kx_hash0_c2, kx_hash1_c2}))
 ) u_match_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bank_en(kx_match_en),
-    .bank_q({
-        kx_vld_c1, kx_epoch_c1, kx_xkey_c1, kx_xkey_c2, kx_hash0_c2, kx_hash1_c2
-    })
+    .bank_q({kx_vld_c1, kx_epoch_c1, kx_xkey_c1, kx_xkey_c2, kx_hash0_c2, kx_hash1_c2})
 );
 bind kmap_tcam kmap_bank_sva #(
     .BANK("ternary program"),
-    .W($bits({
-        tc_bank0_q, tc_bank1_q, tc_cfg_hit, tc_cfg_rdata
-    }))
+    .W($bits({tc_bank0_q, tc_bank1_q, tc_cfg_hit, tc_cfg_rdata}))
 ) u_cfg_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bank_en(tc_cfg_en),
-    .bank_q({
-        tc_bank0_q, tc_bank1_q, tc_cfg_hit, tc_cfg_rdata
-    })
+    .bank_q({tc_bank0_q, tc_bank1_q, tc_cfg_hit, tc_cfg_rdata})
 );
 bind kmap_tcam kmap_bank_sva #(
     .BANK("ternary entries"),
-    .W($bits({
-        tc_value_q, tc_mask_q, tc_valid_q, tc_res_q
-    }))
+    .W($bits({tc_value_q, tc_mask_q, tc_valid_q, tc_res_q}))
 ) u_ent_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bank_en(tc_ent_en),
-    .bank_q({
-        tc_value_q, tc_mask_q, tc_valid_q, tc_res_q
-    })
+    .bank_q({tc_value_q, tc_mask_q, tc_valid_q, tc_res_q})
 );
 `ifndef KMAP_HIER_TOP
 bind kmap_prs kmap_bank_sva #(
     .BANK("parser pipeline"),
-    .W($bits({
-        link_vld, link_ep, link_win, link_state, link_drop, ext_vld_c19, ext_vld_c20,
-        csum_sum_c21, prs_vld_o, prs_phv_o, prs_md_o
-    }))
+    .W($bits(
+        {
+          link_vld,
+          link_ep,
+          link_win,
+          link_state,
+          link_drop,
+          ext_vld_c19,
+          ext_vld_c20,
+          csum_sum_c21,
+          prs_vld_o,
+          prs_phv_o,
+          prs_md_o
+        }
+    ))
 ) u_pipe_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bank_en(prs_bank_en[PRS_BANK_PIPE]),
     .bank_q({
-        link_vld, link_ep, link_win, link_state, link_drop, ext_vld_c19, ext_vld_c20,
-        csum_sum_c21, prs_vld_o, prs_phv_o, prs_md_o
+      link_vld,
+      link_ep,
+      link_win,
+      link_state,
+      link_drop,
+      ext_vld_c19,
+      ext_vld_c20,
+      csum_sum_c21,
+      prs_vld_o,
+      prs_phv_o,
+      prs_md_o
     })
 );
 `endif
 `ifndef KMAP_HIER_TOP
 bind kmap_prs kmap_bank_sva #(
     .BANK("parser program"),
-    .W($bits({
-        prs_fmap_b0, prs_fmap_b1, prs_hlen_b0, prs_hlen_b1, prs_cfg_hit, prs_cfg_rdata,
-        tbl_busy_q, prs_tbl_ack, prs_tbl_rdata
-    }))
+    .W($bits(
+        {
+          prs_fmap_b0,
+          prs_fmap_b1,
+          prs_hlen_b0,
+          prs_hlen_b1,
+          prs_cfg_hit,
+          prs_cfg_rdata,
+          tbl_busy_q,
+          prs_tbl_ack,
+          prs_tbl_rdata
+        }
+    ))
 ) u_cfg_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bank_en(prs_bank_en[PRS_BANK_CFG]),
     .bank_q({
-        prs_fmap_b0, prs_fmap_b1, prs_hlen_b0, prs_hlen_b1, prs_cfg_hit, prs_cfg_rdata,
-        tbl_busy_q, prs_tbl_ack, prs_tbl_rdata
+      prs_fmap_b0,
+      prs_fmap_b1,
+      prs_hlen_b0,
+      prs_hlen_b1,
+      prs_cfg_hit,
+      prs_cfg_rdata,
+      tbl_busy_q,
+      prs_tbl_ack,
+      prs_tbl_rdata
     })
 );
 `endif
 `ifndef KMAP_HIER_TOP
 bind kmap_dep kmap_bank_sva #(
     .BANK("deparser pipeline"),
-    .W($bits({
-        dep_vld_q, dep_phv_c2, dep_phv_c6, dep_total_c4, dep_byte_vld_c5, dep_xbar_lo_c7,
-        dep_xbar_hi_c8, dep_dsc_c11, dep_data_c11
-    }))
+    .W($bits(
+        {
+          dep_vld_q,
+          dep_phv_c2,
+          dep_phv_c6,
+          dep_total_c4,
+          dep_byte_vld_c5,
+          dep_xbar_lo_c7,
+          dep_xbar_hi_c8,
+          dep_dsc_c11,
+          dep_data_c11
+        }
+    ))
 ) u_pipe_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bank_en(dep_bank_en[DEP_BANK_PIPE]),
     .bank_q({
-        dep_vld_q, dep_phv_c2, dep_phv_c6, dep_total_c4, dep_byte_vld_c5, dep_xbar_lo_c7,
-        dep_xbar_hi_c8, dep_dsc_c11, dep_data_c11
+      dep_vld_q,
+      dep_phv_c2,
+      dep_phv_c6,
+      dep_total_c4,
+      dep_byte_vld_c5,
+      dep_xbar_lo_c7,
+      dep_xbar_hi_c8,
+      dep_dsc_c11,
+      dep_data_c11
     })
 );
 `endif
 `ifndef KMAP_HIER_TOP
 bind kmap_dep kmap_bank_sva #(
     .BANK("deparser program"),
-    .W($bits({
-        dep_csum_b0, dep_csum_b1, dep_order_b0, dep_order_b1, dep_dsc_b0, dep_dsc_b1, dep_cfg_hit,
-        dep_cfg_rdata
-    }))
+    .W($bits(
+        {
+          dep_csum_b0,
+          dep_csum_b1,
+          dep_order_b0,
+          dep_order_b1,
+          dep_dsc_b0,
+          dep_dsc_b1,
+          dep_cfg_hit,
+          dep_cfg_rdata
+        }
+    ))
 ) u_cfg_sva (
     .clk(clk),
     .rst_n(rst_n),
     .bank_en(dep_bank_en[DEP_BANK_CFG]),
     .bank_q({
-        dep_csum_b0, dep_csum_b1, dep_order_b0, dep_order_b1, dep_dsc_b0, dep_dsc_b1, dep_cfg_hit,
-        dep_cfg_rdata
+      dep_csum_b0,
+      dep_csum_b1,
+      dep_order_b0,
+      dep_order_b1,
+      dep_dsc_b0,
+      dep_dsc_b1,
+      dep_cfg_hit,
+      dep_cfg_rdata
     })
 );
 `endif
