@@ -77,8 +77,8 @@ module kmap_em_mu (
   // Copies of the hold, phase, sweep and command registers of kmap_em, so that
   // each flop drives the enables and address of this unit's three macros only.
   // The keep attribute stops synthesis from merging the copies of the units.
-  reg mu_hold;
-  reg mu_phase;
+  wire mu_hold;
+  wire mu_phase;
   reg mu_sweep;
   reg [MU_AW-1:0] mu_sweep_addr;
   reg mu_cmd;
@@ -86,18 +86,13 @@ module kmap_em_mu (
   reg [MU_AW-1:0] mu_index;
   wire mu_go;
 
-  (* keep *)
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mu_hold  <= 1'b0;
-      mu_phase <= 1'b0;
-    end else begin
-      mu_hold <= slot_hold_next;
-      if (!mu_hold) begin
-        mu_phase <= ~mu_phase;
-      end
-    end
-  end
+  kmap_slot u_slot (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_hold_next(slot_hold_next),
+      .slot_hold     (mu_hold),
+      .slot_phase    (mu_phase)
+  );
 
   (* keep *)
   always @(posedge gclk_sweep or negedge rst_n) begin
