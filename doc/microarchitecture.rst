@@ -23,7 +23,13 @@ Hierarchy
        u_slot, u_slot_kx, u_slot_seq, u_slot_act   kmap_slot
        u_kx       kmap_kx
        u_em       kmap_em
-         g_unit[u].u_mu   kmap_em_mu   (memory unit: kmap_sram_sp)
+         u_prog   kmap_em_prog    (program banks, access and role decode)
+         u_cmd    kmap_em_cmd     (sweep, commands and their answer)
+         u_client kmap_em_client  (client accesses)
+         g_unit[u].u_mu   kmap_em_mu   (memory unit: kmap_slot, kmap_sram_sp)
+         u_way    kmap_em_way     (cycles 2 to 5)
+         u_ad     kmap_em_ad      (cycles 6 to 9, shared decoder)
+         u_err    kmap_em_err     (error reports)
        u_seq      kmap_seq
          u_prog   kmap_seq_prog   (program banks and access)
          u_gw     kmap_seq_gw     (cycles 0 and 1)
@@ -337,11 +343,11 @@ the 512x64 macro) leaves too little of the cycle for the decoder behind it.
 
 Each memory unit is a ``kmap_em_mu`` instance (``g_unit[u].u_mu``), which
 holds the unit's port copies, its address, enable and write data select, its
-``kmap_sram_sp`` and its read data register. ``kmap_em`` keeps everything that
-the units share: the program banks, the sweep counter, the command register
-and its SECDED encoder, the way, action data and client selects, and the
-decoders behind the read data registers. Layout places the same module alone
-(``kmap_pnr_mu``).
+``kmap_sram_sp`` and its read data register. The other modules of ``kmap_em``
+keep everything that the units share: the program banks, the sweep counter,
+the command register and its SECDED encoder, the way, action data and client
+selects, and the decoders behind the read data registers. Layout places the
+same module alone (``kmap_pnr_mu``).
 
 The enable, write enable and address of a memory unit are formed from the
 unit's own copies of the registers that would otherwise reach every macro of
@@ -358,7 +364,10 @@ copies keep the old index, which is harmless because a unit uses them only
 with its command copy set. The command fields are stable from ``csr_tbl_req``
 to the acknowledge, so the copy taken with the request equals the bus value at
 the access. ``kmap_em_mu_sva`` is bound into every unit and compares each copy
-with its source in ``kmap_em`` under these conditions.
+with its source under these conditions, the slot copies with the slot signals
+of ``kmap_em`` and the others with the registers of ``kmap_em_cmd``. The hold
+and phase copy is a ``kmap_slot`` instance (``u_slot``), so the checker of
+every ``kmap_slot`` also compares it with the reference copy.
 
 ``em_cmd_go`` fires for a command to a unit in a stateful, meter or counter
 role as well, and it clears the command copy. Such a unit's ``mu_go`` is
@@ -379,14 +388,15 @@ The attribute has no effect on the register declarations.
      - clock
    * - ``mu_hold``, ``mu_phase``
      - ``slot_hold``, ``slot_phase``
-     - ``clk``, loaded from ``slot_hold_next`` like a ``kmap_slot``
+     - ``clk``, outputs of the unit's ``kmap_slot``, loaded from
+       ``slot_hold_next``
    * - ``mu_sweep``, ``mu_sweep_addr``
      - ``em_sweep_on``, ``em_sweep_addr``
-     - ``gclk_sweep`` from ``u_sweep_icg`` of ``kmap_em``, open until the
+     - ``gclk_sweep`` from ``u_sweep_icg`` of ``kmap_em_cmd``, open until the
        sweep ends
    * - ``mu_cmd``, ``mu_cmd_wr``, ``mu_index``
      - the command for this unit, its write flag and ``csr_tbl_index[8:0]``
-     - ``gclk_cmd`` from ``u_port_cmd_icg`` of ``kmap_em``, open with
+     - ``gclk_cmd`` from ``u_port_cmd_icg`` of ``kmap_em_cmd``, open with
        ``em_cmd_mine`` and ``em_cmd_go``
 
 The instruction memory has one enable, write enable and address for its nine
@@ -722,6 +732,65 @@ finds the action data unit from the pointer and its roles, and returns zero
 data without a read when there is none. The memory units are instances
 ``g_unit[u].u_mu.u_sram`` of ``kmap_em`` and the instruction memory is
 ``u_imem`` of ``kmap_act``.
+
+The exact match unit is split into six modules beside its memory units.
+``kmap_em`` instantiates them and the eight ``kmap_em_mu``, and keeps the
+request nets that its checker reads and the bank enables. The shared figures
+and the layout of the program word are in ``rtl/include/kmap_em_word.vh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instance
+     - contents
+   * - ``kmap_em_prog``
+     - ``u_prog``
+     - both program banks (``em_bank0_q``, ``em_bank1_q``), the register
+       decode, ``em_cfg_hit`` and ``em_cfg_rdata``, the way, key mask and
+       client role decode of each bank, the read-modify-write roles of the
+       active bank (``em_rmw_role_act``) and the action data unit of cycle 6
+       (``em_ad_unit_c6``)
+   * - ``kmap_em_cmd``
+     - ``u_cmd``
+     - the initialization sweep (``em_sweep_addr``, ``em_sweep_done``), the
+       command register ``em_cmd_pend`` with its SECDED encoder, the clock
+       gates of the port copies (``u_sweep_icg``, ``u_port_cmd_icg``), the
+       command read (``em_cmd_rd_c1``, ``em_cmd_rd_c2``) and the answer
+       (``em_tbl_ack``, ``em_tbl_word`` behind ``u_ans_icg``)
+   * - ``kmap_em_client``
+     - ``u_client``
+     - the unit of each client in the bank of its access (``em_rmw_bind``),
+       the unit requests and the read word of each client (``em_rmw_sel_q``,
+       ``em_rmw_word``)
+   * - ``kmap_em_way``
+     - ``u_way``
+     - the way selects and indexes of cycle 2, the registers of cycles 3 and
+       4 (``em_key_c4``, ``em_kmask_c4``, ``em_ways_c4``), the way decoders
+       and compares, the lowest-hit select and ``em_xhit_c5`` to
+       ``em_xext_c5``
+   * - ``kmap_em_ad``
+     - ``u_ad``
+     - the action data unit and address of cycles 7 and 8, the decoder that
+       action data and command reads share (``u_word_dec``) and ``em_ad_c9``
+   * - ``kmap_em_err``
+     - ``u_err``
+     - the error reports of way, action data and command reads, registered
+       in ``em_rep_*_q`` and again in ``em_err_sbe``, ``em_err_dbe`` and
+       ``em_err_loc``
+   * - ``kmap_em``
+     - ``u_em``
+     - the memory units, ``em_mem_en``, the request nets ``em_cmd_port``,
+       ``em_way_units_c2``, ``em_pkt_way`` and ``em_pkt_ad``, and the bank
+       enables ``em_match_en`` and ``em_ad_en``
+
+``kmap_em_sva`` and ``kmap_em_cov`` stay bound into ``kmap_em``. The bind
+connects the three nets that they read inside the modules by their
+hierarchical names: ``em_key_c4`` of ``u_way`` and ``em_rmw_sel_q`` of
+``u_client`` for the match bank check, and ``em_way_hit_c4`` of ``u_way`` for
+the way cover points. The sweep, command and answer checks are in
+``kmap_em_cmd_sva``, bound into ``kmap_em_cmd``, and the bank checker of the
+exact match program is bound into ``kmap_em_prog``.
 
 The sequencer is split along its stage cycles into four modules. ``kmap_seq``
 instantiates them and keeps the registers of cycles 6 to 9, the bank enables
