@@ -42,14 +42,6 @@ Features
    * - parser
      - Headers have a fixed length per header number (see the interface
        specification, Known limits of this version).
-   * - module size (``kmap_em``)
-     - ``kmap_em`` holds about 780 lines of logic without its memory units
-       (``kmap_em_mu``), past the split at about 600 lines that the style
-       rules ask for.
-   * - slot register copies of ``kmap_em``
-     - Every ``kmap_em_mu`` keeps its hold and phase copy written inline
-       rather than as a ``kmap_slot`` instance. They are 16 flops on the free
-       clock per stage, which toggle in a bypassed stage too.
    * - testbench formatting
      - Every file of ``rtl/`` and ``syn/pnr/`` passes
        ``verible-verilog-format --verify``, and 39 files of ``dv/`` do not:
