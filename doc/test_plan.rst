@@ -224,6 +224,18 @@ is enabled and the reason container is not, so every program drop carries
 (``PRS_START.first``). Every header is compared with the model, and the test
 fails unless some header leaves with ``PROGRAM``.
 
+Errors and the error log
+------------------------
+
+``rmw_dbe`` ends with one header whose action data, register and counter
+words all hold a double-bit error, sent with the error log cleared. The three
+reads are three lookups found in one cycle of one stage, so ``ERR_DBE`` must
+rise by three and ``ERR_LOG`` must name the action data word (the lowest
+memory) with the overflow bit set, as the interface specification (Errors and
+interrupt) gives for a second lookup counted in the same cycle. The model's
+own test (``model``) runs the same case with the action data and counter
+words of one hit.
+
 Cover points
 ------------
 

@@ -98,16 +98,14 @@ static uint32_t km_saturate_inc(uint32_t count)
     return count == 0xFFFFFFFFu ? count : count + 1;
 }
 
-/* a lookup's double-bit errors count once, and a group sets the overflow once */
+/* a lookup's double-bit errors count once */
 static int km_group_active;
 static int km_group_counted;
-static int km_group_seen;
 
 void km_error_group(int begin)
 {
     km_group_active = begin;
     km_group_counted = 0;
-    km_group_seen = 0;
 }
 
 void km_count_error_as(int kind, int stage, int memory, int address, int new_lookup)
@@ -119,13 +117,12 @@ void km_count_error_as(int kind, int stage, int memory, int address, int new_loo
         km.irq_status |= KM_IRQ_SBE;
         return;
     }
-    if (new_lookup)
+    /* every counted lookup after the logged one overflows, also within a group */
+    if (new_lookup) {
         km.err_dbe = km_saturate_inc(km.err_dbe);
-    if (!km_group_active || !km_group_seen) {
         if (km.err_log & 1u)
             km.err_log |= 2u;
     }
-    km_group_seen = 1;
     km.irq_status |= KM_IRQ_DBE;
     if (!(km.err_log & 1u))
         km.err_log = log;

@@ -267,9 +267,11 @@ void km_encode_imem(const uint32_t *data, uint32_t *stored);
 
 /*
  * error accounting, kind 1 corrected and 2 uncorrectable. Errors of one group
- * are found in one cycle of one stage and set the log overflow at most once.
- * km_count_error counts one uncorrectable lookup per group, and
- * km_count_error_as lets the caller say which errors start a new lookup.
+ * are found in one cycle of one stage. Every uncorrectable lookup counted
+ * while the log holds an error sets its overflow, so a second lookup of a
+ * group overflows the log that the first one filled. km_count_error counts
+ * one uncorrectable lookup per group, and km_count_error_as lets the caller
+ * say which errors start a new lookup.
  */
 void km_count_error(int kind, int stage, int memory, int address);
 void km_count_error_as(int kind, int stage, int memory, int address, int new_lookup);

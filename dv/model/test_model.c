@@ -1473,6 +1473,23 @@ static void test_cancel(void)
     check_value(word[0], 1, "default action counts on a miss");
     check_value(word[2], 64, "default action byte count");
     check_value(run_en[21], 1u << 3, "default action reads only the counter");
+
+    /* action data and counter words both uncorrectable: two lookups, the second overflows the log */
+    km_set_cycle(7000);
+    ordered(CMD(6, 2, 0, 5, 0, 3), "raw counter read");
+    for (i = 0; i < 24; i++)
+        words[i] = rd(0x0C0 + 4 * i);
+    words[0] ^= 0x3u;
+    staging(words, 24);
+    ordered(CMD(6, 3, 0, 5, 0, 3), "raw counter write");
+    wr(0x204, 0);
+    wr(0x208, 0);
+    memcpy(bytes, frame, 64);
+    km_set_cycle(7100);
+    run(bytes, 64, 0);
+    check_value(cont(run_phv, 1), 0, "default action replaces the hit with two errors");
+    check_value(rd(0x204), 2, "ERR_DBE of the action data and counter lookups");
+    check_value(rd(0x208), 1u | 2u | (5u << 2) | (1u << 5) | (4u << 9), "ERR_LOG unit 1 word 4 with overflow");
 }
 
 /* conditional operations */

@@ -734,6 +734,9 @@ task automatic t_rmw_dbe();
   bit [31:0] v;
   bit [31:0] v0;
   int st;
+  int dbe0;
+  int dbe;
+  int log;
   kmap_frame f;
   bit ok;
   start();
@@ -811,6 +814,25 @@ task automatic t_rmw_dbe();
                                        packets));
   drv.rd(REG_ERR_DBE, st, 1);
   drv.rd(REG_ERR_LOG, st, 1);
+
+  // action data, register and counter words uncorrectable for one hit, from a cleared log
+  drv.reg_raw(0, 0, 33, 0, '0, raw);
+  raw[4] ^= 1'b1;
+  raw[120] ^= 1'b1;
+  drv.reg_raw(0, 0, 33, 1, raw, dummy);
+  drv.rmw_raw(TGT_COUNT, 0, 5, 0, '0, raw);
+  raw[30] ^= 1'b1;
+  raw[170] ^= 1'b1;
+  drv.rmw_raw(TGT_COUNT, 0, 5, 1, raw, dummy);
+  drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
+  drv.rd(REG_ERR_DBE, dbe0, 1);
+  send_tracked(f);
+  drain();
+  drv.rd(REG_ERR_DBE, dbe, 1);
+  check(dbe == dbe0 + 3, $sformatf("ERR_DBE rose by %0d for one header with three bad lookups", dbe - dbe0));
+  drv.rd(REG_ERR_LOG, log, 1);
+  check(log == (1 | (1 << LOG_OVERFLOW) | (FT_XAD << LOG_MEM_LO) | (9 << LOG_ADDR_LO)),
+        $sformatf("ERR_LOG %08h after three bad lookups of one header", log));
   ft_quiet_checks();
 endtask
 
