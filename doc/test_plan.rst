@@ -224,6 +224,18 @@ is enabled and the reason container is not, so every program drop carries
 (``PRS_START.first``). Every header is compared with the model, and the test
 fails unless some header leaves with ``PROGRAM``.
 
+Zonal program against the generator
+-----------------------------------
+
+On a build of five stages or more, ``zonal`` compares every output descriptor
+with the line of ``dv/tests/cases/zonal_expected.txt`` for its frame and every
+forwarded frame with ``dv/tests/cases/zonal_expected.pcap``, both written by
+``gen_frames.py`` independently of the model. The test fails when either file
+is not given or cannot be read, when it ends early or holds frames left over,
+and unless both counts of compared frames equal the outputs (forwarded outputs
+for the pcap), which it prints. With fewer stages, or with frames built in the
+testbench, it prints that the generator's files are not compared.
+
 Errors and the error log
 ------------------------
 

@@ -92,8 +92,7 @@ TEST_PLUSARGS ?=
 TEST_ERROR_ARGS += $(TEST_PLUSARGS)
 CASES := dv/tests/cases
 TEST_ARGS_zonal = +pcap=$(CASES)/zonal_in.pcap +expect=$(CASES)/zonal_expected.txt +out_pcap=$(@D)/zonal_out.pcap \
-	$(if $(wildcard $(CASES)/zonal_expected.pcap),+expect_pcap=$(CASES)/zonal_expected.pcap) \
-	+state=$(CASES)/zonal_state.txt
+	+expect_pcap=$(CASES)/zonal_expected.pcap +state=$(CASES)/zonal_state.txt
 TEST_ARGS_zonal_load10 := +pcap=$(CASES)/zonal_in.pcap
 TEST_ARGS_zonal_load100 := +pcap=$(CASES)/zonal_in.pcap
 TEST_ARGS_throughput_all := +max_cycles=600000

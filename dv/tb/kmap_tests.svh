@@ -640,6 +640,10 @@ task automatic t_zonal();
   kmap_out r;
   string state_file;
   bit from_pcap = 0;
+  bit generated;
+  int n_desc_compared = 0;
+  int n_frame_compared = 0;
+  int n_forwarded = 0;
   int n_drop = 0;
   int n_push = 0;
   int n_route = 0;
@@ -682,27 +686,48 @@ task automatic t_zonal();
   // the zonal program, so a reduced build compares with the reference model only.
   if (STAGES < ZN_STAGES) $display("zonal: %0d stages, generator expectations and state not compared", STAGES);
 
+  // The generator's files describe the frames of its own pcap, so they are
+  // required whenever those frames ran on the five stages they were made for.
+  generated = from_pcap && STAGES >= ZN_STAGES;
+  if (!from_pcap) $display("zonal: frames built in the testbench, generator expectations not compared");
+  if (generated) begin
+    if (!$value$plusargs("expect=%s", exp_side)) check(0, "no +expect file of generator descriptors given");
+    if (!$value$plusargs("expect_pcap=%s", exp_pcap)) check(0, "no +expect_pcap file of generator frames given");
+  end
+
   // descriptors against the generator's own expectation
-  if (STAGES >= ZN_STAGES && $value$plusargs("expect=%s", exp_side)) begin
+  if (generated && exp_side != "") begin
     hs = kp_side_open(exp_side);
-    check(hs >= 0, {"no expectation file ", exp_side});
-    foreach (sb.outs[i]) begin
-      if (hs < 0 || kp_side_read(hs, v0, v1, v2, v3) < 4) break;
-      r = sb.outs[i];
-      check(r.desc[DSC_DROP] == v0[0] && r.desc[DSC_REASON_LO+:8] == v1[7:0] &&
-            r.desc[DSC_PORTMAP_LO+:16] == v2[15:0] && r.desc[DSC_QUEUE_LO+:4] == v3[3:0],
-            $sformatf("frame %0d descriptor %032h, generator expects drop %0d reason %02h portmap %04h queue %0d",
-                      i, r.desc, v0, v1, v2, v3));
+    check(hs >= 0, {"cannot read the expectation file ", exp_side});
+    if (hs >= 0) begin
+      foreach (sb.outs[i]) begin
+        if (kp_side_read(hs, v0, v1, v2, v3) < 4) begin
+          check(0, $sformatf("expectation file ends or is short before frame %0d", i));
+          break;
+        end
+        r = sb.outs[i];
+        n_desc_compared++;
+        check(r.desc[DSC_DROP] == v0[0] && r.desc[DSC_REASON_LO+:8] == v1[7:0] &&
+              r.desc[DSC_PORTMAP_LO+:16] == v2[15:0] && r.desc[DSC_QUEUE_LO+:4] == v3[3:0],
+              $sformatf("frame %0d descriptor %032h, generator expects drop %0d reason %02h portmap %04h queue %0d",
+                        i, r.desc, v0, v1, v2, v3));
+      end
+      check(kp_side_read(hs, v0, v1, v2, v3) < 0, "expectation file holds more frames than the outputs");
+      kp_close(hs);
     end
-    if (hs >= 0) kp_close(hs);
+    check(n_desc_compared == sb.outs.size(), $sformatf("%0d of %0d descriptors compared with the generator",
+                                                       n_desc_compared, sb.outs.size()));
   end
 
   // rebuilt frames, edited header and the payload from the parse end on
   if (!$value$plusargs("out_pcap=%s", out_pcap)) out_pcap = "build/test/zonal_out.pcap";
   h = kp_open_write(out_pcap);
   check(h >= 0, {"cannot write ", out_pcap});
-  if (STAGES >= ZN_STAGES && $value$plusargs("expect_pcap=%s", exp_pcap)) hs = kp_open_read(exp_pcap);
-  else hs = -1;
+  hs = -1;
+  if (generated && exp_pcap != "") begin
+    hs = kp_open_read(exp_pcap);
+    check(hs >= 0, {"cannot read the expected pcap ", exp_pcap});
+  end
   foreach (sb.outs[i]) begin
     r = sb.outs[i];
     f = sent[r.index];
@@ -723,18 +748,30 @@ task automatic t_zonal();
     for (int k = 0; k < r.len; k++) frame_buf[n++] = r.bytes[k];
     for (int k = r.desc[DSC_PEND_LO+:8]; k < f.data.size() && n < KP_MAX_FRAME; k++) frame_buf[n++] = f.data[k];
     if (h >= 0) kp_write(h, frame_buf, n, f.ts);
+    n_forwarded++;
     if (hs >= 0) begin
       byte unsigned want[KP_MAX_FRAME];
       if (kp_read(hs, want, KP_MAX_FRAME, len, ts) != 1) check(0, $sformatf("expected pcap ends before frame %0d", i));
       else begin
         bit same = (len == n);
+        n_frame_compared++;
         for (int k = 0; k < n && same; k++) if (want[k] != frame_buf[k]) same = 0;
         check(same, $sformatf("frame %0d differs from the generator's expected frame", r.index));
       end
     end
   end
   if (h >= 0) kp_close(h);
-  if (hs >= 0) kp_close(hs);
+  if (hs >= 0) begin
+    byte unsigned extra[KP_MAX_FRAME];
+    check(kp_read(hs, extra, KP_MAX_FRAME, len, ts) == 0, "expected pcap holds more frames than were forwarded");
+    kp_close(hs);
+  end
+  if (generated) begin
+    check(n_frame_compared == n_forwarded, $sformatf("%0d of %0d forwarded frames compared with the generator",
+                                                     n_frame_compared, n_forwarded));
+    $display("zonal: %0d descriptors and %0d frames compared with the generator", n_desc_compared,
+             n_frame_compared);
+  end
   $display("zonal: %0d dropped (%0d by 5-tuple, %0d by rule, %0d closed flow, %0d red), %0d grew by a tag, %0d with a portmap",
            n_drop, n_acl, n_deny, n_state, n_police, n_push, n_route);
   if (STAGES >= ZN_STAGES) check(n_acl > 0 && n_push > 0 && n_route > 0, "zonal traffic did not reach every table");
