@@ -224,6 +224,23 @@ is enabled and the reason container is not, so every program drop carries
 (``PRS_START.first``). Every header is compared with the model, and the test
 fails unless some header leaves with ``PROGRAM``.
 
+Lower bounds
+------------
+
+A test whose checks compare what comes out also requires that enough of it
+came. ``cuckoo`` checks at least the 1,600 frames of its explicit moves,
+``xkey128`` at least 100 headers with an installed 128-bit key and 10 with a
+changed one, and ``tern_modes`` requires instructions 1, 3, 4, 5 and 6 in
+chained mode and instruction 3 in 128-entry mode. Entry 3 covers entry 10
+(instruction 2) and entry 4 covers entry 69 (instruction 7), and in 128-entry
+mode the empty low half of entry 1 matches every key, so no header of
+``tern_modes`` reaches the high halves as entries 64 to 127. Every commit of
+``commit`` must show a header of the new epoch. A commit written while no
+indirect command is open (none accepted since a ``STATUS`` read showed
+``cmd_busy`` clear) fails the test when a header accepted four or more cycles
+after the commit write has left in the old epoch by the time ``commit_busy``
+clears.
+
 Zonal program against the generator
 -----------------------------------
 

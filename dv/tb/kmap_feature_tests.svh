@@ -208,13 +208,18 @@ task automatic t_tern_torn();
 endtask
 
 // ternary: chained 160-bit entries, then the same entries read in 128-entry mode
+localparam int TERN_CHAINED_SEEN[5] = '{1, 3, 4, 5, 6};
+
 task automatic t_tern_modes();
   kmap_prog p = ft_prog();
   bit [767:0] r;
   kmap_frame f;
   bit [31:0] w0[4] = '{32'h1111_0001, 32'h2222_0002, 32'h3333_0003, 32'h4444_0004};
   bit [31:0] w4[3] = '{32'h0000_AAAA, 32'h0000_BBBB, 32'h0000_CCCC};
+  int n_instr[2][8];
+  int n_chained;
   start();
+  sb.keep_records = 1;
   ft_key_lanes(p, 0);
   for (int i = 0; i < 4; i++) p.xlane[0][i] = phv_byte(cont_w(4), i);
   for (int i = 4; i < 6; i++) p.xlane[0][i] = LANE_ZERO;
@@ -244,6 +249,7 @@ task automatic t_tern_modes();
     send_tracked(f);
   end
   drain();
+  n_chained = sb.outs.size();
 
   // 128 entries: the high halves become entries 64 to 127
   p = p.clone();
@@ -260,6 +266,26 @@ task automatic t_tern_modes();
     ft_set(f, cont_w(4), w4[$urandom_range(2)]);
     send_tracked(f);
   end
+  drain();
+
+  // results seen in each mode
+  foreach (n_instr[m, i]) n_instr[m][i] = 0;
+  foreach (sb.outs[i]) begin
+    bit [31:0] w1 = ft_out(sb.outs[i], cont_w(1));
+    if (w1[31:8] == 24'h5100_00 && w1[7:0] <= 7) n_instr[i >= n_chained][w1[7:0]]++;
+  end
+  for (int m = 0; m < 2; m++)
+    $display("tern_modes: %s, instructions 0 to 7 seen %0d %0d %0d %0d %0d %0d %0d %0d times",
+             m ? "128 entries" : "chained", n_instr[m][0], n_instr[m][1], n_instr[m][2], n_instr[m][3],
+             n_instr[m][4], n_instr[m][5], n_instr[m][6], n_instr[m][7]);
+
+  // Entry 3 covers entry 10 (instruction 2) and entry 4 covers entry 69
+  // (instruction 7), so neither is expected. In 128-entry mode the empty low
+  // half of entry 1 matches every key.
+  foreach (TERN_CHAINED_SEEN[k])
+    check(n_instr[0][TERN_CHAINED_SEEN[k]] > 0,
+          $sformatf("no chained header ran ternary instruction %0d", TERN_CHAINED_SEEN[k]));
+  check(n_instr[1][3] > 0, "no 128-entry header ran ternary instruction 3");
   ft_quiet_checks();
 endtask
 
@@ -335,6 +361,8 @@ task automatic t_xkey128();
   kmap_frame frames[16];
   bit [127:0] key;
   bit ok;
+  int n_same = 0;
+  int n_changed = 0;
   start();
   for (int k = 0; k < 4; k++)
     for (int i = 0; i < 4; i++) p.xlane[0][4*k+i] = phv_byte(cont_w(k), i);
@@ -371,6 +399,8 @@ task automatic t_xkey128();
     kmap_frame f = sent[sb.outs[i].index];
     bit same = 1;
     for (int b = 0; b < 16; b++) if (f.data[b] != frames[f.tag-1].data[b]) same = 0;
+    if (same) n_same++;
+    else n_changed++;
     if (same)
       check(ft_out(sb.outs[i], cont_w(8)) == (32'hC0DE_0000 | (f.tag - 1)) &&
             ft_out(sb.outs[i], cont_w(9)) == (32'h0AD0_0000 | (f.tag - 1)),
@@ -380,6 +410,9 @@ task automatic t_xkey128();
       check(ft_out(sb.outs[i], cont_w(8)) == 32'hDEAD_0000, $sformatf("header %0d with a changed key hit",
                                                                        sb.outs[i].index));
   end
+  $display("xkey128: %0d headers with an installed key, %0d with a changed one", n_same, n_changed);
+  check(n_same >= 100 && n_changed >= 10, $sformatf("%0d installed-key and %0d changed-key headers, 100 and 10 needed",
+                                                    n_same, n_changed));
   ft_quiet_checks();
 endtask
 

@@ -1629,6 +1629,11 @@ package kmap_tb_pkg;
     int n_moves = 0;
     int n_insert_fail = 0;
 
+    // An accepted command stays open until a STATUS read through this driver
+    // shows cmd_busy clear. A commit written with none open flips at once.
+    bit cmd_open = 0;
+    bit commit_cmd_open = 0;
+
     function new(kmap_axil_master b, kmap_scoreboard s);
       bus = b;
       sb = s;
@@ -1639,6 +1644,7 @@ package kmap_tb_pkg;
     function void reset_state();
       shadow = new();
       active = new();
+      cmd_open = 0;
       for (int s = 0; s < 8; s++)
         for (int w = 0; w < 4; w++)
           for (int i = 0; i < 512; i++) tocc[s][w][i] = 0;
@@ -1700,14 +1706,20 @@ package kmap_tb_pkg;
         kmap_log::error($sformatf("write %04h <= %08h response %0d, model %0d", addr, data, resp, exp));
       if (expect_resp >= 0 && resp != expect_resp)
         kmap_log::error($sformatf("write %04h <= %08h response %0d, expected %0d", addr, data, resp, expect_resp));
-      if ((addr & 16'hFFFF) == REG_CMD && resp == RESP_OKAY) note_cmd(data, bus.last_aw_cycle);
+      if ((addr & 16'hFFFF) == REG_CMD && resp == RESP_OKAY) begin
+        cmd_open = 1;
+        note_cmd(data, bus.last_aw_cycle);
+      end
     endtask
 
     // a write whose response is checked later, so that writes can follow each other
     task wr_post(input int addr, input int data, input int expect_resp = -1);
       int exp = sb.model_write(addr, data, expect_resp);
       bus.write_post(addr, data, exp, expect_resp);
-      if ((addr & 16'hFFFF) == REG_CMD && (exp >= 0 ? exp : expect_resp) == RESP_OKAY) note_cmd(data, bus.last_aw_cycle);
+      if ((addr & 16'hFFFF) == REG_CMD && (exp >= 0 ? exp : expect_resp) == RESP_OKAY) begin
+        cmd_open = 1;
+        note_cmd(data, bus.last_aw_cycle);
+      end
     endtask
 
     // a write that the model cannot judge, because it depends on timing
@@ -1731,6 +1743,7 @@ package kmap_tb_pkg;
       if (full || !volatile_addr(addr)) sync_model(addr);
       exp = km_axil_read(addr, exp_data);
       bus.read_bus(addr, data, resp);
+      if ((addr & 16'hFFFF) == REG_STATUS && resp == RESP_OKAY && !data[ST_CMD_BUSY]) cmd_open = 0;
       if (exp == RESP_UNPREDICTED) begin
         if (resp != RESP_OKAY) kmap_log::error($sformatf("read %04h response %0d, expected OKAY", addr, resp));
         return;
@@ -1852,6 +1865,7 @@ package kmap_tb_pkg;
 
     // the copy reads and writes each of the 32 instruction words of every stage once
     task commit_start();
+      commit_cmd_open = cmd_open;
       wr(REG_COMMIT, 1, RESP_OKAY);
       sb.flip_pending = 1;
       sb.commit_cycle = bus.last_aw_cycle;
@@ -1862,6 +1876,13 @@ package kmap_tb_pkg;
     task commit_wait();
       int st;
       do status(st); while (st[ST_COMMIT_BUSY]);
+
+      // Two slots after the commit write the flip is due when no command was
+      // open, so an old-epoch header accepted later means a late flip.
+      if (sb.flip_pending && !commit_cmd_open && sb.pend_prev_acc_valid && sb.pend_prev_acc >= sb.commit_cycle + 4)
+        kmap_log::error($sformatf({"commit written in cycle %0d with no command open ended with the flip unseen, ",
+                                   "although a header accepted in cycle %0d left in the old epoch"},
+                                  sb.commit_cycle, sb.pend_prev_acc));
       if (sb.flip_pending) begin
         km_commit_flip();
         sb.flip_pending = 0;

@@ -120,9 +120,13 @@ task automatic t_regs();
   drv.rd(REG_ID, v);
   check(v == KMAP_ID, "ID changed by a write");
 
-  // registers of units that are not built read as zero
+  // a ternary lane register reads back what was written
+  drv.wr(RGN_STAGE0 + KX_TLANE, 32'hFFFF_FFFF, RESP_OKAY);
   drv.rd(RGN_STAGE0 + KX_TLANE, v);
-  check(v == 0, $sformatf("KX_TLANE reads %08h", v));
+  drv.wr(RGN_STAGE0 + KX_TLANE, 32'h1234_5678, RESP_OKAY);
+  drv.rd(RGN_STAGE0 + KX_TLANE, v);
+  check(v == 32'h1234_5678, $sformatf("KX_TLANE reads %08h after writing 12345678", v));
+  drv.wr(RGN_STAGE0 + KX_TLANE, 0, RESP_OKAY);
 
   // refusals while a commit is busy
   drv.wr(REG_IRQ_ENABLE, 32'h1F, RESP_OKAY);
@@ -1378,8 +1382,8 @@ task automatic t_commit();
         $sformatf("STATUS %08h after refusals in the drain", v));
   drv.commit_wait();
   drv.wr(REG_STATUS, 32'h3E0, RESP_OKAY);
-  check(sb.flip_index < 0 || sb.flip_gap == 2, $sformatf("flip without a role change left a gap of %0d cycles",
-                                                         sb.flip_gap));
+  check(sb.flip_index >= 0, "no header carried the new epoch of the first commit");
+  check(sb.flip_gap == 2, $sformatf("flip without a role change left a gap of %0d cycles", sb.flip_gap));
 
   // full traffic, stage 3 (the last stage of a reduced build) goes to bypass. Stage 0 also drops the port
   // from its exact key, so a header keyed with the lanes of the wrong epoch gets the wrong VLAN action.
@@ -1510,6 +1514,8 @@ task automatic t_cuckoo();
           $sformatf("flow %0d frame %0d missed, portmap %04h", id, r.index, r.desc[DSC_PORTMAP_LO+:16]));
   end
   $display("cuckoo: %0d flow frames checked, %0d moves", n_check, drv.n_moves);
+  check(n_check >= 40 * 40, $sformatf("only %0d flow frames checked, the explicit moves alone send %0d", n_check,
+                                      40 * 40));
 endtask
 
 task automatic flow_burst(bit [47:0] mac, int n, int id);
