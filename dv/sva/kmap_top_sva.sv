@@ -44,6 +44,7 @@ module kmap_top_sva (
   logic w_seen;
   logic [1:0] warm = 2'd0;
   logic [3:0] m_stall;
+  logic [511:0] m_keep_bits;
 
   // flops reset at the first edge, since rst_n is low from time zero without a falling edge
   always @(posedge clk) if (warm != 2'd3) warm <= warm + 2'd1;
@@ -51,6 +52,8 @@ module kmap_top_sva (
   assign s_fire  = s_axis_tvalid && s_axis_tready;
   assign m_fire  = m_axis_tvalid && m_axis_tready;
   assign s_first = s_fire && !s_in_hdr;
+
+  always_comb for (int i = 0; i < 64; i++) m_keep_bits[8*i+:8] = {8{m_axis_tkeep[i]}};
 
   // header and response tracking
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,6 +110,8 @@ module kmap_top_sva (
   a_m_keep :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |->
                    ((m_axis_tkeep & (m_axis_tkeep + 64'd1)) == 64'd0));
+  a_m_keep_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> (m_axis_tdata & ~m_keep_bits) == '0);
   a_m_drop_beat :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && m_axis_tkeep == '0 |->
                    m_axis_tlast && !m_in_hdr);
