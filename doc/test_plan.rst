@@ -241,6 +241,17 @@ indirect command is open (none accepted since a ``STATUS`` read showed
 after the commit write has left in the old epoch by the time ``commit_busy``
 clears.
 
+Reset release
+-------------
+
+``reset_first`` holds a read, a write address and write data on the control
+port, and two headers on the input, while ``rst_n`` rises at a falling edge.
+The read must be taken in the first cycle after the reset ends (three cycles
+after the release), the write address and data no earlier, the write must be
+answered ``OKAY`` and the written ``STAGING0`` read back. The top checker's
+``a_rst_release`` requires ``awready``, ``wready`` and ``arready`` low at the
+first two rising edges with ``rst_n`` high.
+
 Zonal program against the generator
 -----------------------------------
 
@@ -382,5 +393,6 @@ Cover points
        because each ALU's ports carry only the slot that wins, so ``alu``
        counts the headers in which it writes and in which it does not
    * - ``kmap_top_cov.c_reset_traffic``, ``c_reset_access``
-     - reset entered with traffic in flight, and a control access in the
-       first cycle after it
+     - reset entered with traffic in flight, and a read or write address
+       handshake in the first cycle after the reset ends inside the block
+       (the third rising edge with ``rst_n`` high)

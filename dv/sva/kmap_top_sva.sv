@@ -88,6 +88,10 @@ module kmap_top_sva (
   assert property (@(posedge clk) warm == 2'd3 && !rst_n |-> !s_axis_tready && !m_axis_tvalid && !s_axil_awready &&
                    !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !irq);
 
+  // The synchronizer holds the block in reset for the first two edges with rst_n high.
+  a_rst_release :
+  assert property (@(posedge clk) $rose(rst_n) |-> (!s_axil_awready && !s_axil_wready && !s_axil_arready) [* 2]);
+
   // input stream, driven by the testbench
   a_s_hold :
   assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid);

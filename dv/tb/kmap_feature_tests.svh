@@ -996,6 +996,10 @@ endtask
 task automatic t_reset_first();
   int unsigned released;
   int unsigned first_ar;
+  int unsigned first_aw;
+  int unsigned first_w;
+  bit got_r;
+  bit got_b;
   int unsigned sweep_len = 0;
   int unsigned first_hdr;
   int n0;
@@ -1019,24 +1023,60 @@ task automatic t_reset_first();
     n0 = sb.n_in;
     wait_cycles(3);
 
-    // a read waits on the port and two headers on the input while the reset ends
+    // a read, a write and two headers wait on the ports while the reset ends
     axil_if.arvalid = 1'b1;
     axil_if.araddr = REG_ID;
+    axil_if.awvalid = 1'b1;
+    axil_if.awaddr = REG_STAGING;
+    axil_if.wvalid = 1'b1;
+    axil_if.wdata = 32'h5EED_0000 | r;
     f = ft_frame();
     send(f);
     send(ft_frame());
     @(negedge clk);
     rst_n = 1'b1;
     released = axil_if.cycle;
-    do @(negedge clk); while (!axil_if.ar_fire_q);
-    first_ar = axil_if.cycle;
-    axil_if.arvalid = 1'b0;
+    first_ar = 0;
+    first_aw = 0;
+    first_w = 0;
+    while (first_ar == 0 || first_aw == 0 || first_w == 0) begin
+      @(negedge clk);
+      if (axil_if.ar_fire_q && first_ar == 0) begin
+        first_ar = axil_if.cycle;
+        axil_if.arvalid = 1'b0;
+      end
+      if (axil_if.aw_fire_q && first_aw == 0) begin
+        first_aw = axil_if.cycle;
+        axil_if.awvalid = 1'b0;
+      end
+      if (axil_if.w_fire_q && first_w == 0) begin
+        first_w = axil_if.cycle;
+        axil_if.wvalid = 1'b0;
+      end
+    end
     check(first_ar == released + 3, $sformatf("read taken %0d cycles after the release, the first cycle after reset is 3",
                                               first_ar - released));
-    do @(negedge clk); while (!axil_if.r_fire_q);
-    check(axil_if.rdata_q == KMAP_ID && axil_if.rresp_q == RESP_OKAY,
-          $sformatf("first read after reset returned %08h", axil_if.rdata_q));
+    check(first_aw >= released + 3 && first_w >= released + 3,
+          $sformatf("write address taken %0d and data %0d cycles after the release, the first cycle after reset is 3",
+                    first_aw - released, first_w - released));
+    void'(km_axil_write(REG_STAGING, 32'h5EED_0000 | r));
+    got_r = 0;
+    got_b = 0;
+    while (!got_r || !got_b) begin
+      @(negedge clk);
+      if (axil_if.r_fire_q && !got_r) begin
+        got_r = 1;
+        check(axil_if.rdata_q == KMAP_ID && axil_if.rresp_q == RESP_OKAY,
+              $sformatf("first read after reset returned %08h", axil_if.rdata_q));
+      end
+      if (axil_if.b_fire_q && !got_b) begin
+        got_b = 1;
+        check(axil_if.bresp_q == RESP_OKAY, $sformatf("first write after reset answered %0d", axil_if.bresp_q));
+      end
+    end
     bus.at_negedge();
+    drv.rd(REG_STAGING, v);
+    check(v == (32'h5EED_0000 | r), $sformatf("STAGING0 holds %08h after the first write after reset", v));
 
     // The command path opens in the cycle in which the sweep ends, and the input
     // three cycles later. The first reset measures the sweep from the first header

@@ -96,6 +96,8 @@ module kmap_top_cov (
 
   // reset under traffic and the first cycles after it
   c_reset_traffic : cover property (@(posedge clk) $fell(rst_n) && $past(s_axis_tvalid || m_axis_tvalid));
-  c_reset_access : cover property (@(posedge clk) $rose(rst_n) ##[0:1] (s_axil_awvalid || s_axil_arvalid));
+  c_reset_access :
+  cover property (@(posedge clk) $rose(rst_n) ##2 ((s_axil_arvalid && s_axil_arready) ||
+                                                   (s_axil_awvalid && s_axil_awready)));
 
 endmodule
