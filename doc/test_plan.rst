@@ -5,8 +5,11 @@ Every feature of the interface specification is exercised by self-checking
 tests and shown to have happened by cover points, except the cases listed
 in Known issues. The top-level tests are the
 ``+test=`` names of the testbench (listed in ``dv/tests.mk``) and compare every
-output header, descriptor and register read with the C reference model. The
-unit tests run one unit against its own model or an independent computation.
+output header, descriptor and register read with the C reference model. Every
+top-level run on an RTL build starts with every flop and memory bit at a
+random value drawn from its seed (``+verilator+rand+reset+2``), so a flop that
+is neither reset nor written before use shows up as a mismatch. The unit tests
+run one unit against its own model or an independent computation.
 
 Cover points are SystemVerilog ``cover property`` statements in modules under
 ``dv/sva/cov``, bound to the ports and internal signals of the design by

@@ -90,16 +90,14 @@ TEST_ERROR_ARGS += $(if $(TEST_MAX_CYCLES),+max_cycles=$(TEST_MAX_CYCLES))
 # TEST_PLUSARGS go to every run, as the selector of a mutant row
 TEST_PLUSARGS ?=
 TEST_ERROR_ARGS += $(TEST_PLUSARGS)
+# every RTL top-level run starts from the random flop and memory contents of its seed
+TEST_INIT_ARGS := +verilator+rand+reset+2
 CASES := dv/tests/cases
 TEST_ARGS_zonal = +pcap=$(CASES)/zonal_in.pcap +expect=$(CASES)/zonal_expected.txt +out_pcap=$(@D)/zonal_out.pcap \
 	+expect_pcap=$(CASES)/zonal_expected.pcap +state=$(CASES)/zonal_state.txt
 TEST_ARGS_zonal_load10 := +pcap=$(CASES)/zonal_in.pcap
 TEST_ARGS_zonal_load100 := +pcap=$(CASES)/zonal_in.pcap
 TEST_ARGS_throughput_all := +max_cycles=600000
-TEST_ARGS_random := +verilator+rand+reset+2
-TEST_ARGS_reset := +verilator+rand+reset+2
-TEST_ARGS_reset_first := +verilator+rand+reset+2
-TEST_ARGS_sidefx_random := +verilator+rand+reset+2
 TEST_ARGS_throughput := +max_cycles=600000
 
 tb_stages = $(if $(filter build/tb,$(1)),8,$(patsubst build/tb%,%,$(1)))
@@ -125,7 +123,7 @@ testbench: $(TB_BIN)
 define tb_run
 @mkdir -p $(@D) && rm -f $(@D)/$*.cov.dat
 @start=$$(date +%s); \
-if $(1)/Vtb_top +test=$* +verilator+seed+$(TEST_SEED) $(TEST_ERROR_ARGS) $(TEST_ARGS_$*) \
+if $(1)/Vtb_top +test=$* +verilator+seed+$(TEST_SEED) $(TEST_INIT_ARGS) $(TEST_ERROR_ARGS) $(TEST_ARGS_$*) \
   $(if $(filter 1,$(call tb_cov,$(1))),+verilator+coverage+file+$(@D)/$*.cov.dat) \
   > $(@D)/$*.log 2>&1 && grep -q "^TEST $* PASS" $(@D)/$*.log && \
   ! grep -q "^\[[0-9]*\] %Error" $(@D)/$*.log; then echo PASS > $@; else echo FAIL > $@; fi; \
