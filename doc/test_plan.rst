@@ -270,6 +270,19 @@ testbench, it prints that the generator's files are not compared.
 Errors and the error log
 ------------------------
 
+``errors`` plants errors in the words that stage 1 of the zonal program reads
+for two flows. A corrected word must leave the entry's portmap and queue with
+no error flag, count once per header and word in ``ERR_SBE``, set
+``IRQ_STATUS.sbe`` and leave ``ERR_LOG`` clear. This is checked for one
+flipped bit in the key's own way word, and for one flipped bit each in the
+flow's action data word and instruction, which together count two per header.
+An uncorrectable way word must give the miss portmap 0x03FF with the error
+flag, whatever the other ways hold, count once per header in ``ERR_DBE`` and
+be named in ``ERR_LOG``. This is checked for the key's own way word, for
+another way's word at the key's index there with the key's word clean, and for
+the lower of two valid copies of the key, as in the middle of a move, after
+headers have hit the two clean copies.
+
 ``rmw_dbe`` ends with one header whose action data, register and counter
 words all hold a double-bit error, sent with the error log cleared. The three
 reads are three lookups found in one cycle of one stage, so ``ERR_DBE`` must

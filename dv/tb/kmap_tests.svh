@@ -1536,6 +1536,14 @@ task automatic t_errors();
   int v;
   int n0;
   int ad_unit;
+  int other;
+  int other_unit;
+  int idx[4];
+  int lower_unit;
+  int lower_index;
+  bit [191:0] saved;
+  bit [522:0] iword;
+  bit [767:0] rdata;
   kmap_out r;
   start();
   zonal_setup();
@@ -1596,6 +1604,66 @@ task automatic t_errors();
   check(!axil_if.irq, "irq high after clearing");
   drv.sync_check();
 
+  // double-bit error in another way's word at the key's index there, the key's own word clean
+  other = (way + 1) % 4;
+  other_unit = p.way_unit(1, other);
+  p.way_index(1, key_a, idx);
+  drv.mem_read(1, other_unit, idx[other], 1, saved, st);
+  raw = saved;
+  raw[5] ^= 1'b1;
+  raw[120] ^= 1'b1;
+  drv.mem_write_raw(1, other_unit, idx[other], raw);
+  n0 = sb.outs.size();
+  flow_burst(ZN_L2_MAC[0], 8, 0);
+  drain();
+  for (int i = n0; i < sb.outs.size(); i++)
+    check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_ERR] && !sb.outs[i].desc[DSC_DROP],
+          $sformatf("frame %0d with a bad word in way %0d beside its clean entry in way %0d left with %032h", i,
+                    other, way, sb.outs[i].desc));
+  drv.rd(REG_ERR_DBE, v, 1);
+  check(v == 8, $sformatf("ERR_DBE %0d after 8 headers with a bad word in another way", v));
+  drv.rd(REG_ERR_LOG, v, 1);
+  check(v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (other_unit << LOG_MEM_LO) | (idx[other] << LOG_ADDR_LO)),
+        $sformatf("ERR_LOG %08h after a bad word in unit %0d index %0d", v, other_unit, idx[other]));
+  drv.mem_write_raw(1, other_unit, idx[other], saved);
+  drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
+  drv.wr(REG_ERR_DBE, 0, RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
+  drv.sync_check();
+
+  // two valid copies of the key as in the middle of a move, then the lower way's copy uncorrectable
+  drv.mem_write(1, other_unit, idx[other], drv.tword[1][way][index]);
+  n0 = sb.outs.size();
+  flow_burst(ZN_L2_MAC[0], 4, 0);
+  drain();
+  for (int i = n0; i < sb.outs.size(); i++)
+    check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == ZN_L2_PORTMAP[0] && !sb.outs[i].desc[DSC_ERR],
+          $sformatf("frame %0d with its entry in ways %0d and %0d left with %032h", i, way, other, sb.outs[i].desc));
+  lower_unit = (other < way) ? other_unit : unit;
+  lower_index = (other < way) ? idx[other] : index;
+  drv.mem_read(1, lower_unit, lower_index, 1, raw, st);
+  raw[9] ^= 1'b1;
+  raw[160] ^= 1'b1;
+  drv.mem_write_raw(1, lower_unit, lower_index, raw);
+  n0 = sb.outs.size();
+  flow_burst(ZN_L2_MAC[0], 8, 0);
+  drain();
+  for (int i = n0; i < sb.outs.size(); i++)
+    check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_ERR] && !sb.outs[i].desc[DSC_DROP],
+          $sformatf("frame %0d with two copies of its entry, the lower one bad, left with %032h", i,
+                    sb.outs[i].desc));
+  drv.rd(REG_ERR_DBE, v, 1);
+  check(v == 8, $sformatf("ERR_DBE %0d after 8 headers with the lower of two copies bad", v));
+  drv.rd(REG_ERR_LOG, v, 1);
+  check(v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (lower_unit << LOG_MEM_LO) | (lower_index << LOG_ADDR_LO)),
+        $sformatf("ERR_LOG %08h after a bad copy in unit %0d index %0d", v, lower_unit, lower_index));
+  drv.mem_write(1, unit, index, drv.tword[1][way][index]);
+  drv.mem_write_raw(1, other_unit, idx[other], saved);
+  drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
+  drv.wr(REG_ERR_DBE, 0, RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
+  drv.sync_check();
+
   // double-bit error in action data
   ad_unit = p.ad_unit(1, 0);
   drv.mem_read(1, ad_unit, 1, 1, raw, st);
@@ -1613,6 +1681,37 @@ task automatic t_errors();
         $sformatf("ERR_LOG %08h", v));
   drv.mem_write(1, ad_unit, 1, {159'h0, 4'h0, ZN_L2_QUEUE[1], ZN_L2_PORTMAP[1]});
   drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
+  drv.sync_check();
+
+  // single-bit errors in action data word 1 and in instruction 0, which every header of flow 1 reads
+  drv.mem_read(1, ad_unit, 1, 1, raw, st);
+  raw[40] ^= 1'b1;
+  drv.mem_write_raw(1, ad_unit, 1, raw);
+  drv.instr_read(1, 0, 0, 1, iraw, st);
+  iraw[200] ^= 1'b1;
+  drv.instr_write_raw(1, 0, iraw);
+  drv.commit();
+  drv.wr(REG_ERR_SBE, 0, RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
+  n0 = sb.outs.size();
+  flow_burst(ZN_L2_MAC[1], 8, 1);
+  drain();
+  for (int i = n0; i < sb.outs.size(); i++)
+    check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == ZN_L2_PORTMAP[1] && sb.outs[i].desc[DSC_QUEUE_LO+:4] == ZN_L2_QUEUE[1] &&
+          !sb.outs[i].desc[DSC_ERR], $sformatf("frame %0d with corrected action data and instruction left with %032h",
+                                               i, sb.outs[i].desc));
+  drv.rd(REG_ERR_SBE, v, 1);
+  check(v == 16, $sformatf("ERR_SBE %0d after 8 headers that each corrected two words", v));
+  drv.rd(REG_IRQ_STATUS, v, 1);
+  check(v[IRQ_SBE] && !v[IRQ_DBE], $sformatf("IRQ_STATUS %08h after corrected errors", v));
+  drv.rd(REG_ERR_LOG, v, 1);
+  check(v == 0, $sformatf("ERR_LOG %08h after corrected errors only", v));
+  drv.mem_write(1, ad_unit, 1, {159'h0, 4'h0, ZN_L2_QUEUE[1], ZN_L2_PORTMAP[1]});
+  drv.instr_read(1, 0, 1, 0, iword, st);
+  drv.cmd(TGT_INSTR, OP_WRITE, 0, 1, 0, 0, {256'h0, iword[511:0]}, 16, rdata, st);
+  drv.commit();
+  drv.wr(REG_ERR_SBE, 0, RESP_OKAY);
   drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
   drv.sync_check();
 
