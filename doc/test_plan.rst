@@ -128,7 +128,8 @@ Features
        ``kmap_seq_cov.c_dbe_tern_decides``; ``kmap_top_cov``:
        ``c_out_error``, ``c_irq``
    * - clock gating and activity counters
-     - ``zonal_load10``, ``zonal_load100``, ``pwr_idle``, ``pwr_unit``
+     - ``zonal_load10``, ``zonal_load100``, ``pwr_idle``, ``pwr_unit``,
+       ``commit``
      - ``kmap_stage_cov.c_gated_pass``, ``kmap_seq_cov.c_bypass``
    * - reset and sweep
      - ``reset``, ``reset_first``, ``random``
@@ -243,6 +244,15 @@ indirect command is open (none accepted since a ``STATUS`` read showed
 ``cmd_busy`` clear) fails the test when a header accepted four or more cycles
 after the commit write has left in the old epoch by the time ``commit_busy``
 clears.
+
+Bypass by a commit under traffic
+--------------------------------
+
+``commit`` sends a stage to bypass with a commit under full traffic (stage 3,
+or the last stage of a smaller build). After the flip it pauses the traffic,
+drains, clears that stage's activity counters, sends 200 headers and drains
+again. ``PWR_SLOTS`` must read 200, and the open counts of banks 1 to 4 and 6
+(match, ternary key, action, stateful and instruction memory) must read zero.
 
 Reset release
 -------------

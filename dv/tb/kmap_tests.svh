@@ -1349,6 +1349,10 @@ task automatic t_commit();
   int unsigned t_end;
   int bypass_stage = (STAGES > 3) ? 3 : STAGES - 1;
   int cmd_stage = (STAGES > 6) ? 6 : STAGES - 1;
+  bit pause_traffic = 0;
+  int unsigned count;
+  bit [N_PWR_BANK-1:0] idle_banks = (1 << BANK_MATCH) | (1 << BANK_TKEY) | (1 << BANK_ACT) | (1 << BANK_RMW) |
+                                     (1 << BANK_IMEM);
   hw_reset();
 
   // commands are refused during the sweep
@@ -1366,7 +1370,7 @@ task automatic t_commit();
   src.q.delete();
   fork
     while (!test_done && sb.n_in < 6000) begin
-      if (src.q.size() < 8) send(zonal_random());
+      if (!pause_traffic && src.q.size() < 8) send(zonal_random());
       @(negedge clk);
     end
   join_none
@@ -1394,6 +1398,24 @@ task automatic t_commit();
   drv.install_program(p1);
   check(sb.flip_index >= 0, "no header carried the new epoch");
   check(sb.flip_gap == 2, $sformatf("bypass commit left a gap of %0d cycles at the flip", sb.flip_gap));
+
+  // the bypassed stage keeps its table, action, stateful and instruction banks closed
+  pause_traffic = 1;
+  drain();
+  for (int k = 0; k < 5 + N_PWR_BANK; k++)
+    drv.wr(RGN_STAGE0 + RGN_STAGE_STRIDE * bypass_stage + pwr_offset(k), 0, RESP_OKAY);
+  wait_cycles(4);
+  for (int i = 0; i < 200; i++) send(zonal_random());
+  drain();
+  pwr_read(bypass_stage, 0, count);
+  check(count == 200, $sformatf("bypassed stage %0d counted %0d slots for 200 headers", bypass_stage, count));
+  for (int b = 0; b < N_PWR_BANK; b++)
+    if (idle_banks[b]) begin
+      pwr_read(bypass_stage, 5 + b, count);
+      check(count == 0, $sformatf("stage %0d bypassed by a commit under traffic opened bank %0d in %0d cycles",
+                                  bypass_stage, b, count));
+    end
+  pause_traffic = 0;
 
   // way and action data swap units in stage 1
   p2 = p1.clone();
