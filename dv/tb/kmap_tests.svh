@@ -1337,6 +1337,10 @@ task automatic t_reset();
   for (int i = 0; i < 200; i++) send(zonal_random(150));
 endtask
 
+// The background traffic of commit reads this flag from its own process, so it
+// is kept at module level rather than as a task variable that a fork would copy.
+bit commit_traffic_paused = 0;
+
 task automatic t_commit();
   kmap_prog p0;
   kmap_prog p1;
@@ -1349,7 +1353,6 @@ task automatic t_commit();
   int unsigned t_end;
   int bypass_stage = (STAGES > 3) ? 3 : STAGES - 1;
   int cmd_stage = (STAGES > 6) ? 6 : STAGES - 1;
-  bit pause_traffic = 0;
   int unsigned count;
   bit [N_PWR_BANK-1:0] idle_banks = (1 << BANK_MATCH) | (1 << BANK_TKEY) | (1 << BANK_ACT) | (1 << BANK_RMW) |
                                      (1 << BANK_IMEM);
@@ -1370,7 +1373,7 @@ task automatic t_commit();
   src.q.delete();
   fork
     while (!test_done && sb.n_in < 6000) begin
-      if (!pause_traffic && src.q.size() < 8) send(zonal_random());
+      if (!commit_traffic_paused && src.q.size() < 8) send(zonal_random());
       @(negedge clk);
     end
   join_none
@@ -1400,7 +1403,7 @@ task automatic t_commit();
   check(sb.flip_gap == 2, $sformatf("bypass commit left a gap of %0d cycles at the flip", sb.flip_gap));
 
   // the bypassed stage keeps its table, action, stateful and instruction banks closed
-  pause_traffic = 1;
+  commit_traffic_paused = 1;
   drain();
   for (int k = 0; k < 5 + N_PWR_BANK; k++)
     drv.wr(RGN_STAGE0 + RGN_STAGE_STRIDE * bypass_stage + pwr_offset(k), 0, RESP_OKAY);
@@ -1415,7 +1418,7 @@ task automatic t_commit();
       check(count == 0, $sformatf("stage %0d bypassed by a commit under traffic opened bank %0d in %0d cycles",
                                   bypass_stage, b, count));
     end
-  pause_traffic = 0;
+  commit_traffic_paused = 0;
 
   // way and action data swap units in stage 1
   p2 = p1.clone();
