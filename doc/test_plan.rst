@@ -155,7 +155,9 @@ A test sends no more headers than its checks need. ``throughput_all`` sends
 the 20,000 back-to-back headers of the first target. ``throughput`` applies
 the exact table alone and sends 2,000 headers, during which about 250 entry
 writes (some 31 in each stage) are placed, and checks the same acceptance,
-latency and write timing. ``zonal_load10`` and ``zonal_load100`` send each of
+latency and write timing. Both read back every entry word written during the
+run once the traffic has drained, and compare it with the word placed.
+``zonal_load10`` and ``zonal_load100`` send each of
 the 417 frames of ``dv/tests/cases/zonal_in.pcap`` once, so that the gating
 and activity counter checks see every frame of the zonal program's mix at
 each load (``+zonal_headers`` sets another count). These counts are those of

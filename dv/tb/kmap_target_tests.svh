@@ -200,6 +200,9 @@ task automatic t_throughput_all();
   int unsigned t0;
   int st_last;
   int unsigned r;
+  bit [127:0] key;
+  int written_stage[$];
+  bit [127:0] written_key[$];
   start();
   p = throughput_all_prog();
   drv.install_program(p);
@@ -233,7 +236,12 @@ task automatic t_throughput_all();
   // one exact entry every 16 cycles in a rotating stage
   while (sb.n_in < n_frame) begin
     t0 = axil_if.cycle;
-    drv.insert(n_entry % 8, mac_key(p, n_entry % 8, {16'h0c00, $urandom()}), 0, 100, ok, 1);
+    key = mac_key(p, n_entry % 8, {16'h0c00, $urandom()});
+    drv.insert(n_entry % 8, key, 0, 100, ok, 1);
+    if (ok) begin
+      written_stage.push_back(n_entry % 8);
+      written_key.push_back(key);
+    end
     n_entry++;
     if (axil_if.cycle > t0 + 16) n_slow++;
     while (axil_if.cycle < t0 + 16) @(negedge clk);
@@ -256,4 +264,5 @@ task automatic t_throughput_all();
       check(r == n_frame, $sformatf("stage %0d activity counter %03h is %0d after %0d headers", s,
                                     pwr_offset(k), r, n_frame));
     end
+  entry_readback("throughput_all", written_stage, written_key);
 endtask

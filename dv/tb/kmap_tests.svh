@@ -1866,6 +1866,29 @@ function automatic kmap_prog throughput_prog();
   return p;
 endfunction
 
+// every entry written during a run reads back as the driver placed it
+task automatic entry_readback(string name, int stages[$], bit [127:0] keys[$]);
+  int way;
+  int unit;
+  int index;
+  int st;
+  int n_read = 0;
+  bit [191:0] word;
+  foreach (keys[i]) begin
+    if (!drv.find(stages[i], keys[i], way, unit, index)) begin
+      check(0, $sformatf("%s: written entry %0d of stage %0d is not in the table", name, i, stages[i]));
+      continue;
+    end
+    drv.mem_read(stages[i], unit, index, 0, word, st);
+    check(word[182:0] == drv.tword[stages[i]][way][index] && !st[ST_CMD_SBE] && !st[ST_CMD_DBE],
+          $sformatf("%s: entry %0d of stage %0d unit %0d index %0d reads %046h, written %046h", name, i, stages[i], unit,
+                    index, word[182:0], drv.tword[stages[i]][way][index]));
+    n_read++;
+  end
+  $display("%s: %0d written entries read back", name, n_read);
+  check(n_read > 0, $sformatf("%s: no written entry read back", name));
+endtask
+
 task automatic t_throughput();
   kmap_prog p;
   bit [47:0] mac[64];
@@ -1876,6 +1899,9 @@ task automatic t_throughput();
   int unsigned t0;
   int st_last;
   int n_slow = 0;
+  bit [127:0] key;
+  int written_stage[$];
+  bit [127:0] written_key[$];
   start();
   p = throughput_prog();
   drv.install_program(p);
@@ -1899,7 +1925,12 @@ task automatic t_throughput();
   // one exact entry every 16 cycles in a rotating stage
   while (sb.n_in < n_frame) begin
     t0 = axil_if.cycle;
-    drv.insert(n_entry % STAGES, mac_key(p, n_entry % STAGES, {16'h0c00, $urandom()}), 0, 100, ok, 1);
+    key = mac_key(p, n_entry % STAGES, {16'h0c00, $urandom()});
+    drv.insert(n_entry % STAGES, key, 0, 100, ok, 1);
+    if (ok) begin
+      written_stage.push_back(n_entry % STAGES);
+      written_key.push_back(key);
+    end
     n_entry++;
     if (axil_if.cycle > t0 + 16) n_slow++;
     while (axil_if.cycle < t0 + 16) @(negedge clk);
@@ -1913,6 +1944,7 @@ task automatic t_throughput();
         $sformatf("%0d headers took %0d cycles", sb.n_in, sb.last_acc - sb.first_acc + 2));
   check(sb.n_lat_exact == n_frame, $sformatf("%0d of %0d latencies exact", sb.n_lat_exact, n_frame));
   check(n_slow == 0, $sformatf("%0d of %0d entry writes took more than 16 cycles", n_slow, n_entry));
+  entry_readback("throughput", written_stage, written_key);
 endtask
 
 `include "kmap_feature_tests.svh"
