@@ -17,6 +17,7 @@ package kmap_tb_pkg;
   import "DPI-C" function void km_commit_flip();
   import "DPI-C" function void km_commit_done();
   import "DPI-C" function int km_status_epoch();
+  import "DPI-C" function int km_irq();
   import "DPI-C" function void km_set_sweep_done(input int done);
   import "DPI-C" function void km_packet(
     input byte unsigned in_bytes[128], input int win_len, input int port, input int frame_len,
@@ -2112,6 +2113,9 @@ package kmap_tb_pkg;
       rd(REG_PKT_IN, v, 1);
       rd(REG_PKT_OUT, v, 1);
       rd(REG_PKT_DROP, v, 1);
+      @(negedge vif.clk);
+      if (vif.irq !== (km_irq() != 0)) kmap_log::error($sformatf("irq %b, model %0d", vif.irq, km_irq()));
+      bus.at_negedge();
     endtask
   endclass
 
