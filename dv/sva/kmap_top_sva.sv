@@ -69,8 +69,10 @@ module kmap_top_sva (
       m_stall <= {m_stall[2:0], !m_axis_tready};
       if (s_fire) s_in_hdr <= !s_axis_tlast;
       if (m_fire) m_in_hdr <= !m_axis_tlast;
-      if (s_axil_awvalid && s_axil_awready && !(w_seen || (s_axil_wvalid && s_axil_wready))) aw_seen <= 1'b1;
-      if (s_axil_wvalid && s_axil_wready && !(aw_seen || (s_axil_awvalid && s_axil_awready))) w_seen <= 1'b1;
+      if (s_axil_awvalid && s_axil_awready && !(w_seen || (s_axil_wvalid && s_axil_wready)))
+        aw_seen <= 1'b1;
+      if (s_axil_wvalid && s_axil_wready && !(aw_seen || (s_axil_awvalid && s_axil_awready)))
+        w_seen <= 1'b1;
       if ((aw_seen || (s_axil_awvalid && s_axil_awready)) && (w_seen || (s_axil_wvalid && s_axil_wready))) begin
         aw_seen <= 1'b0;
         w_seen  <= 1'b0;
@@ -90,17 +92,27 @@ module kmap_top_sva (
 
   // The synchronizer holds the block in reset for the first two edges with rst_n high.
   a_rst_release :
-  assert property (@(posedge clk) $rose(rst_n) |-> (!s_axil_awready && !s_axil_wready && !s_axil_arready) [* 2]);
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> (!s_axil_awready && !s_axil_wready && !s_axil_arready) [* 2]);
 
   // input stream, driven by the testbench
   a_s_hold :
   assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid);
   a_s_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready |=>
-                   $stable(s_axis_tdata) && $stable(s_axis_tkeep) && $stable(s_axis_tlast) && $stable(s_axis_tuser));
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready |=> $stable(
+      s_axis_tdata
+  ) && $stable(
+      s_axis_tkeep
+  ) && $stable(
+      s_axis_tlast
+  ) && $stable(
+      s_axis_tuser
+  ));
 
   // first beats one slot apart, second beat taken in the next cycle unless the output hold froze it
-  a_s_first_apart : assert property (@(posedge clk) disable iff (!rst_n) s_first |=> !s_first);
+  a_s_first_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) s_first |=> !s_first);
   a_s_second_ready :
   assert property (@(posedge clk) disable iff (!rst_n) s_first && !s_axis_tlast && m_stall == '0 &&
                    m_axis_tready |=> s_axis_tready);
@@ -109,8 +121,15 @@ module kmap_top_sva (
   a_m_hold :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid);
   a_m_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=>
-                   $stable(m_axis_tdata) && $stable(m_axis_tkeep) && $stable(m_axis_tlast) && $stable(m_axis_tuser));
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=> $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tkeep
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tuser
+  ));
   a_m_keep :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |->
                    ((m_axis_tkeep & (m_axis_tkeep + 64'd1)) == 64'd0));
@@ -121,28 +140,47 @@ module kmap_top_sva (
                    m_axis_tlast && !m_in_hdr);
   a_m_desc_steady :
   assert property (@(posedge clk) disable iff (!rst_n) m_fire && !m_axis_tlast |=>
-                   !m_axis_tvalid || m_axis_tuser == $past(m_axis_tuser));
-  a_m_desc_zero : assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tuser[127:88] == '0);
+                   !m_axis_tvalid || m_axis_tuser == $past(
+      m_axis_tuser
+  ));
+  a_m_desc_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tuser[127:88] == '0);
 
   // control port
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_awvalid && !s_axil_awready |=>
-                   s_axil_awvalid && $stable(s_axil_awaddr));
+                   s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ));
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_wvalid && !s_axil_wready |=>
-                   s_axil_wvalid && $stable(s_axil_wdata));
+                   s_axil_wvalid && $stable(
+      s_axil_wdata
+  ));
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_arvalid && !s_axil_arready |=>
-                   s_axil_arvalid && $stable(s_axil_araddr));
+                   s_axil_arvalid && $stable(
+      s_axil_araddr
+  ));
   a_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=>
-                   s_axil_bvalid && $stable(s_axil_bresp));
+                   s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
   a_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready |=>
-                   s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp));
-  a_b_resp : assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !s_axil_bresp[0]);
-  a_r_resp : assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_rresp[0]);
-  a_b_after_w : assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> w_open != 5'd0);
-  a_r_after_ar : assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> r_open != 5'd0);
+                   s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+  a_b_resp :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !s_axil_bresp[0]);
+  a_r_resp :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_rresp[0]);
+  a_b_after_w :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> w_open != 5'd0);
+  a_r_after_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> r_open != 5'd0);
 
 endmodule

@@ -16,8 +16,8 @@ endfunction
 function automatic kmap_prog ft_prog();
   kmap_prog p = new();
   p.prs_start = 1;
-  p.prs_pace = FT_HLEN << 8;
-  p.hlen[0] = FT_HLEN;
+  p.prs_pace  = FT_HLEN << 8;
+  p.hlen[0]   = FT_HLEN;
   p.parser_entry(0, 1, 0, 0, parser_result(0, 0, 1, 1, 0));
   for (int k = 0; k < 16; k++) begin
     p.fmap[cont_w(k)] = fmap_entry(0, ft_offset(cont_w(k)));
@@ -28,8 +28,7 @@ function automatic kmap_prog ft_prog();
   p.fmap[cont_h(16)] = fmap_entry(0, MDB_FLEN, 1);
   p.fmap[cont_w(16)] = fmap_entry(0, MDB_TS + 4, 1);
   p.dep_order[0] = 8'h80;
-  for (int s = 0; s < STAGES; s++)
-    for (int j = 0; j < 16; j++) p.xlane[s][j] = LANE_ZERO;
+  for (int s = 0; s < STAGES; s++) for (int j = 0; j < 16; j++) p.xlane[s][j] = LANE_ZERO;
   return p;
 endfunction
 
@@ -70,7 +69,8 @@ function automatic bit [79:0] ft_tkey(kmap_prog p, int s, kmap_frame f);
   bit [7:0] phv[PHV_BYTES];
   bit [79:0] k = '0;
   foreach (phv[i]) phv[i] = 0;
-  for (int c = 0; c < N_CONT; c++) if (p.fmap[c][FM_EN] && !p.fmap[c][FM_META]) set_cont(phv, c, ft_cont(f, c));
+  for (int c = 0; c < N_CONT; c++)
+  if (p.fmap[c][FM_EN] && !p.fmap[c][FM_META]) set_cont(phv, c, ft_cont(f, c));
   for (int j = 0; j < 10; j++) if (p.tlane[s][j] < PHV_BYTES) k[8*j+:8] = phv[p.tlane[s][j]];
   return k;
 endfunction
@@ -78,7 +78,8 @@ endfunction
 function automatic bit [127:0] ft_xkey(kmap_prog p, int s, kmap_frame f);
   bit [7:0] phv[PHV_BYTES];
   foreach (phv[i]) phv[i] = 0;
-  for (int c = 0; c < N_CONT; c++) if (p.fmap[c][FM_EN] && !p.fmap[c][FM_META]) set_cont(phv, c, ft_cont(f, c));
+  for (int c = 0; c < N_CONT; c++)
+  if (p.fmap[c][FM_EN] && !p.fmap[c][FM_META]) set_cont(phv, c, ft_cont(f, c));
   return key_of(p.xlane[s], phv);
 endfunction
 
@@ -159,10 +160,14 @@ task automatic t_tern_torn();
 
   // entry 5 swaps key and result, entry 2 turns valid and invalid, entry 40 catches the rest, and the
   // staging words left by the last write are the ones the posted writes keep
-  ent[0][0] = tern_data({48'h0, ft_w0_key(p, 0, key_a, 0)}, 80'hFFFF_FFFF, '0, '0, 1, 1, imm_of(1, 0, 0, 0));
-  ent[0][1] = tern_data({48'h0, ft_w0_key(p, 0, key_b, 0)}, 80'hFFFF_FFFF, '0, '0, 1, 2, imm_of(2, 0, 0, 0));
-  ent[1][0] = tern_data({48'h0, ft_w0_key(p, 0, key_c, 0)}, 80'hFFFF_FFFF, '0, '0, 1, 3, imm_of(3, 0, 0, 0));
-  ent[1][1] = tern_data({48'h0, ft_w0_key(p, 0, key_c, 0)}, 80'hFFFF_FFFF, '0, '0, 0, 3, imm_of(3, 0, 0, 0));
+  ent[0][0] = tern_data({48'h0, ft_w0_key(p, 0, key_a, 0)}, 80'hFFFF_FFFF, '0, '0, 1, 1,
+                        imm_of(1, 0, 0, 0));
+  ent[0][1] = tern_data({48'h0, ft_w0_key(p, 0, key_b, 0)}, 80'hFFFF_FFFF, '0, '0, 1, 2,
+                        imm_of(2, 0, 0, 0));
+  ent[1][0] = tern_data({48'h0, ft_w0_key(p, 0, key_c, 0)}, 80'hFFFF_FFFF, '0, '0, 1, 3,
+                        imm_of(3, 0, 0, 0));
+  ent[1][1] = tern_data({48'h0, ft_w0_key(p, 0, key_c, 0)}, 80'hFFFF_FFFF, '0, '0, 0, 3,
+                        imm_of(3, 0, 0, 0));
   drv.tern_write(0, 40, tern_data('0, '0, '0, '0, 1, 3, imm_of(0, 0, 0, 0)));
   drv.tern_write(0, 5, ent[0][0]);
   drv.tern_write(0, 2, ent[1][0]);
@@ -172,7 +177,8 @@ task automatic t_tern_torn();
     for (int i = 0; i < 900; i++) begin
       f = ft_frame();
       pick = $urandom_range(9);
-      ft_set(f, cont_w(0), (pick < 4) ? key_a : (pick < 8) ? key_b : (pick < 9) ? key_c : $urandom());
+      ft_set(f, cont_w(0),
+             (pick < 4) ? key_a : (pick < 8) ? key_b : (pick < 9) ? key_c : $urandom());
       ft_set(f, cont_h(0), 0);
       send_tracked(f);
     end
@@ -183,7 +189,8 @@ task automatic t_tern_torn();
         int e = n_write % 2;
         int v = (n_write / 2) % 2;
         // only the key and result words differ between the entries
-        foreach (TORN_WORDS[j]) drv.wr_post(REG_STAGING + 4 * TORN_WORDS[j], ent[e][v][32*TORN_WORDS[j]+:32]);
+        foreach (TORN_WORDS[j])
+        drv.wr_post(REG_STAGING + 4 * TORN_WORDS[j], ent[e][v][32*TORN_WORDS[j]+:32]);
         drv.ocmd_post(TGT_TERN, OP_WRITE, 0, 0, 0, e ? 2 : 5, ent[e][v], 12);
         n_write++;
         while (axil_if.cycle < t0 + 16 + (n_write % 4)) @(negedge clk);
@@ -200,9 +207,10 @@ task automatic t_tern_torn();
       default: n_res[3]++;
     endcase
   end
-  $display("tern_torn: %0d entry writes, %0d placed, results %0d %0d %0d %0d", n_write, sb.n_placed, n_res[0],
-           n_res[1], n_res[2], n_res[3]);
-  check(n_res[0] > 0 && n_res[1] > 0 && n_res[2] > 0, "the entry writes did not change the results seen");
+  $display("tern_torn: %0d entry writes, %0d placed, results %0d %0d %0d %0d", n_write,
+           sb.n_placed, n_res[0], n_res[1], n_res[2], n_res[3]);
+  check(n_res[0] > 0 && n_res[1] > 0 && n_res[2] > 0,
+        "the entry writes did not change the results seen");
   check(sb.n_placed >= n_write, $sformatf("%0d of %0d entry writes placed", sb.n_placed, n_write));
   ft_quiet_checks();
 endtask
@@ -231,14 +239,42 @@ task automatic t_tern_modes();
   drv.install_program(p);
 
   // chained: overlapping halves at several priorities
-  drv.tern_write(0, 3, tern_data({48'h0, ft_w0_key(p, 0, w0[0], 0)}, 80'hFFFF_FFFF, '0, '0, 1, 1, imm_of(0, 1, 0, 0)));
-  drv.tern_write(0, 10, tern_data({48'h0, ft_w0_key(p, 0, w0[0], 0)}, 80'hFFFF_FFFF, ft_w4_key(p, 0, w4[0]),
-                                  80'hFFFF_FFFF, 1, 2, imm_of(0, 2, 0, 0)));
-  drv.tern_write(0, 1, tern_data('0, '0, ft_w4_key(p, 0, w4[1]), 80'hFFFF_FFFF, 1, 3, imm_of(0, 3, 0, 0)));
-  drv.tern_write(0, 20, tern_data({48'h0, ft_w0_key(p, 0, w0[1], 0)}, 80'h0000_FFFF, ft_w4_key(p, 0, w4[2]),
-                                  80'h0000_FF00, 1, 4, imm_of(0, 4, 0, 0)));
+  drv.tern_write(0, 3, tern_data(
+                 {48'h0, ft_w0_key(p, 0, w0[0], 0)}, 80'hFFFF_FFFF, '0, '0, 1, 1, imm_of(0, 1, 0, 0)
+                 ));
+  drv.tern_write(0, 10, tern_data(
+                 {
+                   48'h0, ft_w0_key(p, 0, w0[0], 0)
+                 },
+                 80'hFFFF_FFFF,
+                 ft_w4_key(
+                     p, 0, w4[0]
+                 ),
+                 80'hFFFF_FFFF,
+                 1,
+                 2,
+                 imm_of(
+                     0, 2, 0, 0)
+                 ));
+  drv.tern_write(0, 1, tern_data(
+                 '0, '0, ft_w4_key(p, 0, w4[1]), 80'hFFFF_FFFF, 1, 3, imm_of(0, 3, 0, 0)));
+  drv.tern_write(0, 20, tern_data(
+                 {
+                   48'h0, ft_w0_key(p, 0, w0[1], 0)
+                 },
+                 80'h0000_FFFF,
+                 ft_w4_key(
+                     p, 0, w4[2]
+                 ),
+                 80'h0000_FF00,
+                 1,
+                 4,
+                 imm_of(
+                     0, 4, 0, 0)
+                 ));
   drv.tern_write(0, 63, tern_data('0, '0, '0, '0, 1, 5, imm_of(0, 5, 0, 0)));
-  drv.tern_write(0, 64 + 7, tern_data({48'h0, ft_w0_key(p, 0, w0[2], 0)}, 80'hFFFF_FFFF, '0, '0, 1, 6, '0));
+  drv.tern_write(0, 64 + 7, tern_data(
+                 {48'h0, ft_w0_key(p, 0, w0[2], 0)}, 80'hFFFF_FFFF, '0, '0, 1, 6, '0));
   for (int e = 0; e < 12; e++) drv.tern_read(0, e * 7 % 64, r);
   drv.tern_read(0, 64 + 3, r);
   for (int i = 0; i < 200; i++) begin
@@ -256,8 +292,10 @@ task automatic t_tern_modes();
   p.tc_ctrl[0] = 0;
   drv.install_program(p);
   for (int e = 0; e < 12; e++) drv.tern_read(0, e * 11 % 128, r);
-  drv.tern_write(0, 64 + 5, tern_data({48'h0, ft_w0_key(p, 0, w0[3], 0)}, 80'hFFFF_FFFF, '0, '0, 1, 7, '0));
-  drv.tern_write(0, 4, tern_data({48'h0, ft_w0_key(p, 0, w0[3], 0)}, 80'h0000_FFFF, '0, '0, 1, 6, '0));
+  drv.tern_write(0, 64 + 5, tern_data(
+                 {48'h0, ft_w0_key(p, 0, w0[3], 0)}, 80'hFFFF_FFFF, '0, '0, 1, 7, '0));
+  drv.tern_write(0, 4, tern_data({48'h0, ft_w0_key(p, 0, w0[3], 0)}, 80'h0000_FFFF, '0, '0, 1, 6, '0
+                 ));
   drv.tern_read(0, 64 + 5, r);
   for (int i = 0; i < 200; i++) begin
     f = ft_frame();
@@ -272,19 +310,28 @@ task automatic t_tern_modes();
   foreach (n_instr[m, i]) n_instr[m][i] = 0;
   foreach (sb.outs[i]) begin
     bit [31:0] w1 = ft_out(sb.outs[i], cont_w(1));
-    if (w1[31:8] == 24'h5100_00 && w1[7:0] <= 7) n_instr[i >= n_chained][w1[7:0]]++;
+    if (w1[31:8] == 24'h5100_00 && w1[7:0] <= 7) n_instr[i>=n_chained][w1[7:0]]++;
   end
   for (int m = 0; m < 2; m++)
-    $display("tern_modes: %s, instructions 0 to 7 seen %0d %0d %0d %0d %0d %0d %0d %0d times",
-             m ? "128 entries" : "chained", n_instr[m][0], n_instr[m][1], n_instr[m][2], n_instr[m][3],
-             n_instr[m][4], n_instr[m][5], n_instr[m][6], n_instr[m][7]);
+    $display(
+        "tern_modes: %s, instructions 0 to 7 seen %0d %0d %0d %0d %0d %0d %0d %0d times",
+        m ? "128 entries" : "chained",
+        n_instr[m][0],
+        n_instr[m][1],
+        n_instr[m][2],
+        n_instr[m][3],
+        n_instr[m][4],
+        n_instr[m][5],
+        n_instr[m][6],
+        n_instr[m][7]
+    );
 
   // Entry 3 covers entry 10 (instruction 2) and entry 4 covers entry 69
   // (instruction 7), so neither is expected. In 128-entry mode the empty low
   // half of entry 1 matches every key.
   foreach (TERN_CHAINED_SEEN[k])
-    check(n_instr[0][TERN_CHAINED_SEEN[k]] > 0,
-          $sformatf("no chained header ran ternary instruction %0d", TERN_CHAINED_SEEN[k]));
+    check(n_instr[0][TERN_CHAINED_SEEN[k]] > 0, $sformatf(
+          "no chained header ran ternary instruction %0d", TERN_CHAINED_SEEN[k]));
   check(n_instr[1][3] > 0, "no 128-entry header ran ternary instruction 3");
   ft_quiet_checks();
 endtask
@@ -320,8 +367,10 @@ task automatic t_tern_prio();
     if (round == 0) begin
       add_entry(0, ft_xkey(p, 0, frame_with_w0(both)), 1, 0);
       add_entry(0, ft_xkey(p, 0, frame_with_w0(xonly)), 1, 0);
-      drv.tern_write(0, 8, tern_data({48'h0, ft_w0_key(p, 0, both, 0)}, 80'hFFFF_FFFF, '0, '0, 1, 2, '0));
-      drv.tern_write(0, 9, tern_data({48'h0, ft_w0_key(p, 0, tonly, 0)}, 80'hFFFF_FFFF, '0, '0, 1, 2, '0));
+      drv.tern_write(0, 8, tern_data(
+                     {48'h0, ft_w0_key(p, 0, both, 0)}, 80'hFFFF_FFFF, '0, '0, 1, 2, '0));
+      drv.tern_write(0, 9, tern_data(
+                     {48'h0, ft_w0_key(p, 0, tonly, 0)}, 80'hFFFF_FFFF, '0, '0, 1, 2, '0));
     end
     for (int i = 0; i < 120; i++) begin
       f = frame_with_w0(keys[i%4]);
@@ -402,17 +451,25 @@ task automatic t_xkey128();
     if (same) n_same++;
     else n_changed++;
     if (same)
-      check(ft_out(sb.outs[i], cont_w(8)) == (32'hC0DE_0000 | (f.tag - 1)) &&
-            ft_out(sb.outs[i], cont_w(9)) == (32'h0AD0_0000 | (f.tag - 1)),
-            $sformatf("header %0d with key %0d left with action data %08h %08h", sb.outs[i].index, f.tag - 1,
-                      ft_out(sb.outs[i], cont_w(8)), ft_out(sb.outs[i], cont_w(9))));
+      check(ft_out(sb.outs[i], cont_w(8)) == (32'hC0DE_0000 | (f.tag - 1)) && ft_out(
+            sb.outs[i], cont_w(9)) == (32'h0AD0_0000 | (f.tag - 1)), $sformatf(
+            "header %0d with key %0d left with action data %08h %08h",
+            sb.outs[i].index,
+            f.tag - 1,
+            ft_out(
+                sb.outs[i], cont_w(8)
+            ),
+            ft_out(
+                sb.outs[i], cont_w(9)
+            )
+            ));
     else
-      check(ft_out(sb.outs[i], cont_w(8)) == 32'hDEAD_0000, $sformatf("header %0d with a changed key hit",
-                                                                       sb.outs[i].index));
+      check(ft_out(sb.outs[i], cont_w(8)) == 32'hDEAD_0000, $sformatf(
+            "header %0d with a changed key hit", sb.outs[i].index));
   end
   $display("xkey128: %0d headers with an installed key, %0d with a changed one", n_same, n_changed);
-  check(n_same >= 100 && n_changed >= 10, $sformatf("%0d installed-key and %0d changed-key headers, 100 and 10 needed",
-                                                    n_same, n_changed));
+  check(n_same >= 100 && n_changed >= 10, $sformatf(
+        "%0d installed-key and %0d changed-key headers, 100 and 10 needed", n_same, n_changed));
   ft_quiet_checks();
 endtask
 
@@ -428,13 +485,14 @@ function automatic kmap_prog sfu_prog(int s, int alu, int cell_cont, bit pair);
   p.gw_const[s][0] = 8'hC0;
   p.def_ctl[s] = ctl_sfu(alu, SRC_CONT, 0);
   if (!pair) begin
-    p.sfu_program(s, alu, 0, sfu_pctl_of(0, SBK_CONT, cont_w(1), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW,
-                                         cont_w(2)), sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 0), 32'h10);
+    p.sfu_program(s, alu, 0, sfu_pctl_of(
+                  0, SBK_CONT, cont_w(1), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW, cont_w(2)),
+                  sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 0), 32'h10);
   end else begin
     // low half: add B while below B, else subtract K; high half: saturating add K unless B equals K
-    p.sfu_program(s, alu, 0, sfu_pctl_of(1, SBK_CONT, cont_w(1), 0, SPR_LTU, 0, 0, SPR_NE, 1, 1, SRS_NEW,
-                                         cont_w(2)), sfu_pexp_of(SOP_ADD, 0, SOP_SUB, 1, SOP_KEEP, 0, SOP_SADD, 1),
-                  32'h0003_0007);
+    p.sfu_program(s, alu, 0, sfu_pctl_of(
+                  1, SBK_CONT, cont_w(1), 0, SPR_LTU, 0, 0, SPR_NE, 1, 1, SRS_NEW, cont_w(2)),
+                  sfu_pexp_of(SOP_ADD, 0, SOP_SUB, 1, SOP_KEEP, 0, SOP_SADD, 1), 32'h0003_0007);
   end
   return p;
 endfunction
@@ -446,7 +504,8 @@ task automatic t_sfu_same_cell();
   int st;
   start();
   p = sfu_prog(0, 0, cont_b(0), 0);
-  p.sfu_program(0, 0, 1, sfu_pctl_of(0, SBK_CONST, 0, 0, SPR_GEU, 0, 1, SPR_FALSE, 0, 0, SRS_OLD, cont_w(3)),
+  p.sfu_program(0, 0, 1, sfu_pctl_of(
+                0, SBK_CONST, 0, 0, SPR_GEU, 0, 1, SPR_FALSE, 0, 0, SRS_OLD, cont_w(3)),
                 sfu_pexp_of(SOP_SADD, 1, SOP_SET, 0), 32'hFFFF_FF00);
   drv.install_program(p);
   fork
@@ -502,7 +561,9 @@ task automatic t_sfu_neighbour();
     ft_send_n(900, cont_b(0), 8, 11);
     for (int i = 0; i < 60; i++) begin
       int c = $urandom_range(11, 8);
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: drv.reg_write(0, 0, c, $urandom());
         1: drv.reg_write(1, 1, c, $urandom());
         2: drv.reg_read(0, 0, c, v, st);
@@ -546,10 +607,12 @@ task automatic t_sfu_dbe();
   drain();
   for (int c = 8; c < 12; c++) begin
     drv.reg_read(0, 0, c, v, st);
-    check(!st[ST_CMD_DBE], $sformatf("cell %0d still uncorrectable after the header wrote its word back", c));
-    check(c == 10 || v == 0, $sformatf("cell %0d of the corrupted word reads %08h, not zero", c, v));
-    check(c != 10 || v == ft_cont(f, cont_w(1)), $sformatf("cell 10 reads %08h after adding %08h to zero", v,
-                                                           ft_cont(f, cont_w(1))));
+    check(!st[ST_CMD_DBE], $sformatf(
+          "cell %0d still uncorrectable after the header wrote its word back", c));
+    check(c == 10 || v == 0, $sformatf("cell %0d of the corrupted word reads %08h, not zero", c, v
+          ));
+    check(c != 10 || v == ft_cont(f, cont_w(1)), $sformatf(
+          "cell 10 reads %08h after adding %08h to zero", v, ft_cont(f, cont_w(1))));
   end
   drv.rd(REG_ERR_LOG, st, 1);
   drv.rd(REG_IRQ_STATUS, st, 1);
@@ -563,7 +626,8 @@ task automatic t_sfu_dbe();
   raw[120] ^= 1'b1;
   drv.reg_raw(0, 0, 13, 1, raw, dummy);
   drv.reg_read(0, 0, 14, v, st);
-  check(st[ST_CMD_DBE] && v == 0, $sformatf("read of a corrupted word gave %08h with status %08h", v, st));
+  check(st[ST_CMD_DBE] && v == 0, $sformatf(
+        "read of a corrupted word gave %08h with status %08h", v, st));
   drv.reg_raw(0, 0, 12, 0, '0, dummy);
   check(dummy == raw, "a control-plane read wrote back a corrupted word");
   f = ft_frame();
@@ -605,19 +669,19 @@ task automatic t_sfu_starve();
     n_cmd++;
   end
   drain();
-  $display("sfu_starve: %0d commands, %0d withheld slots, placements %p", n_cmd, sb.withheld.size() - first_in,
-           sb.places);
-  check(sb.withheld.size() - first_in == n_cmd, $sformatf("%0d withheld slots for %0d commands",
-                                                          sb.withheld.size() - first_in, n_cmd));
+  $display("sfu_starve: %0d commands, %0d withheld slots, placements %p", n_cmd,
+           sb.withheld.size() - first_in, sb.places);
+  check(sb.withheld.size() - first_in == n_cmd, $sformatf(
+        "%0d withheld slots for %0d commands", sb.withheld.size() - first_in, n_cmd));
   foreach (sb.places[i]) begin
     bit found = 0;
     foreach (sb.withheld[j])
-      if (sb.withheld[j] + LAT_PRS + LAT_STAGE * s_used + 6 == sb.places[i]) found = 1;
+    if (sb.withheld[j] + LAT_PRS + LAT_STAGE * s_used + 6 == sb.places[i]) found = 1;
     check(found, $sformatf("command placed in cycle %0d, not in a withheld slot", sb.places[i]));
   end
   check(sb.n_in == 2000, $sformatf("%0d of 2000 headers accepted", sb.n_in));
-  check(sb.last_acc - sb.first_acc == 2 * (2000 - 1 + n_cmd),
-        $sformatf("2000 headers and %0d commands took %0d cycles", n_cmd, sb.last_acc - sb.first_acc));
+  check(sb.last_acc - sb.first_acc == 2 * (2000 - 1 + n_cmd), $sformatf(
+        "2000 headers and %0d commands took %0d cycles", n_cmd, sb.last_acc - sb.first_acc));
   ft_quiet_checks();
 endtask
 
@@ -659,7 +723,9 @@ task automatic t_mtr_wrap();
   ts_now = base;
   for (int i = 0; i < 600; i++) begin
     f = ft_frame($urandom_range(1500, FT_FRAME));
-    case ($urandom_range(19))
+    case ($urandom_range(
+        19
+    ))
       0: if (i > 300) ts_now += 64'd4_294_967_296 + $urandom_range(100_000);
       1, 2: ts_now += $urandom_range(4_000_000, 100_000);
       3: ts_now -= $urandom_range(5000, 1);
@@ -707,8 +773,8 @@ task automatic t_mtr_b2b();
   drain();
   drv.meter_read(0, 0, m, st);
   drv.count_read(0, 0, 0, packets, bytes, st);
-  check(packets == 500 && bytes == sum, $sformatf("counter 0 holds %0d packets and %0d bytes, sent 500 and %0d",
-                                                  packets, bytes, sum));
+  check(packets == 500 && bytes == sum, $sformatf(
+        "counter 0 holds %0d packets and %0d bytes, sent 500 and %0d", packets, bytes, sum));
   ft_quiet_checks();
 endtask
 
@@ -727,7 +793,8 @@ task automatic t_cnt_clear();
   drv.install_program(p);
   drv.count_write(0, 7, 64'hFFFF_FFFF_FFFF_FFF0, 64'h0000_0001_FFFF_FF00);
   drv.count_read(0, 7, 1, packets, bytes, st);
-  check(packets == 64'hFFFF_FFFF_FFFF_FFF0 && bytes == 64'h0000_0001_FFFF_FF00, "counter write did not read back");
+  check(packets == 64'hFFFF_FFFF_FFFF_FFF0 && bytes == 64'h0000_0001_FFFF_FF00,
+        "counter write did not read back");
   fork
     for (int i = 0; i < 1200; i++) begin
       kmap_frame f = ft_frame($urandom_range(9000, FT_FRAME));
@@ -749,9 +816,11 @@ task automatic t_cnt_clear();
   drv.count_read(0, 7, 0, packets, bytes, st);
   sum_packets += packets;
   sum_bytes += bytes;
-  $display("cnt_clear: %0d packets and %0d bytes sent, cleared reads and the last read add to %0d and %0d",
-           sent_packets, sent_bytes, sum_packets, sum_bytes);
-  check(sum_packets == sent_packets && sum_bytes == sent_bytes, "cleared counts do not add up to the traffic");
+  $display(
+      "cnt_clear: %0d packets and %0d bytes sent, cleared reads and the last read add to %0d and %0d",
+      sent_packets, sent_bytes, sum_packets, sum_bytes);
+  check(sum_packets == sent_packets && sum_bytes == sent_bytes,
+        "cleared counts do not add up to the traffic");
   ft_quiet_checks();
 endtask
 
@@ -779,7 +848,8 @@ task automatic t_rmw_dbe();
   p.gw_mode[0] = 1 << 2;
   p.instr[0][6][0+:24] = op(cont_w(5), OPC_SET, 0, KIND_AD, 0);
   p.act_ctl[0][6] = ctl_of(0, 1) | ctl_sfu(0, SRC_IMM, 0) | ctl_mtr(SRC_IMM) | ctl_cnt(SRC_IMM);
-  p.sfu_program(0, 0, 0, sfu_pctl_of(0, SBK_CONT, cont_w(1), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW, cont_w(2)),
+  p.sfu_program(0, 0, 0, sfu_pctl_of(
+                0, SBK_CONT, cont_w(1), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW, cont_w(2)),
                 sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 0), 0);
   p.def_instr[0] = ft_set_const(cont_w(5), 32'hDEF5_DEF5);
   drv.install_program(p);
@@ -809,8 +879,8 @@ task automatic t_rmw_dbe();
   drv.meter_read(0, 2, m, st);
   check(!st[ST_CMD_DBE], "meter word still uncorrectable after a header wrote it back");
   drv.count_read(0, 3, 0, packets, bytes, st);
-  check(!st[ST_CMD_DBE] && packets == 1 && bytes == f.frame_len(),
-        $sformatf("counter rebuilt from zero holds %0d packets and %0d bytes", packets, bytes));
+  check(!st[ST_CMD_DBE] && packets == 1 && bytes == f.frame_len(), $sformatf(
+        "counter rebuilt from zero holds %0d packets and %0d bytes", packets, bytes));
   drv.rd(REG_IRQ_STATUS, st, 1);
   drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
 
@@ -841,10 +911,11 @@ task automatic t_rmw_dbe();
   for (int i = 0; i < 4; i++) send_tracked(f);
   drain();
   drv.reg_read(0, 0, 33, v, st);
-  check(v == v0, $sformatf("cancelled stateful operation changed cell 33 from %08h to %08h", v0, v));
+  check(v == v0, $sformatf("cancelled stateful operation changed cell 33 from %08h to %08h", v0, v
+        ));
   drv.count_read(0, 5, 0, packets, bytes, st);
-  check(packets == packets0, $sformatf("cancelled counter update changed counter 5 from %0d to %0d", packets0,
-                                       packets));
+  check(packets == packets0, $sformatf(
+        "cancelled counter update changed counter 5 from %0d to %0d", packets0, packets));
   drv.rd(REG_ERR_DBE, st, 1);
   drv.rd(REG_ERR_LOG, st, 1);
 
@@ -862,10 +933,11 @@ task automatic t_rmw_dbe();
   send_tracked(f);
   drain();
   drv.rd(REG_ERR_DBE, dbe, 1);
-  check(dbe == dbe0 + 3, $sformatf("ERR_DBE rose by %0d for one header with three bad lookups", dbe - dbe0));
+  check(dbe == dbe0 + 3, $sformatf(
+        "ERR_DBE rose by %0d for one header with three bad lookups", dbe - dbe0));
   drv.rd(REG_ERR_LOG, log, 1);
-  check(log == (1 | (1 << LOG_OVERFLOW) | (FT_XAD << LOG_MEM_LO) | (9 << LOG_ADDR_LO)),
-        $sformatf("ERR_LOG %08h after three bad lookups of one header", log));
+  check(log == (1 | (1 << LOG_OVERFLOW) | (FT_XAD << LOG_MEM_LO) | (9 << LOG_ADDR_LO)), $sformatf(
+        "ERR_LOG %08h after three bad lookups of one header", log));
   ft_quiet_checks();
 endtask
 
@@ -885,25 +957,62 @@ function automatic kmap_prog sidefx_prog();
     p.hash_sel[s][1] = $urandom_range(3);
     p.seed[s][0] = $urandom();
     p.seed[s][1] = $urandom();
-    p.seq_idx[s] = {1'b0, 7'(cont_h(3)), 1'b0, 7'(cont_b(4)), 1'b0, 7'(cont_h(5)), 1'b0, 7'(cont_w(6))};
+    p.seq_idx[s] = {
+      1'b0, 7'(cont_h(3)), 1'b0, 7'(cont_b(4)), 1'b0, 7'(cont_h(5)), 1'b0, 7'(cont_w(6))
+    };
     p.mtr_ctl[s] = (cont_b(8) << MTRC_DST_LO) | (cont_b(9) << MTRC_PRE_LO);
     for (int q = 0; q < 8; q++)
-      p.meter_profile(s, q, $urandom_range(4095), $urandom_range(4095), $urandom_range(31), $urandom_range(5000),
-                      $urandom_range(9000), $urandom_range(1), $urandom_range(1));
+    p.meter_profile(s, q, $urandom_range(4095), $urandom_range(4095), $urandom_range(31),
+                    $urandom_range(5000), $urandom_range(9000), $urandom_range(1), $urandom_range(1
+                    ));
     for (int a = 0; a < 2; a++)
-      for (int q = 0; q < 4; q++)
-        p.sfu_program(s, a, q, sfu_pctl_of($urandom_range(1), $urandom_range(3), cont_w($urandom_range(7)),
-                                           $urandom_range(3), $urandom_range(7), $urandom_range(1), $urandom_range(1),
-                                           $urandom_range(7), $urandom_range(1), $urandom_range(1), $urandom_range(3),
-                                           ($urandom_range(4) == 0) ? 100 : cont_w(8 + $urandom_range(7))),
-                      $urandom(), $urandom());
+    for (int q = 0; q < 4; q++)
+    p.sfu_program(s, a, q, sfu_pctl_of(
+                  $urandom_range(
+                      1
+                  ),
+                  $urandom_range(
+                      3
+                  ),
+                  cont_w(
+                      $urandom_range(7)
+                  ),
+                  $urandom_range(
+                      3
+                  ),
+                  $urandom_range(
+                      7
+                  ),
+                  $urandom_range(
+                      1
+                  ),
+                  $urandom_range(
+                      1
+                  ),
+                  $urandom_range(
+                      7
+                  ),
+                  $urandom_range(
+                      1
+                  ),
+                  $urandom_range(
+                      1
+                  ),
+                  $urandom_range(
+                      3
+                  ),
+                  ($urandom_range(
+                      4
+                  ) == 0) ? 100 : cont_w(
+                      8 + $urandom_range(7))
+                  ), $urandom(), $urandom());
     for (int i = 0; i < N_INSTR; i++) begin
       p.instr[s][i][0+:24] = op(cont_w(10 + i % 6), OPC_ADD, 10 + i % 6, KIND_IMM, i);
       p.instr[s][i][24+:24] = op(cont_h(10), OPC_SET, 0, KIND_AD, 2);
       p.act_ctl[s][i] = sidefx_ctl((i % 4) == 0);
     end
     p.def_ctl[s] = sidefx_ctl(0);
-    p.def_ad[s] = {$urandom(), $urandom(), $urandom(), $urandom()};
+    p.def_ad[s]  = {$urandom(), $urandom(), $urandom(), $urandom()};
   end
   return p;
 endfunction
@@ -930,16 +1039,35 @@ task automatic t_sidefx_random();
     drv.install_program(p);
     for (int k = 0; k < 40; k++) begin
       keyed[k] = ft_frame();
-      if (k < 24) drv.insert(k % 2, ft_xkey(p, k % 2, keyed[k]), $urandom_range(31), $urandom_range(1023), ok);
+      if (k < 24)
+        drv.insert(k % 2, ft_xkey(p, k % 2, keyed[k]), $urandom_range(31), $urandom_range(1023),
+                   ok);
       else
-        drv.tern_write(k % 2, k, tern_data({48'h0, ft_tkey(p, k % 2, keyed[k])}, {48'h0, 32'hFFFF_0000}, '0, '0, 1,
-                                           $urandom_range(31), {$urandom(), 16'($urandom())}));
+        drv.tern_write(k % 2, k, tern_data(
+                       {
+                         48'h0, ft_tkey(p, k % 2, keyed[k])
+                       },
+                       {
+                         48'h0, 32'hFFFF_0000
+                       },
+                       '0,
+                       '0,
+                       1,
+                       $urandom_range(
+                           31
+                       ),
+                       {
+                         $urandom(), 16'($urandom())
+                       }
+                       ));
     end
     for (int k = 0; k < 16; k++) begin
-      drv.mem_write(0, FT_XAD, $urandom_range(511), {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
-      drv.mem_write(1, FT_TAD, $urandom_range(511), {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
+      drv.mem_write(0, FT_XAD, $urandom_range(511), {
+                    55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
+      drv.mem_write(1, FT_TAD, $urandom_range(511), {
+                    55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
     end
-    src.idle_pct = 30;
+    src.idle_pct   = 30;
     sink.ready_pct = 70;
     fork
       for (int i = 0; i < 900; i++) begin
@@ -953,17 +1081,23 @@ task automatic t_sidefx_random();
       end
       for (int i = 0; i < 30; i++) begin
         int s = $urandom_range(1);
-        case ($urandom_range(4))
-          0: drv.ocmd(TGT_REG, $urandom_range(1), 0, s, $urandom_range(1), $urandom_range(2047), {$urandom()}, r, st);
+        case ($urandom_range(
+            4
+        ))
+          0:
+          drv.ocmd(TGT_REG, $urandom_range(1), 0, s, $urandom_range(1), $urandom_range(2047), {
+                   $urandom()}, r, st);
           1: drv.ocmd(TGT_METER, OP_READ, 0, s, 0, $urandom_range(511), '0, r, st);
           2: drv.ocmd(TGT_COUNT, OP_READ, $urandom_range(1), s, 0, $urandom_range(511), '0, r, st);
-          3: drv.ocmd(TGT_COUNT, OP_WRITE, 0, s, 0, $urandom_range(511), {$urandom(), $urandom()}, r, st);
+          3:
+          drv.ocmd(TGT_COUNT, OP_WRITE, 0, s, 0, $urandom_range(511), {$urandom(), $urandom()}, r,
+                   st);
           default: drv.tern_read(s, $urandom_range(127), r);
         endcase
         wait_cycles($urandom_range(60));
       end
     join
-    src.idle_pct = 0;
+    src.idle_pct   = 0;
     sink.ready_pct = 100;
     drain();
   end
@@ -981,8 +1115,8 @@ task automatic timed_cmd(input int unsigned target, input bit sweep_done, input 
   model = km_axil_write(REG_CMD, PARSER_READ);
   bus.at_negedge();
   bus.write_post(REG_CMD, PARSER_READ, model, want);
-  check(bus.last_aw_cycle == target, $sformatf("command write meant for cycle %0d taken in cycle %0d", target,
-                                               bus.last_aw_cycle));
+  check(bus.last_aw_cycle == target, $sformatf(
+        "command write meant for cycle %0d taken in cycle %0d", target, bus.last_aw_cycle));
 endtask
 
 // acceptance cycle of the first header after a reset, n0 headers having been counted before it
@@ -1054,11 +1188,15 @@ task automatic t_reset_first();
         axil_if.wvalid = 1'b0;
       end
     end
-    check(first_ar == released + 3, $sformatf("read taken %0d cycles after the release, the first cycle after reset is 3",
-                                              first_ar - released));
-    check(first_aw >= released + 3 && first_w >= released + 3,
-          $sformatf("write address taken %0d and data %0d cycles after the release, the first cycle after reset is 3",
-                    first_aw - released, first_w - released));
+    check(first_ar == released + 3, $sformatf(
+          "read taken %0d cycles after the release, the first cycle after reset is 3",
+          first_ar - released
+          ));
+    check(first_aw >= released + 3 && first_w >= released + 3, $sformatf(
+          "write address taken %0d and data %0d cycles after the release, the first cycle after reset is 3",
+          first_aw - released,
+          first_w - released
+          ));
     void'(km_axil_write(REG_STAGING, 32'h5EED_0000 | r));
     got_r = 0;
     got_b = 0;
@@ -1066,17 +1204,19 @@ task automatic t_reset_first();
       @(negedge clk);
       if (axil_if.r_fire_q && !got_r) begin
         got_r = 1;
-        check(axil_if.rdata_q == KMAP_ID && axil_if.rresp_q == RESP_OKAY,
-              $sformatf("first read after reset returned %08h", axil_if.rdata_q));
+        check(axil_if.rdata_q == KMAP_ID && axil_if.rresp_q == RESP_OKAY, $sformatf(
+              "first read after reset returned %08h", axil_if.rdata_q));
       end
       if (axil_if.b_fire_q && !got_b) begin
         got_b = 1;
-        check(axil_if.bresp_q == RESP_OKAY, $sformatf("first write after reset answered %0d", axil_if.bresp_q));
+        check(axil_if.bresp_q == RESP_OKAY, $sformatf(
+              "first write after reset answered %0d", axil_if.bresp_q));
       end
     end
     bus.at_negedge();
     drv.rd(REG_STAGING, v);
-    check(v == (32'h5EED_0000 | r), $sformatf("STAGING0 holds %08h after the first write after reset", v));
+    check(v == (32'h5EED_0000 | r), $sformatf(
+          "STAGING0 holds %08h after the first write after reset", v));
 
     // The command path opens in the cycle in which the sweep ends, and the input
     // three cycles later. The first reset measures the sweep from the first header
@@ -1098,9 +1238,13 @@ task automatic t_reset_first();
       wait_first_header(n0, first_hdr);
       sweep_len = first_hdr - released;
       foreach (probe_aw[i])
-        check(probe_resp[i] == ((probe_aw[i] + RST_CMD_LEAD >= first_hdr) ? RESP_OKAY : RESP_SLVERR),
-              $sformatf("command in cycle %0d answered %0d, the first header was taken in cycle %0d", probe_aw[i],
-                        probe_resp[i], first_hdr));
+      check(probe_resp[i] == ((probe_aw[i] + RST_CMD_LEAD >= first_hdr) ? RESP_OKAY : RESP_SLVERR),
+            $sformatf(
+            "command in cycle %0d answered %0d, the first header was taken in cycle %0d",
+            probe_aw[i],
+            probe_resp[i],
+            first_hdr
+            ));
       km_set_sweep_done(1);
       sb.sweep_seen();
     end else begin
@@ -1110,12 +1254,15 @@ task automatic t_reset_first();
       km_set_sweep_done(1);
       sb.sweep_seen();
       wait_first_header(n0, first_hdr);
-      check(first_hdr == released + sweep_len, $sformatf("first header taken %0d cycles after the release, %0d before",
-                                                         first_hdr - released, sweep_len));
+      check(first_hdr == released + sweep_len, $sformatf(
+            "first header taken %0d cycles after the release, %0d before",
+            first_hdr - released,
+            sweep_len
+            ));
     end
     wait_cycles(4);
-    check(sb.n_in == n0 + 2 && sb.last_acc == first_hdr + 2, $sformatf("%0d headers taken, the second in cycle %0d",
-                                                                       sb.n_in - n0, sb.last_acc));
+    check(sb.n_in == n0 + 2 && sb.last_acc == first_hdr + 2, $sformatf(
+          "%0d headers taken, the second in cycle %0d", sb.n_in - n0, sb.last_acc));
     $display("reset_first: reset %0d, read %0d cycles and header %0d cycles after the release", r,
              first_ar - released, first_hdr - released);
     drv.wait_cmd(v);
@@ -1186,7 +1333,8 @@ task automatic t_seq_jump();
   end
 
   foreach (sb.outs[i])
-    if (sb.outs[i].desc[DSC_DROP] && sb.outs[i].desc[DSC_REASON_LO+:8] == RSN_PROGRAM) program_drops++;
+    if (sb.outs[i].desc[DSC_DROP] && sb.outs[i].desc[DSC_REASON_LO+:8] == RSN_PROGRAM)
+      program_drops++;
   check(program_drops > 0, "no header left with the program drop reason");
   ft_quiet_checks();
 endtask

@@ -5,14 +5,16 @@ endfunction
 // every counter of every stage, each cleared by its own shadow-view write
 task automatic pwr_clear();
   for (int s = 0; s < STAGES; s++)
-    for (int k = 0; k < 5 + N_PWR_BANK; k++) drv.wr(RGN_STAGE0 + RGN_STAGE_STRIDE * s + pwr_offset(k), 0, RESP_OKAY);
+    for (int k = 0; k < 5 + N_PWR_BANK; k++)
+      drv.wr(RGN_STAGE0 + RGN_STAGE_STRIDE * s + pwr_offset(k), 0, RESP_OKAY);
 endtask
 
 task automatic pwr_read(int s, int k, output int unsigned value);
   int v;
   int unsigned addr = RGN_STAGE0 + RGN_STAGE_STRIDE * s + pwr_offset(k);
   if (k < 5 && km_pwr_exact(s, pwr_offset(k)) == 0)
-    kmap_log::error($sformatf("stage %0d activity counter %03h has no exact model count", s, pwr_offset(k)));
+    kmap_log::error($sformatf(
+                    "stage %0d activity counter %03h has no exact model count", s, pwr_offset(k)));
   drv.rd(addr, v, 1);
   value = v;
 endtask
@@ -26,8 +28,9 @@ task automatic pwr_report(string name, int unsigned run_cycles, bit check_bypass
   int v;
   for (int s = 0; s < STAGES; s++) for (int k = 0; k < 5 + N_PWR_BANK; k++) pwr_read(s, k, r[s][k]);
   $display("%s: activity over %0d cycles", name, run_cycles);
-  $display("%s: stage bypass      slots      xlook      tlook        rmw      memen   open0    open1    open2    open3    open4    open5    open6    open7",
-           name);
+  $display(
+      "%s: stage bypass      slots      xlook      tlook        rmw      memen   open0    open1    open2    open3    open4    open5    open6    open7",
+      name);
   for (int s = 0; s < STAGES; s++) begin
     drv.rd(RGN_STAGE0 + RGN_STAGE_STRIDE * s + VIEW_ACTIVE + SEQ_CTRL, v);
     row = $sformatf("%s: %5d %6d", name, s, v[SEQC_BYPASS]);
@@ -38,8 +41,9 @@ task automatic pwr_report(string name, int unsigned run_cycles, bit check_bypass
     // a bypassed stage opens banks 1 to 4 and 6 in no cycle between the clear and the read
     if (check_bypass && v[SEQC_BYPASS])
       for (int b = 0; b < N_PWR_BANK; b++)
-        if (idle_banks[b])
-          check(r[s][5+b] == 0, $sformatf("%s: bypassed stage %0d bank %0d open in %0d cycles", name, s, b, r[s][5+b]));
+      if (idle_banks[b])
+        check(r[s][5+b] == 0, $sformatf(
+              "%s: bypassed stage %0d bank %0d open in %0d cycles", name, s, b, r[s][5+b]));
   end
 endtask
 
@@ -54,7 +58,8 @@ task automatic t_pwr_idle();
     for (int k = 0; k < 5 + N_PWR_BANK; k++) begin
       if (k == 5 + BANK_CFG || k == 5 + BANK_IMEM || k == 5 + BANK_CNT) continue;
       pwr_read(s, k, value);
-      check(value == 0, $sformatf("stage %0d counter %03h is %0d after an idle reset", s, pwr_offset(k), value));
+      check(value == 0, $sformatf(
+            "stage %0d counter %03h is %0d after an idle reset", s, pwr_offset(k), value));
     end
 endtask
 
@@ -109,7 +114,9 @@ task automatic t_zonal_load(string name, int spacing);
   check(in_pcap == "" || h >= 0, {"cannot read ", in_pcap});
   if (h >= 0) begin
     hs = kp_side_open({in_pcap.substr(0, in_pcap.len() - 6), ".txt"});
-    while (kp_read(h, frame_buf, KP_MAX_FRAME, len, ts) == 1) begin
+    while (kp_read(
+        h, frame_buf, KP_MAX_FRAME, len, ts
+    ) == 1) begin
       f = new();
       for (int i = 0; i < len && i < KP_MAX_FRAME; i++) f.data.push_back(frame_buf[i]);
       if (hs >= 0 && kp_side_read(hs, v0, v1, v2, v3) >= 2) f.port = v0;
@@ -124,7 +131,8 @@ task automatic t_zonal_load(string name, int spacing);
 
   for (int s = 0; s < STAGES; s++) n_bypass += drv.active.seq_ctrl[s][SEQC_BYPASS];
   // the stages past the zonal program's five are bypassed, none of them in a two-stage build
-  check(n_bypass == ((STAGES > ZN_STAGES) ? STAGES - ZN_STAGES : 0), $sformatf("zonal program bypasses %0d stages", n_bypass));
+  check(n_bypass == ((STAGES > ZN_STAGES) ? STAGES - ZN_STAGES : 0), $sformatf(
+        "zonal program bypasses %0d stages", n_bypass));
   wait_cycles(50);
   pwr_clear();
   t0 = axil_if.cycle;
@@ -140,10 +148,14 @@ task automatic t_zonal_load(string name, int spacing);
     send(f);
   end
   drain();
-  check(sb.n_in == n_hdr && sb.n_out == n_hdr, $sformatf("%0d headers in, %0d out of %0d", sb.n_in, sb.n_out, n_hdr));
-  check(sb.last_acc - sb.first_acc == 2 * spacing * (n_hdr - 1),
-        $sformatf("%0d headers accepted over %0d cycles, offered one in %0d slots", sb.n_in,
-                  sb.last_acc - sb.first_acc + 2, spacing));
+  check(sb.n_in == n_hdr && sb.n_out == n_hdr, $sformatf(
+        "%0d headers in, %0d out of %0d", sb.n_in, sb.n_out, n_hdr));
+  check(sb.last_acc - sb.first_acc == 2 * spacing * (n_hdr - 1), $sformatf(
+        "%0d headers accepted over %0d cycles, offered one in %0d slots",
+        sb.n_in,
+        sb.last_acc - sb.first_acc + 2,
+        spacing
+        ));
   if (saif != "") begin
     saif_close();
     $display("%s: activity file %s over %0d cycles", name, saif, axil_if.cycle - t0);
@@ -168,7 +180,8 @@ function automatic kmap_prog throughput_all_prog();
 
     // a sum of W1 per destination hash, whose result replaces W1, so that every stage's state reaches the
     // emitted source MAC
-    p.sfu_program(s, 0, 0, sfu_pctl_of(0, SBK_CONT, cont_w(1), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW, cont_w(1)),
+    p.sfu_program(s, 0, 0, sfu_pctl_of(
+                  0, SBK_CONT, cont_w(1), 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_NEW, cont_w(1)),
                   sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 0), 0);
   end
   return p;
@@ -216,8 +229,20 @@ task automatic t_throughput_all();
     // six of eight ranges of the source MAC's last byte, each with its own action data
     for (int k = 0; k < 6; k++) begin
       drv.mem_write(s, 5, k, {55'h0, 96'h0, 8'h0, 8'($urandom()), 16'($urandom())});
-      drv.tern_write(s, k, tern_data(throughput_all_tern(16'hEE00 | 16'(k * 32)), throughput_all_tern(16'hFFE0), 0, 0, 1,
-                                     1, imm_of(k, 0, 0, 0)));
+      drv.tern_write(s, k, tern_data(
+                     throughput_all_tern(
+                         16'hEE00 | 16'(k * 32)
+                     ),
+                     throughput_all_tern(
+                         16'hFFE0
+                     ),
+                     0,
+                     0,
+                     1,
+                     1,
+                     imm_of(
+                         k, 0, 0, 0)
+                     ));
     end
   end
   wait_cycles(50);
@@ -225,8 +250,27 @@ task automatic t_throughput_all();
 
   // 64-byte frames, one beat each
   for (int i = 0; i < n_frame; i++) begin
-    f = make_frame(($urandom_range(9) == 0) ? {16'h0b00, $urandom()} : mac[$urandom_range(63)],
-                   {40'h02_0000_00ee, 8'($urandom())}, 0, 0, 0, 16'h88B5, 0, 0, 0, 0, 0, 5, 50);
+    f = make_frame(
+        ($urandom_range(
+            9
+        ) == 0) ? {16'h0b00, $urandom()} : mac[$urandom_range(
+            63
+        )],
+        {
+          40'h02_0000_00ee, 8'($urandom())
+        },
+        0,
+        0,
+        0,
+        16'h88B5,
+        0,
+        0,
+        0,
+        0,
+        0,
+        5,
+        50
+    );
     f.port = i % 10;
     f.ts = i;
     send(f);
@@ -235,7 +279,7 @@ task automatic t_throughput_all();
 
   // one exact entry every 16 cycles in a rotating stage
   while (sb.n_in < n_frame) begin
-    t0 = axil_if.cycle;
+    t0  = axil_if.cycle;
     key = mac_key(p, n_entry % 8, {16'h0c00, $urandom()});
     drv.insert(n_entry % 8, key, 0, 100, ok, 1);
     if (ok) begin
@@ -249,20 +293,23 @@ task automatic t_throughput_all();
   drain();
   drv.rd(REG_STATUS, st_last, 1);
   check(!st_last[ST_CMD_REFUSED], "an entry write was refused");
-  $display("throughput_all: %0d headers accepted in %0d cycles, %0d checked, %0d entries written", sb.n_in,
-           sb.last_acc - sb.first_acc + 2, sb.n_out, n_entry);
-  check(sb.n_in == n_frame && sb.last_acc - sb.first_acc == 2 * (n_frame - 1),
-        $sformatf("%0d headers took %0d cycles", sb.n_in, sb.last_acc - sb.first_acc + 2));
+  $display("throughput_all: %0d headers accepted in %0d cycles, %0d checked, %0d entries written",
+           sb.n_in, sb.last_acc - sb.first_acc + 2, sb.n_out, n_entry);
+  check(sb.n_in == n_frame && sb.last_acc - sb.first_acc == 2 * (n_frame - 1), $sformatf(
+        "%0d headers took %0d cycles", sb.n_in, sb.last_acc - sb.first_acc + 2));
   check(sb.n_out == n_frame, $sformatf("%0d of %0d headers checked", sb.n_out, n_frame));
-  check(sb.n_lat_exact == n_frame, $sformatf("%0d of %0d latencies exact", sb.n_lat_exact, n_frame));
-  check(n_slow == 0, $sformatf("%0d of %0d entry writes took more than 16 cycles", n_slow, n_entry));
+  check(sb.n_lat_exact == n_frame, $sformatf("%0d of %0d latencies exact", sb.n_lat_exact, n_frame
+        ));
+  check(n_slow == 0, $sformatf("%0d of %0d entry writes took more than 16 cycles", n_slow, n_entry
+        ));
 
   // every header applied all three tables in every stage
   for (int s = 0; s < N_STAGE; s++)
     for (int k = 1; k <= 3; k++) begin
       pwr_read(s, k, r);
-      check(r == n_frame, $sformatf("stage %0d activity counter %03h is %0d after %0d headers", s,
-                                    pwr_offset(k), r, n_frame));
+      check(r == n_frame, $sformatf(
+            "stage %0d activity counter %03h is %0d after %0d headers", s, pwr_offset(k), r, n_frame
+            ));
     end
   entry_readback("throughput_all", written_stage, written_key);
 endtask

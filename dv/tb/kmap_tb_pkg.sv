@@ -12,29 +12,76 @@ package kmap_tb_pkg;
   import "DPI-C" function int kmap_obs_tc_wr(input int stage);
 `endif
   import "DPI-C" function void km_init(input int stages);
-  import "DPI-C" function int km_axil_write(input int addr, input int data);
-  import "DPI-C" function int km_axil_read(input int addr, output int data);
+  import "DPI-C" function int km_axil_write(
+    input int addr,
+    input int data
+  );
+  import "DPI-C" function int km_axil_read(
+    input  int addr,
+    output int data
+  );
   import "DPI-C" function void km_commit_flip();
   import "DPI-C" function void km_commit_done();
   import "DPI-C" function int km_status_epoch();
   import "DPI-C" function int km_irq();
   import "DPI-C" function void km_set_sweep_done(input int done);
   import "DPI-C" function void km_packet(
-    input byte unsigned in_bytes[128], input int win_len, input int port, input int frame_len,
-    input longint ts, input int gap, output byte unsigned out_bytes[160], output int out_len,
-    output int unsigned desc[4], output int unsigned mem_en[32]);
+    input byte unsigned in_bytes[128],
+    input int win_len,
+    input int port,
+    input int frame_len,
+    input longint ts,
+    input int gap,
+    output byte unsigned out_bytes[160],
+    output int out_len,
+    output int unsigned desc[4],
+    output int unsigned mem_en[32]
+  );
   import "DPI-C" function int km_ordered_pending();
   import "DPI-C" function int km_ordered_apply();
   import "DPI-C" function void km_set_cycle(input longint cycle);
-  import "DPI-C" function int km_ordered_peek(output int tgt, output int stage, output int unit, output int op);
-  import "DPI-C" function void km_ordered_enables(output int stage, output int unit, output int read, output int write);
-  import "DPI-C" function int unsigned km_reg_peek(input int stage, input int alu, input int index);
-  import "DPI-C" function void km_meter_peek(input int stage, input int index, output int unsigned words[4]);
-  import "DPI-C" function void km_count_peek(input int stage, input int index, output int unsigned words[4]);
-  import "DPI-C" function void km_tern_peek(input int stage, input int entry, output int unsigned words[12]);
-  import "DPI-C" function void km_mem_peek(input int stage, input int unit, input int index,
-                                           output int unsigned word[6]);
-  import "DPI-C" function int km_pwr_exact(input int stage, input int offset);
+  import "DPI-C" function int km_ordered_peek(
+    output int tgt,
+    output int stage,
+    output int unit,
+    output int op
+  );
+  import "DPI-C" function void km_ordered_enables(
+    output int stage,
+    output int unit,
+    output int read,
+    output int write
+  );
+  import "DPI-C" function int unsigned km_reg_peek(
+    input int stage,
+    input int alu,
+    input int index
+  );
+  import "DPI-C" function void km_meter_peek(
+    input int stage,
+    input int index,
+    output int unsigned words[4]
+  );
+  import "DPI-C" function void km_count_peek(
+    input int stage,
+    input int index,
+    output int unsigned words[4]
+  );
+  import "DPI-C" function void km_tern_peek(
+    input int stage,
+    input int entry,
+    output int unsigned words[12]
+  );
+  import "DPI-C" function void km_mem_peek(
+    input int stage,
+    input int unit,
+    input int index,
+    output int unsigned word[6]
+  );
+  import "DPI-C" function int km_pwr_exact(
+    input int stage,
+    input int offset
+  );
 
   // switching activity of the gate-level and activity builds
 `ifdef KMAP_SAIF
@@ -56,8 +103,8 @@ package kmap_tb_pkg;
   localparam int LATENCY = LATENCY_SPEC - LATENCY_PER_STAGE * (8 - STAGES);
 
   class kmap_log;
-    static int n_err = 0;
-    static int n_note = 0;
+    static int n_err   = 0;
+    static int n_note  = 0;
     static int n_shown = 40;
 
     static function void error(string msg);
@@ -121,7 +168,7 @@ package kmap_tb_pkg;
     bit [31:0] crc = seed;
     bit f;
     for (int i = 127; i >= 0; i--) begin
-      f = crc[31] ^ k[i];
+      f   = crc[31] ^ k[i];
       crc = {crc[30:0], 1'b0} ^ (f ? poly : 32'h0);
     end
     return crc;
@@ -138,7 +185,8 @@ package kmap_tb_pkg;
     return o;
   endfunction
 
-  function automatic bit [23:0] parser_result(int next, int hdr, bit hdr_en, bit accept, int la_next);
+  function automatic bit [23:0] parser_result(int next, int hdr, bit hdr_en, bit accept,
+                                              int la_next);
     bit [23:0] r = '0;
     r[PRES_NSTATE_LO+:8] = next[7:0];
     r[PRES_HDR_LO+:5] = hdr[4:0];
@@ -171,7 +219,7 @@ package kmap_tb_pkg;
   // entry immediates: action data pointer, stateful, meter and counter indexes
   function automatic bit [47:0] imm_of(int ad_ptr, int reg_index, int mtr_index, int cnt_index);
     bit [47:0] m = '0;
-    m[EXT_AD_LO+:EXT_AD_W] = ad_ptr[10:0];
+    m[EXT_AD_LO+:EXT_AD_W]   = ad_ptr[10:0];
     m[EXT_REG_LO+:EXT_REG_W] = reg_index[10:0];
     m[EXT_MTR_LO+:EXT_MTR_W] = mtr_index[8:0];
     m[EXT_CNT_LO+:EXT_CNT_W] = cnt_index[8:0];
@@ -194,9 +242,9 @@ package kmap_tb_pkg;
 
   function automatic bit [31:0] ctl_sfu(int alu, int src, int prog);
     bit [31:0] c = '0;
-    c[alu ? CTL_SFU1_EN : CTL_SFU0_EN] = 1'b1;
-    c[(alu ? CTL_SFU1_SRC_LO : CTL_SFU0_SRC_LO)+:2] = src[1:0];
-    c[(alu ? CTL_SFU1_PROG_LO : CTL_SFU0_PROG_LO)+:2] = prog[1:0];
+    c[alu?CTL_SFU1_EN : CTL_SFU0_EN] = 1'b1;
+    c[(alu?CTL_SFU1_SRC_LO : CTL_SFU0_SRC_LO)+:2] = src[1:0];
+    c[(alu?CTL_SFU1_PROG_LO : CTL_SFU0_PROG_LO)+:2] = prog[1:0];
     return c;
   endfunction
 
@@ -215,8 +263,9 @@ package kmap_tb_pkg;
   endfunction
 
   // stateful program registers
-  function automatic bit [31:0] sfu_pctl_of(bit pair, int bkind, int bsel, int adw, int p0op, bit p0lhs, bit p0rhs,
-                                            int p1op, bit p1lhs, bit p1rhs, int rsel, int rdst);
+  function automatic bit [31:0] sfu_pctl_of(bit pair, int bkind, int bsel, int adw, int p0op,
+                                            bit p0lhs, bit p0rhs, int p1op, bit p1lhs, bit p1rhs,
+                                            int rsel, int rdst);
     bit [31:0] c = '0;
     c[SFUP_PAIR] = pair;
     c[SFUP_BSEL_LO+:7] = bsel[6:0];
@@ -234,14 +283,14 @@ package kmap_tb_pkg;
   endfunction
 
   // expressions 0 to 3, each an update op and whether its operand is K
-  function automatic bit [31:0] sfu_pexp_of(int op0, bit k0, int op1, bit k1, int op2 = 0, bit k2 = 0, int op3 = 0,
-                                            bit k3 = 0);
+  function automatic bit [31:0] sfu_pexp_of(int op0, bit k0, int op1, bit k1, int op2 = 0,
+                                            bit k2 = 0, int op3 = 0, bit k3 = 0);
     return {3'b0, k3, op3[3:0], 3'b0, k2, op2[3:0], 3'b0, k1, op1[3:0], 3'b0, k0, op0[3:0]};
   endfunction
 
   // a ternary entry in the command data layout
-  function automatic bit [767:0] tern_data(bit [79:0] value, bit [79:0] mask, bit [79:0] hvalue, bit [79:0] hmask,
-                                           bit valid, int instr, bit [47:0] imm);
+  function automatic bit [767:0] tern_data(bit [79:0] value, bit [79:0] mask, bit [79:0] hvalue,
+                                           bit [79:0] hmask, bit valid, int instr, bit [47:0] imm);
     bit [767:0] d = '0;
     d[TCS_VAL_LO+:80] = value;
     d[TCS_MASK_LO+:80] = mask;
@@ -311,9 +360,9 @@ package kmap_tb_pkg;
 
     function void idle_bus();
       vif.tvalid = 1'b0;
-      vif.tlast = 1'b0;
-      vif.tkeep = '0;
-      vif.tdata = '0;
+      vif.tlast  = 1'b0;
+      vif.tkeep  = '0;
+      vif.tdata  = '0;
     endfunction
 
     function void flush();
@@ -418,11 +467,11 @@ package kmap_tb_pkg;
 
     function void idle_bus();
       vif.awvalid = 1'b0;
-      vif.wvalid = 1'b0;
+      vif.wvalid  = 1'b0;
       vif.arvalid = 1'b0;
-      vif.bready = 1'b1;
-      vif.rready = 1'b1;
-      vif.wstrb = 4'hF;
+      vif.bready  = 1'b1;
+      vif.rready  = 1'b1;
+      vif.wstrb   = 4'hF;
     endfunction
 
     // callers may sit anywhere in a cycle, while the bus is driven at falling edges
@@ -448,12 +497,12 @@ package kmap_tb_pkg;
       bit w_done = 0;
       posted_t entry;
       sync();
-      last_start = vif.cycle;
+      last_start  = vif.cycle;
       vif.awvalid = 1'b1;
-      vif.awaddr = addr[15:0];
-      vif.wvalid = 1'b1;
-      vif.wdata = data;
-      vif.wstrb = 4'hF;
+      vif.awaddr  = addr[15:0];
+      vif.wvalid  = 1'b1;
+      vif.wdata   = data;
+      vif.wstrb   = 4'hF;
       while (!(aw_done && w_done)) begin
         @(negedge vif.clk);
         if (vif.aw_fire_q) begin
@@ -466,10 +515,10 @@ package kmap_tb_pkg;
           vif.wvalid = 1'b0;
         end
       end
-      entry.addr = addr;
-      entry.data = data;
+      entry.addr  = addr;
+      entry.data  = data;
       entry.model = model;
-      entry.want = want;
+      entry.want  = want;
       posted.push_back(entry);
       last_neg = $realtime;
     endtask
@@ -482,11 +531,21 @@ package kmap_tb_pkg;
           entry = posted.pop_front();
           last_b_cycle = vif.cycle;
           if (entry.model >= 0 && vif.bresp_q != entry.model)
-            kmap_log::error($sformatf("write %04h <= %08h response %0d, model %0d", entry.addr, entry.data,
-                                      vif.bresp_q, entry.model));
+            kmap_log::error($sformatf(
+                            "write %04h <= %08h response %0d, model %0d",
+                            entry.addr,
+                            entry.data,
+                            vif.bresp_q,
+                            entry.model
+                            ));
           if (entry.want >= 0 && vif.bresp_q != entry.want)
-            kmap_log::error($sformatf("write %04h <= %08h response %0d, expected %0d", entry.addr, entry.data,
-                                      vif.bresp_q, entry.want));
+            kmap_log::error($sformatf(
+                            "write %04h <= %08h response %0d, expected %0d",
+                            entry.addr,
+                            entry.data,
+                            vif.bresp_q,
+                            entry.want
+                            ));
         end
       end
     endtask
@@ -501,12 +560,12 @@ package kmap_tb_pkg;
       bit w_done = 0;
       drain_posted();
       sync();
-      last_start = vif.cycle;
+      last_start  = vif.cycle;
       vif.awvalid = 1'b1;
-      vif.awaddr = addr[15:0];
-      vif.wvalid = 1'b1;
-      vif.wdata = data;
-      vif.wstrb = 4'hF;
+      vif.awaddr  = addr[15:0];
+      vif.wvalid  = 1'b1;
+      vif.wdata   = data;
+      vif.wstrb   = 4'hF;
       while (!(aw_done && w_done)) begin
         @(negedge vif.clk);
         if (vif.aw_fire_q) begin
@@ -527,8 +586,9 @@ package kmap_tb_pkg;
 
     // A write and a read whose address valids rise in the same cycle. W follows after w_delay
     // cycles, and bready and rready rise after their own delays, before or after the responses.
-    task write_read_bus(input int waddr, input int wdata, input int raddr, input int w_delay, input int b_delay,
-                        input int r_delay, output int bresp, output int rdata, output int rresp);
+    task write_read_bus(input int waddr, input int wdata, input int raddr, input int w_delay,
+                        input int b_delay, input int r_delay, output int bresp, output int rdata,
+                        output int rresp);
       bit w_sent = (w_delay == 0);
       bit b_done = 0;
       bit r_done = 0;
@@ -553,15 +613,15 @@ package kmap_tb_pkg;
         n++;
         if (vif.aw_fire_q) begin
           last_aw_cycle = vif.cycle;
-          vif.awvalid = 1'b0;
+          vif.awvalid   = 1'b0;
         end
         if (vif.w_fire_q) begin
           last_w_cycle = vif.cycle;
-          vif.wvalid = 1'b0;
+          vif.wvalid   = 1'b0;
         end
         if (vif.ar_fire_q) begin
           last_ar_cycle = vif.cycle;
-          vif.arvalid = 1'b0;
+          vif.arvalid   = 1'b0;
         end
         if (vif.b_fire_q) begin
           b_done = 1;
@@ -582,8 +642,13 @@ package kmap_tb_pkg;
         if (n >= r_delay) vif.rready = 1'b1;
       end
       if (!(b_done && r_done)) begin
-        kmap_log::error($sformatf("write %04h and read %04h together: %s after %0d cycles", waddr, raddr,
-                                  b_done ? "no read data" : r_done ? "no write response" : "no response", n));
+        kmap_log::error($sformatf(
+                        "write %04h and read %04h together: %s after %0d cycles",
+                        waddr,
+                        raddr,
+                        b_done ? "no read data" : r_done ? "no write response" : "no response",
+                        n
+                        ));
         idle_bus();
       end
       last_neg = $realtime;
@@ -593,7 +658,7 @@ package kmap_tb_pkg;
       drain_posted();
       sync();
       vif.arvalid = 1'b1;
-      vif.araddr = addr[15:0];
+      vif.araddr  = addr[15:0];
       do @(negedge vif.clk); while (!vif.ar_fire_q);
       vif.arvalid = 1'b0;
       do @(negedge vif.clk); while (!vif.r_fire_q);
@@ -646,9 +711,9 @@ package kmap_tb_pkg;
 
     function new();
       prs_start = 0;
-      prs_pace = 0;
-      prs_ipv4 = 0;
-      dep_ctrl = 0;
+      prs_pace  = 0;
+      prs_ipv4  = 0;
+      dep_ctrl  = 0;
       foreach (hlen[h]) hlen[h] = 0;
       foreach (fmap[c]) fmap[c] = 0;
       foreach (dep_order[j]) dep_order[j] = 0;
@@ -679,18 +744,18 @@ package kmap_tb_pkg;
         em_ctrl[s] = 0;
         for (int i = 0; i < 32; i++) begin
           act_ctl[s][i] = 0;
-          instr[s][i] = '0;
+          instr[s][i]   = '0;
         end
         for (int j = 0; j < 10; j++) tlane[s][j] = 0;
         seq_idx[s] = 0;
         tc_ctrl[s] = 0;
         mtr_ctl[s] = 0;
         for (int a = 0; a < 2; a++)
-          for (int q = 0; q < 4; q++) begin
-            sfu_pctl[s][a][q] = 0;
-            sfu_pexp[s][a][q] = 0;
-            sfu_pk[s][a][q] = 0;
-          end
+        for (int q = 0; q < 4; q++) begin
+          sfu_pctl[s][a][q] = 0;
+          sfu_pexp[s][a][q] = 0;
+          sfu_pk[s][a][q]   = 0;
+        end
         for (int q = 0; q < 8; q++) begin
           mtr_cir[s][q] = 0;
           mtr_pir[s][q] = 0;
@@ -835,7 +900,8 @@ package kmap_tb_pkg;
         // ternary, stateful and meter registers
         for (int w = 0; w < 3; w++) begin
           addr.push_back(b + KX_TLANE + 4 * w);
-          data.push_back((w < 2) ? {tlane[s][4*w+3], tlane[s][4*w+2], tlane[s][4*w+1], tlane[s][4*w]} :
+          data.push_back(
+              (w < 2) ? {tlane[s][4*w+3], tlane[s][4*w+2], tlane[s][4*w+1], tlane[s][4*w]} :
                                    {16'h0, tlane[s][9], tlane[s][8]});
         end
         addr.push_back(b + SEQ_IDX);
@@ -843,14 +909,14 @@ package kmap_tb_pkg;
         addr.push_back(b + TC_CTRL);
         data.push_back(tc_ctrl[s]);
         for (int a = 0; a < 2; a++)
-          for (int q = 0; q < 4; q++) begin
-            addr.push_back(b + SFU_PCTL + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
-            data.push_back(sfu_pctl[s][a][q]);
-            addr.push_back(b + SFU_PEXP + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
-            data.push_back(sfu_pexp[s][a][q]);
-            addr.push_back(b + SFU_PK + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
-            data.push_back(sfu_pk[s][a][q]);
-          end
+        for (int q = 0; q < 4; q++) begin
+          addr.push_back(b + SFU_PCTL + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
+          data.push_back(sfu_pctl[s][a][q]);
+          addr.push_back(b + SFU_PEXP + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
+          data.push_back(sfu_pexp[s][a][q]);
+          addr.push_back(b + SFU_PK + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
+          data.push_back(sfu_pk[s][a][q]);
+        end
         for (int q = 0; q < 8; q++) begin
           addr.push_back(b + MTR_CIR + MTR_PROF_STRIDE * q);
           data.push_back(mtr_cir[s][q]);
@@ -867,8 +933,8 @@ package kmap_tb_pkg;
     endfunction
 
     // both rates share the exponent
-    function void meter_profile(int s, int q, int cir_m, int pir_m, int exponent, int cbs, int pbs, bit bytes,
-                                bit aware);
+    function void meter_profile(int s, int q, int cir_m, int pir_m, int exponent, int cbs, int pbs,
+                                bit bytes, bit aware);
       mtr_cir[s][q] = (cir_m & 12'hFFF) | ((exponent & 5'h1F) << MTRR_EXP_LO) | (bytes << MTRR_BYTES) |
                       (aware << MTRR_AWARE);
       mtr_pir[s][q] = pir_m & 12'hFFF;
@@ -879,7 +945,7 @@ package kmap_tb_pkg;
     function void sfu_program(int s, int a, int q, bit [31:0] pctl, bit [31:0] pexp, bit [31:0] k);
       sfu_pctl[s][a][q] = pctl;
       sfu_pexp[s][a][q] = pexp;
-      sfu_pk[s][a][q] = k;
+      sfu_pk[s][a][q]   = k;
     endfunction
 
     // lowest unit with a role, or -1
@@ -912,10 +978,10 @@ package kmap_tb_pkg;
     function int ad_unit(int s, int k);
       int n = 0;
       for (int u = 0; u < N_UNIT; u++)
-        if (roles[s][4*u+:4] == ROLE_XAD) begin
-          if (n == k) return u;
-          n++;
-        end
+      if (roles[s][4*u+:4] == ROLE_XAD) begin
+        if (n == k) return u;
+        n++;
+      end
       return -1;
     endfunction
 
@@ -1056,8 +1122,8 @@ package kmap_tb_pkg;
     bit [127:0] o_user[$];
 
     function new(virtual kmap_axis_if i, virtual kmap_axis_if o, virtual kmap_obs_if b);
-      iv = i;
-      ov = o;
+      iv  = i;
+      ov  = o;
       obs = b;
       clear_rings();
     endfunction
@@ -1067,7 +1133,7 @@ package kmap_tb_pkg;
         for (int s = 0; s < 8; s++) begin
           exp_hdr[s][k] = '0;
           exp_cmd[s][k] = '0;
-          obs_en[s][k] = '0;
+          obs_en[s][k]  = '0;
         end
         obs_odd[k] = 0;
       end
@@ -1078,7 +1144,7 @@ package kmap_tb_pkg;
       skip_step = 1;
       n_lost += pend.size();
       pend.delete();
-      in_state = 0;
+      in_state  = 0;
       o_started = 0;
       o_bytes.delete();
       o_keep.delete();
@@ -1100,7 +1166,7 @@ package kmap_tb_pkg;
     // the driver has seen the sweep end, so from here on every enable is accounted for
     function void sweep_seen();
       checking = 1;
-      checked = pc;
+      checked  = pc;
     endfunction
 
     function int unsigned pc_of(int unsigned c);
@@ -1158,7 +1224,8 @@ package kmap_tb_pkg;
       end
       if (live) begin
         in_monitor(c);
-        if (checking && moving && !obs.phase_q && iv.valid_q && !iv.ready_q && in_state == 0) withheld.push_back(pc);
+        if (checking && moving && !obs.phase_q && iv.valid_q && !iv.ready_q && in_state == 0)
+          withheld.push_back(pc);
         for (int s = 0; s < STAGES; s++) begin
           if ((obs_ord_go(s) || obs_tc_wr(s)) && !moving)
             kmap_log::error($sformatf("stage %0d places a command in held cycle %0d", s, c));
@@ -1168,8 +1235,12 @@ package kmap_tb_pkg;
         out_monitor(c);
         ord_advance(next_index());
         if (early_pc.size() > 0 && pc > early_pc[0] + 64) begin
-          kmap_log::error($sformatf("stage %0d %s in cycle %0d with no command waiting", early_stage[0],
-                                    early_tern[0] ? "stg_tc_wr" : "stg_ord_go", early_pc[0]));
+          kmap_log::error($sformatf(
+                          "stage %0d %s in cycle %0d with no command waiting",
+                          early_stage[0],
+                          early_tern[0] ? "stg_tc_wr" : "stg_ord_go",
+                          early_pc[0]
+                          ));
           void'(early_stage.pop_front());
           void'(early_pc.pop_front());
           void'(early_tern.pop_front());
@@ -1205,12 +1276,13 @@ package kmap_tb_pkg;
             cur.ts = iv.user_q[TU_TS_LO+:TU_TS_W];
             cur.gap = 0;
             if (any_first && c - prev_first < 2)
-              kmap_log::error($sformatf("first beats accepted in cycles %0d and %0d", prev_first, c));
+              kmap_log::error($sformatf("first beats accepted in cycles %0d and %0d", prev_first, c
+                              ));
             prev_first = c;
-            any_first = 1;
+            any_first  = 1;
             if (iv.last_q) finish_hdr();
             else begin
-              in_state = 1;
+              in_state   = 1;
               second_due = c + 1;
             end
           end
@@ -1240,7 +1312,7 @@ package kmap_tb_pkg;
     function void out_monitor(int unsigned c);
       if (ov.valid_q && !o_started) begin
         o_started = 1;
-        o_start = c;
+        o_start   = c;
       end
       if (ov.fire_q) begin
         for (int i = 0; i < 64; i++) o_bytes.push_back(ov.data_q[8*i+:8]);
@@ -1284,8 +1356,12 @@ package kmap_tb_pkg;
       // the first new-epoch header out marks the flip for the model
       if (flip_pending && desc[DSC_EPOCH] != km_status_epoch()) begin
         if (h.acc <= commit_cycle)
-          kmap_log::error($sformatf("header %0d accepted in cycle %0d carries the new epoch before the commit write in %0d",
-                                    h.index, h.acc, commit_cycle));
+          kmap_log::error($sformatf(
+                          "header %0d accepted in cycle %0d carries the new epoch before the commit write in %0d",
+                          h.index,
+                          h.acc,
+                          commit_cycle
+                          ));
         km_commit_flip();
         flip_pending = 0;
         flip_index = h.index;
@@ -1300,26 +1376,37 @@ package kmap_tb_pkg;
       exp_desc = {d[3], d[2], d[1], d[0]};
 
       if (desc !== exp_desc)
-        kmap_log::error($sformatf("header %0d descriptor %032h, model %032h", h.index, desc, exp_desc));
+        kmap_log::error($sformatf(
+                        "header %0d descriptor %032h, model %032h", h.index, desc, exp_desc));
       foreach (o_user[k])
-        if (o_user[k] !== desc) kmap_log::error($sformatf("header %0d descriptor changes in beat %0d", h.index, k));
+      if (o_user[k] !== desc)
+        kmap_log::error($sformatf("header %0d descriptor changes in beat %0d", h.index, k));
       n_beat = (olen + 63) / 64;
       if (n_beat == 0) n_beat = 1;
       if (o_keep.size() != n_beat)
-        kmap_log::error($sformatf("header %0d left in %0d beats, model %0d bytes", h.index, o_keep.size(), olen));
+        kmap_log::error(
+            $sformatf("header %0d left in %0d beats, model %0d bytes", h.index, o_keep.size(), olen
+            ));
       else begin
         for (int b = 0; b < n_beat; b++) begin
           cnt = olen - 64 * b;
           if (cnt > 64) cnt = 64;
           keep = (cnt >= 64) ? {64{1'b1}} : ((64'h1 << cnt) - 1);
           if (o_keep[b] !== keep)
-            kmap_log::error($sformatf("header %0d beat %0d tkeep %016h, expected %016h", h.index, b, o_keep[b], keep));
+            kmap_log::error(
+                $sformatf(
+                "header %0d beat %0d tkeep %016h, expected %016h", h.index, b, o_keep[b], keep));
           for (int i = 0; i < cnt; i++)
-            if (o_bytes[64*b+i] !== ob[64*b+i]) begin
-              kmap_log::error($sformatf("header %0d byte %0d is %02h, model %02h", h.index, 64 * b + i,
-                                        o_bytes[64*b+i], ob[64*b+i]));
-              break;
-            end
+          if (o_bytes[64*b+i] !== ob[64*b+i]) begin
+            kmap_log::error($sformatf(
+                            "header %0d byte %0d is %02h, model %02h",
+                            h.index,
+                            64 * b + i,
+                            o_bytes[64*b+i],
+                            ob[64*b+i]
+                            ));
+            break;
+          end
         end
       end
 
@@ -1329,7 +1416,8 @@ package kmap_tb_pkg;
       if (!ever_low || last_low + 200 < h.acc) begin
         n_lat_exact++;
         if (lat != LATENCY) kmap_log::error($sformatf("header %0d latency %0d", h.index, lat));
-      end else if (lat < LATENCY) kmap_log::error($sformatf("header %0d latency %0d under backpressure", h.index, lat));
+      end else if (lat < LATENCY)
+        kmap_log::error($sformatf("header %0d latency %0d under backpressure", h.index, lat));
 
       // enables of stage cycles 2, 6 and 11
       for (int s = 0; s < STAGES; s++) begin
@@ -1347,7 +1435,8 @@ package kmap_tb_pkg;
         r.latency = lat;
         r.desc = desc;
         r.bytes = ob;
-        for (int i = 0; i < 160 && i < o_bytes.size(); i++) r.bytes[i] = (i < olen) ? o_bytes[i] : 8'h0;
+        for (int i = 0; i < 160 && i < o_bytes.size(); i++)
+        r.bytes[i] = (i < olen) ? o_bytes[i] : 8'h0;
         r.len = olen;
         outs.push_back(r);
       end
@@ -1356,8 +1445,13 @@ package kmap_tb_pkg;
     function void expect_en(int s, int unsigned x, bit [10:0] bits, bit by_cmd);
       if (!checking || !observe_stage || bits == '0) return;
       if (x < checked || x >= checked + RING) begin
-        kmap_log::error($sformatf("stage %0d enables %03h for cycle %0d arrive outside the checked range from %0d",
-                                  s, bits, x, checked));
+        kmap_log::error($sformatf(
+                        "stage %0d enables %03h for cycle %0d arrive outside the checked range from %0d",
+                        s,
+                        bits,
+                        x,
+                        checked
+                        ));
         return;
       end
       if (by_cmd) exp_cmd[s][x%RING] |= bits;
@@ -1365,7 +1459,8 @@ package kmap_tb_pkg;
     endfunction
 
     // an access that may fall in any matching cycle of a window
-    function void expect_float(int s, int bit_no, int count, bit odd_only, string what, int unsigned lo);
+    function void expect_float(int s, int bit_no, int count, bit odd_only, string what,
+                               int unsigned lo);
       kmap_float f;
       if (!checking || !observe_stage) return;
       f = new();
@@ -1380,7 +1475,8 @@ package kmap_tb_pkg;
 
     // the windows still open for this kind of access end now
     function void close_floats(string what);
-      foreach (floats[i]) if (floats[i].hi == 32'hFFFF_FFFF && floats[i].what == what) floats[i].hi = pc;
+      foreach (floats[i])
+      if (floats[i].hi == 32'hFFFF_FFFF && floats[i].what == what) floats[i].hi = pc;
     endfunction
 
     function void mem_check(int unsigned x);
@@ -1395,39 +1491,55 @@ package kmap_tb_pkg;
           e = exp_hdr[s][k] | exp_cmd[s][k];
           o = obs_en[s][k];
           if ((exp_hdr[s][k] & exp_cmd[s][k]) != '0)
-            kmap_log::error($sformatf("stage %0d cycle %0d: a command shares enables %03h with a header", s, x,
-                                      exp_hdr[s][k] & exp_cmd[s][k]));
+            kmap_log::error($sformatf(
+                            "stage %0d cycle %0d: a command shares enables %03h with a header",
+                            s,
+                            x,
+                            exp_hdr[s][k] & exp_cmd[s][k]
+                            ));
           extra = o & ~e;
           for (int b = 0; b < 11; b++)
-            if (extra[b]) begin
-              found = 0;
-              foreach (floats[i])
-                if (!found && floats[i].stage == s && floats[i].bit_no == b && floats[i].count > 0 &&
+          if (extra[b]) begin
+            found = 0;
+            foreach (floats[i])
+            if (!found && floats[i].stage == s && floats[i].bit_no == b && floats[i].count > 0 &&
                     floats[i].lo <= x && x <= floats[i].hi && (!floats[i].odd_only || obs_odd[k])) begin
-                  floats[i].count--;
-                  found = 1;
-                end
-              if (found) o[b] = 1'b0;
+              floats[i].count--;
+              found = 1;
             end
+            if (found) o[b] = 1'b0;
+          end
           if (o !== e) begin
             n_mem_err++;
-            kmap_log::error($sformatf("stage %0d cycle %0d (%s) memory enables %03h, model %03h", s, x,
-                                      obs_odd[k] ? "odd" : "even", obs_en[s][k], e));
+            kmap_log::error($sformatf(
+                            "stage %0d cycle %0d (%s) memory enables %03h, model %03h",
+                            s,
+                            x,
+                            obs_odd[k] ? "odd" : "even",
+                            obs_en[s][k],
+                            e
+                            ));
           end
         end
         for (int i = floats.size() - 1; i >= 0; i--)
-          if (floats[i].count == 0) floats.delete(i);
-          else if (floats[i].hi < x) begin
-            kmap_log::error($sformatf("stage %0d: %0d enables of memory %0d missing for %s between cycles %0d and %0d",
-                                      floats[i].stage, floats[i].count, floats[i].bit_no, floats[i].what,
-                                      floats[i].lo, floats[i].hi));
-            floats.delete(i);
-          end
+        if (floats[i].count == 0) floats.delete(i);
+        else if (floats[i].hi < x) begin
+          kmap_log::error($sformatf(
+                          "stage %0d: %0d enables of memory %0d missing for %s between cycles %0d and %0d",
+                          floats[i].stage,
+                          floats[i].count,
+                          floats[i].bit_no,
+                          floats[i].what,
+                          floats[i].lo,
+                          floats[i].hi
+                          ));
+          floats.delete(i);
+        end
       end
       for (int s = 0; s < 8; s++) begin
         exp_hdr[s][k] = '0;
         exp_cmd[s][k] = '0;
-        obs_en[s][k] = '0;
+        obs_en[s][k]  = '0;
       end
     endfunction
 
@@ -1438,13 +1550,25 @@ package kmap_tb_pkg;
         checked++;
       end
       foreach (floats[i])
-        kmap_log::error($sformatf("stage %0d: %0d enables of memory %0d never seen for %s after cycle %0d",
-                                  floats[i].stage, floats[i].count, floats[i].bit_no, floats[i].what, floats[i].lo));
+      kmap_log::error($sformatf(
+                      "stage %0d: %0d enables of memory %0d never seen for %s after cycle %0d",
+                      floats[i].stage,
+                      floats[i].count,
+                      floats[i].bit_no,
+                      floats[i].what,
+                      floats[i].lo
+                      ));
       floats.delete();
       foreach (ords[i])
-        kmap_log::error($sformatf("command tgt %0d op %0d stage %0d index %0d written in cycle %0d never %s",
-                                  ords[i].tgt, ords[i].op, ords[i].stage, ords[i].index, ords[i].pc_write,
-                                  ords[i].placed ? "reached the model" : "placed"));
+      kmap_log::error($sformatf(
+                      "command tgt %0d op %0d stage %0d index %0d written in cycle %0d never %s",
+                      ords[i].tgt,
+                      ords[i].op,
+                      ords[i].stage,
+                      ords[i].index,
+                      ords[i].pc_write,
+                      ords[i].placed ? "reached the model" : "placed"
+                      ));
       ords.delete();
       if (held.size() > 0) kmap_log::error($sformatf("%0d model writes still held", held.size()));
       held.delete();
@@ -1472,8 +1596,13 @@ package kmap_tb_pkg;
         w = held.pop_front();
         r = km_axil_write(w.addr, w.data);
         if (w.want >= 0 && r != w.want)
-          kmap_log::error($sformatf("model answers held write %04h <= %08h with %0d, expected %0d", w.addr, w.data, r,
-                                    w.want));
+          kmap_log::error($sformatf(
+                          "model answers held write %04h <= %08h with %0d, expected %0d",
+                          w.addr,
+                          w.data,
+                          r,
+                          w.want
+                          ));
       end
     endfunction
 
@@ -1496,13 +1625,14 @@ package kmap_tb_pkg;
       r.pc_write = pc_of(aw_cycle);
       r.lower = n_in;
       foreach (pend[j])
-        if (pend[j].acc >= aw_cycle) begin
-          r.lower = pend[j].index;
-          break;
-        end
+      if (pend[j].acc >= aw_cycle) begin
+        r.lower = pend[j].index;
+        break;
+      end
       if (in_state == 1 && cur.acc < aw_cycle && r.lower == n_in) r.lower = n_in + 1;
       ords.push_back(r);
-      while (early_pc.size() > 0) ord_place(early_stage.pop_front(), early_pc.pop_front(), early_tern.pop_front());
+      while (early_pc.size() > 0)
+      ord_place(early_stage.pop_front(), early_pc.pop_front(), early_tern.pop_front());
     endfunction
 
     // A command without a placement signal changes nothing that a header reads, so it
@@ -1530,8 +1660,14 @@ package kmap_tb_pkg;
       end
       r = ords[i];
       if (r.stage != s || r.tern != tern)
-        kmap_log::error($sformatf("stage %0d %s in cycle %0d, the waiting command is tgt %0d in stage %0d", s,
-                                  tern ? "stg_tc_wr" : "stg_ord_go", p, r.tgt, r.stage));
+        kmap_log::error($sformatf(
+                        "stage %0d %s in cycle %0d, the waiting command is tgt %0d in stage %0d",
+                        s,
+                        tern ? "stg_tc_wr" : "stg_ord_go",
+                        p,
+                        r.tgt,
+                        r.stage
+                        ));
       r.placed = 1;
       r.pc_place = p;
 
@@ -1542,26 +1678,43 @@ package kmap_tb_pkg;
       at = tern ? p + 1 : p;
       r.bound = n_in;
       foreach (pend[j])
-        if (pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) >= at) begin
-          r.bound = pend[j].index;
-          break;
-        end
+      if (pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) >= at) begin
+        r.bound = pend[j].index;
+        break;
+      end
       if (p <= r.pc_write)
-        kmap_log::error($sformatf("command placed in cycle %0d, written in cycle %0d", p, r.pc_write));
+        kmap_log::error($sformatf("command placed in cycle %0d, written in cycle %0d", p, r.pc_write
+                        ));
       foreach (pend[j])
-        if (pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) <= r.pc_write &&
+      if (pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) <= r.pc_write &&
             pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) >= at + !tern) begin
-          kmap_log::error($sformatf({"stage %0d command tgt %0d written in cycle %0d placed in cycle %0d, ahead of ",
-                                     "header %0d accepted in cycle %0d, which had reached the stage"}, s, r.tgt, r.pc_write,
-                                    p, pend[j].index, pend[j].pacc));
-          break;
-        end
+        kmap_log::error($sformatf(
+                        {
+                          "stage %0d command tgt %0d written in cycle %0d placed in cycle %0d, ahead of ",
+                          "header %0d accepted in cycle %0d, which had reached the stage"
+                        },
+                        s,
+                        r.tgt,
+                        r.pc_write,
+                        p,
+                        pend[j].index,
+                        pend[j].pacc
+                        ));
+        break;
+      end
       if (obs_odd[p%RING] != tern)
-        kmap_log::error($sformatf("stage %0d %s in an %s cycle", s, tern ? "stg_tc_wr" : "stg_ord_go",
-                                  tern ? "even" : "odd"));
+        kmap_log::error($sformatf(
+                        "stage %0d %s in an %s cycle",
+                        s,
+                        tern ? "stg_tc_wr" : "stg_ord_go",
+                        tern ? "even" : "odd"
+                        ));
       if (!tern && p + 6 - r.pc_write > 2 * 160)
-        kmap_log::error($sformatf("command written in cycle %0d completes %0d slots later", r.pc_write,
-                                  (p + 6 - r.pc_write) / 2));
+        kmap_log::error($sformatf(
+                        "command written in cycle %0d completes %0d slots later",
+                        r.pc_write,
+                        (p + 6 - r.pc_write) / 2
+                        ));
       n_placed++;
       places.push_back(p);
       last_place = p;
@@ -1570,16 +1723,19 @@ package kmap_tb_pkg;
 
     function void ord_done();
       foreach (ords[i])
-        if (!ords[i].done) begin
-          ords[i].done = 1;
-          if (!ords[i].placed) begin
-            if (ords[i].needs_place)
-              kmap_log::error($sformatf("command tgt %0d stage %0d reported done before its placement", ords[i].tgt,
-                                        ords[i].stage));
-            ord_resolve(ords[i]);
-          end
-          return;
+      if (!ords[i].done) begin
+        ords[i].done = 1;
+        if (!ords[i].placed) begin
+          if (ords[i].needs_place)
+            kmap_log::error($sformatf(
+                            "command tgt %0d stage %0d reported done before its placement",
+                            ords[i].tgt,
+                            ords[i].stage
+                            ));
+          ord_resolve(ords[i]);
         end
+        return;
+      end
     endfunction
 
     function void ord_advance(int next);
@@ -1593,22 +1749,33 @@ package kmap_tb_pkg;
       while (ords.size() > 0 && ords[0].placed && ords[0].bound <= next) begin
         r = ords.pop_front();
         if (km_ordered_peek(tgt, stage, unit, op) == 0) begin
-          kmap_log::error($sformatf("command tgt %0d stage %0d placed, the model holds none", r.tgt, r.stage));
+          kmap_log::error(
+              $sformatf("command tgt %0d stage %0d placed, the model holds none", r.tgt, r.stage));
           replay();
           continue;
         end
         if (tgt != r.tgt || stage != r.stage || op != r.op)
-          kmap_log::error($sformatf("model command tgt %0d stage %0d op %0d, placed tgt %0d stage %0d op %0d", tgt,
-                                    stage, op, r.tgt, r.stage, r.op));
+          kmap_log::error($sformatf(
+                          "model command tgt %0d stage %0d op %0d, placed tgt %0d stage %0d op %0d",
+                          tgt,
+                          stage,
+                          op,
+                          r.tgt,
+                          r.stage,
+                          r.op
+                          ));
         if (!r.tern && unit != r.mem_unit)
-          kmap_log::error($sformatf("model command on unit %0d, the program serves it from unit %0d", unit,
-                                    r.mem_unit));
+          kmap_log::error(
+              $sformatf(
+              "model command on unit %0d, the program serves it from unit %0d", unit, r.mem_unit));
         km_ordered_enables(stage, unit, rd, wr);
         if (r.needs_place && !r.tern) begin
           if (rd != 0 && unit >= 0) expect_en(stage, r.pc_place, 11'h1 << unit, 1);
           if (wr != 0 && unit >= 0) expect_en(stage, r.pc_place + 5, 11'h1 << unit, 1);
         end else if (observe_stage && (rd != 0 || wr != 0))
-          kmap_log::error($sformatf("model enables unit %0d for command tgt %0d that was never placed", unit, r.tgt));
+          kmap_log::error(
+              $sformatf(
+              "model enables unit %0d for command tgt %0d that was never placed", unit, r.tgt));
         if (!r.tern) km_set_cycle(longint'(r.pc_place) - (LAT_PRS + LAT_STAGE * r.stage + 6));
         void'(km_ordered_apply());
         replay();
@@ -1637,18 +1804,17 @@ package kmap_tb_pkg;
 
     function new(kmap_axil_master b, kmap_scoreboard s);
       bus = b;
-      sb = s;
+      sb  = s;
       vif = b.vif;
       reset_state();
     endfunction
 
     function void reset_state();
-      shadow = new();
-      active = new();
+      shadow   = new();
+      active   = new();
       cmd_open = 0;
       for (int s = 0; s < 8; s++)
-        for (int w = 0; w < 4; w++)
-          for (int i = 0; i < 512; i++) tocc[s][w][i] = 0;
+      for (int w = 0; w < 4; w++) for (int i = 0; i < 512; i++) tocc[s][w][i] = 0;
     endfunction
 
     function bit pwr_addr(int addr);
@@ -1673,10 +1839,10 @@ package kmap_tb_pkg;
     function int rmw_unit(int tgt, int stage, int alu);
       int role;
       case (tgt)
-        TGT_REG: role = ROLE_REG0 + (alu & 1);
+        TGT_REG:   role = ROLE_REG0 + (alu & 1);
         TGT_METER: role = ROLE_METER;
         TGT_COUNT: role = ROLE_COUNT;
-        default: return -1;
+        default:   return -1;
       endcase
       for (int u = 0; u < N_UNIT; u++) if (active.roles[stage][4*u+:4] == role) return u;
       return -1;
@@ -1691,10 +1857,12 @@ package kmap_tb_pkg;
       sb.close_floats("instruction command");
       case (tgt)
         // a unit in a register, meter or counter role completes the command without an access
-        TGT_MEM: if (!rmw_role(active.roles[stage][4*word[CMD_UNIT_LO+:3]+:4]))
-            sb.expect_float(stage, word[CMD_UNIT_LO+:3], 1, 1, "memory command", lo);
+        TGT_MEM:
+        if (!rmw_role(active.roles[stage][4*word[CMD_UNIT_LO+:3]+:4]))
+          sb.expect_float(stage, word[CMD_UNIT_LO+:3], 1, 1, "memory command", lo);
         TGT_INSTR: sb.expect_float(stage, MEN_IMEM, 1, 1, "instruction command", lo);
-        TGT_TERN, TGT_REG, TGT_METER, TGT_COUNT: sb.ord_issue(word, aw_cycle, rmw_unit(tgt, stage, word[CMD_UNIT_LO]));
+        TGT_TERN, TGT_REG, TGT_METER, TGT_COUNT:
+        sb.ord_issue(word, aw_cycle, rmw_unit(tgt, stage, word[CMD_UNIT_LO]));
         default: ;
       endcase
     endfunction
@@ -1704,9 +1872,12 @@ package kmap_tb_pkg;
       int resp;
       bus.write_bus(addr, data, resp);
       if (exp >= 0 && resp != exp)
-        kmap_log::error($sformatf("write %04h <= %08h response %0d, model %0d", addr, data, resp, exp));
+        kmap_log::error($sformatf(
+                        "write %04h <= %08h response %0d, model %0d", addr, data, resp, exp));
       if (expect_resp >= 0 && resp != expect_resp)
-        kmap_log::error($sformatf("write %04h <= %08h response %0d, expected %0d", addr, data, resp, expect_resp));
+        kmap_log::error(
+            $sformatf("write %04h <= %08h response %0d, expected %0d", addr, data, resp, expect_resp
+            ));
       if ((addr & 16'hFFFF) == REG_CMD && resp == RESP_OKAY) begin
         cmd_open = 1;
         note_cmd(data, bus.last_aw_cycle);
@@ -1728,7 +1899,9 @@ package kmap_tb_pkg;
       int resp;
       bus.write_bus(addr, data, resp);
       if (expect_resp >= 0 && resp != expect_resp)
-        kmap_log::error($sformatf("write %04h <= %08h response %0d, expected %0d", addr, data, resp, expect_resp));
+        kmap_log::error(
+            $sformatf("write %04h <= %08h response %0d, expected %0d", addr, data, resp, expect_resp
+            ));
     endtask
 
     // global and activity registers are compared once the model has every ordered command
@@ -1746,10 +1919,12 @@ package kmap_tb_pkg;
       bus.read_bus(addr, data, resp);
       if ((addr & 16'hFFFF) == REG_STATUS && resp == RESP_OKAY && !data[ST_CMD_BUSY]) cmd_open = 0;
       if (exp == RESP_UNPREDICTED) begin
-        if (resp != RESP_OKAY) kmap_log::error($sformatf("read %04h response %0d, expected OKAY", addr, resp));
+        if (resp != RESP_OKAY)
+          kmap_log::error($sformatf("read %04h response %0d, expected OKAY", addr, resp));
         return;
       end
-      if (resp != exp) kmap_log::error($sformatf("read %04h response %0d, model %0d", addr, resp, exp));
+      if (resp != exp)
+        kmap_log::error($sformatf("read %04h response %0d, model %0d", addr, resp, exp));
       if ((addr & 16'hFFFF) == REG_STATUS && sb.flip_pending) begin
         data[ST_EPOCH] = 1'b0;
         exp_data[ST_EPOCH] = 1'b0;
@@ -1773,8 +1948,9 @@ package kmap_tb_pkg;
       do status(st); while (st[ST_CMD_BUSY]);
     endtask
 
-    task cmd(input int tgt, input int op, input int view, input int stage, input int unit, input int index,
-             input bit [767:0] data, input int n_words, output bit [767:0] rdata, output int st);
+    task cmd(input int tgt, input int op, input int view, input int stage, input int unit,
+             input int index, input bit [767:0] data, input int n_words, output bit [767:0] rdata,
+             output int st);
       int word;
       int v;
       rdata = '0;
@@ -1794,7 +1970,8 @@ package kmap_tb_pkg;
         while (sb.ord_busy()) @(negedge vif.clk);
         void'(km_axil_read(REG_STATUS, model_st));
         if (st[ST_CMD_SBE] != model_st[ST_CMD_SBE] || st[ST_CMD_DBE] != model_st[ST_CMD_DBE])
-          kmap_log::error($sformatf("command %08h ended with status %08h, model %08h", word, st, model_st));
+          kmap_log::error($sformatf(
+                          "command %08h ended with status %08h, model %08h", word, st, model_st));
       end
       if (op == OP_READ || op == OP_READ_RAW || (tgt == TGT_COUNT && view))
         for (int w = 0; w < n_words; w++) begin
@@ -1808,8 +1985,10 @@ package kmap_tb_pkg;
     task cmd_fast(input int tgt, input int op, input int stage, input int unit, input int index,
                   input bit [767:0] data, input int n_words);
       for (int w = 0; w < n_words; w++) wr_post(REG_STAGING + 4 * w, data[32*w+:32]);
-      wr_post(REG_CMD, tgt | (op << CMD_OP_LO) | (stage << CMD_STAGE_LO) | (unit << CMD_UNIT_LO) |
-              (index << CMD_INDEX_LO), RESP_OKAY);
+      wr_post(REG_CMD,
+              tgt | (op << CMD_OP_LO) | (stage << CMD_STAGE_LO) | (unit << CMD_UNIT_LO) |
+              (index << CMD_INDEX_LO),
+              RESP_OKAY);
     endtask
 
     task mem_write(int s, int u, int index, bit [182:0] word);
@@ -1881,9 +2060,14 @@ package kmap_tb_pkg;
       // Two slots after the commit write the flip is due when no command was
       // open, so an old-epoch header accepted later means a late flip.
       if (sb.flip_pending && !commit_cmd_open && sb.pend_prev_acc_valid && sb.pend_prev_acc >= sb.commit_cycle + 4)
-        kmap_log::error($sformatf({"commit written in cycle %0d with no command open ended with the flip unseen, ",
-                                   "although a header accepted in cycle %0d left in the old epoch"},
-                                  sb.commit_cycle, sb.pend_prev_acc));
+        kmap_log::error($sformatf(
+                        {
+                          "commit written in cycle %0d with no command open ended with the flip unseen, ",
+                          "although a header accepted in cycle %0d left in the old epoch"
+                        },
+                        sb.commit_cycle,
+                        sb.pend_prev_acc
+                        ));
       if (sb.flip_pending) begin
         km_commit_flip();
         sb.flip_pending = 0;
@@ -1908,8 +2092,8 @@ package kmap_tb_pkg;
     endfunction
 
     // place one exact entry, moving one resident entry if every way is taken
-    task insert(input int s, input bit [127:0] key, input int instr, input int ad_ptr, output bit ok,
-                input bit fast = 0);
+    task insert(input int s, input bit [127:0] key, input int instr, input int ad_ptr,
+                output bit ok, input bit fast = 0);
       int idx[4];
       int vidx[4];
       int unit[4];
@@ -1937,14 +2121,14 @@ package kmap_tb_pkg;
       for (int w = 0; w < n_way; w++) begin
         entry_slots(s, tkey[s][w][idx[w]], vidx);
         for (int w2 = 0; w2 < n_way; w2++)
-          if (w2 != w && !tocc[s][w2][vidx[w2]]) begin
-            // new copy first, so the resident entry always hits somewhere
-            place(s, w2, unit[w2], vidx[w2], tkey[s][w][idx[w]], tword[s][w][idx[w]], 0);
-            place(s, w, unit[w], idx[w], key, word, 0);
-            n_moves++;
-            ok = 1;
-            return;
-          end
+        if (w2 != w && !tocc[s][w2][vidx[w2]]) begin
+          // new copy first, so the resident entry always hits somewhere
+          place(s, w2, unit[w2], vidx[w2], tkey[s][w][idx[w]], tword[s][w][idx[w]], 0);
+          place(s, w, unit[w], idx[w], key, word, 0);
+          n_moves++;
+          ok = 1;
+          return;
+        end
       end
       n_insert_fail++;
     endtask
@@ -1952,8 +2136,8 @@ package kmap_tb_pkg;
     task place(int s, int w, int u, int index, bit [127:0] key, bit [182:0] word, bit fast);
       if (fast) cmd_fast(TGT_MEM, OP_WRITE, s, u, index, {585'h0, word}, 6);
       else mem_write(s, u, index, word);
-      tocc[s][w][index] = 1;
-      tkey[s][w][index] = key;
+      tocc[s][w][index]  = 1;
+      tkey[s][w][index]  = key;
       tword[s][w][index] = word;
     endtask
 
@@ -1964,7 +2148,8 @@ package kmap_tb_pkg;
       int w2;
       entry_slots(s, key, idx);
       ok = 0;
-      for (int w = 0; w < 4; w++) if (active.way_unit(s, w) >= 0 && tocc[s][w][idx[w]] && tkey[s][w][idx[w]] == key) from = w;
+      for (int w = 0; w < 4; w++)
+        if (active.way_unit(s, w) >= 0 && tocc[s][w][idx[w]] && tkey[s][w][idx[w]] == key) from = w;
       if (from < 0) return;
       for (int k = 1; k < 4; k++) begin
         w2 = (from + k) % 4;
@@ -1983,12 +2168,12 @@ package kmap_tb_pkg;
       int idx[4];
       entry_slots(s, key, idx);
       for (int w = 0; w < 4; w++)
-        if (active.way_unit(s, w) >= 0 && tocc[s][w][idx[w]] && tkey[s][w][idx[w]] == key) begin
-          way = w;
-          unit = active.way_unit(s, w);
-          index = idx[w];
-          return 1;
-        end
+      if (active.way_unit(s, w) >= 0 && tocc[s][w][idx[w]] && tkey[s][w][idx[w]] == key) begin
+        way   = w;
+        unit  = active.way_unit(s, w);
+        index = idx[w];
+        return 1;
+      end
       return 0;
     endfunction
 
@@ -1997,22 +2182,26 @@ package kmap_tb_pkg;
       if (op == OP_READ_RAW || op == OP_WRITE_RAW) return (tgt == TGT_TERN) ? 12 : 6;
       case (tgt)
         TGT_TERN: return 12;
-        TGT_REG: return 1;
-        default: return 4;
+        TGT_REG:  return 1;
+        default:  return 4;
       endcase
     endfunction
 
-    task ocmd(input int tgt, input int op, input int view, input int s, input int unit, input int index,
-              input bit [767:0] data, output bit [767:0] rdata, output int st);
+    task ocmd(input int tgt, input int op, input int view, input int s, input int unit,
+              input int index, input bit [767:0] data, output bit [767:0] rdata, output int st);
       cmd(tgt, op, view, s, unit, index, data, ord_words(tgt, op), rdata, st);
     endtask
 
     // an ordered command posted without waiting, placed and checked by the scoreboard
-    task ocmd_post(int tgt, int op, int view, int s, int unit, int index, bit [767:0] data, int first_word = 0);
+    task ocmd_post(int tgt, int op, int view, int s, int unit, int index, bit [767:0] data,
+                   int first_word = 0);
       if (op == OP_WRITE || op == OP_WRITE_RAW)
-        for (int w = first_word; w < ord_words(tgt, op); w++) wr_post(REG_STAGING + 4 * w, data[32*w+:32]);
-      wr_post(REG_CMD, tgt | (op << CMD_OP_LO) | (view << CMD_VIEW) | (s << CMD_STAGE_LO) | (unit << CMD_UNIT_LO) |
-              (index << CMD_INDEX_LO), RESP_OKAY);
+        for (int w = first_word; w < ord_words(tgt, op); w++)
+          wr_post(REG_STAGING + 4 * w, data[32*w+:32]);
+      wr_post(REG_CMD,
+              tgt | (op << CMD_OP_LO) | (view << CMD_VIEW) | (s << CMD_STAGE_LO) | (unit << CMD_UNIT_LO) |
+              (index << CMD_INDEX_LO),
+              RESP_OKAY);
     endtask
 
     // hardware STATUS without the model, for polling
@@ -2038,17 +2227,19 @@ package kmap_tb_pkg;
       ocmd(TGT_REG, OP_WRITE, 0, s, alu, cell_index, {736'h0, v}, r, st);
     endtask
 
-    task reg_read(input int s, input int alu, input int cell_index, output bit [31:0] v, output int st);
+    task reg_read(input int s, input int alu, input int cell_index, output bit [31:0] v,
+                  output int st);
       bit [767:0] r;
       ocmd(TGT_REG, OP_READ, 0, s, alu, cell_index, '0, r, st);
       v = r[31:0];
     endtask
 
-    task reg_raw(input int s, input int alu, input int cell_index, input bit write, input bit [191:0] w_in,
-                 output bit [191:0] w_out);
+    task reg_raw(input int s, input int alu, input int cell_index, input bit write,
+                 input bit [191:0] w_in, output bit [191:0] w_out);
       bit [767:0] r;
       int st;
-      ocmd(TGT_REG, write ? OP_WRITE_RAW : OP_READ_RAW, 0, s, alu, cell_index, {576'h0, w_in}, r, st);
+      ocmd(TGT_REG, write ? OP_WRITE_RAW : OP_READ_RAW, 0, s, alu, cell_index, {576'h0, w_in}, r,
+           st);
       w_out = r[191:0];
     endtask
 
@@ -2075,12 +2266,12 @@ package kmap_tb_pkg;
       bit [767:0] r;
       ocmd(TGT_COUNT, OP_READ, clear, s, 0, index, '0, r, st);
       packets = r[63:0];
-      bytes = r[127:64];
+      bytes   = r[127:64];
     endtask
 
     // raw access to a meter or counter word
-    task rmw_raw(input int tgt, input int s, input int index, input bit write, input bit [191:0] w_in,
-                 output bit [191:0] w_out);
+    task rmw_raw(input int tgt, input int s, input int index, input bit write,
+                 input bit [191:0] w_in, output bit [191:0] w_out);
       bit [767:0] r;
       int st;
       ocmd(tgt, write ? OP_WRITE_RAW : OP_READ_RAW, 0, s, 0, index, {576'h0, w_in}, r, st);
@@ -2114,7 +2305,8 @@ package kmap_tb_pkg;
       rd(REG_PKT_OUT, v, 1);
       rd(REG_PKT_DROP, v, 1);
       @(negedge vif.clk);
-      if (vif.irq !== (km_irq() != 0)) kmap_log::error($sformatf("irq %b, model %0d", vif.irq, km_irq()));
+      if (vif.irq !== (km_irq() != 0))
+        kmap_log::error($sformatf("irq %b, model %0d", vif.irq, km_irq()));
       bus.at_negedge();
     endtask
   endclass

@@ -8,7 +8,7 @@ endtask
 function automatic kmap_frame flow_frame(bit [47:0] mac, int id);
   kmap_frame f = make_frame(mac, 48'h0200_0000_ee01, 0, 0, 0, 16'h0806, 0, 0, 0, 0, 0, 5, 28);
   f.port = 5;
-  f.tag = id + 1;
+  f.tag  = id + 1;
   // 60 bytes every 6 us stays below the committed rate of the zonal meter
   // (about 100 Mb/s), so the policer of stage 4 drops no flow frame
   ts_now += 6000;
@@ -32,14 +32,16 @@ task automatic t_smoke();
   drv.rd(REG_VERSION, v);
   check(v == KMAP_VERSION, $sformatf("VERSION %08h", v));
   drv.rd(REG_STATUS, v, 1);
-  check(v[ST_SWEEP_DONE] && !v[ST_COMMIT_BUSY] && !v[ST_CMD_BUSY], $sformatf("STATUS %08h after the sweep", v));
+  check(v[ST_SWEEP_DONE] && !v[ST_COMMIT_BUSY] && !v[ST_CMD_BUSY], $sformatf(
+        "STATUS %08h after the sweep", v));
   sb.keep_records = 1;
   for (int i = 0; i < 40; i++) send(zonal_random());
   drain();
   check(sb.outs.size() == 40, $sformatf("%0d of 40 headers out", sb.outs.size()));
   foreach (sb.outs[i])
-    check(sb.outs[i].desc[DSC_DROP] && sb.outs[i].desc[DSC_REASON_LO+:8] == RSN_NOMATCH && sb.outs[i].len == 0,
-          $sformatf("header %0d descriptor %032h under the reset program", i, sb.outs[i].desc));
+    check(
+        sb.outs[i].desc[DSC_DROP] && sb.outs[i].desc[DSC_REASON_LO+:8] == RSN_NOMATCH && sb.outs[i].len == 0,
+        $sformatf("header %0d descriptor %032h under the reset program", i, sb.outs[i].desc));
 endtask
 
 task automatic t_regs();
@@ -48,8 +50,18 @@ task automatic t_regs();
   int v;
   int unsigned t0;
   int unsigned b;
-  int unmapped[10] = '{16'h0014, 16'h0024, 16'h00A0, 16'h0120, 16'h020C, 16'h0230, 16'h3000, 16'h3804, 16'hC000,
-                       16'hF000};
+  int unmapped[10] = '{
+      16'h0014,
+      16'h0024,
+      16'h00A0,
+      16'h0120,
+      16'h020C,
+      16'h0230,
+      16'h3000,
+      16'h3804,
+      16'hC000,
+      16'hF000
+  };
   start();
 
   // one write every two cycles
@@ -81,9 +93,13 @@ task automatic t_regs();
   t0 = axil_if.cycle;
   foreach (addr[i]) drv.wr_post(addr[i], data[i], RESP_OKAY);
   bus.drain_posted();
-  check(axil_if.cycle - t0 <= 2 * addr.size() + 8,
-        $sformatf("%0d writes took %0d cycles, the last one accepted %0d cycles and answered %0d cycles after valid",
-                  addr.size(), axil_if.cycle - t0, bus.last_aw_cycle - bus.last_start, bus.last_b_cycle - bus.last_start));
+  check(axil_if.cycle - t0 <= 2 * addr.size() + 8, $sformatf(
+        "%0d writes took %0d cycles, the last one accepted %0d cycles and answered %0d cycles after valid",
+        addr.size(),
+        axil_if.cycle - t0,
+        bus.last_aw_cycle - bus.last_start,
+        bus.last_b_cycle - bus.last_start
+        ));
 
   // read back both views, the model judges masked fields
   foreach (addr[i]) begin
@@ -93,7 +109,8 @@ task automatic t_regs();
       check(v == data[i], $sformatf("read %04h = %08h, written %08h", addr[i], v, data[i]));
     if (addr[i] >= RGN_PRS) begin
       drv.rd(addr[i] | VIEW_ACTIVE, v);
-      check(v == 0, $sformatf("active view %04h = %08h before any commit", addr[i] | VIEW_ACTIVE, v));
+      check(v == 0, $sformatf("active view %04h = %08h before any commit", addr[i] | VIEW_ACTIVE, v
+            ));
     end
   end
   for (int s = 0; s < STAGES; s++) begin
@@ -107,7 +124,8 @@ task automatic t_regs();
     int exp_data;
     void'(km_axil_read(unmapped[i], exp_data));
     bus.read_bus(unmapped[i], v, resp);
-    check(resp == RESP_SLVERR && v == 0, $sformatf("unmapped read %04h = %08h response %0d", unmapped[i], v, resp));
+    check(resp == RESP_SLVERR && v == 0, $sformatf(
+          "unmapped read %04h = %08h response %0d", unmapped[i], v, resp));
     drv.wr(unmapped[i], 32'h5A5A_5A5A, RESP_SLVERR);
   end
   drv.wr(REG_ID, 0, RESP_SLVERR);
@@ -142,10 +160,12 @@ task automatic t_regs();
   drv.commit_wait();
   drv.shadow = drv.active;
   drv.rd(REG_IRQ_STATUS, v, 1);
-  check(v[IRQ_COMMIT] && v[IRQ_REFUSED], $sformatf("IRQ_STATUS %08h after a commit with refusals", v));
+  check(v[IRQ_COMMIT] && v[IRQ_REFUSED], $sformatf("IRQ_STATUS %08h after a commit with refusals", v
+        ));
   @(negedge clk);
   check(axil_if.irq == 1'b1, "irq low with enabled status bits");
-  drv.wr(REG_STATUS, (1 << ST_COMMIT_REFUSED) | (1 << ST_WRITE_REFUSED) | (1 << ST_CMD_REFUSED), RESP_OKAY);
+  drv.wr(REG_STATUS, (1 << ST_COMMIT_REFUSED) | (1 << ST_WRITE_REFUSED) | (1 << ST_CMD_REFUSED),
+         RESP_OKAY);
   drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
   drv.rd(REG_STATUS, v, 1);
   check(v[9:4] == 0, $sformatf("STATUS %08h after clearing", v));
@@ -221,16 +241,16 @@ endtask
 function automatic void axo_present();
   if (!axil_if.awvalid && axo_aw_sent < axo_w_allowed) begin
     axil_if.awvalid = 1'b1;
-    axil_if.awaddr = axo_writes[axo_aw_sent].addr[15:0];
+    axil_if.awaddr  = axo_writes[axo_aw_sent].addr[15:0];
   end
   if (!axil_if.wvalid && axo_w_sent < axo_w_allowed) begin
     axil_if.wvalid = 1'b1;
-    axil_if.wdata = axo_writes[axo_w_sent].data;
-    axil_if.wstrb = 4'hF;
+    axil_if.wdata  = axo_writes[axo_w_sent].data;
+    axil_if.wstrb  = 4'hF;
   end
   if (!axil_if.arvalid && axo_ar_sent < axo_r_allowed) begin
     axil_if.arvalid = 1'b1;
-    axil_if.araddr = axo_reads[axo_ar_sent].addr[15:0];
+    axil_if.araddr  = axo_reads[axo_ar_sent].addr[15:0];
   end
   bus.at_negedge();
 endfunction
@@ -262,8 +282,11 @@ endtask
 
 // steps until every presented access has been taken, at most n
 task automatic axo_until_taken(int n);
-  for (int i = 0; i < n && (axo_aw_sent < axo_w_allowed || axo_w_sent < axo_w_allowed || axo_ar_sent < axo_r_allowed);
-       i++)
+  for (
+      int i = 0;
+      i < n && (axo_aw_sent < axo_w_allowed || axo_w_sent < axo_w_allowed || axo_ar_sent < axo_r_allowed);
+      i++
+  )
     axo_step();
 endtask
 
@@ -286,35 +309,60 @@ endtask
 task automatic axo_check(int w_base, int r_base, int known_addr[$], int known_data[$], string when);
   int n_w_served = axil_if.writes_served - w_base;
   int n_r_served = axil_if.reads_served - r_base;
-  check(n_w_served == axo_writes.size() && n_r_served == axo_reads.size(),
-        $sformatf("%s: %0d of %0d writes and %0d of %0d reads served", when, n_w_served, axo_writes.size(), n_r_served,
-                  axo_reads.size()));
-  check(axo_bresp.size() == axo_writes.size() && axo_rdata.size() == axo_reads.size(),
-        $sformatf("%s: %0d write and %0d read responses for %0d writes and %0d reads", when, axo_bresp.size(),
-                  axo_rdata.size(), axo_writes.size(), axo_reads.size()));
+  check(n_w_served == axo_writes.size() && n_r_served == axo_reads.size(), $sformatf(
+        "%s: %0d of %0d writes and %0d of %0d reads served",
+        when,
+        n_w_served,
+        axo_writes.size(),
+        n_r_served,
+        axo_reads.size()
+        ));
+  check(axo_bresp.size() == axo_writes.size() && axo_rdata.size() == axo_reads.size(), $sformatf(
+        "%s: %0d write and %0d read responses for %0d writes and %0d reads",
+        when,
+        axo_bresp.size(),
+        axo_rdata.size(),
+        axo_writes.size(),
+        axo_reads.size()
+        ));
   foreach (axo_bresp[j])
     if (j < axo_writes.size())
-      check(axo_bresp[j] == axo_writes[j].resp, $sformatf("%s: write %0d (%04h <= %08h) response %0d, model %0d", when,
-                                                          j, axo_writes[j].addr, axo_writes[j].data, axo_bresp[j],
-                                                          axo_writes[j].resp));
+      check(axo_bresp[j] == axo_writes[j].resp, $sformatf(
+            "%s: write %0d (%04h <= %08h) response %0d, model %0d",
+            when,
+            j,
+            axo_writes[j].addr,
+            axo_writes[j].data,
+            axo_bresp[j],
+            axo_writes[j].resp
+            ));
   foreach (axo_rdata[k])
     if (k < axo_reads.size() && k < n_r_served) begin
       int unsigned rank = axil_if.read_rank_of[(r_base+k)%axil_if.RANKS];
       int want = 0;
       int want_resp = RESP_OKAY;
       int found = 0;
-      foreach (known_addr[i]) if (known_addr[i] == axo_reads[k].addr) begin
-        want = known_data[i];
+      foreach (known_addr[i])
+      if (known_addr[i] == axo_reads[k].addr) begin
+        want  = known_data[i];
         found = 1;
       end
       if (!found) want_resp = km_axil_read(axo_reads[k].addr, want);
       for (int j = 0; j < n_w_served; j++)
-        if (axil_if.write_rank_of[(w_base+j)%axil_if.RANKS] < rank && axo_writes[j].addr == axo_reads[k].addr &&
+      if (axil_if.write_rank_of[(w_base+j)%axil_if.RANKS] < rank && axo_writes[j].addr == axo_reads[k].addr &&
             axo_writes[j].resp == RESP_OKAY)
-          want = axo_writes[j].data;
-      check(axo_rdata[k] == want && axo_rresp[k] == want_resp,
-            $sformatf("%s: read %0d of %04h (rank %0d) = %08h response %0d, expected %08h response %0d", when, k,
-                      axo_reads[k].addr, rank, axo_rdata[k], axo_rresp[k], want, want_resp));
+        want = axo_writes[j].data;
+      check(axo_rdata[k] == want && axo_rresp[k] == want_resp, $sformatf(
+            "%s: read %0d of %04h (rank %0d) = %08h response %0d, expected %08h response %0d",
+            when,
+            k,
+            axo_reads[k].addr,
+            rank,
+            axo_rdata[k],
+            axo_rresp[k],
+            want,
+            want_resp
+            ));
     end
 endtask
 
@@ -340,8 +388,12 @@ task automatic t_axil_owed();
   for (int round = 0; round < 8; round++) begin
     bit write_kind = round % 2 == 0;
     int offset = (round / 2) % 4 - 1;
-    string when = $sformatf("%s round %0d, access %0d cycles after the freeing handshake", write_kind ? "writes" :
-                            "reads", round, offset);
+    string when = $sformatf(
+        "%s round %0d, access %0d cycles after the freeing handshake",
+        write_kind ? "writes" : "reads",
+        round,
+        offset
+    );
 
     // known register values, then a quiet bus
     known_addr = '{reg_a, reg_b, reg_c};
@@ -433,8 +485,12 @@ task automatic t_axil_owed();
     // every response, in order
     axil_if.bready = 1'b1;
     axil_if.rready = 1'b1;
-    for (int i = 0; i < 100 && (axo_bresp.size() < axo_writes.size() || axo_rdata.size() < axo_reads.size()); i++)
-      axo_step();
+    for (
+        int i = 0;
+        i < 100 && (axo_bresp.size() < axo_writes.size() || axo_rdata.size() < axo_reads.size());
+        i++
+    )
+    axo_step();
     axo_until_taken(40);
     axo_steps(4);
     axo_check(w_base, r_base, known_addr, known_data, when);
@@ -444,27 +500,35 @@ task automatic t_axil_owed();
       int unsigned arrival = (axo_aw_cycle[probe] > axo_w_cycle[probe]) ? axo_aw_cycle[probe] : axo_w_cycle[probe];
       if (arrival == free_cycle + offset) aligned[1][offset+1]++;
     end
-    check((write_kind ? axil_if.owed_write_waits : axil_if.owed_read_waits) > waits0,
-          $sformatf("%s: no access waited while four responses were owed", when));
-    check((write_kind ? axil_if.freed_write_serves : axil_if.freed_read_serves) > freed0,
-          $sformatf("%s: no waiting access was served after a response was taken", when));
+    check((write_kind ? axil_if.owed_write_waits : axil_if.owed_read_waits) > waits0, $sformatf(
+          "%s: no access waited while four responses were owed", when));
+    check((write_kind ? axil_if.freed_write_serves : axil_if.freed_read_serves) > freed0, $sformatf(
+          "%s: no waiting access was served after a response was taken", when));
     n_ro++;
   end
   for (int k = 0; k < 2; k++)
     for (int d = 0; d < 3; d++)
-      check(aligned[k][d] > 0, $sformatf("no %s arrived %0d cycles after the handshake that freed the limit",
-                                         k ? "write" : "read", d - 1));
-  check(axil_if.max_write_wait <= 1 && axil_if.max_read_wait <= 1,
-        $sformatf("the port held %0d writes and %0d reads waiting at once", axil_if.max_write_wait,
-                  axil_if.max_read_wait));
+      check(aligned[k][d] > 0, $sformatf(
+            "no %s arrived %0d cycles after the handshake that freed the limit",
+            k ? "write" : "read",
+            d - 1
+            ));
+  check(axil_if.max_write_wait <= 1 && axil_if.max_read_wait <= 1, $sformatf(
+        "the port held %0d writes and %0d reads waiting at once",
+        axil_if.max_write_wait,
+        axil_if.max_read_wait
+        ));
   bus.idle_bus();
   @(negedge clk);
   bus.at_negedge();
-  $display($sformatf({"axil_owed: %0d rounds, %0d write and %0d read waits on owed responses, %0d and %0d ",
-                      "served when freed, probes placed -1 to 2 cycles from the handshake: reads %0d %0d %0d %0d, ",
-                      "writes %0d %0d %0d %0d"}, n_ro, axil_if.owed_write_waits, axil_if.owed_read_waits,
-                     axil_if.freed_write_serves, axil_if.freed_read_serves, aligned[0][0], aligned[0][1],
-                     aligned[0][2], aligned[0][3], aligned[1][0], aligned[1][1], aligned[1][2], aligned[1][3]));
+  $display(
+      $sformatf(
+          {"axil_owed: %0d rounds, %0d write and %0d read waits on owed responses, %0d and %0d ",
+           "served when freed, probes placed -1 to 2 cycles from the handshake: reads %0d %0d %0d %0d, ",
+           "writes %0d %0d %0d %0d"}, n_ro, axil_if.owed_write_waits, axil_if.owed_read_waits,
+            axil_if.freed_write_serves, axil_if.freed_read_serves, aligned[0][0], aligned[0][1],
+            aligned[0][2], aligned[0][3], aligned[1][0], aligned[1][1], aligned[1][2],
+            aligned[1][3]));
 endtask
 
 // Control writes and reads presented in the same cycle. The bus monitor ranks each access by the cycle
@@ -500,11 +564,14 @@ task automatic t_axil_both();
     tie0 = axil_if.tie_read_first;
     void'(sb.model_write(REG_IRQ_ENABLE, wdata, RESP_OKAY));
     bus.write_read_bus(REG_IRQ_ENABLE, wdata, REG_IRQ_ENABLE, 0, 0, 0, bresp, rdata, rresp);
-    check(bresp == RESP_OKAY && rresp == RESP_OKAY, $sformatf("first access after reset: responses %0d and %0d",
-                                                              bresp, rresp));
-    check(axil_if.tie_read_first == tie0 + 1, "first access after reset: write and read not ready in one cycle");
-    check(rdata == 0, $sformatf("IRQ_ENABLE read beside its first write after reset = %08h, expected 0 (read first)",
-                                rdata));
+    check(bresp == RESP_OKAY && rresp == RESP_OKAY, $sformatf(
+          "first access after reset: responses %0d and %0d", bresp, rresp));
+    check(axil_if.tie_read_first == tie0 + 1,
+          "first access after reset: write and read not ready in one cycle");
+    check(
+        rdata == 0, $sformatf(
+        "IRQ_ENABLE read beside its first write after reset = %08h, expected 0 (read first)", rdata
+        ));
     drv.wait_sweep();
     drv.rd(REG_IRQ_ENABLE, v, 1);
   end
@@ -512,10 +579,28 @@ task automatic t_axil_both();
 
   // registers, staging words, write-one-to-clear and clearing registers, shadow and active views,
   // read-only and unmapped addresses
-  writable = '{REG_IRQ_ENABLE, REG_STAGING, REG_STAGING + 20, REG_STAGING + 92, REG_ERR_SBE, REG_ERR_DBE,
-               REG_ERR_LOG, REG_STATUS, REG_IRQ_STATUS, REG_COMMIT, REG_ID, REG_RDATA + 8, REG_PKT_IN, 16'h0014,
-               16'h3000, 16'hC000, RGN_PRS + PRS_PACE, RGN_PRS + PRS_FMAP + 28, RGN_PRS + VIEW_ACTIVE + PRS_PACE,
-               RGN_DEP + DEP_CTRL};
+  writable = '{
+      REG_IRQ_ENABLE,
+      REG_STAGING,
+      REG_STAGING + 20,
+      REG_STAGING + 92,
+      REG_ERR_SBE,
+      REG_ERR_DBE,
+      REG_ERR_LOG,
+      REG_STATUS,
+      REG_IRQ_STATUS,
+      REG_COMMIT,
+      REG_ID,
+      REG_RDATA + 8,
+      REG_PKT_IN,
+      16'h0014,
+      16'h3000,
+      16'hC000,
+      RGN_PRS + PRS_PACE,
+      RGN_PRS + PRS_FMAP + 28,
+      RGN_PRS + VIEW_ACTIVE + PRS_PACE,
+      RGN_DEP + DEP_CTRL
+  };
   for (int s = 0; s < STAGES; s++) begin
     b = RGN_STAGE0 + RGN_STAGE_STRIDE * s;
     writable.push_back(b + KX_SEED0);
@@ -536,9 +621,9 @@ task automatic t_axil_both();
   tie_write0 = axil_if.tie_write_first;
   tie_read0 = axil_if.tie_read_first;
   for (int i = 0; i < n_pair; i++) begin
-    int waddr = writable[$urandom_range(writable.size() - 1)];
+    int waddr = writable[$urandom_range(writable.size()-1)];
     int wdata = $urandom();
-    int raddr = ($urandom_range(2) == 0) ? waddr : readable[$urandom_range(readable.size() - 1)];
+    int raddr = ($urandom_range(2) == 0) ? waddr : readable[$urandom_range(readable.size()-1)];
     int old_data;
     int new_data;
     int old_resp;
@@ -558,9 +643,9 @@ task automatic t_axil_both();
 
     // a lone read or write between pairs sets the kind served last
     if (lone < 2) begin
-      drv.rd(readable[$urandom_range(readable.size() - 1)], v, 1);
+      drv.rd(readable[$urandom_range(readable.size()-1)], v, 1);
     end else if (lone == 2) begin
-      int lone_addr = writable[$urandom_range(writable.size() - 1)];
+      int lone_addr = writable[$urandom_range(writable.size()-1)];
       int lone_data = $urandom();
       if (lone_addr == REG_COMMIT) lone_data[0] = 1'b0;
       drv.wr(lone_addr, lone_data);
@@ -570,17 +655,29 @@ task automatic t_axil_both();
     old_resp = km_axil_read(raddr, old_data);
     want_b = sb.model_write(waddr, wdata, -1);
     new_resp = km_axil_read(raddr, new_data);
-    bus.write_read_bus(waddr, wdata, raddr, w_delay, $urandom_range(3) ? $urandom_range(4) : $urandom_range(12),
-                       $urandom_range(3) ? $urandom_range(4) : $urandom_range(12), bresp, rdata, rresp);
+    bus.write_read_bus(waddr, wdata, raddr, w_delay, $urandom_range(3) ? $urandom_range(4
+                       ) : $urandom_range(12), $urandom_range(3) ? $urandom_range(4
+                       ) : $urandom_range(12), bresp, rdata, rresp);
     write_first = axil_if.write_rank < axil_if.read_rank;
     tie = axil_if.tie_write_first + axil_if.tie_read_first != ties;
     if (bresp == RESP_SLVERR) n_slverr++;
-    check(bresp == want_b, $sformatf("write %04h <= %08h beside read %04h: response %0d, model %0d", waddr, wdata,
-                                     raddr, bresp, want_b));
-    check(old_resp == new_resp, $sformatf("model answers read %04h with %0d before and %0d after the write %04h", raddr,
-                                          old_resp, new_resp, waddr));
-    check(rresp == new_resp, $sformatf("read %04h beside write %04h: response %0d, model %0d", raddr, waddr, rresp,
-                                       new_resp));
+    check(bresp == want_b, $sformatf(
+          "write %04h <= %08h beside read %04h: response %0d, model %0d",
+          waddr,
+          wdata,
+          raddr,
+          bresp,
+          want_b
+          ));
+    check(old_resp == new_resp, $sformatf(
+          "model answers read %04h with %0d before and %0d after the write %04h",
+          raddr,
+          old_resp,
+          new_resp,
+          waddr
+          ));
+    check(rresp == new_resp, $sformatf(
+          "read %04h beside write %04h: response %0d, model %0d", raddr, waddr, rresp, new_resp));
     if (raddr == waddr && old_data != new_data) begin
       n_same++;
       if (tie && write_first) n_tie_write_first++;
@@ -588,39 +685,73 @@ task automatic t_axil_both();
       else if (!write_first) n_read_early++;
       if (rdata == old_data) n_old++;
       else if (rdata == new_data) n_new++;
-      check(rdata == (write_first ? new_data : old_data),
-            $sformatf({"read %04h beside its own write of %08h = %08h, old %08h, new %08h, expected the %s value ",
-                       "(%s ready first), handshakes after the valids: AW %0d, W %0d, AR %0d, B %0d, R %0d"}, raddr,
-                      wdata, rdata, old_data, new_data, write_first ? "new" : "old", write_first ? "write" : "read",
-                      bus.last_aw_cycle - bus.last_start, bus.last_w_cycle - bus.last_start,
-                      bus.last_ar_cycle - bus.last_start, bus.last_b_cycle - bus.last_start,
-                      bus.last_r_cycle - bus.last_start));
+      check(rdata == (write_first ? new_data : old_data), $sformatf(
+            {
+              "read %04h beside its own write of %08h = %08h, old %08h, new %08h, expected the %s value ",
+              "(%s ready first), handshakes after the valids: AW %0d, W %0d, AR %0d, B %0d, R %0d"
+            },
+            raddr,
+            wdata,
+            rdata,
+            old_data,
+            new_data,
+            write_first ? "new" : "old",
+            write_first ? "write" : "read",
+            bus.last_aw_cycle - bus.last_start,
+            bus.last_w_cycle - bus.last_start,
+            bus.last_ar_cycle - bus.last_start,
+            bus.last_b_cycle - bus.last_start,
+            bus.last_r_cycle - bus.last_start
+            ));
     end else begin
-      check(old_data == new_data, $sformatf("model: write %04h changes the read of %04h", waddr, raddr));
-      check(rdata == new_data, $sformatf("read %04h beside write %04h <= %08h = %08h, model %08h", raddr, waddr,
-                                         wdata, rdata, new_data));
+      check(old_data == new_data, $sformatf(
+            "model: write %04h changes the read of %04h", waddr, raddr));
+      check(rdata == new_data, $sformatf(
+            "read %04h beside write %04h <= %08h = %08h, model %08h",
+            raddr,
+            waddr,
+            wdata,
+            rdata,
+            new_data
+            ));
     end
     wait_cycles($urandom_range(3) ? 0 : $urandom_range(3));
   end
-  check(axil_if.both_valid_cycles - both0 >= n_pair, $sformatf("%0d pairs presented together in only %0d cycles",
-                                                               n_pair, axil_if.both_valid_cycles - both0));
+  check(axil_if.both_valid_cycles - both0 >= n_pair, $sformatf(
+        "%0d pairs presented together in only %0d cycles", n_pair, axil_if.both_valid_cycles - both0
+        ));
 
   // both orders, of any pair ready together and of reads of the address being written
-  check(axil_if.tie_write_first - tie_write0 >= n_min_order && axil_if.tie_read_first - tie_read0 >= n_min_order,
-        $sformatf("write and read ready together %0d times write first and %0d times read first, %0d each expected",
-                  axil_if.tie_write_first - tie_write0, axil_if.tie_read_first - tie_read0, n_min_order));
-  check(n_tie_write_first >= n_min_same && n_tie_read_first >= n_min_same && n_read_early >= n_min_same,
-        $sformatf({"reads of the address being written: %0d ready with the write and served after it, %0d ready ",
-                   "with it and served before, %0d ready before it, %0d each expected"}, n_tie_write_first,
-                  n_tie_read_first, n_read_early, n_min_same));
+  check(
+      axil_if.tie_write_first - tie_write0 >= n_min_order && axil_if.tie_read_first - tie_read0 >= n_min_order,
+      $sformatf(
+      "write and read ready together %0d times write first and %0d times read first, %0d each expected",
+      axil_if.tie_write_first - tie_write0,
+      axil_if.tie_read_first - tie_read0,
+      n_min_order
+      ));
+  check(
+      n_tie_write_first >= n_min_same && n_tie_read_first >= n_min_same && n_read_early >= n_min_same,
+      $sformatf(
+      {
+        "reads of the address being written: %0d ready with the write and served after it, %0d ready ",
+        "with it and served before, %0d ready before it, %0d each expected"
+      },
+      n_tie_write_first,
+      n_tie_read_first,
+      n_read_early,
+      n_min_same
+      ));
 
   // every written address holds what the model holds
   foreach (writable[i]) drv.rd(writable[i], v, 1);
-  $display($sformatf({"axil_both: %0d pairs, %0d error responses, %0d ready together write first and %0d read ",
-                      "first, %0d reads of the address being written (%0d tied write first, %0d tied read first, ",
-                      "%0d read ready first), %0d old and %0d new"}, n_pair, n_slverr,
-                     axil_if.tie_write_first - tie_write0, axil_if.tie_read_first - tie_read0, n_same,
-                     n_tie_write_first, n_tie_read_first, n_read_early, n_old, n_new));
+  $display(
+      $sformatf(
+          {"axil_both: %0d pairs, %0d error responses, %0d ready together write first and %0d read ",
+           "first, %0d reads of the address being written (%0d tied write first, %0d tied read first, ",
+           "%0d read ready first), %0d old and %0d new"}, n_pair, n_slverr,
+            axil_if.tie_write_first - tie_write0, axil_if.tie_read_first - tie_read0, n_same,
+            n_tie_write_first, n_tie_read_first, n_read_early, n_old, n_new));
 endtask
 
 // zonal frames from the generated pcap, or built here without it
@@ -668,12 +799,14 @@ task automatic t_zonal();
     in_side = {in_pcap.substr(0, in_pcap.len() - 6), ".txt"};
     hs = kp_side_open(in_side);
     check(hs >= 0, {"no sidecar ", in_side});
-    while (kp_read(h, frame_buf, KP_MAX_FRAME, len, ts) == 1) begin
+    while (kp_read(
+        h, frame_buf, KP_MAX_FRAME, len, ts
+    ) == 1) begin
       f = new();
       for (int i = 0; i < len && i < KP_MAX_FRAME; i++) f.data.push_back(frame_buf[i]);
       if (hs >= 0 && kp_side_read(hs, v0, v1, v2, v3) >= 2) begin
         f.port = v0;
-        f.ts = v1;
+        f.ts   = v1;
       end else f.ts = ts;
       send_tracked(f);
     end
@@ -688,15 +821,19 @@ task automatic t_zonal();
 
   // The generator's expectations and the table coverage need the five stages of
   // the zonal program, so a reduced build compares with the reference model only.
-  if (STAGES < ZN_STAGES) $display("zonal: %0d stages, generator expectations and state not compared", STAGES);
+  if (STAGES < ZN_STAGES)
+    $display("zonal: %0d stages, generator expectations and state not compared", STAGES);
 
   // The generator's files describe the frames of its own pcap, so they are
   // required whenever those frames ran on the five stages they were made for.
   generated = from_pcap && STAGES >= ZN_STAGES;
-  if (!from_pcap) $display("zonal: frames built in the testbench, generator expectations not compared");
+  if (!from_pcap)
+    $display("zonal: frames built in the testbench, generator expectations not compared");
   if (generated) begin
-    if (!$value$plusargs("expect=%s", exp_side)) check(0, "no +expect file of generator descriptors given");
-    if (!$value$plusargs("expect_pcap=%s", exp_pcap)) check(0, "no +expect_pcap file of generator frames given");
+    if (!$value$plusargs("expect=%s", exp_side))
+      check(0, "no +expect file of generator descriptors given");
+    if (!$value$plusargs("expect_pcap=%s", exp_pcap))
+      check(0, "no +expect_pcap file of generator frames given");
   end
 
   // descriptors against the generator's own expectation
@@ -711,16 +848,25 @@ task automatic t_zonal();
         end
         r = sb.outs[i];
         n_desc_compared++;
-        check(r.desc[DSC_DROP] == v0[0] && r.desc[DSC_REASON_LO+:8] == v1[7:0] &&
+        check(
+            r.desc[DSC_DROP] == v0[0] && r.desc[DSC_REASON_LO+:8] == v1[7:0] &&
               r.desc[DSC_PORTMAP_LO+:16] == v2[15:0] && r.desc[DSC_QUEUE_LO+:4] == v3[3:0],
-              $sformatf("frame %0d descriptor %032h, generator expects drop %0d reason %02h portmap %04h queue %0d",
-                        i, r.desc, v0, v1, v2, v3));
+            $sformatf(
+            "frame %0d descriptor %032h, generator expects drop %0d reason %02h portmap %04h queue %0d",
+            i,
+            r.desc,
+            v0,
+            v1,
+            v2,
+            v3
+            ));
       end
-      check(kp_side_read(hs, v0, v1, v2, v3) < 0, "expectation file holds more frames than the outputs");
+      check(kp_side_read(hs, v0, v1, v2, v3) < 0,
+            "expectation file holds more frames than the outputs");
       kp_close(hs);
     end
-    check(n_desc_compared == sb.outs.size(), $sformatf("%0d of %0d descriptors compared with the generator",
-                                                       n_desc_compared, sb.outs.size()));
+    check(n_desc_compared == sb.outs.size(), $sformatf(
+          "%0d of %0d descriptors compared with the generator", n_desc_compared, sb.outs.size()));
   end
 
   // rebuilt frames, edited header and the payload from the parse end on
@@ -750,12 +896,14 @@ task automatic t_zonal();
     if (r.desc[DSC_PORTMAP_LO+:16] != 16'h03FF) n_route++;
     n = 0;
     for (int k = 0; k < r.len; k++) frame_buf[n++] = r.bytes[k];
-    for (int k = r.desc[DSC_PEND_LO+:8]; k < f.data.size() && n < KP_MAX_FRAME; k++) frame_buf[n++] = f.data[k];
+    for (int k = r.desc[DSC_PEND_LO+:8]; k < f.data.size() && n < KP_MAX_FRAME; k++)
+    frame_buf[n++] = f.data[k];
     if (h >= 0) kp_write(h, frame_buf, n, f.ts);
     n_forwarded++;
     if (hs >= 0) begin
       byte unsigned want[KP_MAX_FRAME];
-      if (kp_read(hs, want, KP_MAX_FRAME, len, ts) != 1) check(0, $sformatf("expected pcap ends before frame %0d", i));
+      if (kp_read(hs, want, KP_MAX_FRAME, len, ts) != 1)
+        check(0, $sformatf("expected pcap ends before frame %0d", i));
       else begin
         bit same = (len == n);
         n_frame_compared++;
@@ -767,20 +915,25 @@ task automatic t_zonal();
   if (h >= 0) kp_close(h);
   if (hs >= 0) begin
     byte unsigned extra[KP_MAX_FRAME];
-    check(kp_read(hs, extra, KP_MAX_FRAME, len, ts) == 0, "expected pcap holds more frames than were forwarded");
+    check(kp_read(hs, extra, KP_MAX_FRAME, len, ts) == 0,
+          "expected pcap holds more frames than were forwarded");
     kp_close(hs);
   end
   if (generated) begin
-    check(n_frame_compared == n_forwarded, $sformatf("%0d of %0d forwarded frames compared with the generator",
-                                                     n_frame_compared, n_forwarded));
+    check(n_frame_compared == n_forwarded, $sformatf(
+          "%0d of %0d forwarded frames compared with the generator", n_frame_compared, n_forwarded
+          ));
     $display("zonal: %0d descriptors and %0d frames compared with the generator", n_desc_compared,
              n_frame_compared);
   end
-  $display("zonal: %0d dropped (%0d by 5-tuple, %0d by rule, %0d closed flow, %0d red), %0d grew by a tag, %0d with a portmap",
-           n_drop, n_acl, n_deny, n_state, n_police, n_push, n_route);
-  if (STAGES >= ZN_STAGES) check(n_acl > 0 && n_push > 0 && n_route > 0, "zonal traffic did not reach every table");
+  $display(
+      "zonal: %0d dropped (%0d by 5-tuple, %0d by rule, %0d closed flow, %0d red), %0d grew by a tag, %0d with a portmap",
+      n_drop, n_acl, n_deny, n_state, n_police, n_push, n_route);
+  if (STAGES >= ZN_STAGES)
+    check(n_acl > 0 && n_push > 0 && n_route > 0, "zonal traffic did not reach every table");
   if (from_pcap && STAGES >= ZN_STAGES)
-    check(n_deny > 0 && n_state > 0 && n_police > 0, "zonal frames did not reach every firewall and policing drop");
+    check(n_deny > 0 && n_state > 0 && n_police > 0,
+          "zonal frames did not reach every firewall and policing drop");
 
   // counters, stateful cells and meters against the model and the generator
   if ($value$plusargs("state=%s", state_file)) zonal_state_check(state_file);
@@ -809,7 +962,9 @@ task automatic zonal_state_check(string path);
   fd = $fopen(path, "r");
   check(fd != 0, {"cannot read ", path});
   if (fd == 0) return;
-  while ($fgets(line, fd)) begin
+  while ($fgets(
+      line, fd
+  )) begin
     if (line.len() < 2 || line[0] == "#") continue;
     v0 = 0;
     v1 = 0;
@@ -817,43 +972,86 @@ task automatic zonal_state_check(string path);
     // $sscanf returns -1 in this simulator when a line ends before the format, so
     // each kind is read with a format of exactly its own field count
     if ($sscanf(line, "%s", kind) != 1) kind = "";
-    if (kind == "meter") n_field = $sscanf(line, "%s %d %d %d %d %d", kind, stage, index, v0, v1, v2);
+    if (kind == "meter")
+      n_field = $sscanf(line, "%s %d %d %d %d %d", kind, stage, index, v0, v1, v2);
     else n_field = $sscanf(line, "%s %d %d %d %d", kind, stage, index, v0, v1);
     // a reduced build reads back the stages it has and compares them with the model only
     if (n_field >= 5 && stage >= STAGES) continue;
     if (kind == "count" && n_field == 5) begin
       drv.count_read(stage, index, 0, packets, octets, st);
       km_count_peek(stage, index, peek);
-      check({octets, packets} == {peek[3], peek[2], peek[1], peek[0]},
-            $sformatf("stage %0d counter %0d reads %0d packets %0d bytes, model %0d packets %0d bytes", stage, index,
-                      packets, octets, {peek[1], peek[0]}, {peek[3], peek[2]}));
-      check(STAGES < ZN_STAGES || packets == v0 && octets == v1,
-            $sformatf("stage %0d counter %0d reads %0d packets %0d bytes, generator %0d %0d", stage, index, packets,
-                      octets, v0, v1));
+      check({octets, packets} == {peek[3], peek[2], peek[1], peek[0]}, $sformatf(
+            "stage %0d counter %0d reads %0d packets %0d bytes, model %0d packets %0d bytes",
+            stage,
+            index,
+            packets,
+            octets,
+            {
+              peek[1], peek[0]
+            },
+            {
+              peek[3], peek[2]
+            }
+            ));
+      check(STAGES < ZN_STAGES || packets == v0 && octets == v1, $sformatf(
+            "stage %0d counter %0d reads %0d packets %0d bytes, generator %0d %0d",
+            stage,
+            index,
+            packets,
+            octets,
+            v0,
+            v1
+            ));
       n_count++;
     end else if (kind == "reg" && n_field == 5) begin
       drv.reg_read(stage, index, int'(v0), cell_value, st);
-      check(cell_value == km_reg_peek(stage, index, int'(v0)),
-            $sformatf("stage %0d ALU %0d cell %0d reads %08h, model %08h", stage, index, v0, cell_value,
-                      km_reg_peek(stage, index, int'(v0))));
-      check(STAGES < ZN_STAGES || cell_value == v1,
-            $sformatf("stage %0d ALU %0d cell %0d reads %08h, generator %08h", stage, index, v0, cell_value, v1));
+      check(cell_value == km_reg_peek(stage, index, int'(v0)), $sformatf(
+            "stage %0d ALU %0d cell %0d reads %08h, model %08h",
+            stage,
+            index,
+            v0,
+            cell_value,
+            km_reg_peek(
+                stage, index, int'(v0)
+            )
+            ));
+      check(
+          STAGES < ZN_STAGES || cell_value == v1, $sformatf(
+          "stage %0d ALU %0d cell %0d reads %08h, generator %08h", stage, index, v0, cell_value, v1
+          ));
       n_reg++;
     end else if (kind == "meter" && n_field == 6) begin
       drv.meter_read(stage, index, word, st);
       km_meter_peek(stage, index, peek);
-      check(word == {peek[3], peek[2], peek[1], peek[0]},
-            $sformatf("stage %0d meter %0d reads %032h, model %08h%08h%08h%08h", stage, index, word, peek[3], peek[2],
-                      peek[1], peek[0]));
-      check(STAGES < ZN_STAGES ||
+      check(word == {peek[3], peek[2], peek[1], peek[0]}, $sformatf(
+            "stage %0d meter %0d reads %032h, model %08h%08h%08h%08h",
+            stage,
+            index,
+            word,
+            peek[3],
+            peek[2],
+            peek[1],
+            peek[0]
+            ));
+      check(
+          STAGES < ZN_STAGES ||
             word[MTRW_TC_LO+:32] == v0 && word[MTRW_TP_LO+:32] == v1 && word[MTRW_PROF_LO-1:MTRW_TIME_LO] == v2 &&
-            word[MTRW_PROF_LO+:MTRW_PROF_W] == 0, $sformatf("stage %0d meter %0d reads %032h, generator Tc %0d Tp %0d T %0d",
-                                                            stage, index, word, v0, v1, v2));
+            word[MTRW_PROF_LO+:MTRW_PROF_W] == 0,
+          $sformatf(
+          "stage %0d meter %0d reads %032h, generator Tc %0d Tp %0d T %0d",
+          stage,
+          index,
+          word,
+          v0,
+          v1,
+          v2
+          ));
       n_meter++;
     end else check(0, {"unreadable line in ", path, ": ", line});
   end
   $fclose(fd);
-  $display("zonal: %0d counters, %0d stateful cells and %0d meters read back", n_count, n_reg, n_meter);
+  $display("zonal: %0d counters, %0d stateful cells and %0d meters read back", n_count, n_reg,
+           n_meter);
   if (STAGES >= ZN_STAGES)
     check(n_count > 0 && n_reg > 0 && n_meter > 0, {"no counter, cell or meter listed in ", path});
   else check(n_meter > 0, {"no meter of the built stages listed in ", path});
@@ -884,10 +1082,12 @@ endfunction
 
 function automatic bit [511:0] alu_instr(int base);
   bit [511:0] w = '0;
-  bit [31:0] c;
+  bit [ 31:0] c;
   for (int k = 0; k < N_OPSLOT; k++) w[24*k+:24] = alu_slot(base + k);
   for (int n = 0; n < 2; n++) begin
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: c = $urandom_range(40);
       1: c = 32'hFFFF_FFFF - $urandom_range(3);
       default: c = $urandom();
@@ -903,12 +1103,12 @@ function automatic kmap_prog alu_prog(int round);
   kmap_prog p = new();
   int n = round * 4096;
   p.prs_start = 1;
-  p.prs_pace = 84 | (96 << 8);
-  p.hlen[0] = 64;
-  p.hlen[1] = 32;
-  p.hlen[2] = 16;
-  p.hlen[3] = 60;
-  p.hlen[4] = 8;
+  p.prs_pace  = 84 | (96 << 8);
+  p.hlen[0]   = 64;
+  p.hlen[1]   = 32;
+  p.hlen[2]   = 16;
+  p.hlen[3]   = 60;
+  p.hlen[4]   = 8;
   p.parser_entry(0, 1, 0, 0, parser_result(2, 0, 1, 0, 0));
   p.parser_entry(1, 2, 0, 0, parser_result(0, 1, 1, 1, 0));
   for (int k = 0; k < 32; k++) p.fmap[cont_b(k)] = fmap_entry(0, k);
@@ -945,7 +1145,7 @@ function automatic kmap_prog alu_prog(int round);
     p.def_instr[s] = alu_instr(n + 16 * s);
     p.def_ad[s] = {$urandom(), $urandom(), $urandom(), $urandom()};
     for (int i = 0; i < N_INSTR; i++) begin
-      p.instr[s][i] = alu_instr(n + 16 * (8 + 32 * s + i));
+      p.instr[s][i]   = alu_instr(n + 16 * (8 + 32 * s + i));
       p.act_ctl[s][i] = ((i % 4) != 3) ? (1 << CTL_AD_EN) : 0;
       if (i % 8 == 5) p.act_ctl[s][i] |= (s + 2) & 15;
     end
@@ -1005,24 +1205,25 @@ function automatic void alu_cond_list(int width, ref alu_cond_t cases[$]);
   alu_cond_t c;
   int n = 0;
   for (int opc = OPC_CSET; opc <= 15; opc++)
-    for (int kind = 0; kind < 4; kind++)
-      for (int outcome = 0; outcome < 2; outcome++) begin
-        bit on_b = (opc == OPC_CCOPY || opc == OPC_CCOPYZ);
-        if (outcome == 1 && !(on_b && kind != KIND_CONT)) continue;
-        c.opc = opc;
-        c.width = width;
-        c.kind = kind;
-        c.a = alu_cond_source(width, n + 1);
-        case (kind)
-          KIND_CONT: c.b = alu_cond_source(width, n + 2) - alu_cond_class(width);
-          KIND_AD: c.b = (on_b && outcome == 0) ? ALU_COND_AD_ZERO : (width == 8) ? 3 : (width == 16) ? 1 : 9;
-          KIND_CONST: c.b = (on_b && outcome == 0) ? 0 : 1;
-          default: c.b = (on_b && outcome == 0) ? 0 : 5'h13;
-        endcase
-        c.vary = !on_b ? c.a : (kind == KIND_CONT) ? alu_cond_class(width) + c.b : -1;
-        cases.push_back(c);
-        n++;
-      end
+  for (int kind = 0; kind < 4; kind++)
+  for (int outcome = 0; outcome < 2; outcome++) begin
+    bit on_b = (opc == OPC_CCOPY || opc == OPC_CCOPYZ);
+    if (outcome == 1 && !(on_b && kind != KIND_CONT)) continue;
+    c.opc = opc;
+    c.width = width;
+    c.kind = kind;
+    c.a = alu_cond_source(width, n + 1);
+    case (kind)
+      KIND_CONT: c.b = alu_cond_source(width, n + 2) - alu_cond_class(width);
+      KIND_AD:
+      c.b = (on_b && outcome == 0) ? ALU_COND_AD_ZERO : (width == 8) ? 3 : (width == 16) ? 1 : 9;
+      KIND_CONST: c.b = (on_b && outcome == 0) ? 0 : 1;
+      default: c.b = (on_b && outcome == 0) ? 0 : 5'h13;
+    endcase
+    c.vary = !on_b ? c.a : (kind == KIND_CONT) ? alu_cond_class(width) + c.b : -1;
+    cases.push_back(c);
+    n++;
+  end
 endfunction
 
 function automatic bit [31:0] alu_cond_get(kmap_frame f, int c);
@@ -1045,9 +1246,9 @@ endfunction
 
 // whether the case writes its destination for this header, from the PHV the parser fills
 function automatic bit alu_cond_taken(alu_cond_t c, kmap_frame f, bit [511:0] w);
-  bit [31:0] mask = (c.width == 32) ? 32'hFFFF_FFFF : (32'h1 << c.width) - 1;
+  bit [ 31:0] mask = (c.width == 32) ? 32'hFFFF_FFFF : (32'h1 << c.width) - 1;
   bit [127:0] ad = ALU_COND_AD >> (8 * c.b);
-  bit [31:0] operand;
+  bit [ 31:0] operand;
   if (c.opc == OPC_CSET || c.opc == OPC_CSETZ) operand = alu_cond_get(f, c.a);
   else
     case (c.kind)
@@ -1088,8 +1289,15 @@ task automatic alu_conditional(kmap_prog base);
 
       for (int i = first; i < last; i++) begin
         cases[i].dst = alu_cond_dst(widths[wi], i - first);
-        w[24*(i-first)+:24] = op(cases[i].dst, cases[i].opc, cases[i].a - alu_cond_class(widths[wi]), cases[i].kind,
-                                 cases[i].b);
+        w[24*(i-first)+:24] = op(
+            cases[i].dst,
+            cases[i].opc,
+            cases[i].a - alu_cond_class(
+                widths[wi]
+            ),
+            cases[i].kind,
+            cases[i].b
+        );
       end
       pair.opc = (n_prog % 2) ? OPC_CSETZ : OPC_CSET;
       pair.width = widths[wi];
@@ -1123,8 +1331,8 @@ task automatic alu_conditional(kmap_prog base);
           end
         end
         for (int i = first; i < last; i++)
-          if (alu_cond_taken(cases[i], f, w)) taken[i]++;
-          else untaken[i]++;
+        if (alu_cond_taken(cases[i], f, w)) taken[i]++;
+        else untaken[i]++;
         if (alu_cond_taken(pair, f, w)) n_pair_taken++;
         else n_pair_kept++;
         send(f);
@@ -1134,28 +1342,36 @@ task automatic alu_conditional(kmap_prog base);
 
     // both outcomes of every operation and operand B source
     for (int opc = OPC_CSET; opc < 15; opc++)
-      for (int kind = 0; kind < 4; kind++) begin
-        int t = 0;
-        int u = 0;
-        foreach (cases[i])
-          if (cases[i].opc == opc && cases[i].kind == kind) begin
-            t += taken[i];
-            u += untaken[i];
-          end
-        check(t > 0 && u > 0, $sformatf("opc %0d width %0d operand B kind %0d: %0d headers wrote and %0d did not", opc,
-                                        widths[wi], kind, t, u));
+    for (int kind = 0; kind < 4; kind++) begin
+      int t = 0;
+      int u = 0;
+      foreach (cases[i])
+      if (cases[i].opc == opc && cases[i].kind == kind) begin
+        t += taken[i];
+        u += untaken[i];
       end
+      check(t > 0 && u > 0, $sformatf(
+            "opc %0d width %0d operand B kind %0d: %0d headers wrote and %0d did not",
+            opc,
+            widths[wi],
+            kind,
+            t,
+            u
+            ));
+    end
     n_case += cases.size();
   end
-  check(n_pair_taken > 0 && n_pair_kept > 0,
-        $sformatf("lowest slot: %0d conditional writes and %0d unchanged destinations under a later SET", n_pair_taken,
-                  n_pair_kept));
-  $display("alu: %0d conditional cases in %0d programs, lowest slot %0d written and %0d unchanged", n_case, n_prog,
-           n_pair_taken, n_pair_kept);
+  check(n_pair_taken > 0 && n_pair_kept > 0, $sformatf(
+        "lowest slot: %0d conditional writes and %0d unchanged destinations under a later SET",
+        n_pair_taken,
+        n_pair_kept
+        ));
+  $display("alu: %0d conditional cases in %0d programs, lowest slot %0d written and %0d unchanged",
+           n_case, n_prog, n_pair_taken, n_pair_kept);
 endtask
 
 task automatic t_alu();
-  kmap_prog p;
+  kmap_prog  p;
   kmap_frame f;
   start();
   for (int round = 0; round < 2; round++) begin
@@ -1167,14 +1383,15 @@ task automatic t_alu();
           drv.mem_write(s, 4, k, {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
           drv.mem_write(s, 5, k, {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
         end
-      for (int v = 0; v < 128; v++) add_entry(s, {120'h0, v[7:0]}, (v + round) % 32, (v % 2) * 512 + (v % 64));
+      for (int v = 0; v < 128; v++)
+      add_entry(s, {120'h0, v[7:0]}, (v + round) % 32, (v % 2) * 512 + (v % 64));
     end
     for (int i = 0; i < 250; i++) begin
       f = new();
       repeat ($urandom_range(140, 96)) f.data.push_back($urandom_range(255));
       if ($urandom_range(9) != 0) f.data[30] = 0;
       f.port = $urandom_range(15);
-      f.ts = {$urandom(), $urandom()};
+      f.ts   = {$urandom(), $urandom()};
       send(f);
     end
     drain();
@@ -1187,7 +1404,7 @@ task automatic t_random();
   bit ok;
   start();
   zonal_setup();
-  src.idle_pct = 30;
+  src.idle_pct   = 30;
   sink.ready_pct = 70;
   fork
     begin
@@ -1198,7 +1415,7 @@ task automatic t_random();
         send(f);
         if (i % 300 == 150) begin
           sink.low_from = axil_if.cycle + 20;
-          sink.low_to = axil_if.cycle + 20 + $urandom_range(400, 50);
+          sink.low_to   = axil_if.cycle + 20 + $urandom_range(400, 50);
         end
         if (src.q.size() > 20) wait_cycles(20);
       end
@@ -1216,13 +1433,14 @@ endtask
 function automatic kmap_prog latency_prog();
   kmap_prog p = new();
   p.prs_start = 1;
-  p.prs_pace = 40 | (120 << 8);
-  p.hlen[0] = 20;
-  p.hlen[1] = 60;
-  p.hlen[2] = 100;
-  p.hlen[3] = 120;
-  p.hlen[5] = 40;
-  for (int h = 0; h < 4; h++) p.parser_entry(h, 1, h << 24, 32'hFF00_0000, parser_result(0, h, 1, 1, 0));
+  p.prs_pace  = 40 | (120 << 8);
+  p.hlen[0]   = 20;
+  p.hlen[1]   = 60;
+  p.hlen[2]   = 100;
+  p.hlen[3]   = 120;
+  p.hlen[5]   = 40;
+  for (int h = 0; h < 4; h++)
+  p.parser_entry(h, 1, h << 24, 32'hFF00_0000, parser_result(0, h, 1, 1, 0));
   p.parser_entry(4, 1, 0, 0, parser_result(0, 0, 1, 1, 0));
   for (int k = 0; k < 32; k++) p.fmap[cont_w(k)] = fmap_entry(k % 4, 4 * (k / 4));
   p.fmap[cont_b(0)] = fmap_entry(0, MDB_PORT, 1);
@@ -1246,7 +1464,14 @@ task automatic t_latency();
   sb.keep_records = 1;
   for (int i = 0; i < 400; i++) begin
     f = new();
-    repeat ($urandom_range(2) ? $urandom_range(200, 128) : $urandom_range(88, 60)) f.data.push_back($urandom_range(255));
+    repeat ($urandom_range(
+        2
+    ) ? $urandom_range(
+        200, 128
+    ) : $urandom_range(
+        88, 60
+    ))
+    f.data.push_back($urandom_range(255));
     f.data[0] = $urandom_range(4);
     f.port = $urandom_range(7);
     f.ts = i;
@@ -1259,8 +1484,8 @@ task automatic t_latency();
   end
   $display("latency: outputs of 1, 2 and 3 beats: %0d %0d %0d", beats[1], beats[2], beats[3]);
   check(beats[1] > 0 && beats[2] > 0 && beats[3] > 0, "latency test missed an output size");
-  check(sb.n_lat_exact == sb.n_out && sb.n_out == 400, $sformatf("%0d of %0d latencies checked", sb.n_lat_exact,
-                                                                  sb.n_out));
+  check(sb.n_lat_exact == sb.n_out && sb.n_out == 400, $sformatf(
+        "%0d of %0d latencies checked", sb.n_lat_exact, sb.n_out));
 endtask
 
 task automatic t_gap();
@@ -1282,8 +1507,8 @@ task automatic t_gap();
   check(sb.n_gap == n_gap, $sformatf("%0d headers with a gap seen, %0d sent", sb.n_gap, n_gap));
   foreach (sb.outs[i])
     if (sent[sb.outs[i].index].tag == 1)
-      check(sb.outs[i].desc[DSC_DROP] && sb.outs[i].desc[DSC_REASON_LO+:8] == RSN_GAP,
-            $sformatf("header %0d with a gap left with %032h", sb.outs[i].index, sb.outs[i].desc));
+      check(sb.outs[i].desc[DSC_DROP] && sb.outs[i].desc[DSC_REASON_LO+:8] == RSN_GAP, $sformatf(
+            "header %0d with a gap left with %032h", sb.outs[i].index, sb.outs[i].desc));
 endtask
 
 task automatic t_reset();
@@ -1307,7 +1532,8 @@ task automatic t_reset();
     km_set_sweep_done(0);
     drv.reset_state();
     wait_cycles(4);
-    check(in_if.tready == 1'b0 && out_if.tvalid == 1'b0 && axil_if.irq == 1'b0, "outputs active in reset");
+    check(in_if.tready == 1'b0 && out_if.tvalid == 1'b0 && axil_if.irq == 1'b0,
+          "outputs active in reset");
 
     // a control access and a header in the first cycle after reset
     f = zonal_random();
@@ -1323,8 +1549,8 @@ task automatic t_reset();
       int unsigned asked = axil_if.cycle;
       drv.rd(REG_STATUS, v, 0);
       if (!v[ST_SWEEP_DONE])
-        check(sb.n_in == first_acc || sb.last_acc > asked, $sformatf("header taken in cycle %0d during the sweep",
-                                                                     sb.last_acc));
+        check(sb.n_in == first_acc || sb.last_acc > asked, $sformatf(
+              "header taken in cycle %0d during the sweep", sb.last_acc));
     end while (!v[ST_SWEEP_DONE]);
     km_set_sweep_done(1);
     sb.sweep_seen();
@@ -1361,7 +1587,8 @@ task automatic t_commit();
   // commands are refused during the sweep
   drv.wr(REG_CMD, TGT_MEM | (OP_READ << CMD_OP_LO), RESP_SLVERR);
   drv.rd(REG_STATUS, v, 1);
-  check(v[ST_CMD_REFUSED] && !v[ST_SWEEP_DONE], $sformatf("STATUS %08h after a command during the sweep", v));
+  check(v[ST_CMD_REFUSED] && !v[ST_SWEEP_DONE], $sformatf(
+        "STATUS %08h after a command during the sweep", v));
   drv.rd(REG_IRQ_STATUS, v, 1);
   check(v[IRQ_REFUSED], $sformatf("IRQ_STATUS %08h after a refused command alone", v));
   drv.wr(REG_STATUS, 1 << ST_CMD_REFUSED, RESP_OKAY);
@@ -1385,12 +1612,13 @@ task automatic t_commit();
   drv.wr(RGN_STAGE0 + SEQ_DEF_AD, 32'h1234, RESP_SLVERR);
   drv.wr(REG_CMD, TGT_MEM | (OP_READ << CMD_OP_LO), RESP_SLVERR);
   drv.rd(REG_STATUS, v, 1);
-  check(v[ST_COMMIT_REFUSED] && v[ST_WRITE_REFUSED] && v[ST_CMD_REFUSED],
-        $sformatf("STATUS %08h after refusals in the drain", v));
+  check(v[ST_COMMIT_REFUSED] && v[ST_WRITE_REFUSED] && v[ST_CMD_REFUSED], $sformatf(
+        "STATUS %08h after refusals in the drain", v));
   drv.commit_wait();
   drv.wr(REG_STATUS, 32'h3E0, RESP_OKAY);
   check(sb.flip_index >= 0, "no header carried the new epoch of the first commit");
-  check(sb.flip_gap == 2, $sformatf("flip without a role change left a gap of %0d cycles", sb.flip_gap));
+  check(sb.flip_gap == 2, $sformatf(
+        "flip without a role change left a gap of %0d cycles", sb.flip_gap));
 
   // full traffic, stage 3 (the last stage of a reduced build) goes to bypass. Stage 0 also drops the port
   // from its exact key, so a header keyed with the lanes of the wrong epoch gets the wrong VLAN action.
@@ -1400,7 +1628,8 @@ task automatic t_commit();
   sb.flip_index = -1;
   drv.install_program(p1);
   check(sb.flip_index >= 0, "no header carried the new epoch");
-  check(sb.flip_gap == 2, $sformatf("bypass commit left a gap of %0d cycles at the flip", sb.flip_gap));
+  check(sb.flip_gap == 2, $sformatf(
+        "bypass commit left a gap of %0d cycles at the flip", sb.flip_gap));
 
   // the bypassed stage keeps its table, action, stateful and instruction banks closed
   commit_traffic_paused = 1;
@@ -1411,12 +1640,17 @@ task automatic t_commit();
   for (int i = 0; i < 200; i++) send(zonal_random());
   drain();
   pwr_read(bypass_stage, 0, count);
-  check(count == 200, $sformatf("bypassed stage %0d counted %0d slots for 200 headers", bypass_stage, count));
+  check(count == 200, $sformatf(
+        "bypassed stage %0d counted %0d slots for 200 headers", bypass_stage, count));
   for (int b = 0; b < N_PWR_BANK; b++)
     if (idle_banks[b]) begin
       pwr_read(bypass_stage, 5 + b, count);
-      check(count == 0, $sformatf("stage %0d bypassed by a commit under traffic opened bank %0d in %0d cycles",
-                                  bypass_stage, b, count));
+      check(count == 0, $sformatf(
+            "stage %0d bypassed by a commit under traffic opened bank %0d in %0d cycles",
+            bypass_stage,
+            b,
+            count
+            ));
     end
   commit_traffic_paused = 0;
 
@@ -1425,7 +1659,8 @@ task automatic t_commit();
   p2.roles[1] = 32'h0001_4325;
   sb.flip_index = -1;
   drv.install_program(p2);
-  check(sb.flip_gap == 12, $sformatf("role change left a gap of %0d cycles at the flip", sb.flip_gap));
+  check(sb.flip_gap == 12, $sformatf("role change left a gap of %0d cycles at the flip", sb.flip_gap
+        ));
 
   // two commits in a row, the first changes the parse graph, the second a stage register only
   p3 = p2.clone();
@@ -1439,15 +1674,17 @@ task automatic t_commit();
   // an indirect command under a long output hold
   wait_cycles(50);
   sink.low_from = axil_if.cycle + 4;
-  sink.low_to = axil_if.cycle + 704;
+  sink.low_to   = axil_if.cycle + 704;
   wait_cycles(80);
   for (int w = 0; w < 6; w++) drv.wr(REG_STAGING + 4 * w, 32'h0101_0000 * w);
-  drv.wr(REG_CMD, TGT_MEM | (OP_WRITE << CMD_OP_LO) | (cmd_stage << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (9 << CMD_INDEX_LO),
+  drv.wr(REG_CMD,
+         TGT_MEM | (OP_WRITE << CMD_OP_LO) | (cmd_stage << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (9 << CMD_INDEX_LO),
          RESP_OKAY);
   t_end = axil_if.cycle + 400;
   while (axil_if.cycle < t_end) begin
     drv.rd(REG_STATUS, v, 0);
-    check(v[ST_CMD_BUSY], $sformatf("command finished in cycle %0d while the output was held", axil_if.cycle));
+    check(v[ST_CMD_BUSY], $sformatf(
+          "command finished in cycle %0d while the output was held", axil_if.cycle));
     if (!v[ST_CMD_BUSY]) break;
   end
   drv.wait_cmd(v);
@@ -1456,36 +1693,41 @@ task automatic t_commit();
 
   // staging rewritten while an accepted write waits for the held output
   sink.low_from = axil_if.cycle + 4;
-  sink.low_to = axil_if.cycle + 604;
+  sink.low_to   = axil_if.cycle + 604;
   wait_cycles(80);
   for (int w = 0; w < 6; w++) drv.wr(REG_STAGING + 4 * w, 32'h0A0A_0000 + w);
-  drv.wr(REG_CMD, TGT_MEM | (OP_WRITE << CMD_OP_LO) | (cmd_stage << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (10 << CMD_INDEX_LO),
+  drv.wr(REG_CMD,
+         TGT_MEM | (OP_WRITE << CMD_OP_LO) | (cmd_stage << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (10 << CMD_INDEX_LO),
          RESP_OKAY);
   drv.wr(REG_STAGING, 32'h0B0B_0000);
   drv.wr(REG_STAGING + 4, 32'h0B0B_0001);
   drv.wait_cmd(v);
   drv.wr(REG_STATUS, 32'h3F0, RESP_OKAY);
   drv.mem_read(cmd_stage, 7, 10, 0, word, v);
-  check(word[63:0] == 64'h0A0A_0001_0A0A_0000, $sformatf("entry written under a hold holds %016h", word[63:0]));
+  check(word[63:0] == 64'h0A0A_0001_0A0A_0000, $sformatf(
+        "entry written under a hold holds %016h", word[63:0]));
 
   // a commit written while an accepted command waits for the held output
   sink.low_from = axil_if.cycle + 4;
-  sink.low_to = axil_if.cycle + 604;
+  sink.low_to   = axil_if.cycle + 604;
   wait_cycles(80);
   for (int w = 0; w < 6; w++) drv.wr(REG_STAGING + 4 * w, 32'h0C0C_0000 + w);
-  drv.wr(REG_CMD, TGT_MEM | (OP_WRITE << CMD_OP_LO) | (cmd_stage << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (11 << CMD_INDEX_LO),
+  drv.wr(REG_CMD,
+         TGT_MEM | (OP_WRITE << CMD_OP_LO) | (cmd_stage << CMD_STAGE_LO) | (7 << CMD_UNIT_LO) | (11 << CMD_INDEX_LO),
          RESP_OKAY);
   epoch0 = km_status_epoch();
   drv.commit_start();
   do begin
     bus.read_bus(REG_STATUS, v, resp);
     if (v[ST_EPOCH] != epoch0[0])
-      check(!v[ST_CMD_BUSY], $sformatf("epoch flipped with the earlier command still busy, STATUS %08h", v));
+      check(!v[ST_CMD_BUSY], $sformatf(
+            "epoch flipped with the earlier command still busy, STATUS %08h", v));
   end while (v[ST_COMMIT_BUSY]);
   drv.commit_wait();
   drv.wr(REG_STATUS, 32'h3F0, RESP_OKAY);
   drv.mem_read(cmd_stage, 7, 11, 0, word, v);
-  check(word[63:0] == 64'h0C0C_0001_0C0C_0000, $sformatf("entry written before the commit holds %016h", word[63:0]));
+  check(word[63:0] == 64'h0C0C_0001_0C0C_0000, $sformatf(
+        "entry written before the commit holds %016h", word[63:0]));
   while (sb.n_in < 6000) @(negedge clk);
 endtask
 
@@ -1512,17 +1754,17 @@ task automatic t_cuckoo();
     if (ok) installed.push_back(i);
     if (i % 4 == 0 && installed.size() > 0)
       for (int k = 0; k < 3; k++) begin
-        id = installed[$urandom_range(installed.size() - 1)];
+        id = installed[$urandom_range(installed.size()-1)];
         send_tracked(flow_frame(mac[id], id));
       end
   end
-  $display("cuckoo: %0d of %0d flows placed, %0d moves, %0d failures", installed.size(), n_flow, drv.n_moves,
-           drv.n_insert_fail);
+  $display("cuckoo: %0d of %0d flows placed, %0d moves, %0d failures", installed.size(), n_flow,
+           drv.n_moves, drv.n_insert_fail);
   check(drv.n_moves > 0, "no entry was moved while filling the table");
 
   // explicit moves while the moved flow arrives back to back
   for (int j = 0; j < 40; j++) begin
-    id = installed[$urandom_range(installed.size() - 1)];
+    id = installed[$urandom_range(installed.size()-1)];
     for (int k = 0; k < 40; k++) send_tracked(flow_frame(mac[id], id));
     wait_cycles($urandom_range(20));
     drv.move(1, l2_key(p, mac[id], 0), ok);
@@ -1531,16 +1773,16 @@ task automatic t_cuckoo();
   drain();
 
   foreach (sb.outs[i]) begin
-    r = sb.outs[i];
+    r  = sb.outs[i];
     id = sent[r.index].tag - 1;
     if (id < 0) continue;
     n_check++;
-    check(r.desc[DSC_PORTMAP_LO+:16] == (16'h1000 | (id % 64)),
-          $sformatf("flow %0d frame %0d missed, portmap %04h", id, r.index, r.desc[DSC_PORTMAP_LO+:16]));
+    check(r.desc[DSC_PORTMAP_LO+:16] == (16'h1000 | (id % 64)), $sformatf(
+          "flow %0d frame %0d missed, portmap %04h", id, r.index, r.desc[DSC_PORTMAP_LO+:16]));
   end
   $display("cuckoo: %0d flow frames checked, %0d moves", n_check, drv.n_moves);
-  check(n_check >= 40 * 40, $sformatf("only %0d flow frames checked, the explicit moves alone send %0d", n_check,
-                                      40 * 40));
+  check(n_check >= 40 * 40, $sformatf(
+        "only %0d flow frames checked, the explicit moves alone send %0d", n_check, 40 * 40));
 endtask
 
 task automatic flow_burst(bit [47:0] mac, int n, int id);
@@ -1593,7 +1835,8 @@ task automatic t_errors();
   drv.rd(REG_ERR_SBE, v, 1);
   check(v == 8, $sformatf("ERR_SBE %0d after 8 headers", v));
   drv.mem_read(1, unit, index, 0, word, st);
-  check(st[ST_CMD_SBE] && !st[ST_CMD_DBE], $sformatf("STATUS %08h after reading a word with one bad bit", st));
+  check(st[ST_CMD_SBE] && !st[ST_CMD_DBE], $sformatf(
+        "STATUS %08h after reading a word with one bad bit", st));
   check(word[182:0] == drv.tword[1][way][index], "corrected read returned other data");
   drv.mem_write(1, unit, index, drv.tword[1][way][index]);
   drv.wr(REG_ERR_SBE, 0, RESP_OKAY);
@@ -1609,14 +1852,16 @@ task automatic t_errors();
   flow_burst(ZN_L2_MAC[0], 8, 0);
   drain();
   for (int i = n0; i < sb.outs.size(); i++)
-    check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_ERR] && !sb.outs[i].desc[DSC_DROP],
-          $sformatf("frame %0d with a bad way word left with %032h", i, sb.outs[i].desc));
+    check(
+        sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_ERR] && !sb.outs[i].desc[DSC_DROP],
+        $sformatf("frame %0d with a bad way word left with %032h", i, sb.outs[i].desc));
   drv.rd(REG_ERR_DBE, v, 1);
   check(v == 8, $sformatf("ERR_DBE %0d after 8 headers", v));
   drv.rd(REG_ERR_LOG, v, 1);
   // the first header is logged, the seven after it set the overflow bit
-  check(v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (unit << LOG_MEM_LO) | (index << LOG_ADDR_LO)),
-        $sformatf("ERR_LOG %08h", v));
+  check(
+      v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (unit << LOG_MEM_LO) | (index << LOG_ADDR_LO)),
+      $sformatf("ERR_LOG %08h", v));
   drv.rd(REG_IRQ_STATUS, v, 1);
   check(v[IRQ_DBE], $sformatf("IRQ_STATUS %08h", v));
   @(negedge clk);
@@ -1642,14 +1887,21 @@ task automatic t_errors();
   flow_burst(ZN_L2_MAC[0], 8, 0);
   drain();
   for (int i = n0; i < sb.outs.size(); i++)
-    check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_ERR] && !sb.outs[i].desc[DSC_DROP],
-          $sformatf("frame %0d with a bad word in way %0d beside its clean entry in way %0d left with %032h", i,
-                    other, way, sb.outs[i].desc));
+    check(
+        sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_ERR] && !sb.outs[i].desc[DSC_DROP],
+        $sformatf(
+        "frame %0d with a bad word in way %0d beside its clean entry in way %0d left with %032h",
+        i,
+        other,
+        way,
+        sb.outs[i].desc
+        ));
   drv.rd(REG_ERR_DBE, v, 1);
   check(v == 8, $sformatf("ERR_DBE %0d after 8 headers with a bad word in another way", v));
   drv.rd(REG_ERR_LOG, v, 1);
-  check(v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (other_unit << LOG_MEM_LO) | (idx[other] << LOG_ADDR_LO)),
-        $sformatf("ERR_LOG %08h after a bad word in unit %0d index %0d", v, other_unit, idx[other]));
+  check(
+      v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (other_unit << LOG_MEM_LO) | (idx[other] << LOG_ADDR_LO)),
+      $sformatf("ERR_LOG %08h after a bad word in unit %0d index %0d", v, other_unit, idx[other]));
   drv.mem_write_raw(1, other_unit, idx[other], saved);
   drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
   drv.wr(REG_ERR_DBE, 0, RESP_OKAY);
@@ -1663,8 +1915,14 @@ task automatic t_errors();
   drain();
   for (int i = n0; i < sb.outs.size(); i++)
     check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == ZN_L2_PORTMAP[0] && !sb.outs[i].desc[DSC_ERR],
-          $sformatf("frame %0d with its entry in ways %0d and %0d left with %032h", i, way, other, sb.outs[i].desc));
-  lower_unit = (other < way) ? other_unit : unit;
+          $sformatf(
+          "frame %0d with its entry in ways %0d and %0d left with %032h",
+          i,
+          way,
+          other,
+          sb.outs[i].desc
+          ));
+  lower_unit  = (other < way) ? other_unit : unit;
   lower_index = (other < way) ? idx[other] : index;
   drv.mem_read(1, lower_unit, lower_index, 1, raw, st);
   raw[9] ^= 1'b1;
@@ -1674,14 +1932,19 @@ task automatic t_errors();
   flow_burst(ZN_L2_MAC[0], 8, 0);
   drain();
   for (int i = n0; i < sb.outs.size(); i++)
-    check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_ERR] && !sb.outs[i].desc[DSC_DROP],
-          $sformatf("frame %0d with two copies of its entry, the lower one bad, left with %032h", i,
-                    sb.outs[i].desc));
+    check(
+        sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_ERR] && !sb.outs[i].desc[DSC_DROP],
+        $sformatf(
+        "frame %0d with two copies of its entry, the lower one bad, left with %032h",
+        i,
+        sb.outs[i].desc
+        ));
   drv.rd(REG_ERR_DBE, v, 1);
   check(v == 8, $sformatf("ERR_DBE %0d after 8 headers with the lower of two copies bad", v));
   drv.rd(REG_ERR_LOG, v, 1);
-  check(v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (lower_unit << LOG_MEM_LO) | (lower_index << LOG_ADDR_LO)),
-        $sformatf("ERR_LOG %08h after a bad copy in unit %0d index %0d", v, lower_unit, lower_index));
+  check(
+      v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (lower_unit << LOG_MEM_LO) | (lower_index << LOG_ADDR_LO)),
+      $sformatf("ERR_LOG %08h after a bad copy in unit %0d index %0d", v, lower_unit, lower_index));
   drv.mem_write(1, unit, index, drv.tword[1][way][index]);
   drv.mem_write_raw(1, other_unit, idx[other], saved);
   drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
@@ -1699,11 +1962,14 @@ task automatic t_errors();
   flow_burst(ZN_L2_MAC[1], 8, 1);
   drain();
   for (int i = n0; i < sb.outs.size(); i++)
-    check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_QUEUE_LO+:4] == 0 &&
-          sb.outs[i].desc[DSC_ERR], $sformatf("frame %0d with bad action data left with %032h", i, sb.outs[i].desc));
+    check(
+        sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_QUEUE_LO+:4] == 0 &&
+          sb.outs[i].desc[DSC_ERR],
+        $sformatf("frame %0d with bad action data left with %032h", i, sb.outs[i].desc));
   drv.rd(REG_ERR_LOG, v, 1);
-  check(v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (ad_unit << LOG_MEM_LO) | (1 << LOG_ADDR_LO)),
-        $sformatf("ERR_LOG %08h", v));
+  check(
+      v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (ad_unit << LOG_MEM_LO) | (1 << LOG_ADDR_LO)),
+      $sformatf("ERR_LOG %08h", v));
   drv.mem_write(1, ad_unit, 1, {159'h0, 4'h0, ZN_L2_QUEUE[1], ZN_L2_PORTMAP[1]});
   drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
   drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
@@ -1723,9 +1989,12 @@ task automatic t_errors();
   flow_burst(ZN_L2_MAC[1], 8, 1);
   drain();
   for (int i = n0; i < sb.outs.size(); i++)
-    check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == ZN_L2_PORTMAP[1] && sb.outs[i].desc[DSC_QUEUE_LO+:4] == ZN_L2_QUEUE[1] &&
-          !sb.outs[i].desc[DSC_ERR], $sformatf("frame %0d with corrected action data and instruction left with %032h",
-                                               i, sb.outs[i].desc));
+    check(
+        sb.outs[i].desc[DSC_PORTMAP_LO+:16] == ZN_L2_PORTMAP[1] && sb.outs[i].desc[DSC_QUEUE_LO+:4] == ZN_L2_QUEUE[1] &&
+          !sb.outs[i].desc[DSC_ERR],
+        $sformatf(
+        "frame %0d with corrected action data and instruction left with %032h", i, sb.outs[i].desc
+        ));
   drv.rd(REG_ERR_SBE, v, 1);
   check(v == 16, $sformatf("ERR_SBE %0d after 8 headers that each corrected two words", v));
   drv.rd(REG_IRQ_STATUS, v, 1);
@@ -1756,13 +2025,14 @@ task automatic t_errors();
   drv.commit();
   drain();
   r = sb.outs[sb.outs.size()-1];
-  check(r.desc[DSC_ERR] && r.desc[DSC_PORTMAP_LO+:16] == 16'h03FF, $sformatf("last frame after two commits %032h",
-                                                                            r.desc));
+  check(r.desc[DSC_ERR] && r.desc[DSC_PORTMAP_LO+:16] == 16'h03FF, $sformatf(
+        "last frame after two commits %032h", r.desc));
   drv.rd(REG_IRQ_STATUS, v, 1);
   check(v[IRQ_DBE], $sformatf("IRQ_STATUS %08h after the instruction error", v));
   drv.rd(REG_ERR_LOG, v, 1);
-  check(v[LOG_VALID] && v[LOG_STAGE_LO+:3] == 1 && v[LOG_MEM_LO+:4] == ERR_MEM_IMEM && v[LOG_ADDR_LO+:5] == 0,
-        $sformatf("ERR_LOG %08h after the instruction error", v));
+  check(
+      v[LOG_VALID] && v[LOG_STAGE_LO+:3] == 1 && v[LOG_MEM_LO+:4] == ERR_MEM_IMEM && v[LOG_ADDR_LO+:5] == 0,
+      $sformatf("ERR_LOG %08h after the instruction error", v));
   drv.sync_check();
 endtask
 
@@ -1794,7 +2064,7 @@ task automatic t_err_pair();
 
   // the lower memory number marks the cycle in the log, so the way must be below the action data
   check(unit < ad_unit, $sformatf("way unit %0d is not below action data unit %0d", unit, ad_unit));
-  log_unit = unit;
+  log_unit  = unit;
   log_index = index;
 
   // action data of flow 1 and the way word of flow 0
@@ -1820,10 +2090,11 @@ task automatic t_err_pair();
   check(v == 2, $sformatf("ERR_DBE %0d after two uncorrectable lookups", v));
   bus.read_bus(REG_ERR_LOG, v, resp);
   void'(km_axil_read(REG_ERR_LOG, mv));
-  check(v[LOG_VALID] == mv[LOG_VALID] && v[LOG_OVERFLOW] == mv[LOG_OVERFLOW],
-        $sformatf("ERR_LOG %08h, model %08h", v, mv));
-  check(v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (log_unit << LOG_MEM_LO) | (log_index << LOG_ADDR_LO)),
-        $sformatf("ERR_LOG %08h, expected the way word of B with overflow", v));
+  check(v[LOG_VALID] == mv[LOG_VALID] && v[LOG_OVERFLOW] == mv[LOG_OVERFLOW], $sformatf(
+        "ERR_LOG %08h, model %08h", v, mv));
+  check(
+      v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (log_unit << LOG_MEM_LO) | (log_index << LOG_ADDR_LO)),
+      $sformatf("ERR_LOG %08h, expected the way word of B with overflow", v));
 
   drv.mem_write(1, ad_unit, 1, {159'h0, 4'h0, ZN_L2_QUEUE[1], ZN_L2_PORTMAP[1]});
   drv.mem_write(1, unit, index, drv.tword[1][way][index]);
@@ -1836,7 +2107,7 @@ endtask
 function automatic kmap_prog throughput_prog();
   kmap_prog p = new();
   p.prs_start = ST_ETH | (12 << 8);
-  p.hlen[0] = 14;
+  p.hlen[0]   = 14;
   p.parser_entry(0, ST_ETH, 0, 0, parser_result(0, 0, 1, 1, 0));
   p.fmap[cont_w(0)] = fmap_entry(0, 0);
   p.fmap[cont_h(0)] = fmap_entry(0, 4);
@@ -1876,13 +2147,22 @@ task automatic entry_readback(string name, int stages[$], bit [127:0] keys[$]);
   bit [191:0] word;
   foreach (keys[i]) begin
     if (!drv.find(stages[i], keys[i], way, unit, index)) begin
-      check(0, $sformatf("%s: written entry %0d of stage %0d is not in the table", name, i, stages[i]));
+      check(0, $sformatf(
+            "%s: written entry %0d of stage %0d is not in the table", name, i, stages[i]));
       continue;
     end
     drv.mem_read(stages[i], unit, index, 0, word, st);
     check(word[182:0] == drv.tword[stages[i]][way][index] && !st[ST_CMD_SBE] && !st[ST_CMD_DBE],
-          $sformatf("%s: entry %0d of stage %0d unit %0d index %0d reads %046h, written %046h", name, i, stages[i], unit,
-                    index, word[182:0], drv.tword[stages[i]][way][index]));
+          $sformatf(
+          "%s: entry %0d of stage %0d unit %0d index %0d reads %046h, written %046h",
+          name,
+          i,
+          stages[i],
+          unit,
+          index,
+          word[182:0],
+          drv.tword[stages[i]][way][index]
+          ));
     n_read++;
   end
   $display("%s: %0d written entries read back", name, n_read);
@@ -1914,8 +2194,25 @@ task automatic t_throughput();
 
   // 64-byte frames, one beat each
   for (int i = 0; i < n_frame; i++) begin
-    f = make_frame(($urandom_range(9) == 0) ? {16'h0b00, $urandom()} : mac[$urandom_range(63)],
-                   48'h0200_0000_ee02, 0, 0, 0, 16'h88B5, 0, 0, 0, 0, 0, 5, 50);
+    f = make_frame(
+        ($urandom_range(
+            9
+        ) == 0) ? {16'h0b00, $urandom()} : mac[$urandom_range(
+            63
+        )],
+        48'h0200_0000_ee02,
+        0,
+        0,
+        0,
+        16'h88B5,
+        0,
+        0,
+        0,
+        0,
+        0,
+        5,
+        50
+    );
     f.port = i % 10;
     f.ts = i;
     send(f);
@@ -1924,7 +2221,7 @@ task automatic t_throughput();
 
   // one exact entry every 16 cycles in a rotating stage
   while (sb.n_in < n_frame) begin
-    t0 = axil_if.cycle;
+    t0  = axil_if.cycle;
     key = mac_key(p, n_entry % STAGES, {16'h0c00, $urandom()});
     drv.insert(n_entry % STAGES, key, 0, 100, ok, 1);
     if (ok) begin
@@ -1940,10 +2237,12 @@ task automatic t_throughput();
   check(!st_last[ST_CMD_REFUSED], "an entry write was refused");
   $display("throughput: %0d headers accepted in %0d cycles, %0d entries written", sb.n_in,
            sb.last_acc - sb.first_acc + 2, n_entry);
-  check(sb.n_in == n_frame && sb.last_acc - sb.first_acc == 2 * (n_frame - 1),
-        $sformatf("%0d headers took %0d cycles", sb.n_in, sb.last_acc - sb.first_acc + 2));
-  check(sb.n_lat_exact == n_frame, $sformatf("%0d of %0d latencies exact", sb.n_lat_exact, n_frame));
-  check(n_slow == 0, $sformatf("%0d of %0d entry writes took more than 16 cycles", n_slow, n_entry));
+  check(sb.n_in == n_frame && sb.last_acc - sb.first_acc == 2 * (n_frame - 1), $sformatf(
+        "%0d headers took %0d cycles", sb.n_in, sb.last_acc - sb.first_acc + 2));
+  check(sb.n_lat_exact == n_frame, $sformatf("%0d of %0d latencies exact", sb.n_lat_exact, n_frame
+        ));
+  check(n_slow == 0, $sformatf("%0d of %0d entry writes took more than 16 cycles", n_slow, n_entry
+        ));
   entry_readback("throughput", written_stage, written_key);
 endtask
 
