@@ -247,6 +247,18 @@ Verification
        elaboration), and hit all 98 cover points of the test plan. Verilator
        places one line point per block and one branch point per arm of each
        ``if`` and ``case``. ``dv/coverage/known_misses.txt`` lists no miss.
+   * - ternary entries 64 to 127 after a change to 128-entry mode
+     - ``tern_modes`` writes chained entries, changes to 128-entry mode and
+       reads entries 64 to 127 back with commands, but entry 1 of its chained
+       phase has an empty low half, which matches every key in 128-entry
+       mode, so every header of that phase runs instruction 3 and no header
+       looks up an entry from 64 up. The test requires only what its entries
+       can reach.
+   * - random initial state of the gate-level and SAIF runs
+     - Every RTL top-level run starts from random flop and memory contents
+       (``+verilator+rand+reset+2``). The runs of ``make test-gl`` and
+       ``make test-saif`` do not, so that their activity stays comparable
+       with the power figures already measured.
    * - raw write beside traffic
      - The interface specification (Indirect table access) defines that an
        operation within two slots after a raw write to the same register,
