@@ -5,8 +5,11 @@ Every feature of the interface specification is exercised by self-checking
 tests and shown to have happened by cover points, except the cases listed
 in Known issues. The top-level tests are the
 ``+test=`` names of the testbench (listed in ``dv/tests.mk``) and compare every
-output header, descriptor and register read with the C reference model. The
-unit tests run one unit against its own model or an independent computation.
+output header, descriptor and register read with the C reference model. Every
+top-level run on an RTL build starts with every flop and memory bit at a
+random value drawn from its seed (``+verilator+rand+reset+2``), so a flop that
+is neither reset nor written before use shows up as a mismatch. The unit tests
+run one unit against its own model or an independent computation.
 
 Cover points are SystemVerilog ``cover property`` statements in modules under
 ``dv/sva/cov``, bound to the ports and internal signals of the design by
@@ -125,7 +128,8 @@ Features
        ``kmap_seq_cov.c_dbe_tern_decides``; ``kmap_top_cov``:
        ``c_out_error``, ``c_irq``
    * - clock gating and activity counters
-     - ``zonal_load10``, ``zonal_load100``, ``pwr_idle``, ``pwr_unit``
+     - ``zonal_load10``, ``zonal_load100``, ``pwr_idle``, ``pwr_unit``,
+       ``commit``
      - ``kmap_stage_cov.c_gated_pass``, ``kmap_seq_cov.c_bypass``
    * - reset and sweep
      - ``reset``, ``reset_first``, ``random``
@@ -151,7 +155,9 @@ A test sends no more headers than its checks need. ``throughput_all`` sends
 the 20,000 back-to-back headers of the first target. ``throughput`` applies
 the exact table alone and sends 2,000 headers, during which about 250 entry
 writes (some 31 in each stage) are placed, and checks the same acceptance,
-latency and write timing. ``zonal_load10`` and ``zonal_load100`` send each of
+latency and write timing. Both read back every entry word written during the
+run once the traffic has drained, and compare it with the word placed.
+``zonal_load10`` and ``zonal_load100`` send each of
 the 417 frames of ``dv/tests/cases/zonal_in.pcap`` once, so that the gating
 and activity counter checks see every frame of the zonal program's mix at
 each load (``+zonal_headers`` sets another count). These counts are those of
@@ -223,6 +229,80 @@ is enabled and the reason container is not, so every program drop carries
 ``PROGRAM``. Two more bursts start every header at table 1 and then at table 2
 (``PRS_START.first``). Every header is compared with the model, and the test
 fails unless some header leaves with ``PROGRAM``.
+
+Lower bounds
+------------
+
+A test whose checks compare what comes out also requires that enough of it
+came. ``cuckoo`` checks at least the 1,600 frames of its explicit moves,
+``xkey128`` at least 100 headers with an installed 128-bit key and 10 with a
+changed one, and ``tern_modes`` requires instructions 1, 3, 4, 5 and 6 in
+chained mode and instruction 3 in 128-entry mode. Entry 3 covers entry 10
+(instruction 2) and entry 4 covers entry 69 (instruction 7), and in 128-entry
+mode the empty low half of entry 1 matches every key, so no header of
+``tern_modes`` reaches the high halves as entries 64 to 127. Every commit of
+``commit`` must show a header of the new epoch. A commit written while no
+indirect command is open (none accepted since a ``STATUS`` read showed
+``cmd_busy`` clear) fails the test when a header accepted four or more cycles
+after the commit write has left in the old epoch by the time ``commit_busy``
+clears.
+
+Bypass by a commit under traffic
+--------------------------------
+
+``commit`` sends a stage to bypass with a commit under full traffic (stage 3,
+or the last stage of a smaller build). After the flip it pauses the traffic,
+drains, clears that stage's activity counters, sends 200 headers and drains
+again. ``PWR_SLOTS`` must read 200, and the open counts of banks 1 to 4 and 6
+(match, ternary key, action, stateful and instruction memory) must read zero.
+
+Reset release
+-------------
+
+``reset_first`` holds a read, a write address and write data on the control
+port, and two headers on the input, while ``rst_n`` rises at a falling edge.
+The read must be taken in the first cycle after the reset ends (three cycles
+after the release), the write address and data no earlier, the write must be
+answered ``OKAY`` and the written ``STAGING0`` read back. The top checker's
+``a_rst_release`` requires ``awready``, ``wready`` and ``arready`` low at the
+first two rising edges with ``rst_n`` high.
+
+Zonal program against the generator
+-----------------------------------
+
+On a build of five stages or more, ``zonal`` compares every output descriptor
+with the line of ``dv/tests/cases/zonal_expected.txt`` for its frame and every
+forwarded frame with ``dv/tests/cases/zonal_expected.pcap``, both written by
+``gen_frames.py`` independently of the model. The test fails when either file
+is not given or cannot be read, when it ends early or holds frames left over,
+and unless both counts of compared frames equal the outputs (forwarded outputs
+for the pcap), which it prints. With fewer stages, or with frames built in the
+testbench, it prints that the generator's files are not compared.
+
+Errors and the error log
+------------------------
+
+``errors`` plants errors in the words that stage 1 of the zonal program reads
+for two flows. A corrected word must leave the entry's portmap and queue with
+no error flag, count once per header and word in ``ERR_SBE``, set
+``IRQ_STATUS.sbe`` and leave ``ERR_LOG`` clear. This is checked for one
+flipped bit in the key's own way word, and for one flipped bit each in the
+flow's action data word and instruction, which together count two per header.
+An uncorrectable way word must give the miss portmap 0x03FF with the error
+flag, whatever the other ways hold, count once per header in ``ERR_DBE`` and
+be named in ``ERR_LOG``. This is checked for the key's own way word, for
+another way's word at the key's index there with the key's word clean, and for
+the lower of two valid copies of the key, as in the middle of a move, after
+headers have hit the two clean copies.
+
+``rmw_dbe`` ends with one header whose action data, register and counter
+words all hold a double-bit error, sent with the error log cleared. The three
+reads are three lookups found in one cycle of one stage, so ``ERR_DBE`` must
+rise by three and ``ERR_LOG`` must name the action data word (the lowest
+memory) with the overflow bit set, as the interface specification (Errors and
+interrupt) gives for a second lookup counted in the same cycle. The model's
+own test (``model``) runs the same case with the action data and counter
+words of one hit.
 
 Cover points
 ------------
@@ -341,5 +421,6 @@ Cover points
        because each ALU's ports carry only the slot that wins, so ``alu``
        counts the headers in which it writes and in which it does not
    * - ``kmap_top_cov.c_reset_traffic``, ``c_reset_access``
-     - reset entered with traffic in flight, and a control access in the
-       first cycle after it
+     - reset entered with traffic in flight, and a read or write address
+       handshake in the first cycle after the reset ends inside the block
+       (the third rising edge with ``rst_n`` high)

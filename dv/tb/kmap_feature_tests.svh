@@ -69,9 +69,8 @@ function automatic bit [79:0] ft_tkey(kmap_prog p, int s, kmap_frame f);
   bit [7:0] phv[PHV_BYTES];
   bit [79:0] k = '0;
   foreach (phv[i]) phv[i] = 0;
-  for (int c = 0; c < N_CONT; c++) begin
-    if (p.fmap[c][FM_EN] && !p.fmap[c][FM_META]) set_cont(phv, c, ft_cont(f, c));
-  end
+  for (int c = 0; c < N_CONT; c++)
+  if (p.fmap[c][FM_EN] && !p.fmap[c][FM_META]) set_cont(phv, c, ft_cont(f, c));
   for (int j = 0; j < 10; j++) if (p.tlane[s][j] < PHV_BYTES) k[8*j+:8] = phv[p.tlane[s][j]];
   return k;
 endfunction
@@ -79,9 +78,8 @@ endfunction
 function automatic bit [127:0] ft_xkey(kmap_prog p, int s, kmap_frame f);
   bit [7:0] phv[PHV_BYTES];
   foreach (phv[i]) phv[i] = 0;
-  for (int c = 0; c < N_CONT; c++) begin
-    if (p.fmap[c][FM_EN] && !p.fmap[c][FM_META]) set_cont(phv, c, ft_cont(f, c));
-  end
+  for (int c = 0; c < N_CONT; c++)
+  if (p.fmap[c][FM_EN] && !p.fmap[c][FM_META]) set_cont(phv, c, ft_cont(f, c));
   return key_of(p.xlane[s], phv);
 endfunction
 
@@ -191,9 +189,8 @@ task automatic t_tern_torn();
         int e = n_write % 2;
         int v = (n_write / 2) % 2;
         // only the key and result words differ between the entries
-        foreach (TORN_WORDS[j]) begin
-          drv.wr_post(REG_STAGING + 4 * TORN_WORDS[j], ent[e][v][32*TORN_WORDS[j]+:32]);
-        end
+        foreach (TORN_WORDS[j])
+        drv.wr_post(REG_STAGING + 4 * TORN_WORDS[j], ent[e][v][32*TORN_WORDS[j]+:32]);
         drv.ocmd_post(TGT_TERN, OP_WRITE, 0, 0, 0, e ? 2 : 5, ent[e][v], 12);
         n_write++;
         while (axil_if.cycle < t0 + 16 + (n_write % 4)) @(negedge clk);
@@ -219,13 +216,18 @@ task automatic t_tern_torn();
 endtask
 
 // ternary: chained 160-bit entries, then the same entries read in 128-entry mode
+localparam int TERN_CHAINED_SEEN[5] = '{1, 3, 4, 5, 6};
+
 task automatic t_tern_modes();
   kmap_prog p = ft_prog();
   bit [767:0] r;
   kmap_frame f;
   bit [31:0] w0[4] = '{32'h1111_0001, 32'h2222_0002, 32'h3333_0003, 32'h4444_0004};
   bit [31:0] w4[3] = '{32'h0000_AAAA, 32'h0000_BBBB, 32'h0000_CCCC};
+  int n_instr[2][8];
+  int n_chained;
   start();
+  sb.keep_records = 1;
   ft_key_lanes(p, 0);
   for (int i = 0; i < 4; i++) p.xlane[0][i] = phv_byte(cont_w(4), i);
   for (int i = 4; i < 6; i++) p.xlane[0][i] = LANE_ZERO;
@@ -283,6 +285,7 @@ task automatic t_tern_modes();
     send_tracked(f);
   end
   drain();
+  n_chained = sb.outs.size();
 
   // 128 entries: the high halves become entries 64 to 127
   p = p.clone();
@@ -301,6 +304,35 @@ task automatic t_tern_modes();
     ft_set(f, cont_w(4), w4[$urandom_range(2)]);
     send_tracked(f);
   end
+  drain();
+
+  // results seen in each mode
+  foreach (n_instr[m, i]) n_instr[m][i] = 0;
+  foreach (sb.outs[i]) begin
+    bit [31:0] w1 = ft_out(sb.outs[i], cont_w(1));
+    if (w1[31:8] == 24'h5100_00 && w1[7:0] <= 7) n_instr[i>=n_chained][w1[7:0]]++;
+  end
+  for (int m = 0; m < 2; m++)
+    $display(
+        "tern_modes: %s, instructions 0 to 7 seen %0d %0d %0d %0d %0d %0d %0d %0d times",
+        m ? "128 entries" : "chained",
+        n_instr[m][0],
+        n_instr[m][1],
+        n_instr[m][2],
+        n_instr[m][3],
+        n_instr[m][4],
+        n_instr[m][5],
+        n_instr[m][6],
+        n_instr[m][7]
+    );
+
+  // Entry 3 covers entry 10 (instruction 2) and entry 4 covers entry 69
+  // (instruction 7), so neither is expected. In 128-entry mode the empty low
+  // half of entry 1 matches every key.
+  foreach (TERN_CHAINED_SEEN[k])
+    check(n_instr[0][TERN_CHAINED_SEEN[k]] > 0, $sformatf(
+          "no chained header ran ternary instruction %0d", TERN_CHAINED_SEEN[k]));
+  check(n_instr[1][3] > 0, "no 128-entry header ran ternary instruction 3");
   ft_quiet_checks();
 endtask
 
@@ -378,6 +410,8 @@ task automatic t_xkey128();
   kmap_frame frames[16];
   bit [127:0] key;
   bit ok;
+  int n_same = 0;
+  int n_changed = 0;
   start();
   for (int k = 0; k < 4; k++)
     for (int i = 0; i < 4; i++) p.xlane[0][4*k+i] = phv_byte(cont_w(k), i);
@@ -414,6 +448,8 @@ task automatic t_xkey128();
     kmap_frame f = sent[sb.outs[i].index];
     bit same = 1;
     for (int b = 0; b < 16; b++) if (f.data[b] != frames[f.tag-1].data[b]) same = 0;
+    if (same) n_same++;
+    else n_changed++;
     if (same)
       check(ft_out(sb.outs[i], cont_w(8)) == (32'hC0DE_0000 | (f.tag - 1)) && ft_out(
             sb.outs[i], cont_w(9)) == (32'h0AD0_0000 | (f.tag - 1)), $sformatf(
@@ -431,6 +467,9 @@ task automatic t_xkey128();
       check(ft_out(sb.outs[i], cont_w(8)) == 32'hDEAD_0000, $sformatf(
             "header %0d with a changed key hit", sb.outs[i].index));
   end
+  $display("xkey128: %0d headers with an installed key, %0d with a changed one", n_same, n_changed);
+  check(n_same >= 100 && n_changed >= 10, $sformatf(
+        "%0d installed-key and %0d changed-key headers, 100 and 10 needed", n_same, n_changed));
   ft_quiet_checks();
 endtask
 
@@ -636,9 +675,8 @@ task automatic t_sfu_starve();
         "%0d withheld slots for %0d commands", sb.withheld.size() - first_in, n_cmd));
   foreach (sb.places[i]) begin
     bit found = 0;
-    foreach (sb.withheld[j]) begin
-      if (sb.withheld[j] + LAT_PRS + LAT_STAGE * s_used + 6 == sb.places[i]) found = 1;
-    end
+    foreach (sb.withheld[j])
+    if (sb.withheld[j] + LAT_PRS + LAT_STAGE * s_used + 6 == sb.places[i]) found = 1;
     check(found, $sformatf("command placed in cycle %0d, not in a withheld slot", sb.places[i]));
   end
   check(sb.n_in == 2000, $sformatf("%0d of 2000 headers accepted", sb.n_in));
@@ -798,6 +836,9 @@ task automatic t_rmw_dbe();
   bit [31:0] v;
   bit [31:0] v0;
   int st;
+  int dbe0;
+  int dbe;
+  int log;
   kmap_frame f;
   bit ok;
   start();
@@ -877,6 +918,26 @@ task automatic t_rmw_dbe();
         "cancelled counter update changed counter 5 from %0d to %0d", packets0, packets));
   drv.rd(REG_ERR_DBE, st, 1);
   drv.rd(REG_ERR_LOG, st, 1);
+
+  // action data, register and counter words uncorrectable for one hit, from a cleared log
+  drv.reg_raw(0, 0, 33, 0, '0, raw);
+  raw[4] ^= 1'b1;
+  raw[120] ^= 1'b1;
+  drv.reg_raw(0, 0, 33, 1, raw, dummy);
+  drv.rmw_raw(TGT_COUNT, 0, 5, 0, '0, raw);
+  raw[30] ^= 1'b1;
+  raw[170] ^= 1'b1;
+  drv.rmw_raw(TGT_COUNT, 0, 5, 1, raw, dummy);
+  drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
+  drv.rd(REG_ERR_DBE, dbe0, 1);
+  send_tracked(f);
+  drain();
+  drv.rd(REG_ERR_DBE, dbe, 1);
+  check(dbe == dbe0 + 3, $sformatf(
+        "ERR_DBE rose by %0d for one header with three bad lookups", dbe - dbe0));
+  drv.rd(REG_ERR_LOG, log, 1);
+  check(log == (1 | (1 << LOG_OVERFLOW) | (FT_XAD << LOG_MEM_LO) | (9 << LOG_ADDR_LO)), $sformatf(
+        "ERR_LOG %08h after three bad lookups of one header", log));
   ft_quiet_checks();
 endtask
 
@@ -900,54 +961,51 @@ function automatic kmap_prog sidefx_prog();
       1'b0, 7'(cont_h(3)), 1'b0, 7'(cont_b(4)), 1'b0, 7'(cont_h(5)), 1'b0, 7'(cont_w(6))
     };
     p.mtr_ctl[s] = (cont_b(8) << MTRC_DST_LO) | (cont_b(9) << MTRC_PRE_LO);
-    for (int q = 0; q < 8; q++) begin
-      p.meter_profile(s, q, $urandom_range(4095), $urandom_range(4095), $urandom_range(31),
-                      $urandom_range(5000), $urandom_range(9000), $urandom_range(1), $urandom_range(
-                      1));
-    end
-    for (int a = 0; a < 2; a++) begin
-      for (int q = 0; q < 4; q++) begin
-        p.sfu_program(s, a, q, sfu_pctl_of(
-                      $urandom_range(
-                          1
-                      ),
-                      $urandom_range(
-                          3
-                      ),
-                      cont_w(
-                          $urandom_range(7)
-                      ),
-                      $urandom_range(
-                          3
-                      ),
-                      $urandom_range(
-                          7
-                      ),
-                      $urandom_range(
-                          1
-                      ),
-                      $urandom_range(
-                          1
-                      ),
-                      $urandom_range(
-                          7
-                      ),
-                      $urandom_range(
-                          1
-                      ),
-                      $urandom_range(
-                          1
-                      ),
-                      $urandom_range(
-                          3
-                      ),
-                      ($urandom_range(
-                          4
-                      ) == 0) ? 100 : cont_w(
-                          8 + $urandom_range(7))
-                      ), $urandom(), $urandom());
-      end
-    end
+    for (int q = 0; q < 8; q++)
+    p.meter_profile(s, q, $urandom_range(4095), $urandom_range(4095), $urandom_range(31),
+                    $urandom_range(5000), $urandom_range(9000), $urandom_range(1), $urandom_range(1
+                    ));
+    for (int a = 0; a < 2; a++)
+    for (int q = 0; q < 4; q++)
+    p.sfu_program(s, a, q, sfu_pctl_of(
+                  $urandom_range(
+                      1
+                  ),
+                  $urandom_range(
+                      3
+                  ),
+                  cont_w(
+                      $urandom_range(7)
+                  ),
+                  $urandom_range(
+                      3
+                  ),
+                  $urandom_range(
+                      7
+                  ),
+                  $urandom_range(
+                      1
+                  ),
+                  $urandom_range(
+                      1
+                  ),
+                  $urandom_range(
+                      7
+                  ),
+                  $urandom_range(
+                      1
+                  ),
+                  $urandom_range(
+                      1
+                  ),
+                  $urandom_range(
+                      3
+                  ),
+                  ($urandom_range(
+                      4
+                  ) == 0) ? 100 : cont_w(
+                      8 + $urandom_range(7))
+                  ), $urandom(), $urandom());
     for (int i = 0; i < N_INSTR; i++) begin
       p.instr[s][i][0+:24] = op(cont_w(10 + i % 6), OPC_ADD, 10 + i % 6, KIND_IMM, i);
       p.instr[s][i][24+:24] = op(cont_h(10), OPC_SET, 0, KIND_AD, 2);
@@ -1072,6 +1130,10 @@ endtask
 task automatic t_reset_first();
   int unsigned released;
   int unsigned first_ar;
+  int unsigned first_aw;
+  int unsigned first_w;
+  bit got_r;
+  bit got_b;
   int unsigned sweep_len = 0;
   int unsigned first_hdr;
   int n0;
@@ -1095,26 +1157,66 @@ task automatic t_reset_first();
     n0 = sb.n_in;
     wait_cycles(3);
 
-    // a read waits on the port and two headers on the input while the reset ends
+    // a read, a write and two headers wait on the ports while the reset ends
     axil_if.arvalid = 1'b1;
     axil_if.araddr = REG_ID;
+    axil_if.awvalid = 1'b1;
+    axil_if.awaddr = REG_STAGING;
+    axil_if.wvalid = 1'b1;
+    axil_if.wdata = 32'h5EED_0000 | r;
     f = ft_frame();
     send(f);
     send(ft_frame());
     @(negedge clk);
     rst_n = 1'b1;
     released = axil_if.cycle;
-    do @(negedge clk); while (!axil_if.ar_fire_q);
-    first_ar = axil_if.cycle;
-    axil_if.arvalid = 1'b0;
+    first_ar = 0;
+    first_aw = 0;
+    first_w = 0;
+    while (first_ar == 0 || first_aw == 0 || first_w == 0) begin
+      @(negedge clk);
+      if (axil_if.ar_fire_q && first_ar == 0) begin
+        first_ar = axil_if.cycle;
+        axil_if.arvalid = 1'b0;
+      end
+      if (axil_if.aw_fire_q && first_aw == 0) begin
+        first_aw = axil_if.cycle;
+        axil_if.awvalid = 1'b0;
+      end
+      if (axil_if.w_fire_q && first_w == 0) begin
+        first_w = axil_if.cycle;
+        axil_if.wvalid = 1'b0;
+      end
+    end
     check(first_ar == released + 3, $sformatf(
           "read taken %0d cycles after the release, the first cycle after reset is 3",
           first_ar - released
           ));
-    do @(negedge clk); while (!axil_if.r_fire_q);
-    check(axil_if.rdata_q == KMAP_ID && axil_if.rresp_q == RESP_OKAY, $sformatf(
-          "first read after reset returned %08h", axil_if.rdata_q));
+    check(first_aw >= released + 3 && first_w >= released + 3, $sformatf(
+          "write address taken %0d and data %0d cycles after the release, the first cycle after reset is 3",
+          first_aw - released,
+          first_w - released
+          ));
+    void'(km_axil_write(REG_STAGING, 32'h5EED_0000 | r));
+    got_r = 0;
+    got_b = 0;
+    while (!got_r || !got_b) begin
+      @(negedge clk);
+      if (axil_if.r_fire_q && !got_r) begin
+        got_r = 1;
+        check(axil_if.rdata_q == KMAP_ID && axil_if.rresp_q == RESP_OKAY, $sformatf(
+              "first read after reset returned %08h", axil_if.rdata_q));
+      end
+      if (axil_if.b_fire_q && !got_b) begin
+        got_b = 1;
+        check(axil_if.bresp_q == RESP_OKAY, $sformatf(
+              "first write after reset answered %0d", axil_if.bresp_q));
+      end
+    end
     bus.at_negedge();
+    drv.rd(REG_STAGING, v);
+    check(v == (32'h5EED_0000 | r), $sformatf(
+          "STAGING0 holds %08h after the first write after reset", v));
 
     // The command path opens in the cycle in which the sweep ends, and the input
     // three cycles later. The first reset measures the sweep from the first header
@@ -1135,16 +1237,14 @@ task automatic t_reset_first();
       end while (resp != RESP_OKAY);
       wait_first_header(n0, first_hdr);
       sweep_len = first_hdr - released;
-      foreach (probe_aw[i]) begin
-        check(
-            probe_resp[i] == ((probe_aw[i] + RST_CMD_LEAD >= first_hdr) ? RESP_OKAY : RESP_SLVERR),
+      foreach (probe_aw[i])
+      check(probe_resp[i] == ((probe_aw[i] + RST_CMD_LEAD >= first_hdr) ? RESP_OKAY : RESP_SLVERR),
             $sformatf(
             "command in cycle %0d answered %0d, the first header was taken in cycle %0d",
             probe_aw[i],
             probe_resp[i],
             first_hdr
             ));
-      end
       km_set_sweep_done(1);
       sb.sweep_seen();
     end else begin

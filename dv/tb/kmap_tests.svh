@@ -138,9 +138,13 @@ task automatic t_regs();
   drv.rd(REG_ID, v);
   check(v == KMAP_ID, "ID changed by a write");
 
-  // registers of units that are not built read as zero
+  // a ternary lane register reads back what was written
+  drv.wr(RGN_STAGE0 + KX_TLANE, 32'hFFFF_FFFF, RESP_OKAY);
   drv.rd(RGN_STAGE0 + KX_TLANE, v);
-  check(v == 0, $sformatf("KX_TLANE reads %08h", v));
+  drv.wr(RGN_STAGE0 + KX_TLANE, 32'h1234_5678, RESP_OKAY);
+  drv.rd(RGN_STAGE0 + KX_TLANE, v);
+  check(v == 32'h1234_5678, $sformatf("KX_TLANE reads %08h after writing 12345678", v));
+  drv.wr(RGN_STAGE0 + KX_TLANE, 0, RESP_OKAY);
 
   // refusals while a commit is busy
   drv.wr(REG_IRQ_ENABLE, 32'h1F, RESP_OKAY);
@@ -338,18 +342,16 @@ task automatic axo_check(int w_base, int r_base, int known_addr[$], int known_da
       int want = 0;
       int want_resp = RESP_OKAY;
       int found = 0;
-      foreach (known_addr[i]) begin
-        if (known_addr[i] == axo_reads[k].addr) begin
-          want  = known_data[i];
-          found = 1;
-        end
+      foreach (known_addr[i])
+      if (known_addr[i] == axo_reads[k].addr) begin
+        want  = known_data[i];
+        found = 1;
       end
       if (!found) want_resp = km_axil_read(axo_reads[k].addr, want);
-      for (int j = 0; j < n_w_served; j++) begin
-        if (axil_if.write_rank_of[(w_base+j)%axil_if.RANKS] < rank && axo_writes[j].addr == axo_reads[k].addr &&
+      for (int j = 0; j < n_w_served; j++)
+      if (axil_if.write_rank_of[(w_base+j)%axil_if.RANKS] < rank && axo_writes[j].addr == axo_reads[k].addr &&
             axo_writes[j].resp == RESP_OKAY)
-          want = axo_writes[j].data;
-      end
+        want = axo_writes[j].data;
       check(axo_rdata[k] == want && axo_rresp[k] == want_resp, $sformatf(
             "%s: read %0d of %04h (rank %0d) = %08h response %0d, expected %08h response %0d",
             when,
@@ -487,9 +489,8 @@ task automatic t_axil_owed();
         int i = 0;
         i < 100 && (axo_bresp.size() < axo_writes.size() || axo_rdata.size() < axo_reads.size());
         i++
-    ) begin
-      axo_step();
-    end
+    )
+    axo_step();
     axo_until_taken(40);
     axo_steps(4);
     axo_check(w_base, r_base, known_addr, known_data, when);
@@ -774,6 +775,10 @@ task automatic t_zonal();
   kmap_out r;
   string state_file;
   bit from_pcap = 0;
+  bit generated;
+  int n_desc_compared = 0;
+  int n_frame_compared = 0;
+  int n_forwarded = 0;
   int n_drop = 0;
   int n_push = 0;
   int n_route = 0;
@@ -819,36 +824,60 @@ task automatic t_zonal();
   if (STAGES < ZN_STAGES)
     $display("zonal: %0d stages, generator expectations and state not compared", STAGES);
 
+  // The generator's files describe the frames of its own pcap, so they are
+  // required whenever those frames ran on the five stages they were made for.
+  generated = from_pcap && STAGES >= ZN_STAGES;
+  if (!from_pcap)
+    $display("zonal: frames built in the testbench, generator expectations not compared");
+  if (generated) begin
+    if (!$value$plusargs("expect=%s", exp_side))
+      check(0, "no +expect file of generator descriptors given");
+    if (!$value$plusargs("expect_pcap=%s", exp_pcap))
+      check(0, "no +expect_pcap file of generator frames given");
+  end
+
   // descriptors against the generator's own expectation
-  if (STAGES >= ZN_STAGES && $value$plusargs("expect=%s", exp_side)) begin
+  if (generated && exp_side != "") begin
     hs = kp_side_open(exp_side);
-    check(hs >= 0, {"no expectation file ", exp_side});
-    foreach (sb.outs[i]) begin
-      if (hs < 0 || kp_side_read(hs, v0, v1, v2, v3) < 4) break;
-      r = sb.outs[i];
-      check(
-          r.desc[DSC_DROP] == v0[0] && r.desc[DSC_REASON_LO+:8] == v1[7:0] &&
-            r.desc[DSC_PORTMAP_LO+:16] == v2[15:0] && r.desc[DSC_QUEUE_LO+:4] == v3[3:0],
-          $sformatf(
-          "frame %0d descriptor %032h, generator expects drop %0d reason %02h portmap %04h queue %0d",
-          i,
-          r.desc,
-          v0,
-          v1,
-          v2,
-          v3
-          ));
+    check(hs >= 0, {"cannot read the expectation file ", exp_side});
+    if (hs >= 0) begin
+      foreach (sb.outs[i]) begin
+        if (kp_side_read(hs, v0, v1, v2, v3) < 4) begin
+          check(0, $sformatf("expectation file ends or is short before frame %0d", i));
+          break;
+        end
+        r = sb.outs[i];
+        n_desc_compared++;
+        check(
+            r.desc[DSC_DROP] == v0[0] && r.desc[DSC_REASON_LO+:8] == v1[7:0] &&
+              r.desc[DSC_PORTMAP_LO+:16] == v2[15:0] && r.desc[DSC_QUEUE_LO+:4] == v3[3:0],
+            $sformatf(
+            "frame %0d descriptor %032h, generator expects drop %0d reason %02h portmap %04h queue %0d",
+            i,
+            r.desc,
+            v0,
+            v1,
+            v2,
+            v3
+            ));
+      end
+      check(kp_side_read(hs, v0, v1, v2, v3) < 0,
+            "expectation file holds more frames than the outputs");
+      kp_close(hs);
     end
-    if (hs >= 0) kp_close(hs);
+    check(n_desc_compared == sb.outs.size(), $sformatf(
+          "%0d of %0d descriptors compared with the generator", n_desc_compared, sb.outs.size()));
   end
 
   // rebuilt frames, edited header and the payload from the parse end on
   if (!$value$plusargs("out_pcap=%s", out_pcap)) out_pcap = "build/test/zonal_out.pcap";
   h = kp_open_write(out_pcap);
   check(h >= 0, {"cannot write ", out_pcap});
-  if (STAGES >= ZN_STAGES && $value$plusargs("expect_pcap=%s", exp_pcap))
+  hs = -1;
+  if (generated && exp_pcap != "") begin
     hs = kp_open_read(exp_pcap);
-  else hs = -1;
+    check(hs >= 0, {"cannot read the expected pcap ", exp_pcap});
+  end
   foreach (sb.outs[i]) begin
     r = sb.outs[i];
     f = sent[r.index];
@@ -867,23 +896,36 @@ task automatic t_zonal();
     if (r.desc[DSC_PORTMAP_LO+:16] != 16'h03FF) n_route++;
     n = 0;
     for (int k = 0; k < r.len; k++) frame_buf[n++] = r.bytes[k];
-    for (int k = r.desc[DSC_PEND_LO+:8]; k < f.data.size() && n < KP_MAX_FRAME; k++) begin
-      frame_buf[n++] = f.data[k];
-    end
+    for (int k = r.desc[DSC_PEND_LO+:8]; k < f.data.size() && n < KP_MAX_FRAME; k++)
+    frame_buf[n++] = f.data[k];
     if (h >= 0) kp_write(h, frame_buf, n, f.ts);
+    n_forwarded++;
     if (hs >= 0) begin
       byte unsigned want[KP_MAX_FRAME];
       if (kp_read(hs, want, KP_MAX_FRAME, len, ts) != 1)
         check(0, $sformatf("expected pcap ends before frame %0d", i));
       else begin
         bit same = (len == n);
+        n_frame_compared++;
         for (int k = 0; k < n && same; k++) if (want[k] != frame_buf[k]) same = 0;
         check(same, $sformatf("frame %0d differs from the generator's expected frame", r.index));
       end
     end
   end
   if (h >= 0) kp_close(h);
-  if (hs >= 0) kp_close(hs);
+  if (hs >= 0) begin
+    byte unsigned extra[KP_MAX_FRAME];
+    check(kp_read(hs, extra, KP_MAX_FRAME, len, ts) == 0,
+          "expected pcap holds more frames than were forwarded");
+    kp_close(hs);
+  end
+  if (generated) begin
+    check(n_frame_compared == n_forwarded, $sformatf(
+          "%0d of %0d forwarded frames compared with the generator", n_frame_compared, n_forwarded
+          ));
+    $display("zonal: %0d descriptors and %0d frames compared with the generator", n_desc_compared,
+             n_frame_compared);
+  end
   $display(
       "zonal: %0d dropped (%0d by 5-tuple, %0d by rule, %0d closed flow, %0d red), %0d grew by a tag, %0d with a portmap",
       n_drop, n_acl, n_deny, n_state, n_police, n_push, n_route);
@@ -1162,27 +1204,25 @@ endfunction
 function automatic void alu_cond_list(int width, ref alu_cond_t cases[$]);
   alu_cond_t c;
   int n = 0;
-  for (int opc = OPC_CSET; opc <= 15; opc++) begin
-    for (int kind = 0; kind < 4; kind++) begin
-      for (int outcome = 0; outcome < 2; outcome++) begin
-        bit on_b = (opc == OPC_CCOPY || opc == OPC_CCOPYZ);
-        if (outcome == 1 && !(on_b && kind != KIND_CONT)) continue;
-        c.opc = opc;
-        c.width = width;
-        c.kind = kind;
-        c.a = alu_cond_source(width, n + 1);
-        case (kind)
-          KIND_CONT: c.b = alu_cond_source(width, n + 2) - alu_cond_class(width);
-          KIND_AD:
-          c.b = (on_b && outcome == 0) ? ALU_COND_AD_ZERO : (width == 8) ? 3 : (width == 16) ? 1 : 9;
-          KIND_CONST: c.b = (on_b && outcome == 0) ? 0 : 1;
-          default: c.b = (on_b && outcome == 0) ? 0 : 5'h13;
-        endcase
-        c.vary = !on_b ? c.a : (kind == KIND_CONT) ? alu_cond_class(width) + c.b : -1;
-        cases.push_back(c);
-        n++;
-      end
-    end
+  for (int opc = OPC_CSET; opc <= 15; opc++)
+  for (int kind = 0; kind < 4; kind++)
+  for (int outcome = 0; outcome < 2; outcome++) begin
+    bit on_b = (opc == OPC_CCOPY || opc == OPC_CCOPYZ);
+    if (outcome == 1 && !(on_b && kind != KIND_CONT)) continue;
+    c.opc = opc;
+    c.width = width;
+    c.kind = kind;
+    c.a = alu_cond_source(width, n + 1);
+    case (kind)
+      KIND_CONT: c.b = alu_cond_source(width, n + 2) - alu_cond_class(width);
+      KIND_AD:
+      c.b = (on_b && outcome == 0) ? ALU_COND_AD_ZERO : (width == 8) ? 3 : (width == 16) ? 1 : 9;
+      KIND_CONST: c.b = (on_b && outcome == 0) ? 0 : 1;
+      default: c.b = (on_b && outcome == 0) ? 0 : 5'h13;
+    endcase
+    c.vary = !on_b ? c.a : (kind == KIND_CONT) ? alu_cond_class(width) + c.b : -1;
+    cases.push_back(c);
+    n++;
   end
 endfunction
 
@@ -1290,10 +1330,9 @@ task automatic alu_conditional(kmap_prog base);
             alu_cond_put(f, vary, v);
           end
         end
-        for (int i = first; i < last; i++) begin
-          if (alu_cond_taken(cases[i], f, w)) taken[i]++;
-          else untaken[i]++;
-        end
+        for (int i = first; i < last; i++)
+        if (alu_cond_taken(cases[i], f, w)) taken[i]++;
+        else untaken[i]++;
         if (alu_cond_taken(pair, f, w)) n_pair_taken++;
         else n_pair_kept++;
         send(f);
@@ -1302,25 +1341,23 @@ task automatic alu_conditional(kmap_prog base);
     end
 
     // both outcomes of every operation and operand B source
-    for (int opc = OPC_CSET; opc < 15; opc++) begin
-      for (int kind = 0; kind < 4; kind++) begin
-        int t = 0;
-        int u = 0;
-        foreach (cases[i]) begin
-          if (cases[i].opc == opc && cases[i].kind == kind) begin
-            t += taken[i];
-            u += untaken[i];
-          end
-        end
-        check(t > 0 && u > 0, $sformatf(
-              "opc %0d width %0d operand B kind %0d: %0d headers wrote and %0d did not",
-              opc,
-              widths[wi],
-              kind,
-              t,
-              u
-              ));
+    for (int opc = OPC_CSET; opc < 15; opc++)
+    for (int kind = 0; kind < 4; kind++) begin
+      int t = 0;
+      int u = 0;
+      foreach (cases[i])
+      if (cases[i].opc == opc && cases[i].kind == kind) begin
+        t += taken[i];
+        u += untaken[i];
       end
+      check(t > 0 && u > 0, $sformatf(
+            "opc %0d width %0d operand B kind %0d: %0d headers wrote and %0d did not",
+            opc,
+            widths[wi],
+            kind,
+            t,
+            u
+            ));
     end
     n_case += cases.size();
   end
@@ -1346,9 +1383,8 @@ task automatic t_alu();
           drv.mem_write(s, 4, k, {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
           drv.mem_write(s, 5, k, {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
         end
-      for (int v = 0; v < 128; v++) begin
-        add_entry(s, {120'h0, v[7:0]}, (v + round) % 32, (v % 2) * 512 + (v % 64));
-      end
+      for (int v = 0; v < 128; v++)
+      add_entry(s, {120'h0, v[7:0]}, (v + round) % 32, (v % 2) * 512 + (v % 64));
     end
     for (int i = 0; i < 250; i++) begin
       f = new();
@@ -1403,9 +1439,8 @@ function automatic kmap_prog latency_prog();
   p.hlen[2]   = 100;
   p.hlen[3]   = 120;
   p.hlen[5]   = 40;
-  for (int h = 0; h < 4; h++) begin
-    p.parser_entry(h, 1, h << 24, 32'hFF00_0000, parser_result(0, h, 1, 1, 0));
-  end
+  for (int h = 0; h < 4; h++)
+  p.parser_entry(h, 1, h << 24, 32'hFF00_0000, parser_result(0, h, 1, 1, 0));
   p.parser_entry(4, 1, 0, 0, parser_result(0, 0, 1, 1, 0));
   for (int k = 0; k < 32; k++) p.fmap[cont_w(k)] = fmap_entry(k % 4, 4 * (k / 4));
   p.fmap[cont_b(0)] = fmap_entry(0, MDB_PORT, 1);
@@ -1435,9 +1470,8 @@ task automatic t_latency();
         200, 128
     ) : $urandom_range(
         88, 60
-    )) begin
-      f.data.push_back($urandom_range(255));
-    end
+    ))
+    f.data.push_back($urandom_range(255));
     f.data[0] = $urandom_range(4);
     f.port = $urandom_range(7);
     f.ts = i;
@@ -1529,6 +1563,10 @@ task automatic t_reset();
   for (int i = 0; i < 200; i++) send(zonal_random(150));
 endtask
 
+// The background traffic of commit reads this flag from its own process, so it
+// is kept at module level rather than as a task variable that a fork would copy.
+bit commit_traffic_paused = 0;
+
 task automatic t_commit();
   kmap_prog p0;
   kmap_prog p1;
@@ -1541,6 +1579,9 @@ task automatic t_commit();
   int unsigned t_end;
   int bypass_stage = (STAGES > 3) ? 3 : STAGES - 1;
   int cmd_stage = (STAGES > 6) ? 6 : STAGES - 1;
+  int unsigned count;
+  bit [N_PWR_BANK-1:0] idle_banks = (1 << BANK_MATCH) | (1 << BANK_TKEY) | (1 << BANK_ACT) | (1 << BANK_RMW) |
+                                     (1 << BANK_IMEM);
   hw_reset();
 
   // commands are refused during the sweep
@@ -1559,7 +1600,7 @@ task automatic t_commit();
   src.q.delete();
   fork
     while (!test_done && sb.n_in < 6000) begin
-      if (src.q.size() < 8) send(zonal_random());
+      if (!commit_traffic_paused && src.q.size() < 8) send(zonal_random());
       @(negedge clk);
     end
   join_none
@@ -1575,7 +1616,8 @@ task automatic t_commit();
         "STATUS %08h after refusals in the drain", v));
   drv.commit_wait();
   drv.wr(REG_STATUS, 32'h3E0, RESP_OKAY);
-  check(sb.flip_index < 0 || sb.flip_gap == 2, $sformatf(
+  check(sb.flip_index >= 0, "no header carried the new epoch of the first commit");
+  check(sb.flip_gap == 2, $sformatf(
         "flip without a role change left a gap of %0d cycles", sb.flip_gap));
 
   // full traffic, stage 3 (the last stage of a reduced build) goes to bypass. Stage 0 also drops the port
@@ -1588,6 +1630,29 @@ task automatic t_commit();
   check(sb.flip_index >= 0, "no header carried the new epoch");
   check(sb.flip_gap == 2, $sformatf(
         "bypass commit left a gap of %0d cycles at the flip", sb.flip_gap));
+
+  // the bypassed stage keeps its table, action, stateful and instruction banks closed
+  commit_traffic_paused = 1;
+  drain();
+  for (int k = 0; k < 5 + N_PWR_BANK; k++)
+    drv.wr(RGN_STAGE0 + RGN_STAGE_STRIDE * bypass_stage + pwr_offset(k), 0, RESP_OKAY);
+  wait_cycles(4);
+  for (int i = 0; i < 200; i++) send(zonal_random());
+  drain();
+  pwr_read(bypass_stage, 0, count);
+  check(count == 200, $sformatf(
+        "bypassed stage %0d counted %0d slots for 200 headers", bypass_stage, count));
+  for (int b = 0; b < N_PWR_BANK; b++)
+    if (idle_banks[b]) begin
+      pwr_read(bypass_stage, 5 + b, count);
+      check(count == 0, $sformatf(
+            "stage %0d bypassed by a commit under traffic opened bank %0d in %0d cycles",
+            bypass_stage,
+            b,
+            count
+            ));
+    end
+  commit_traffic_paused = 0;
 
   // way and action data swap units in stage 1
   p2 = p1.clone();
@@ -1716,6 +1781,8 @@ task automatic t_cuckoo();
           "flow %0d frame %0d missed, portmap %04h", id, r.index, r.desc[DSC_PORTMAP_LO+:16]));
   end
   $display("cuckoo: %0d flow frames checked, %0d moves", n_check, drv.n_moves);
+  check(n_check >= 40 * 40, $sformatf(
+        "only %0d flow frames checked, the explicit moves alone send %0d", n_check, 40 * 40));
 endtask
 
 task automatic flow_burst(bit [47:0] mac, int n, int id);
@@ -1736,6 +1803,14 @@ task automatic t_errors();
   int v;
   int n0;
   int ad_unit;
+  int other;
+  int other_unit;
+  int idx[4];
+  int lower_unit;
+  int lower_index;
+  bit [191:0] saved;
+  bit [522:0] iword;
+  bit [767:0] rdata;
   kmap_out r;
   start();
   zonal_setup();
@@ -1799,6 +1874,84 @@ task automatic t_errors();
   check(!axil_if.irq, "irq high after clearing");
   drv.sync_check();
 
+  // double-bit error in another way's word at the key's index there, the key's own word clean
+  other = (way + 1) % 4;
+  other_unit = p.way_unit(1, other);
+  p.way_index(1, key_a, idx);
+  drv.mem_read(1, other_unit, idx[other], 1, saved, st);
+  raw = saved;
+  raw[5] ^= 1'b1;
+  raw[120] ^= 1'b1;
+  drv.mem_write_raw(1, other_unit, idx[other], raw);
+  n0 = sb.outs.size();
+  flow_burst(ZN_L2_MAC[0], 8, 0);
+  drain();
+  for (int i = n0; i < sb.outs.size(); i++)
+    check(
+        sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_ERR] && !sb.outs[i].desc[DSC_DROP],
+        $sformatf(
+        "frame %0d with a bad word in way %0d beside its clean entry in way %0d left with %032h",
+        i,
+        other,
+        way,
+        sb.outs[i].desc
+        ));
+  drv.rd(REG_ERR_DBE, v, 1);
+  check(v == 8, $sformatf("ERR_DBE %0d after 8 headers with a bad word in another way", v));
+  drv.rd(REG_ERR_LOG, v, 1);
+  check(
+      v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (other_unit << LOG_MEM_LO) | (idx[other] << LOG_ADDR_LO)),
+      $sformatf("ERR_LOG %08h after a bad word in unit %0d index %0d", v, other_unit, idx[other]));
+  drv.mem_write_raw(1, other_unit, idx[other], saved);
+  drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
+  drv.wr(REG_ERR_DBE, 0, RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
+  drv.sync_check();
+
+  // two valid copies of the key as in the middle of a move, then the lower way's copy uncorrectable
+  drv.mem_write(1, other_unit, idx[other], drv.tword[1][way][index]);
+  n0 = sb.outs.size();
+  flow_burst(ZN_L2_MAC[0], 4, 0);
+  drain();
+  for (int i = n0; i < sb.outs.size(); i++)
+    check(sb.outs[i].desc[DSC_PORTMAP_LO+:16] == ZN_L2_PORTMAP[0] && !sb.outs[i].desc[DSC_ERR],
+          $sformatf(
+          "frame %0d with its entry in ways %0d and %0d left with %032h",
+          i,
+          way,
+          other,
+          sb.outs[i].desc
+          ));
+  lower_unit  = (other < way) ? other_unit : unit;
+  lower_index = (other < way) ? idx[other] : index;
+  drv.mem_read(1, lower_unit, lower_index, 1, raw, st);
+  raw[9] ^= 1'b1;
+  raw[160] ^= 1'b1;
+  drv.mem_write_raw(1, lower_unit, lower_index, raw);
+  n0 = sb.outs.size();
+  flow_burst(ZN_L2_MAC[0], 8, 0);
+  drain();
+  for (int i = n0; i < sb.outs.size(); i++)
+    check(
+        sb.outs[i].desc[DSC_PORTMAP_LO+:16] == 16'h03FF && sb.outs[i].desc[DSC_ERR] && !sb.outs[i].desc[DSC_DROP],
+        $sformatf(
+        "frame %0d with two copies of its entry, the lower one bad, left with %032h",
+        i,
+        sb.outs[i].desc
+        ));
+  drv.rd(REG_ERR_DBE, v, 1);
+  check(v == 8, $sformatf("ERR_DBE %0d after 8 headers with the lower of two copies bad", v));
+  drv.rd(REG_ERR_LOG, v, 1);
+  check(
+      v == (1 | (1 << LOG_OVERFLOW) | (1 << LOG_STAGE_LO) | (lower_unit << LOG_MEM_LO) | (lower_index << LOG_ADDR_LO)),
+      $sformatf("ERR_LOG %08h after a bad copy in unit %0d index %0d", v, lower_unit, lower_index));
+  drv.mem_write(1, unit, index, drv.tword[1][way][index]);
+  drv.mem_write_raw(1, other_unit, idx[other], saved);
+  drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
+  drv.wr(REG_ERR_DBE, 0, RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
+  drv.sync_check();
+
   // double-bit error in action data
   ad_unit = p.ad_unit(1, 0);
   drv.mem_read(1, ad_unit, 1, 1, raw, st);
@@ -1819,6 +1972,40 @@ task automatic t_errors();
       $sformatf("ERR_LOG %08h", v));
   drv.mem_write(1, ad_unit, 1, {159'h0, 4'h0, ZN_L2_QUEUE[1], ZN_L2_PORTMAP[1]});
   drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
+  drv.sync_check();
+
+  // single-bit errors in action data word 1 and in instruction 0, which every header of flow 1 reads
+  drv.mem_read(1, ad_unit, 1, 1, raw, st);
+  raw[40] ^= 1'b1;
+  drv.mem_write_raw(1, ad_unit, 1, raw);
+  drv.instr_read(1, 0, 0, 1, iraw, st);
+  iraw[200] ^= 1'b1;
+  drv.instr_write_raw(1, 0, iraw);
+  drv.commit();
+  drv.wr(REG_ERR_SBE, 0, RESP_OKAY);
+  drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
+  n0 = sb.outs.size();
+  flow_burst(ZN_L2_MAC[1], 8, 1);
+  drain();
+  for (int i = n0; i < sb.outs.size(); i++)
+    check(
+        sb.outs[i].desc[DSC_PORTMAP_LO+:16] == ZN_L2_PORTMAP[1] && sb.outs[i].desc[DSC_QUEUE_LO+:4] == ZN_L2_QUEUE[1] &&
+          !sb.outs[i].desc[DSC_ERR],
+        $sformatf(
+        "frame %0d with corrected action data and instruction left with %032h", i, sb.outs[i].desc
+        ));
+  drv.rd(REG_ERR_SBE, v, 1);
+  check(v == 16, $sformatf("ERR_SBE %0d after 8 headers that each corrected two words", v));
+  drv.rd(REG_IRQ_STATUS, v, 1);
+  check(v[IRQ_SBE] && !v[IRQ_DBE], $sformatf("IRQ_STATUS %08h after corrected errors", v));
+  drv.rd(REG_ERR_LOG, v, 1);
+  check(v == 0, $sformatf("ERR_LOG %08h after corrected errors only", v));
+  drv.mem_write(1, ad_unit, 1, {159'h0, 4'h0, ZN_L2_QUEUE[1], ZN_L2_PORTMAP[1]});
+  drv.instr_read(1, 0, 1, 0, iword, st);
+  drv.cmd(TGT_INSTR, OP_WRITE, 0, 1, 0, 0, {256'h0, iword[511:0]}, 16, rdata, st);
+  drv.commit();
+  drv.wr(REG_ERR_SBE, 0, RESP_OKAY);
   drv.wr(REG_IRQ_STATUS, 32'h1F, RESP_OKAY);
   drv.sync_check();
 
@@ -1950,6 +2137,38 @@ function automatic kmap_prog throughput_prog();
   return p;
 endfunction
 
+// every entry written during a run reads back as the driver placed it
+task automatic entry_readback(string name, int stages[$], bit [127:0] keys[$]);
+  int way;
+  int unit;
+  int index;
+  int st;
+  int n_read = 0;
+  bit [191:0] word;
+  foreach (keys[i]) begin
+    if (!drv.find(stages[i], keys[i], way, unit, index)) begin
+      check(0, $sformatf(
+            "%s: written entry %0d of stage %0d is not in the table", name, i, stages[i]));
+      continue;
+    end
+    drv.mem_read(stages[i], unit, index, 0, word, st);
+    check(word[182:0] == drv.tword[stages[i]][way][index] && !st[ST_CMD_SBE] && !st[ST_CMD_DBE],
+          $sformatf(
+          "%s: entry %0d of stage %0d unit %0d index %0d reads %046h, written %046h",
+          name,
+          i,
+          stages[i],
+          unit,
+          index,
+          word[182:0],
+          drv.tword[stages[i]][way][index]
+          ));
+    n_read++;
+  end
+  $display("%s: %0d written entries read back", name, n_read);
+  check(n_read > 0, $sformatf("%s: no written entry read back", name));
+endtask
+
 task automatic t_throughput();
   kmap_prog p;
   bit [47:0] mac[64];
@@ -1960,6 +2179,9 @@ task automatic t_throughput();
   int unsigned t0;
   int st_last;
   int n_slow = 0;
+  bit [127:0] key;
+  int written_stage[$];
+  bit [127:0] written_key[$];
   start();
   p = throughput_prog();
   drv.install_program(p);
@@ -1999,9 +2221,13 @@ task automatic t_throughput();
 
   // one exact entry every 16 cycles in a rotating stage
   while (sb.n_in < n_frame) begin
-    t0 = axil_if.cycle;
-    drv.insert(n_entry % STAGES, mac_key(p, n_entry % STAGES, {16'h0c00, $urandom()}), 0, 100, ok,
-               1);
+    t0  = axil_if.cycle;
+    key = mac_key(p, n_entry % STAGES, {16'h0c00, $urandom()});
+    drv.insert(n_entry % STAGES, key, 0, 100, ok, 1);
+    if (ok) begin
+      written_stage.push_back(n_entry % STAGES);
+      written_key.push_back(key);
+    end
     n_entry++;
     if (axil_if.cycle > t0 + 16) n_slow++;
     while (axil_if.cycle < t0 + 16) @(negedge clk);
@@ -2017,6 +2243,7 @@ task automatic t_throughput();
         ));
   check(n_slow == 0, $sformatf("%0d of %0d entry writes took more than 16 cycles", n_slow, n_entry
         ));
+  entry_readback("throughput", written_stage, written_key);
 endtask
 
 `include "kmap_feature_tests.svh"
