@@ -66,11 +66,6 @@ Features
    * - parser
      - Headers have a fixed length per header number (see the interface
        specification, Known limits of this version).
-   * - testbench formatting
-     - Every file of ``rtl/``, ``syn/pnr/`` and ``dv/`` passes
-       ``verible-verilog-format --verify`` except
-       ``dv/sva/units/kmap_units_bind.sv``. It is left for the change to its
-       exact-match binds that is under way.
    * - clock gate test enable
      - Every ``kmap_icg`` instance ties ``icg_test_en`` low, because the top
        has no scan enable. A scan insertion must connect it.
