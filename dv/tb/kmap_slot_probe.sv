@@ -15,13 +15,17 @@ module kmap_slot_probe (
   import "DPI-C" function int kmap_slot_check();
 
   int differ;
+  bit reset_seen = 1'b0;
 
   always @(posedge clk) if (slot_rst_n) kmap_slot_put(1, int'(slot_hold), int'(slot_phase));
 
-  // the start values of a run from random state are not compared
+  // compared from the first reset on, not at the random start values
+  always @(negedge rst_n) reset_seen <= 1'b1;
+
   always @(negedge clk) begin
     differ = kmap_slot_check();
-    if (rst_n && differ != 0) $error("a slot register copy differs from the reference");
+    if (reset_seen && rst_n && differ != 0)
+      $error("a slot register copy differs from the reference");
   end
 endmodule
 
