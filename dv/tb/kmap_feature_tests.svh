@@ -69,8 +69,9 @@ function automatic bit [79:0] ft_tkey(kmap_prog p, int s, kmap_frame f);
   bit [7:0] phv[PHV_BYTES];
   bit [79:0] k = '0;
   foreach (phv[i]) phv[i] = 0;
-  for (int c = 0; c < N_CONT; c++)
-  if (p.fmap[c][FM_EN] && !p.fmap[c][FM_META]) set_cont(phv, c, ft_cont(f, c));
+  for (int c = 0; c < N_CONT; c++) begin
+    if (p.fmap[c][FM_EN] && !p.fmap[c][FM_META]) set_cont(phv, c, ft_cont(f, c));
+  end
   for (int j = 0; j < 10; j++) if (p.tlane[s][j] < PHV_BYTES) k[8*j+:8] = phv[p.tlane[s][j]];
   return k;
 endfunction
@@ -78,8 +79,9 @@ endfunction
 function automatic bit [127:0] ft_xkey(kmap_prog p, int s, kmap_frame f);
   bit [7:0] phv[PHV_BYTES];
   foreach (phv[i]) phv[i] = 0;
-  for (int c = 0; c < N_CONT; c++)
-  if (p.fmap[c][FM_EN] && !p.fmap[c][FM_META]) set_cont(phv, c, ft_cont(f, c));
+  for (int c = 0; c < N_CONT; c++) begin
+    if (p.fmap[c][FM_EN] && !p.fmap[c][FM_META]) set_cont(phv, c, ft_cont(f, c));
+  end
   return key_of(p.xlane[s], phv);
 endfunction
 
@@ -189,8 +191,9 @@ task automatic t_tern_torn();
         int e = n_write % 2;
         int v = (n_write / 2) % 2;
         // only the key and result words differ between the entries
-        foreach (TORN_WORDS[j])
-        drv.wr_post(REG_STAGING + 4 * TORN_WORDS[j], ent[e][v][32*TORN_WORDS[j]+:32]);
+        foreach (TORN_WORDS[j]) begin
+          drv.wr_post(REG_STAGING + 4 * TORN_WORDS[j], ent[e][v][32*TORN_WORDS[j]+:32]);
+        end
         drv.ocmd_post(TGT_TERN, OP_WRITE, 0, 0, 0, e ? 2 : 5, ent[e][v], 12);
         n_write++;
         while (axil_if.cycle < t0 + 16 + (n_write % 4)) @(negedge clk);
@@ -675,8 +678,9 @@ task automatic t_sfu_starve();
         "%0d withheld slots for %0d commands", sb.withheld.size() - first_in, n_cmd));
   foreach (sb.places[i]) begin
     bit found = 0;
-    foreach (sb.withheld[j])
-    if (sb.withheld[j] + LAT_PRS + LAT_STAGE * s_used + 6 == sb.places[i]) found = 1;
+    foreach (sb.withheld[j]) begin
+      if (sb.withheld[j] + LAT_PRS + LAT_STAGE * s_used + 6 == sb.places[i]) found = 1;
+    end
     check(found, $sformatf("command placed in cycle %0d, not in a withheld slot", sb.places[i]));
   end
   check(sb.n_in == 2000, $sformatf("%0d of 2000 headers accepted", sb.n_in));
@@ -961,51 +965,54 @@ function automatic kmap_prog sidefx_prog();
       1'b0, 7'(cont_h(3)), 1'b0, 7'(cont_b(4)), 1'b0, 7'(cont_h(5)), 1'b0, 7'(cont_w(6))
     };
     p.mtr_ctl[s] = (cont_b(8) << MTRC_DST_LO) | (cont_b(9) << MTRC_PRE_LO);
-    for (int q = 0; q < 8; q++)
-    p.meter_profile(s, q, $urandom_range(4095), $urandom_range(4095), $urandom_range(31),
-                    $urandom_range(5000), $urandom_range(9000), $urandom_range(1), $urandom_range(1
-                    ));
-    for (int a = 0; a < 2; a++)
-    for (int q = 0; q < 4; q++)
-    p.sfu_program(s, a, q, sfu_pctl_of(
-                  $urandom_range(
-                      1
-                  ),
-                  $urandom_range(
-                      3
-                  ),
-                  cont_w(
-                      $urandom_range(7)
-                  ),
-                  $urandom_range(
-                      3
-                  ),
-                  $urandom_range(
-                      7
-                  ),
-                  $urandom_range(
-                      1
-                  ),
-                  $urandom_range(
-                      1
-                  ),
-                  $urandom_range(
-                      7
-                  ),
-                  $urandom_range(
-                      1
-                  ),
-                  $urandom_range(
-                      1
-                  ),
-                  $urandom_range(
-                      3
-                  ),
-                  ($urandom_range(
-                      4
-                  ) == 0) ? 100 : cont_w(
-                      8 + $urandom_range(7))
-                  ), $urandom(), $urandom());
+    for (int q = 0; q < 8; q++) begin
+      p.meter_profile(s, q, $urandom_range(4095), $urandom_range(4095), $urandom_range(31),
+                      $urandom_range(5000), $urandom_range(9000), $urandom_range(1), $urandom_range(
+                      1));
+    end
+    for (int a = 0; a < 2; a++) begin
+      for (int q = 0; q < 4; q++) begin
+        p.sfu_program(s, a, q, sfu_pctl_of(
+                      $urandom_range(
+                          1
+                      ),
+                      $urandom_range(
+                          3
+                      ),
+                      cont_w(
+                          $urandom_range(7)
+                      ),
+                      $urandom_range(
+                          3
+                      ),
+                      $urandom_range(
+                          7
+                      ),
+                      $urandom_range(
+                          1
+                      ),
+                      $urandom_range(
+                          1
+                      ),
+                      $urandom_range(
+                          7
+                      ),
+                      $urandom_range(
+                          1
+                      ),
+                      $urandom_range(
+                          1
+                      ),
+                      $urandom_range(
+                          3
+                      ),
+                      ($urandom_range(
+                          4
+                      ) == 0) ? 100 : cont_w(
+                          8 + $urandom_range(7))
+                      ), $urandom(), $urandom());
+      end
+    end
     for (int i = 0; i < N_INSTR; i++) begin
       p.instr[s][i][0+:24] = op(cont_w(10 + i % 6), OPC_ADD, 10 + i % 6, KIND_IMM, i);
       p.instr[s][i][24+:24] = op(cont_h(10), OPC_SET, 0, KIND_AD, 2);
@@ -1237,14 +1244,16 @@ task automatic t_reset_first();
       end while (resp != RESP_OKAY);
       wait_first_header(n0, first_hdr);
       sweep_len = first_hdr - released;
-      foreach (probe_aw[i])
-      check(probe_resp[i] == ((probe_aw[i] + RST_CMD_LEAD >= first_hdr) ? RESP_OKAY : RESP_SLVERR),
+      foreach (probe_aw[i]) begin
+        check(
+            probe_resp[i] == ((probe_aw[i] + RST_CMD_LEAD >= first_hdr) ? RESP_OKAY : RESP_SLVERR),
             $sformatf(
             "command in cycle %0d answered %0d, the first header was taken in cycle %0d",
             probe_aw[i],
             probe_resp[i],
             first_hdr
             ));
+      end
       km_set_sweep_done(1);
       sb.sweep_seen();
     end else begin

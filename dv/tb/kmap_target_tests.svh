@@ -40,10 +40,11 @@ task automatic pwr_report(string name, int unsigned run_cycles, bit check_bypass
 
     // a bypassed stage opens banks 1 to 4 and 6 in no cycle between the clear and the read
     if (check_bypass && v[SEQC_BYPASS])
-      for (int b = 0; b < N_PWR_BANK; b++)
-      if (idle_banks[b])
-        check(r[s][5+b] == 0, $sformatf(
-              "%s: bypassed stage %0d bank %0d open in %0d cycles", name, s, b, r[s][5+b]));
+      for (int b = 0; b < N_PWR_BANK; b++) begin
+        if (idle_banks[b])
+          check(r[s][5+b] == 0, $sformatf(
+                "%s: bypassed stage %0d bank %0d open in %0d cycles", name, s, b, r[s][5+b]));
+      end
   end
 endtask
 

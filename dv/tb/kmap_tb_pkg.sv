@@ -750,11 +750,12 @@ package kmap_tb_pkg;
         seq_idx[s] = 0;
         tc_ctrl[s] = 0;
         mtr_ctl[s] = 0;
-        for (int a = 0; a < 2; a++)
-        for (int q = 0; q < 4; q++) begin
-          sfu_pctl[s][a][q] = 0;
-          sfu_pexp[s][a][q] = 0;
-          sfu_pk[s][a][q]   = 0;
+        for (int a = 0; a < 2; a++) begin
+          for (int q = 0; q < 4; q++) begin
+            sfu_pctl[s][a][q] = 0;
+            sfu_pexp[s][a][q] = 0;
+            sfu_pk[s][a][q]   = 0;
+          end
         end
         for (int q = 0; q < 8; q++) begin
           mtr_cir[s][q] = 0;
@@ -908,14 +909,15 @@ package kmap_tb_pkg;
         data.push_back(seq_idx[s]);
         addr.push_back(b + TC_CTRL);
         data.push_back(tc_ctrl[s]);
-        for (int a = 0; a < 2; a++)
-        for (int q = 0; q < 4; q++) begin
-          addr.push_back(b + SFU_PCTL + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
-          data.push_back(sfu_pctl[s][a][q]);
-          addr.push_back(b + SFU_PEXP + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
-          data.push_back(sfu_pexp[s][a][q]);
-          addr.push_back(b + SFU_PK + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
-          data.push_back(sfu_pk[s][a][q]);
+        for (int a = 0; a < 2; a++) begin
+          for (int q = 0; q < 4; q++) begin
+            addr.push_back(b + SFU_PCTL + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
+            data.push_back(sfu_pctl[s][a][q]);
+            addr.push_back(b + SFU_PEXP + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
+            data.push_back(sfu_pexp[s][a][q]);
+            addr.push_back(b + SFU_PK + SFU_ALU_STRIDE * a + SFU_PROG_STRIDE * q);
+            data.push_back(sfu_pk[s][a][q]);
+          end
         end
         for (int q = 0; q < 8; q++) begin
           addr.push_back(b + MTR_CIR + MTR_PROF_STRIDE * q);
@@ -977,10 +979,11 @@ package kmap_tb_pkg;
 
     function int ad_unit(int s, int k);
       int n = 0;
-      for (int u = 0; u < N_UNIT; u++)
-      if (roles[s][4*u+:4] == ROLE_XAD) begin
-        if (n == k) return u;
-        n++;
+      for (int u = 0; u < N_UNIT; u++) begin
+        if (roles[s][4*u+:4] == ROLE_XAD) begin
+          if (n == k) return u;
+          n++;
+        end
       end
       return -1;
     endfunction
@@ -1378,9 +1381,10 @@ package kmap_tb_pkg;
       if (desc !== exp_desc)
         kmap_log::error($sformatf(
                         "header %0d descriptor %032h, model %032h", h.index, desc, exp_desc));
-      foreach (o_user[k])
-      if (o_user[k] !== desc)
-        kmap_log::error($sformatf("header %0d descriptor changes in beat %0d", h.index, k));
+      foreach (o_user[k]) begin
+        if (o_user[k] !== desc)
+          kmap_log::error($sformatf("header %0d descriptor changes in beat %0d", h.index, k));
+      end
       n_beat = (olen + 63) / 64;
       if (n_beat == 0) n_beat = 1;
       if (o_keep.size() != n_beat)
@@ -1396,16 +1400,17 @@ package kmap_tb_pkg;
             kmap_log::error(
                 $sformatf(
                 "header %0d beat %0d tkeep %016h, expected %016h", h.index, b, o_keep[b], keep));
-          for (int i = 0; i < cnt; i++)
-          if (o_bytes[64*b+i] !== ob[64*b+i]) begin
-            kmap_log::error($sformatf(
-                            "header %0d byte %0d is %02h, model %02h",
-                            h.index,
-                            64 * b + i,
-                            o_bytes[64*b+i],
-                            ob[64*b+i]
-                            ));
-            break;
+          for (int i = 0; i < cnt; i++) begin
+            if (o_bytes[64*b+i] !== ob[64*b+i]) begin
+              kmap_log::error($sformatf(
+                              "header %0d byte %0d is %02h, model %02h",
+                              h.index,
+                              64 * b + i,
+                              o_bytes[64*b+i],
+                              ob[64*b+i]
+                              ));
+              break;
+            end
           end
         end
       end
@@ -1435,8 +1440,9 @@ package kmap_tb_pkg;
         r.latency = lat;
         r.desc = desc;
         r.bytes = ob;
-        for (int i = 0; i < 160 && i < o_bytes.size(); i++)
-        r.bytes[i] = (i < olen) ? o_bytes[i] : 8'h0;
+        for (int i = 0; i < 160 && i < o_bytes.size(); i++) begin
+          r.bytes[i] = (i < olen) ? o_bytes[i] : 8'h0;
+        end
         r.len = olen;
         outs.push_back(r);
       end
@@ -1475,8 +1481,9 @@ package kmap_tb_pkg;
 
     // the windows still open for this kind of access end now
     function void close_floats(string what);
-      foreach (floats[i])
-      if (floats[i].hi == 32'hFFFF_FFFF && floats[i].what == what) floats[i].hi = pc;
+      foreach (floats[i]) begin
+        if (floats[i].hi == 32'hFFFF_FFFF && floats[i].what == what) floats[i].hi = pc;
+      end
     endfunction
 
     function void mem_check(int unsigned x);
@@ -1498,16 +1505,18 @@ package kmap_tb_pkg;
                             exp_hdr[s][k] & exp_cmd[s][k]
                             ));
           extra = o & ~e;
-          for (int b = 0; b < 11; b++)
-          if (extra[b]) begin
-            found = 0;
-            foreach (floats[i])
-            if (!found && floats[i].stage == s && floats[i].bit_no == b && floats[i].count > 0 &&
+          for (int b = 0; b < 11; b++) begin
+            if (extra[b]) begin
+              found = 0;
+              foreach (floats[i]) begin
+                if (!found && floats[i].stage == s && floats[i].bit_no == b && floats[i].count > 0 &&
                     floats[i].lo <= x && x <= floats[i].hi && (!floats[i].odd_only || obs_odd[k])) begin
-              floats[i].count--;
-              found = 1;
+                  floats[i].count--;
+                  found = 1;
+                end
+              end
+              if (found) o[b] = 1'b0;
             end
-            if (found) o[b] = 1'b0;
           end
           if (o !== e) begin
             n_mem_err++;
@@ -1521,19 +1530,20 @@ package kmap_tb_pkg;
                             ));
           end
         end
-        for (int i = floats.size() - 1; i >= 0; i--)
-        if (floats[i].count == 0) floats.delete(i);
-        else if (floats[i].hi < x) begin
-          kmap_log::error($sformatf(
-                          "stage %0d: %0d enables of memory %0d missing for %s between cycles %0d and %0d",
-                          floats[i].stage,
-                          floats[i].count,
-                          floats[i].bit_no,
-                          floats[i].what,
-                          floats[i].lo,
-                          floats[i].hi
-                          ));
-          floats.delete(i);
+        for (int i = floats.size() - 1; i >= 0; i--) begin
+          if (floats[i].count == 0) floats.delete(i);
+          else if (floats[i].hi < x) begin
+            kmap_log::error($sformatf(
+                            "stage %0d: %0d enables of memory %0d missing for %s between cycles %0d and %0d",
+                            floats[i].stage,
+                            floats[i].count,
+                            floats[i].bit_no,
+                            floats[i].what,
+                            floats[i].lo,
+                            floats[i].hi
+                            ));
+            floats.delete(i);
+          end
         end
       end
       for (int s = 0; s < 8; s++) begin
@@ -1549,26 +1559,28 @@ package kmap_tb_pkg;
         mem_check(checked);
         checked++;
       end
-      foreach (floats[i])
-      kmap_log::error($sformatf(
-                      "stage %0d: %0d enables of memory %0d never seen for %s after cycle %0d",
-                      floats[i].stage,
-                      floats[i].count,
-                      floats[i].bit_no,
-                      floats[i].what,
-                      floats[i].lo
-                      ));
+      foreach (floats[i]) begin
+        kmap_log::error($sformatf(
+                        "stage %0d: %0d enables of memory %0d never seen for %s after cycle %0d",
+                        floats[i].stage,
+                        floats[i].count,
+                        floats[i].bit_no,
+                        floats[i].what,
+                        floats[i].lo
+                        ));
+      end
       floats.delete();
-      foreach (ords[i])
-      kmap_log::error($sformatf(
-                      "command tgt %0d op %0d stage %0d index %0d written in cycle %0d never %s",
-                      ords[i].tgt,
-                      ords[i].op,
-                      ords[i].stage,
-                      ords[i].index,
-                      ords[i].pc_write,
-                      ords[i].placed ? "reached the model" : "placed"
-                      ));
+      foreach (ords[i]) begin
+        kmap_log::error($sformatf(
+                        "command tgt %0d op %0d stage %0d index %0d written in cycle %0d never %s",
+                        ords[i].tgt,
+                        ords[i].op,
+                        ords[i].stage,
+                        ords[i].index,
+                        ords[i].pc_write,
+                        ords[i].placed ? "reached the model" : "placed"
+                        ));
+      end
       ords.delete();
       if (held.size() > 0) kmap_log::error($sformatf("%0d model writes still held", held.size()));
       held.delete();
@@ -1624,15 +1636,17 @@ package kmap_tb_pkg;
       r.needs_place = observe_stage && (r.tern ? (r.op == OP_WRITE || r.op == OP_WRITE_RAW) : 1);
       r.pc_write = pc_of(aw_cycle);
       r.lower = n_in;
-      foreach (pend[j])
-      if (pend[j].acc >= aw_cycle) begin
-        r.lower = pend[j].index;
-        break;
+      foreach (pend[j]) begin
+        if (pend[j].acc >= aw_cycle) begin
+          r.lower = pend[j].index;
+          break;
+        end
       end
       if (in_state == 1 && cur.acc < aw_cycle && r.lower == n_in) r.lower = n_in + 1;
       ords.push_back(r);
-      while (early_pc.size() > 0)
-      ord_place(early_stage.pop_front(), early_pc.pop_front(), early_tern.pop_front());
+      while (early_pc.size() > 0) begin
+        ord_place(early_stage.pop_front(), early_pc.pop_front(), early_tern.pop_front());
+      end
     endfunction
 
     // A command without a placement signal changes nothing that a header reads, so it
@@ -1677,30 +1691,32 @@ package kmap_tb_pkg;
       // reached the command's stage cycle when the CMD write was accepted.
       at = tern ? p + 1 : p;
       r.bound = n_in;
-      foreach (pend[j])
-      if (pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) >= at) begin
-        r.bound = pend[j].index;
-        break;
+      foreach (pend[j]) begin
+        if (pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) >= at) begin
+          r.bound = pend[j].index;
+          break;
+        end
       end
       if (p <= r.pc_write)
         kmap_log::error($sformatf("command placed in cycle %0d, written in cycle %0d", p, r.pc_write
                         ));
-      foreach (pend[j])
-      if (pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) <= r.pc_write &&
+      foreach (pend[j]) begin
+        if (pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) <= r.pc_write &&
             pend[j].pacc + LAT_PRS + LAT_STAGE * s + (tern ? 2 : 6) >= at + !tern) begin
-        kmap_log::error($sformatf(
-                        {
-                          "stage %0d command tgt %0d written in cycle %0d placed in cycle %0d, ahead of ",
-                          "header %0d accepted in cycle %0d, which had reached the stage"
-                        },
-                        s,
-                        r.tgt,
-                        r.pc_write,
-                        p,
-                        pend[j].index,
-                        pend[j].pacc
-                        ));
-        break;
+          kmap_log::error($sformatf(
+                          {
+                            "stage %0d command tgt %0d written in cycle %0d placed in cycle %0d, ahead of ",
+                            "header %0d accepted in cycle %0d, which had reached the stage"
+                          },
+                          s,
+                          r.tgt,
+                          r.pc_write,
+                          p,
+                          pend[j].index,
+                          pend[j].pacc
+                          ));
+          break;
+        end
       end
       if (obs_odd[p%RING] != tern)
         kmap_log::error($sformatf(
@@ -1722,19 +1738,20 @@ package kmap_tb_pkg;
     endfunction
 
     function void ord_done();
-      foreach (ords[i])
-      if (!ords[i].done) begin
-        ords[i].done = 1;
-        if (!ords[i].placed) begin
-          if (ords[i].needs_place)
-            kmap_log::error($sformatf(
-                            "command tgt %0d stage %0d reported done before its placement",
-                            ords[i].tgt,
-                            ords[i].stage
-                            ));
-          ord_resolve(ords[i]);
+      foreach (ords[i]) begin
+        if (!ords[i].done) begin
+          ords[i].done = 1;
+          if (!ords[i].placed) begin
+            if (ords[i].needs_place)
+              kmap_log::error($sformatf(
+                              "command tgt %0d stage %0d reported done before its placement",
+                              ords[i].tgt,
+                              ords[i].stage
+                              ));
+            ord_resolve(ords[i]);
+          end
+          return;
         end
-        return;
       end
     endfunction
 
@@ -1813,8 +1830,9 @@ package kmap_tb_pkg;
       shadow   = new();
       active   = new();
       cmd_open = 0;
-      for (int s = 0; s < 8; s++)
-      for (int w = 0; w < 4; w++) for (int i = 0; i < 512; i++) tocc[s][w][i] = 0;
+      for (int s = 0; s < 8; s++) begin
+        for (int w = 0; w < 4; w++) for (int i = 0; i < 512; i++) tocc[s][w][i] = 0;
+      end
     endfunction
 
     function bit pwr_addr(int addr);
@@ -2120,14 +2138,15 @@ package kmap_tb_pkg;
       if (fast) return;
       for (int w = 0; w < n_way; w++) begin
         entry_slots(s, tkey[s][w][idx[w]], vidx);
-        for (int w2 = 0; w2 < n_way; w2++)
-        if (w2 != w && !tocc[s][w2][vidx[w2]]) begin
-          // new copy first, so the resident entry always hits somewhere
-          place(s, w2, unit[w2], vidx[w2], tkey[s][w][idx[w]], tword[s][w][idx[w]], 0);
-          place(s, w, unit[w], idx[w], key, word, 0);
-          n_moves++;
-          ok = 1;
-          return;
+        for (int w2 = 0; w2 < n_way; w2++) begin
+          if (w2 != w && !tocc[s][w2][vidx[w2]]) begin
+            // new copy first, so the resident entry always hits somewhere
+            place(s, w2, unit[w2], vidx[w2], tkey[s][w][idx[w]], tword[s][w][idx[w]], 0);
+            place(s, w, unit[w], idx[w], key, word, 0);
+            n_moves++;
+            ok = 1;
+            return;
+          end
         end
       end
       n_insert_fail++;
@@ -2167,12 +2186,13 @@ package kmap_tb_pkg;
     function bit find(int s, bit [127:0] key, output int way, output int unit, output int index);
       int idx[4];
       entry_slots(s, key, idx);
-      for (int w = 0; w < 4; w++)
-      if (active.way_unit(s, w) >= 0 && tocc[s][w][idx[w]] && tkey[s][w][idx[w]] == key) begin
-        way   = w;
-        unit  = active.way_unit(s, w);
-        index = idx[w];
-        return 1;
+      for (int w = 0; w < 4; w++) begin
+        if (active.way_unit(s, w) >= 0 && tocc[s][w][idx[w]] && tkey[s][w][idx[w]] == key) begin
+          way   = w;
+          unit  = active.way_unit(s, w);
+          index = idx[w];
+          return 1;
+        end
       end
       return 0;
     endfunction

@@ -342,16 +342,18 @@ task automatic axo_check(int w_base, int r_base, int known_addr[$], int known_da
       int want = 0;
       int want_resp = RESP_OKAY;
       int found = 0;
-      foreach (known_addr[i])
-      if (known_addr[i] == axo_reads[k].addr) begin
-        want  = known_data[i];
-        found = 1;
+      foreach (known_addr[i]) begin
+        if (known_addr[i] == axo_reads[k].addr) begin
+          want  = known_data[i];
+          found = 1;
+        end
       end
       if (!found) want_resp = km_axil_read(axo_reads[k].addr, want);
-      for (int j = 0; j < n_w_served; j++)
-      if (axil_if.write_rank_of[(w_base+j)%axil_if.RANKS] < rank && axo_writes[j].addr == axo_reads[k].addr &&
+      for (int j = 0; j < n_w_served; j++) begin
+        if (axil_if.write_rank_of[(w_base+j)%axil_if.RANKS] < rank && axo_writes[j].addr == axo_reads[k].addr &&
             axo_writes[j].resp == RESP_OKAY)
-        want = axo_writes[j].data;
+          want = axo_writes[j].data;
+      end
       check(axo_rdata[k] == want && axo_rresp[k] == want_resp, $sformatf(
             "%s: read %0d of %04h (rank %0d) = %08h response %0d, expected %08h response %0d",
             when,
@@ -489,8 +491,9 @@ task automatic t_axil_owed();
         int i = 0;
         i < 100 && (axo_bresp.size() < axo_writes.size() || axo_rdata.size() < axo_reads.size());
         i++
-    )
-    axo_step();
+    ) begin
+      axo_step();
+    end
     axo_until_taken(40);
     axo_steps(4);
     axo_check(w_base, r_base, known_addr, known_data, when);
@@ -896,8 +899,9 @@ task automatic t_zonal();
     if (r.desc[DSC_PORTMAP_LO+:16] != 16'h03FF) n_route++;
     n = 0;
     for (int k = 0; k < r.len; k++) frame_buf[n++] = r.bytes[k];
-    for (int k = r.desc[DSC_PEND_LO+:8]; k < f.data.size() && n < KP_MAX_FRAME; k++)
-    frame_buf[n++] = f.data[k];
+    for (int k = r.desc[DSC_PEND_LO+:8]; k < f.data.size() && n < KP_MAX_FRAME; k++) begin
+      frame_buf[n++] = f.data[k];
+    end
     if (h >= 0) kp_write(h, frame_buf, n, f.ts);
     n_forwarded++;
     if (hs >= 0) begin
@@ -1204,25 +1208,27 @@ endfunction
 function automatic void alu_cond_list(int width, ref alu_cond_t cases[$]);
   alu_cond_t c;
   int n = 0;
-  for (int opc = OPC_CSET; opc <= 15; opc++)
-  for (int kind = 0; kind < 4; kind++)
-  for (int outcome = 0; outcome < 2; outcome++) begin
-    bit on_b = (opc == OPC_CCOPY || opc == OPC_CCOPYZ);
-    if (outcome == 1 && !(on_b && kind != KIND_CONT)) continue;
-    c.opc = opc;
-    c.width = width;
-    c.kind = kind;
-    c.a = alu_cond_source(width, n + 1);
-    case (kind)
-      KIND_CONT: c.b = alu_cond_source(width, n + 2) - alu_cond_class(width);
-      KIND_AD:
-      c.b = (on_b && outcome == 0) ? ALU_COND_AD_ZERO : (width == 8) ? 3 : (width == 16) ? 1 : 9;
-      KIND_CONST: c.b = (on_b && outcome == 0) ? 0 : 1;
-      default: c.b = (on_b && outcome == 0) ? 0 : 5'h13;
-    endcase
-    c.vary = !on_b ? c.a : (kind == KIND_CONT) ? alu_cond_class(width) + c.b : -1;
-    cases.push_back(c);
-    n++;
+  for (int opc = OPC_CSET; opc <= 15; opc++) begin
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int outcome = 0; outcome < 2; outcome++) begin
+        bit on_b = (opc == OPC_CCOPY || opc == OPC_CCOPYZ);
+        if (outcome == 1 && !(on_b && kind != KIND_CONT)) continue;
+        c.opc = opc;
+        c.width = width;
+        c.kind = kind;
+        c.a = alu_cond_source(width, n + 1);
+        case (kind)
+          KIND_CONT: c.b = alu_cond_source(width, n + 2) - alu_cond_class(width);
+          KIND_AD:
+          c.b = (on_b && outcome == 0) ? ALU_COND_AD_ZERO : (width == 8) ? 3 : (width == 16) ? 1 : 9;
+          KIND_CONST: c.b = (on_b && outcome == 0) ? 0 : 1;
+          default: c.b = (on_b && outcome == 0) ? 0 : 5'h13;
+        endcase
+        c.vary = !on_b ? c.a : (kind == KIND_CONT) ? alu_cond_class(width) + c.b : -1;
+        cases.push_back(c);
+        n++;
+      end
+    end
   end
 endfunction
 
@@ -1330,9 +1336,10 @@ task automatic alu_conditional(kmap_prog base);
             alu_cond_put(f, vary, v);
           end
         end
-        for (int i = first; i < last; i++)
-        if (alu_cond_taken(cases[i], f, w)) taken[i]++;
-        else untaken[i]++;
+        for (int i = first; i < last; i++) begin
+          if (alu_cond_taken(cases[i], f, w)) taken[i]++;
+          else untaken[i]++;
+        end
         if (alu_cond_taken(pair, f, w)) n_pair_taken++;
         else n_pair_kept++;
         send(f);
@@ -1341,23 +1348,25 @@ task automatic alu_conditional(kmap_prog base);
     end
 
     // both outcomes of every operation and operand B source
-    for (int opc = OPC_CSET; opc < 15; opc++)
-    for (int kind = 0; kind < 4; kind++) begin
-      int t = 0;
-      int u = 0;
-      foreach (cases[i])
-      if (cases[i].opc == opc && cases[i].kind == kind) begin
-        t += taken[i];
-        u += untaken[i];
+    for (int opc = OPC_CSET; opc < 15; opc++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        int t = 0;
+        int u = 0;
+        foreach (cases[i]) begin
+          if (cases[i].opc == opc && cases[i].kind == kind) begin
+            t += taken[i];
+            u += untaken[i];
+          end
+        end
+        check(t > 0 && u > 0, $sformatf(
+              "opc %0d width %0d operand B kind %0d: %0d headers wrote and %0d did not",
+              opc,
+              widths[wi],
+              kind,
+              t,
+              u
+              ));
       end
-      check(t > 0 && u > 0, $sformatf(
-            "opc %0d width %0d operand B kind %0d: %0d headers wrote and %0d did not",
-            opc,
-            widths[wi],
-            kind,
-            t,
-            u
-            ));
     end
     n_case += cases.size();
   end
@@ -1383,8 +1392,9 @@ task automatic t_alu();
           drv.mem_write(s, 4, k, {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
           drv.mem_write(s, 5, k, {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
         end
-      for (int v = 0; v < 128; v++)
-      add_entry(s, {120'h0, v[7:0]}, (v + round) % 32, (v % 2) * 512 + (v % 64));
+      for (int v = 0; v < 128; v++) begin
+        add_entry(s, {120'h0, v[7:0]}, (v + round) % 32, (v % 2) * 512 + (v % 64));
+      end
     end
     for (int i = 0; i < 250; i++) begin
       f = new();
@@ -1439,8 +1449,9 @@ function automatic kmap_prog latency_prog();
   p.hlen[2]   = 100;
   p.hlen[3]   = 120;
   p.hlen[5]   = 40;
-  for (int h = 0; h < 4; h++)
-  p.parser_entry(h, 1, h << 24, 32'hFF00_0000, parser_result(0, h, 1, 1, 0));
+  for (int h = 0; h < 4; h++) begin
+    p.parser_entry(h, 1, h << 24, 32'hFF00_0000, parser_result(0, h, 1, 1, 0));
+  end
   p.parser_entry(4, 1, 0, 0, parser_result(0, 0, 1, 1, 0));
   for (int k = 0; k < 32; k++) p.fmap[cont_w(k)] = fmap_entry(k % 4, 4 * (k / 4));
   p.fmap[cont_b(0)] = fmap_entry(0, MDB_PORT, 1);
@@ -1470,8 +1481,9 @@ task automatic t_latency();
         200, 128
     ) : $urandom_range(
         88, 60
-    ))
-    f.data.push_back($urandom_range(255));
+    )) begin
+      f.data.push_back($urandom_range(255));
+    end
     f.data[0] = $urandom_range(4);
     f.port = $urandom_range(7);
     f.ts = i;
