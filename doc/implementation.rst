@@ -377,8 +377,18 @@ figures are not sign-off figures.
 Results
 ~~~~~~~
 
-``kmap_pnr_rmw`` passes ``make pnr``, and no other unit has passed it on this
-version. ``kmap_pnr_rmw`` and ``kmap_csr`` were run on commit 85300d6, RTL and
+``kmap_pnr_rmw`` and ``kmap_csr`` pass ``make pnr``, and no other unit has
+passed it on this version. The second attempt of ``kmap_csr`` ran on commit
+50a7f1e. It reached detailed routing after 75 minutes on two cores and was
+stopped in the fifth iteration, then ``make pnr PNR_UNIT=kmap_csr
+PNR_CORES=4`` went on from its global routing database on four cores
+(``taskset -c 4-7``), in 183 minutes to the end of the check. Since then the
+control unit's RTL has changed in names, constants, comments and the shape of
+the corrected error sum, and has not been laid out again. The slack of the
+meter's second attempt is from ``make pnr-grt PNR_UNIT=kmap_mtr`` on its
+global routing database, and the run was still routing when this was written.
+The first attempts
+of ``kmap_pnr_rmw`` and ``kmap_csr`` were run on commit 85300d6, RTL and
 layout configuration alike, side by side on two cores (``taskset -c 4,5``,
 ``PNR_CORES=2``), so each wall time includes the time the run waited for a
 core. The figures of ``kmap_pnr_rmw`` are those that ``syn/pnr_check.py``
@@ -417,6 +427,24 @@ counted, antenna diodes counted).
      - 4,265 and 4
      - +1.524 / +0.454 / +4.406 / +0.199 after global routing
      - not reached
+   * - ``kmap_csr``, attempt 2
+     - ``make pnr PNR_UNIT=kmap_csr``, 50a7f1e, two then four cores
+     - 1,100 square
+     - passed, every net routed
+     - 75 to detailed routing, then 183
+     - 32,314 / 501,656 / 45%
+     - 4,265 and 4
+     - +1.333 / +0.409 / +4.433 / +0.157
+     - 0
+   * - ``kmap_mtr``, attempt 2
+     - ``make pnr PNR_UNIT=kmap_mtr PNR_CORES=2``, 79d5066, pinned to one core from placement on
+     - sized at 30%
+     - first detailed routing iteration, 28,182 violations at 90%
+     - 50 to global routing
+     - not counted / 681,213 / 33% after global routing
+     - 5,313 and 20
+     - +0.364 / +0.521 / +3.518 / +0.199 after global routing
+     - not finished
 
 Neither unit has a maximum slew or capacitance violation or a port without
 input or output delay at either corner.
@@ -435,6 +463,12 @@ rerouted the nets in five more iterations, after a second pin access, to no
 violation and no antenna violation. The routed wire is 1,185 mm, 34% of it on
 Metal2, 41% on Metal3, 17% on Metal4 and 8% on Metal5. The final report took
 4 minutes.
+
+The second attempt of the control unit left 54,365 router violations after
+the first detailed routing iteration, 5,488 after the fourth and none after
+the tenth. The antenna check then found 188 violations, and four rounds of
+diodes and rerouting cleared them, the last with one net. The routed wire is
+3,977 mm with 253,726 vias.
 
 The control unit inserted 4,265 hold buffers at the clock tree step, for
 3,088 endpoints within the hold margin. Its global placement took 23 minutes,

@@ -164,33 +164,32 @@ Targets
        spare. A unit input has no driving cell, as in the units' own runs.
 
    * - layout (``make pnr``) and the gate-level test
-     - Partly run. Only ``kmap_pnr_rmw`` has passed ``make pnr`` on this
-       version (commit 85300d6, 178 minutes on two cores), and
-       Implementation results (Layout) gives what each run reached. The
-       ternary block at depth 8 routed with 40,333 violations after the
-       first detailed routing iteration and was stopped. Its second
-       attempt, at 30% utilization and a placement density of 0.45, was in
-       its first detailed routing iteration (33,761 violations at 40%) when
-       this was written. The instruction
-       memory and the memory unit each failed twice before detailed
-       routing on their floorplans: global routing overflow beside
-       stacked macros, a macro placement without solution, and the
-       placement blockages that the macro placer leaves. Their present
-       floorplans have been run through the floorplan step only. The
-       clock gate unit with its stand-in banks reached its first
-       detailed routing iteration (3,582 violations at 80%), and the
-       meter and counter unit (43,708 cells after synthesis) global
-       routed without overflow, both stopped before routing was
-       complete. ``kmap_csr`` missed after one attempt,
-       which global routed without overflow with positive slack at both
-       corners and was stopped at the pin access of detailed routing,
-       because its detailed routing could not have finished in the time
-       available. Its second attempt (``make pnr PNR_UNIT=kmap_csr
-       PNR_CORES=2`` at commit 50a7f1e, the RTL of the control unit being
-       the same in this version) reached detailed routing after 75 minutes
-       on two cores, and its violations fell from 54,365 after the first
-       iteration to 5,488 after the fourth. It was still routing when this
-       was written.
+     - Partly met, and listed with the best figure of each unit after its
+       second attempt. ``kmap_pnr_rmw`` (commit 85300d6) and ``kmap_csr``
+       (second attempt, commit 50a7f1e) pass ``make pnr``, with every net
+       routed, no router violation and positive setup and hold slack at both
+       corners (Implementation results, Layout). The ternary block at depth 8
+       routed with 40,333 violations after the first detailed routing
+       iteration of its first attempt, and its second, at 30% utilization and
+       a placement density of 0.45, was stopped in its first iteration with
+       33,761 violations at 40%. The instruction memory and the memory unit
+       each failed twice before detailed routing on their floorplans: global
+       routing overflow beside stacked macros, a macro placement without
+       solution, and the placement blockages that the macro placer leaves.
+       Their present floorplans have been run through the floorplan step
+       only. The clock gate unit with its stand-in banks reached its first
+       detailed routing iteration in its second attempt (3,582 violations at
+       80%). The meter and counter unit global routed without overflow in
+       both attempts. Its second (``make pnr PNR_UNIT=kmap_mtr`` at commit
+       79d5066, one core) has a worst slack of +0.364 ns setup and +0.521 ns
+       hold at the slow corner and +3.518 / +0.199 ns at the fast one after
+       global routing (``make pnr-grt``, placement parasitics), with 5,313
+       hold buffers and 681,213 um2 at 33% utilization, and reached 28,182
+       violations at 90% of its first detailed routing iteration when this
+       was written. The ternary block, clock gate and meter runs were stopped for
+       time, not by a failure of the flow, because a detailed routing of
+       26,000 cells or more takes several hours on the one or two cores
+       available to a run.
 
        The memory unit wrapper (``syn/pnr/kmap_pnr_mu.v``) instantiates
        ``kmap_em_mu``, the module that ``kmap_em`` places eight times, behind
@@ -227,8 +226,11 @@ Targets
        left. It was not repeated on this version. The unit runs leave out the top's own cells
        and do not follow an unknown value from one unit into the next.
 
-       The gate-level top-level test has not run: the gate-level stage build
-       of the power measurement did not finish (see the power target).
+       The gate-level top-level test has not run. The five builds of the
+       gate-level stage for the power measurement were stopped at the 11 GB
+       allowed for them or while gcc compiled their C++ (Implementation
+       results, Gate-level builds), and the netlist of the whole top
+       (6,413,665 cells) is larger still.
 
 Failing tests
 -------------

@@ -143,6 +143,17 @@ logic that drives it in `kmap_stage`.
 | `kmap_pnr_pwr` | `kmap_pwr` with its six carriage gates, and a register of 32 flops behind every gate in place of the stage bank it serves | whole |
 | `kmap_pnr_rmw` | one `kmap_rmw` with its `kmap_sfu_alu` and the request and program registers of `kmap_sfu` | 1 of 2 ALUs |
 
+## Release
+
+This is release 1.0. Every unit and feature of the requirements is built and
+runs in the top-level tests, and no known issue is a data corruption or a
+hang. The targets that are not met are listed in
+[Known issues](doc/known_issues.rst) with their best figures after two
+attempts or more: the layout of the units other than `kmap_pnr_rmw` and
+`kmap_csr`, the gate-level top-level test and the power figure from its
+activity, and the reset check from unknown state on the whole top netlist,
+which has run on each unit netlist alone.
+
 ## Measured results
 
 | result | figure | measured by |
@@ -157,7 +168,8 @@ logic that drives it in `kmap_stage`.
 | dynamic power of the zonal program, 10% against full load, at the typical corner | 197.7 mW against 797.9 mW (24.8%) for the eight stage netlists, target at most 30%, from RTL activity on the registers, clock gates, macro outputs and ports of the stage netlist with the rest propagated by OpenSTA, not from the gate-level test; parser, deparser and control unit not included | `make power POWER_ACTIVITY=rtl` at commit f65c4ea (RTL of 85300d6) |
 | coverage | 99.0% of the line and branch points of `rtl/` (613 of 618 lines, 1,117 of 1,130 branches) and all 98 cover points of the test plan, from the two-stage and unit tests | `make coverage` in the `.ci/run` of commit e8bcbd6 |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
-| layout of `kmap_pnr_rmw` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +0.613 / +0.397 ns at the slow corner and +4.230 / +0.158 ns at the fast one, 17,589 cells on a die of 802 um square; the other units have not passed | `make pnr PNR_UNIT=kmap_pnr_rmw` at commit 85300d6 |
+| layout of `kmap_pnr_rmw` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +0.613 / +0.397 ns at the slow corner and +4.230 / +0.158 ns at the fast one, 17,589 cells on a die of 802 um square | `make pnr PNR_UNIT=kmap_pnr_rmw` at commit 85300d6 |
+| layout of `kmap_csr` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +1.333 / +0.409 ns at the slow corner and +4.433 / +0.157 ns at the fast one, 32,314 cells on a die of 1,100 um square; the other units have not passed | `make pnr PNR_UNIT=kmap_csr` at commit 50a7f1e (the control unit has since changed in names and the shape of its corrected error sum, not laid out again) |
 | netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known; the whole top was not run | `make gl-reset STAGES=1 GL_UNIT=<unit>` at commit 85300d6 |
 | CI time | 5,297 s on two cores (`taskset -c 0,1`) with every mutant row, 74% of the 120-minute limit; eight free cores not measured; against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit e8bcbd6 |
 
