@@ -439,12 +439,12 @@ counted, antenna diodes counted).
    * - ``kmap_mtr``, attempt 2
      - ``make pnr PNR_UNIT=kmap_mtr PNR_CORES=2``, 79d5066, pinned to one core from placement on
      - sized at 30%
-     - first detailed routing iteration, 28,182 violations at 90%
+     - detailed routing, 43,187 violations after the first iteration, still routing
      - 50 to global routing
      - not counted / 681,213 / 33% after global routing
      - 5,313 and 20
      - +0.364 / +0.521 / +3.518 / +0.199 after global routing
-     - not finished
+     - 43,187 after the first iteration
 
 Neither unit has a maximum slew or capacitance violation or a port without
 input or output delay at either corner.

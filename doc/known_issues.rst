@@ -184,9 +184,9 @@ Targets
        79d5066, one core) has a worst slack of +0.364 ns setup and +0.521 ns
        hold at the slow corner and +3.518 / +0.199 ns at the fast one after
        global routing (``make pnr-grt``, placement parasitics), with 5,313
-       hold buffers and 681,213 um2 at 33% utilization, and reached 28,182
-       violations at 90% of its first detailed routing iteration when this
-       was written. The ternary block, clock gate and meter runs were stopped for
+       hold buffers and 681,213 um2 at 33% utilization. It left 43,187 router
+       violations after its first detailed routing iteration and was in the
+       second when this was written. The ternary block, clock gate and meter runs were stopped for
        time, not by a failure of the flow, because a detailed routing of
        26,000 cells or more takes several hours on the one or two cores
        available to a run.

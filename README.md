@@ -158,13 +158,13 @@ which has run on each unit netlist alone.
 
 | result | figure | measured by |
 | --- | --- | --- |
-| latency, first input beat to first output beat | 130 cycles for every header, against a limit of 160 | `make test` (`latency`, and every test with `m_axis_tready` high) |
-| throughput, 64-byte frames with an exact entry written every 16 cycles | 2,000 headers accepted in 4,000 cycles, exact table applied in every stage | `make build/test/throughput.result` at commit 4fb4da8 |
-| throughput with every table, 64-byte frames with an exact entry written every 16 cycles | 20,000 headers accepted back to back, exact, ternary and stateful tables applied in every stage, no slot lost | `make test` (`throughput_all`) |
-| zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped: 33 by the firewall, 30 by the policer and 17 by the parser as runts) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make test` (`zonal` frame checks, `frames_check`) |
+| latency, first input beat to first output beat | 130 cycles for every header, against a limit of 160 | `make build/test/latency.result` at commit c4a25a7, and every test with `m_axis_tready` high |
+| throughput, 64-byte frames with an exact entry written every 16 cycles | 2,000 headers accepted in 4,000 cycles, exact table applied in every stage | `make build/test/throughput.result` at commit c4a25a7 |
+| throughput with every table, 64-byte frames with an exact entry written every 16 cycles | 20,000 headers accepted back to back, exact, ternary and stateful tables applied in every stage, no slot lost | `make build/test/throughput_all.result` at commit c4a25a7 |
+| zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped: 33 by the firewall, 30 by the policer and 17 by the parser as runts) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make build/test/zonal.result build/test/frames_check.result` at commit c4a25a7 |
 | proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` |
 | mutant table, 18 rows of the units and 24 of the top level, each against its named test | 40 killed, m05 and m13 survived and are proved equivalent, none waived (see Known issues) | `make mutants` in the two-core `.ci/run` of commit e8bcbd6, `make mutants-equiv` for m05 and m13 in the same run |
-| clock gating, zonal program at 10% and full load | over the 417 frames of `dv/tests/cases/zonal_in.pcap`, sent once at each load, the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle, and only their carriage gates open for headers | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit 4fb4da8 |
+| clock gating, zonal program at 10% and full load | over the 417 frames of `dv/tests/cases/zonal_in.pcap`, sent once at each load, the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle, and only their carriage gates open for headers | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit c4a25a7 |
 | dynamic power of the zonal program, 10% against full load, at the typical corner | 197.7 mW against 797.9 mW (24.8%) for the eight stage netlists, target at most 30%, from RTL activity on the registers, clock gates, macro outputs and ports of the stage netlist with the rest propagated by OpenSTA, not from the gate-level test; parser, deparser and control unit not included | `make power POWER_ACTIVITY=rtl` at commit f65c4ea (RTL of 85300d6) |
 | coverage | 99.0% of the line and branch points of `rtl/` (613 of 618 lines, 1,117 of 1,130 branches) and all 98 cover points of the test plan, from the two-stage and unit tests | `make coverage` in the `.ci/run` of commit e8bcbd6 |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
