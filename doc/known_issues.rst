@@ -246,8 +246,8 @@ Verification
    * - item
      - state
    * - coverage in CI (``make coverage``)
-     - Met. In the ``.ci/run`` of commit e8bcbd6 on two cores, the
-       two-stage and unit tests reach 613 of 618 line and 1,117 of 1,130
+     - Met. In the ``.ci/run`` of commit c687d0f on two cores, the
+       two-stage and unit tests reach 615 of 620 line and 1,109 of 1,122
        branch points of ``rtl/`` (99.0%), against the 90% target, with the
        points of the SECDED constant functions excluded (evaluated at
        elaboration), and hit all 98 cover points of the test plan. Verilator
@@ -275,7 +275,7 @@ Verification
        command at a time, so that case is checked by the model's self-test
        only.
    * - mutants in CI
-     - Met in the two-core ``.ci/run`` of commit e8bcbd6 (see CI time).
+     - Met in the two-core ``.ci/run`` of commit c687d0f (see CI time).
        ``.ci/run`` runs every row of the mutant table with ``make
        mutants`` on any number of cores and prints the counts of killed,
        survived, waived and equivalent rows. The 18 rows of the units run
@@ -362,22 +362,33 @@ Verification
    * - CI time
      - Inside the limit on two cores, not measured on eight. The aim is
        about 30 minutes on eight cores and well inside the 120-minute limit
-       on two. The ``.ci/run`` of commit e8bcbd6 on a clean clone with an
+       on two. The ``.ci/run`` of commit c687d0f on a clean clone with an
        empty home folder, pinned to two cores (``taskset -c 0,1``, so
-       ``nproc`` gave two) while layout runs and a helper build held four of
-       the other six cores, took 5,297 s, 74% of the limit. It ran every row
-       of the mutant table. Its steps ended at: ``lint`` 445 s, ``elab``
-       1,011 s, the eight-stage build 2,072 s, ``mutants-schema`` 2,935 s,
-       ``test-short`` 3,285 s, ``make test`` 3,896 s (48 passed, 0 failed),
-       ``formal`` 3,907 s, ``mutants-equiv`` 4,526 s, ``make mutants``
-       5,296 s (42 rows: 40 killed, 2 proved equivalent) and ``make
-       coverage`` 5,297 s. The mutant rows took 2,011 s after
-       ``test-short``, of which the five parser unit rows, each a build of
-       the parser testbench of its own, took 62 to 551 s each, and m30 took
-       1,513 s, of which 1,370 s were its own build at ``-O0``. A schema copy of the parser testbench would
-       serve the parser rows with one build, and has not been made. No run
-       on eight free cores was made, because layout runs held part of the
+       ``nproc`` gave two) while a layout run, helper builds and an
+       eight-stage build held the other six cores, took 6,014 s, 84% of the
+       limit. It ran every row of the mutant table. Its steps ended at:
+       ``lint`` 468 s, ``elab`` 1,014 s, the eight-stage build 2,050 s,
+       ``mutants-schema`` 2,962 s, ``test-short`` 3,124 s, ``formal``
+       4,449 s, ``make test`` 4,574 s, ``mutants-equiv`` 5,251 s and ``make
+       mutants`` 6,011 s (42 rows: 40 killed, 2 proved equivalent), with
+       ``make coverage`` after it. That run failed on six eight-stage tests
+       (42 passed, 6 failed), each of which passed its checks and also
+       reported the slot copy probe at time zero. The probe compared the
+       random start values of the copies before the first reset, which the
+       testbench now drives from high to low after the first time step, and
+       commit c4a25a7 compares from the first reset on. At that commit
+       ``latency``, ``zonal``, ``frames_check``, ``zonal_load10``,
+       ``zonal_load100``, ``throughput`` and ``throughput_all`` pass. The
+       mutant rows took 2,887 s after ``test-short``. Of these, the five
+       parser unit rows, each a build of the parser testbench of its own,
+       took 101 to 813 s, and m30 took 2,353 s, of which 2,166 s were its own
+       build at ``-O0``. A schema copy of the parser testbench would serve
+       the parser rows with one build, and has not been made. No run on
+       eight free cores was made, because layout runs held part of the
        machine throughout.
+
+       The ``.ci/run`` of commit e8bcbd6 on the same two cores, with the
+       same rows, took 5,297 s.
 
        The ``.ci/run`` of commit 7270a2b on the same two cores took 4,148 s
        (135 minutes of CPU) with the 23 top-level mutant rows of that table
@@ -421,9 +432,9 @@ Mutant rows
 -----------
 
 The table holds every row of ``dv/mutants/mutants.tsv`` as the two-core
-``.ci/run`` of commit e8bcbd6 ran it on two cores (``make mutants
-MUTANT_JOBS=2 TB_JOBS=1 COVERAGE=0``): 40 rows killed, and m05 and m13
-survived and are proved equivalent. The times are wall-clock seconds of the mutated run alone. A
+``.ci/run`` of commit c687d0f ran it (``make mutants MUTANT_JOBS=2 TB_JOBS=1
+COVERAGE=0``): 40 rows killed, and m05 and m13 survived and are proved
+equivalent. The times are wall-clock seconds of the mutated run alone. A
 build time is given for m30 only, the one top-level row on a copy of its own.
 The schema copy is built once for the 23 rows it holds, and a unit testbench
 writes no build time.
@@ -444,56 +455,56 @@ writes no build time.
      - schema
      - killed
      - -
-     - 40
+     - 36
    * - m02
-     - ``kmap_act_imem.v:147``
+     - ``kmap_act_imem.v:146``
      - ``commit``
      - schema
      - killed
      - -
-     - 7
+     - 10
    * - m03
      - ``kmap_act_vliw.v:166``
      - ``alu``
      - schema
      - killed
      - -
-     - 36
+     - 35
    * - m04
      - ``kmap_act_vliw.v:118``
      - ``errors``
      - schema
      - killed
      - -
-     - 10
+     - 13
    * - m05
-     - ``kmap_csr.v:667``
+     - ``kmap_csr.v:670``
      - ``regs``
      - schema
      - survived, proved equivalent
      - -
-     - 5
+     - 6
    * - m06
-     - ``kmap_csr.v:717``
+     - ``kmap_csr.v:720``
      - ``commit``
      - schema
      - killed
      - -
      - 0
    * - m07
-     - ``kmap_csr_axil.v:133``
+     - ``kmap_csr_axil.v:137``
      - ``regs``
      - schema
      - killed
      - -
-     - 32
+     - 39
    * - m08
      - ``kmap_csr_rspq.v:51``
      - ``regs``
      - schema
      - killed
      - -
-     - 0
+     - 1
    * - m09
      - ``kmap_dep_obuf.v:66``
      - ``random``
@@ -502,14 +513,14 @@ writes no build time.
      - -
      - 11
    * - m10
-     - ``kmap_dep_dsc.v:191``
+     - ``kmap_dep_dsc.v:193``
      - ``zonal``
      - schema
      - killed
      - -
-     - 9
+     - 12
    * - m11
-     - ``kmap_dep_obuf.v:133``
+     - ``kmap_dep_obuf.v:139``
      - ``random``
      - schema
      - killed
@@ -521,100 +532,100 @@ writes no build time.
      - schema
      - killed
      - -
-     - 10
+     - 9
    * - m13
-     - ``kmap_dep_dsc.v:128``
+     - ``kmap_dep_dsc.v:130``
      - ``zonal``
      - schema
      - survived, proved equivalent
      - -
      - 13
    * - m14
-     - ``kmap_em.v:392``
+     - ``kmap_em_cmd.v:103``
      - ``cuckoo``
      - schema
      - killed
      - -
      - 1
    * - m15
-     - ``kmap_em.v:680``
+     - ``kmap_em_way.v:165``
      - ``pwr_idle``
      - schema
      - killed
      - -
      - 1
    * - m16
-     - ``kmap_em.v:673``
+     - ``kmap_em_way.v:158``
      - ``zonal``
      - schema
      - killed
      - -
-     - 12
+     - 11
    * - m17
-     - ``kmap_kx.v:212``
+     - ``kmap_kx.v:211``
      - ``commit``
      - schema
      - killed
      - -
-     - 15
+     - 11
    * - m18
-     - ``kmap_kx.v:301``
+     - ``kmap_kx.v:303``
      - ``zonal``
      - schema
      - killed
      - -
      - 10
    * - m19
-     - ``kmap_prs_in.v:146``
+     - ``kmap_prs_in.v:138``
      - ``prs_unit``
      - own
      - killed
      - -
-     - 551
+     - 542
    * - m20
-     - ``kmap_prs_in.v:184``
+     - ``kmap_prs_in.v:177``
      - ``prs_unit``
      - own
      - killed
      - -
-     - 150
+     - 174
    * - m21
-     - ``kmap_prs_in.v:150``
+     - ``kmap_prs_in.v:142``
      - ``prs_unit``
      - own
      - killed
      - -
-     - 453
+     - 813
    * - m22
-     - ``kmap_prs_step.v:261``
+     - ``kmap_prs_step.v:269``
      - ``prs_unit``
      - own
      - killed
      - -
-     - 306
+     - 647
    * - m23
-     - ``kmap_prs_in.v:176``
+     - ``kmap_prs_in.v:169``
      - ``prs_unit``
      - own
      - killed
      - -
-     - 62
+     - 101
    * - m24
      - ``kmap_secded_dec.v:22``
      - ``secded``
      - own
      - killed
      - -
-     - 18
+     - 26
    * - m25
-     - ``kmap_seq.v:675``
+     - ``kmap_seq_req.v:126``
      - ``zonal``
      - schema
      - killed
      - -
-     - 8
+     - 10
    * - m26
-     - ``kmap_seq.v:693``
+     - ``kmap_seq.v:352``
      - ``zonal``
      - schema
      - killed
@@ -626,70 +637,70 @@ writes no build time.
      - schema
      - killed
      - -
-     - 8
+     - 9
    * - m28
      - ``kmap_stage.v:825``
      - ``errors``
      - schema
      - killed
      - -
-     - 10
+     - 20
    * - m29
      - ``kmap_slot.v:10``
      - ``latency``
      - schema
      - killed
      - -
-     - 0
+     - 34
    * - m30
-     - ``kmap_top.v:314``
+     - ``kmap_top.v:308``
      - ``zonal``
      - own
      - killed
-     - 1370
-     - 1513
+     - 2166
+     - 2353
    * - m31
-     - ``kmap_pwr.v:177``
+     - ``kmap_pwr.v:170``
      - ``pwr_unit``
      - own
      - killed
      - -
-     - 12
+     - 13
    * - m32
-     - ``kmap_pwr.v:268``
+     - ``kmap_pwr.v:265``
      - ``pwr_unit``
      - own
      - killed
      - -
-     - 7
+     - 9
    * - m33
-     - ``kmap_rmw.v:233``
+     - ``kmap_rmw.v:232``
      - ``rmw_unit``
      - own
      - killed
      - -
-     - 18
+     - 22
    * - m34
      - ``kmap_rmw.v:524``
      - ``rmw_unit``
      - own
      - killed
      - -
-     - 17
+     - 20
    * - m35
-     - ``kmap_sfu_alu.v:362``
+     - ``kmap_sfu_alu.v:366``
      - ``rmw_unit``
      - own
      - killed
      - -
      - 23
    * - m36
-     - ``kmap_sfu_alu.v:120``
+     - ``kmap_sfu_alu.v:122``
      - ``rmw_unit``
      - own
      - killed
      - -
-     - 21
+     - 20
    * - m37
      - ``kmap_tcam.v:153``
      - ``tcam_unit``
@@ -698,14 +709,14 @@ writes no build time.
      - -
      - 10
    * - m38
-     - ``kmap_tcam.v:309``
+     - ``kmap_tcam.v:310``
      - ``tcam_unit``
      - own
      - killed
      - -
      - 16
    * - m39
-     - ``kmap_tcam.v:380``
+     - ``kmap_tcam.v:381``
      - ``tcam_unit``
      - own
      - killed
@@ -717,21 +728,21 @@ writes no build time.
      - own
      - killed
      - -
-     - 86
+     - 114
    * - m41
      - ``kmap_mtr.v:378``
      - ``mtr_unit``
      - own
      - killed
      - -
-     - 60
+     - 52
    * - m42
      - ``kmap_mtr.v:376``
      - ``mtr_unit``
      - own
      - killed
      - -
-     - 49
+     - 63
 
 No row has been drawn again and no fault has been rewritten since the table
 was first committed with 30 rows. Twelve rows (m31 to m42) were added by
@@ -750,6 +761,13 @@ now does that job, as follows.
   their fault on the first OR of the merge, which gained the terms of the
   ternary, stateful and meter units.
 * m29 followed ``kmap_slot`` from ``rtl/top`` to ``rtl/lib``.
+* m14, m15 and m16 followed their lines from ``kmap_em`` into
+  ``kmap_em_cmd`` and ``kmap_em_way``, and m25 and m26 from ``kmap_seq``
+  into ``kmap_seq_req`` and the new ``kmap_seq``.
+* m10, m11, m12, m31 and m32 keep their faults on lines whose names were
+  changed (``dep_load_even``, ``BUF_COUNT_W``, ``csum_offset_c6`` with
+  ``CSUM_MSB_POS`` and ``CSUM_LSB_POS``, the ``pwr_`` prefix), and m34 on its
+  line as the formatter aligned it.
 
 Four rows name another test than at first, because the first could not kill
 them (see below): m02, m04 and m17, and m15, which ``zonal`` could not kill
