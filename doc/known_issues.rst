@@ -364,7 +364,7 @@ Verification
        about 30 minutes on eight cores and well inside the 120-minute limit
        on two. The ``.ci/run`` of commit c687d0f on a clean clone with an
        empty home folder, pinned to two cores (``taskset -c 0,1``, so
-       ``nproc`` gave two) while a layout run, helper builds and an
+       ``nproc`` gave two) while a layout run, other builds and an
        eight-stage build held the other six cores, took 6,014 s, 84% of the
        limit. It ran every row of the mutant table. Its steps ended at:
        ``lint`` 468 s, ``elab`` 1,014 s, the eight-stage build 2,050 s,
