@@ -32,6 +32,9 @@ module kmap_csr #(
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
+    csr_cfg_stage_sel,
+    csr_cfg_prs_sel,
+    csr_cfg_dep_sel,
     csr_cfg_wdata,
     csr_cfg_copy,
     prs_cfg_rdata,
@@ -156,6 +159,9 @@ module kmap_csr #(
   output reg csr_cfg_wr;
   output reg csr_cfg_rd;
   output reg [CFG_AW-1:0] csr_cfg_addr;
+  output reg [STAGES-1:0] csr_cfg_stage_sel;
+  output reg csr_cfg_prs_sel;
+  output reg csr_cfg_dep_sel;
   output reg [AXIL_DW-1:0] csr_cfg_wdata;
   output reg csr_cfg_copy;
   input wire [AXIL_DW-1:0] prs_cfg_rdata;
@@ -205,6 +211,7 @@ module kmap_csr #(
   wire csr_prog_c1;
   wire csr_wr_c1;
   wire csr_rd_c1;
+  wire [STAGES-1:0] csr_stage_sel_c1;
   wire csr_in_staging_c1;
   wire csr_in_rdata_c1;
   wire [STG_IDX_W-1:0] csr_staging_idx_c1;
@@ -363,6 +370,14 @@ module kmap_csr #(
   assign csr_wr_c1 = csr_acc_vld_c1 & csr_acc_wr_c1;
   assign csr_rd_c1 = csr_acc_vld_c1 & ~csr_acc_wr_c1;
 
+  genvar stage_rgn;
+  generate
+    for (stage_rgn = 0; stage_rgn < STAGES; stage_rgn = stage_rgn + 1) begin : g_stage_rgn
+      localparam [RGN_W:0] STAGE_RNUM = RNUM_STAGE_LO + stage_rgn;
+      assign csr_stage_sel_c1[stage_rgn] = ({1'b0, csr_rgn_c1} == STAGE_RNUM);
+    end
+  endgenerate
+
   assign csr_in_staging_c1 = (csr_word_c1 >= W_STAGING) && (csr_word_c1 < W_STAGING_END);
   assign csr_in_rdata_c1 = (csr_word_c1 >= W_RDATA) && (csr_word_c1 < W_RDATA_END);
   assign csr_staging_idx_c1 = csr_word_c1[STG_IDX_W-1:0] - W_STAGING[STG_IDX_W-1:0];
@@ -454,16 +469,22 @@ module kmap_csr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_cfg_wr    <= 1'b0;
-      csr_cfg_rd    <= 1'b0;
-      csr_cfg_addr  <= {CFG_AW{1'b0}};
-      csr_cfg_wdata <= {AXIL_DW{1'b0}};
+      csr_cfg_wr        <= 1'b0;
+      csr_cfg_rd        <= 1'b0;
+      csr_cfg_addr      <= {CFG_AW{1'b0}};
+      csr_cfg_stage_sel <= {STAGES{1'b0}};
+      csr_cfg_prs_sel   <= 1'b0;
+      csr_cfg_dep_sel   <= 1'b0;
+      csr_cfg_wdata     <= {AXIL_DW{1'b0}};
     end else begin
       csr_cfg_wr <= csr_cfg_go_c1 & csr_acc_wr_c1;
       csr_cfg_rd <= csr_cfg_go_c1 & ~csr_acc_wr_c1;
       if (csr_cfg_go_c1) begin
-        csr_cfg_addr  <= csr_acc_addr_c1[AXIL_AW-1:2];
-        csr_cfg_wdata <= csr_acc_wdata_c1;
+        csr_cfg_addr      <= csr_acc_addr_c1[AXIL_AW-1:2];
+        csr_cfg_stage_sel <= csr_stage_sel_c1;
+        csr_cfg_prs_sel   <= (csr_rgn_c1 == RNUM_PRS);
+        csr_cfg_dep_sel   <= (csr_rgn_c1 == RNUM_DEP);
+        csr_cfg_wdata     <= csr_acc_wdata_c1;
       end
     end
   end

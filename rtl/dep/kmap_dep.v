@@ -356,7 +356,7 @@ module kmap_dep (
   ) u_pwr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .stg_id           (3'd0),
+      .csr_cfg_sel      (1'b0),
       .csr_cfg_wr       (1'b0),
       .csr_cfg_rd       (1'b0),
       .csr_cfg_addr     ({CFG_AW{1'b0}}),

@@ -18,6 +18,8 @@ module kmap_prog_bank #(
     bank_value,
     bank_cfg_word,
     bank_shadow_word,
+    bank_active_word,
+    bank_load_word,
     bank0_q,
     bank1_q,
     bank_rdata,
@@ -47,6 +49,8 @@ module kmap_prog_bank #(
   input wire [31:0] bank_value;
   output wire [WORD_W-1:0] bank_cfg_word;
   output wire [WORD_W-1:0] bank_shadow_word;
+  output wire [WORD_W-1:0] bank_active_word;
+  output wire [WORD_W-1:0] bank_load_word;
   output reg [BANK_W-1:0] bank0_q;
   output reg [BANK_W-1:0] bank1_q;
   output reg [31:0] bank_rdata;
@@ -72,11 +76,16 @@ module kmap_prog_bank #(
     if (PASSES > 1) begin : g_pass_sel
       assign bank_cfg_word = bank_viewed[WORD_W*bank_pass+:WORD_W];
       assign bank_shadow_word = bank_shadow[WORD_W*bank_pass+:WORD_W];
+      assign bank_active_word = bank_active[WORD_W*bank_pass+:WORD_W];
     end else begin : g_single
       assign bank_cfg_word = bank_viewed;
       assign bank_shadow_word = bank_shadow;
+      assign bank_active_word = bank_active;
     end
   endgenerate
+
+  // word that a shadow load writes into the addressed pass
+  assign bank_load_word = csr_cfg_copy ? bank_active_word : bank_word_next;
 
   always @* begin
     for (pass = 0; pass < PASSES; pass = pass + 1) begin

@@ -10,6 +10,7 @@ module kmap_act (
     slot_phase,
     slot_hold,
     prs_epoch,
+    csr_cfg_sel,
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
@@ -101,6 +102,7 @@ module kmap_act (
   input wire slot_phase;
   input wire slot_hold;
   input wire prs_epoch;
+  input wire csr_cfg_sel;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
@@ -109,8 +111,8 @@ module kmap_act (
   input wire [31:0] csr_cfg_wdata;
   // verilator lint_on UNUSEDSIGNAL
   input wire csr_cfg_copy;
-  output reg [31:0] act_cfg_rdata;
-  output reg act_cfg_hit;
+  output wire [31:0] act_cfg_rdata;
+  output wire act_cfg_hit;
   input wire csr_tbl_req;
   input wire [CMD_TGT_W-1:0] csr_tbl_tgt;
   input wire [CMD_OP_W-1:0] csr_tbl_op;
@@ -170,63 +172,56 @@ module kmap_act (
   output wire [ERR_LOC_W-1:0] act_err_loc;
 
   // action controls per epoch
-  reg [ACC_W-1:0] act_bank0_q;
-  reg [ACC_W-1:0] act_bank1_q;
-  wire [ACC_W-1:0] act_active;
+  wire [ACC_W-1:0] act_bank0_q;
+  wire [ACC_W-1:0] act_bank1_q;
   wire [ACC_W-1:0] act_shadow;
   wire [ACC_W-1:0] act_cfg_bank;
   wire [ACC_W-1:0] act_prog_c5;
   reg [ACC_W-1:0] act_shadow_next;
-  wire [ACC_W-1:0] act_shadow_load;
-  wire act_shadow_en;
-  wire act_cfg_match;
   wire act_cfg_view;
   wire act_cfg_known;
   wire [INS_AW-1:0] act_cfg_entry;
+  wire [31:0] act_cfg_value;
 
-  assign act_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
-  assign act_cfg_view = csr_cfg_addr[VIEW_BIT-2];
+  assign act_cfg_view  = csr_cfg_addr[VIEW_BIT-2];
   assign act_cfg_known = csr_cfg_addr[8:INS_AW] == WORD_ACT_CTL[8:INS_AW];
   assign act_cfg_entry = csr_cfg_addr[INS_AW-1:0];
-  assign act_active = prs_epoch ? act_bank1_q : act_bank0_q;
-  assign act_shadow = prs_epoch ? act_bank0_q : act_bank1_q;
-  assign act_cfg_bank = act_cfg_view ? act_active : act_shadow;
+  assign act_cfg_value = {{(32 - ACTL_W) {1'b0}}, act_cfg_bank[ACTL_W*act_cfg_entry+:ACTL_W]};
 
   always @* begin
     act_shadow_next = act_shadow;
     act_shadow_next[ACTL_W*act_cfg_entry+:ACTL_W] = csr_cfg_wdata[ACTL_W-1:0];
   end
 
-  assign act_shadow_en = csr_cfg_copy |
-      (csr_cfg_wr & act_cfg_match & ~act_cfg_view & act_cfg_known);
-  assign act_shadow_load = csr_cfg_copy ? act_active : act_shadow_next;
-
-  // answer registers
-  assign act_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & act_cfg_match) | act_cfg_hit;
-
-  always @(posedge gclk_cfg or negedge rst_n) begin
-    if (!rst_n) begin
-      act_bank0_q <= {ACC_W{1'b0}};
-      act_bank1_q <= {ACC_W{1'b0}};
-    end else if (act_shadow_en) begin
-      if (prs_epoch) begin
-        act_bank0_q <= act_shadow_load;
-      end else begin
-        act_bank1_q <= act_shadow_load;
-      end
-    end
-  end
-
-  always @(posedge gclk_cfg or negedge rst_n) begin
-    if (!rst_n) begin
-      act_cfg_hit   <= 1'b0;
-      act_cfg_rdata <= 32'd0;
-    end else begin
-      act_cfg_hit <= (csr_cfg_wr | csr_cfg_rd) & act_cfg_match & act_cfg_known;
-      act_cfg_rdata <= (csr_cfg_rd & act_cfg_match & act_cfg_known) ?
-          {{(32 - ACTL_W) {1'b0}}, act_cfg_bank[ACTL_W*act_cfg_entry+:ACTL_W]} : 32'd0;
-    end
-  end
+  // verilator lint_off PINCONNECTEMPTY
+  kmap_prog_bank #(
+      .WORD_W(ACC_W)
+  ) u_bank (
+      .gclk_cfg        (gclk_cfg),
+      .rst_n           (rst_n),
+      .prs_epoch       (prs_epoch),
+      .csr_cfg_sel     (csr_cfg_sel),
+      .csr_cfg_wr      (csr_cfg_wr),
+      .csr_cfg_rd      (csr_cfg_rd),
+      .csr_cfg_copy    (csr_cfg_copy),
+      .bank_view       (act_cfg_view),
+      .bank_pass       (1'b0),
+      .bank_field      (act_cfg_known),
+      .bank_known      (act_cfg_known),
+      .bank_word_next  (act_shadow_next),
+      .bank_value      (act_cfg_value),
+      .bank_cfg_word   (act_cfg_bank),
+      .bank_shadow_word(act_shadow),
+      .bank_active_word(),
+      .bank_load_word  (),
+      .bank0_q         (act_bank0_q),
+      .bank1_q         (act_bank1_q),
+      .bank_rdata      (act_cfg_rdata),
+      .bank_hit        (act_cfg_hit),
+      .bank_shadow_en  (),
+      .bank_cfg_en     (act_cfg_en)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // cycle 5 instruction controls
   assign act_prog_c5 = seq_epoch_c5 ? act_bank1_q : act_bank0_q;

@@ -9,6 +9,7 @@ module kmap_em (
     slot_hold,
     slot_hold_next,
     prs_epoch,
+    csr_cfg_sel,
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
@@ -81,6 +82,7 @@ module kmap_em (
   input wire slot_hold;
   input wire slot_hold_next;
   input wire prs_epoch;
+  input wire csr_cfg_sel;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
@@ -151,7 +153,7 @@ module kmap_em (
   kmap_em_prog u_prog (
       .gclk_cfg       (gclk_cfg),
       .rst_n          (rst_n),
-      .stg_id         (stg_id),
+      .csr_cfg_sel    (csr_cfg_sel),
       .prs_epoch      (prs_epoch),
       .csr_cfg_wr     (csr_cfg_wr),
       .csr_cfg_rd     (csr_cfg_rd),

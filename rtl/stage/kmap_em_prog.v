@@ -1,7 +1,7 @@
 module kmap_em_prog (
     gclk_cfg,
     rst_n,
-    stg_id,
+    csr_cfg_sel,
     prs_epoch,
     csr_cfg_wr,
     csr_cfg_rd,
@@ -39,15 +39,15 @@ module kmap_em_prog (
 
   input wire gclk_cfg;
   input wire rst_n;
-  input wire [2:0] stg_id;
+  input wire csr_cfg_sel;
   input wire prs_epoch;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
   input wire [31:0] csr_cfg_wdata;
   input wire csr_cfg_copy;
-  output reg [31:0] em_cfg_rdata;
-  output reg em_cfg_hit;
+  output wire [31:0] em_cfg_rdata;
+  output wire em_cfg_hit;
   output wire em_cfg_en;
   input wire seq_ad_rd_c6;
   input wire seq_ad_tern_c6;
@@ -130,15 +130,15 @@ module kmap_em_prog (
     end
   endfunction
 
-  reg [EMC_W-1:0] em_bank0_q;
-  reg [EMC_W-1:0] em_bank1_q;
+  wire [EMC_W-1:0] em_bank0_q;
+  wire [EMC_W-1:0] em_bank1_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the active bank is read for its roles
   wire [EMC_W-1:0] em_active;
+  // verilator lint_on UNUSEDSIGNAL
   wire [EMC_W-1:0] em_shadow;
   reg [EMC_W-1:0] em_shadow_next;
-  wire [EMC_W-1:0] em_shadow_load;
-  wire em_shadow_en;
 
-  wire em_cfg_match;
   wire em_cfg_view;
   wire [8:0] em_cfg_word;
   wire [EMC_W-1:0] em_cfg_bank;
@@ -146,12 +146,8 @@ module kmap_em_prog (
   reg [31:0] em_cfg_value;
 
   // program access
-  assign em_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
   assign em_cfg_view = csr_cfg_addr[VIEW_BIT-2];
   assign em_cfg_word = csr_cfg_addr[8:0];
-  assign em_active = prs_epoch ? em_bank1_q : em_bank0_q;
-  assign em_shadow = prs_epoch ? em_bank0_q : em_bank1_q;
-  assign em_cfg_bank = em_cfg_view ? em_active : em_shadow;
 
   always @* begin
     em_cfg_known   = 1'b1;
@@ -168,34 +164,35 @@ module kmap_em_prog (
     end
   end
 
-  assign em_shadow_en = csr_cfg_copy | (csr_cfg_wr & em_cfg_match & ~em_cfg_view & em_cfg_known);
-  assign em_shadow_load = csr_cfg_copy ? em_active : em_shadow_next;
-
-  // the answer registers return to zero in the cycle after a hit
-  assign em_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & em_cfg_match) | em_cfg_hit;
-
-  always @(posedge gclk_cfg or negedge rst_n) begin
-    if (!rst_n) begin
-      em_bank0_q <= {EMC_W{1'b0}};
-      em_bank1_q <= {EMC_W{1'b0}};
-    end else if (em_shadow_en) begin
-      if (prs_epoch) begin
-        em_bank0_q <= em_shadow_load;
-      end else begin
-        em_bank1_q <= em_shadow_load;
-      end
-    end
-  end
-
-  always @(posedge gclk_cfg or negedge rst_n) begin
-    if (!rst_n) begin
-      em_cfg_hit   <= 1'b0;
-      em_cfg_rdata <= 32'd0;
-    end else begin
-      em_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & em_cfg_match & em_cfg_known;
-      em_cfg_rdata <= (csr_cfg_rd & em_cfg_match & em_cfg_known) ? em_cfg_value : 32'd0;
-    end
-  end
+  // verilator lint_off PINCONNECTEMPTY
+  kmap_prog_bank #(
+      .WORD_W(EMC_W)
+  ) u_bank (
+      .gclk_cfg        (gclk_cfg),
+      .rst_n           (rst_n),
+      .prs_epoch       (prs_epoch),
+      .csr_cfg_sel     (csr_cfg_sel),
+      .csr_cfg_wr      (csr_cfg_wr),
+      .csr_cfg_rd      (csr_cfg_rd),
+      .csr_cfg_copy    (csr_cfg_copy),
+      .bank_view       (em_cfg_view),
+      .bank_pass       (1'b0),
+      .bank_field      (em_cfg_known),
+      .bank_known      (em_cfg_known),
+      .bank_word_next  (em_shadow_next),
+      .bank_value      (em_cfg_value),
+      .bank_cfg_word   (em_cfg_bank),
+      .bank_shadow_word(em_shadow),
+      .bank_active_word(em_active),
+      .bank_load_word  (),
+      .bank0_q         (em_bank0_q),
+      .bank1_q         (em_bank1_q),
+      .bank_rdata      (em_cfg_rdata),
+      .bank_hit        (em_cfg_hit),
+      .bank_shadow_en  (),
+      .bank_cfg_en     (em_cfg_en)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   assign em_roles_diff = em_bank0_q[EMC_ROLES_LO+:ROLES_W] != em_bank1_q[EMC_ROLES_LO+:ROLES_W];
 

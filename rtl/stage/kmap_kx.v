@@ -2,7 +2,7 @@ module kmap_kx (
     gclk_match,
     gclk_cfg,
     rst_n,
-    stg_id,
+    csr_cfg_sel,
     slot_phase,
     slot_hold,
     prs_epoch,
@@ -62,7 +62,7 @@ module kmap_kx (
   input wire gclk_match;
   input wire gclk_cfg;
   input wire rst_n;
-  input wire [2:0] stg_id;
+  input wire csr_cfg_sel;
   input wire slot_phase;
   input wire slot_hold;
   input wire prs_epoch;
@@ -71,8 +71,8 @@ module kmap_kx (
   input wire [13:0] csr_cfg_addr;
   input wire [31:0] csr_cfg_wdata;
   input wire csr_cfg_copy;
-  output reg [31:0] kx_cfg_rdata;
-  output reg kx_cfg_hit;
+  output wire [31:0] kx_cfg_rdata;
+  output wire kx_cfg_hit;
   // verilator lint_off UNUSEDSIGNAL
   // only the epoch is read
   input wire stg_vld_i;
@@ -110,15 +110,11 @@ module kmap_kx (
     end
   endfunction
 
-  reg [KXC_W-1:0] kx_bank0_q;
-  reg [KXC_W-1:0] kx_bank1_q;
-  wire [KXC_W-1:0] kx_active;
+  wire [KXC_W-1:0] kx_bank0_q;
+  wire [KXC_W-1:0] kx_bank1_q;
   wire [KXC_W-1:0] kx_shadow;
   reg [KXC_W-1:0] kx_shadow_next;
-  wire [KXC_W-1:0] kx_shadow_load;
-  wire kx_shadow_en;
 
-  wire kx_cfg_match;
   wire kx_cfg_view;
   wire [8:0] kx_cfg_word;
   wire [KXC_W-1:0] kx_cfg_bank;
@@ -131,12 +127,8 @@ module kmap_kx (
   // verilator lint_on UNUSEDSIGNAL
 
   // program access
-  assign kx_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
-  assign kx_cfg_view = csr_cfg_addr[VIEW_BIT-2];
-  assign kx_cfg_word = csr_cfg_addr[8:0];
-  assign kx_active = prs_epoch ? kx_bank1_q : kx_bank0_q;
-  assign kx_shadow = prs_epoch ? kx_bank0_q : kx_bank1_q;
-  assign kx_cfg_bank = kx_cfg_view ? kx_active : kx_shadow;
+  assign kx_cfg_view  = csr_cfg_addr[VIEW_BIT-2];
+  assign kx_cfg_word  = csr_cfg_addr[8:0];
 
   // ternary lane words
   assign kx_tlane_pad = {{(TLANE_PAD_W - TKEY_W) {1'b0}}, kx_cfg_bank[KXC_TLANE_LO+:TKEY_W]};
@@ -170,34 +162,35 @@ module kmap_kx (
     end
   end
 
-  assign kx_shadow_en = csr_cfg_copy | (csr_cfg_wr & kx_cfg_match & ~kx_cfg_view & kx_cfg_known);
-  assign kx_shadow_load = csr_cfg_copy ? kx_active : kx_shadow_next;
-
-  // answer registers
-  assign kx_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & kx_cfg_match) | kx_cfg_hit;
-
-  always @(posedge gclk_cfg or negedge rst_n) begin
-    if (!rst_n) begin
-      kx_bank0_q <= {KXC_W{1'b0}};
-      kx_bank1_q <= {KXC_W{1'b0}};
-    end else if (kx_shadow_en) begin
-      if (prs_epoch) begin
-        kx_bank0_q <= kx_shadow_load;
-      end else begin
-        kx_bank1_q <= kx_shadow_load;
-      end
-    end
-  end
-
-  always @(posedge gclk_cfg or negedge rst_n) begin
-    if (!rst_n) begin
-      kx_cfg_hit   <= 1'b0;
-      kx_cfg_rdata <= 32'd0;
-    end else begin
-      kx_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & kx_cfg_match & kx_cfg_known;
-      kx_cfg_rdata <= (csr_cfg_rd & kx_cfg_match & kx_cfg_known) ? kx_cfg_value : 32'd0;
-    end
-  end
+  // verilator lint_off PINCONNECTEMPTY
+  kmap_prog_bank #(
+      .WORD_W(KXC_W)
+  ) u_bank (
+      .gclk_cfg        (gclk_cfg),
+      .rst_n           (rst_n),
+      .prs_epoch       (prs_epoch),
+      .csr_cfg_sel     (csr_cfg_sel),
+      .csr_cfg_wr      (csr_cfg_wr),
+      .csr_cfg_rd      (csr_cfg_rd),
+      .csr_cfg_copy    (csr_cfg_copy),
+      .bank_view       (kx_cfg_view),
+      .bank_pass       (1'b0),
+      .bank_field      (kx_cfg_known),
+      .bank_known      (kx_cfg_known),
+      .bank_word_next  (kx_shadow_next),
+      .bank_value      (kx_cfg_value),
+      .bank_cfg_word   (kx_cfg_bank),
+      .bank_shadow_word(kx_shadow),
+      .bank_active_word(),
+      .bank_load_word  (),
+      .bank0_q         (kx_bank0_q),
+      .bank1_q         (kx_bank1_q),
+      .bank_rdata      (kx_cfg_rdata),
+      .bank_hit        (kx_cfg_hit),
+      .bank_shadow_en  (),
+      .bank_cfg_en     (kx_cfg_en)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // cycle 0 byte lanes
   wire kx_epoch_c0;

@@ -7,6 +7,7 @@ module kmap_mtr (
     slot_phase,
     slot_hold,
     prs_epoch,
+    csr_cfg_sel,
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
@@ -99,13 +100,14 @@ module kmap_mtr (
   input wire slot_phase;
   input wire slot_hold;
   input wire prs_epoch;
+  input wire csr_cfg_sel;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
   input wire [31:0] csr_cfg_wdata;
   input wire csr_cfg_copy;
-  output reg [31:0] mtr_cfg_rdata;
-  output reg mtr_cfg_hit;
+  output wire [31:0] mtr_cfg_rdata;
+  output wire mtr_cfg_hit;
   input wire csr_tbl_req;
   input wire [CMD_TGT_W-1:0] csr_tbl_tgt;
   input wire [CMD_OP_W-1:0] csr_tbl_op;
@@ -150,15 +152,11 @@ module kmap_mtr (
   output wire mtr_cfg_en;
 
   // profile banks
-  reg [MTC_W-1:0] mtr_bank0_q;
-  reg [MTC_W-1:0] mtr_bank1_q;
-  wire [MTC_W-1:0] mtr_active;
+  wire [MTC_W-1:0] mtr_bank0_q;
+  wire [MTC_W-1:0] mtr_bank1_q;
   wire [MTC_W-1:0] mtr_shadow;
   reg [MTC_W-1:0] mtr_shadow_next;
-  wire [MTC_W-1:0] mtr_shadow_load;
-  wire mtr_shadow_en;
 
-  wire mtr_cfg_match;
   wire mtr_cfg_view;
   wire [8:0] mtr_cfg_word;
   wire [MTRW_PROF_W-1:0] mtr_cfg_prof;
@@ -169,14 +167,10 @@ module kmap_mtr (
   reg [31:0] mtr_cfg_value;
 
   // program access
-  assign mtr_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
   assign mtr_cfg_view = csr_cfg_addr[VIEW_BIT-2];
   assign mtr_cfg_word = csr_cfg_addr[8:0];
   assign mtr_cfg_prof = mtr_cfg_word[4:2];
-  assign mtr_cfg_reg = mtr_cfg_word[1:0];
-  assign mtr_active = prs_epoch ? mtr_bank1_q : mtr_bank0_q;
-  assign mtr_shadow = prs_epoch ? mtr_bank0_q : mtr_bank1_q;
-  assign mtr_cfg_bank = mtr_cfg_view ? mtr_active : mtr_shadow;
+  assign mtr_cfg_reg  = mtr_cfg_word[1:0];
 
   always @* begin
     mtr_cfg_slot    = {{(32 - MTRW_PROF_W) {1'b0}}, mtr_cfg_prof};
@@ -223,35 +217,35 @@ module kmap_mtr (
     end
   end
 
-  assign mtr_shadow_en = csr_cfg_copy |
-      (csr_cfg_wr & mtr_cfg_match & ~mtr_cfg_view & mtr_cfg_known);
-  assign mtr_shadow_load = csr_cfg_copy ? mtr_active : mtr_shadow_next;
-
-  // answer registers
-  assign mtr_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & mtr_cfg_match) | mtr_cfg_hit;
-
-  always @(posedge gclk_cfg or negedge rst_n) begin
-    if (!rst_n) begin
-      mtr_bank0_q <= {MTC_W{1'b0}};
-      mtr_bank1_q <= {MTC_W{1'b0}};
-    end else if (mtr_shadow_en) begin
-      if (prs_epoch) begin
-        mtr_bank0_q <= mtr_shadow_load;
-      end else begin
-        mtr_bank1_q <= mtr_shadow_load;
-      end
-    end
-  end
-
-  always @(posedge gclk_cfg or negedge rst_n) begin
-    if (!rst_n) begin
-      mtr_cfg_hit   <= 1'b0;
-      mtr_cfg_rdata <= 32'd0;
-    end else begin
-      mtr_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & mtr_cfg_match & mtr_cfg_known;
-      mtr_cfg_rdata <= (csr_cfg_rd & mtr_cfg_match & mtr_cfg_known) ? mtr_cfg_value : 32'd0;
-    end
-  end
+  // verilator lint_off PINCONNECTEMPTY
+  kmap_prog_bank #(
+      .WORD_W(MTC_W)
+  ) u_bank (
+      .gclk_cfg        (gclk_cfg),
+      .rst_n           (rst_n),
+      .prs_epoch       (prs_epoch),
+      .csr_cfg_sel     (csr_cfg_sel),
+      .csr_cfg_wr      (csr_cfg_wr),
+      .csr_cfg_rd      (csr_cfg_rd),
+      .csr_cfg_copy    (csr_cfg_copy),
+      .bank_view       (mtr_cfg_view),
+      .bank_pass       (1'b0),
+      .bank_field      (mtr_cfg_known),
+      .bank_known      (mtr_cfg_known),
+      .bank_word_next  (mtr_shadow_next),
+      .bank_value      (mtr_cfg_value),
+      .bank_cfg_word   (mtr_cfg_bank),
+      .bank_shadow_word(mtr_shadow),
+      .bank_active_word(),
+      .bank_load_word  (),
+      .bank0_q         (mtr_bank0_q),
+      .bank1_q         (mtr_bank1_q),
+      .bank_rdata      (mtr_cfg_rdata),
+      .bank_hit        (mtr_cfg_hit),
+      .bank_shadow_en  (),
+      .bank_cfg_en     (mtr_cfg_en)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // read-modify-write pipelines
   wire [N_CLIENT-1:0] mtr_rmw_ack;

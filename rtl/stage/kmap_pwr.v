@@ -6,7 +6,7 @@ module kmap_pwr #(
 ) (
     clk,
     rst_n,
-    stg_id,
+    csr_cfg_sel,
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
@@ -54,7 +54,7 @@ module kmap_pwr #(
   // verilator lint_off UNUSEDSIGNAL
   // wdata unused, rest without counters
   input wire rst_n;
-  input wire [2:0] stg_id;
+  input wire csr_cfg_sel;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
@@ -134,7 +134,6 @@ module kmap_pwr #(
   genvar cnt;
   generate
     if (COUNTERS != 0) begin : g_count
-      wire pwr_cfg_match;
       wire pwr_cfg_view;
       wire pwr_cfg_block;
       wire [N_COUNT-1:0] pwr_cfg_sel;
@@ -156,7 +155,6 @@ module kmap_pwr #(
       integer add;
 
       // register access
-      assign pwr_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
       assign pwr_cfg_view  = csr_cfg_addr[VIEW_BIT-2];
       assign pwr_cfg_block = csr_cfg_addr[8:4] == WORD_BASE[8:4];
 
@@ -167,7 +165,7 @@ module kmap_pwr #(
         assign pwr_cfg_sel[cnt] = pwr_cfg_block & (csr_cfg_addr[3:0] == WORD);
       end
 
-      assign pwr_clear = {N_COUNT{csr_cfg_wr & pwr_cfg_match & ~pwr_cfg_view}} & pwr_cfg_sel;
+      assign pwr_clear = {N_COUNT{csr_cfg_wr & csr_cfg_sel & ~pwr_cfg_view}} & pwr_cfg_sel;
 
       always @* begin
         pwr_cfg_value = 32'd0;
@@ -184,8 +182,8 @@ module kmap_pwr #(
           pwr_cfg_hit_q   <= 1'b0;
           pwr_cfg_rdata_q <= 32'd0;
         end else begin
-          pwr_cfg_hit_q   <= (csr_cfg_wr | csr_cfg_rd) & pwr_cfg_match & (|pwr_cfg_sel);
-          pwr_cfg_rdata_q <= (csr_cfg_rd & pwr_cfg_match) ? pwr_cfg_value : 32'd0;
+          pwr_cfg_hit_q   <= (csr_cfg_wr | csr_cfg_rd) & csr_cfg_sel & (|pwr_cfg_sel);
+          pwr_cfg_rdata_q <= (csr_cfg_rd & csr_cfg_sel) ? pwr_cfg_value : 32'd0;
         end
       end
 

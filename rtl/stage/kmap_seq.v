@@ -12,6 +12,7 @@ module kmap_seq (
     slot_phase,
     slot_hold,
     prs_epoch,
+    csr_cfg_sel,
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
@@ -94,6 +95,7 @@ module kmap_seq (
   input wire slot_phase;
   input wire slot_hold;
   input wire prs_epoch;
+  input wire csr_cfg_sel;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
@@ -201,7 +203,7 @@ module kmap_seq (
   kmap_seq_prog u_prog (
       .gclk_cfg(gclk_cfg),
       .rst_n(rst_n),
-      .stg_id(stg_id),
+      .csr_cfg_sel(csr_cfg_sel),
       .prs_epoch(prs_epoch),
       .csr_cfg_wr(csr_cfg_wr),
       .csr_cfg_rd(csr_cfg_rd),

@@ -1,7 +1,7 @@
 module kmap_seq_prog (
     gclk_cfg,
     rst_n,
-    stg_id,
+    csr_cfg_sel,
     prs_epoch,
     csr_cfg_wr,
     csr_cfg_rd,
@@ -38,29 +38,33 @@ module kmap_seq_prog (
   localparam [8:0] WORD_DEF_AD = SEQ_DEF_AD[10:2];
   localparam [8:0] WORD_IDX = SEQ_IDX[10:2];
 
+  // SEQ_CTRL resets to bypass in both banks
+  localparam [SQC_W-1:0] SEQ_RESET = {{(SQC_W - 1) {1'b0}}, 1'b1} << (SQC_CTRL_LO + SEQC_BYPASS);
+
   input wire gclk_cfg;
   input wire rst_n;
-  input wire [2:0] stg_id;
+  input wire csr_cfg_sel;
   input wire prs_epoch;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
   input wire [31:0] csr_cfg_wdata;
   input wire csr_cfg_copy;
-  output reg [31:0] seq_cfg_rdata;
-  output reg seq_cfg_hit;
+  output wire [31:0] seq_cfg_rdata;
+  output wire seq_cfg_hit;
   output wire seq_cfg_en;
-  output reg [SQC_W-1:0] seq_bank0_q;
-  output reg [SQC_W-1:0] seq_bank1_q;
+  output wire [SQC_W-1:0] seq_bank0_q;
+  output wire [SQC_W-1:0] seq_bank1_q;
   output wire seq_shadow_en;
   output wire seq_shadow_bypass;
 
-  wire [SQC_W-1:0] seq_active;
   wire [SQC_W-1:0] seq_shadow;
   reg [SQC_W-1:0] seq_shadow_next;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the bypass bit is copied out
   wire [SQC_W-1:0] seq_shadow_load;
+  // verilator lint_on UNUSEDSIGNAL
 
-  wire seq_cfg_match;
   wire seq_cfg_view;
   wire [8:0] seq_cfg_word;
   wire [SQC_W-1:0] seq_cfg_bank;
@@ -69,12 +73,8 @@ module kmap_seq_prog (
   reg [31:0] seq_cfg_value;
 
   // program access
-  assign seq_cfg_match = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + {1'b0, stg_id};
   assign seq_cfg_view = csr_cfg_addr[VIEW_BIT-2];
   assign seq_cfg_word = csr_cfg_addr[8:0];
-  assign seq_active = prs_epoch ? seq_bank1_q : seq_bank0_q;
-  assign seq_shadow = prs_epoch ? seq_bank0_q : seq_bank1_q;
-  assign seq_cfg_bank = seq_cfg_view ? seq_active : seq_shadow;
   assign seq_cfg_gw = seq_cfg_word == WORD_GW1_SEL || seq_cfg_word == WORD_GW1_MASK ||
       seq_cfg_word == WORD_GW1_CONST;
 
@@ -126,36 +126,36 @@ module kmap_seq_prog (
     end
   end
 
-  assign seq_shadow_en = csr_cfg_copy |
-      (csr_cfg_wr & seq_cfg_match & ~seq_cfg_view & seq_cfg_known);
-  assign seq_shadow_load = csr_cfg_copy ? seq_active : seq_shadow_next;
-
-  // answer registers
-  assign seq_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & seq_cfg_match) | seq_cfg_hit;
-
-  // SEQ_CTRL resets to bypass in both banks
-  always @(posedge gclk_cfg or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_bank0_q <= {{(SQC_W - 1) {1'b0}}, 1'b1} << (SQC_CTRL_LO + SEQC_BYPASS);
-      seq_bank1_q <= {{(SQC_W - 1) {1'b0}}, 1'b1} << (SQC_CTRL_LO + SEQC_BYPASS);
-    end else if (seq_shadow_en) begin
-      if (prs_epoch) begin
-        seq_bank0_q <= seq_shadow_load;
-      end else begin
-        seq_bank1_q <= seq_shadow_load;
-      end
-    end
-  end
-
-  always @(posedge gclk_cfg or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_cfg_hit   <= 1'b0;
-      seq_cfg_rdata <= 32'd0;
-    end else begin
-      seq_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & seq_cfg_match & seq_cfg_known;
-      seq_cfg_rdata <= (csr_cfg_rd & seq_cfg_match & seq_cfg_known) ? seq_cfg_value : 32'd0;
-    end
-  end
+  // verilator lint_off PINCONNECTEMPTY
+  kmap_prog_bank #(
+      .WORD_W    (SQC_W),
+      .RESET_WORD(SEQ_RESET)
+  ) u_bank (
+      .gclk_cfg        (gclk_cfg),
+      .rst_n           (rst_n),
+      .prs_epoch       (prs_epoch),
+      .csr_cfg_sel     (csr_cfg_sel),
+      .csr_cfg_wr      (csr_cfg_wr),
+      .csr_cfg_rd      (csr_cfg_rd),
+      .csr_cfg_copy    (csr_cfg_copy),
+      .bank_view       (seq_cfg_view),
+      .bank_pass       (1'b0),
+      .bank_field      (seq_cfg_known),
+      .bank_known      (seq_cfg_known),
+      .bank_word_next  (seq_shadow_next),
+      .bank_value      (seq_cfg_value),
+      .bank_cfg_word   (seq_cfg_bank),
+      .bank_shadow_word(seq_shadow),
+      .bank_active_word(),
+      .bank_load_word  (seq_shadow_load),
+      .bank0_q         (seq_bank0_q),
+      .bank1_q         (seq_bank1_q),
+      .bank_rdata      (seq_cfg_rdata),
+      .bank_hit        (seq_cfg_hit),
+      .bank_shadow_en  (seq_shadow_en),
+      .bank_cfg_en     (seq_cfg_en)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // bypass bit for flag copies
   assign seq_shadow_bypass = seq_shadow_load[SQC_CTRL_LO+SEQC_BYPASS];

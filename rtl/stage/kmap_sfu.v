@@ -7,6 +7,7 @@ module kmap_sfu (
     slot_hold,
     prs_epoch,
     stg_id,
+    csr_cfg_sel,
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
@@ -93,13 +94,14 @@ module kmap_sfu (
   input wire slot_hold;
   input wire prs_epoch;
   input wire [2:0] stg_id;
+  input wire csr_cfg_sel;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
   input wire [31:0] csr_cfg_wdata;
   input wire csr_cfg_copy;
-  output reg [31:0] sfu_cfg_rdata;
-  output reg sfu_cfg_hit;
+  output wire [31:0] sfu_cfg_rdata;
+  output wire sfu_cfg_hit;
   input wire csr_tbl_req;
   input wire [CMD_TGT_W-1:0] csr_tbl_tgt;
   input wire [CMD_OP_W-1:0] csr_tbl_op;
@@ -145,16 +147,11 @@ module kmap_sfu (
   output wire sfu_cfg_en;
 
   // programs, one bank per epoch
-  reg [SFC_W-1:0] sfu_bank0_q;
-  reg [SFC_W-1:0] sfu_bank1_q;
-  wire [SFC_W-1:0] sfu_active;
+  wire [SFC_W-1:0] sfu_bank0_q;
+  wire [SFC_W-1:0] sfu_bank1_q;
   wire [SFC_W-1:0] sfu_shadow;
   wire [SFC_W-1:0] sfu_cfg_bank;
   reg [SFC_W-1:0] sfu_shadow_next;
-  wire [SFC_W-1:0] sfu_shadow_load;
-  wire sfu_shadow_en;
-  wire [3:0] sfu_region;
-  wire sfu_cfg_match;
   wire sfu_cfg_view;
   wire [8:0] sfu_cfg_word;
   wire [1:0] sfu_cfg_reg;
@@ -162,16 +159,11 @@ module kmap_sfu (
   wire sfu_cfg_known;
   reg [31:0] sfu_cfg_value;
 
-  assign sfu_region = RGN_STAGE0[15:12] + {1'b0, stg_id};
-  assign sfu_cfg_match = csr_cfg_addr[13:10] == sfu_region;
-  assign sfu_cfg_view = csr_cfg_addr[VIEW_BIT-2];
-  assign sfu_cfg_word = csr_cfg_addr[8:0];
-  assign sfu_cfg_reg = sfu_cfg_word[1:0];
-  assign sfu_cfg_prog = sfu_cfg_word[4:2];
+  assign sfu_cfg_view  = csr_cfg_addr[VIEW_BIT-2];
+  assign sfu_cfg_word  = csr_cfg_addr[8:0];
+  assign sfu_cfg_reg   = sfu_cfg_word[1:0];
+  assign sfu_cfg_prog  = sfu_cfg_word[4:2];
   assign sfu_cfg_known = sfu_cfg_word[8:5] == WORD_SFU_HI && sfu_cfg_reg != 2'd3;
-  assign sfu_active = prs_epoch ? sfu_bank1_q : sfu_bank0_q;
-  assign sfu_shadow = prs_epoch ? sfu_bank0_q : sfu_bank1_q;
-  assign sfu_cfg_bank = sfu_cfg_view ? sfu_active : sfu_shadow;
 
   always @* begin
     sfu_cfg_value   = 32'd0;
@@ -195,35 +187,35 @@ module kmap_sfu (
     endcase
   end
 
-  assign sfu_shadow_en = csr_cfg_copy |
-      (csr_cfg_wr & sfu_cfg_match & ~sfu_cfg_view & sfu_cfg_known);
-  assign sfu_shadow_load = csr_cfg_copy ? sfu_active : sfu_shadow_next;
-
-  // answer registers
-  assign sfu_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & sfu_cfg_match) | sfu_cfg_hit;
-
-  always @(posedge gclk_cfg or negedge rst_n) begin
-    if (!rst_n) begin
-      sfu_bank0_q <= {SFC_W{1'b0}};
-      sfu_bank1_q <= {SFC_W{1'b0}};
-    end else if (sfu_shadow_en) begin
-      if (prs_epoch) begin
-        sfu_bank0_q <= sfu_shadow_load;
-      end else begin
-        sfu_bank1_q <= sfu_shadow_load;
-      end
-    end
-  end
-
-  always @(posedge gclk_cfg or negedge rst_n) begin
-    if (!rst_n) begin
-      sfu_cfg_hit   <= 1'b0;
-      sfu_cfg_rdata <= 32'd0;
-    end else begin
-      sfu_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & sfu_cfg_match & sfu_cfg_known;
-      sfu_cfg_rdata <= (csr_cfg_rd & sfu_cfg_match & sfu_cfg_known) ? sfu_cfg_value : 32'd0;
-    end
-  end
+  // verilator lint_off PINCONNECTEMPTY
+  kmap_prog_bank #(
+      .WORD_W(SFC_W)
+  ) u_bank (
+      .gclk_cfg        (gclk_cfg),
+      .rst_n           (rst_n),
+      .prs_epoch       (prs_epoch),
+      .csr_cfg_sel     (csr_cfg_sel),
+      .csr_cfg_wr      (csr_cfg_wr),
+      .csr_cfg_rd      (csr_cfg_rd),
+      .csr_cfg_copy    (csr_cfg_copy),
+      .bank_view       (sfu_cfg_view),
+      .bank_pass       (1'b0),
+      .bank_field      (sfu_cfg_known),
+      .bank_known      (sfu_cfg_known),
+      .bank_word_next  (sfu_shadow_next),
+      .bank_value      (sfu_cfg_value),
+      .bank_cfg_word   (sfu_cfg_bank),
+      .bank_shadow_word(sfu_shadow),
+      .bank_active_word(),
+      .bank_load_word  (),
+      .bank0_q         (sfu_bank0_q),
+      .bank1_q         (sfu_bank1_q),
+      .bank_rdata      (sfu_cfg_rdata),
+      .bank_hit        (sfu_cfg_hit),
+      .bank_shadow_en  (),
+      .bank_cfg_en     (sfu_cfg_en)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // two stateful ALUs
   wire [N_SFU-1:0] sfu_ack;

@@ -12,6 +12,7 @@ module kmap_stage (
     stg_phv_o,
     stg_hv_o,
     stg_md_o,
+    csr_cfg_sel,
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
@@ -71,6 +72,7 @@ module kmap_stage (
   output wire [PHV_W-1:0] stg_phv_o;
   output wire [HV_W-1:0] stg_hv_o;
   output wire [MD_W-1:0] stg_md_o;
+  input wire csr_cfg_sel;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
@@ -350,7 +352,7 @@ module kmap_stage (
       .gclk_match       (pwr_gclk[BANK_MATCH]),
       .gclk_cfg         (pwr_gclk[BANK_CFG]),
       .rst_n            (rst_n),
-      .stg_id           (stg_id),
+      .csr_cfg_sel      (csr_cfg_sel),
       .slot_phase       (kx_slot_phase),
       .slot_hold        (kx_slot_hold),
       .prs_epoch        (prs_epoch),
@@ -389,6 +391,7 @@ module kmap_stage (
       .slot_hold     (slot_hold),
       .slot_hold_next(slot_hold_next),
       .prs_epoch     (prs_epoch),
+      .csr_cfg_sel   (csr_cfg_sel),
       .csr_cfg_wr    (csr_cfg_wr),
       .csr_cfg_rd    (csr_cfg_rd),
       .csr_cfg_addr  (csr_cfg_addr),
@@ -458,6 +461,7 @@ module kmap_stage (
       .slot_phase       (seq_slot_phase),
       .slot_hold        (seq_slot_hold),
       .prs_epoch        (prs_epoch),
+      .csr_cfg_sel      (csr_cfg_sel),
       .csr_cfg_wr       (csr_cfg_wr),
       .csr_cfg_rd       (csr_cfg_rd),
       .csr_cfg_addr     (csr_cfg_addr),
@@ -528,6 +532,7 @@ module kmap_stage (
       .slot_phase      (act_slot_phase),
       .slot_hold       (act_slot_hold),
       .prs_epoch       (prs_epoch),
+      .csr_cfg_sel     (csr_cfg_sel),
       .csr_cfg_wr      (csr_cfg_wr),
       .csr_cfg_rd      (csr_cfg_rd),
       .csr_cfg_addr    (csr_cfg_addr),
@@ -600,6 +605,7 @@ module kmap_stage (
       .slot_hold(tc_slot_hold),
       .prs_epoch(prs_epoch),
       .stg_id(stg_id),
+      .csr_cfg_sel(csr_cfg_sel),
       .csr_cfg_wr(csr_cfg_wr),
       .csr_cfg_rd(csr_cfg_rd),
       .csr_cfg_addr(csr_cfg_addr),
@@ -642,6 +648,7 @@ module kmap_stage (
       .slot_phase(mtr_slot_phase),
       .slot_hold(mtr_slot_hold),
       .prs_epoch(prs_epoch),
+      .csr_cfg_sel(csr_cfg_sel),
       .csr_cfg_wr(csr_cfg_wr),
       .csr_cfg_rd(csr_cfg_rd),
       .csr_cfg_addr(csr_cfg_addr),
@@ -736,7 +743,7 @@ module kmap_stage (
   ) u_pwr (
       .clk(clk),
       .rst_n(rst_n),
-      .stg_id(stg_id),
+      .csr_cfg_sel(csr_cfg_sel),
       .csr_cfg_wr(csr_cfg_wr),
       .csr_cfg_rd(csr_cfg_rd),
       .csr_cfg_addr(csr_cfg_addr),
@@ -764,6 +771,7 @@ module kmap_stage (
       .slot_hold(sfu_slot_hold),
       .prs_epoch(prs_epoch),
       .stg_id(stg_id),
+      .csr_cfg_sel(csr_cfg_sel),
       .csr_cfg_wr(csr_cfg_wr),
       .csr_cfg_rd(csr_cfg_rd),
       .csr_cfg_addr(csr_cfg_addr),

@@ -10,6 +10,7 @@ module kmap_tcam #(
     slot_hold,
     prs_epoch,
     stg_id,
+    csr_cfg_sel,
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
@@ -75,13 +76,14 @@ module kmap_tcam #(
   input wire slot_hold;
   input wire prs_epoch;
   input wire [2:0] stg_id;
+  input wire csr_cfg_sel;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
   input wire [31:0] csr_cfg_wdata;
   input wire csr_cfg_copy;
-  output reg [31:0] tc_cfg_rdata;
-  output reg tc_cfg_hit;
+  output wire [31:0] tc_cfg_rdata;
+  output wire tc_cfg_hit;
   output wire tc_cfg_en;
   input wire csr_tbl_req;
   input wire [CMD_TGT_W-1:0] csr_tbl_tgt;
@@ -114,59 +116,52 @@ module kmap_tcam #(
   output wire tc_ent_en;
 
   // program banks, TC_CTRL.chain only
-  reg tc_bank0_q;
-  reg tc_bank1_q;
+  wire tc_bank0_q;
+  wire tc_bank1_q;
   wire tc_active;
-  wire tc_shadow;
-  wire tc_shadow_load;
-  wire tc_shadow_en;
+  wire tc_cfg_chain;
 
-  wire [3:0] tc_cfg_region;
-  wire tc_cfg_match;
   wire tc_cfg_view;
   wire tc_cfg_known;
   reg [31:0] tc_cfg_value;
 
-  assign tc_cfg_region = RGN_STAGE0[15:12] + {1'b0, stg_id};
-  assign tc_cfg_match = csr_cfg_addr[13:10] == tc_cfg_region;
-  assign tc_cfg_view = csr_cfg_addr[VIEW_BIT-2];
+  assign tc_cfg_view  = csr_cfg_addr[VIEW_BIT-2];
   assign tc_cfg_known = csr_cfg_addr[8:0] == WORD_CTRL;
-  assign tc_active = prs_epoch ? tc_bank1_q : tc_bank0_q;
-  assign tc_shadow = prs_epoch ? tc_bank0_q : tc_bank1_q;
 
   always @* begin
     tc_cfg_value = 32'd0;
-    tc_cfg_value[TCC_CHAIN] = tc_cfg_view ? tc_active : tc_shadow;
+    tc_cfg_value[TCC_CHAIN] = tc_cfg_chain;
   end
 
-  assign tc_shadow_en = csr_cfg_copy | (csr_cfg_wr & tc_cfg_match & ~tc_cfg_view & tc_cfg_known);
-  assign tc_shadow_load = csr_cfg_copy ? tc_active : csr_cfg_wdata[TCC_CHAIN];
-
-  // answer registers
-  assign tc_cfg_en = csr_cfg_copy | ((csr_cfg_wr | csr_cfg_rd) & tc_cfg_match) | tc_cfg_hit;
-
-  always @(posedge gclk_cfg or negedge rst_n) begin
-    if (!rst_n) begin
-      tc_bank0_q <= 1'b0;
-      tc_bank1_q <= 1'b0;
-    end else if (tc_shadow_en) begin
-      if (prs_epoch) begin
-        tc_bank0_q <= tc_shadow_load;
-      end else begin
-        tc_bank1_q <= tc_shadow_load;
-      end
-    end
-  end
-
-  always @(posedge gclk_cfg or negedge rst_n) begin
-    if (!rst_n) begin
-      tc_cfg_hit   <= 1'b0;
-      tc_cfg_rdata <= 32'd0;
-    end else begin
-      tc_cfg_hit   <= (csr_cfg_wr | csr_cfg_rd) & tc_cfg_match & tc_cfg_known;
-      tc_cfg_rdata <= (csr_cfg_rd & tc_cfg_match & tc_cfg_known) ? tc_cfg_value : 32'd0;
-    end
-  end
+  // verilator lint_off PINCONNECTEMPTY
+  kmap_prog_bank #(
+      .WORD_W(1)
+  ) u_bank (
+      .gclk_cfg        (gclk_cfg),
+      .rst_n           (rst_n),
+      .prs_epoch       (prs_epoch),
+      .csr_cfg_sel     (csr_cfg_sel),
+      .csr_cfg_wr      (csr_cfg_wr),
+      .csr_cfg_rd      (csr_cfg_rd),
+      .csr_cfg_copy    (csr_cfg_copy),
+      .bank_view       (tc_cfg_view),
+      .bank_pass       (1'b0),
+      .bank_field      (tc_cfg_known),
+      .bank_known      (tc_cfg_known),
+      .bank_word_next  (csr_cfg_wdata[TCC_CHAIN]),
+      .bank_value      (tc_cfg_value),
+      .bank_cfg_word   (tc_cfg_chain),
+      .bank_shadow_word(),
+      .bank_active_word(tc_active),
+      .bank_load_word  (),
+      .bank0_q         (tc_bank0_q),
+      .bank1_q         (tc_bank1_q),
+      .bank_rdata      (tc_cfg_rdata),
+      .bank_hit        (tc_cfg_hit),
+      .bank_shadow_en  (),
+      .bank_cfg_en     (tc_cfg_en)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // command acceptance
   reg tc_cmd_pend;

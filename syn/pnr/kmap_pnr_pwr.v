@@ -3,7 +3,7 @@ module kmap_pnr_pwr #(
 ) (
     clk,
     rst_n,
-    stg_id,
+    csr_cfg_sel,
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
@@ -33,7 +33,7 @@ module kmap_pnr_pwr #(
 
   input wire clk;
   input wire rst_n;
-  input wire [2:0] stg_id;
+  input wire csr_cfg_sel;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
@@ -62,7 +62,7 @@ module kmap_pnr_pwr #(
   ) u_pwr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .stg_id           (stg_id),
+      .csr_cfg_sel      (csr_cfg_sel),
       .csr_cfg_wr       (csr_cfg_wr),
       .csr_cfg_rd       (csr_cfg_rd),
       .csr_cfg_addr     (csr_cfg_addr),

@@ -4,6 +4,7 @@ module kmap_tcam_formal (
     input logic         slot_hold,
     input logic         flip,
     input logic [  2:0] stg_id,
+    input logic         csr_cfg_sel,
     input logic         csr_cfg_wr,
     input logic         csr_cfg_rd,
     input logic [ 13:0] csr_cfg_addr,
@@ -98,6 +99,7 @@ module kmap_tcam_formal (
       .slot_hold(slot_hold),
       .prs_epoch(prs_epoch),
       .stg_id(stg_id),
+      .csr_cfg_sel(csr_cfg_sel),
       .csr_cfg_wr(csr_cfg_wr),
       .csr_cfg_rd(csr_cfg_rd),
       .csr_cfg_addr(csr_cfg_addr),
@@ -236,8 +238,7 @@ module kmap_tcam_formal (
       // program banks
       if (csr_cfg_copy) begin
         ref_chain[!prs_epoch] <= ref_chain[prs_epoch];
-      end else if (csr_cfg_wr && csr_cfg_addr[13:10] == 4'd4 + {1'b0, stg_id} && !csr_cfg_addr[9] &&
-                   csr_cfg_addr[8:0] == WORD_CTRL) begin
+      end else if (csr_cfg_wr && csr_cfg_sel && !csr_cfg_addr[9] && csr_cfg_addr[8:0] == WORD_CTRL) begin
         ref_chain[!prs_epoch] <= csr_cfg_wdata[0];
       end
 

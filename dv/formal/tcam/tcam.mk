@@ -1,7 +1,7 @@
 FORMAL += $(BUILD)/formal/tcam.status
 
 # unbounded proof (abc pdr) of entry write atomicity on two entries per block and 4-bit keys
-$(BUILD)/formal/tcam.status: dv/formal/tcam/tcam.sby dv/formal/tcam/kmap_tcam_formal.sv rtl/stage/kmap_tcam.v rtl/lib/kmap_icg.v \
+$(BUILD)/formal/tcam.status: dv/formal/tcam/tcam.sby dv/formal/tcam/kmap_tcam_formal.sv rtl/stage/kmap_tcam.v rtl/lib/kmap_icg.v rtl/lib/kmap_prog_bank.v \
     $(wildcard rtl/include/*.vh)
 	@mkdir -p $(BUILD)/formal
 	@rm -f $@

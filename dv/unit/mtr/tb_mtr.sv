@@ -85,6 +85,7 @@ module tb_mtr;
   logic csr_cfg_wr = 1'b0;
   logic csr_cfg_rd = 1'b0;
   logic [13:0] csr_cfg_addr = '0;
+  logic csr_cfg_sel;
   logic [31:0] csr_cfg_wdata = '0;
   logic csr_cfg_copy = 1'b0;
   logic [31:0] mtr_cfg_rdata;
@@ -149,6 +150,9 @@ module tb_mtr;
   assign em_rmw_unit_b0 = {UNIT_B0[CL_CNT], UNIT_B0[CL_MTR]};
   assign em_rmw_unit_b1 = {UNIT_B1[CL_CNT], UNIT_B1[CL_MTR]};
 
+  // region select as the control unit decodes it beside the address
+  assign csr_cfg_sel = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + 4'(STG);
+
   kmap_mtr u_mtr (
       .clk(clk),
       .gclk_rmw(gclk_rmw),
@@ -158,6 +162,7 @@ module tb_mtr;
       .slot_phase(slot_phase),
       .slot_hold(slot_hold),
       .prs_epoch(prs_epoch),
+      .csr_cfg_sel(csr_cfg_sel),
       .csr_cfg_wr(csr_cfg_wr),
       .csr_cfg_rd(csr_cfg_rd),
       .csr_cfg_addr(csr_cfg_addr),

@@ -50,6 +50,7 @@ module tb_pwr;
   logic csr_cfg_wr = 1'b0;
   logic csr_cfg_rd = 1'b0;
   logic [13:0] csr_cfg_addr = '0;
+  logic csr_cfg_sel;
   logic [31:0] csr_cfg_wdata = '0;
   logic [N_PWR_BANK-1:0] pwr_bank_en = '0;
   logic [SPLIT-1:0] pwr_carriage_en = '0;
@@ -66,10 +67,13 @@ module tb_pwr;
   logic whole_gclk[DUT_SPLIT];
   logic [SPLIT-1:0] carriage_gclk;
 
+  // region select as the control unit decodes it beside the address
+  assign csr_cfg_sel = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + 4'(STAGE);
+
   kmap_pwr u_wide (
       .clk              (clk),
       .rst_n            (rst_n),
-      .stg_id           (STAGE),
+      .csr_cfg_sel      (csr_cfg_sel),
       .csr_cfg_wr       (csr_cfg_wr),
       .csr_cfg_rd       (csr_cfg_rd),
       .csr_cfg_addr     (csr_cfg_addr),
@@ -94,7 +98,7 @@ module tb_pwr;
   ) u_narrow (
       .clk              (clk),
       .rst_n            (rst_n),
-      .stg_id           (STAGE),
+      .csr_cfg_sel      (csr_cfg_sel),
       .csr_cfg_wr       (csr_cfg_wr),
       .csr_cfg_rd       (csr_cfg_rd),
       .csr_cfg_addr     (csr_cfg_addr),
@@ -119,7 +123,7 @@ module tb_pwr;
   ) u_split (
       .clk              (clk),
       .rst_n            (rst_n),
-      .stg_id           (STAGE),
+      .csr_cfg_sel      (csr_cfg_sel),
       .csr_cfg_wr       (csr_cfg_wr),
       .csr_cfg_rd       (csr_cfg_rd),
       .csr_cfg_addr     (csr_cfg_addr),

@@ -2,7 +2,7 @@ TESTS += rmw_unit
 
 RMW_UNIT_DIR := $(BUILD)/unit/rmw
 RMW_UNIT_BIN := $(RMW_UNIT_DIR)/Vtb_rmw
-RMW_UNIT_RTL := rtl/lib/kmap_icg.v rtl/lib/kmap_sram_sp.v rtl/lib/kmap_secded_enc.v rtl/lib/kmap_secded_dec.v
+RMW_UNIT_RTL := rtl/lib/kmap_icg.v rtl/lib/kmap_prog_bank.v rtl/lib/kmap_sram_sp.v rtl/lib/kmap_secded_enc.v rtl/lib/kmap_secded_dec.v
 RMW_UNIT_RTL_F ?= rtl/stage/rmw.f
 RMW_UNIT_SVA := $(wildcard dv/sva/units/kmap_rmw_sva.sv dv/sva/units/kmap_sfu_sva.sv dv/sva/units/kmap_sfu_alu_sva.sv \
 	dv/sva/units/kmap_sfu_bind.sv \

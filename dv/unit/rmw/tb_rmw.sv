@@ -271,6 +271,7 @@ module tb_rmw;
   logic csr_cfg_wr = 1'b0;
   logic csr_cfg_rd = 1'b0;
   logic [13:0] csr_cfg_addr = '0;
+  logic csr_cfg_sel;
   logic [31:0] csr_cfg_wdata = '0;
   logic csr_cfg_copy = 1'b0;
   logic csr_tbl_req = 1'b0;
@@ -323,6 +324,9 @@ module tb_rmw;
       .icg_gclk   (gclk_cfg)
   );
 
+  // region select as the control unit decodes it beside the address
+  assign csr_cfg_sel = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + 4'(STG);
+
   kmap_sfu u_sfu (
       .clk             (clk),
       .gclk_rmw        (gclk_rmw),
@@ -332,6 +336,7 @@ module tb_rmw;
       .slot_hold       (slot_hold),
       .prs_epoch       (prs_epoch),
       .stg_id          (3'(STG)),
+      .csr_cfg_sel     (csr_cfg_sel),
       .csr_cfg_wr      (csr_cfg_wr),
       .csr_cfg_rd      (csr_cfg_rd),
       .csr_cfg_addr    (csr_cfg_addr),

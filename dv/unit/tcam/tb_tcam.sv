@@ -27,6 +27,7 @@ module tb_tcam;
   logic csr_cfg_wr = 1'b0;
   logic csr_cfg_rd = 1'b0;
   logic [13:0] csr_cfg_addr = '0;
+  logic csr_cfg_sel;
   logic [31:0] csr_cfg_wdata = '0;
   logic csr_cfg_copy = 1'b0;
   logic [31:0] tc_cfg_rdata;
@@ -85,6 +86,7 @@ module tb_tcam;
       .slot_hold(slot_hold),
       .prs_epoch(prs_epoch),
       .stg_id(stg_id),
+      .csr_cfg_sel(csr_cfg_sel),
       .csr_cfg_wr(csr_cfg_wr),
       .csr_cfg_rd(csr_cfg_rd),
       .csr_cfg_addr(csr_cfg_addr),
@@ -117,6 +119,9 @@ module tb_tcam;
       .tc_key_en(tc_key_en),
       .tc_ent_en(tc_ent_en)
   );
+
+  // region select as the control unit decodes it beside the address
+  assign csr_cfg_sel = csr_cfg_addr[13:10] == RGN_STAGE0[15:12] + 4'(stg_id);
 
   always #5 clk = ~clk;
 

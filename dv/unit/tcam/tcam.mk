@@ -2,7 +2,7 @@ TESTS += tcam_unit
 
 TCAM_UNIT_DIR := $(BUILD)/unit/tcam
 TCAM_UNIT_BIN := $(TCAM_UNIT_DIR)/Vtb_tcam
-TCAM_UNIT_SRCS := rtl/lib/kmap_icg.v rtl/stage/kmap_tcam.v dv/sva/units/kmap_tcam_sva.sv dv/sva/units/kmap_bank_sva.sv \
+TCAM_UNIT_SRCS := rtl/lib/kmap_icg.v rtl/lib/kmap_prog_bank.v rtl/stage/kmap_tcam.v dv/sva/units/kmap_tcam_sva.sv dv/sva/units/kmap_bank_sva.sv \
 	dv/sva/units/kmap_units_bind.sv \
 	dv/unit/tcam/tb_tcam.sv
 
