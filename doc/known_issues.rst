@@ -33,19 +33,6 @@ Features
        with that reason, or a copy of both banks in ``kmap_dep`` loaded on the
        same writes and program copy, would remove the risk. Neither is in
        place.
-   * - stage region decode
-     - Every unit of a stage compares ``csr_cfg_addr`` with the stage's
-       region on its own, eight copies per stage and 64 in the top, each
-       feeding its unit's program bank clock gate enable. One decode per
-       stage would reduce the load on ``csr_cfg_addr``. The copies meet the
-       clock in ``make synth``.
-   * - program banks of the stage units
-     - Seven stage units (``kmap_kx``, ``kmap_em``, ``kmap_seq``,
-       ``kmap_act``, ``kmap_tcam``, ``kmap_sfu``, ``kmap_mtr``) each write
-       out the same two program banks: the region match, the active and
-       shadow select by epoch, the shadow load on a register write or the
-       program copy, and the answer registers. One shared module per bank,
-       with the field decode left in each unit, would hold that logic once.
    * - crossbar isolation flag timing (``kmap_seq``, ``kmap_kx``)
      - The 28 flag copies have 64 loads each, but in ``make synth
        SYN_UNITS=kmap_seq`` a copy is formed 3.9 ns after ``stg_md_i``. The
@@ -768,6 +755,11 @@ now does that job, as follows.
   changed (``dep_load_even``, ``BUF_COUNT_W``, ``csum_offset_c6`` with
   ``CSUM_MSB_POS`` and ``CSUM_LSB_POS``, the ``pwr_`` prefix), and m34 on its
   line as the formatter aligned it.
+* m31 (``kmap_pwr``, counter clear) tests ``csr_cfg_sel`` instead of the
+  stage's own region compare, since the region is decoded in ``kmap_csr``.
+* m37 (``kmap_tcam``, shadow bank write) followed the bank write into
+  ``kmap_prog_bank``, which holds the program of every stage unit. It still
+  names ``tcam_unit``, whose build includes the module.
 
 Four rows name another test than at first, because the first could not kill
 them (see below): m02, m04 and m17, and m15, which ``zonal`` could not kill

@@ -19,7 +19,7 @@ Hierarchy
      u_prs        kmap_prs
        u_slot     kmap_slot
        u_pwr      kmap_pwr       (two banks, no counters)
-     g_stage[s].u_stage   kmap_stage   (stg_id tied to s)
+     g_stage[s].u_stage   kmap_stage   (stg_id tied to s, csr_cfg_sel from csr_cfg_stage_sel[s])
        u_slot, u_slot_kx, u_slot_seq, u_slot_act   kmap_slot
        u_kx       kmap_kx
        u_em       kmap_em
@@ -47,13 +47,17 @@ Hierarchy
 
 Support modules: ``kmap_sram_sp`` (single-port SRAM wrapper), ``kmap_icg``
 (clock gate around ``sg13g2_lgcp_1``), ``kmap_rst_sync``, ``kmap_secded_enc``,
-``kmap_secded_dec`` and ``kmap_slot``.
+``kmap_secded_dec``, ``kmap_slot`` and ``kmap_prog_bank``. The program
+registers of ``kmap_kx``, ``kmap_em_prog``, ``kmap_seq_prog``, ``kmap_act``,
+``kmap_tcam``, ``kmap_sfu`` and ``kmap_mtr`` are one ``kmap_prog_bank`` each
+(``u_bank``).
 
 The eight stages are one module. Each instance gets its stage number on the
-constant input ``stg_id[2:0]``, which sets its register region
-(``csr_cfg_addr[13:10] == 4 + stg_id``), the stage field of the commands it
+constant input ``stg_id[2:0]``, which sets the stage field of the commands it
 serves and its next-table comparison. Synthesis folds the tie-off, and a
-simulator builds one model of the stage for all instances. The parameter
+simulator builds one model of the stage for all instances. The register region
+of a stage is decoded once, in ``kmap_csr``, which hands the stage its own
+select ``csr_cfg_sel``. The parameter
 ``STAGES`` of ``kmap_top`` (8, the only size shipped) sets the length of the
 stage chain, the per-stage inputs of ``kmap_csr`` and the commit drain. A
 reduced build (``STAGES`` 2) serves fast simulation. ``N_STAGE`` in
@@ -232,11 +236,157 @@ address is one of its registers in either view, and with
 ``<unit>_cfg_rdata[31:0]``, zero when it does not answer a read. The CSR
 combines the answers with OR. A write strobe only reaches the shadow view.
 
+The region of an access is decoded in ``kmap_csr`` from the byte address
+bits ``[15:12]``. The selects are registered in the same flops and cycle as
+``csr_cfg_addr`` and hold their value between accesses as the address does,
+so a unit qualifies its select with ``csr_cfg_wr`` or ``csr_cfg_rd``. A stage
+unit decodes only the view bit and the word offset of ``csr_cfg_addr``.
+
+.. list-table:: Region selects
+   :header-rows: 1
+
+   * - signal
+     - width
+     - high when the region is
+     - goes to
+   * - ``csr_cfg_stage_sel``
+     - ``STAGES``
+     - ``RGN_STAGE0[15:12] + s`` for bit ``s`` (one-hot or zero)
+     - stage ``s`` as its input ``csr_cfg_sel``, and from there to every
+       unit of the stage that has registers (``kmap_kx``, ``kmap_em``,
+       ``kmap_seq``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu``, ``kmap_mtr``,
+       ``kmap_pwr``)
+   * - ``csr_cfg_prs_sel``
+     - 1
+     - ``RGN_PRS[15:12]``
+     - the parser region
+   * - ``csr_cfg_dep_sel``
+     - 1
+     - ``RGN_DEP[15:12]``
+     - the deparser region
+
 Every program register exists in two banks. ``prs_epoch`` is the active
 epoch. A write goes to bank ``!prs_epoch``, a read at offset 0x800 reads bank
 ``prs_epoch`` and one below reads bank ``!prs_epoch``. A packet uses the bank of
 its own epoch bit. ``csr_cfg_copy`` is a one-cycle strobe on which every unit
 copies bank ``prs_epoch`` into bank ``!prs_epoch``, parser entries included.
+
+Program banks
+~~~~~~~~~~~~~
+
+Every stage unit keeps its program registers in one ``kmap_prog_bank``. The
+module holds both epoch banks, selects the active and shadow bank by
+``prs_epoch``, loads the shadow bank and drives the unit's answer registers.
+The unit keeps only its field decode: from the word offset it forms
+``bank_known`` and ``bank_field``, the value a read returns
+(``bank_value``, taken from ``bank_cfg_word``) and the shadow word with the
+addressed field replaced by ``csr_cfg_wdata`` (``bank_word_next``, built from
+``bank_shadow_word``). The datapath reads ``bank0_q`` or ``bank1_q`` by the
+header's own epoch bit.
+
+The shadow bank loads the whole active bank on ``csr_cfg_copy``, and
+``bank_word_next`` on a write with ``csr_cfg_sel``, ``bank_field`` and the
+shadow view. Every stage unit ties ``bank_field`` to ``bank_known``. A unit
+that answers a register kept outside the bank would assert ``bank_known``
+without ``bank_field``.
+
+A register held once per pass as well as per epoch is a bank with
+``PASSES`` above 1. Each epoch bank then holds ``PASSES`` copies of the word,
+side by side in ``bank0_q`` and ``bank1_q`` with pass 0 in the low bits. A
+register access reaches the copy that ``bank_pass`` names, and the program
+copy moves every pass. Every stage unit uses one pass.
+
+.. list-table:: ``kmap_prog_bank`` parameters
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``WORD_W``
+     - 32
+     - width of the program word of one pass
+   * - ``PASSES``
+     - 1
+     - copies of the word in each epoch bank
+   * - ``RESET_WORD``
+     - 0
+     - reset value of every copy in both banks (``kmap_seq_prog`` resets
+       ``SEQ_CTRL.bypass``)
+
+.. list-table:: ``kmap_prog_bank`` ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``gclk_cfg``, ``rst_n``, ``prs_epoch``
+     - in
+     - 1
+     - configuration bank clock of the stage, reset, active epoch
+   * - ``csr_cfg_sel``, ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_copy``
+     - in
+     - 1
+     - region select and strobes of the configuration bus
+   * - ``bank_view``
+     - in
+     - 1
+     - 1 for the active view (byte offset 0x800), 0 for the shadow view
+   * - ``bank_pass``
+     - in
+     - ``max(1, clog2(PASSES))``
+     - pass copy of a register access, not used with one pass
+   * - ``bank_field``
+     - in
+     - 1
+     - a write to this address changes the bank
+   * - ``bank_known``
+     - in
+     - 1
+     - the address is a register of the unit, which answers it
+   * - ``bank_word_next``
+     - in
+     - ``WORD_W``
+     - shadow word of the addressed pass after the write
+   * - ``bank_value``
+     - in
+     - 32
+     - read value of the addressed register
+   * - ``bank_cfg_word``
+     - out
+     - ``WORD_W``
+     - addressed pass of the viewed bank
+   * - ``bank_shadow_word``, ``bank_active_word``
+     - out
+     - ``WORD_W``
+     - addressed pass of the shadow and of the active bank
+   * - ``bank_load_word``
+     - out
+     - ``WORD_W``
+     - word that a shadow load writes into the addressed pass
+   * - ``bank0_q``, ``bank1_q``
+     - out
+     - ``WORD_W * PASSES``
+     - the banks of epoch 0 and 1, from flops
+   * - ``bank_rdata``, ``bank_hit``
+     - out
+     - 32, 1
+     - answer registers, the unit's ``<unit>_cfg_rdata`` and
+       ``<unit>_cfg_hit``
+   * - ``bank_shadow_en``
+     - out
+     - 1
+     - the shadow bank loads at the end of this cycle
+   * - ``bank_cfg_en``
+     - out
+     - 1
+     - the bank or the answer registers can load in this cycle, part of the
+       unit's ``<unit>_cfg_en``
+
+``bank_hit`` rises in the cycle after a read or write with ``csr_cfg_sel`` and
+``bank_known``, and ``bank_rdata`` then holds ``bank_value`` for a read and
+zero otherwise. Both return to zero in the next cycle without an access,
+so ``bank_cfg_en`` includes ``bank_hit``.
 
 Table access bus
 ----------------
@@ -506,6 +656,9 @@ top level connects every port by name.
    * - ``stg_id``
      - in
      - 3
+   * - ``csr_cfg_sel``
+     - in
+     - 1
    * - ``stg_vld_i``, ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``
      - in
      - 1, 1792, 32, ``MD_W``
@@ -579,6 +732,9 @@ top level connects every port by name.
        ``csr_cfg_copy``
      - out
      - 1, 1, 14, 32, 1
+   * - ``csr_cfg_stage_sel``, ``csr_cfg_prs_sel``, ``csr_cfg_dep_sel``
+     - out
+     - ``STAGES``, 1, 1
    * - ``prs_cfg_rdata``, ``prs_cfg_hit``, ``dep_cfg_rdata``,
        ``dep_cfg_hit``
      - in
@@ -637,11 +793,11 @@ Stage unit ports
 
 Every stage unit has the ports ``clk`` (``kmap_kx`` has only its bank
 clocks, and in ``kmap_sfu`` and ``kmap_mtr`` it serves only the bound
-checkers), ``rst_n``, ``stg_id``, ``slot_phase``, ``slot_hold`` and
-``prs_epoch``, its slot signals from its own copy in ``kmap_stage``. Units with
-registers take ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_addr``,
-``csr_cfg_wdata`` and ``csr_cfg_copy`` and answer with ``<unit>_cfg_rdata``
-and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` and
+checkers), ``rst_n``, ``stg_id`` (not ``kmap_kx``), ``slot_phase``,
+``slot_hold`` and ``prs_epoch``, its slot signals from its own copy in
+``kmap_stage``. Units with registers take ``csr_cfg_sel``, ``csr_cfg_wr``,
+``csr_cfg_rd``, ``csr_cfg_addr``, ``csr_cfg_wdata`` and ``csr_cfg_copy`` and
+answer with ``<unit>_cfg_rdata`` and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` and
 ``kmap_mtr`` take the ``csr_tbl_*`` inputs and answer with ``<unit>_tbl_ack``, ``<unit>_tbl_rdata``,
 ``<unit>_tbl_sbe`` and ``<unit>_tbl_dbe``. The other ports are below.
 
@@ -1110,10 +1266,10 @@ step.
      - in
      - 1
      - 
-   * - ``stg_id``
+   * - ``csr_cfg_sel``
      - in
-     - 3
-     - stage number, selects the register region
+     - 1
+     - region select of the stage
    * - ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_addr``, ``csr_cfg_wdata``
      - in
      - 1, 1, 14, 32
