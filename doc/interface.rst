@@ -834,7 +834,9 @@ whose header is valid, that header's ``PRS_HLEN`` bytes. Byte ``o`` of header
 ``h`` is taken from the lowest-numbered container ``c`` whose field map entry
 is enabled with ``meta`` clear, names ``h`` and covers ``o``
 (``off <= o < off + width/8``), as byte ``o - off`` of the container, the most
-significant byte first. An uncovered byte is zero.
+significant byte first. An uncovered byte is zero. The field map and the
+header lengths are the parser's ``PRS_FMAP`` and ``PRS_HLEN`` of the header's
+own epoch, and the deparser region has no registers of its own for them.
 
 If ``DEP_CTRL.csum`` is set and the parser recorded an IPv4 header ``h`` that is
 still valid and at least 20 bytes long, its checksum bytes 10 and 11 in the

@@ -22,17 +22,6 @@ Features
        stage reads 58,701 of 80,078 counted cycles. The whole bank is loaded for every change, low bits
        and high bits alike. This is a known weakness of the activity
        counters' own power.
-   * - field map of the deparser (``kmap_top``, ``kmap_dep``)
-     - The deparser reads the parser's field map and header lengths of both
-       program banks (3,328 wires) straight from the registers of
-       ``kmap_prs``, at the other end of the eight stages, in its cycles 0, 4
-       and 5. The path is registered at the parser end and meets the clock
-       in ``make synth``, which models no wiring between units, so its length
-       after layout is not known. The bank that a header reads is not written
-       while a header of its epoch is in flight, so a multicycle exception
-       with that reason, or a copy of both banks in ``kmap_dep`` loaded on the
-       same writes and program copy, would remove the risk. Neither is in
-       place.
    * - stage region decode
      - Every unit of a stage compares ``csr_cfg_addr`` with the stage's
        region on its own, eight copies per stage and 64 in the top, each

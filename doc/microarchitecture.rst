@@ -18,6 +18,7 @@ Hierarchy
      u_csr        kmap_csr
      u_prs        kmap_prs
        u_slot     kmap_slot
+       u_cfg      kmap_prs_cfg   (program: kmap_prog_bank, kmap_prs_map)
        u_pwr      kmap_pwr       (two banks, no counters)
      g_stage[s].u_stage   kmap_stage   (stg_id tied to s)
        u_slot, u_slot_kx, u_slot_seq, u_slot_act   kmap_slot
@@ -43,11 +44,13 @@ Hierarchy
      u_dep        kmap_dep
        u_slot, u_slot_plan, u_slot_dsc, u_slot_xbar, u_slot_csum,
        u_slot_obuf   kmap_slot
+       u_cfg      kmap_dep_cfg   (program and field map copy: kmap_prog_bank, kmap_prs_map)
        u_pwr      kmap_pwr       (two banks, no counters)
 
 Support modules: ``kmap_sram_sp`` (single-port SRAM wrapper), ``kmap_icg``
 (clock gate around ``sg13g2_lgcp_1``), ``kmap_rst_sync``, ``kmap_secded_enc``,
-``kmap_secded_dec`` and ``kmap_slot``.
+``kmap_secded_dec``, ``kmap_slot`` and ``kmap_prog_bank`` (two program
+banks with their shadow load and answer registers).
 
 The eight stages are one module. Each instance gets its stage number on the
 constant input ``stg_id[2:0]``, which sets its register region
@@ -232,6 +235,23 @@ address is one of its registers in either view, and with
 ``<unit>_cfg_rdata[31:0]``, zero when it does not answer a read. The CSR
 combines the answers with OR. A write strobe only reaches the shadow view.
 
+``kmap_csr`` also decodes the region once. Beside ``csr_cfg_addr`` and from
+the same address it registers ``csr_cfg_prs_sel`` (region ``RGN_PRS``) and
+``csr_cfg_dep_sel`` (region ``RGN_DEP``). The parser takes
+``csr_cfg_prs_sel`` and the deparser ``csr_cfg_dep_sel`` on their input
+``csr_cfg_sel``, and neither compares the region bits ``csr_cfg_addr[13:10]``.
+The selects keep their value between strobes, like the address.
+
+The parser and deparser keep their program registers in ``kmap_prog_bank``,
+one instance per bank word. It holds both banks, selects the active and
+shadow bank by ``prs_epoch``, loads the shadow bank on a write strobe with
+``csr_cfg_sel`` to the shadow view or on ``csr_cfg_copy``, and registers the
+answer. The unit decodes its fields around it: it forms the next shadow word
+from the addressed field and ``csr_cfg_wdata``, and the read value from the
+viewed bank. The parser's word holds ``PRS_START``, ``PRS_PACE``,
+``PRS_IPV4``, ``PRS_HLEN`` and ``PRS_FMAP``, and the decode of the last two is
+``kmap_prs_map``, which the deparser's copy uses too.
+
 Every program register exists in two banks. ``prs_epoch`` is the active
 epoch. A write goes to bank ``!prs_epoch``, a read at offset 0x800 reads bank
 ``prs_epoch`` and one below reads bank ``!prs_epoch``. A packet uses the bank of
@@ -308,9 +328,15 @@ bit. The parser pulses ``prs_pkt_in`` per
 accepted header and the deparser pulses ``dep_pkt_out`` and ``dep_pkt_drop``
 per emitted header.
 
-The deparser takes the field map and header lengths of both banks from the
-parser: ``prs_fmap_b0``, ``prs_fmap_b1`` (96 entries of ``FM_W`` bits) and
-``prs_hlen_b0``, ``prs_hlen_b1`` (32 of ``HLEN_W`` bits).
+The deparser keeps its own copy of the field map and header lengths of both
+banks in ``kmap_dep_cfg``: ``dep_fmap_b0``, ``dep_fmap_b1`` (96 entries of
+``FM_W`` bits) and ``dep_hlen_b0``, ``dep_hlen_b1`` (32 of ``HLEN_W`` bits).
+The copy is a second ``kmap_prog_bank`` whose select is ``csr_cfg_prs_sel``,
+so the parser region's writes and ``csr_cfg_copy`` load it in the same cycle
+as the parser's registers, and the two copies are equal in every cycle
+(``kmap_fmap_copy_sva``, bound in ``kmap_top`` in the flat builds, asserts
+it). The copy answers no read, and reads are kept off its clock enable. No
+field map or header length wire runs from the parser to the deparser.
 
 Memories
 --------
@@ -465,10 +491,10 @@ top level connects every port by name.
    * - ``s_axis_*``
      - as the top
      - 
-   * - ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_addr``, ``csr_cfg_wdata``,
-       ``csr_cfg_copy``
+   * - ``csr_cfg_sel``, ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_addr``,
+       ``csr_cfg_wdata``, ``csr_cfg_copy``
      - in
-     - 1, 1, 14, 32, 1
+     - 1, 1, 1, 14, 32, 1
    * - ``prs_cfg_rdata``, ``prs_cfg_hit``
      - out
      - 32, 1
@@ -487,9 +513,6 @@ top level connects every port by name.
    * - ``prs_flip_ack``, ``prs_epoch``, ``prs_pkt_in``
      - out
      - 1
-   * - ``prs_fmap_b0``, ``prs_fmap_b1``, ``prs_hlen_b0``, ``prs_hlen_b1``
-     - out
-     - 1440, 1440, 224, 224
    * - ``prs_vld_o``, ``prs_phv_o``, ``prs_hv_o``, ``prs_md_o``
      - out
      - 1, 1792, 32, ``MD_W``
@@ -546,12 +569,12 @@ top level connects every port by name.
    * - ``dep_vld_i``, ``dep_phv_i``, ``dep_hv_i``, ``dep_md_i``
      - in
      - 1, 1792, 32, ``MD_W``
-   * - ``prs_fmap_b0``, ``prs_fmap_b1``, ``prs_hlen_b0``, ``prs_hlen_b1``
-     - in
-     - 1440, 1440, 224, 224
    * - ``csr_cfg_*`` as the parser
      - in
      - 
+   * - ``csr_cfg_prs_sel``
+     - in
+     - 1
    * - ``dep_cfg_rdata``, ``dep_cfg_hit``
      - out
      - 32, 1
@@ -579,6 +602,9 @@ top level connects every port by name.
        ``csr_cfg_copy``
      - out
      - 1, 1, 14, 32, 1
+   * - ``csr_cfg_prs_sel``, ``csr_cfg_dep_sel``
+     - out
+     - 1
    * - ``prs_cfg_rdata``, ``prs_cfg_hit``, ``dep_cfg_rdata``,
        ``dep_cfg_hit``
      - in
@@ -1522,9 +1548,9 @@ enable, so ``pwr_test_en`` is tied low and every gate follows its enable.
        ``kmap_dep_csum``
      - ``!slot_hold && (dep_vld_i || |dep_vld_q)``
    * - deparser 1
-     - the program of ``kmap_dep_cfg`` (both banks), ``dep_cfg_hit``,
-       ``dep_cfg_rdata``
-     - ``dep_cfg_en``
+     - the program of ``kmap_dep_cfg`` (both banks) and its copy of the
+       field map and header lengths, ``dep_cfg_hit``, ``dep_cfg_rdata``
+     - ``dep_cfg_en``, which also opens for a write in the parser region
 
 Each parser section opens bank 0 in the phase in which its valid bit enters or
 leaves a register: ``in_bank_en`` is ``in_first_c0 || in_vld_c1`` in the even
@@ -1613,7 +1639,8 @@ unit opens the bank.
    * - deparser 1
      - ``dep_bank_en[1]``
      - ``dep_csum_b0``, ``dep_csum_b1``, ``dep_order_b0``, ``dep_order_b1``,
-       ``dep_dsc_b0``, ``dep_dsc_b1``, ``dep_cfg_hit``, ``dep_cfg_rdata``
+       ``dep_dsc_b0``, ``dep_dsc_b1``, ``dep_hlen_b0``, ``dep_hlen_b1``,
+       ``dep_fmap_b0``, ``dep_fmap_b1``, ``dep_cfg_hit``, ``dep_cfg_rdata``
 
 ``kmap_rmw_gate_sva``, bound in ``kmap_stage``, checks that bank 4 stays
 closed while the stage's headers apply nothing, as in a bypassed stage. Its

@@ -118,6 +118,10 @@ Features
      - ``zonal``, ``frames_check``, ``alu``, ``random``
      - ``kmap_dep_obuf_cov.c_out_three_beats``; ``kmap_top_cov``:
        ``c_out_drop``, ``c_out_oversize``
+   * - deparser copy of the field map and header lengths
+     - every test of the two-stage build, in which ``kmap_fmap_copy_sva``
+       compares both banks of the copy with the parser's in every cycle
+     - 
    * - errors and SECDED
      - ``errors``, ``err_pair``, ``sfu_dbe``, ``rmw_dbe``, ``sbe_stateful``,
        ``secded``

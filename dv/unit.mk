@@ -4,7 +4,7 @@ PRS_UNIT_DIR := $(BUILD)/unit/prs
 PRS_UNIT_BIN := $(PRS_UNIT_DIR)/Vtb_prs
 PRS_UNIT_RTL_F ?= rtl/prs/prs.f
 PRS_UNIT_MODEL ?= $(filter-out %/test_model.c,$(wildcard dv/model/*.c))
-PRS_UNIT_SRCS := rtl/lib/kmap_slot.v rtl/lib/kmap_icg.v rtl/stage/kmap_pwr.v dv/pcap/kmap_pcap_pkg.sv dv/unit/prs/tb_prs.sv dv/pcap/kmap_pcap.c $(PRS_UNIT_MODEL)
+PRS_UNIT_SRCS := rtl/lib/kmap_slot.v rtl/lib/kmap_icg.v rtl/lib/kmap_prog_bank.v rtl/stage/kmap_pwr.v dv/pcap/kmap_pcap_pkg.sv dv/unit/prs/tb_prs.sv dv/pcap/kmap_pcap.c $(PRS_UNIT_MODEL)
 ZONAL_CASES := dv/tests/cases/zonal_in.pcap dv/tests/cases/zonal_in.txt
 
 # the build runs inside the result rule, so a design that does not compile is a FAIL and make goes on

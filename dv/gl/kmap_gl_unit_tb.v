@@ -151,7 +151,7 @@ module kmap_gl_unit_tb;
   localparam integer CONTROL_W = 9;
   localparam integer REQUEST_W = 6;
   localparam integer CLOSED_W = 1;
-  localparam integer DATA_W = 32 + STAGING_W + 2 * N_CONT * FM_W + 2 * N_HDR * HLEN_W + PHV_W + N_HDR + MD_W;
+  localparam integer DATA_W = 32 + STAGING_W + PHV_W + N_HDR + MD_W;
 
   wire s_axis_tready;
   wire [31:0] prs_cfg_rdata;
@@ -163,10 +163,6 @@ module kmap_gl_unit_tb;
   wire prs_flip_ack;
   wire prs_epoch;
   wire prs_pkt_in;
-  wire [N_CONT*FM_W-1:0] prs_fmap_b0;
-  wire [N_CONT*FM_W-1:0] prs_fmap_b1;
-  wire [N_HDR*HLEN_W-1:0] prs_hlen_b0;
-  wire [N_HDR*HLEN_W-1:0] prs_hlen_b1;
   wire prs_vld_o;
   wire [PHV_W-1:0] prs_phv_o;
   wire [N_HDR-1:0] prs_hv_o;
@@ -182,6 +178,7 @@ module kmap_gl_unit_tb;
       .s_axis_tkeep  ({AXIS_KEEP_W{1'b0}}),
       .s_axis_tlast  (1'b0),
       .s_axis_tuser  ({IN_TUSER_W{1'b0}}),
+      .csr_cfg_sel   (1'b0),
       .csr_cfg_wr    (1'b0),
       .csr_cfg_rd    (1'b0),
       .csr_cfg_addr  (14'd0),
@@ -208,10 +205,6 @@ module kmap_gl_unit_tb;
       .prs_flip_ack  (prs_flip_ack),
       .prs_epoch     (prs_epoch),
       .prs_pkt_in    (prs_pkt_in),
-      .prs_fmap_b0   (prs_fmap_b0),
-      .prs_fmap_b1   (prs_fmap_b1),
-      .prs_hlen_b0   (prs_hlen_b0),
-      .prs_hlen_b1   (prs_hlen_b1),
       .prs_vld_o     (prs_vld_o),
       .prs_phv_o     (prs_phv_o),
       .prs_hv_o      (prs_hv_o),
@@ -233,17 +226,7 @@ module kmap_gl_unit_tb;
     prs_tbl_ack, prs_tbl_sbe, prs_tbl_dbe, prs_flip_ack, prs_pkt_in, prs_vld_o
   };
   wire [CLOSED_W-1:0] closed = s_axis_tready;
-  wire [DATA_W-1:0] data = {
-    prs_cfg_rdata,
-    prs_tbl_rdata,
-    prs_fmap_b0,
-    prs_fmap_b1,
-    prs_hlen_b0,
-    prs_hlen_b1,
-    prs_phv_o,
-    prs_hv_o,
-    prs_md_o
-  };
+  wire [DATA_W-1:0] data = {prs_cfg_rdata, prs_tbl_rdata, prs_phv_o, prs_hv_o, prs_md_o};
 `elsif GL_UNIT_DEP
   localparam UNIT = "kmap_dep";
   localparam integer CONTROL_W = 5;
@@ -263,33 +246,31 @@ module kmap_gl_unit_tb;
   wire dep_pkt_drop;
 
   kmap_dep u_unit (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .prs_epoch    (1'b0),
-      .dep_vld_i    (1'b0),
-      .dep_phv_i    ({PHV_W{1'b0}}),
-      .dep_hv_i     ({N_HDR{1'b0}}),
-      .dep_md_i     ({MD_W{1'b0}}),
-      .prs_fmap_b0  ({(N_CONT * FM_W) {1'b0}}),
-      .prs_fmap_b1  ({(N_CONT * FM_W) {1'b0}}),
-      .prs_hlen_b0  ({(N_HDR * HLEN_W) {1'b0}}),
-      .prs_hlen_b1  ({(N_HDR * HLEN_W) {1'b0}}),
-      .csr_cfg_wr   (1'b0),
-      .csr_cfg_rd   (1'b0),
-      .csr_cfg_addr (14'd0),
-      .csr_cfg_wdata(32'd0),
-      .csr_cfg_copy (1'b0),
-      .dep_cfg_rdata(dep_cfg_rdata),
-      .dep_cfg_hit  (dep_cfg_hit),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(1'b1),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tkeep (m_axis_tkeep),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tuser (m_axis_tuser),
-      .dep_hold_next(dep_hold_next),
-      .dep_pkt_out  (dep_pkt_out),
-      .dep_pkt_drop (dep_pkt_drop)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .prs_epoch      (1'b0),
+      .dep_vld_i      (1'b0),
+      .dep_phv_i      ({PHV_W{1'b0}}),
+      .dep_hv_i       ({N_HDR{1'b0}}),
+      .dep_md_i       ({MD_W{1'b0}}),
+      .csr_cfg_sel    (1'b0),
+      .csr_cfg_prs_sel(1'b0),
+      .csr_cfg_wr     (1'b0),
+      .csr_cfg_rd     (1'b0),
+      .csr_cfg_addr   (14'd0),
+      .csr_cfg_wdata  (32'd0),
+      .csr_cfg_copy   (1'b0),
+      .dep_cfg_rdata  (dep_cfg_rdata),
+      .dep_cfg_hit    (dep_cfg_hit),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (1'b1),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tkeep   (m_axis_tkeep),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tuser   (m_axis_tuser),
+      .dep_hold_next  (dep_hold_next),
+      .dep_pkt_out    (dep_pkt_out),
+      .dep_pkt_drop   (dep_pkt_drop)
   );
 
   wire [CONTROL_W-1:0] control = {

@@ -32,6 +32,8 @@ module kmap_csr #(
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
+    csr_cfg_prs_sel,
+    csr_cfg_dep_sel,
     csr_cfg_wdata,
     csr_cfg_copy,
     prs_cfg_rdata,
@@ -156,6 +158,8 @@ module kmap_csr #(
   output reg csr_cfg_wr;
   output reg csr_cfg_rd;
   output reg [CFG_AW-1:0] csr_cfg_addr;
+  output reg csr_cfg_prs_sel;
+  output reg csr_cfg_dep_sel;
   output reg [AXIL_DW-1:0] csr_cfg_wdata;
   output reg csr_cfg_copy;
   input wire [AXIL_DW-1:0] prs_cfg_rdata;
@@ -457,12 +461,16 @@ module kmap_csr #(
       csr_cfg_wr    <= 1'b0;
       csr_cfg_rd    <= 1'b0;
       csr_cfg_addr  <= {CFG_AW{1'b0}};
+      csr_cfg_prs_sel <= 1'b0;
+      csr_cfg_dep_sel <= 1'b0;
       csr_cfg_wdata <= {AXIL_DW{1'b0}};
     end else begin
       csr_cfg_wr <= csr_cfg_go_c1 & csr_acc_wr_c1;
       csr_cfg_rd <= csr_cfg_go_c1 & ~csr_acc_wr_c1;
       if (csr_cfg_go_c1) begin
-        csr_cfg_addr  <= csr_acc_addr_c1[AXIL_AW-1:2];
+        csr_cfg_addr <= csr_acc_addr_c1[AXIL_AW-1:2];
+        csr_cfg_prs_sel <= (csr_rgn_c1 == RNUM_PRS);
+        csr_cfg_dep_sel <= (csr_rgn_c1 == RNUM_DEP);
         csr_cfg_wdata <= csr_acc_wdata_c1;
       end
     end

@@ -6,10 +6,8 @@ module kmap_dep (
     dep_phv_i,
     dep_hv_i,
     dep_md_i,
-    prs_fmap_b0,
-    prs_fmap_b1,
-    prs_hlen_b0,
-    prs_hlen_b1,
+    csr_cfg_sel,
+    csr_cfg_prs_sel,
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
@@ -53,10 +51,8 @@ module kmap_dep (
   input wire [PHV_W-1:0] dep_phv_i;
   input wire [N_HDR-1:0] dep_hv_i;
   input wire [MD_W-1:0] dep_md_i;
-  input wire [N_CONT*FM_W-1:0] prs_fmap_b0;
-  input wire [N_CONT*FM_W-1:0] prs_fmap_b1;
-  input wire [N_HDR*HLEN_W-1:0] prs_hlen_b0;
-  input wire [N_HDR*HLEN_W-1:0] prs_hlen_b1;
+  input wire csr_cfg_sel;
+  input wire csr_cfg_prs_sel;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [CFG_AW-1:0] csr_cfg_addr;
@@ -156,25 +152,35 @@ module kmap_dep (
   wire [N_DEP_ORDER*DEP_SEL_W-1:0] dep_order_b1;
   wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b0;
   wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b1;
+  wire [N_HDR*HLEN_W-1:0] dep_hlen_b0;
+  wire [N_HDR*HLEN_W-1:0] dep_hlen_b1;
+  wire [N_CONT*FM_W-1:0] dep_fmap_b0;
+  wire [N_CONT*FM_W-1:0] dep_fmap_b1;
 
   kmap_dep_cfg u_cfg (
-      .clk          (gclk_cfg),
-      .rst_n        (rst_n),
-      .prs_epoch    (prs_epoch),
-      .csr_cfg_wr   (csr_cfg_wr),
-      .csr_cfg_rd   (csr_cfg_rd),
-      .csr_cfg_addr (csr_cfg_addr),
-      .csr_cfg_wdata(csr_cfg_wdata),
-      .csr_cfg_copy (csr_cfg_copy),
-      .dep_cfg_rdata(dep_cfg_rdata),
-      .dep_cfg_hit  (dep_cfg_hit),
-      .dep_cfg_en   (dep_cfg_en),
-      .dep_csum_b0  (dep_csum_b0),
-      .dep_csum_b1  (dep_csum_b1),
-      .dep_order_b0 (dep_order_b0),
-      .dep_order_b1 (dep_order_b1),
-      .dep_dsc_b0   (dep_dsc_b0),
-      .dep_dsc_b1   (dep_dsc_b1)
+      .clk            (gclk_cfg),
+      .rst_n          (rst_n),
+      .prs_epoch      (prs_epoch),
+      .csr_cfg_sel    (csr_cfg_sel),
+      .csr_cfg_prs_sel(csr_cfg_prs_sel),
+      .csr_cfg_wr     (csr_cfg_wr),
+      .csr_cfg_rd     (csr_cfg_rd),
+      .csr_cfg_addr   (csr_cfg_addr),
+      .csr_cfg_wdata  (csr_cfg_wdata),
+      .csr_cfg_copy   (csr_cfg_copy),
+      .dep_cfg_rdata  (dep_cfg_rdata),
+      .dep_cfg_hit    (dep_cfg_hit),
+      .dep_cfg_en     (dep_cfg_en),
+      .dep_csum_b0    (dep_csum_b0),
+      .dep_csum_b1    (dep_csum_b1),
+      .dep_order_b0   (dep_order_b0),
+      .dep_order_b1   (dep_order_b1),
+      .dep_dsc_b0     (dep_dsc_b0),
+      .dep_dsc_b1     (dep_dsc_b1),
+      .dep_hlen_b0    (dep_hlen_b0),
+      .dep_hlen_b1    (dep_hlen_b1),
+      .dep_fmap_b0    (dep_fmap_b0),
+      .dep_fmap_b1    (dep_fmap_b1)
   );
 
   // valid chain
@@ -235,10 +241,10 @@ module kmap_dep (
       .dep_vld_c2     (dep_vld_q[2]),
       .dep_vld_c3     (dep_vld_q[3]),
       .dep_vld_c4     (dep_vld_q[4]),
-      .prs_fmap_b0    (prs_fmap_b0),
-      .prs_fmap_b1    (prs_fmap_b1),
-      .prs_hlen_b0    (prs_hlen_b0),
-      .prs_hlen_b1    (prs_hlen_b1),
+      .dep_fmap_b0    (dep_fmap_b0),
+      .dep_fmap_b1    (dep_fmap_b1),
+      .dep_hlen_b0    (dep_hlen_b0),
+      .dep_hlen_b1    (dep_hlen_b1),
       .dep_order_b0   (dep_order_b0),
       .dep_order_b1   (dep_order_b1),
       .dep_csum_b0    (dep_csum_b0),
@@ -293,8 +299,8 @@ module kmap_dep (
       .dep_byte_off_c5(dep_byte_off_c5),
       .dep_byte_vld_c5(dep_byte_vld_c5),
       .dep_live_c5    (dep_live_c5),
-      .prs_fmap_b0    (prs_fmap_b0),
-      .prs_fmap_b1    (prs_fmap_b1),
+      .dep_fmap_b0    (dep_fmap_b0),
+      .dep_fmap_b1    (dep_fmap_b1),
       .dep_phv_c6     (dep_phv_c6),
       .dep_xbar_lo_c7 (dep_xbar_lo_c7),
       .dep_xbar_hi_c8 (dep_xbar_hi_c8)

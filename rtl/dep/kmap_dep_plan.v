@@ -9,10 +9,10 @@ module kmap_dep_plan (
     dep_vld_c2,
     dep_vld_c3,
     dep_vld_c4,
-    prs_fmap_b0,
-    prs_fmap_b1,
-    prs_hlen_b0,
-    prs_hlen_b1,
+    dep_fmap_b0,
+    dep_fmap_b1,
+    dep_hlen_b0,
+    dep_hlen_b1,
     dep_order_b0,
     dep_order_b1,
     dep_csum_b0,
@@ -58,10 +58,10 @@ module kmap_dep_plan (
   input wire dep_vld_c2;
   input wire dep_vld_c3;
   input wire dep_vld_c4;
-  input wire [N_CONT*FM_W-1:0] prs_fmap_b0;
-  input wire [N_CONT*FM_W-1:0] prs_fmap_b1;
-  input wire [N_HDR*HLEN_W-1:0] prs_hlen_b0;
-  input wire [N_HDR*HLEN_W-1:0] prs_hlen_b1;
+  input wire [N_CONT*FM_W-1:0] dep_fmap_b0;
+  input wire [N_CONT*FM_W-1:0] dep_fmap_b1;
+  input wire [N_HDR*HLEN_W-1:0] dep_hlen_b0;
+  input wire [N_HDR*HLEN_W-1:0] dep_hlen_b1;
   input wire [N_DEP_ORDER*DEP_SEL_W-1:0] dep_order_b0;
   input wire [N_DEP_ORDER*DEP_SEL_W-1:0] dep_order_b1;
   input wire dep_csum_b0;
@@ -97,7 +97,7 @@ module kmap_dep_plan (
     integer slot;
 
     plan_order_c0 = plan_epoch_c0 ? dep_order_b1 : dep_order_b0;
-    plan_hlen_c0  = plan_epoch_c0 ? prs_hlen_b1 : prs_hlen_b0;
+    plan_hlen_c0  = plan_epoch_c0 ? dep_hlen_b1 : dep_hlen_b0;
     for (slot = 0; slot < N_DEP_ORDER; slot = slot + 1) begin
       plan_hdr_c0 = plan_order_c0[slot*DEP_SEL_W+:HDR_W];
       if (plan_order_c0[slot*DEP_SEL_W+DEP_SEL_EN] && dep_hv_i[plan_hdr_c0]) begin
@@ -375,8 +375,8 @@ module kmap_dep_plan (
     integer lane;
     // verilator lint_on UNUSEDSIGNAL
 
-    plan_fmap_c4 = plan_epoch_c4 ? prs_fmap_b1 : prs_fmap_b0;
-    plan_hlen_c4 = plan_epoch_c4 ? prs_hlen_b1 : prs_hlen_b0;
+    plan_fmap_c4 = plan_epoch_c4 ? dep_fmap_b1 : dep_fmap_b0;
+    plan_hlen_c4 = plan_epoch_c4 ? dep_hlen_b1 : dep_hlen_b0;
     for (cont = 0; cont < N_CONT; cont = cont + 1) begin
       plan_entry_c4 = plan_fmap_c4[cont*FM_W+:FM_W];
       plan_cont_hlen_c4[cont*HLEN_W+:HLEN_W] =

@@ -9,8 +9,8 @@ module kmap_dep_xbar (
     dep_byte_off_c5,
     dep_byte_vld_c5,
     dep_live_c5,
-    prs_fmap_b0,
-    prs_fmap_b1,
+    dep_fmap_b0,
+    dep_fmap_b1,
     dep_phv_c6,
     dep_xbar_lo_c7,
     dep_xbar_hi_c8
@@ -44,8 +44,8 @@ module kmap_dep_xbar (
   input wire [PHV_BYTES-1:0] dep_live_c5;
   // verilator lint_off UNUSEDSIGNAL
   // the enable and meta bits are already folded into the live mask
-  input wire [N_CONT*FM_W-1:0] prs_fmap_b0;
-  input wire [N_CONT*FM_W-1:0] prs_fmap_b1;
+  input wire [N_CONT*FM_W-1:0] dep_fmap_b0;
+  input wire [N_CONT*FM_W-1:0] dep_fmap_b1;
   // verilator lint_on UNUSEDSIGNAL
   input wire [PHV_W-1:0] dep_phv_c6;
   output reg [HALF_W-1:0] dep_xbar_lo_c7;
@@ -58,7 +58,7 @@ module kmap_dep_xbar (
   genvar j;
 
   // c5 and c6: byte sources
-  wire [N_CONT*FM_W-1:0] xbar_fmap_c5 = dep_epoch_c5 ? prs_fmap_b1 : prs_fmap_b0;
+  wire [N_CONT*FM_W-1:0] xbar_fmap_c5 = dep_epoch_c5 ? dep_fmap_b1 : dep_fmap_b0;
   wire [WINDOW*N_CONT-1:0] xbar_starts_c5;
   wire [HALF_BYTES*SRC_W-1:0] xbar_idx_c5;
   wire [HALF_BYTES-1:0] xbar_idx_vld_c5;

@@ -8,6 +8,7 @@ module kmap_prs (
     s_axis_tkeep,
     s_axis_tlast,
     s_axis_tuser,
+    csr_cfg_sel,
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
@@ -34,10 +35,6 @@ module kmap_prs (
     prs_flip_ack,
     prs_epoch,
     prs_pkt_in,
-    prs_fmap_b0,
-    prs_fmap_b1,
-    prs_hlen_b0,
-    prs_hlen_b1,
     prs_vld_o,
     prs_phv_o,
     prs_hv_o,
@@ -73,6 +70,7 @@ module kmap_prs (
   input wire s_axis_tlast;
   input wire [IN_TUSER_W-1:0] s_axis_tuser;
 
+  input wire csr_cfg_sel;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [CFG_AW-1:0] csr_cfg_addr;
@@ -106,11 +104,6 @@ module kmap_prs (
   output wire prs_epoch;
   output wire prs_pkt_in;
 
-  output wire [N_CONT*FM_W-1:0] prs_fmap_b0;
-  output wire [N_CONT*FM_W-1:0] prs_fmap_b1;
-  output wire [N_HDR*HLEN_W-1:0] prs_hlen_b0;
-  output wire [N_HDR*HLEN_W-1:0] prs_hlen_b1;
-
   output wire prs_vld_o;
   output wire [PHV_W-1:0] prs_phv_o;
   output wire [N_HDR-1:0] prs_hv_o;
@@ -134,6 +127,10 @@ module kmap_prs (
   wire [PACE_W-1:0] prs_pace_b1;
   wire [N_HDR-1:0] prs_ipv4_b0;
   wire [N_HDR-1:0] prs_ipv4_b1;
+  wire [N_HDR*HLEN_W-1:0] prs_hlen_b0;
+  wire [N_HDR*HLEN_W-1:0] prs_hlen_b1;
+  wire [N_CONT*FM_W-1:0] prs_fmap_b0;
+  wire [N_CONT*FM_W-1:0] prs_fmap_b1;
 
   // step links, link k feeds step k
   wire [N_LINK-1:0] link_vld;
@@ -188,6 +185,7 @@ module kmap_prs (
       .clk          (gclk_cfg),
       .rst_n        (rst_n),
       .prs_epoch    (prs_epoch),
+      .csr_cfg_sel  (csr_cfg_sel),
       .csr_cfg_wr   (csr_cfg_wr),
       .csr_cfg_rd   (csr_cfg_rd),
       .csr_cfg_addr (csr_cfg_addr),

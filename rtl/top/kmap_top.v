@@ -44,8 +44,6 @@ module kmap_top #(
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer FMAP_W = N_CONT * FM_W;
-  localparam integer HLENS_W = N_HDR * HLEN_W;
   localparam integer HV_W = N_HDR;
 
   input wire clk;
@@ -99,6 +97,8 @@ module kmap_top #(
   wire csr_cfg_wr;
   wire csr_cfg_rd;
   wire [CFG_AW-1:0] csr_cfg_addr;
+  wire csr_cfg_prs_sel;
+  wire csr_cfg_dep_sel;
   wire [AXIL_DW-1:0] csr_cfg_wdata;
   wire csr_cfg_copy;
   wire [AXIL_DW-1:0] prs_cfg_rdata;
@@ -145,12 +145,6 @@ module kmap_top #(
   wire [STAGES*ERR_DBE_W-1:0] stg_err_dbe;
   wire [STAGES*ERR_LOC_W-1:0] stg_err_loc;
 
-  // parser tables to deparser
-  wire [FMAP_W-1:0] prs_fmap_b0;
-  wire [FMAP_W-1:0] prs_fmap_b1;
-  wire [HLENS_W-1:0] prs_hlen_b0;
-  wire [HLENS_W-1:0] prs_hlen_b1;
-
   // stage boundaries, 0 is the parser output and STAGES the deparser input
   wire [STAGES:0] stg_vld_chain;
   wire [(STAGES+1)*PHV_W-1:0] stg_phv_chain;
@@ -175,68 +169,70 @@ module kmap_top #(
   kmap_csr #(
       .STAGES(STAGES)
   ) u_csr (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .slot_hold     (slot_hold),
-      .prs_epoch     (prs_epoch),
-      .prs_flip_ack  (prs_flip_ack),
-      .prs_pkt_in    (prs_pkt_in),
-      .dep_pkt_out   (dep_pkt_out),
-      .dep_pkt_drop  (dep_pkt_drop),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awprot (s_axil_awprot),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arprot (s_axil_arprot),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .irq           (irq),
-      .csr_cfg_wr    (csr_cfg_wr),
-      .csr_cfg_rd    (csr_cfg_rd),
-      .csr_cfg_addr  (csr_cfg_addr),
-      .csr_cfg_wdata (csr_cfg_wdata),
-      .csr_cfg_copy  (csr_cfg_copy),
-      .prs_cfg_rdata (prs_cfg_rdata),
-      .prs_cfg_hit   (prs_cfg_hit),
-      .dep_cfg_rdata (dep_cfg_rdata),
-      .dep_cfg_hit   (dep_cfg_hit),
-      .stg_cfg_rdata (stg_cfg_rdata),
-      .stg_cfg_hit   (stg_cfg_hit),
-      .csr_tbl_req   (csr_tbl_req),
-      .csr_tbl_tgt   (csr_tbl_tgt),
-      .csr_tbl_op    (csr_tbl_op),
-      .csr_tbl_view  (csr_tbl_view),
-      .csr_tbl_stage (csr_tbl_stage),
-      .csr_tbl_unit  (csr_tbl_unit),
-      .csr_tbl_index (csr_tbl_index),
-      .csr_tbl_wdata (csr_tbl_wdata),
-      .prs_tbl_ack   (prs_tbl_ack),
-      .prs_tbl_rdata (prs_tbl_rdata),
-      .prs_tbl_sbe   (prs_tbl_sbe),
-      .prs_tbl_dbe   (prs_tbl_dbe),
-      .stg_tbl_ack   (stg_tbl_ack),
-      .stg_tbl_rdata (stg_tbl_rdata),
-      .stg_tbl_sbe   (stg_tbl_sbe),
-      .stg_tbl_dbe   (stg_tbl_dbe),
-      .csr_flip_req  (csr_flip_req),
-      .csr_sweep_done(csr_sweep_done),
-      .stg_copy_busy (stg_copy_busy),
-      .stg_sweep_done(stg_sweep_done),
-      .stg_err_sbe   (stg_err_sbe),
-      .stg_err_dbe   (stg_err_dbe),
-      .stg_err_loc   (stg_err_loc)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .slot_hold      (slot_hold),
+      .prs_epoch      (prs_epoch),
+      .prs_flip_ack   (prs_flip_ack),
+      .prs_pkt_in     (prs_pkt_in),
+      .dep_pkt_out    (dep_pkt_out),
+      .dep_pkt_drop   (dep_pkt_drop),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awprot  (s_axil_awprot),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arprot  (s_axil_arprot),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .irq            (irq),
+      .csr_cfg_wr     (csr_cfg_wr),
+      .csr_cfg_rd     (csr_cfg_rd),
+      .csr_cfg_addr   (csr_cfg_addr),
+      .csr_cfg_prs_sel(csr_cfg_prs_sel),
+      .csr_cfg_dep_sel(csr_cfg_dep_sel),
+      .csr_cfg_wdata  (csr_cfg_wdata),
+      .csr_cfg_copy   (csr_cfg_copy),
+      .prs_cfg_rdata  (prs_cfg_rdata),
+      .prs_cfg_hit    (prs_cfg_hit),
+      .dep_cfg_rdata  (dep_cfg_rdata),
+      .dep_cfg_hit    (dep_cfg_hit),
+      .stg_cfg_rdata  (stg_cfg_rdata),
+      .stg_cfg_hit    (stg_cfg_hit),
+      .csr_tbl_req    (csr_tbl_req),
+      .csr_tbl_tgt    (csr_tbl_tgt),
+      .csr_tbl_op     (csr_tbl_op),
+      .csr_tbl_view   (csr_tbl_view),
+      .csr_tbl_stage  (csr_tbl_stage),
+      .csr_tbl_unit   (csr_tbl_unit),
+      .csr_tbl_index  (csr_tbl_index),
+      .csr_tbl_wdata  (csr_tbl_wdata),
+      .prs_tbl_ack    (prs_tbl_ack),
+      .prs_tbl_rdata  (prs_tbl_rdata),
+      .prs_tbl_sbe    (prs_tbl_sbe),
+      .prs_tbl_dbe    (prs_tbl_dbe),
+      .stg_tbl_ack    (stg_tbl_ack),
+      .stg_tbl_rdata  (stg_tbl_rdata),
+      .stg_tbl_sbe    (stg_tbl_sbe),
+      .stg_tbl_dbe    (stg_tbl_dbe),
+      .csr_flip_req   (csr_flip_req),
+      .csr_sweep_done (csr_sweep_done),
+      .stg_copy_busy  (stg_copy_busy),
+      .stg_sweep_done (stg_sweep_done),
+      .stg_err_sbe    (stg_err_sbe),
+      .stg_err_dbe    (stg_err_dbe),
+      .stg_err_loc    (stg_err_loc)
   );
 
   assign stg_roles_diff = |stg_roles_diff_stage;
@@ -252,6 +248,7 @@ module kmap_top #(
       .s_axis_tkeep  (s_axis_tkeep),
       .s_axis_tlast  (s_axis_tlast),
       .s_axis_tuser  (s_axis_tuser),
+      .csr_cfg_sel   (csr_cfg_prs_sel),
       .csr_cfg_wr    (csr_cfg_wr),
       .csr_cfg_rd    (csr_cfg_rd),
       .csr_cfg_addr  (csr_cfg_addr),
@@ -278,10 +275,6 @@ module kmap_top #(
       .prs_flip_ack  (prs_flip_ack),
       .prs_epoch     (prs_epoch),
       .prs_pkt_in    (prs_pkt_in),
-      .prs_fmap_b0   (prs_fmap_b0),
-      .prs_fmap_b1   (prs_fmap_b1),
-      .prs_hlen_b0   (prs_hlen_b0),
-      .prs_hlen_b1   (prs_hlen_b1),
       .prs_vld_o     (stg_vld_chain[0]),
       .prs_phv_o     (stg_phv_chain[0+:PHV_W]),
       .prs_hv_o      (stg_hv_chain[0+:HV_W]),
@@ -338,33 +331,31 @@ module kmap_top #(
   endgenerate
 
   kmap_dep u_dep (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .prs_epoch    (prs_epoch),
-      .dep_vld_i    (stg_vld_chain[STAGES]),
-      .dep_phv_i    (stg_phv_chain[STAGES*PHV_W+:PHV_W]),
-      .dep_hv_i     (stg_hv_chain[STAGES*HV_W+:HV_W]),
-      .dep_md_i     (stg_md_chain[STAGES*MD_W+:MD_W]),
-      .prs_fmap_b0  (prs_fmap_b0),
-      .prs_fmap_b1  (prs_fmap_b1),
-      .prs_hlen_b0  (prs_hlen_b0),
-      .prs_hlen_b1  (prs_hlen_b1),
-      .csr_cfg_wr   (csr_cfg_wr),
-      .csr_cfg_rd   (csr_cfg_rd),
-      .csr_cfg_addr (csr_cfg_addr),
-      .csr_cfg_wdata(csr_cfg_wdata),
-      .csr_cfg_copy (csr_cfg_copy),
-      .dep_cfg_rdata(dep_cfg_rdata),
-      .dep_cfg_hit  (dep_cfg_hit),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tkeep (m_axis_tkeep),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tuser (m_axis_tuser),
-      .dep_hold_next(dep_hold_next),
-      .dep_pkt_out  (dep_pkt_out),
-      .dep_pkt_drop (dep_pkt_drop)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .prs_epoch      (prs_epoch),
+      .dep_vld_i      (stg_vld_chain[STAGES]),
+      .dep_phv_i      (stg_phv_chain[STAGES*PHV_W+:PHV_W]),
+      .dep_hv_i       (stg_hv_chain[STAGES*HV_W+:HV_W]),
+      .dep_md_i       (stg_md_chain[STAGES*MD_W+:MD_W]),
+      .csr_cfg_sel    (csr_cfg_dep_sel),
+      .csr_cfg_prs_sel(csr_cfg_prs_sel),
+      .csr_cfg_wr     (csr_cfg_wr),
+      .csr_cfg_rd     (csr_cfg_rd),
+      .csr_cfg_addr   (csr_cfg_addr),
+      .csr_cfg_wdata  (csr_cfg_wdata),
+      .csr_cfg_copy   (csr_cfg_copy),
+      .dep_cfg_rdata  (dep_cfg_rdata),
+      .dep_cfg_hit    (dep_cfg_hit),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tkeep   (m_axis_tkeep),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tuser   (m_axis_tuser),
+      .dep_hold_next  (dep_hold_next),
+      .dep_pkt_out    (dep_pkt_out),
+      .dep_pkt_drop   (dep_pkt_drop)
   );
 
 endmodule

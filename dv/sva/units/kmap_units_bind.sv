@@ -307,6 +307,10 @@ bind kmap_dep kmap_bank_sva #(
           dep_order_b1,
           dep_dsc_b0,
           dep_dsc_b1,
+          dep_hlen_b0,
+          dep_hlen_b1,
+          dep_fmap_b0,
+          dep_fmap_b1,
           dep_cfg_hit,
           dep_cfg_rdata
         }
@@ -322,8 +326,28 @@ bind kmap_dep kmap_bank_sva #(
       dep_order_b1,
       dep_dsc_b0,
       dep_dsc_b1,
+      dep_hlen_b0,
+      dep_hlen_b1,
+      dep_fmap_b0,
+      dep_fmap_b1,
       dep_cfg_hit,
       dep_cfg_rdata
     })
+);
+`endif
+
+// the deparser's field map copy against the parser's own, from the top
+`ifndef KMAP_HIER_TOP
+bind kmap_top kmap_fmap_copy_sva u_fmap_copy_sva (
+    .clk        (clk),
+    .rst_n      (rst_sync_n),
+    .prs_hlen_b0(u_prs.prs_hlen_b0),
+    .prs_hlen_b1(u_prs.prs_hlen_b1),
+    .prs_fmap_b0(u_prs.prs_fmap_b0),
+    .prs_fmap_b1(u_prs.prs_fmap_b1),
+    .dep_hlen_b0(u_dep.dep_hlen_b0),
+    .dep_hlen_b1(u_dep.dep_hlen_b1),
+    .dep_fmap_b0(u_dep.dep_fmap_b0),
+    .dep_fmap_b1(u_dep.dep_fmap_b1)
 );
 `endif

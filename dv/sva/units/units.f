@@ -13,6 +13,7 @@ dv/sva/units/kmap_act_vliw_sva.sv
 dv/sva/units/kmap_pwr_sva.sv
 dv/sva/units/kmap_dep_sva.sv
 dv/sva/units/kmap_dep_obuf_sva.sv
+dv/sva/units/kmap_fmap_copy_sva.sv
 dv/sva/units/kmap_slot_sva.sv
 dv/sva/units/kmap_rmw_sva.sv
 dv/sva/units/kmap_sfu_sva.sv

@@ -54,6 +54,7 @@ module tb_prs;
   logic csr_cfg_wr = 1'b0;
   logic csr_cfg_rd = 1'b0;
   logic [13:0] csr_cfg_addr = '0;
+  logic csr_cfg_sel;
   logic [31:0] csr_cfg_wdata = '0;
   logic csr_cfg_copy = 1'b0;
   logic [31:0] prs_cfg_rdata;
@@ -76,10 +77,6 @@ module tb_prs;
   logic prs_flip_ack;
   logic prs_epoch;
   logic prs_pkt_in;
-  logic [N_CONT*FM_FIELD_W-1:0] prs_fmap_b0;
-  logic [N_CONT*FM_FIELD_W-1:0] prs_fmap_b1;
-  logic [N_HDR*HLEN_W-1:0] prs_hlen_b0;
-  logic [N_HDR*HLEN_W-1:0] prs_hlen_b1;
   logic prs_vld_o;
   logic [PHV_W-1:0] prs_phv_o;
   logic [31:0] prs_hv_o;
@@ -95,6 +92,7 @@ module tb_prs;
       .s_axis_tkeep(s_axis_tkeep),
       .s_axis_tlast(s_axis_tlast),
       .s_axis_tuser(s_axis_tuser),
+      .csr_cfg_sel(csr_cfg_sel),
       .csr_cfg_wr(csr_cfg_wr),
       .csr_cfg_rd(csr_cfg_rd),
       .csr_cfg_addr(csr_cfg_addr),
@@ -121,15 +119,14 @@ module tb_prs;
       .prs_flip_ack(prs_flip_ack),
       .prs_epoch(prs_epoch),
       .prs_pkt_in(prs_pkt_in),
-      .prs_fmap_b0(prs_fmap_b0),
-      .prs_fmap_b1(prs_fmap_b1),
-      .prs_hlen_b0(prs_hlen_b0),
-      .prs_hlen_b1(prs_hlen_b1),
       .prs_vld_o(prs_vld_o),
       .prs_phv_o(prs_phv_o),
       .prs_hv_o(prs_hv_o),
       .prs_md_o(prs_md_o)
   );
+
+  // region decode of kmap_csr
+  assign csr_cfg_sel = csr_cfg_addr[13:10] == RGN_PRS[15:12];
 
   always #5 clk = ~clk;
 
@@ -1032,8 +1029,8 @@ module tb_prs;
     logic [N_CONT*FM_FIELD_W-1:0] fmap;
     logic [N_HDR*HLEN_W-1:0] hlen;
     for (int b = 0; b < 2; b++) begin
-      fmap = b == 0 ? prs_fmap_b0 : prs_fmap_b1;
-      hlen = b == 0 ? prs_hlen_b0 : prs_hlen_b1;
+      fmap = b == 0 ? u_prs.prs_fmap_b0 : u_prs.prs_fmap_b1;
+      hlen = b == 0 ? u_prs.prs_hlen_b0 : u_prs.prs_hlen_b1;
       for (int c = 0; c < N_CONT; c++) begin
         if (fmap[FM_FIELD_W*c+:FM_FIELD_W] !== t_fmap[b][c][FM_FIELD_W-1:0])
           fail($sformatf(
