@@ -242,15 +242,17 @@ the same address it registers ``csr_cfg_prs_sel`` (region ``RGN_PRS``) and
 ``csr_cfg_sel``, and neither compares the region bits ``csr_cfg_addr[13:10]``.
 The selects keep their value between strobes, like the address.
 
-The parser and deparser keep their program registers in ``kmap_prog_bank``,
-one instance per bank word. It holds both banks, selects the active and
-shadow bank by ``prs_epoch``, loads the shadow bank on a write strobe with
-``csr_cfg_sel`` to the shadow view or on ``csr_cfg_copy``, and registers the
-answer. The unit decodes its fields around it: it forms the next shadow word
+The parser keeps its program registers in one ``kmap_prog_bank`` and the
+deparser in two, its own and the field map copy below. The module holds both
+banks, selects the active and shadow bank by ``prs_epoch``, loads the shadow
+bank on a write strobe with ``csr_cfg_sel`` to the shadow view or on
+``csr_cfg_copy``, and registers the answer. The unit decodes its fields around it: it forms the next shadow word
 from the addressed field and ``csr_cfg_wdata``, and the read value from the
 viewed bank. The parser's word holds ``PRS_START``, ``PRS_PACE``,
 ``PRS_IPV4``, ``PRS_HLEN`` and ``PRS_FMAP``, and the decode of the last two is
-``kmap_prs_map``, which the deparser's copy uses too.
+``kmap_prs_map``, which the deparser's copy uses too. The entries of the
+parse steps are written by table commands, not by register strobes, and stay
+in ``kmap_prs_step``.
 
 Every program register exists in two banks. ``prs_epoch`` is the active
 epoch. A write goes to bank ``!prs_epoch``, a read at offset 0x800 reads bank
