@@ -44,8 +44,6 @@ module kmap_top #(
   `include "kmap_regs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer FMAP_W = N_CONT * FM_W;
-  localparam integer HLENS_W = N_HDR * HLEN_W;
   localparam integer HV_W = N_HDR;
 
   input wire clk;
@@ -100,6 +98,8 @@ module kmap_top #(
   wire csr_cfg_rd;
   wire [CFG_AW-1:0] csr_cfg_addr;
   wire [STAGES-1:0] csr_cfg_stage_sel;
+  wire csr_cfg_prs_sel;
+  wire csr_cfg_dep_sel;
   wire [AXIL_DW-1:0] csr_cfg_wdata;
   wire csr_cfg_copy;
   wire [AXIL_DW-1:0] prs_cfg_rdata;
@@ -146,12 +146,6 @@ module kmap_top #(
   wire [STAGES*ERR_DBE_W-1:0] stg_err_dbe;
   wire [STAGES*ERR_LOC_W-1:0] stg_err_loc;
 
-  // parser tables to deparser
-  wire [FMAP_W-1:0] prs_fmap_b0;
-  wire [FMAP_W-1:0] prs_fmap_b1;
-  wire [HLENS_W-1:0] prs_hlen_b0;
-  wire [HLENS_W-1:0] prs_hlen_b1;
-
   // stage boundaries, 0 is the parser output and STAGES the deparser input
   wire [STAGES:0] stg_vld_chain;
   wire [(STAGES+1)*PHV_W-1:0] stg_phv_chain;
@@ -173,8 +167,6 @@ module kmap_top #(
       .slot_phase    (slot_phase)
   );
 
-  // the parser and deparser still decode their own region
-  // verilator lint_off PINCONNECTEMPTY
   kmap_csr #(
       .STAGES(STAGES)
   ) u_csr (
@@ -210,8 +202,8 @@ module kmap_top #(
       .csr_cfg_rd       (csr_cfg_rd),
       .csr_cfg_addr     (csr_cfg_addr),
       .csr_cfg_stage_sel(csr_cfg_stage_sel),
-      .csr_cfg_prs_sel  (),
-      .csr_cfg_dep_sel  (),
+      .csr_cfg_prs_sel  (csr_cfg_prs_sel),
+      .csr_cfg_dep_sel  (csr_cfg_dep_sel),
       .csr_cfg_wdata    (csr_cfg_wdata),
       .csr_cfg_copy     (csr_cfg_copy),
       .prs_cfg_rdata    (prs_cfg_rdata),
@@ -244,7 +236,6 @@ module kmap_top #(
       .stg_err_dbe      (stg_err_dbe),
       .stg_err_loc      (stg_err_loc)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   assign stg_roles_diff = |stg_roles_diff_stage;
   assign stg_bubble_req = |stg_bubble_req_stage;
@@ -259,6 +250,7 @@ module kmap_top #(
       .s_axis_tkeep  (s_axis_tkeep),
       .s_axis_tlast  (s_axis_tlast),
       .s_axis_tuser  (s_axis_tuser),
+      .csr_cfg_sel   (csr_cfg_prs_sel),
       .csr_cfg_wr    (csr_cfg_wr),
       .csr_cfg_rd    (csr_cfg_rd),
       .csr_cfg_addr  (csr_cfg_addr),
@@ -285,10 +277,6 @@ module kmap_top #(
       .prs_flip_ack  (prs_flip_ack),
       .prs_epoch     (prs_epoch),
       .prs_pkt_in    (prs_pkt_in),
-      .prs_fmap_b0   (prs_fmap_b0),
-      .prs_fmap_b1   (prs_fmap_b1),
-      .prs_hlen_b0   (prs_hlen_b0),
-      .prs_hlen_b1   (prs_hlen_b1),
       .prs_vld_o     (stg_vld_chain[0]),
       .prs_phv_o     (stg_phv_chain[0+:PHV_W]),
       .prs_hv_o      (stg_hv_chain[0+:HV_W]),
@@ -346,33 +334,31 @@ module kmap_top #(
   endgenerate
 
   kmap_dep u_dep (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .prs_epoch    (prs_epoch),
-      .dep_vld_i    (stg_vld_chain[STAGES]),
-      .dep_phv_i    (stg_phv_chain[STAGES*PHV_W+:PHV_W]),
-      .dep_hv_i     (stg_hv_chain[STAGES*HV_W+:HV_W]),
-      .dep_md_i     (stg_md_chain[STAGES*MD_W+:MD_W]),
-      .prs_fmap_b0  (prs_fmap_b0),
-      .prs_fmap_b1  (prs_fmap_b1),
-      .prs_hlen_b0  (prs_hlen_b0),
-      .prs_hlen_b1  (prs_hlen_b1),
-      .csr_cfg_wr   (csr_cfg_wr),
-      .csr_cfg_rd   (csr_cfg_rd),
-      .csr_cfg_addr (csr_cfg_addr),
-      .csr_cfg_wdata(csr_cfg_wdata),
-      .csr_cfg_copy (csr_cfg_copy),
-      .dep_cfg_rdata(dep_cfg_rdata),
-      .dep_cfg_hit  (dep_cfg_hit),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tkeep (m_axis_tkeep),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tuser (m_axis_tuser),
-      .dep_hold_next(dep_hold_next),
-      .dep_pkt_out  (dep_pkt_out),
-      .dep_pkt_drop (dep_pkt_drop)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .prs_epoch      (prs_epoch),
+      .dep_vld_i      (stg_vld_chain[STAGES]),
+      .dep_phv_i      (stg_phv_chain[STAGES*PHV_W+:PHV_W]),
+      .dep_hv_i       (stg_hv_chain[STAGES*HV_W+:HV_W]),
+      .dep_md_i       (stg_md_chain[STAGES*MD_W+:MD_W]),
+      .csr_cfg_sel    (csr_cfg_dep_sel),
+      .csr_cfg_prs_sel(csr_cfg_prs_sel),
+      .csr_cfg_wr     (csr_cfg_wr),
+      .csr_cfg_rd     (csr_cfg_rd),
+      .csr_cfg_addr   (csr_cfg_addr),
+      .csr_cfg_wdata  (csr_cfg_wdata),
+      .csr_cfg_copy   (csr_cfg_copy),
+      .dep_cfg_rdata  (dep_cfg_rdata),
+      .dep_cfg_hit    (dep_cfg_hit),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tkeep   (m_axis_tkeep),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tuser   (m_axis_tuser),
+      .dep_hold_next  (dep_hold_next),
+      .dep_pkt_out    (dep_pkt_out),
+      .dep_pkt_drop   (dep_pkt_drop)
   );
 
 endmodule
