@@ -145,6 +145,8 @@ module kmap_prs_cfg (
       .bank_value      (prs_cfg_read),
       .bank_cfg_word   (prs_cfg_word),
       .bank_shadow_word(prs_cfg_shadow_word),
+      .bank_active_word(),
+      .bank_load_word  (),
       .bank0_q         (prs_cfg_b0_q),
       .bank1_q         (prs_cfg_b1_q),
       .bank_rdata      (prs_cfg_rdata),
