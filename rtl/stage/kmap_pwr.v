@@ -63,7 +63,7 @@ module kmap_pwr #(
   output wire [31:0] pwr_cfg_rdata;
   output wire pwr_cfg_hit;
   // verilator lint_off UNUSEDSIGNAL
-  // carriage form leaves one unused
+  // split banks leave some bits unused
   input wire [BANKS-1:0] pwr_bank_en;
   input wire [CARRIAGE-1:0] pwr_carriage_en;
   // verilator lint_on UNUSEDSIGNAL
@@ -78,13 +78,16 @@ module kmap_pwr #(
   input wire [PWR_MEMEN_W-1:0] pwr_ev_memen;
   // verilator lint_on UNUSEDSIGNAL
 
-  wire [BANKS-1:0] pwr_gate_en;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
+  wire [BANKS-1:0] pwr_gate_en;
   wire [BANKS-1:0] pwr_open;
-  wire pwr_count_en;
   wire [N_COUNT-1:0] pwr_clear;
   wire [N_COUNT*COUNT_W-1:0] pwr_counts;
+  wire pwr_event_en;
+  wire pwr_event_gclk;
+  wire [N_COUNT-1:0] pwr_counter_en;
+  wire [N_COUNT-1:0] pwr_counter_gclk;
   // verilator lint_on UNUSEDSIGNAL
 
   // bank gates
@@ -92,16 +95,16 @@ module kmap_pwr #(
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       if (COUNTERS != 0 && bank == BANK_OWN) begin : g_own
-        assign pwr_gate_en[bank] = pwr_bank_en[bank] | pwr_count_en;
-      end else begin : g_unit
+        assign pwr_gate_en[bank] = |pwr_counter_en[N_GCOUNT-1:0];
+        assign pwr_gclk[bank]    = 1'b0;
+        assign pwr_open[bank]    = pwr_gate_en[bank];
+      end else if (CARRIAGE > 1 && bank == 0) begin : g_split
         assign pwr_gate_en[bank] = pwr_bank_en[bank];
-      end
-
-      if (CARRIAGE > 1 && bank == 0) begin : g_split
-        assign pwr_gclk[bank] = 1'b0;
-        assign pwr_open[bank] = |pwr_carriage_en;
+        assign pwr_gclk[bank]    = 1'b0;
+        assign pwr_open[bank]    = |pwr_carriage_en;
       end else begin : g_gate
-        assign pwr_open[bank] = pwr_gate_en[bank];
+        assign pwr_gate_en[bank] = pwr_bank_en[bank];
+        assign pwr_open[bank]    = pwr_gate_en[bank];
 
         kmap_icg u_icg (
             .clk        (clk),
@@ -147,7 +150,6 @@ module kmap_pwr #(
       reg [N_GCOUNT*COUNT_W-1:0] pwr_next;
       reg [N_GCOUNT-1:0] pwr_change;
       reg [COUNT_W:0] pwr_sum;
-      reg [N_GCOUNT*COUNT_W-1:0] pwr_count_q;
       wire pwr_own_inc;
       reg pwr_own_inc_q;
       reg [COUNT_W-1:0] pwr_own_q;
@@ -209,10 +211,22 @@ module kmap_pwr #(
         end
       end
 
-      // The events and clears of a cycle are registered on the free clock and
-      // reach the counters one cycle later. The events come from the stage
-      // inputs through its memory enables, too late for an add in the same cycle.
-      always @(posedge clk or negedge rst_n) begin
+      // The events and clears of a cycle are registered and reach the counters
+      // one cycle later. The events come from the stage inputs through its
+      // memory enables, too late for an add in the same cycle. The gate of
+      // these registers also opens in the cycle after an event or a clear, to
+      // load the zero that follows it.
+      assign pwr_event_en = (|pwr_inc) | pwr_own_inc | (|pwr_clear) |
+          (|pwr_inc_q) | pwr_own_inc_q | (|pwr_clear_q);
+
+      kmap_icg u_event_icg (
+          .clk        (clk),
+          .icg_en     (pwr_event_en),
+          .icg_test_en(pwr_test_en),
+          .icg_gclk   (pwr_event_gclk)
+      );
+
+      always @(posedge pwr_event_gclk or negedge rst_n) begin
         if (!rst_n) begin
           pwr_inc_q     <= {N_GCOUNT * INC_W{1'b0}};
           pwr_own_inc_q <= 1'b0;
@@ -227,10 +241,10 @@ module kmap_pwr #(
       // saturating add, clear wins
       always @* begin
         for (add = 0; add < N_GCOUNT; add = add + 1) begin
-          pwr_sum = {1'b0, pwr_count_q[COUNT_W*add+:COUNT_W]} +
+          pwr_sum = {1'b0, pwr_counts[COUNT_W*add+:COUNT_W]} +
               {{(COUNT_W + 1 - INC_W) {1'b0}}, pwr_inc_q[INC_W*add+:INC_W]};
           pwr_change[add] = (|pwr_inc_q[INC_W*add+:INC_W]) &
-              (pwr_count_q[COUNT_W*add+:COUNT_W] != COUNT_MAX);
+              (pwr_counts[COUNT_W*add+:COUNT_W] != COUNT_MAX);
           if (pwr_clear_q[add]) begin
             pwr_next[COUNT_W*add+:COUNT_W] = {COUNT_W{1'b0}};
           end else if (pwr_sum[COUNT_W]) begin
@@ -241,22 +255,46 @@ module kmap_pwr #(
         end
       end
 
-      assign pwr_count_en = |(pwr_change | pwr_clear_q[N_GCOUNT-1:0]);
+      // one gate per counter
+      for (cnt = 0; cnt < N_GCOUNT; cnt = cnt + 1) begin : g_counter
+        reg [COUNT_W-1:0] pwr_count_q;
 
-      // counter bank
-      always @(posedge pwr_gclk[BANK_OWN] or negedge rst_n) begin
-        if (!rst_n) begin
-          pwr_count_q <= {N_GCOUNT * COUNT_W{1'b0}};
-        end else begin
-          pwr_count_q <= pwr_next;
+        assign pwr_counter_en[cnt] = pwr_change[cnt] | pwr_clear_q[cnt];
+
+        kmap_icg u_icg (
+            .clk        (clk),
+            .icg_en     (pwr_counter_en[cnt]),
+            .icg_test_en(pwr_test_en),
+            .icg_gclk   (pwr_counter_gclk[cnt])
+        );
+
+        always @(posedge pwr_counter_gclk[cnt] or negedge rst_n) begin
+          if (!rst_n) begin
+            pwr_count_q <= {COUNT_W{1'b0}};
+          end else begin
+            pwr_count_q <= pwr_next[COUNT_W*cnt+:COUNT_W];
+          end
         end
+
+        assign pwr_counts[COUNT_W*cnt+:COUNT_W] = pwr_count_q;
       end
 
-      // The counter bank's own open count changes in the cycle after each
-      // open cycle of that bank, so it runs on the free clock.
-      assign pwr_own_inc = pwr_gate_en[BANK_OWN] | pwr_test_en;
+      // The open count of bank 7 leaves out its own gate, which would
+      // otherwise reopen itself in every cycle after an open one.
+      assign pwr_own_inc = pwr_open[BANK_OWN] | pwr_test_en;
+      assign pwr_counter_en[CNT_OWN] = pwr_clear_q[CNT_OWN] |
+          (pwr_own_inc_q & (pwr_own_q != COUNT_MAX));
 
-      always @(posedge clk or negedge rst_n) begin
+      kmap_icg u_own_icg (
+          .clk        (clk),
+          .icg_en     (pwr_counter_en[CNT_OWN]),
+          .icg_test_en(pwr_test_en),
+          .icg_gclk   (pwr_counter_gclk[CNT_OWN])
+      );
+
+      // The load conditions repeat the gate enable, because the scan test
+      // enable opens the gate in every cycle.
+      always @(posedge pwr_counter_gclk[CNT_OWN] or negedge rst_n) begin
         if (!rst_n) begin
           pwr_own_q <= {COUNT_W{1'b0}};
         end else if (pwr_clear_q[CNT_OWN]) begin
@@ -266,13 +304,16 @@ module kmap_pwr #(
         end
       end
 
-      assign pwr_counts = {pwr_own_q, pwr_count_q};
+      assign pwr_counts[COUNT_W*CNT_OWN+:COUNT_W] = pwr_own_q;
     end else begin : g_plain
-      assign pwr_count_en  = 1'b0;
-      assign pwr_clear     = {N_COUNT{1'b0}};
-      assign pwr_counts    = {N_COUNT * COUNT_W{1'b0}};
-      assign pwr_cfg_hit   = 1'b0;
-      assign pwr_cfg_rdata = 32'd0;
+      assign pwr_event_en     = 1'b0;
+      assign pwr_event_gclk   = 1'b0;
+      assign pwr_counter_en   = {N_COUNT{1'b0}};
+      assign pwr_counter_gclk = {N_COUNT{1'b0}};
+      assign pwr_clear        = {N_COUNT{1'b0}};
+      assign pwr_counts       = {N_COUNT * COUNT_W{1'b0}};
+      assign pwr_cfg_hit      = 1'b0;
+      assign pwr_cfg_rdata    = 32'd0;
     end
   endgenerate
 

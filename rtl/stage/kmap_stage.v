@@ -692,8 +692,8 @@ module kmap_stage (
       .mtr_cfg_en(mtr_cfg_en)
   );
 
-  // Bank 0 runs on the carriage gates, one per slot register. Bank 7 is the
-  // counters' own and opens inside kmap_pwr.
+  // Bank 0 runs on the carriage gates, one per slot register. Bank 7 holds
+  // the activity counters, each behind a gate of its own inside kmap_pwr.
   assign pwr_carriage_en = {act_slot_en, seq_slot_en};
   assign pwr_bank_en[BANK_PHV] = |pwr_carriage_en;
   assign pwr_bank_en[BANK_MATCH] = kx_match_en | seq_match_en | em_match_en;

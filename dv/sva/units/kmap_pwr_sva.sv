@@ -21,7 +21,11 @@ module kmap_pwr_sva #(
     input logic [     RMW_W-1:0] pwr_ev_rmw,
     input logic [   MEMEN_W-1:0] pwr_ev_memen,
     input logic [          12:0] pwr_clear,
-    input logic [13*COUNT_W-1:0] pwr_counts
+    input logic [13*COUNT_W-1:0] pwr_counts,
+    input logic                  pwr_event_en,
+    input logic                  pwr_event_gclk,
+    input logic [          12:0] pwr_counter_en,
+    input logic [          12:0] pwr_counter_gclk
 );
 
   localparam int N_COUNT = 13;
@@ -55,7 +59,7 @@ module kmap_pwr_sva #(
     logic [MEMEN_W-1:0] inc_q[N_COUNT];
     logic [N_COUNT-1:0] clear_q;
     logic [COUNT_W-1:0] step_q[N_COUNT];
-    logic own_pulse_q;
+    logic [N_COUNT-1:0] pulse_q;
 
     // events of the cycle, one per counter
     always_comb begin
@@ -80,19 +84,38 @@ module kmap_pwr_sva #(
       end
     end
 
-    // toggles on every pulse of the counter bank clock
-    always_ff @(posedge pwr_gclk[BANK_OWN] or negedge rst_n) begin
-      if (!rst_n) own_pulse_q <= 1'b0;
-      else own_pulse_q <= !own_pulse_q;
-    end
+    // bank 7 is open when another counter's gate is
+    a_own_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pwr_open[BANK_OWN] == |pwr_counter_en[N_GCOUNT-1:0]);
 
-    // the counter bank changes only on a pulse of its own clock
-    a_own_bank :
-    assert property (@(posedge clk) disable iff (!rst_n) $changed(
-        pwr_counts[N_GCOUNT*COUNT_W-1:0]
-    ) |-> $changed(
-        own_pulse_q
-    ));
+    // the event registers load through a gate of their own
+    a_event_gated :
+    assert property (@(posedge pwr_event_gclk) disable iff (!rst_n) pwr_event_en || pwr_test_en);
+
+    for (genvar count = 0; count < N_COUNT; count++) begin : g_gate
+      // toggles on every pulse of the counter's gated clock
+      always_ff @(posedge pwr_counter_gclk[count] or negedge rst_n) begin
+        if (!rst_n) pulse_q[count] <= 1'b0;
+        else pulse_q[count] <= !pulse_q[count];
+      end
+
+      // the gate opens exactly when the counter is cleared or can still count
+      a_counter_en :
+      assert property (@(posedge clk) disable iff (!rst_n) pwr_counter_en[count] == (clear_q[count] ||
+                       (inc_q[count] != '0 && pwr_counts[COUNT_W*count+:COUNT_W] != COUNT_MAX)));
+      a_counter_gated :
+      assert property (@(posedge pwr_counter_gclk[count]) disable iff (!rst_n)
+                       pwr_counter_en[count] || pwr_test_en);
+
+      // a counter changes only on a pulse of its own clock
+      a_counter_clock :
+      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+          pwr_counts[COUNT_W*count+:COUNT_W]
+      ) |-> $changed(
+          pulse_q[count]
+      ));
+    end
 
     // each counter plus its registered events, saturated
     always_ff @(posedge clk) begin

@@ -65,6 +65,8 @@ module tb_pwr;
   logic [N_PWR_BANK-1:0] gclk[N_DUT];
   logic whole_gclk[DUT_SPLIT];
   logic [SPLIT-1:0] carriage_gclk;
+  logic [N_COUNT-1:0] counter_gclk[N_DUT];
+  logic event_gclk[N_DUT];
 
   kmap_pwr u_wide (
       .clk              (clk),
@@ -140,6 +142,14 @@ module tb_pwr;
 
   always #5 clk = ~clk;
 
+  // the gates in front of each copy's counters
+  assign counter_gclk[0] = u_wide.pwr_counter_gclk;
+  assign counter_gclk[1] = u_narrow.pwr_counter_gclk;
+  assign counter_gclk[DUT_SPLIT] = u_split.pwr_counter_gclk;
+  assign event_gclk[0] = u_wide.pwr_event_gclk;
+  assign event_gclk[1] = u_narrow.pwr_event_gclk;
+  assign event_gclk[DUT_SPLIT] = u_split.pwr_event_gclk;
+
   // model state, with the events and the clear that reach the counters in the next cycle
   longint unsigned model[N_DUT][N_COUNT];
   longint unsigned pending[N_DUT][N_COUNT];
@@ -151,6 +161,12 @@ module tb_pwr;
   int unsigned expect_pulses[N_DUT][N_PWR_BANK];
   int unsigned carriage_pulses[SPLIT];
   int unsigned expect_carriage_pulses[SPLIT];
+  bit [N_COUNT-1:0] expect_counter[N_DUT];
+  bit expect_event[N_DUT];
+  int unsigned counter_pulses[N_DUT][N_COUNT];
+  int unsigned expect_counter_pulses[N_DUT][N_COUNT];
+  int unsigned event_pulses[N_DUT];
+  int unsigned expect_event_pulses[N_DUT];
 
   int errors = 0;
   int checks = 0;
@@ -168,6 +184,8 @@ module tb_pwr;
   int seen_after_reset = 0;
   int seen_split_gated = 0;
   int seen_split_partly = 0;
+  int seen_counter_partly = 0;
+  int seen_event_gated = 0;
 
   function automatic void expect_that(bit condition, string what);
     checks++;
@@ -196,12 +214,22 @@ module tb_pwr;
     always @(posedge carriage_gclk[carry]) carriage_pulses[carry]++;
   end
 
+  // counter and event gates, counted outside reset
+  for (genvar dut = 0; dut < N_DUT; dut++) begin : g_gate
+    for (genvar count = 0; count < N_COUNT; count++) begin : g_counter
+      always @(posedge counter_gclk[dut][count]) if (rst_n) counter_pulses[dut][count]++;
+    end
+    always @(posedge event_gclk[dut]) if (rst_n) event_pulses[dut]++;
+  end
+
   // One cycle of the model, from the inputs held over the cycle. The counters
-  // take the events and the clear of the cycle before, and the bank gate opens
-  // for them, so a clear still discards the events of its own cycle.
+  // take the events and the clear of the cycle before, and each counter's gate
+  // opens for its own, so a clear still discards the events of its own cycle.
   function automatic void model_cycle(bit in_reset, int clear);
     longint unsigned inc[N_COUNT];
     bit own_change;
+    bit any_inc;
+    bit any_pending;
     inc[0] = pwr_ev_slot;
     inc[1] = pwr_ev_xlook;
     inc[2] = pwr_ev_tlook;
@@ -211,13 +239,31 @@ module tb_pwr;
 
     for (int dut = 0; dut < N_DUT; dut++) begin
       inc[5] = (dut == DUT_SPLIT) ? (|pwr_carriage_en || pwr_test_en) : (pwr_bank_en[0] || pwr_test_en);
+      // each counter gate opens for a clear or an increment below the top
+      for (int count = 0; count < N_COUNT; count++) begin
+        expect_counter[dut][count] = !in_reset && (pwr_test_en || count == pending_clear ||
+                                                   (pending[dut][count] != 0 && model[dut][count] != top[dut]));
+      end
       own_change = (pending_clear >= 0 && pending_clear < N_GCOUNT);
       for (int count = 0; count < N_GCOUNT; count++) begin
         if (pending[dut][count] != 0 && model[dut][count] != top[dut]) own_change = 1'b1;
       end
+
+      // bank 7 has no clock of its own, and counts the cycles in which another counter changes
       expect_pulse[dut] = pwr_bank_en | {N_PWR_BANK{pwr_test_en}};
-      expect_pulse[dut][BANK_OWN] = pwr_bank_en[BANK_OWN] || pwr_test_en || own_change;
-      inc[5+BANK_OWN] = expect_pulse[dut][BANK_OWN];
+      expect_pulse[dut][BANK_OWN] = 1'b0;
+      inc[5+BANK_OWN] = pwr_test_en || own_change;
+
+      // the event gate opens for a new event or clear, and once more to load the zero after it
+      any_inc = (clear >= 0);
+      for (int count = 0; count < N_COUNT; count++) any_inc |= (inc[count] != 0);
+      any_pending = !in_reset && pending_clear >= 0;
+      for (int count = 0; count < N_COUNT; count++)
+      any_pending |= !in_reset && (pending[dut][count] != 0);
+      expect_event[dut] = pwr_test_en || any_inc || any_pending;
+      if (dut == 0 && !in_reset && !pwr_test_en && !expect_event[0]) seen_event_gated++;
+      if (dut == 0 && !in_reset && !pwr_test_en && expect_counter[0] != '0 && !(&expect_counter[0]))
+        seen_counter_partly++;
       if (dut == DUT_SPLIT) begin
         expect_pulse[dut][0] = 1'b0;
         expect_carriage = pwr_carriage_en | {SPLIT{pwr_test_en}};
@@ -227,9 +273,9 @@ module tb_pwr;
           seen_split_partly++;
       end
       if (dut == 0) begin
-        if (expect_pulse[0][BANK_OWN]) seen_own_open++;
+        if (inc[5+BANK_OWN] != 0) seen_own_open++;
         else seen_own_gated++;
-        if (!expect_pulse[0][BANK_OWN] && !in_reset && pwr_bank_en[BANK_OWN-1:0] == '0)
+        if (inc[5+BANK_OWN] == 0 && !in_reset && pwr_bank_en[BANK_OWN-1:0] == '0)
           seen_idle_closed++;
       end
 
@@ -332,6 +378,24 @@ module tb_pwr;
     end
   endtask
 
+  // counter and event gates in the cycle just ended
+  function automatic void gate_check(int dut, bit in_reset);
+    for (int count = 0; count < N_COUNT; count++) begin
+      expect_that(counter_gclk[dut][count] == expect_counter[dut][count], $sformatf(
+                  "dut %0d counter %0d gate clock %0b, expected %0b",
+                  dut,
+                  count,
+                  counter_gclk[dut][count],
+                  expect_counter[dut][count]
+                  ));
+      if (expect_counter[dut][count]) expect_counter_pulses[dut][count]++;
+    end
+    expect_that(
+        event_gclk[dut] == expect_event[dut], $sformatf(
+        "dut %0d event gate clock %0b, expected %0b", dut, event_gclk[dut], expect_event[dut]));
+    if (expect_event[dut] && !in_reset) expect_event_pulses[dut]++;
+  endfunction
+
   initial begin
     int clear;
     int read;
@@ -350,6 +414,8 @@ module tb_pwr;
     for (int carry = 0; carry < SPLIT; carry++) expect_carriage_pulses[carry] = 0;
     for (int dut = 0; dut < N_DUT; dut++) begin
       for (int count = 0; count < N_COUNT; count++) pending[dut][count] = 0;
+      for (int count = 0; count < N_COUNT; count++) expect_counter_pulses[dut][count] = 0;
+      expect_event_pulses[dut] = 0;
     end
     pending_clear = -1;
 
@@ -362,6 +428,10 @@ module tb_pwr;
       for (int bank = 0; bank < N_PWR_BANK; bank++) pulses[dut][bank] = 0;
     end
     for (int carry = 0; carry < SPLIT; carry++) carriage_pulses[carry] = 0;
+    for (int dut = 0; dut < N_DUT; dut++) begin
+      for (int count = 0; count < N_COUNT; count++) counter_pulses[dut][count] = 0;
+      event_pulses[dut] = 0;
+    end
     first_after_reset = 1'b1;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -396,17 +466,16 @@ module tb_pwr;
       #1;
       for (int dut = 0; dut < N_DUT; dut++) begin
         for (int bank = 0; bank < N_PWR_BANK; bank++) begin
-          if (!(in_reset && bank == BANK_OWN)) begin
-            expect_that(gclk[dut][bank] == expect_pulse[dut][bank], $sformatf(
-                        "dut %0d bank %0d clock %0b, expected %0b",
-                        dut,
-                        bank,
-                        gclk[dut][bank],
-                        expect_pulse[dut][bank]
-                        ));
-          end
+          expect_that(gclk[dut][bank] == expect_pulse[dut][bank], $sformatf(
+                      "dut %0d bank %0d clock %0b, expected %0b",
+                      dut,
+                      bank,
+                      gclk[dut][bank],
+                      expect_pulse[dut][bank]
+                      ));
           if (expect_pulse[dut][bank]) expect_pulses[dut][bank]++;
         end
+        gate_check(dut, in_reset);
         if (dut < DUT_SPLIT) begin
           expect_that(whole_gclk[dut] == gclk[dut][0], $sformatf(
                       "dut %0d carriage clock is not bank 0", dut));
@@ -464,6 +533,7 @@ module tb_pwr;
           for (int bank = 0; bank < N_PWR_BANK; bank++) begin
             if (expect_pulse[dut][bank]) expect_pulses[dut][bank]++;
           end
+          gate_check(dut, 1'b0);
         end
         for (int carry = 0; carry < SPLIT; carry++) begin
           if (expect_carriage[carry]) expect_carriage_pulses[carry]++;
@@ -473,9 +543,8 @@ module tb_pwr;
     end
     csr_cfg_rd = 1'b0;
 
-    // pulses in reset are not predicted for the counter bank
     for (int dut = 0; dut < N_DUT; dut++) begin
-      for (int bank = 0; bank < BANK_OWN; bank++) begin
+      for (int bank = 0; bank < N_PWR_BANK; bank++) begin
         expect_that(pulses[dut][bank] == expect_pulses[dut][bank], $sformatf(
                     "dut %0d bank %0d pulses %0d, expected %0d",
                     dut,
@@ -484,6 +553,21 @@ module tb_pwr;
                     expect_pulses[dut][bank]
                     ));
       end
+      for (int count = 0; count < N_COUNT; count++) begin
+        expect_that(counter_pulses[dut][count] == expect_counter_pulses[dut][count], $sformatf(
+                    "dut %0d counter %0d gate pulses %0d, expected %0d",
+                    dut,
+                    count,
+                    counter_pulses[dut][count],
+                    expect_counter_pulses[dut][count]
+                    ));
+      end
+      expect_that(event_pulses[dut] == expect_event_pulses[dut], $sformatf(
+                  "dut %0d event gate pulses %0d, expected %0d",
+                  dut,
+                  event_pulses[dut],
+                  expect_event_pulses[dut]
+                  ));
     end
 
     for (int carry = 0; carry < SPLIT; carry++) begin
@@ -506,6 +590,8 @@ module tb_pwr;
     expect_that(seen_foreign > 100, "foreign addresses were tried");
     expect_that(seen_own_gated > 1000 && seen_own_open > 1000, "counter bank both gated and open");
     expect_that(seen_idle_closed > 1000, "counter bank closed while every other bank was gated");
+    expect_that(seen_counter_partly > 1000, "some counter gates open and others closed");
+    expect_that(seen_event_gated > 1000, "event gate closed");
     expect_that(seen_after_reset == 2, "reads in the first cycle after each reset");
 
     $display(
