@@ -7,17 +7,20 @@ extern "C" {
 static int obs_mem_en[8];
 static int obs_ord_go[8];
 static int obs_tc_wr[8];
+static int obs_count_gate[8];
 
-void kmap_obs_put(int stage, int mem_en, int ord_go, int tc_wr)
+void kmap_obs_put(int stage, int mem_en, int ord_go, int tc_wr, int count_gate)
 {
     obs_mem_en[stage & 7] = mem_en;
     obs_ord_go[stage & 7] = ord_go;
     obs_tc_wr[stage & 7] = tc_wr;
+    obs_count_gate[stage & 7] = count_gate;
 }
 
 int kmap_obs_mem_en(int stage) { return obs_mem_en[stage & 7]; }
 int kmap_obs_ord_go(int stage) { return obs_ord_go[stage & 7]; }
 int kmap_obs_tc_wr(int stage) { return obs_tc_wr[stage & 7]; }
+int kmap_obs_count_gate(int stage) { return obs_count_gate[stage & 7]; }
 
 /* slot register copies of the last clock edge against the reference */
 static int slot_ref = -1;

@@ -20,12 +20,16 @@ task automatic pwr_read(int s, int k, output int unsigned value);
 endtask
 
 // a plain table for the power estimate, and the bypassed stages' gating
-task automatic pwr_report(string name, int unsigned run_cycles, bit check_bypass);
+task automatic pwr_report(string name, int unsigned run_cycles, bit check_bypass,
+                          int unsigned gate_start[8][14]);
   int unsigned r[STAGES][5 + N_PWR_BANK];
+  int unsigned gate[STAGES][14];
   string row;
   bit [N_PWR_BANK-1:0] idle_banks = (1 << BANK_MATCH) | (1 << BANK_TKEY) | (1 << BANK_ACT) | (1 << BANK_RMW) |
                                      (1 << BANK_IMEM);
   int v;
+  for (int s = 0; s < STAGES; s++)
+    for (int g = 0; g < 14; g++) gate[s][g] = sb.gate_open[s][g] - gate_start[s][g];
   for (int s = 0; s < STAGES; s++) for (int k = 0; k < 5 + N_PWR_BANK; k++) pwr_read(s, k, r[s][k]);
   $display("%s: activity over %0d cycles", name, run_cycles);
   $display(
@@ -46,6 +50,48 @@ task automatic pwr_report(string name, int unsigned run_cycles, bit check_bypass
                 "%s: bypassed stage %0d bank %0d open in %0d cycles", name, s, b, r[s][5+b]));
       end
   end
+
+`ifndef KMAP_GL
+  // Each counter gate opens once per change. A counter that steps by one
+  // opened its gate in as many cycles as it counted, before the reads below
+  // opened bank 5 and with it PWR_OPEN[5] and [7].
+  $display("%s: open cycles of the counter gates over %0d cycles", name, run_cycles);
+  $display(
+      "%s: stage      slots      xlook      tlook        rmw      memen   open0    open1    open2    open3    open4    open5    open6    open7   events",
+      name);
+  for (int s = 0; s < STAGES; s++) begin
+    row = $sformatf("%s: %5d", name, s);
+    for (int k = 0; k < 5; k++) row = {row, $sformatf(" %10d", gate[s][k])};
+    for (int b = 0; b < N_PWR_BANK; b++) row = {row, $sformatf(" %8d", gate[s][5+b])};
+    row = {row, $sformatf(" %8d", gate[s][13])};
+    $display("%s", row);
+    for (int k = 0; k < 5 + N_PWR_BANK; k++) begin
+      if (k == 5 + BANK_CFG || k == 5 + BANK_CNT) continue;
+      if (k == 3 || k == 4)
+        check(gate[s][k] <= r[s][k], $sformatf(
+              "%s: stage %0d counter %03h gate open in %0d cycles, counted %0d",
+              name,
+              s,
+              pwr_offset(
+                  k
+              ),
+              gate[s][k],
+              r[s][k]
+              ));
+      else
+        check(gate[s][k] == r[s][k], $sformatf(
+              "%s: stage %0d counter %03h gate open in %0d cycles, counted %0d",
+              name,
+              s,
+              pwr_offset(
+                  k
+              ),
+              gate[s][k],
+              r[s][k]
+              ));
+    end
+  end
+`endif
 endtask
 
 // idle after reset: with no header and no access a stage keeps every count
@@ -103,6 +149,7 @@ task automatic t_zonal_load(string name, int spacing);
   int n_hdr = -1;
   int unsigned t0;
   int n_bypass = 0;
+  int unsigned gate_start[8][14];
   longint ts0 = 64'd5_000_000_000;
   string saif;
   start();
@@ -136,6 +183,10 @@ task automatic t_zonal_load(string name, int spacing);
         "zonal program bypasses %0d stages", n_bypass));
   wait_cycles(50);
   pwr_clear();
+
+  // the gates of the last clears open after their write responses
+  wait_cycles(8);
+  gate_start = sb.gate_open;
   t0 = axil_if.cycle;
   if (saif != "") saif_open(saif);
 
@@ -161,7 +212,7 @@ task automatic t_zonal_load(string name, int spacing);
     saif_close();
     $display("%s: activity file %s over %0d cycles", name, saif, axil_if.cycle - t0);
   end
-  pwr_report(name, axil_if.cycle - t0, 1);
+  pwr_report(name, axil_if.cycle - t0, 1, gate_start);
 endtask
 
 // every stage applies an exact, a ternary and a stateful table

@@ -10,6 +10,7 @@ package kmap_tb_pkg;
   import "DPI-C" function int kmap_obs_mem_en(input int stage);
   import "DPI-C" function int kmap_obs_ord_go(input int stage);
   import "DPI-C" function int kmap_obs_tc_wr(input int stage);
+  import "DPI-C" function int kmap_obs_count_gate(input int stage);
 `endif
   import "DPI-C" function void km_init(input int stages);
   import "DPI-C" function int km_axil_write(
@@ -1040,6 +1041,7 @@ package kmap_tb_pkg;
     virtual kmap_obs_if obs;
 
     kmap_hdr pend[$];
+    int unsigned gate_open[8][14];
     int n_in = 0;
     int n_out = 0;
     int n_gap = 0;
@@ -1196,6 +1198,10 @@ package kmap_tb_pkg;
     function bit obs_tc_wr(int s);
       return s < STAGES && kmap_obs_tc_wr(s) != 0;
     endfunction
+
+    function bit [13:0] obs_count_gate(int s);
+      return s < STAGES ? 14'(kmap_obs_count_gate(s)) : '0;
+    endfunction
 `else
     function bit [10:0] obs_mem_en(int s);
       return obs.mem_en_q[s];
@@ -1208,13 +1214,27 @@ package kmap_tb_pkg;
     function bit obs_tc_wr(int s);
       return obs.tc_wr_q[s];
     endfunction
+
+    function bit [13:0] obs_count_gate(int s);
+      return obs.count_gate_q[s];
+    endfunction
 `endif
+
+    // open cycles of each stage's counter gates and event register gate, from reset on
+    function void count_gates();
+      bit [13:0] open;
+      for (int s = 0; s < STAGES; s++) begin
+        open = obs_count_gate(s);
+        for (int g = 0; g < 14; g++) gate_open[s][g] += open[g];
+      end
+    endfunction
 
     function void step();
       int unsigned c = iv.cycle;
       bit live = obs.rst_n_q && !skip_step;
       bit moving = live && !obs.hold_q;
       int k = pc % RING;
+      count_gates();
       if (!ov.ready_q) begin
         ever_low = 1;
         last_low = c;

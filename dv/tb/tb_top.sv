@@ -59,14 +59,15 @@ module tb_top;
       .irq           (axil_if.irq)
   );
 
-  // memory enables and ordered command placement of every built stage
+  // memory enables, ordered command placement and activity counter gates of every built stage
 `ifdef KMAP_GL
   // The stage netlist keeps none of these nets, and the slot register of the
   // top runs in step with the stages' own.
   for (genvar s = 0; s < N_STAGE; s++) begin : g_obs
     assign obs_if.mem_en[s] = '0;
     assign obs_if.ord_go[s] = 1'b0;
-    assign obs_if.tc_wr[s]  = 1'b0;
+    assign obs_if.tc_wr[s] = 1'b0;
+    assign obs_if.count_gate[s] = '0;
   end
   assign obs_if.hold  = u_dut.u_slot.slot_hold;
   assign obs_if.phase = u_dut.u_slot.slot_phase;
@@ -77,7 +78,8 @@ module tb_top;
   for (genvar s = 0; s < N_STAGE; s++) begin : g_obs
     assign obs_if.mem_en[s] = '0;
     assign obs_if.ord_go[s] = 1'b0;
-    assign obs_if.tc_wr[s]  = 1'b0;
+    assign obs_if.tc_wr[s] = 1'b0;
+    assign obs_if.count_gate[s] = '0;
   end
   assign obs_if.hold  = u_dut.u_slot.slot_hold;
   assign obs_if.phase = u_dut.u_slot.slot_phase;
@@ -86,11 +88,15 @@ module tb_top;
     if (s < STAGES) begin : g_built
       assign obs_if.mem_en[s] = u_dut.g_stage[s].u_stage.stg_mem_en;
       assign obs_if.ord_go[s] = u_dut.g_stage[s].u_stage.stg_ord_go;
-      assign obs_if.tc_wr[s]  = u_dut.g_stage[s].u_stage.stg_tc_wr;
+      assign obs_if.tc_wr[s] = u_dut.g_stage[s].u_stage.stg_tc_wr;
+      assign obs_if.count_gate[s] = {
+        u_dut.g_stage[s].u_stage.u_pwr.pwr_event_en, u_dut.g_stage[s].u_stage.u_pwr.pwr_counter_en
+      };
     end else begin : g_absent
       assign obs_if.mem_en[s] = '0;
       assign obs_if.ord_go[s] = 1'b0;
-      assign obs_if.tc_wr[s]  = 1'b0;
+      assign obs_if.tc_wr[s] = 1'b0;
+      assign obs_if.count_gate[s] = '0;
     end
   end
   assign obs_if.hold  = u_dut.g_stage[0].u_stage.slot_hold;
