@@ -94,6 +94,47 @@ SYN_UNITS=kmap_mtr`` at commit 24ce004) meets the clock with 0.702 ns to
 spare, on the same path from ``rmw_far_c9`` to ``meter_cfirst_c10``, in
 33,469 cells and 0.51 mm2.
 
+Each activity counter of ``kmap_pwr`` has a clock gate of its own, and the
+event and clear registers in front of the counters have one more. With its
+default parameters (eight banks, bank 0 not split) ``kmap_pwr`` synthesized
+alone gave the figures below (``make synth-unit-kmap_pwr``). In a stage,
+whose bank 0 has six carriage gates, ``u_pwr`` holds 26 gates instead of 13.
+``make synth SYN_UNITS=kmap_stage`` was started on commit 82b24dd and was
+stopped by the kernel's out-of-memory handler in technology mapping after 31
+minutes, while other syntheses shared the machine. It was not repeated, so
+the stage figures above are those of a version with one gate for the
+counter bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter gating
+     - commit
+     - clock gates
+     - flops
+     - cells
+     - area (um2)
+     - worst setup slack (ns)
+   * - one gate for the counter bank
+     - 199e301
+     - 8
+     - 480
+     - 2,682
+     - 45,266
+     - +5.343
+   * - one gate per counter
+     - 82b24dd
+     - 21
+     - 480
+     - 2,714
+     - 45,806
+     - +5.489
+
+The 13 added ``sg13g2_lgcp_1`` take 354 um2 of the 541 um2 added, and the
+enable logic the rest. The worst path into the enable of the event gate
+starts at ``csr_cfg_addr`` with the 2.5 ns input delay of ``syn/kmap.sdc``
+and meets the clock with 6.585 ns to spare.
+
 The worst path of the parser (+0.384 ns) starts at the epoch bit ``stp_epoch_o`` of
 parse step 3 and reaches the state register of step 4 through a chain of 23
 single-drive buffers, which synthesis builds for the fanout of that bit. The

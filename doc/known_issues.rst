@@ -13,15 +13,21 @@ Features
    * - feature
      - state
    * - clock gating of the activity counters (``kmap_pwr``)
-     - A stage has eight clock gate banks (0 to 7), and bank 7 holds the
-       activity counters as one bank of 384 flops. The counters count open
-       cycles, so an idle stage keeps bank 7 closed, but the bank opens in
-       every cycle in which any other counter of the stage changes, and a
-       header opens bank 0 for several cycles. In ``zonal_load10`` on the
-       two-stage build with ``+zonal_headers=4000``, ``PWR_OPEN[7]`` of a
-       stage reads 58,701 of 80,078 counted cycles. The whole bank is loaded for every change, low bits
-       and high bits alike. This is a known weakness of the activity
-       counters' own power.
+     - Each of the 13 activity counters of a stage has its own clock gate,
+       which opens only in a cycle in which that counter changes or is
+       cleared, and the event and clear registers in front of them have one
+       more. A counter still loads all 32 bits for every change, low bits and
+       high bits alike, and the answer registers of ``kmap_pwr`` (33 flops)
+       stay on ``clk``. The event gate opens in every cycle with an event or
+       an open bank of the stage, so under traffic it is open in most cycles.
+       In ``zonal_load10`` on the
+       two-stage build with ``+zonal_headers=4000``, stage 0 reads
+       ``PWR_OPEN[7]`` = 54,865 of 80,078 counted cycles. Its counter gates
+       open for 124,745 counter loads in all, against 658,380 for a single
+       gate over the 12 counters below ``PWR_OPEN[7]`` in those cycles, and
+       its event gate is open in 63,836 cycles (``make
+       build/test2/zonal_load10.result TEST_PLUSARGS=+zonal_headers=4000`` at
+       commit 6abfdc5).
    * - field map of the deparser (``kmap_top``, ``kmap_dep``)
      - The deparser reads the parser's field map and header lengths of both
        program banks (3,328 wires) straight from the registers of

@@ -1089,7 +1089,9 @@ step.
    * - ``COUNTERS``
      - 1
      - 0 leaves only the gates, with no register and no answer on the
-       configuration bus
+       configuration bus. With counters, the last bank is split into one
+       gate per counter, ``pwr_bank_en`` of that bank is not used and its
+       ``pwr_gclk`` stays low
    * - ``COUNT_W``
      - 32
      - counter width, smaller only in the unit testbench
@@ -1164,22 +1166,33 @@ The units drive events already qualified with the hold. A bank counts as open
 in a cycle in which its enable or ``pwr_test_en`` is high, and a split bank 0
 in a cycle in which any ``pwr_carriage_en`` bit is high. The events of
 a cycle (``pwr_inc_q``, and ``pwr_own_inc_q`` for ``PWR_OPEN[7]``) and the clears
-(``pwr_clear_q``) are registered on ``clk`` at its end and reach the counters at
+(``pwr_clear_q``) are registered at its end and reach the counters at
 the end of the next cycle. The memory enable count is formed from the stage
 inputs late in the cycle, too late for the 32-bit saturating add to follow it
 within one cycle at 96 MHz and the slow corner, so the add starts from flops.
 An event and a clear of the same cycle still reach the counter together, where
 the clear wins, so a clear discards the events of its own cycle and no other.
 
-The counters of ``PWR_SLOTS`` to ``PWR_OPEN[6]`` are bank 7 and load together
-on ``pwr_gclk[7]``, whose enable is ``pwr_bank_en[7]`` (tied low in a stage),
-a registered clear of one of them, or a registered event or open bank of one
-that is below the top. ``PWR_OPEN[7]`` counts the cycles in which that enable
-is high, one cycle late like the others, and is a flop on ``clk``, because in
-bank 7 it would open its own gate in every cycle after an open one. The
-counters count open cycles rather than gated ones, so that an idle stage
-changes no counter and bank 7 stays closed with the others. The read
-answer is registered like every other unit's. A read returns the count held in
+The event and clear registers have a gate of their own (``u_event_icg``).
+Its enable ``pwr_event_en`` is high in a cycle with an event, a clear or an
+open bank 7, and in the cycle after one, in which the registers load zero
+again.
+
+Bank 7 is split in the same way as bank 0. Each of the 13 counters sits
+behind its own ``kmap_icg`` (``pwr_counter_gclk[c]``, ``c`` in register order
+from ``PWR_SLOTS`` to ``PWR_OPEN[7]``). Its enable ``pwr_counter_en[c]`` is
+high only in a cycle in which the counter is cleared or takes a registered
+event while below the top, so a counter loads only when its value changes or
+it is cleared. ``pwr_gclk[7]`` stays low. Bank 7 counts as open
+(``pwr_open[7]``) in a cycle in which the gate of one of ``PWR_SLOTS`` to
+``PWR_OPEN[6]`` is open. ``PWR_OPEN[7]`` counts these cycles, one cycle late
+like the others, and leaves out its own gate, which would otherwise reopen
+itself in every cycle after an open one. The counters count open cycles
+rather than gated ones, so that an idle stage changes no counter and every
+counter gate stays closed. A bypassed stage clocks only ``PWR_SLOTS``,
+``PWR_OPEN[0]`` and ``PWR_OPEN[7]`` while headers pass through it.
+
+The read answer is registered like every other unit's. A read returns the count held in
 its strobe cycle (``csr_cfg_rd`` high), which includes the events of every
 cycle up to two before the strobe, and a counter cleared by a strobe in cycle
 ``t`` reads zero from cycle ``t + 2``.
@@ -1332,13 +1345,13 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
        imem_raw_vld)) || imem_ack_rd || act_tbl_ack || act_err_sbe ||
        act_err_dbe``
    * - 7 counters
-     - the activity counters of ``kmap_pwr``
-     - inside ``kmap_pwr``
+     - the activity counters of ``kmap_pwr``, one gate per counter
+     - ``pwr_counter_en``, inside ``kmap_pwr``
 
 The few flops that must see every cycle stay on ``clk``: the memory sweep and
 command handshake of ``em``, the hold and phase copies of every ``em_mu``, the
 error report registers of ``em`` and ``kmap_stage``, the two engine flags of
-``act_vliw`` and ``PWR_OPEN[7]``.
+``act_vliw`` and the answer registers of ``kmap_pwr``.
 
 The wide read data registers are not in a bank. Each has a ``kmap_icg`` of its
 own in its unit, fed by ``clk`` and opened only in the cycle that loads it,

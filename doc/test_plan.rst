@@ -256,6 +256,24 @@ drains, clears that stage's activity counters, sends 200 headers and drains
 again. ``PWR_SLOTS`` must read 200, and the open counts of banks 1 to 4 and 6
 (match, ternary key, action, stateful and instruction memory) must read zero.
 
+Activity counter gates
+----------------------
+
+``pwr_unit`` compares, in every cycle, the gated clock of each activity
+counter and of the event and clear registers of three ``kmap_pwr`` copies
+with the gates that its model opens: a counter's gate for a clear or a
+registered event below the top, and the event gate for a new event, clear or
+open bank 7 and in the cycle after one. It also compares their pulse totals.
+``zonal_load10`` and ``zonal_load100`` count the open cycles
+of every counter gate of every stage from the observed gate enables, from
+eight cycles after the counters are cleared to the start of the read-back. A
+counter that steps by one (``PWR_SLOTS``, ``PWR_XLOOK``, ``PWR_TLOOK``,
+``PWR_OPEN[0]`` to ``[4]`` and ``[6]``) must have opened its gate in exactly
+as many cycles as it reads, and ``PWR_RMW`` and ``PWR_MEMEN`` in no more.
+``PWR_OPEN[5]`` and ``[7]`` are not compared, because the read-back itself
+opens bank 5. The gate-level build observes no gates and prints no gate
+table.
+
 Reset release
 -------------
 

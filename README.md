@@ -46,9 +46,10 @@ The RTL is Verilog-2005 for IHP SG13G2 at 96 MHz.
 - Two program epochs with commit between two headers, SECDED on every SRAM word
   with error counters, log and interrupt.
 - Clock gates in eight banks per stage (the carriage with one gate per slot
-  register) and two each in the parser and deparser, opened only by the loads
-  of their registers, so a bypassed stage clocks only the slot registers its
-  headers pass through, and activity counters per stage.
+  register, the activity counters with one gate per counter) and two each in
+  the parser and deparser, opened only by the loads of their registers, so a
+  bypassed stage clocks only the slot registers its headers pass through and
+  the counters that count them.
 
 The features not yet complete and the targets not yet met are listed in
 [Known issues](doc/known_issues.rst).
