@@ -19,8 +19,10 @@ Features
        more. A counter still loads all 32 bits for every change, low bits and
        high bits alike, and the answer registers of ``kmap_pwr`` (33 flops)
        stay on ``clk``. The event gate opens in every cycle with an event or
-       an open bank of the stage, so under traffic it is open in most cycles.
-       In ``zonal_load10`` on the
+       an open bank of the stage and in the two cycles after it, so under
+       traffic it is open in most cycles. In ``zonal_load10`` a bypassed stage
+       opens it in 6,255 of 8,490 counted cycles (``make
+       build/test/zonal_load10.result`` at commit e819c11). In ``zonal_load10`` on the
        two-stage build with ``+zonal_headers=4000``, stage 0 reads
        ``PWR_OPEN[7]`` = 54,865 of 80,078 counted cycles. Its counter gates
        open for 124,745 counter loads in all, against 658,380 for a single
