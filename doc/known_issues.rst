@@ -22,8 +22,9 @@ Features
        an open bank of the stage and in the two cycles after it, so under
        traffic it is open in most cycles. In ``zonal_load10`` a bypassed stage
        opens it in 6,255 of 8,490 counted cycles (``make
-       build/test/zonal_load10.result`` at commit e819c11). In ``zonal_load10`` on the
-       two-stage build with ``+zonal_headers=4000``, stage 0 reads
+       build/test/zonal_load10.result`` at commit e819c11). In
+       ``zonal_load10`` on the two-stage build with ``+zonal_headers=4000``,
+       stage 0 reads
        ``PWR_OPEN[7]`` = 54,865 of 80,078 counted cycles. Its counter gates
        open for 124,745 counter loads in all, against 658,380 for a single
        gate over the 12 counters below ``PWR_OPEN[7]`` in those cycles, and
