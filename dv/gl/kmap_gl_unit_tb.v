@@ -151,7 +151,8 @@ module kmap_gl_unit_tb;
   localparam integer CONTROL_W = 9;
   localparam integer REQUEST_W = 6;
   localparam integer CLOSED_W = 1;
-  localparam integer DATA_W = 32 + STAGING_W + 2 * N_CONT * FM_W + 2 * N_HDR * HLEN_W + PHV_W + N_HDR + MD_W;
+  localparam integer DATA_W = 32 + STAGING_W + 2 * N_CONT * FM_W + 2 * N_HDR * HLEN_W + PHV_W + N_HDR + MD_W +
+      2 * N_ISO_GROUP;
 
   wire s_axis_tready;
   wire [31:0] prs_cfg_rdata;
@@ -171,6 +172,8 @@ module kmap_gl_unit_tb;
   wire [PHV_W-1:0] prs_phv_o;
   wire [N_HDR-1:0] prs_hv_o;
   wire [MD_W-1:0] prs_md_o;
+  wire [N_ISO_GROUP-1:0] prs_epochs_o;
+  wire [N_ISO_GROUP-1:0] prs_reaches_o;
 
   kmap_prs u_unit (
       .clk           (clk),
@@ -215,7 +218,9 @@ module kmap_gl_unit_tb;
       .prs_vld_o     (prs_vld_o),
       .prs_phv_o     (prs_phv_o),
       .prs_hv_o      (prs_hv_o),
-      .prs_md_o      (prs_md_o)
+      .prs_md_o      (prs_md_o),
+      .prs_epochs_o  (prs_epochs_o),
+      .prs_reaches_o (prs_reaches_o)
   );
 
   wire [CONTROL_W-1:0] control = {
@@ -242,7 +247,9 @@ module kmap_gl_unit_tb;
     prs_hlen_b1,
     prs_phv_o,
     prs_hv_o,
-    prs_md_o
+    prs_md_o,
+    prs_epochs_o,
+    prs_reaches_o
   };
 `elsif GL_UNIT_DEP
   localparam UNIT = "kmap_dep";
@@ -303,12 +310,14 @@ module kmap_gl_unit_tb;
   localparam integer CONTROL_W = 16;
   localparam integer REQUEST_W = 11;
   localparam integer CLOSED_W = 1;
-  localparam integer DATA_W = PHV_W + N_HDR + MD_W + 32 + STAGING_W + ERR_LOC_W;
+  localparam integer DATA_W = PHV_W + N_HDR + MD_W + 2 * N_ISO_GROUP + 32 + STAGING_W + ERR_LOC_W;
 
   wire stg_vld_o;
   wire [PHV_W-1:0] stg_phv_o;
   wire [N_HDR-1:0] stg_hv_o;
   wire [MD_W-1:0] stg_md_o;
+  wire [N_ISO_GROUP-1:0] stg_epochs_o;
+  wire [N_ISO_GROUP-1:0] stg_reaches_o;
   wire [31:0] stg_cfg_rdata;
   wire stg_cfg_hit;
   wire stg_tbl_ack;
@@ -333,10 +342,14 @@ module kmap_gl_unit_tb;
       .stg_phv_i     ({PHV_W{1'b0}}),
       .stg_hv_i      ({N_HDR{1'b0}}),
       .stg_md_i      ({MD_W{1'b0}}),
+      .stg_epochs_i  ({N_ISO_GROUP{1'b0}}),
+      .stg_reaches_i ({N_ISO_GROUP{1'b0}}),
       .stg_vld_o     (stg_vld_o),
       .stg_phv_o     (stg_phv_o),
       .stg_hv_o      (stg_hv_o),
       .stg_md_o      (stg_md_o),
+      .stg_epochs_o  (stg_epochs_o),
+      .stg_reaches_o (stg_reaches_o),
       .csr_cfg_wr    (1'b0),
       .csr_cfg_rd    (1'b0),
       .csr_cfg_addr  (14'd0),
@@ -383,7 +396,14 @@ module kmap_gl_unit_tb;
   };
   wire [CLOSED_W-1:0] closed = 1'b0;
   wire [DATA_W-1:0] data = {
-    stg_phv_o, stg_hv_o, stg_md_o, stg_cfg_rdata, stg_tbl_rdata, stg_err_loc
+    stg_phv_o,
+    stg_hv_o,
+    stg_md_o,
+    stg_epochs_o,
+    stg_reaches_o,
+    stg_cfg_rdata,
+    stg_tbl_rdata,
+    stg_err_loc
   };
 `endif
 

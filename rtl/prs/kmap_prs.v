@@ -41,7 +41,9 @@ module kmap_prs (
     prs_vld_o,
     prs_phv_o,
     prs_hv_o,
-    prs_md_o
+    prs_md_o,
+    prs_epochs_o,
+    prs_reaches_o
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -115,6 +117,8 @@ module kmap_prs (
   output wire [PHV_W-1:0] prs_phv_o;
   output wire [N_HDR-1:0] prs_hv_o;
   output wire [MD_W-1:0] prs_md_o;
+  output wire [N_ISO_GROUP-1:0] prs_epochs_o;
+  output wire [N_ISO_GROUP-1:0] prs_reaches_o;
 
   // own slot copy
   wire slot_phase;
@@ -382,6 +386,8 @@ module kmap_prs (
       .prs_phv_o           (prs_phv_o),
       .prs_hv_o            (prs_hv_o),
       .prs_md_o            (prs_md_o),
+      .prs_epochs_o        (prs_epochs_o),
+      .prs_reaches_o       (prs_reaches_o),
       .ext_bank_en         (ext_bank_en)
   );
 

@@ -28,6 +28,8 @@ module kmap_prs_ext (
     prs_phv_o,
     prs_hv_o,
     prs_md_o,
+    prs_epochs_o,
+    prs_reaches_o,
     ext_bank_en
 );
 
@@ -81,6 +83,8 @@ module kmap_prs_ext (
   output reg [PHV_W-1:0] prs_phv_o;
   output reg [N_HDR-1:0] prs_hv_o;
   output reg [MD_W-1:0] prs_md_o;
+  output reg [N_ISO_GROUP-1:0] prs_epochs_o;
+  output reg [N_ISO_GROUP-1:0] prs_reaches_o;
   output wire ext_bank_en;
 
   // final header check
@@ -301,6 +305,27 @@ module kmap_prs_ext (
       prs_md_o  <= ext_md_c21;
     end
   end
+
+  // Epoch and reach bits of stage 0, one pair of flops per isolation group of
+  // its key crossbar, loaded with the metadata. The keep attribute stops
+  // synthesis from merging them back into one net.
+  wire ext_reach_c21;
+
+  assign ext_reach_c21 = ~ext_md_c21[MD_DROP] &
+      (ext_md_c21[MD_NTBL_LO+:MD_NTBL_W] == {MD_NTBL_W{1'b0}});
+
+  genvar group;
+  generate
+    for (group = 0; group < N_ISO_GROUP; group = group + 1) begin : g_iso_copy
+      (* keep *)
+      always @(posedge clk) begin
+        if (!slot_hold && slot_phase && ext_vld_c20) begin
+          prs_epochs_o[group]  <= ext_md_c21[MD_EPOCH];
+          prs_reaches_o[group] <= ext_reach_c21;
+        end
+      end
+    end
+  endgenerate
 
   // extraction bank
   assign ext_bank_en = ~slot_hold & (slot_phase ? ext_vld_c19 | ext_vld_c20 | prs_vld_o :

@@ -63,6 +63,8 @@ module kmap_act (
     act_phv_o,
     act_hv_o,
     act_md_o,
+    act_epochs_o,
+    act_reaches_o,
     act_vliw_en,
     act_cfg_en,
     act_imem_en,
@@ -160,6 +162,8 @@ module kmap_act (
   output wire [PHV_W-1:0] act_phv_o;
   output wire [N_HDR-1:0] act_hv_o;
   output wire [MD_W-1:0] act_md_o;
+  output wire [N_ISO_GROUP-1:0] act_epochs_o;
+  output wire [N_ISO_GROUP-1:0] act_reaches_o;
   output wire act_vliw_en;
   output wire act_cfg_en;
   output wire act_imem_en;
@@ -299,6 +303,7 @@ module kmap_act (
       .gclk_slot10     (gclk_slot10),
       .gclk_out        (gclk_out),
       .rst_n           (rst_n),
+      .stg_id          (stg_id),
       .slot_phase      (slot_phase),
       .slot_hold       (slot_hold),
       .seq_vld_c8      (seq_vld_c8),
@@ -329,6 +334,8 @@ module kmap_act (
       .act_phv_o       (act_phv_o),
       .act_hv_o        (act_hv_o),
       .act_md_o        (act_md_o),
+      .act_epochs_o    (act_epochs_o),
+      .act_reaches_o   (act_reaches_o),
       .act_vliw_en     (act_vliw_en),
       .vliw_slot_en    (act_slot_en)
   );

@@ -4,6 +4,7 @@ module kmap_act_vliw (
     gclk_slot10,
     gclk_out,
     rst_n,
+    stg_id,
     slot_phase,
     slot_hold,
     seq_vld_c8,
@@ -34,6 +35,8 @@ module kmap_act_vliw (
     act_phv_o,
     act_hv_o,
     act_md_o,
+    act_epochs_o,
+    act_reaches_o,
     act_vliw_en,
     vliw_slot_en
 );
@@ -53,6 +56,7 @@ module kmap_act_vliw (
   input wire gclk_slot10;
   input wire gclk_out;
   input wire rst_n;
+  input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
   input wire seq_vld_c8;
@@ -83,6 +87,8 @@ module kmap_act_vliw (
   output reg [PHV_W-1:0] act_phv_o;
   output reg [N_HDR-1:0] act_hv_o;
   output reg [MD_W-1:0] act_md_o;
+  output reg [N_ISO_GROUP-1:0] act_epochs_o;
+  output reg [N_ISO_GROUP-1:0] act_reaches_o;
   output wire act_vliw_en;
   output wire [1:0] vliw_slot_en;
 
@@ -386,6 +392,28 @@ module kmap_act_vliw (
       act_md_o  <= vliw_md_c11;
     end
   end
+
+  // Epoch and reach bits of the next stage, one pair of flops per isolation
+  // group of its key crossbar, loaded with the metadata. The keep attribute
+  // stops synthesis from merging them back into one net.
+  wire [MD_NTBL_W-1:0] vliw_next_stage;
+  wire vliw_reach_c11;
+
+  assign vliw_next_stage = {1'b0, stg_id} + 4'd1;
+  assign vliw_reach_c11 = ~vliw_md_c11[MD_DROP] &
+      (vliw_md_c11[MD_NTBL_LO+:MD_NTBL_W] <= vliw_next_stage);
+
+  generate
+    for (group = 0; group < N_ISO_GROUP; group = group + 1) begin : g_iso_copy
+      (* keep *)
+      always @(posedge gclk_out) begin
+        if (slot_phase && !slot_hold && vliw_vld_c10) begin
+          act_epochs_o[group]  <= vliw_md_c11[MD_EPOCH];
+          act_reaches_o[group] <= vliw_reach_c11;
+        end
+      end
+    end
+  endgenerate
 
   // carriage gates
   assign vliw_slot_en = {2{slot_phase & ~slot_hold}} & {

@@ -24,6 +24,8 @@ module kmap_seq (
     stg_phv_i,
     stg_hv_i,
     stg_md_i,
+    stg_epochs_i,
+    stg_reaches_i,
     kx_phv_c0,
     kx_hash0_c2,
     kx_hash1_c2,
@@ -106,6 +108,8 @@ module kmap_seq (
   input wire [PHV_W-1:0] stg_phv_i;
   input wire [N_HDR-1:0] stg_hv_i;
   input wire [MD_W-1:0] stg_md_i;
+  input wire [N_ISO_GROUP-1:0] stg_epochs_i;
+  input wire [N_ISO_GROUP-1:0] stg_reaches_i;
   input wire [PHV_W-1:0] kx_phv_c0;
   input wire [CRC_W-1:0] kx_hash0_c2;
   input wire [CRC_W-1:0] kx_hash1_c2;
@@ -232,6 +236,8 @@ module kmap_seq (
       .seq_shadow_bypass(seq_shadow_bypass),
       .stg_vld_i(stg_vld_i),
       .stg_md_i(stg_md_i),
+      .stg_epochs_i(stg_epochs_i),
+      .stg_reaches_i(stg_reaches_i),
       .kx_phv_c0(kx_phv_c0),
       .seq_prog_c0(seq_prog_c0),
       .seq_look_group_c0(seq_look_group_c0),

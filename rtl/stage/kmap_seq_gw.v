@@ -10,6 +10,8 @@ module kmap_seq_gw (
     seq_shadow_bypass,
     stg_vld_i,
     stg_md_i,
+    stg_epochs_i,
+    stg_reaches_i,
     kx_phv_c0,
     seq_prog_c0,
     seq_look_group_c0,
@@ -46,6 +48,8 @@ module kmap_seq_gw (
   input wire seq_shadow_bypass;
   input wire stg_vld_i;
   input wire [MD_W-1:0] stg_md_i;
+  input wire [N_ISO_GROUP-1:0] stg_epochs_i;
+  input wire [N_ISO_GROUP-1:0] stg_reaches_i;
   input wire [PHV_W-1:0] kx_phv_c0;
   input wire [SQC_W-1:0] seq_prog_c0;
   output wire [N_ISO_GROUP-1:0] seq_look_group_c0;
@@ -140,13 +144,10 @@ module kmap_seq_gw (
       (seq_ntbl_in_c0 <= {1'b0, stg_id});
   assign seq_active_c0 = stg_vld_i & seq_look_c0;
 
-  // The flag copies of the crossbar isolation take the bypass bits from
-  // their own flops, which stop synthesis from merging them into one net of
-  // 1,792 loads. The keep attribute stops the flops from being merged.
-  wire seq_reach_c0;
-
-  assign seq_reach_c0 = ~stg_md_i[MD_DROP] & (seq_ntbl_in_c0 <= {1'b0, stg_id});
-
+  // Every flag copy of the crossbar isolation is formed from flops. The bypass
+  // bits come from the group's own copies here, and the epoch and reach bits
+  // from copies in the output register of the previous stage. The keep
+  // attribute stops the flops from being merged.
   genvar group;
   generate
     for (group = 0; group < N_ISO_GROUP; group = group + 1) begin : g_look
@@ -167,7 +168,8 @@ module kmap_seq_gw (
         end
       end
 
-      assign seq_look_group_c0[group] = seq_reach_c0 & (stg_md_i[MD_EPOCH] ? run1_q : run0_q);
+      assign seq_look_group_c0[group] = stg_reaches_i[group] &
+          (stg_epochs_i[group] ? run1_q : run0_q);
     end
   endgenerate
 

@@ -8,10 +8,14 @@ module kmap_stage (
     stg_phv_i,
     stg_hv_i,
     stg_md_i,
+    stg_epochs_i,
+    stg_reaches_i,
     stg_vld_o,
     stg_phv_o,
     stg_hv_o,
     stg_md_o,
+    stg_epochs_o,
+    stg_reaches_o,
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
@@ -67,10 +71,14 @@ module kmap_stage (
   input wire [PHV_W-1:0] stg_phv_i;
   input wire [HV_W-1:0] stg_hv_i;
   input wire [MD_W-1:0] stg_md_i;
+  input wire [N_ISO_GROUP-1:0] stg_epochs_i;
+  input wire [N_ISO_GROUP-1:0] stg_reaches_i;
   output wire stg_vld_o;
   output wire [PHV_W-1:0] stg_phv_o;
   output wire [HV_W-1:0] stg_hv_o;
   output wire [MD_W-1:0] stg_md_o;
+  output wire [N_ISO_GROUP-1:0] stg_epochs_o;
+  output wire [N_ISO_GROUP-1:0] stg_reaches_o;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
@@ -470,6 +478,8 @@ module kmap_stage (
       .stg_phv_i        (stg_phv_i),
       .stg_hv_i         (stg_hv_i),
       .stg_md_i         (stg_md_i),
+      .stg_epochs_i     (stg_epochs_i),
+      .stg_reaches_i    (stg_reaches_i),
       .kx_phv_c0        (kx_phv_c0),
       .kx_hash0_c2      (kx_hash0_c2),
       .kx_hash1_c2      (kx_hash1_c2),
@@ -581,6 +591,8 @@ module kmap_stage (
       .act_phv_o       (stg_phv_o),
       .act_hv_o        (stg_hv_o),
       .act_md_o        (stg_md_o),
+      .act_epochs_o    (stg_epochs_o),
+      .act_reaches_o   (stg_reaches_o),
       .act_vliw_en     (act_vliw_en),
       .act_cfg_en      (act_cfg_en),
       .act_imem_en     (act_imem_en),

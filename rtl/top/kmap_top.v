@@ -156,6 +156,11 @@ module kmap_top #(
   wire [(STAGES+1)*PHV_W-1:0] stg_phv_chain;
   wire [(STAGES+1)*HV_W-1:0] stg_hv_chain;
   wire [(STAGES+1)*MD_W-1:0] stg_md_chain;
+  // verilator lint_off UNUSEDSIGNAL
+  // the deparser takes no isolation flag copies
+  wire [(STAGES+1)*N_ISO_GROUP-1:0] stg_epochs_chain;
+  wire [(STAGES+1)*N_ISO_GROUP-1:0] stg_reaches_chain;
+  // verilator lint_on UNUSEDSIGNAL
 
   kmap_rst_sync u_rst_sync (
       .clk       (clk),
@@ -285,7 +290,9 @@ module kmap_top #(
       .prs_vld_o     (stg_vld_chain[0]),
       .prs_phv_o     (stg_phv_chain[0+:PHV_W]),
       .prs_hv_o      (stg_hv_chain[0+:HV_W]),
-      .prs_md_o      (stg_md_chain[0+:MD_W])
+      .prs_md_o      (stg_md_chain[0+:MD_W]),
+      .prs_epochs_o  (stg_epochs_chain[0+:N_ISO_GROUP]),
+      .prs_reaches_o (stg_reaches_chain[0+:N_ISO_GROUP])
   );
 
   genvar s;
@@ -303,10 +310,14 @@ module kmap_top #(
           .stg_phv_i     (stg_phv_chain[s*PHV_W+:PHV_W]),
           .stg_hv_i      (stg_hv_chain[s*HV_W+:HV_W]),
           .stg_md_i      (stg_md_chain[s*MD_W+:MD_W]),
+          .stg_epochs_i  (stg_epochs_chain[s*N_ISO_GROUP+:N_ISO_GROUP]),
+          .stg_reaches_i (stg_reaches_chain[s*N_ISO_GROUP+:N_ISO_GROUP]),
           .stg_vld_o     (stg_vld_chain[s+1]),
           .stg_phv_o     (stg_phv_chain[(s+1)*PHV_W+:PHV_W]),
           .stg_hv_o      (stg_hv_chain[(s+1)*HV_W+:HV_W]),
           .stg_md_o      (stg_md_chain[(s+1)*MD_W+:MD_W]),
+          .stg_epochs_o  (stg_epochs_chain[(s+1)*N_ISO_GROUP+:N_ISO_GROUP]),
+          .stg_reaches_o (stg_reaches_chain[(s+1)*N_ISO_GROUP+:N_ISO_GROUP]),
           .csr_cfg_wr    (csr_cfg_wr),
           .csr_cfg_rd    (csr_cfg_rd),
           .csr_cfg_addr  (csr_cfg_addr),

@@ -27,6 +27,8 @@ module kmap_act_vliw_sva (
     input logic [  95:0] vliw_wr_c11,
     input logic [1791:0] vliw_res_c11,
     input logic [ 132:0] act_md_o,
+    input logic [  27:0] act_epochs_o,
+    input logic [  27:0] act_reaches_o,
     input logic [1791:0] act_phv_o,
     input logic [  27:0] seq_used_c8,
     input logic [1791:0] vliw_cont_c9,
@@ -113,6 +115,10 @@ module kmap_act_vliw_sva (
       act_vld_o
   ) && $stable(
       act_md_o
+  ) && $stable(
+      act_epochs_o
+  ) && $stable(
+      act_reaches_o
   ) && $stable(
       act_phv_o
   ));

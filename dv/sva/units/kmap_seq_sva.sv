@@ -16,7 +16,11 @@ module kmap_seq_sva (
     input logic         seq_vld_c8,
     input logic         seq_run_c8,
     input logic         seq_hit_c8,
+    input logic [  2:0] stg_id,
     input logic         stg_vld_i,
+    input logic [132:0] stg_md_i,
+    input logic [ 27:0] stg_epochs_i,
+    input logic [ 27:0] stg_reaches_i,
     input logic         seq_active_c0,
     input logic         seq_look_c0,
     input logic [ 27:0] seq_look_group_c0,
@@ -39,9 +43,30 @@ module kmap_seq_sva (
 
   `include "kmap_defs.vh"
 
+  // The epoch and reach copies of the stage boundary load with the metadata
+  // and have no reset, as it has none, so both are compared from the first
+  // header that enters the boundary register after reset.
+  logic loaded_q;
+  logic reach;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) loaded_q <= 1'b0;
+    else if (stg_vld_i) loaded_q <= 1'b1;
+  end
+
+  assign reach = !stg_md_i[MD_DROP] && stg_md_i[MD_NTBL_LO+:MD_NTBL_W] <= {1'b0, stg_id};
+
+  a_epoch_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded_q || stg_vld_i |->
+                   stg_epochs_i == {28{stg_md_i[MD_EPOCH]}});
+  a_reach_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded_q || stg_vld_i |->
+                   stg_reaches_i == {28{reach}});
+
   // the flag copies of the crossbar isolation follow their own bypass flops
   a_look_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_look_group_c0 == {28{seq_look_c0}});
+  assert property (@(posedge clk) disable iff (!rst_n) loaded_q || stg_vld_i |->
+                   seq_look_group_c0 == {28{seq_look_c0}});
 
   // a table applies only for a live packet that runs in this stage
   a_run_vld :

@@ -208,7 +208,9 @@ bind kmap_prs kmap_bank_sva #(
           csum_sum_c21,
           prs_vld_o,
           prs_phv_o,
-          prs_md_o
+          prs_md_o,
+          prs_epochs_o,
+          prs_reaches_o
         }
     ))
 ) u_pipe_sva (
@@ -226,7 +228,9 @@ bind kmap_prs kmap_bank_sva #(
       csum_sum_c21,
       prs_vld_o,
       prs_phv_o,
-      prs_md_o
+      prs_md_o,
+      prs_epochs_o,
+      prs_reaches_o
     })
 );
 `endif

@@ -84,6 +84,8 @@ module tb_prs;
   logic [PHV_W-1:0] prs_phv_o;
   logic [31:0] prs_hv_o;
   logic [MD_W-1:0] prs_md_o;
+  logic [N_ISO_GROUP-1:0] prs_epochs_o;
+  logic [N_ISO_GROUP-1:0] prs_reaches_o;
 
   kmap_prs u_prs (
       .clk(clk),
@@ -128,7 +130,9 @@ module tb_prs;
       .prs_vld_o(prs_vld_o),
       .prs_phv_o(prs_phv_o),
       .prs_hv_o(prs_hv_o),
-      .prs_md_o(prs_md_o)
+      .prs_md_o(prs_md_o),
+      .prs_epochs_o(prs_epochs_o),
+      .prs_reaches_o(prs_reaches_o)
   );
 
   always #5 clk = ~clk;
@@ -418,6 +422,11 @@ module tb_prs;
     if ((prs_md_o & ~open_fields) !== (e.md & ~open_fields))
       fail($sformatf(
            "header %0d md\n  got      %s\n  expected %s", e.id, md_text(prs_md_o), md_text(e.md)));
+    // stage 0 is reached by a header that is not dropped and names table 0
+    if (prs_epochs_o !== {N_ISO_GROUP{e.md[MD_EPOCH]}} ||
+        prs_reaches_o !== {N_ISO_GROUP{!e.md[MD_DROP] && e.md[MD_NTBL_LO+:MD_NTBL_W] == 0}})
+      fail($sformatf(
+           "header %0d isolation copies epoch %07h reach %07h", e.id, prs_epochs_o, prs_reaches_o));
     if (first && e.md[MD_DROP] && (prs_md_o !== e.md || prs_phv_o !== e.phv)) begin
       drop_open_diffs++;
       if (show_open && drop_open_diffs <= 5)
