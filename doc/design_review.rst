@@ -305,10 +305,14 @@ first design pass, which gave the cases P1 to P7.
      - Both flags exist once per 64-bit group of the vector. The operand
        select flag is one flop per group, and each crossbar flag copy is
        formed from its own copies of the two bypass bits, so no flag net
-       has more than 64 loads.
+       has more than 64 loads. The epoch and reach bits of each crossbar
+       flag copy come from their own flops in the output register of the
+       previous stage or of the parser.
      - ``kmap_seq_sva`` and ``kmap_act_vliw_sva`` (the copies agree) in every
        top-level test, and ``make synth SYN_UNITS=kmap_kx`` and
-       ``SYN_UNITS=kmap_act_vliw`` for the timing.
+       ``SYN_UNITS=kmap_act_vliw`` for the timing. ``make synth
+       SYN_UNITS=kmap_seq`` and ``SYN_UNITS=kmap_stage`` for the epoch and
+       reach copies.
    * - P2
      - ``seq_run_c1``, ``seq_xapply_c1`` and ``seq_used_c8`` were missing
        from the port and signal tables.

@@ -97,10 +97,11 @@ for one whole slot:
    * - ``m_axis_tvalid`` with the first beat
      - 130
 
-A stage boundary is ``{vld, phv[1791:0], hv[31:0], md[MD_W-1:0]}``, loaded at
-the end of an odd cycle that is not held. Inside a stage, a signal named
-``*_c<k>`` is valid in stage cycle ``k``. A name ending in ``_o`` is a
-registered unit output.
+A stage boundary is ``{vld, phv[1791:0], hv[31:0], md[MD_W-1:0]}``, with 28
+copies of the epoch bit (``epochs``) and 28 of the next stage's reach bit
+(``reaches``) beside it for the operand isolation, loaded at the end of an odd
+cycle that is not held. Inside a stage, a signal named ``*_c<k>`` is valid in
+stage cycle ``k``. A name ending in ``_o`` is a registered unit output.
 
 Stage cycles
 ~~~~~~~~~~~~
@@ -493,6 +494,9 @@ top level connects every port by name.
    * - ``prs_vld_o``, ``prs_phv_o``, ``prs_hv_o``, ``prs_md_o``
      - out
      - 1, 1792, 32, ``MD_W``
+   * - ``prs_epochs_o``, ``prs_reaches_o``
+     - out
+     - 28, 28
 
 .. list-table:: ``kmap_stage``
    :header-rows: 1
@@ -509,9 +513,15 @@ top level connects every port by name.
    * - ``stg_vld_i``, ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``
      - in
      - 1, 1792, 32, ``MD_W``
+   * - ``stg_epochs_i``, ``stg_reaches_i``
+     - in
+     - 28, 28
    * - ``stg_vld_o``, ``stg_phv_o``, ``stg_hv_o``, ``stg_md_o``
      - out
      - 1, 1792, 32, ``MD_W``
+   * - ``stg_epochs_o``, ``stg_reaches_o``
+     - out
+     - 28, 28
    * - ``csr_cfg_*`` as the parser
      - in
      - 
@@ -660,7 +670,8 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
    * - ``kmap_seq``
      - ``gclk_slot2``, ``gclk_slot4``, ``gclk_slot6``, ``gclk_slot8``,
        ``gclk_match``, ``gclk_imem``, ``gclk_cfg``, ``stg_vld_i``,
-       ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``, ``kx_phv_c0``,
+       ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``, ``stg_epochs_i``,
+       ``stg_reaches_i``, ``kx_phv_c0``,
        ``kx_hash0_c2``, ``kx_hash1_c2``, ``em_xhit_c5``, ``em_xdbe_c5``,
        ``em_xinstr_c5``, ``em_xext_c5``, ``tc_hit_c5``, ``tc_instr_c5``,
        ``tc_ext_c5``, ``act_ctl_c5``
@@ -696,7 +707,8 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
        ``mtr_col_cont_c11``, ``mtr_col_c11``, ``sfu_pkt_dbe_c11``,
        ``mtr_pkt_dbe_c11``
      - ``act_ctl_c5``, ``act_cancel_c9``, ``act_vld_o``, ``act_phv_o``,
-       ``act_hv_o``, ``act_md_o``, ``act_sweep_done``, ``act_copy_busy``,
+       ``act_hv_o``, ``act_md_o``, ``act_epochs_o``, ``act_reaches_o``,
+       ``act_sweep_done``, ``act_copy_busy``,
        ``act_mem_en``, ``act_err_sbe``, ``act_err_dbe``,
        ``act_err_loc[12:0]``, ``act_vliw_en``, ``act_cfg_en``,
        ``act_imem_en``, ``act_slot_en[1:0]``
@@ -1280,7 +1292,7 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
      - ``odd && (seq_vld_c8 || vliw_vld_c10)``
    * - 0 carriage, output gate
      - ``act_vliw``: ``act_vld_o``, ``act_phv_o``, ``act_hv_o``,
-       ``act_md_o``
+       ``act_md_o``, ``act_epochs_o``, ``act_reaches_o``
      - ``odd && (vliw_vld_c10 || act_vld_o)``
    * - 1 match path
      - ``kx``: ``kx_vld_c1``, ``kx_epoch_c1``, ``kx_xkey_c1``,
@@ -1599,7 +1611,8 @@ unit opens the bank.
      - ``prs_bank_en[0]``
      - ``link_vld``, ``link_epoch``, ``link_win``, ``link_state``,
        ``link_drop``, ``ext_vld_c19``, ``ext_vld_c20``, ``csum_sum_c21``,
-       ``prs_vld_o``, ``prs_phv_o``, ``prs_md_o``
+       ``prs_vld_o``, ``prs_phv_o``, ``prs_md_o``, ``prs_epochs_o``,
+       ``prs_reaches_o``
    * - parser 1
      - ``prs_bank_en[1]``
      - ``prs_fmap_b0``, ``prs_fmap_b1``, ``prs_hlen_b0``, ``prs_hlen_b1``,
@@ -1648,7 +1661,7 @@ none adds a cycle.
      - ``stg_phv_i``, as ``kx_phv_c0``
      - ``seq_look_group_c0``: not dropped, stage not bypassed in the
        header's epoch, next-table number not past this stage
-     - cycle 0, from ``stg_md_i`` and copies of the bypass bits
+     - cycle 0, from copies of the epoch, reach and bypass bits
    * - CRC hashes
      - ``kx_xkey_c1``
      - register, loads with ``seq_active_c0``
@@ -1677,15 +1690,30 @@ isolated vectors cost 1,792 AND gates each.
 A single flag net would drive 1,792 gates and be built as a long buffer chain,
 so both flags exist once per 64-bit group of the vector (28 copies, each of
 64 loads). ``seq_used_c8`` is 28 flops. The crossbar flag of group ``g`` is
-``seq_reach_c0 && (epoch ? run1_q : run0_q)``, where ``seq_reach_c0`` (not
-dropped, next-table number not past this stage) is shared by the 28 copies
-and ``run0_q`` and ``run1_q`` are the group's own copies of the inverted bypass bits
-of the two program banks, loaded with the banks. The copies differ only in
-these flops, so synthesis cannot merge them into one net. A copy adds an
-epoch select and an AND gate after ``seq_reach_c0``. The copy flops of
-both flags carry a ``keep`` attribute on their ``always`` block, because
-Yosys merges equal flops otherwise. ``kmap_seq_gw`` keeps the single
-``seq_look_c0`` from the program banks for ``seq_active_c0``.
+``stg_reaches_i[g] && (stg_epochs_i[g] ? run1_q : run0_q)``, an epoch select
+and an AND gate after flops only. ``run0_q`` and ``run1_q`` are the group's own
+copies of the inverted bypass bits of the two program banks in
+``kmap_seq_gw``, loaded with the banks.
+
+``stg_epochs_i[g]`` and ``stg_reaches_i[g]`` are copies of the header's epoch
+bit and reach bit, held in the output register of the previous stage
+(``kmap_act_vliw``) or of the parser (``kmap_prs_ext``). The reach bit is high
+for a header that is not dropped and whose next-table number is not past the
+receiving stage. A stage takes its own ``stg_id`` plus one as the number of
+the receiving stage, and the parser takes stage 0. The copies load on the
+same clock, with the same enable and from the same metadata as ``md``, and
+have no reset, as ``md`` has none. From the first header that enters the
+boundary register after reset they equal the bits that they copy. Before it
+both are unknown, and the vector that they isolate carries no header. The
+epoch bit of ``stg_md_i`` also selects the program banks of the sequencer and
+the key crossbar, and synthesis builds that fanout as a long buffer chain, so
+the flags take their own copies instead. The copies of the last stage are
+left open in the top, because the deparser has no crossbar.
+
+The copy flops of both flags carry a ``keep`` attribute on their ``always``
+block, because Yosys merges equal flops otherwise. ``kmap_seq_gw`` keeps the
+single ``seq_look_c0``, from ``stg_md_i`` and the program banks, for
+``seq_active_c0``.
 
 The apply decision is made in cycle 1, after the crossbars have run, so the
 crossbars and the gateway of an active header toggle whether or not it then
@@ -1695,10 +1723,13 @@ cycle 0 and a stateful, meter or counter index of the default or ternary
 action can take a hash. The operand selects of the stateful ALUs and the
 meter read ``seq_phv_c8`` directly and are not isolated.
 
-``kmap_seq_sva`` asserts that every copy of the crossbar flag equals
-``seq_look_c0`` and ``kmap_act_vliw_sva`` that the copies of ``seq_used_c8``
-are equal. ``kmap_stage_sva`` asserts that ``kx_phv_c0`` and ``kx_tkey_c0``
-hold while the crossbar flags stay low, that ``kx_xkey_c1`` holds unless an
+``kmap_seq_sva`` asserts that every epoch and reach copy at the stage input
+equals the bit it copies, computed from ``stg_md_i`` and ``stg_id``, and that
+every copy of the crossbar flag equals ``seq_look_c0``, both from the first
+header that enters the stage after reset. The parser testbench checks the
+parser's copies against the model's metadata of every header.
+``kmap_act_vliw_sva`` asserts that the copies of ``seq_used_c8`` are equal.
+``kmap_stage_sva`` asserts that ``kx_phv_c0`` and ``kx_tkey_c0`` hold while the crossbar flags stay low, that ``kx_xkey_c1`` holds unless an
 active header loads it and that the cycle-2 key and hashes hold unless a
 header applies the exact table or runs. ``kmap_act_vliw_sva`` asserts that
 ``vliw_cont_c9`` holds while ``seq_used_c8`` stays low, and every operand
