@@ -161,7 +161,7 @@ module kmap_gl_unit_tb;
   localparam integer CONTROL_W = 9;
   localparam integer REQUEST_W = 6;
   localparam integer CLOSED_W = 1;
-  localparam integer DATA_W = 32 + STAGING_W + PHV_W + N_HDR + MD_W;
+  localparam integer DATA_W = 32 + STAGING_W + PHV_W + N_HDR + MD_W + 2 * N_ISO_GROUP;
 
   wire s_axis_tready;
   wire [31:0] prs_cfg_rdata;
@@ -177,6 +177,8 @@ module kmap_gl_unit_tb;
   wire [PHV_W-1:0] prs_phv_o;
   wire [N_HDR-1:0] prs_hv_o;
   wire [MD_W-1:0] prs_md_o;
+  wire [N_ISO_GROUP-1:0] prs_epochs_o;
+  wire [N_ISO_GROUP-1:0] prs_reaches_o;
 
   kmap_prs u_unit (
       .clk           (clk),
@@ -218,7 +220,9 @@ module kmap_gl_unit_tb;
       .prs_vld_o     (prs_vld_o),
       .prs_phv_o     (prs_phv_o),
       .prs_hv_o      (prs_hv_o),
-      .prs_md_o      (prs_md_o)
+      .prs_md_o      (prs_md_o),
+      .prs_epochs_o  (prs_epochs_o),
+      .prs_reaches_o (prs_reaches_o)
   );
 
   wire [CONTROL_W-1:0] control = {
@@ -236,7 +240,9 @@ module kmap_gl_unit_tb;
     prs_tbl_ack, prs_tbl_sbe, prs_tbl_dbe, prs_flip_ack, prs_pkt_in, prs_vld_o
   };
   wire [CLOSED_W-1:0] closed = s_axis_tready;
-  wire [DATA_W-1:0] data = {prs_cfg_rdata, prs_tbl_rdata, prs_phv_o, prs_hv_o, prs_md_o};
+  wire [DATA_W-1:0] data = {
+    prs_cfg_rdata, prs_tbl_rdata, prs_phv_o, prs_hv_o, prs_md_o, prs_epochs_o, prs_reaches_o
+  };
 `elsif GL_UNIT_DEP
   localparam UNIT = "kmap_dep";
   localparam integer CONTROL_W = 5;
@@ -294,12 +300,14 @@ module kmap_gl_unit_tb;
   localparam integer CONTROL_W = 16;
   localparam integer REQUEST_W = 11;
   localparam integer CLOSED_W = 1;
-  localparam integer DATA_W = PHV_W + N_HDR + MD_W + 32 + STAGING_W + ERR_LOC_W;
+  localparam integer DATA_W = PHV_W + N_HDR + MD_W + 2 * N_ISO_GROUP + 32 + STAGING_W + ERR_LOC_W;
 
   wire stg_vld_o;
   wire [PHV_W-1:0] stg_phv_o;
   wire [N_HDR-1:0] stg_hv_o;
   wire [MD_W-1:0] stg_md_o;
+  wire [N_ISO_GROUP-1:0] stg_epochs_o;
+  wire [N_ISO_GROUP-1:0] stg_reaches_o;
   wire [31:0] stg_cfg_rdata;
   wire stg_cfg_hit;
   wire stg_tbl_ack;
@@ -324,11 +332,15 @@ module kmap_gl_unit_tb;
       .stg_phv_i     ({PHV_W{1'b0}}),
       .stg_hv_i      ({N_HDR{1'b0}}),
       .stg_md_i      ({MD_W{1'b0}}),
+      .stg_epochs_i  ({N_ISO_GROUP{1'b0}}),
+      .stg_reaches_i ({N_ISO_GROUP{1'b0}}),
       .stg_vld_o     (stg_vld_o),
       .stg_phv_o     (stg_phv_o),
       .stg_hv_o      (stg_hv_o),
       .stg_md_o      (stg_md_o),
       .csr_cfg_sel   (1'b0),
+      .stg_epochs_o  (stg_epochs_o),
+      .stg_reaches_o (stg_reaches_o),
       .csr_cfg_wr    (1'b0),
       .csr_cfg_rd    (1'b0),
       .csr_cfg_addr  (14'd0),
@@ -375,7 +387,14 @@ module kmap_gl_unit_tb;
   };
   wire [CLOSED_W-1:0] closed = 1'b0;
   wire [DATA_W-1:0] data = {
-    stg_phv_o, stg_hv_o, stg_md_o, stg_cfg_rdata, stg_tbl_rdata, stg_err_loc
+    stg_phv_o,
+    stg_hv_o,
+    stg_md_o,
+    stg_epochs_o,
+    stg_reaches_o,
+    stg_cfg_rdata,
+    stg_tbl_rdata,
+    stg_err_loc
   };
 `endif
 
