@@ -9,6 +9,7 @@ module kmap_act (
     stg_id,
     slot_phase,
     slot_hold,
+    slot_hold_next,
     prs_epoch,
     csr_cfg_wr,
     csr_cfg_rd,
@@ -34,6 +35,7 @@ module kmap_act (
     seq_instr_c5,
     seq_epoch_c5,
     act_ctl_c5,
+    seq_hit_c5,
     seq_ins_rd_c6,
     seq_instr_c6,
     seq_epoch_c6,
@@ -100,6 +102,7 @@ module kmap_act (
   input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
+  input wire slot_hold_next;
   input wire prs_epoch;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
@@ -131,6 +134,7 @@ module kmap_act (
   input wire [INS_AW-1:0] seq_instr_c5;
   input wire seq_epoch_c5;
   output wire [CTL_W-1:0] act_ctl_c5;
+  input wire seq_hit_c5;
   input wire seq_ins_rd_c6;
   input wire [INS_AW-1:0] seq_instr_c6;
   input wire seq_epoch_c6;
@@ -233,27 +237,8 @@ module kmap_act (
   assign act_ctl_c5  = {{(CTL_W - ACTL_W) {1'b0}}, act_prog_c5[ACTL_W*seq_instr_c5+:ACTL_W]};
 
   // instruction memory
-  wire imem_men;
-  wire imem_wen;
-  wire [IMEM_AW-1:0] imem_addr;
-  wire [IMEM_W-1:0] imem_wdata;
-  wire [IMEM_W-1:0] imem_rdata;
   wire [INS_W-1:0] imem_word_c9;
   wire imem_dbe_c9;
-
-  assign act_mem_en = imem_men;
-
-  kmap_sram_sp #(
-      .DEPTH(IMEM_DEPTH),
-      .WIDTH(IMEM_W)
-  ) u_imem (
-      .clk       (clk),
-      .sram_men  (imem_men),
-      .sram_wen  (imem_wen),
-      .sram_addr (imem_addr),
-      .sram_wdata(imem_wdata),
-      .sram_rdata(imem_rdata)
-  );
 
   kmap_act_imem u_imem_port (
       .clk           (clk),
@@ -262,6 +247,7 @@ module kmap_act (
       .stg_id        (stg_id),
       .slot_phase    (slot_phase),
       .slot_hold     (slot_hold),
+      .slot_hold_next(slot_hold_next),
       .prs_epoch     (prs_epoch),
       .csr_cfg_copy  (csr_cfg_copy),
       .csr_tbl_req   (csr_tbl_req),
@@ -277,19 +263,18 @@ module kmap_act (
       .act_tbl_dbe   (act_tbl_dbe),
       .act_sweep_done(act_sweep_done),
       .act_copy_busy (act_copy_busy),
+      .seq_hit_c5    (seq_hit_c5),
+      .seq_instr_c5  (seq_instr_c5),
+      .seq_epoch_c5  (seq_epoch_c5),
       .seq_ins_rd_c6 (seq_ins_rd_c6),
       .seq_instr_c6  (seq_instr_c6),
       .seq_epoch_c6  (seq_epoch_c6),
-      .imem_men      (imem_men),
-      .imem_wen      (imem_wen),
-      .imem_addr     (imem_addr),
-      .imem_wdata    (imem_wdata),
-      .imem_rdata    (imem_rdata),
       .imem_word_c9  (imem_word_c9),
       .imem_dbe_c9   (imem_dbe_c9),
       .act_err_sbe   (act_err_sbe),
       .act_err_dbe   (act_err_dbe),
       .act_err_loc   (act_err_loc),
+      .act_mem_en    (act_mem_en),
       .imem_bank_en  (act_imem_en)
   );
 

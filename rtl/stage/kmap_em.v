@@ -29,11 +29,19 @@ module kmap_em (
     em_tbl_rdata,
     em_tbl_sbe,
     em_tbl_dbe,
+    kx_hash0_c1,
+    kx_hash1_c1,
+    seq_xapply_c1,
+    seq_epoch_c1,
     kx_xkey_c2,
     kx_hash0_c2,
     kx_hash1_c2,
     seq_xapply_c2,
     seq_epoch_c2,
+    seq_ad_rd_c5,
+    seq_ad_ptr_c5,
+    seq_ad_tern_c5,
+    seq_epoch_c5,
     seq_ad_rd_c6,
     seq_ad_ptr_c6,
     seq_ad_tern_c6,
@@ -43,6 +51,10 @@ module kmap_em (
     rmw_addr,
     rmw_wdata,
     rmw_epoch,
+    rmw_men_next,
+    rmw_wen_next,
+    rmw_addr_next,
+    rmw_epoch_next,
     em_xhit_c5,
     em_xdbe_c5,
     em_xinstr_c5,
@@ -104,20 +116,35 @@ module kmap_em (
   output wire [STAGING_W-1:0] em_tbl_rdata;
   output wire em_tbl_sbe;
   output wire em_tbl_dbe;
+  input wire [CRC_W-1:0] kx_hash0_c1;
+  input wire [CRC_W-1:0] kx_hash1_c1;
+  input wire seq_xapply_c1;
+  input wire seq_epoch_c1;
   input wire [XKEY_W-1:0] kx_xkey_c2;
   input wire [CRC_W-1:0] kx_hash0_c2;
   input wire [CRC_W-1:0] kx_hash1_c2;
   input wire seq_xapply_c2;
   input wire seq_epoch_c2;
+  input wire seq_ad_rd_c5;
+  input wire [AD_PTR_W-1:0] seq_ad_ptr_c5;
+  input wire seq_ad_tern_c5;
+  input wire seq_epoch_c5;
   input wire seq_ad_rd_c6;
   input wire [AD_PTR_W-1:0] seq_ad_ptr_c6;
   input wire seq_ad_tern_c6;
   input wire seq_epoch_c6;
   input wire [N_RMW-1:0] rmw_men;
   input wire [N_RMW-1:0] rmw_wen;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the bound checker
   input wire [N_RMW*MU_AW-1:0] rmw_addr;
+  // verilator lint_on UNUSEDSIGNAL
   input wire [N_RMW*MU_W-1:0] rmw_wdata;
   input wire [N_RMW-1:0] rmw_epoch;
+  input wire [N_RMW-1:0] rmw_men_next;
+  input wire [N_RMW-1:0] rmw_wen_next;
+  input wire [N_RMW*MU_AW-1:0] rmw_addr_next;
+  input wire [N_RMW-1:0] rmw_epoch_next;
   output wire em_xhit_c5;
   output wire em_xdbe_c5;
   output wire [INSTR_W-1:0] em_xinstr_c5;
@@ -146,6 +173,7 @@ module kmap_em (
   wire [N_RMW*N_UNIT-1:0] em_rmw_units_b0;
   wire [N_RMW*N_UNIT-1:0] em_rmw_units_b1;
   wire [N_UNIT-1:0] em_rmw_role_act;
+  wire [N_UNIT-1:0] em_ad_unit_c5;
   wire [N_UNIT-1:0] em_ad_unit_c6;
 
   kmap_em_prog u_prog (
@@ -161,6 +189,10 @@ module kmap_em (
       .em_cfg_rdata   (em_cfg_rdata),
       .em_cfg_hit     (em_cfg_hit),
       .em_cfg_en      (em_cfg_en),
+      .seq_ad_rd_c5   (seq_ad_rd_c5),
+      .seq_ad_tern_c5 (seq_ad_tern_c5),
+      .seq_epoch_c5   (seq_epoch_c5),
+      .em_ad_rank_c5  (seq_ad_ptr_c5[MU_AW+:AD_RANK_W]),
       .seq_ad_rd_c6   (seq_ad_rd_c6),
       .seq_ad_tern_c6 (seq_ad_tern_c6),
       .seq_epoch_c6   (seq_epoch_c6),
@@ -177,13 +209,13 @@ module kmap_em (
       .em_rmw_unit_b0 (em_rmw_unit_b0),
       .em_rmw_unit_b1 (em_rmw_unit_b1),
       .em_rmw_role_act(em_rmw_role_act),
+      .em_ad_unit_c5  (em_ad_unit_c5),
       .em_ad_unit_c6  (em_ad_unit_c6)
   );
 
   // initialization sweep, command acceptance and answer
   wire em_sweep_next;
   wire [MU_AW-1:0] em_sweep_addr_next;
-  wire em_sweep_gclk;
   wire em_port_cmd_gclk;
   wire em_cmd_mine;
   wire em_cmd_go;
@@ -217,7 +249,6 @@ module kmap_em (
       .em_sweep_done     (em_sweep_done),
       .em_sweep_next     (em_sweep_next),
       .em_sweep_addr_next(em_sweep_addr_next),
-      .em_sweep_gclk     (em_sweep_gclk),
       .em_port_cmd_gclk  (em_port_cmd_gclk),
       .em_cmd_mine       (em_cmd_mine),
       .em_cmd_go         (em_cmd_go),
@@ -238,9 +269,10 @@ module kmap_em (
   wire [N_UNIT-1:0] em_way_units_c2;
   wire em_pkt_way;
   wire em_pkt_ad;
-  // verilator lint_on UNUSEDSIGNAL
   wire [N_WAY*N_UNIT-1:0] em_ways_c2;
   wire [N_WAY*MU_AW-1:0] em_way_addr_c2;
+  wire [N_RMW*N_UNIT-1:0] em_rmw_bind;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign em_cmd_port = em_cmd_unit & ~em_rmw_role_act;
   assign em_way_units_c2 = em_ways_c2[0+:N_UNIT] | em_ways_c2[N_UNIT+:N_UNIT] |
@@ -249,9 +281,9 @@ module kmap_em (
   assign em_pkt_ad = ~slot_phase & seq_ad_rd_c6;
 
   // client accesses
-  wire [N_RMW*N_UNIT-1:0] em_rmw_bind;
-  wire [N_UNIT-1:0] em_rmw_req_units;
-  wire [N_UNIT-1:0] em_rmw_wr_units;
+  wire [N_RMW*N_UNIT-1:0] em_rmw_bind_next;
+  wire [N_UNIT-1:0] em_rmw_req_next;
+  wire [N_UNIT-1:0] em_rmw_wr_next;
   wire [N_UNIT*MU_W-1:0] em_word_q;
 
   kmap_em_client u_client (
@@ -261,14 +293,29 @@ module kmap_em (
       .rmw_men         (rmw_men),
       .rmw_wen         (rmw_wen),
       .rmw_epoch       (rmw_epoch),
+      .rmw_men_next    (rmw_men_next),
+      .rmw_wen_next    (rmw_wen_next),
+      .rmw_epoch_next  (rmw_epoch_next),
       .em_rmw_units_b0 (em_rmw_units_b0),
       .em_rmw_units_b1 (em_rmw_units_b1),
       .em_word_q       (em_word_q),
       .em_rmw_bind     (em_rmw_bind),
-      .em_rmw_req_units(em_rmw_req_units),
-      .em_rmw_wr_units (em_rmw_wr_units),
+      .em_rmw_bind_next(em_rmw_bind_next),
+      .em_rmw_req_next (em_rmw_req_next),
+      .em_rmw_wr_next  (em_rmw_wr_next),
       .em_rmw_word     (em_rmw_word)
   );
+
+  // next-cycle packet reads of the units
+  wire em_slot_end;
+  wire [N_WAY*N_UNIT-1:0] em_ways_next;
+  wire [N_WAY*MU_AW-1:0] em_way_addr_next;
+  wire [N_UNIT-1:0] em_ad_unit_next;
+  wire [MU_AW-1:0] em_ad_addr_next;
+
+  assign em_slot_end = slot_phase & ~slot_hold;
+  assign em_ad_unit_next = em_slot_end ? em_ad_unit_c5 : em_ad_unit_c6;
+  assign em_ad_addr_next = em_slot_end ? seq_ad_ptr_c5[MU_AW-1:0] : seq_ad_ptr_c6[MU_AW-1:0];
 
   // memory units
   wire [N_UNIT-1:0] em_men;
@@ -284,22 +331,20 @@ module kmap_em (
       wire [N_RMW-1:0] bind_clients;
 
       for (way = 0; way < N_WAY; way = way + 1) begin : g_way_sel
-        assign ways[way] = em_ways_c2[N_UNIT*way+unit_index];
+        assign ways[way] = em_ways_next[N_UNIT*way+unit_index];
       end
 
       for (client = 0; client < N_RMW; client = client + 1) begin : g_bind_sel
-        assign bind_clients[client] = em_rmw_bind[N_UNIT*client+unit_index];
+        assign bind_clients[client] = em_rmw_bind_next[N_UNIT*client+unit_index];
       end
 
       kmap_em_mu u_mu (
           .clk               (clk),
           .gclk_match        (gclk_match),
-          .gclk_sweep        (em_sweep_gclk),
           .gclk_cmd          (em_port_cmd_gclk),
           .rst_n             (rst_n),
           .slot_hold         (slot_hold),
           .slot_hold_next    (slot_hold_next),
-          .em_sweep_done     (em_sweep_done),
           .em_sweep_next     (em_sweep_next),
           .em_sweep_addr_next(em_sweep_addr_next),
           .em_cmd_mine       (em_cmd_mine),
@@ -309,17 +354,16 @@ module kmap_em (
           .em_cmd_index      (csr_tbl_index[MU_AW-1:0]),
           .em_cmd_word       (em_cmd_word),
           .em_rmw_role_act   (em_rmw_role_act[unit_index]),
-          .seq_xapply_c2     (seq_xapply_c2),
-          .em_ways_c2        (ways),
-          .em_way_addr_c2    (em_way_addr_c2),
-          .em_ad_unit_c6     (em_ad_unit_c6[unit_index]),
-          .em_ad_addr_c6     (seq_ad_ptr_c6[MU_AW-1:0]),
-          .rmw_men           (rmw_men),
-          .rmw_addr          (rmw_addr),
+          .em_ways_next      (ways),
+          .em_way_addr_next  (em_way_addr_next),
+          .em_ad_unit_next   (em_ad_unit_next[unit_index]),
+          .em_ad_addr_next   (em_ad_addr_next),
+          .rmw_men_next      (rmw_men_next),
+          .rmw_addr_next     (rmw_addr_next),
           .rmw_wdata         (rmw_wdata),
-          .em_rmw_bind       (bind_clients),
-          .em_rmw_req        (em_rmw_req_units[unit_index]),
-          .em_rmw_wr         (em_rmw_wr_units[unit_index]),
+          .em_rmw_bind_next  (bind_clients),
+          .em_rmw_req_next   (em_rmw_req_next[unit_index]),
+          .em_rmw_wr_next    (em_rmw_wr_next[unit_index]),
           .mu_men            (em_men[unit_index]),
           .mu_wen            (em_wen[unit_index]),
           .mu_rd_q           (em_rd_q[unit_index]),
@@ -339,32 +383,38 @@ module kmap_em (
   wire [N_WAY-1:0] em_way_dbe_c4;
 
   kmap_em_way u_way (
-      .gclk_match    (gclk_match),
-      .rst_n         (rst_n),
-      .slot_phase    (slot_phase),
-      .slot_hold     (slot_hold),
-      .kx_xkey_c2    (kx_xkey_c2),
-      .kx_hash0_c2   (kx_hash0_c2),
-      .kx_hash1_c2   (kx_hash1_c2),
-      .seq_xapply_c2 (seq_xapply_c2),
-      .seq_epoch_c2  (seq_epoch_c2),
-      .em_ways_b0    (em_ways_b0),
-      .em_ways_b1    (em_ways_b1),
-      .em_kmask_b0   (em_kmask_b0),
-      .em_kmask_b1   (em_kmask_b1),
-      .em_word_q     (em_word_q),
-      .em_ways_c2    (em_ways_c2),
-      .em_way_addr_c2(em_way_addr_c2),
-      .em_look_c3    (em_look_c3),
-      .em_look_c4    (em_look_c4),
-      .em_ways_c4    (em_ways_c4),
-      .em_way_addr_c4(em_way_addr_c4),
-      .em_way_sbe_c4 (em_way_sbe_c4),
-      .em_way_dbe_c4 (em_way_dbe_c4),
-      .em_xhit_c5    (em_xhit_c5),
-      .em_xdbe_c5    (em_xdbe_c5),
-      .em_xinstr_c5  (em_xinstr_c5),
-      .em_xext_c5    (em_xext_c5)
+      .gclk_match      (gclk_match),
+      .rst_n           (rst_n),
+      .slot_phase      (slot_phase),
+      .slot_hold       (slot_hold),
+      .kx_hash0_c1     (kx_hash0_c1),
+      .kx_hash1_c1     (kx_hash1_c1),
+      .seq_xapply_c1   (seq_xapply_c1),
+      .seq_epoch_c1    (seq_epoch_c1),
+      .kx_xkey_c2      (kx_xkey_c2),
+      .kx_hash0_c2     (kx_hash0_c2),
+      .kx_hash1_c2     (kx_hash1_c2),
+      .seq_xapply_c2   (seq_xapply_c2),
+      .seq_epoch_c2    (seq_epoch_c2),
+      .em_ways_b0      (em_ways_b0),
+      .em_ways_b1      (em_ways_b1),
+      .em_kmask_b0     (em_kmask_b0),
+      .em_kmask_b1     (em_kmask_b1),
+      .em_word_q       (em_word_q),
+      .em_ways_c2      (em_ways_c2),
+      .em_way_addr_c2  (em_way_addr_c2),
+      .em_ways_next    (em_ways_next),
+      .em_way_addr_next(em_way_addr_next),
+      .em_look_c3      (em_look_c3),
+      .em_look_c4      (em_look_c4),
+      .em_ways_c4      (em_ways_c4),
+      .em_way_addr_c4  (em_way_addr_c4),
+      .em_way_sbe_c4   (em_way_sbe_c4),
+      .em_way_dbe_c4   (em_way_dbe_c4),
+      .em_xhit_c5      (em_xhit_c5),
+      .em_xdbe_c5      (em_xdbe_c5),
+      .em_xinstr_c5    (em_xinstr_c5),
+      .em_xext_c5      (em_xext_c5)
   );
 
   // action data, cycles 6 to 9, and the shared decoder

@@ -5,12 +5,16 @@ module kmap_em_client (
     rmw_men,
     rmw_wen,
     rmw_epoch,
+    rmw_men_next,
+    rmw_wen_next,
+    rmw_epoch_next,
     em_rmw_units_b0,
     em_rmw_units_b1,
     em_word_q,
     em_rmw_bind,
-    em_rmw_req_units,
-    em_rmw_wr_units,
+    em_rmw_bind_next,
+    em_rmw_req_next,
+    em_rmw_wr_next,
     em_rmw_word
 );
 
@@ -27,28 +31,35 @@ module kmap_em_client (
   input wire [N_RMW-1:0] rmw_men;
   input wire [N_RMW-1:0] rmw_wen;
   input wire [N_RMW-1:0] rmw_epoch;
+  input wire [N_RMW-1:0] rmw_men_next;
+  input wire [N_RMW-1:0] rmw_wen_next;
+  input wire [N_RMW-1:0] rmw_epoch_next;
   input wire [N_RMW*N_UNIT-1:0] em_rmw_units_b0;
   input wire [N_RMW*N_UNIT-1:0] em_rmw_units_b1;
   input wire [N_UNIT*MU_W-1:0] em_word_q;
   output reg [N_RMW*N_UNIT-1:0] em_rmw_bind;
-  output reg [N_UNIT-1:0] em_rmw_req_units;
-  output reg [N_UNIT-1:0] em_rmw_wr_units;
+  output reg [N_RMW*N_UNIT-1:0] em_rmw_bind_next;
+  output reg [N_UNIT-1:0] em_rmw_req_next;
+  output reg [N_UNIT-1:0] em_rmw_wr_next;
   output reg [N_RMW*MU_W-1:0] em_rmw_word;
 
   // client accesses, each to its unit in the bank of the access
   integer bind_client;
 
   always @* begin
-    em_rmw_req_units = {N_UNIT{1'b0}};
-    em_rmw_wr_units  = {N_UNIT{1'b0}};
+    em_rmw_req_next = {N_UNIT{1'b0}};
+    em_rmw_wr_next  = {N_UNIT{1'b0}};
     for (bind_client = 0; bind_client < N_RMW; bind_client = bind_client + 1) begin
       em_rmw_bind[N_UNIT*bind_client+:N_UNIT] = rmw_epoch[bind_client] ?
           em_rmw_units_b1[N_UNIT*bind_client+:N_UNIT] :
           em_rmw_units_b0[N_UNIT*bind_client+:N_UNIT];
-      em_rmw_req_units = em_rmw_req_units |
-          (em_rmw_bind[N_UNIT*bind_client+:N_UNIT] & {N_UNIT{rmw_men[bind_client]}});
-      em_rmw_wr_units = em_rmw_wr_units | (em_rmw_bind[N_UNIT*bind_client+:N_UNIT] &
-          {N_UNIT{rmw_men[bind_client] & rmw_wen[bind_client]}});
+      em_rmw_bind_next[N_UNIT*bind_client+:N_UNIT] = rmw_epoch_next[bind_client] ?
+          em_rmw_units_b1[N_UNIT*bind_client+:N_UNIT] :
+          em_rmw_units_b0[N_UNIT*bind_client+:N_UNIT];
+      em_rmw_req_next = em_rmw_req_next |
+          (em_rmw_bind_next[N_UNIT*bind_client+:N_UNIT] & {N_UNIT{rmw_men_next[bind_client]}});
+      em_rmw_wr_next = em_rmw_wr_next | (em_rmw_bind_next[N_UNIT*bind_client+:N_UNIT] &
+          {N_UNIT{rmw_men_next[bind_client] & rmw_wen_next[bind_client]}});
     end
   end
 

@@ -18,7 +18,6 @@ module kmap_em_cmd (
     em_sweep_done,
     em_sweep_next,
     em_sweep_addr_next,
-    em_sweep_gclk,
     em_port_cmd_gclk,
     em_cmd_mine,
     em_cmd_go,
@@ -59,7 +58,6 @@ module kmap_em_cmd (
   output reg em_sweep_done;
   output wire em_sweep_next;
   output wire [MU_AW-1:0] em_sweep_addr_next;
-  output wire em_sweep_gclk;
   output wire em_port_cmd_gclk;
   output wire em_cmd_mine;
   output wire em_cmd_go;
@@ -117,19 +115,12 @@ module kmap_em_cmd (
     end
   end
 
-  // shared gates of the memory unit port copies
+  // next sweep state and the shared gate of the unit command copies
   wire em_port_cmd_en;
 
   assign em_sweep_next = ~em_sweep_done & ~(em_sweep_on & ~slot_hold & (&em_sweep_addr));
   assign em_sweep_addr_next = (em_sweep_on & ~slot_hold) ? em_sweep_addr + 1'b1 : em_sweep_addr;
   assign em_port_cmd_en = em_cmd_mine | em_cmd_go | ~rst_n;
-
-  kmap_icg u_sweep_icg (
-      .clk        (clk),
-      .icg_en     (~em_sweep_done),
-      .icg_test_en(1'b0),
-      .icg_gclk   (em_sweep_gclk)
-  );
 
   kmap_icg u_port_cmd_icg (
       .clk        (clk),

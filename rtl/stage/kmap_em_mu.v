@@ -1,12 +1,10 @@
 module kmap_em_mu (
     clk,
     gclk_match,
-    gclk_sweep,
     gclk_cmd,
     rst_n,
     slot_hold,
     slot_hold_next,
-    em_sweep_done,
     em_sweep_next,
     em_sweep_addr_next,
     em_cmd_mine,
@@ -16,17 +14,16 @@ module kmap_em_mu (
     em_cmd_index,
     em_cmd_word,
     em_rmw_role_act,
-    seq_xapply_c2,
-    em_ways_c2,
-    em_way_addr_c2,
-    em_ad_unit_c6,
-    em_ad_addr_c6,
-    rmw_men,
-    rmw_addr,
+    em_ways_next,
+    em_way_addr_next,
+    em_ad_unit_next,
+    em_ad_addr_next,
+    rmw_men_next,
+    rmw_addr_next,
     rmw_wdata,
-    em_rmw_bind,
-    em_rmw_req,
-    em_rmw_wr,
+    em_rmw_bind_next,
+    em_rmw_req_next,
+    em_rmw_wr_next,
     mu_men,
     mu_wen,
     mu_rd_q,
@@ -43,12 +40,10 @@ module kmap_em_mu (
 
   input wire clk;
   input wire gclk_match;
-  input wire gclk_sweep;
   input wire gclk_cmd;
   input wire rst_n;
   input wire slot_hold;
   input wire slot_hold_next;
-  input wire em_sweep_done;
   input wire em_sweep_next;
   input wire [MU_AW-1:0] em_sweep_addr_next;
   input wire em_cmd_mine;
@@ -58,33 +53,28 @@ module kmap_em_mu (
   input wire [MU_AW-1:0] em_cmd_index;
   input wire [MU_W-1:0] em_cmd_word;
   input wire em_rmw_role_act;
-  input wire seq_xapply_c2;
-  input wire [N_WAY-1:0] em_ways_c2;
-  input wire [N_WAY*MU_AW-1:0] em_way_addr_c2;
-  input wire em_ad_unit_c6;
-  input wire [MU_AW-1:0] em_ad_addr_c6;
-  input wire [N_RMW-1:0] rmw_men;
-  input wire [N_RMW*MU_AW-1:0] rmw_addr;
+  input wire [N_WAY-1:0] em_ways_next;
+  input wire [N_WAY*MU_AW-1:0] em_way_addr_next;
+  input wire em_ad_unit_next;
+  input wire [MU_AW-1:0] em_ad_addr_next;
+  input wire [N_RMW-1:0] rmw_men_next;
+  input wire [N_RMW*MU_AW-1:0] rmw_addr_next;
   input wire [N_RMW*MU_W-1:0] rmw_wdata;
-  input wire [N_RMW-1:0] em_rmw_bind;
-  input wire em_rmw_req;
-  input wire em_rmw_wr;
+  input wire [N_RMW-1:0] em_rmw_bind_next;
+  input wire em_rmw_req_next;
+  input wire em_rmw_wr_next;
   output reg mu_men;
   output reg mu_wen;
   output reg mu_rd_q;
   output wire [MU_W-1:0] mu_word_q;
 
-  // Copies of the hold, phase, sweep and command registers of kmap_em, so that
-  // each flop drives the enables and address of this unit's three macros only.
-  // The keep attribute stops synthesis from merging the copies of the units.
+  // Copies of the slot and command registers of kmap_em. The keep attribute
+  // stops synthesis from merging the copies of the units.
   wire mu_hold;
   wire mu_phase;
-  reg mu_sweep;
-  reg [MU_AW-1:0] mu_sweep_addr;
   reg mu_cmd;
   reg mu_cmd_wr;
   reg [MU_AW-1:0] mu_index;
-  wire mu_go;
 
   kmap_slot u_slot (
       .clk           (clk),
@@ -93,17 +83,6 @@ module kmap_em_mu (
       .slot_hold     (mu_hold),
       .slot_phase    (mu_phase)
   );
-
-  (* keep *)
-  always @(posedge gclk_sweep or negedge rst_n) begin
-    if (!rst_n) begin
-      mu_sweep      <= 1'b0;
-      mu_sweep_addr <= {MU_AW{1'b0}};
-    end else begin
-      mu_sweep      <= em_sweep_next;
-      mu_sweep_addr <= em_sweep_addr_next;
-    end
-  end
 
   (* keep *)
   always @(posedge gclk_cmd or negedge rst_n) begin
@@ -124,43 +103,104 @@ module kmap_em_mu (
     end
   end
 
-  assign mu_go = mu_cmd & mu_phase & ~mu_hold & em_sweep_done & ~em_rmw_role_act;
-
-  // port select
-  reg [MU_AW-1:0] mu_addr;
-  reg [MU_W-1:0] mu_wdata;
-  reg [MU_AW-1:0] mu_way_addr;
-  wire [MU_W-1:0] mu_rdata;
+  // Port select of the next cycle, from the next values of every source. The
+  // role is taken one cycle early, which is safe because the active program
+  // never changes while a command is pending.
+  wire mu_phase_next;
+  wire mu_cmd_next;
+  wire mu_cmd_wr_next;
+  wire [MU_AW-1:0] mu_index_next;
+  wire mu_go_next;
+  wire mu_access_next;
+  wire mu_men_next;
+  wire mu_wen_next;
+  reg [MU_AW-1:0] mu_addr_next;
+  reg [MU_AW-1:0] mu_way_addr_next;
+  reg [N_RMW-1:0] mu_client_next;
   integer way;
   integer client;
 
+  assign mu_phase_next = mu_hold ? mu_phase : ~mu_phase;
+  assign mu_cmd_next = em_cmd_mine ? em_cmd_sel : mu_cmd & ~em_cmd_go;
+  assign mu_cmd_wr_next = em_cmd_mine ? em_cmd_wr : mu_cmd_wr;
+  assign mu_index_next = em_cmd_mine ? em_cmd_index : mu_index;
+  assign mu_go_next = mu_cmd_next & mu_phase_next & ~em_sweep_next & ~em_rmw_role_act;
+
+  // the hold is applied last, so the gate enable below does not wait for it
+  assign mu_access_next = em_sweep_next | mu_go_next |
+      (~mu_phase_next & ((|em_ways_next) | em_ad_unit_next)) | em_rmw_req_next;
+  assign mu_men_next = mu_access_next & ~slot_hold_next;
+  assign mu_wen_next = em_sweep_next | (mu_go_next & mu_cmd_wr_next) | em_rmw_wr_next;
+
   always @* begin
-    mu_way_addr = {MU_AW{1'b0}};
+    mu_way_addr_next = {MU_AW{1'b0}};
     for (way = 0; way < N_WAY; way = way + 1) begin
-      if (em_ways_c2[way]) begin
-        mu_way_addr = em_way_addr_c2[MU_AW*way+:MU_AW];
+      if (em_ways_next[way]) begin
+        mu_way_addr_next = em_way_addr_next[MU_AW*way+:MU_AW];
       end
     end
 
-    // the action data select already holds seq_ad_rd_c6
-    mu_men = ~mu_hold & (mu_sweep | mu_go | (~mu_phase & ((seq_xapply_c2 & (|em_ways_c2)) |
-        em_ad_unit_c6)) | em_rmw_req);
-    mu_wen = mu_sweep | (mu_go & mu_cmd_wr) | em_rmw_wr;
-    mu_wdata = mu_sweep ? {MU_W{1'b0}} : em_cmd_word;
-    if (mu_sweep) begin
-      mu_addr = mu_sweep_addr;
-    end else if (mu_phase) begin
-      mu_addr = mu_index;
-    end else if (em_ad_unit_c6) begin
-      mu_addr = em_ad_addr_c6;
+    if (em_sweep_next) begin
+      mu_addr_next = em_sweep_addr_next;
+    end else if (mu_phase_next) begin
+      mu_addr_next = mu_index_next;
+    end else if (em_ad_unit_next) begin
+      mu_addr_next = em_ad_addr_next;
     end else begin
-      mu_addr = mu_way_addr;
+      mu_addr_next = mu_way_addr_next;
     end
+    mu_client_next = {N_RMW{1'b0}};
     for (client = 0; client < N_RMW; client = client + 1) begin
-      if (!mu_sweep && rmw_men[client] && em_rmw_bind[client]) begin
-        mu_addr  = rmw_addr[MU_AW*client+:MU_AW];
-        mu_wdata = rmw_wdata[MU_W*client+:MU_W];
+      if (!em_sweep_next && rmw_men_next[client] && em_rmw_bind_next[client]) begin
+        mu_addr_next = rmw_addr_next[MU_AW*client+:MU_AW];
+        mu_client_next = {N_RMW{1'b0}};
+        mu_client_next[client] = 1'b1;
       end
+    end
+  end
+
+  // Port registers, one set per unit beside its three macros. The write data
+  // stays a select, of registered sources by registered selects, because each
+  // data bit drives one macro pin.
+  wire mu_port_gclk;
+  reg [MU_AW-1:0] mu_addr;
+  reg mu_data_cmd;
+  reg [N_RMW-1:0] mu_data_client;
+  reg [MU_W-1:0] mu_wdata;
+  integer data_client;
+  wire [MU_W-1:0] mu_rdata;
+
+  kmap_icg u_port_icg (
+      .clk        (clk),
+      .icg_en     (mu_access_next | mu_men),
+      .icg_test_en(1'b0),
+      .icg_gclk   (mu_port_gclk)
+  );
+
+  (* keep *)
+  always @(posedge mu_port_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      mu_men         <= 1'b0;
+      mu_wen         <= 1'b0;
+      mu_addr        <= {MU_AW{1'b0}};
+      mu_data_cmd    <= 1'b0;
+      mu_data_client <= {N_RMW{1'b0}};
+    end else begin
+      mu_men <= mu_men_next;
+      mu_wen <= mu_wen_next;
+      if (mu_men_next) begin
+        mu_addr        <= mu_addr_next;
+        mu_data_cmd    <= ~em_sweep_next & ~(|mu_client_next);
+        mu_data_client <= mu_client_next;
+      end
+    end
+  end
+
+  always @* begin
+    mu_wdata = {MU_W{mu_data_cmd}} & em_cmd_word;
+    for (data_client = 0; data_client < N_RMW; data_client = data_client + 1) begin
+      mu_wdata = mu_wdata |
+          ({MU_W{mu_data_client[data_client]}} & rmw_wdata[MU_W*data_client+:MU_W]);
     end
   end
 

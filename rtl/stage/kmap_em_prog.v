@@ -11,6 +11,10 @@ module kmap_em_prog (
     em_cfg_rdata,
     em_cfg_hit,
     em_cfg_en,
+    seq_ad_rd_c5,
+    seq_ad_tern_c5,
+    seq_epoch_c5,
+    em_ad_rank_c5,
     seq_ad_rd_c6,
     seq_ad_tern_c6,
     seq_epoch_c6,
@@ -27,6 +31,7 @@ module kmap_em_prog (
     em_rmw_unit_b0,
     em_rmw_unit_b1,
     em_rmw_role_act,
+    em_ad_unit_c5,
     em_ad_unit_c6
 );
 
@@ -49,6 +54,10 @@ module kmap_em_prog (
   output reg [31:0] em_cfg_rdata;
   output reg em_cfg_hit;
   output wire em_cfg_en;
+  input wire seq_ad_rd_c5;
+  input wire seq_ad_tern_c5;
+  input wire seq_epoch_c5;
+  input wire [AD_RANK_W-1:0] em_ad_rank_c5;
   input wire seq_ad_rd_c6;
   input wire seq_ad_tern_c6;
   input wire seq_epoch_c6;
@@ -65,6 +74,7 @@ module kmap_em_prog (
   output wire [N_RMW*UNIT_W-1:0] em_rmw_unit_b0;
   output wire [N_RMW*UNIT_W-1:0] em_rmw_unit_b1;
   output wire [N_UNIT-1:0] em_rmw_role_act;
+  output wire [N_UNIT-1:0] em_ad_unit_c5;
   output wire [N_UNIT-1:0] em_ad_unit_c6;
 
   // lowest unit holding a role
@@ -248,7 +258,15 @@ module kmap_em_prog (
     end
   endgenerate
 
-  // cycle 6: action data unit of the packet's epoch
+  // cycles 5 and 6: action data unit of the packet's epoch
+  wire [ROLES_W-1:0] em_roles_c5;
+
+  assign em_roles_c5 = seq_epoch_c5 ? em_bank1_q[EMC_ROLES_LO+:ROLES_W] :
+      em_bank0_q[EMC_ROLES_LO+:ROLES_W];
+  assign em_ad_unit_c5 = em_nth_of(
+      em_roles_c5, seq_ad_tern_c5 ? ROLE_TAD : ROLE_XAD, em_ad_rank_c5
+  ) & {N_UNIT{seq_ad_rd_c5}};
+
   wire [ROLES_W-1:0] em_roles_c6;
 
   assign em_roles_c6 = seq_epoch_c6 ? em_bank1_q[EMC_ROLES_LO+:ROLES_W] :

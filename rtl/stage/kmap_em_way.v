@@ -3,6 +3,10 @@ module kmap_em_way (
     rst_n,
     slot_phase,
     slot_hold,
+    kx_hash0_c1,
+    kx_hash1_c1,
+    seq_xapply_c1,
+    seq_epoch_c1,
     kx_xkey_c2,
     kx_hash0_c2,
     kx_hash1_c2,
@@ -15,6 +19,8 @@ module kmap_em_way (
     em_word_q,
     em_ways_c2,
     em_way_addr_c2,
+    em_ways_next,
+    em_way_addr_next,
     em_look_c3,
     em_look_c4,
     em_ways_c4,
@@ -41,9 +47,13 @@ module kmap_em_way (
   input wire [XKEY_W-1:0] kx_xkey_c2;
   // verilator lint_off UNUSEDSIGNAL
   // way indexes use bits 8:0 and 24:16 of each hash
+  input wire [CRC_W-1:0] kx_hash0_c1;
+  input wire [CRC_W-1:0] kx_hash1_c1;
   input wire [CRC_W-1:0] kx_hash0_c2;
   input wire [CRC_W-1:0] kx_hash1_c2;
   // verilator lint_on UNUSEDSIGNAL
+  input wire seq_xapply_c1;
+  input wire seq_epoch_c1;
   input wire seq_xapply_c2;
   input wire seq_epoch_c2;
   input wire [N_WAY*N_UNIT-1:0] em_ways_b0;
@@ -53,6 +63,8 @@ module kmap_em_way (
   input wire [N_UNIT*MU_W-1:0] em_word_q;
   output wire [N_WAY*N_UNIT-1:0] em_ways_c2;
   output wire [N_WAY*MU_AW-1:0] em_way_addr_c2;
+  output wire [N_WAY*N_UNIT-1:0] em_ways_next;
+  output wire [N_WAY*MU_AW-1:0] em_way_addr_next;
   output reg em_look_c3;
   output reg em_look_c4;
   output reg [N_WAY*N_UNIT-1:0] em_ways_c4;
@@ -72,6 +84,23 @@ module kmap_em_way (
     kx_hash1_c2[0+:MU_AW],
     kx_hash0_c2[0+:MU_AW]
   };
+
+  // Way reads of the next cycle, for the port registers of the units. The
+  // exact key and hashes load at the end of every slot that looks up.
+  wire em_slot_end;
+  wire [N_WAY*MU_AW-1:0] em_way_addr_c1;
+
+  assign em_slot_end = slot_phase & ~slot_hold;
+  assign em_way_addr_c1 = {
+    kx_hash1_c1[WAY_HI_LO+:MU_AW],
+    kx_hash0_c1[WAY_HI_LO+:MU_AW],
+    kx_hash1_c1[0+:MU_AW],
+    kx_hash0_c1[0+:MU_AW]
+  };
+  assign em_ways_next = em_slot_end ?
+      (seq_epoch_c1 ? em_ways_b1 : em_ways_b0) & {(N_WAY * N_UNIT) {seq_xapply_c1}} :
+      em_ways_c2 & {(N_WAY * N_UNIT) {seq_xapply_c2}};
+  assign em_way_addr_next = em_slot_end ? em_way_addr_c1 : em_way_addr_c2;
 
   // way pipeline, cycles 2 to 4
   reg em_epoch_c3;

@@ -26,6 +26,8 @@ module kmap_kx (
     kx_xkey_c2,
     kx_hash0_c2,
     kx_hash1_c2,
+    kx_hash0_c1,
+    kx_hash1_c1,
     kx_match_en,
     kx_cfg_en
 );
@@ -89,6 +91,8 @@ module kmap_kx (
   output reg [XKEY_W-1:0] kx_xkey_c2;
   output reg [CRC_W-1:0] kx_hash0_c2;
   output reg [CRC_W-1:0] kx_hash1_c2;
+  output wire [CRC_W-1:0] kx_hash0_c1;
+  output wire [CRC_W-1:0] kx_hash1_c1;
   output wire kx_match_en;
   output wire kx_cfg_en;
 
@@ -269,8 +273,6 @@ module kmap_kx (
   wire [N_POLY*CRC_W-1:0] kx_key_crc;
   wire [N_POLY*CRC_W-1:0] kx_seed0_crc;
   wire [N_POLY*CRC_W-1:0] kx_seed1_crc;
-  wire [CRC_W-1:0] kx_hash0_c1;
-  wire [CRC_W-1:0] kx_hash1_c1;
   wire kx_xload_c1;
   wire kx_hload_c1;
 

@@ -6,6 +6,7 @@ module kmap_mtr (
     stg_id,
     slot_phase,
     slot_hold,
+    slot_hold_next,
     prs_epoch,
     csr_cfg_wr,
     csr_cfg_rd,
@@ -26,6 +27,9 @@ module kmap_mtr (
     mtr_tbl_rdata,
     mtr_tbl_sbe,
     mtr_tbl_dbe,
+    seq_rmw_req_c5,
+    seq_rmw_idx_c5,
+    seq_epoch_c5,
     seq_rmw_req_c6,
     seq_rmw_idx_c6,
     seq_epoch_c6,
@@ -37,6 +41,10 @@ module kmap_mtr (
     mtr_rmw_addr,
     mtr_rmw_wdata,
     mtr_rmw_epoch,
+    mtr_rmw_men_next,
+    mtr_rmw_wen_next,
+    mtr_rmw_addr_next,
+    mtr_rmw_epoch_next,
     em_rmw_word,
     em_rmw_has_b0,
     em_rmw_has_b1,
@@ -98,6 +106,7 @@ module kmap_mtr (
   input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
+  input wire slot_hold_next;
   input wire prs_epoch;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
@@ -118,6 +127,9 @@ module kmap_mtr (
   output wire [STAGING_W-1:0] mtr_tbl_rdata;
   output wire mtr_tbl_sbe;
   output wire mtr_tbl_dbe;
+  input wire [N_CLIENT-1:0] seq_rmw_req_c5;
+  input wire [N_CLIENT*MTR_IDX_W-1:0] seq_rmw_idx_c5;
+  input wire seq_epoch_c5;
   input wire [N_CLIENT-1:0] seq_rmw_req_c6;
   input wire [N_CLIENT*MTR_IDX_W-1:0] seq_rmw_idx_c6;
   input wire seq_epoch_c6;
@@ -132,6 +144,10 @@ module kmap_mtr (
   output wire [N_CLIENT*MU_AW-1:0] mtr_rmw_addr;
   output wire [N_CLIENT*MU_W-1:0] mtr_rmw_wdata;
   output wire [N_CLIENT-1:0] mtr_rmw_epoch;
+  output wire [N_CLIENT-1:0] mtr_rmw_men_next;
+  output wire [N_CLIENT-1:0] mtr_rmw_wen_next;
+  output wire [N_CLIENT*MU_AW-1:0] mtr_rmw_addr_next;
+  output wire [N_CLIENT-1:0] mtr_rmw_epoch_next;
   input wire [N_CLIENT*MU_W-1:0] em_rmw_word;
   input wire [N_CLIENT-1:0] em_rmw_has_b0;
   input wire [N_CLIENT-1:0] em_rmw_has_b1;
@@ -279,8 +295,12 @@ module kmap_mtr (
       .rst_n          (rst_n),
       .slot_phase     (slot_phase),
       .slot_hold      (slot_hold),
+      .slot_hold_next (slot_hold_next),
       .prs_epoch      (prs_epoch),
       .stg_id         (stg_id),
+      .seq_req_c5     (seq_rmw_req_c5[CL_MTR]),
+      .seq_idx_c5     (seq_rmw_idx_c5[MTR_IDX_W*CL_MTR+:MTR_IDX_W]),
+      .seq_epoch_c5   (seq_epoch_c5),
       .seq_req_c6     (seq_rmw_req_c6[CL_MTR]),
       .seq_idx_c6     (seq_rmw_idx_c6[MTR_IDX_W*CL_MTR+:MTR_IDX_W]),
       .seq_epoch_c6   (seq_epoch_c6),
@@ -302,6 +322,10 @@ module kmap_mtr (
       .rmw_addr       (mtr_rmw_addr[MU_AW*CL_MTR+:MU_AW]),
       .rmw_wdata      (mtr_rmw_wdata[MU_W*CL_MTR+:MU_W]),
       .rmw_epoch      (mtr_rmw_epoch[CL_MTR]),
+      .rmw_men_next   (mtr_rmw_men_next[CL_MTR]),
+      .rmw_wen_next   (mtr_rmw_wen_next[CL_MTR]),
+      .rmw_addr_next  (mtr_rmw_addr_next[MU_AW*CL_MTR+:MU_AW]),
+      .rmw_epoch_next (mtr_rmw_epoch_next[CL_MTR]),
       .em_rmw_word    (em_rmw_word[MU_W*CL_MTR+:MU_W]),
       .em_rmw_has_b0  (em_rmw_has_b0[CL_MTR]),
       .em_rmw_has_b1  (em_rmw_has_b1[CL_MTR]),
@@ -330,8 +354,12 @@ module kmap_mtr (
       .rst_n          (rst_n),
       .slot_phase     (slot_phase),
       .slot_hold      (slot_hold),
+      .slot_hold_next (slot_hold_next),
       .prs_epoch      (prs_epoch),
       .stg_id         (stg_id),
+      .seq_req_c5     (seq_rmw_req_c5[CL_CNT]),
+      .seq_idx_c5     (seq_rmw_idx_c5[MTR_IDX_W*CL_CNT+:CNT_IDX_W]),
+      .seq_epoch_c5   (seq_epoch_c5),
       .seq_req_c6     (seq_rmw_req_c6[CL_CNT]),
       .seq_idx_c6     (seq_rmw_idx_c6[MTR_IDX_W*CL_CNT+:CNT_IDX_W]),
       .seq_epoch_c6   (seq_epoch_c6),
@@ -353,6 +381,10 @@ module kmap_mtr (
       .rmw_addr       (mtr_rmw_addr[MU_AW*CL_CNT+:MU_AW]),
       .rmw_wdata      (mtr_rmw_wdata[MU_W*CL_CNT+:MU_W]),
       .rmw_epoch      (mtr_rmw_epoch[CL_CNT]),
+      .rmw_men_next   (mtr_rmw_men_next[CL_CNT]),
+      .rmw_wen_next   (mtr_rmw_wen_next[CL_CNT]),
+      .rmw_addr_next  (mtr_rmw_addr_next[MU_AW*CL_CNT+:MU_AW]),
+      .rmw_epoch_next (mtr_rmw_epoch_next[CL_CNT]),
       .em_rmw_word    (em_rmw_word[MU_W*CL_CNT+:MU_W]),
       .em_rmw_has_b0  (em_rmw_has_b0[CL_CNT]),
       .em_rmw_has_b1  (em_rmw_has_b1[CL_CNT]),

@@ -11,8 +11,12 @@ module kmap_rmw #(
     rst_n,
     slot_phase,
     slot_hold,
+    slot_hold_next,
     prs_epoch,
     stg_id,
+    seq_req_c5,
+    seq_idx_c5,
+    seq_epoch_c5,
     seq_req_c6,
     seq_idx_c6,
     seq_epoch_c6,
@@ -34,6 +38,10 @@ module kmap_rmw #(
     rmw_addr,
     rmw_wdata,
     rmw_epoch,
+    rmw_men_next,
+    rmw_wen_next,
+    rmw_addr_next,
+    rmw_epoch_next,
     em_rmw_word,
     em_rmw_has_b0,
     em_rmw_has_b1,
@@ -86,8 +94,15 @@ module kmap_rmw #(
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
+  input wire slot_hold_next;
   input wire prs_epoch;
   input wire [2:0] stg_id;
+  input wire seq_req_c5;
+  // verilator lint_off UNUSEDSIGNAL
+  // the port takes the word bits only
+  input wire [IDX_W-1:0] seq_idx_c5;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire seq_epoch_c5;
   input wire seq_req_c6;
   input wire [IDX_W-1:0] seq_idx_c6;
   input wire seq_epoch_c6;
@@ -112,6 +127,10 @@ module kmap_rmw #(
   output wire [WORD_AW-1:0] rmw_addr;
   output wire [WORD_W-1:0] rmw_wdata;
   output wire rmw_epoch;
+  output wire rmw_men_next;
+  output wire rmw_wen_next;
+  output wire [WORD_AW-1:0] rmw_addr_next;
+  output wire rmw_epoch_next;
   input wire [WORD_W-1:0] em_rmw_word;
   input wire em_rmw_has_b0;
   input wire em_rmw_has_b1;
@@ -513,6 +532,45 @@ module kmap_rmw #(
   assign rmw_addr = slot_phase ? rmw_write_back_addr : rmw_idx_c6[IDX_W-1:SEL_W];
   assign rmw_wdata = {rmw_write_back_word_chk, rmw_write_back_data};
   assign rmw_epoch = slot_phase ? rmw_write_back_epoch : rmw_epoch_c6;
+
+  // Port of the next cycle, for the port registers of the memory units. The
+  // active epoch is taken one cycle early, which is safe because it never
+  // changes while a command is pending.
+  wire rmw_phase_next;
+  wire rmw_step_next;
+  wire rmw_req_next;
+  wire [WORD_AW-1:0] rmw_seq_word_next;
+  wire rmw_seq_epoch_next;
+  wire rmw_cmd_pend_next;
+  wire rmw_hdr_has_next;
+  wire rmw_rd_next;
+  wire rmw_write_back_wr_next;
+  wire rmw_wr_next;
+  wire [WORD_AW-1:0] rmw_write_back_addr_next;
+  wire rmw_write_back_epoch_next;
+  wire [WORD_AW-1:0] rmw_word_next;
+
+  assign rmw_phase_next = slot_hold ? slot_phase : ~slot_phase;
+  assign rmw_step_next = ~rmw_phase_next & ~slot_hold_next;
+  assign rmw_req_next = rmw_slot_end ? seq_req_c5 : seq_req_c6;
+  assign rmw_seq_word_next = rmw_slot_end ? seq_idx_c5[IDX_W-1:SEL_W] : seq_idx_c6[IDX_W-1:SEL_W];
+  assign rmw_seq_epoch_next = (rmw_slot_end & seq_req_c5) ? seq_epoch_c5 : seq_epoch_c6;
+  assign rmw_cmd_pend_next = rmw_cmd_mine | (rmw_cmd_pend & ~rmw_cmd_go);
+  assign rmw_hdr_has_next = rmw_seq_epoch_next ? em_rmw_has_b1 : em_rmw_has_b0;
+  assign rmw_rd_next = rmw_step_next & ((rmw_req_next & rmw_hdr_has_next) |
+      (rmw_cmd_pend_next & ~rmw_req_next & rmw_cmd_has));
+
+  assign rmw_write_back_wr_next = rmw_step ? rmw_vld_c9 & rmw_writes_c10 : rmw_write_back_wr;
+  assign rmw_wr_next = rmw_phase_next & ~slot_hold_next & rmw_write_back_wr_next;
+  assign rmw_write_back_addr_next = rmw_load_c10 ? rmw_addr_c9 : rmw_write_back_addr;
+  assign rmw_write_back_epoch_next = rmw_load_c10 ? rmw_epoch_c9 : rmw_write_back_epoch;
+  assign rmw_word_next = rmw_req_next ? rmw_seq_word_next : csr_tbl_index[IDX_W-1:SEL_W];
+
+  assign rmw_men_next = rmw_rd_next | rmw_wr_next;
+  assign rmw_wen_next = rmw_wr_next;
+  assign rmw_addr_next = rmw_phase_next ? rmw_write_back_addr_next : rmw_word_next;
+  assign rmw_epoch_next = rmw_phase_next ? rmw_write_back_epoch_next :
+      (rmw_req_next ? rmw_seq_epoch_next : prs_epoch);
 
   // command answer
   reg [WORD_W-1:0] rmw_answer_word;

@@ -33,6 +33,7 @@ module kmap_seq (
     seq_active_c0,
     seq_run_c1,
     seq_xapply_c1,
+    seq_epoch_c1,
     seq_tapply_c1,
     seq_tepoch_c1,
     em_xhit_c5,
@@ -44,7 +45,13 @@ module kmap_seq (
     tc_ext_c5,
     seq_instr_c5,
     seq_epoch_c5,
+    seq_hit_c5,
     act_ctl_c5,
+    seq_ad_rd_c5,
+    seq_ad_ptr_c5,
+    seq_ad_tern_c5,
+    seq_rmw_req_c5,
+    seq_rmw_idx_c5,
     seq_ad_rd_c6,
     seq_ad_ptr_c6,
     seq_ad_tern_c6,
@@ -115,6 +122,7 @@ module kmap_seq (
   output wire seq_active_c0;
   output wire seq_run_c1;
   output wire seq_xapply_c1;
+  output wire seq_epoch_c1;
   output wire seq_tapply_c1;
   output wire seq_tepoch_c1;
   input wire em_xhit_c5;
@@ -126,7 +134,13 @@ module kmap_seq (
   input wire [4:0] tc_instr_c5;
   output wire [4:0] seq_instr_c5;
   output wire seq_epoch_c5;
+  output wire seq_hit_c5;
   input wire [CTL_W-1:0] act_ctl_c5;
+  output wire seq_ad_rd_c5;
+  output wire [EXT_AD_W-1:0] seq_ad_ptr_c5;
+  output wire seq_ad_tern_c5;
+  output wire [N_RMW-1:0] seq_rmw_req_c5;
+  output wire [N_RMW*RMW_IDX_W-1:0] seq_rmw_idx_c5;
   output wire seq_ad_rd_c6;
   output wire [EXT_AD_W-1:0] seq_ad_ptr_c6;
   output wire seq_ad_tern_c6;
@@ -175,7 +189,6 @@ module kmap_seq (
   wire [RMW_IDX_W-1:0] seq_hash_idx1_c4;
   wire [N_RMW*RMW_IDX_W-1:0] seq_cont_idx_c5;
   wire seq_tern_c5;
-  wire seq_hit_c5;
   wire [MU_EXT_W-1:0] seq_ext_c5;
   wire [CTL_USED_W-1:0] seq_ctl_c5;
   wire [CTL_NTBL_W-1:0] seq_ntbl_c5;
@@ -251,6 +264,7 @@ module kmap_seq (
 
   // slot registers and resolution
   assign seq_slot_end = slot_phase & ~slot_hold;
+  assign seq_epoch_c1 = seq_md_c1[MD_EPOCH];
   assign seq_epoch_c2 = seq_md_c2[MD_EPOCH];
 
   kmap_seq_res u_res (
@@ -307,6 +321,11 @@ module kmap_seq (
   );
 
   // requests, cycles 5 and 6
+  assign seq_ad_rd_c5   = seq_hit_c5 & seq_ctl_c5[CTL_AD_EN];
+  assign seq_ad_ptr_c5  = seq_ext_c5[EXT_AD_LO+:EXT_AD_W];
+  assign seq_ad_tern_c5 = seq_tern_c5;
+  assign seq_rmw_req_c5 = seq_rmw_en_c5;
+
   kmap_seq_req u_req (
       .gclk_slot6(gclk_slot6),
       .gclk_imem(gclk_imem),
@@ -322,6 +341,7 @@ module kmap_seq (
       .seq_ext_c5(seq_ext_c5),
       .seq_ctl_c5(seq_ctl_c5),
       .seq_rmw_en_c5(seq_rmw_en_c5),
+      .seq_rmw_idx_c5(seq_rmw_idx_c5),
       .seq_ad_rd_c6(seq_ad_rd_c6),
       .seq_ad_ptr_c6(seq_ad_ptr_c6),
       .seq_ad_tern_c6(seq_ad_tern_c6),

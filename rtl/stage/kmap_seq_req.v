@@ -13,6 +13,7 @@ module kmap_seq_req (
     seq_ext_c5,
     seq_ctl_c5,
     seq_rmw_en_c5,
+    seq_rmw_idx_c5,
     seq_ad_rd_c6,
     seq_ad_ptr_c6,
     seq_ad_tern_c6,
@@ -44,6 +45,7 @@ module kmap_seq_req (
   input wire [MU_EXT_W-1:0] seq_ext_c5;
   input wire [CTL_USED_W-1:0] seq_ctl_c5;
   output wire [N_RMW-1:0] seq_rmw_en_c5;
+  output reg [N_RMW*RMW_IDX_W-1:0] seq_rmw_idx_c5;
   output reg seq_ad_rd_c6;
   output reg [EXT_AD_W-1:0] seq_ad_ptr_c6;
   output reg seq_ad_tern_c6;
@@ -57,7 +59,6 @@ module kmap_seq_req (
   wire [N_RMW*CTL_SRC_W-1:0] seq_rmw_src_c5;
   wire [N_RMW*RMW_IDX_W-1:0] seq_rmw_imm_c5;
   wire [N_RMW*RMW_IDX_W-1:0] seq_rmw_hash_c5;
-  reg [N_RMW*RMW_IDX_W-1:0] seq_rmw_idx_c5;
   // verilator lint_off UNUSEDSIGNAL
   // pointer and reserved bits unused
   wire [MU_EXT_W-1:0] seq_imm_c5;

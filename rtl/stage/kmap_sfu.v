@@ -5,6 +5,7 @@ module kmap_sfu (
     rst_n,
     slot_phase,
     slot_hold,
+    slot_hold_next,
     prs_epoch,
     stg_id,
     csr_cfg_wr,
@@ -26,6 +27,9 @@ module kmap_sfu (
     sfu_tbl_rdata,
     sfu_tbl_sbe,
     sfu_tbl_dbe,
+    seq_rmw_req_c5,
+    seq_rmw_idx_c5,
+    seq_epoch_c5,
     seq_rmw_req_c6,
     seq_rmw_idx_c6,
     seq_sfu_prog_c6,
@@ -45,6 +49,10 @@ module kmap_sfu (
     sfu_rmw_addr,
     sfu_rmw_wdata,
     sfu_rmw_epoch,
+    sfu_rmw_men_next,
+    sfu_rmw_wen_next,
+    sfu_rmw_addr_next,
+    sfu_rmw_epoch_next,
     em_rmw_word,
     em_rmw_has_b0,
     em_rmw_has_b1,
@@ -91,6 +99,7 @@ module kmap_sfu (
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
+  input wire slot_hold_next;
   input wire prs_epoch;
   input wire [2:0] stg_id;
   input wire csr_cfg_wr;
@@ -112,6 +121,9 @@ module kmap_sfu (
   output wire [STAGING_W-1:0] sfu_tbl_rdata;
   output wire sfu_tbl_sbe;
   output wire sfu_tbl_dbe;
+  input wire [N_SFU-1:0] seq_rmw_req_c5;
+  input wire [N_SFU*SFU_IDX_W-1:0] seq_rmw_idx_c5;
+  input wire seq_epoch_c5;
   input wire [N_SFU-1:0] seq_rmw_req_c6;
   input wire [N_SFU*SFU_IDX_W-1:0] seq_rmw_idx_c6;
   input wire [N_SFU*PROG_SEL_W-1:0] seq_sfu_prog_c6;
@@ -131,6 +143,10 @@ module kmap_sfu (
   output wire [N_SFU*MU_AW-1:0] sfu_rmw_addr;
   output wire [N_SFU*MU_W-1:0] sfu_rmw_wdata;
   output wire [N_SFU-1:0] sfu_rmw_epoch;
+  output wire [N_SFU-1:0] sfu_rmw_men_next;
+  output wire [N_SFU-1:0] sfu_rmw_wen_next;
+  output wire [N_SFU*MU_AW-1:0] sfu_rmw_addr_next;
+  output wire [N_SFU-1:0] sfu_rmw_epoch_next;
   input wire [N_SFU*MU_W-1:0] em_rmw_word;
   input wire [N_SFU-1:0] em_rmw_has_b0;
   input wire [N_SFU-1:0] em_rmw_has_b1;
@@ -299,8 +315,12 @@ module kmap_sfu (
           .rst_n          (rst_n),
           .slot_phase     (slot_phase),
           .slot_hold      (slot_hold),
+          .slot_hold_next (slot_hold_next),
           .prs_epoch      (prs_epoch),
           .stg_id         (stg_id),
+          .seq_req_c5     (seq_rmw_req_c5[alu]),
+          .seq_idx_c5     (seq_rmw_idx_c5[SFU_IDX_W*alu+:SFU_IDX_W]),
+          .seq_epoch_c5   (seq_epoch_c5),
           .seq_req_c6     (seq_rmw_req_c6[alu]),
           .seq_idx_c6     (seq_rmw_idx_c6[SFU_IDX_W*alu+:SFU_IDX_W]),
           .seq_epoch_c6   (seq_epoch_c6),
@@ -322,6 +342,10 @@ module kmap_sfu (
           .rmw_addr       (sfu_rmw_addr[MU_AW*alu+:MU_AW]),
           .rmw_wdata      (sfu_rmw_wdata[MU_W*alu+:MU_W]),
           .rmw_epoch      (sfu_rmw_epoch[alu]),
+          .rmw_men_next   (sfu_rmw_men_next[alu]),
+          .rmw_wen_next   (sfu_rmw_wen_next[alu]),
+          .rmw_addr_next  (sfu_rmw_addr_next[MU_AW*alu+:MU_AW]),
+          .rmw_epoch_next (sfu_rmw_epoch_next[alu]),
           .em_rmw_word    (em_rmw_word[MU_W*alu+:MU_W]),
           .em_rmw_has_b0  (em_rmw_has_b0[alu]),
           .em_rmw_has_b1  (em_rmw_has_b1[alu]),

@@ -138,6 +138,9 @@ module kmap_stage (
 
   // match path
   wire [XKEY_W-1:0] kx_xkey_c2;
+  wire [CRC_W-1:0] kx_hash0_c1;
+  wire [CRC_W-1:0] kx_hash1_c1;
+  wire seq_epoch_c1;
   wire [CRC_W-1:0] kx_hash0_c2;
   wire [CRC_W-1:0] kx_hash1_c2;
   wire seq_xapply_c2;
@@ -163,7 +166,11 @@ module kmap_stage (
   // action path
   wire [INSTR_W-1:0] seq_instr_c5;
   wire seq_epoch_c5;
+  wire seq_hit_c5;
   wire [CTL_W-1:0] act_ctl_c5;
+  wire seq_ad_rd_c5;
+  wire [EXT_AD_W-1:0] seq_ad_ptr_c5;
+  wire seq_ad_tern_c5;
   wire seq_ad_rd_c6;
   wire [EXT_AD_W-1:0] seq_ad_ptr_c6;
   wire seq_ad_tern_c6;
@@ -175,9 +182,11 @@ module kmap_stage (
   wire act_cancel_c9;
 
   // read-modify-write clients
+  wire [N_RMW-1:0] seq_rmw_req_c5;
   wire [N_RMW-1:0] seq_rmw_req_c6;
   // verilator lint_off UNUSEDSIGNAL
   // nine-bit meter and counter indexes
+  wire [N_RMW*RMW_IDX_W-1:0] seq_rmw_idx_c5;
   wire [N_RMW*RMW_IDX_W-1:0] seq_rmw_idx_c6;
   // verilator lint_on UNUSEDSIGNAL
   wire [N_SFU*SFU_PROG_W-1:0] seq_sfu_prog_c6;
@@ -186,6 +195,10 @@ module kmap_stage (
   wire [N_RMW*MU_AW-1:0] rmw_addr;
   wire [N_RMW*MU_W-1:0] rmw_wdata;
   wire [N_RMW-1:0] rmw_epoch;
+  wire [N_RMW-1:0] rmw_men_next;
+  wire [N_RMW-1:0] rmw_wen_next;
+  wire [N_RMW*MU_AW-1:0] rmw_addr_next;
+  wire [N_RMW-1:0] rmw_epoch_next;
   wire sfu_ord_go;
   wire [RMW_CNT:RMW_MTR] mtr_ord_go;
   wire [N_RMW*MU_W-1:0] em_rmw_word;
@@ -374,6 +387,8 @@ module kmap_stage (
       .kx_xkey_c2       (kx_xkey_c2),
       .kx_hash0_c2      (kx_hash0_c2),
       .kx_hash1_c2      (kx_hash1_c2),
+      .kx_hash0_c1      (kx_hash0_c1),
+      .kx_hash1_c1      (kx_hash1_c1),
       .kx_match_en      (kx_match_en),
       .kx_cfg_en        (kx_cfg_en)
   );
@@ -410,10 +425,18 @@ module kmap_stage (
       .em_tbl_sbe    (em_tbl_sbe),
       .em_tbl_dbe    (em_tbl_dbe),
       .kx_xkey_c2    (kx_xkey_c2),
+      .kx_hash0_c1   (kx_hash0_c1),
+      .kx_hash1_c1   (kx_hash1_c1),
+      .seq_xapply_c1 (seq_xapply_c1),
+      .seq_epoch_c1  (seq_epoch_c1),
       .kx_hash0_c2   (kx_hash0_c2),
       .kx_hash1_c2   (kx_hash1_c2),
       .seq_xapply_c2 (seq_xapply_c2),
       .seq_epoch_c2  (seq_epoch_c2),
+      .seq_ad_rd_c5  (seq_ad_rd_c5),
+      .seq_ad_ptr_c5 (seq_ad_ptr_c5),
+      .seq_ad_tern_c5(seq_ad_tern_c5),
+      .seq_epoch_c5  (seq_epoch_c5),
       .seq_ad_rd_c6  (seq_ad_rd_c6),
       .seq_ad_ptr_c6 (seq_ad_ptr_c6),
       .seq_ad_tern_c6(seq_ad_tern_c6),
@@ -423,6 +446,10 @@ module kmap_stage (
       .rmw_addr      (rmw_addr),
       .rmw_wdata     (rmw_wdata),
       .rmw_epoch     (rmw_epoch),
+      .rmw_men_next  (rmw_men_next),
+      .rmw_wen_next  (rmw_wen_next),
+      .rmw_addr_next (rmw_addr_next),
+      .rmw_epoch_next(rmw_epoch_next),
       .em_xhit_c5    (em_xhit_c5),
       .em_xdbe_c5    (em_xdbe_c5),
       .em_xinstr_c5  (em_xinstr_c5),
@@ -479,6 +506,7 @@ module kmap_stage (
       .seq_active_c0    (seq_active_c0),
       .seq_run_c1       (seq_run_c1),
       .seq_xapply_c1    (seq_xapply_c1),
+      .seq_epoch_c1     (seq_epoch_c1),
       .seq_tapply_c1    (seq_tapply_c1),
       .seq_tepoch_c1    (seq_tepoch_c1),
       .em_xhit_c5       (em_xhit_c5),
@@ -490,7 +518,13 @@ module kmap_stage (
       .tc_ext_c5        (tc_ext_c5),
       .seq_instr_c5     (seq_instr_c5),
       .seq_epoch_c5     (seq_epoch_c5),
+      .seq_hit_c5       (seq_hit_c5),
       .act_ctl_c5       (act_ctl_c5),
+      .seq_ad_rd_c5     (seq_ad_rd_c5),
+      .seq_ad_ptr_c5    (seq_ad_ptr_c5),
+      .seq_ad_tern_c5   (seq_ad_tern_c5),
+      .seq_rmw_req_c5   (seq_rmw_req_c5),
+      .seq_rmw_idx_c5   (seq_rmw_idx_c5),
       .seq_ad_rd_c6     (seq_ad_rd_c6),
       .seq_ad_ptr_c6    (seq_ad_ptr_c6),
       .seq_ad_tern_c6   (seq_ad_tern_c6),
@@ -527,6 +561,7 @@ module kmap_stage (
       .stg_id          (stg_id),
       .slot_phase      (act_slot_phase),
       .slot_hold       (act_slot_hold),
+      .slot_hold_next  (slot_hold_next),
       .prs_epoch       (prs_epoch),
       .csr_cfg_wr      (csr_cfg_wr),
       .csr_cfg_rd      (csr_cfg_rd),
@@ -551,6 +586,7 @@ module kmap_stage (
       .act_copy_busy   (act_copy_busy),
       .seq_instr_c5    (seq_instr_c5),
       .seq_epoch_c5    (seq_epoch_c5),
+      .seq_hit_c5      (seq_hit_c5),
       .act_ctl_c5      (act_ctl_c5),
       .seq_ins_rd_c6   (seq_ins_rd_c6),
       .seq_instr_c6    (seq_instr_c6),
@@ -641,6 +677,7 @@ module kmap_stage (
       .stg_id(stg_id),
       .slot_phase(mtr_slot_phase),
       .slot_hold(mtr_slot_hold),
+      .slot_hold_next(slot_hold_next),
       .prs_epoch(prs_epoch),
       .csr_cfg_wr(csr_cfg_wr),
       .csr_cfg_rd(csr_cfg_rd),
@@ -661,6 +698,11 @@ module kmap_stage (
       .mtr_tbl_rdata(mtr_tbl_rdata),
       .mtr_tbl_sbe(mtr_tbl_sbe),
       .mtr_tbl_dbe(mtr_tbl_dbe),
+      .seq_rmw_req_c5(seq_rmw_req_c5[RMW_CNT:RMW_MTR]),
+      .seq_rmw_idx_c5({
+        seq_rmw_idx_c5[RMW_IDX_W*RMW_CNT+:CNT_IDX_W], seq_rmw_idx_c5[RMW_IDX_W*RMW_MTR+:MTR_IDX_W]
+      }),
+      .seq_epoch_c5(seq_epoch_c5),
       .seq_rmw_req_c6(seq_rmw_req_c6[RMW_CNT:RMW_MTR]),
       .seq_rmw_idx_c6({
         seq_rmw_idx_c6[RMW_IDX_W*RMW_CNT+:CNT_IDX_W], seq_rmw_idx_c6[RMW_IDX_W*RMW_MTR+:MTR_IDX_W]
@@ -674,6 +716,10 @@ module kmap_stage (
       .mtr_rmw_addr(rmw_addr[MU_AW*RMW_MTR+:2*MU_AW]),
       .mtr_rmw_wdata(rmw_wdata[MU_W*RMW_MTR+:2*MU_W]),
       .mtr_rmw_epoch(rmw_epoch[RMW_CNT:RMW_MTR]),
+      .mtr_rmw_men_next(rmw_men_next[RMW_CNT:RMW_MTR]),
+      .mtr_rmw_wen_next(rmw_wen_next[RMW_CNT:RMW_MTR]),
+      .mtr_rmw_addr_next(rmw_addr_next[MU_AW*RMW_MTR+:2*MU_AW]),
+      .mtr_rmw_epoch_next(rmw_epoch_next[RMW_CNT:RMW_MTR]),
       .em_rmw_word(em_rmw_word[MU_W*RMW_MTR+:2*MU_W]),
       .em_rmw_has_b0(em_rmw_has_b0[RMW_CNT:RMW_MTR]),
       .em_rmw_has_b1(em_rmw_has_b1[RMW_CNT:RMW_MTR]),
@@ -762,6 +808,7 @@ module kmap_stage (
       .rst_n(rst_n),
       .slot_phase(sfu_slot_phase),
       .slot_hold(sfu_slot_hold),
+      .slot_hold_next(slot_hold_next),
       .prs_epoch(prs_epoch),
       .stg_id(stg_id),
       .csr_cfg_wr(csr_cfg_wr),
@@ -783,6 +830,9 @@ module kmap_stage (
       .sfu_tbl_rdata(sfu_tbl_rdata),
       .sfu_tbl_sbe(sfu_tbl_sbe),
       .sfu_tbl_dbe(sfu_tbl_dbe),
+      .seq_rmw_req_c5(seq_rmw_req_c5[RMW_SFU1:RMW_SFU0]),
+      .seq_rmw_idx_c5(seq_rmw_idx_c5[RMW_IDX_W*RMW_SFU0+:2*RMW_IDX_W]),
+      .seq_epoch_c5(seq_epoch_c5),
       .seq_rmw_req_c6(seq_rmw_req_c6[RMW_SFU1:RMW_SFU0]),
       .seq_rmw_idx_c6(seq_rmw_idx_c6[RMW_IDX_W*RMW_SFU0+:2*RMW_IDX_W]),
       .seq_sfu_prog_c6(seq_sfu_prog_c6),
@@ -802,6 +852,10 @@ module kmap_stage (
       .sfu_rmw_addr(rmw_addr[MU_AW*RMW_SFU0+:2*MU_AW]),
       .sfu_rmw_wdata(rmw_wdata[MU_W*RMW_SFU0+:2*MU_W]),
       .sfu_rmw_epoch(rmw_epoch[RMW_SFU1:RMW_SFU0]),
+      .sfu_rmw_men_next(rmw_men_next[RMW_SFU1:RMW_SFU0]),
+      .sfu_rmw_wen_next(rmw_wen_next[RMW_SFU1:RMW_SFU0]),
+      .sfu_rmw_addr_next(rmw_addr_next[MU_AW*RMW_SFU0+:2*MU_AW]),
+      .sfu_rmw_epoch_next(rmw_epoch_next[RMW_SFU1:RMW_SFU0]),
       .em_rmw_word(em_rmw_word[MU_W*RMW_SFU0+:2*MU_W]),
       .em_rmw_has_b0(em_rmw_has_b0[RMW_SFU1:RMW_SFU0]),
       .em_rmw_has_b1(em_rmw_has_b1[RMW_SFU1:RMW_SFU0]),

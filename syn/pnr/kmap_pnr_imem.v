@@ -5,6 +5,7 @@ module kmap_pnr_imem (
     stg_id,
     slot_phase,
     slot_hold,
+    slot_hold_next,
     prs_epoch,
     csr_cfg_copy,
     csr_tbl_req,
@@ -20,6 +21,9 @@ module kmap_pnr_imem (
     act_tbl_dbe,
     act_sweep_done,
     act_copy_busy,
+    seq_hit_c5,
+    seq_instr_c5,
+    seq_epoch_c5,
     seq_ins_rd_c6,
     seq_instr_c6,
     seq_epoch_c6,
@@ -44,6 +48,7 @@ module kmap_pnr_imem (
   input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
+  input wire slot_hold_next;
   input wire prs_epoch;
   input wire csr_cfg_copy;
   input wire csr_tbl_req;
@@ -59,6 +64,9 @@ module kmap_pnr_imem (
   output wire act_tbl_dbe;
   output wire act_sweep_done;
   output wire act_copy_busy;
+  input wire seq_hit_c5;
+  input wire [IMEM_AW-2:0] seq_instr_c5;
+  input wire seq_epoch_c5;
   input wire seq_ins_rd_c6;
   input wire [IMEM_AW-2:0] seq_instr_c6;
   input wire seq_epoch_c6;
@@ -70,27 +78,6 @@ module kmap_pnr_imem (
   output wire act_mem_en;
   output wire act_imem_en;
 
-  // macro port, as kmap_act connects it
-  wire imem_men;
-  wire imem_wen;
-  wire [IMEM_AW-1:0] imem_addr;
-  wire [IMEM_W-1:0] imem_wdata;
-  wire [IMEM_W-1:0] imem_rdata;
-
-  assign act_mem_en = imem_men;
-
-  kmap_sram_sp #(
-      .DEPTH(IMEM_DEPTH),
-      .WIDTH(IMEM_W)
-  ) u_imem (
-      .clk       (clk),
-      .sram_men  (imem_men),
-      .sram_wen  (imem_wen),
-      .sram_addr (imem_addr),
-      .sram_wdata(imem_wdata),
-      .sram_rdata(imem_rdata)
-  );
-
   kmap_act_imem u_imem_port (
       .clk           (clk),
       .gclk_imem     (gclk_imem),
@@ -98,6 +85,7 @@ module kmap_pnr_imem (
       .stg_id        (stg_id),
       .slot_phase    (slot_phase),
       .slot_hold     (slot_hold),
+      .slot_hold_next(slot_hold_next),
       .prs_epoch     (prs_epoch),
       .csr_cfg_copy  (csr_cfg_copy),
       .csr_tbl_req   (csr_tbl_req),
@@ -113,19 +101,18 @@ module kmap_pnr_imem (
       .act_tbl_dbe   (act_tbl_dbe),
       .act_sweep_done(act_sweep_done),
       .act_copy_busy (act_copy_busy),
+      .seq_hit_c5    (seq_hit_c5),
+      .seq_instr_c5  (seq_instr_c5),
+      .seq_epoch_c5  (seq_epoch_c5),
       .seq_ins_rd_c6 (seq_ins_rd_c6),
       .seq_instr_c6  (seq_instr_c6),
       .seq_epoch_c6  (seq_epoch_c6),
-      .imem_men      (imem_men),
-      .imem_wen      (imem_wen),
-      .imem_addr     (imem_addr),
-      .imem_wdata    (imem_wdata),
-      .imem_rdata    (imem_rdata),
       .imem_word_c9  (imem_word_c9),
       .imem_dbe_c9   (imem_dbe_c9),
       .act_err_sbe   (act_err_sbe),
       .act_err_dbe   (act_err_dbe),
       .act_err_loc   (act_err_loc),
+      .act_mem_en    (act_mem_en),
       .imem_bank_en  (act_imem_en)
   );
 

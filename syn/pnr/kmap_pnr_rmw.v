@@ -4,8 +4,12 @@ module kmap_pnr_rmw (
     rst_n,
     slot_phase,
     slot_hold,
+    slot_hold_next,
     prs_epoch,
     stg_id,
+    seq_rmw_req_c5,
+    seq_rmw_idx_c5,
+    seq_epoch_c5,
     seq_rmw_req_c6,
     seq_rmw_idx_c6,
     seq_epoch_c6,
@@ -28,6 +32,10 @@ module kmap_pnr_rmw (
     rmw_addr,
     rmw_wdata,
     rmw_epoch,
+    rmw_men_next,
+    rmw_wen_next,
+    rmw_addr_next,
+    rmw_epoch_next,
     em_rmw_word,
     em_rmw_has_b0,
     em_rmw_has_b1,
@@ -70,8 +78,12 @@ module kmap_pnr_rmw (
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
+  input wire slot_hold_next;
   input wire prs_epoch;
   input wire [2:0] stg_id;
+  input wire seq_rmw_req_c5;
+  input wire [SFU_IDX_W-1:0] seq_rmw_idx_c5;
+  input wire seq_epoch_c5;
   input wire seq_rmw_req_c6;
   input wire [SFU_IDX_W-1:0] seq_rmw_idx_c6;
   input wire seq_epoch_c6;
@@ -94,6 +106,10 @@ module kmap_pnr_rmw (
   output wire [MU_AW-1:0] rmw_addr;
   output wire [MU_W-1:0] rmw_wdata;
   output wire rmw_epoch;
+  output wire rmw_men_next;
+  output wire rmw_wen_next;
+  output wire [MU_AW-1:0] rmw_addr_next;
+  output wire rmw_epoch_next;
   input wire [MU_W-1:0] em_rmw_word;
   input wire em_rmw_has_b0;
   input wire em_rmw_has_b1;
@@ -159,8 +175,12 @@ module kmap_pnr_rmw (
       .rst_n          (rst_n),
       .slot_phase     (slot_phase),
       .slot_hold      (slot_hold),
+      .slot_hold_next (slot_hold_next),
       .prs_epoch      (prs_epoch),
       .stg_id         (stg_id),
+      .seq_req_c5     (seq_rmw_req_c5),
+      .seq_idx_c5     (seq_rmw_idx_c5),
+      .seq_epoch_c5   (seq_epoch_c5),
       .seq_req_c6     (seq_rmw_req_c6),
       .seq_idx_c6     (seq_rmw_idx_c6),
       .seq_epoch_c6   (seq_epoch_c6),
@@ -182,6 +202,10 @@ module kmap_pnr_rmw (
       .rmw_addr       (rmw_addr),
       .rmw_wdata      (rmw_wdata),
       .rmw_epoch      (rmw_epoch),
+      .rmw_men_next   (rmw_men_next),
+      .rmw_wen_next   (rmw_wen_next),
+      .rmw_addr_next  (rmw_addr_next),
+      .rmw_epoch_next (rmw_epoch_next),
       .em_rmw_word    (em_rmw_word),
       .em_rmw_has_b0  (em_rmw_has_b0),
       .em_rmw_has_b1  (em_rmw_has_b1),

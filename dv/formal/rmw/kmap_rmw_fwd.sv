@@ -24,18 +24,26 @@ module kmap_rmw_fwd (
   localparam [1:0] OP_READ_RAW = 2'd2;
   localparam [1:0] OP_WRITE_RAW = 2'd3;
 
-  // slot phase and the sequencer flops of cycles 6 and 7
+  // slot phase, a hold registered from its next value as kmap_slot does, and
+  // the sequencer flops of cycles 6 and 7
   reg slot_phase;
+  reg slot_hold;
   reg seq_req_c6;
   reg [1:0] seq_idx_c6;
   reg seq_epoch_c6;
-  wire slot_hold;
   wire step;
   wire slot_end;
 
-  assign slot_hold = hold_in;
   assign step = ~slot_phase & ~slot_hold;
   assign slot_end = slot_phase & ~slot_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_hold <= 1'b0;
+    end else begin
+      slot_hold <= hold_in;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,6 +102,9 @@ module kmap_rmw_fwd (
   wire men;
   wire wen;
   wire addr;
+  wire men_next;
+  wire wen_next;
+  wire addr_next;
   wire [WORD_W-1:0] wdata;
   reg [WORD_W-1:0] mem[0:1];
   reg [WORD_W-1:0] dout;
@@ -163,8 +174,12 @@ module kmap_rmw_fwd (
       .rst_n          (rst_n),
       .slot_phase     (slot_phase),
       .slot_hold      (slot_hold),
+      .slot_hold_next (hold_in),
       .prs_epoch      (epoch_in),
       .stg_id         (3'd0),
+      .seq_req_c5     (req_in),
+      .seq_idx_c5     (idx_in),
+      .seq_epoch_c5   (epoch_in),
       .seq_req_c6     (seq_req_c6),
       .seq_idx_c6     (seq_idx_c6),
       .seq_epoch_c6   (seq_epoch_c6),
@@ -186,6 +201,10 @@ module kmap_rmw_fwd (
       .rmw_addr       (addr),
       .rmw_wdata      (wdata),
       .rmw_epoch      (),
+      .rmw_men_next   (men_next),
+      .rmw_wen_next   (wen_next),
+      .rmw_addr_next  (addr_next),
+      .rmw_epoch_next (),
       .em_rmw_word    (word_q),
       .em_rmw_has_b0  (1'b1),
       .em_rmw_has_b1  (1'b1),
@@ -297,6 +316,25 @@ module kmap_rmw_fwd (
     end
   end
 
+  // the port registers of a memory unit, loaded from the next-cycle port
+  reg men_q;
+  reg wen_q;
+  reg addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      men_q  <= 1'b0;
+      wen_q  <= 1'b0;
+      addr_q <= 1'b0;
+    end else begin
+      men_q <= men_next;
+      wen_q <= wen_next;
+      if (men_next) begin
+        addr_q <= addr_next;
+      end
+    end
+  end
+
   // every write-back equals the reference, every answer the reference at its turn
   wire [CHK_W-1:0] mem_chk;
 
@@ -316,6 +354,10 @@ module kmap_rmw_fwd (
       end
       if (men && !wen) begin
         assert (!slot_phase && !slot_hold);
+      end
+      assert (men_q == men);
+      if (men) begin
+        assert (wen_q == wen && addr_q == addr);
       end
       if (ack) begin
         assert (cmd_busy);

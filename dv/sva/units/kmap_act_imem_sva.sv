@@ -32,10 +32,53 @@ module kmap_act_imem_sva (
     input logic         act_err_sbe,
     input logic         act_err_dbe,
     input logic [522:0] imem_raw_q,
-    input logic [522:0] imem_word_q
+    input logic [522:0] imem_word_q,
+    input logic         prs_epoch,
+    input logic [  1:0] csr_tbl_op,
+    input logic [ 11:0] csr_tbl_index,
+    input logic [767:0] csr_tbl_wdata,
+    input logic         seq_epoch_c6,
+    input logic [  4:0] seq_instr_c6,
+    input logic         imem_copy_write,
+    input logic         imem_cmd_bank,
+    input logic [ 10:0] imem_wr_chk,
+    input logic [  2:0] imem_group_men,
+    input logic [  2:0] imem_group_wen,
+    input logic [ 17:0] imem_group_addr,
+    input logic [522:0] imem_group_wdata
 );
 
   localparam [1:0] RD_PKT = 2'd0;
+  localparam [1:0] OP_WRITE = 2'd1;
+
+  // port as the select of the access cycle forms it
+  logic [  5:0] select_addr;
+  logic [522:0] select_wdata;
+
+  always_comb begin
+    select_addr  = {imem_cmd_bank, csr_tbl_index[4:0]};
+    select_wdata = csr_tbl_wdata[522:0];
+    if (imem_sweep_go) begin
+      select_addr  = imem_sweep_addr;
+      select_wdata = '0;
+    end else if (imem_pkt_go) begin
+      select_addr = {seq_epoch_c6, seq_instr_c6};
+    end else if (imem_copy_go) begin
+      select_addr  = {prs_epoch ^ imem_copy_write, imem_copy_index};
+      select_wdata = imem_raw_q;
+    end else if (csr_tbl_op == OP_WRITE) begin
+      select_wdata = {imem_wr_chk, csr_tbl_wdata[511:0]};
+    end
+  end
+
+  // every group's port registers hold what the select gives in the cycle the macros sample them
+  a_group_men :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   imem_group_men == {3{imem_men}} && imem_group_wen == {3{imem_wen}});
+  a_group_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) imem_men |-> imem_group_addr == {3{select_addr}});
+  a_group_wdata :
+  assert property (@(posedge clk) disable iff (!rst_n) imem_men && imem_wen |-> imem_group_wdata == select_wdata);
 
   // one port user per cycle, never in a held cycle
   a_men_hold :

@@ -3,16 +3,12 @@ module kmap_em_mu_sva (
     input logic         rst_n,
     input logic         slot_hold,
     input logic         slot_phase,
-    input logic         em_sweep_on,
-    input logic [  8:0] em_sweep_addr,
     input logic         em_cmd_pend,
     input logic         em_cmd_sel,
     input logic         em_cmd_wr,
     input logic [  8:0] em_cmd_index,
     input logic         mu_hold,
     input logic         mu_phase,
-    input logic         mu_sweep,
-    input logic [  8:0] mu_sweep_addr,
     input logic         mu_cmd,
     input logic         mu_cmd_wr,
     input logic [  8:0] mu_index,
@@ -21,11 +17,9 @@ module kmap_em_mu_sva (
     input logic [191:0] mu_word_q
 );
 
-  // slot and sweep copies equal their sources, command copies while a command is pending
+  // slot copies equal their sources, command copies while a command is pending
   a_port_slot :
   assert property (@(posedge clk) disable iff (!rst_n) mu_hold == slot_hold && mu_phase == slot_phase);
-  a_port_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) mu_sweep == em_sweep_on && mu_sweep_addr == em_sweep_addr);
   a_port_cmd :
   assert property (@(posedge clk) disable iff (!rst_n) mu_cmd == (em_cmd_pend && em_cmd_sel));
   a_port_index :

@@ -14,8 +14,30 @@ bind kmap_stage kmap_stage_sva u_stage_sva (.*);
 bind kmap_seq kmap_seq_sva u_seq_sva (.*);
 // the match bank check also covers the key and client select registers
 bind kmap_em kmap_em_sva u_em_sva (
-    .em_key_c4   (u_way.em_key_c4),
+    .em_key_c4(u_way.em_key_c4),
     .em_rmw_sel_q(u_client.em_rmw_sel_q),
+    .em_sweep_on(u_cmd.em_sweep_on),
+    .em_sweep_addr(u_cmd.em_sweep_addr),
+    .em_pin_addr({
+      g_unit[7].u_mu.mu_addr,
+      g_unit[6].u_mu.mu_addr,
+      g_unit[5].u_mu.mu_addr,
+      g_unit[4].u_mu.mu_addr,
+      g_unit[3].u_mu.mu_addr,
+      g_unit[2].u_mu.mu_addr,
+      g_unit[1].u_mu.mu_addr,
+      g_unit[0].u_mu.mu_addr
+    }),
+    .em_pin_wdata({
+      g_unit[7].u_mu.mu_wdata,
+      g_unit[6].u_mu.mu_wdata,
+      g_unit[5].u_mu.mu_wdata,
+      g_unit[4].u_mu.mu_wdata,
+      g_unit[3].u_mu.mu_wdata,
+      g_unit[2].u_mu.mu_wdata,
+      g_unit[1].u_mu.mu_wdata,
+      g_unit[0].u_mu.mu_wdata
+    }),
     .*
 );
 bind kmap_em_cmd kmap_em_cmd_sva u_cmd_sva (
@@ -25,10 +47,8 @@ bind kmap_em_cmd kmap_em_cmd_sva u_cmd_sva (
 );
 // each memory unit's copies against the registers of kmap_em_cmd that they copy
 bind kmap_em_mu kmap_em_mu_sva u_mu_sva (
-    .slot_phase   (kmap_em.slot_phase),
-    .em_sweep_on  (kmap_em.u_cmd.em_sweep_on),
-    .em_sweep_addr(kmap_em.u_cmd.em_sweep_addr),
-    .em_cmd_pend  (kmap_em.u_cmd.em_cmd_pend),
+    .slot_phase (kmap_em.slot_phase),
+    .em_cmd_pend(kmap_em.u_cmd.em_cmd_pend),
     .*
 );
 bind kmap_act_imem kmap_act_imem_sva u_imem_sva (.*);
