@@ -31,6 +31,25 @@ report_wns -digits 3
 report_worst_slack -max -digits 3
 report_check_types -max_slew -max_capacitance -violators
 
+# worst slew on the port pins of the memory macros, which must not stop the
+# port figures below
+if {[llength $sram] && [catch {
+  foreach pattern {A_ADDR* A_MEN A_WEN A_REN A_DIN*} {
+    set worst_slew -1.0
+    set worst_pin -
+    foreach pin [get_pins -filter "name =~ $pattern" -of_objects $sram] {
+      set pin_slew [get_property $pin slew_max]
+      if {$pin_slew > $worst_slew} {
+        set worst_slew $pin_slew
+        set worst_pin [get_full_name $pin]
+      }
+    }
+    puts "macro_slew $pattern [format %.3f $worst_slew] $worst_pin"
+  }
+} message]} {
+  puts "macro_slew failed: $message"
+}
+
 set slack [worst_slack -max]
 
 # Port classes and figures for the boundary check of the top, with the port

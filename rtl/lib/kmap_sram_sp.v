@@ -4,6 +4,7 @@ module kmap_sram_sp #(
 ) (
     input  wire                     clk,
     input  wire                     sram_men,
+    input  wire                     sram_hold,
     input  wire                     sram_wen,
     input  wire [$clog2(DEPTH)-1:0] sram_addr,
     input  wire [        WIDTH-1:0] sram_wdata,
@@ -32,10 +33,11 @@ module kmap_sram_sp #(
     end
   endgenerate
 
-  // macro clock gate
+  // The hold is applied at the clock gate only, so a pending access can wait
+  // on the port pins through held cycles without an edge.
   kmap_icg u_icg (
       .clk        (clk),
-      .icg_en     (sram_men),
+      .icg_en     (sram_men & ~sram_hold),
       .icg_test_en(1'b0),
       .icg_gclk   (sram_gclk)
   );

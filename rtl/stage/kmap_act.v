@@ -9,7 +9,6 @@ module kmap_act (
     stg_id,
     slot_phase,
     slot_hold,
-    slot_hold_next,
     prs_epoch,
     csr_cfg_wr,
     csr_cfg_rd,
@@ -102,7 +101,6 @@ module kmap_act (
   input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
-  input wire slot_hold_next;
   input wire prs_epoch;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
@@ -247,7 +245,6 @@ module kmap_act (
       .stg_id        (stg_id),
       .slot_phase    (slot_phase),
       .slot_hold     (slot_hold),
-      .slot_hold_next(slot_hold_next),
       .prs_epoch     (prs_epoch),
       .csr_cfg_copy  (csr_cfg_copy),
       .csr_tbl_req   (csr_tbl_req),

@@ -5,7 +5,6 @@ module kmap_act_imem (
     stg_id,
     slot_phase,
     slot_hold,
-    slot_hold_next,
     prs_epoch,
     csr_cfg_copy,
     csr_tbl_req,
@@ -61,7 +60,6 @@ module kmap_act_imem (
   input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
-  input wire slot_hold_next;
   input wire prs_epoch;
   input wire csr_cfg_copy;
   input wire csr_tbl_req;
@@ -201,10 +199,10 @@ module kmap_act_imem (
     end
   end
 
-  // Port select of the next cycle. The packet read takes the request that
-  // seq registers at the end of this slot. The epoch and the command fields
-  // are taken one cycle early, which is safe because neither changes while a
-  // command is pending or the copy runs.
+  // Port select of the next cycle if it is not held. The packet read takes
+  // the request that seq registers at the end of this slot. The epoch and the
+  // command fields are taken one cycle early, which is safe because neither
+  // changes while a command is pending or the copy runs.
   wire imem_phase_next;
   wire imem_slot_end;
   wire imem_ins_rd_next;
@@ -214,7 +212,6 @@ module kmap_act_imem (
   wire imem_copy_go_next;
   wire imem_cmd_go_next;
   wire imem_access_next;
-  wire imem_men_next;
   wire imem_wen_next;
   reg [IMEM_AW-1:0] imem_addr_next;
   reg [IMEM_W-1:0] imem_wdata_next;
@@ -235,10 +232,8 @@ module kmap_act_imem (
   assign imem_cmd_go_next = act_sweep_done_next & imem_cmd_pend_next & ~act_copy_busy_next &
       imem_phase_next;
 
-  // the hold is applied last, so the bank enable does not wait for it
   assign imem_access_next = imem_sweep_go_next | imem_pkt_go_next | imem_copy_go_next |
       imem_cmd_go_next;
-  assign imem_men_next = imem_access_next & ~slot_hold_next;
   assign imem_wen_next = imem_sweep_go_next | (imem_copy_go_next & imem_copy_write_next) |
       (imem_cmd_go_next & imem_cmd_wr);
 
@@ -275,7 +270,8 @@ module kmap_act_imem (
 
   // Macro groups. Every group keeps its own copy of the port registers, so a
   // flop drives the pins of three macros only. The keep attribute stops
-  // synthesis from merging the copies.
+  // synthesis from merging the copies. An access that meets a hold waits in
+  // them, and the wrapper takes the hold at its clock gate.
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
   wire [N_GROUP-1:0] imem_group_men;
@@ -302,9 +298,9 @@ module kmap_act_imem (
           wen  <= 1'b0;
           addr <= {IMEM_AW{1'b0}};
         end else begin
-          men <= imem_men_next;
+          men <= imem_access_next;
           wen <= imem_wen_next;
-          if (imem_men_next) begin
+          if (imem_access_next) begin
             addr <= imem_addr_next;
           end
         end
@@ -312,7 +308,7 @@ module kmap_act_imem (
 
       (* keep *)
       always @(posedge gclk_imem) begin
-        if (imem_men_next && imem_wen_next) begin
+        if (imem_access_next && imem_wen_next) begin
           wdata <= imem_wdata_next[LO+:WIDTH];
         end
       end
@@ -323,6 +319,7 @@ module kmap_act_imem (
       ) u_sram (
           .clk       (clk),
           .sram_men  (men),
+          .sram_hold (slot_hold),
           .sram_wen  (wen),
           .sram_addr (addr),
           .sram_wdata(wdata),

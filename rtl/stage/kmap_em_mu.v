@@ -63,8 +63,8 @@ module kmap_em_mu (
   input wire [N_RMW-1:0] em_rmw_bind_next;
   input wire em_rmw_req_next;
   input wire em_rmw_wr_next;
-  output reg mu_men;
-  output reg mu_wen;
+  output wire mu_men;
+  output wire mu_wen;
   output reg mu_rd_q;
   output wire [MU_W-1:0] mu_word_q;
 
@@ -112,7 +112,6 @@ module kmap_em_mu (
   wire [MU_AW-1:0] mu_index_next;
   wire mu_go_next;
   wire mu_access_next;
-  wire mu_men_next;
   wire mu_wen_next;
   reg [MU_AW-1:0] mu_addr_next;
   reg [MU_AW-1:0] mu_way_addr_next;
@@ -126,10 +125,8 @@ module kmap_em_mu (
   assign mu_index_next = em_cmd_mine ? em_cmd_index : mu_index;
   assign mu_go_next = mu_cmd_next & mu_phase_next & ~em_sweep_next & ~em_rmw_role_act;
 
-  // the hold is applied last, so the gate enable below does not wait for it
   assign mu_access_next = em_sweep_next | mu_go_next |
       (~mu_phase_next & ((|em_ways_next) | em_ad_unit_next)) | em_rmw_req_next;
-  assign mu_men_next = mu_access_next & ~slot_hold_next;
   assign mu_wen_next = em_sweep_next | (mu_go_next & mu_cmd_wr_next) | em_rmw_wr_next;
 
   always @* begin
@@ -159,10 +156,13 @@ module kmap_em_mu (
     end
   end
 
-  // Port registers, one set per unit beside its three macros. The write data
-  // stays a select, of registered sources by registered selects, because each
-  // data bit drives one macro pin.
+  // Port registers, one set per unit beside its three macros. An access that
+  // meets a hold waits in them, and the wrapper takes the hold at its clock
+  // gate. The write data stays a select, of registered sources by registered
+  // selects, because each data bit drives one macro pin.
   wire mu_port_gclk;
+  reg mu_port_men;
+  reg mu_port_wen;
   reg [MU_AW-1:0] mu_addr;
   reg mu_data_cmd;
   reg [N_RMW-1:0] mu_data_client;
@@ -172,7 +172,7 @@ module kmap_em_mu (
 
   kmap_icg u_port_icg (
       .clk        (clk),
-      .icg_en     (mu_access_next | mu_men),
+      .icg_en     (mu_access_next | mu_port_men),
       .icg_test_en(1'b0),
       .icg_gclk   (mu_port_gclk)
   );
@@ -180,15 +180,15 @@ module kmap_em_mu (
   (* keep *)
   always @(posedge mu_port_gclk or negedge rst_n) begin
     if (!rst_n) begin
-      mu_men         <= 1'b0;
-      mu_wen         <= 1'b0;
+      mu_port_men    <= 1'b0;
+      mu_port_wen    <= 1'b0;
       mu_addr        <= {MU_AW{1'b0}};
       mu_data_cmd    <= 1'b0;
       mu_data_client <= {N_RMW{1'b0}};
     end else begin
-      mu_men <= mu_men_next;
-      mu_wen <= mu_wen_next;
-      if (mu_men_next) begin
+      mu_port_men <= mu_access_next;
+      mu_port_wen <= mu_wen_next;
+      if (mu_access_next) begin
         mu_addr        <= mu_addr_next;
         mu_data_cmd    <= ~em_sweep_next & ~(|mu_client_next);
         mu_data_client <= mu_client_next;
@@ -204,13 +204,17 @@ module kmap_em_mu (
     end
   end
 
+  assign mu_men = mu_port_men & ~mu_hold;
+  assign mu_wen = mu_port_wen;
+
   kmap_sram_sp #(
       .DEPTH(MU_DEPTH),
       .WIDTH(MU_W)
   ) u_sram (
       .clk       (clk),
-      .sram_men  (mu_men),
-      .sram_wen  (mu_wen),
+      .sram_men  (mu_port_men),
+      .sram_hold (mu_hold),
+      .sram_wen  (mu_port_wen),
       .sram_addr (mu_addr),
       .sram_wdata(mu_wdata),
       .sram_rdata(mu_rdata)

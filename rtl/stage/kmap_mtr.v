@@ -6,7 +6,6 @@ module kmap_mtr (
     stg_id,
     slot_phase,
     slot_hold,
-    slot_hold_next,
     prs_epoch,
     csr_cfg_wr,
     csr_cfg_rd,
@@ -106,7 +105,6 @@ module kmap_mtr (
   input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
-  input wire slot_hold_next;
   input wire prs_epoch;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
@@ -295,7 +293,6 @@ module kmap_mtr (
       .rst_n          (rst_n),
       .slot_phase     (slot_phase),
       .slot_hold      (slot_hold),
-      .slot_hold_next (slot_hold_next),
       .prs_epoch      (prs_epoch),
       .stg_id         (stg_id),
       .seq_req_c5     (seq_rmw_req_c5[CL_MTR]),
@@ -354,7 +351,6 @@ module kmap_mtr (
       .rst_n          (rst_n),
       .slot_phase     (slot_phase),
       .slot_hold      (slot_hold),
-      .slot_hold_next (slot_hold_next),
       .prs_epoch      (prs_epoch),
       .stg_id         (stg_id),
       .seq_req_c5     (seq_rmw_req_c5[CL_CNT]),

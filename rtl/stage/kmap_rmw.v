@@ -11,7 +11,6 @@ module kmap_rmw #(
     rst_n,
     slot_phase,
     slot_hold,
-    slot_hold_next,
     prs_epoch,
     stg_id,
     seq_req_c5,
@@ -94,7 +93,6 @@ module kmap_rmw #(
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
-  input wire slot_hold_next;
   input wire prs_epoch;
   input wire [2:0] stg_id;
   input wire seq_req_c5;
@@ -533,9 +531,9 @@ module kmap_rmw #(
   assign rmw_wdata = {rmw_write_back_word_chk, rmw_write_back_data};
   assign rmw_epoch = slot_phase ? rmw_write_back_epoch : rmw_epoch_c6;
 
-  // Port of the next cycle, for the port registers of the memory units. The
-  // active epoch is taken one cycle early, which is safe because it never
-  // changes while a command is pending.
+  // Port of the next cycle if it is not held, for the port registers of the
+  // memory units. The active epoch is taken one cycle early, which is safe
+  // because it never changes while a command is pending.
   wire rmw_phase_next;
   wire rmw_step_next;
   wire rmw_req_next;
@@ -551,7 +549,7 @@ module kmap_rmw #(
   wire [WORD_AW-1:0] rmw_word_next;
 
   assign rmw_phase_next = slot_hold ? slot_phase : ~slot_phase;
-  assign rmw_step_next = ~rmw_phase_next & ~slot_hold_next;
+  assign rmw_step_next = ~rmw_phase_next;
   assign rmw_req_next = rmw_slot_end ? seq_req_c5 : seq_req_c6;
   assign rmw_seq_word_next = rmw_slot_end ? seq_idx_c5[IDX_W-1:SEL_W] : seq_idx_c6[IDX_W-1:SEL_W];
   assign rmw_seq_epoch_next = (rmw_slot_end & seq_req_c5) ? seq_epoch_c5 : seq_epoch_c6;
@@ -561,7 +559,7 @@ module kmap_rmw #(
       (rmw_cmd_pend_next & ~rmw_req_next & rmw_cmd_has));
 
   assign rmw_write_back_wr_next = rmw_step ? rmw_vld_c9 & rmw_writes_c10 : rmw_write_back_wr;
-  assign rmw_wr_next = rmw_phase_next & ~slot_hold_next & rmw_write_back_wr_next;
+  assign rmw_wr_next = rmw_phase_next & rmw_write_back_wr_next;
   assign rmw_write_back_addr_next = rmw_load_c10 ? rmw_addr_c9 : rmw_write_back_addr;
   assign rmw_write_back_epoch_next = rmw_load_c10 ? rmw_epoch_c9 : rmw_write_back_epoch;
   assign rmw_word_next = rmw_req_next ? rmw_seq_word_next : csr_tbl_index[IDX_W-1:SEL_W];

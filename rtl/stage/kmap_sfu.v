@@ -5,7 +5,6 @@ module kmap_sfu (
     rst_n,
     slot_phase,
     slot_hold,
-    slot_hold_next,
     prs_epoch,
     stg_id,
     csr_cfg_wr,
@@ -99,7 +98,6 @@ module kmap_sfu (
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
-  input wire slot_hold_next;
   input wire prs_epoch;
   input wire [2:0] stg_id;
   input wire csr_cfg_wr;
@@ -315,7 +313,6 @@ module kmap_sfu (
           .rst_n          (rst_n),
           .slot_phase     (slot_phase),
           .slot_hold      (slot_hold),
-          .slot_hold_next (slot_hold_next),
           .prs_epoch      (prs_epoch),
           .stg_id         (stg_id),
           .seq_req_c5     (seq_rmw_req_c5[alu]),

@@ -5,7 +5,6 @@ module kmap_pnr_imem (
     stg_id,
     slot_phase,
     slot_hold,
-    slot_hold_next,
     prs_epoch,
     csr_cfg_copy,
     csr_tbl_req,
@@ -48,7 +47,6 @@ module kmap_pnr_imem (
   input wire [2:0] stg_id;
   input wire slot_phase;
   input wire slot_hold;
-  input wire slot_hold_next;
   input wire prs_epoch;
   input wire csr_cfg_copy;
   input wire csr_tbl_req;
@@ -85,7 +83,6 @@ module kmap_pnr_imem (
       .stg_id        (stg_id),
       .slot_phase    (slot_phase),
       .slot_hold     (slot_hold),
-      .slot_hold_next(slot_hold_next),
       .prs_epoch     (prs_epoch),
       .csr_cfg_copy  (csr_cfg_copy),
       .csr_tbl_req   (csr_tbl_req),

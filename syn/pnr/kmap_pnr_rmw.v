@@ -4,7 +4,6 @@ module kmap_pnr_rmw (
     rst_n,
     slot_phase,
     slot_hold,
-    slot_hold_next,
     prs_epoch,
     stg_id,
     seq_rmw_req_c5,
@@ -78,7 +77,6 @@ module kmap_pnr_rmw (
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
-  input wire slot_hold_next;
   input wire prs_epoch;
   input wire [2:0] stg_id;
   input wire seq_rmw_req_c5;
@@ -175,7 +173,6 @@ module kmap_pnr_rmw (
       .rst_n          (rst_n),
       .slot_phase     (slot_phase),
       .slot_hold      (slot_hold),
-      .slot_hold_next (slot_hold_next),
       .prs_epoch      (prs_epoch),
       .stg_id         (stg_id),
       .seq_req_c5     (seq_rmw_req_c5),

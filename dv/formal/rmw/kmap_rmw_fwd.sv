@@ -24,26 +24,18 @@ module kmap_rmw_fwd (
   localparam [1:0] OP_READ_RAW = 2'd2;
   localparam [1:0] OP_WRITE_RAW = 2'd3;
 
-  // slot phase, a hold registered from its next value as kmap_slot does, and
-  // the sequencer flops of cycles 6 and 7
+  // slot phase and the sequencer flops of cycles 6 and 7
   reg slot_phase;
-  reg slot_hold;
   reg seq_req_c6;
   reg [1:0] seq_idx_c6;
   reg seq_epoch_c6;
+  wire slot_hold;
   wire step;
   wire slot_end;
 
+  assign slot_hold = hold_in;
   assign step = ~slot_phase & ~slot_hold;
   assign slot_end = slot_phase & ~slot_hold;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_hold <= 1'b0;
-    end else begin
-      slot_hold <= hold_in;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,7 +166,6 @@ module kmap_rmw_fwd (
       .rst_n          (rst_n),
       .slot_phase     (slot_phase),
       .slot_hold      (slot_hold),
-      .slot_hold_next (hold_in),
       .prs_epoch      (epoch_in),
       .stg_id         (3'd0),
       .seq_req_c5     (req_in),
@@ -316,7 +307,8 @@ module kmap_rmw_fwd (
     end
   end
 
-  // the port registers of a memory unit, loaded from the next-cycle port
+  // the port registers of a memory unit, loaded from the next-cycle port and
+  // applied outside a held cycle
   reg men_q;
   reg wen_q;
   reg addr_q;
@@ -355,7 +347,7 @@ module kmap_rmw_fwd (
       if (men && !wen) begin
         assert (!slot_phase && !slot_hold);
       end
-      assert (men_q == men);
+      assert ((men_q && !slot_hold) == men);
       if (men) begin
         assert (wen_q == wen && addr_q == addr);
       end

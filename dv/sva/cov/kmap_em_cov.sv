@@ -1,20 +1,29 @@
 module kmap_em_cov (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       slot_phase,
-    input logic       slot_hold,
-    input logic       em_pkt_way,
-    input logic       em_pkt_ad,
-    input logic       em_cmd_go,
-    input logic       em_cmd_wr,
-    input logic [7:0] em_rmw_req_units,
-    input logic [3:0] em_way_hit_c4,
-    input logic [3:0] em_way_dbe_c4
+    input logic        clk,
+    input logic        rst_n,
+    input logic        slot_phase,
+    input logic        slot_hold,
+    input logic        em_pkt_way,
+    input logic        em_pkt_ad,
+    input logic        em_cmd_go,
+    input logic        em_cmd_wr,
+    input logic [ 3:0] rmw_men,
+    input logic [31:0] em_rmw_bind,
+    input logic [ 3:0] em_way_hit_c4,
+    input logic [ 3:0] em_way_dbe_c4
 );
 
   logic even;
+  logic [7:0] em_rmw_req_units;
 
   assign even = !slot_phase && !slot_hold;
+
+  always_comb begin
+    em_rmw_req_units = '0;
+    for (int client = 0; client < 4; client++) begin
+      em_rmw_req_units |= em_rmw_bind[8*client+:8] & {8{rmw_men[client]}};
+    end
+  end
 
   // every cuckoo way holds live entries
   c_hit_way0 :

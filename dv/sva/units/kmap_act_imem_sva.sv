@@ -71,10 +71,12 @@ module kmap_act_imem_sva (
     end
   end
 
-  // every group's port registers hold what the select gives in the cycle the macros sample them
+  // every group's port registers hold what the select gives in the cycles the macros sample them
   a_group_men :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   imem_group_men == {3{imem_men}} && imem_group_wen == {3{imem_wen}});
+                   (imem_group_men & {3{!slot_hold}}) == {3{imem_men}});
+  a_group_wen :
+  assert property (@(posedge clk) disable iff (!rst_n) imem_men |-> imem_group_wen == {3{imem_wen}});
   a_group_addr :
   assert property (@(posedge clk) disable iff (!rst_n) imem_men |-> imem_group_addr == {3{select_addr}});
   a_group_wdata :

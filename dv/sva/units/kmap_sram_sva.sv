@@ -1,6 +1,7 @@
 module kmap_sram_sva (
     input logic clk,
     input logic sram_men,
+    input logic sram_hold,
     input logic sram_gclk
 );
 
@@ -22,9 +23,13 @@ module kmap_sram_sva (
     end
   end
 
-  // the macros see an edge in exactly the cycles in which they are enabled
+  // the macros see an edge in exactly the cycles in which they are enabled and not held
   a_clock_access :
-  assert property (@(posedge clk) settle == 2'd3 |=> $changed(edge_q) == $past(sram_men))
+  assert property (@(posedge clk) settle == 2'd3 |=> $changed(
+      edge_q
+  ) == $past(
+      sram_men && !sram_hold
+  ))
   else $error("macro clock edge without an access, or an access without a macro clock edge");
 
 endmodule
