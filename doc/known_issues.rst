@@ -300,9 +300,9 @@ Verification
        top-level row fails on its cycle watchdog at twice the cycles of its
        baseline run plus 20,000, or earlier on the stall watchdog if the
        output stalls. A row whose line has moved is found as the one line of
-       its file that holds its old text. The old text of m02, m05, m35 and
-       m38 is not unique in its file, so those rows are reported as line
-       gone, and fail the run, once their line moves. The results are in
+       its file that holds its old text. The old text of m05, m35 and m38 is
+       not unique in its file, so those rows are reported as line gone, and
+       fail the run, once their line moves. The results are in
        Mutant rows below.
    * - mutant m13 (deparser drop length) survives
      - Equivalent. ``make mutants-equiv`` proves with eqy (sat strategy)
@@ -457,7 +457,7 @@ writes no build time.
      - -
      - 36
    * - m02
-     - ``kmap_act_imem.v:146``
+     - ``kmap_act_imem.v:267``
      - ``commit``
      - schema
      - killed

@@ -113,7 +113,8 @@ Stage cycles
    * - 0
      - ``kx`` builds the exact key, ``seq`` compares the gateway conditions
    * - 1
-     - ``kx`` computes both CRCs, ``seq`` decides what applies
+     - ``kx`` computes both CRCs, ``seq`` decides what applies, way unit
+       ports registered
    * - 2
      - ``em`` enables the way units (even)
    * - 3
@@ -122,7 +123,7 @@ Stage cycles
      - ``em`` corrects the words and compares the keys, results registered
    * - 5
      - ``seq`` resolves the action, ``act`` supplies its controls from flops,
-       memory addresses registered
+       memory addresses and macro ports registered
    * - 6
      - ``act`` reads the instruction, ``em`` the action data (even)
    * - 7
@@ -159,6 +160,14 @@ Signals between the stage units
      - kx, em
      - 128
      - exact key
+   * - ``kx_hash0_c1``, ``kx_hash1_c1``
+     - kx, em
+     - 32
+     - CRC results before their registers, for the way unit ports
+   * - ``seq_xapply_c1``, ``seq_epoch_c1``
+     - seq, em
+     - 1
+     - the exact table applies, packet epoch, before their registers
    * - ``kx_hash0_c2``, ``kx_hash1_c2``
      - kx, em
      - 32
@@ -187,6 +196,14 @@ Signals between the stage units
      - act, seq
      - 32
      - that instruction's action controls, combinational from flops
+   * - ``seq_hit_c5``
+     - seq, act
+     - 1
+     - the resolved action runs, for the instruction memory port
+   * - ``seq_ad_rd_c5``, ``seq_ad_ptr_c5``, ``seq_ad_tern_c5``
+     - seq, em
+     - 1, 11, 1
+     - action data read before its registers, for the memory unit ports
    * - ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``, ``seq_epoch_c6``
      - seq, em
      - 1, 11, 1
@@ -325,63 +342,144 @@ that samples an enabled read and stays until the next enabled read. The SECDED c
 Hamming code, so an all-zero word is a valid codeword.
 
 The wrapper clocks its macros through its own ``kmap_icg``, whose enable is
-``sram_men``. The macros of a memory see a clock edge only at the end of a
-cycle in which they are enabled, which covers every access: packet reads,
-spare-cycle commands, read-modify-write reads and write-backs, the
-instruction copy and the initialization sweep. An idle memory, and every
-memory of a bypassed stage, has a still clock pin. ``sram_men`` already
-carries ``!slot_hold``, so a held cycle gives no edge and the read data stays
-at the macro output. The enable of a memory unit is formed in the cycle of its
-access, from registers through the way and action data selects and the client
-binding. The latch of the gate is transparent while ``clk`` is low, so the
-enable has the setup of a flop's load enable to the rising edge that ends the
-cycle.
+``sram_men && !sram_hold``. The macros of a memory see a clock edge only at
+the end of a cycle in which they are enabled and not held, which covers every
+access: packet reads, spare-cycle commands, read-modify-write reads and
+write-backs, the instruction copy and the initialization sweep. An idle
+memory, and every memory of a bypassed stage, has a still clock pin. A held
+cycle gives no edge, so the read data stays at the macro output, and an
+access that meets a hold waits on the port pins until the hold ends.
+``sram_hold`` is the registered hold of the unit (``mu_hold`` of a memory
+unit, ``slot_hold`` of ``kmap_act``).
 
 The read data of a memory unit is registered in ``mu_word_q`` (its slice of
 ``em_word_q`` in ``kmap_em``) at the end of the cycle after the access,
 because the macro's access time (6.4 ns in the slow-corner Liberty model of
 the 512x64 macro) leaves too little of the cycle for the decoder behind it.
 
-Each memory unit is a ``kmap_em_mu`` instance (``g_unit[u].u_mu``), which
-holds the unit's port copies, its address, enable and write data select, its
-``kmap_sram_sp`` and its read data register. The other modules of ``kmap_em``
-keep everything that the units share: the program banks, the sweep counter,
-the command register and its SECDED encoder, the way, action data and client
-selects, and the decoders behind the read data registers. Layout places the
-same module alone (``kmap_pnr_mu``).
+Port registers
+~~~~~~~~~~~~~~
 
-The enable, write enable and address of a memory unit are formed from the
-unit's own copies of the registers that would otherwise reach every macro of
-the stage, so each of these flops drives the pins of three macros only. The
-copies are listed below. The hold, phase and sweep copies load the same inputs
-as the registers they copy and equal them in every cycle. The command copy of
-a unit is set when a memory command for that unit is accepted
-(``em_cmd_mine``) and cleared with ``em_cmd_go``, so it equals ``em_cmd_pend``
-for the addressed unit and is low for every other unit. The index and write
-flag copies load only when a memory command of the stage is accepted and hold
-between commands, so they equal ``csr_tbl_index[8:0]`` and the write flag only
-while ``em_cmd_pend`` is set. After a command to another target the index
-copies keep the old index, which is harmless because a unit uses them only
-with its command copy set. The command fields are stable from ``csr_tbl_req``
-to the acknowledge, so the copy taken with the request equals the bus value at
-the access. ``kmap_em_mu_sva`` is bound into every unit and compares each copy
-with its source under these conditions, the slot copies with the slot signals
-of ``kmap_em`` and the others with the registers of ``kmap_em_cmd``. The hold
-and phase copy is a ``kmap_slot`` instance (``u_slot``), so the checker of
-every ``kmap_slot`` also compares it with the reference copy.
+The enable, write enable and address pins of every macro are driven straight
+from flops. Each group of macros that shares these pins has its own set of
+port registers, which drives the pins of three macros only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - macros
+     - port registers
+   * - memory unit ``u``
+     - ``g_unit[u].u_mu.u_sram``, three 512x64
+     - ``mu_port_men``, ``mu_port_wen``, ``mu_addr``, ``mu_data_cmd``,
+       ``mu_data_client`` of ``g_unit[u].u_mu``
+   * - instruction memory, group ``g`` (0 to 2)
+     - ``u_imem_port.g_group[g].u_sram`` of ``kmap_act``, three 64x64, data
+       bits ``192g`` up
+     - ``men``, ``wen``, ``addr``, ``wdata`` of ``u_imem_port.g_group[g]``
+
+The registers load at the end of the cycle before the access from the port
+select of the next cycle, formed as if that cycle were not held. That select
+takes the same sources in the same order as the select of the access cycle
+would, but each source is replaced by the value its register holds in the
+next cycle: the value it loads when it loads at this edge, and its present
+value otherwise. The phase of the next cycle comes from the registered hold
+and phase. A packet read of an even cycle therefore uses the values of cycle
+1 or cycle 5, which the units that register them also export:
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - next-cycle source
+   * - way read, cycle 2
+     - ``kx_hash0_c1``, ``kx_hash1_c1``, ``seq_xapply_c1``, ``seq_epoch_c1``
+   * - action data read, cycle 6
+     - ``seq_ad_rd_c5``, ``seq_ad_ptr_c5``, ``seq_ad_tern_c5``,
+       ``seq_epoch_c5`` (``em_ad_unit_c5`` of ``kmap_em_prog``)
+   * - instruction read, cycle 6
+     - ``seq_hit_c5``, ``seq_instr_c5``, ``seq_epoch_c5``
+   * - client read, cycle 6, and write-back, cycle 11
+     - ``rmw_men_next``, ``rmw_wen_next``, ``rmw_addr_next``,
+       ``rmw_epoch_next`` of every ``kmap_rmw``, formed from
+       ``seq_rmw_req_c5``, ``seq_rmw_idx_c5``, ``seq_epoch_c5`` and its own
+       registers
+   * - sweep, command, instruction copy
+     - the next state of the sweep counter, the command registers and the
+       copy counter
+
+The active epoch (``prs_epoch``), the active program's roles, the program
+bank of a packet's epoch and the command fields are taken one cycle early.
+This is safe because none of them changes while a command is pending, the
+copy runs or a header of that epoch is in flight: the epoch flips only after
+every command has completed, commands and shadow writes are refused during
+a commit, and the copy follows the last header of the old epoch. No latency
+changes, and the read and write timing at the macros is that of the access
+cycle.
+
+The hold is not in the select. When the next cycle is held, its registers
+freeze, so the select formed in the held cycle gives the same access again,
+and the macros take it at the end of the first cycle that is not held. This
+keeps ``slot_hold_next`` ending at flop inputs only. The port registers are
+clocked through ``u_port_icg`` of a memory unit and through the ``imem``
+bank for the instruction memory, both open with a pending or a next access.
+The address and write data registers load only with an access, so idle pins
+do not toggle.
+
+The write data of a memory unit stays a select, because each data bit drives
+one macro pin. The select is an AND-OR of its registered sources (the command
+word and the write-back words of the clients) with the registered one-hot
+choice ``mu_data_cmd`` and ``mu_data_client``, and the sweep selects neither.
+Registering the client word itself would put the SECDED encoder behind the
+meter arithmetic of cycle 10. The instruction memory registers its write
+data, which is the sweep's zero, the stored word of a copy read or the
+command word.
+
+``kmap_em_sva`` recomputes the select of the access cycle from the registers
+of ``kmap_em`` and the client ports and checks, for every unit and every cycle
+in which its macros are enabled, that the port registers hold its enable,
+write enable, address and write data. It also checks that the enable
+registers equal the select in every cycle that is not held. ``kmap_act_imem_sva`` does the
+same for the three instruction memory groups. The forwarding proof of
+``kmap_rmw`` shows that registers loaded from the ``rmw_*_next`` outputs
+give ``rmw_men`` in every cycle that is not held, and ``rmw_wen`` and
+``rmw_addr`` with every access, under any hold pattern.
+
+Each memory unit is a ``kmap_em_mu`` instance (``g_unit[u].u_mu``), which
+holds the unit's copies of the slot and command registers, its next-cycle
+port select, its port registers, its ``kmap_sram_sp`` and its read data
+register. The other modules of ``kmap_em`` keep everything that the units
+share: the program banks, the sweep counter, the command register and its
+SECDED encoder, the way, action data and client selects, and the decoders
+behind the read data registers. Layout places the same module alone
+(``kmap_pnr_mu``).
+
+The command copy of a unit is set when a memory command for that unit is
+accepted (``em_cmd_mine``) and cleared with ``em_cmd_go``, so it equals
+``em_cmd_pend`` for the addressed unit and is low for every other unit. The
+index and write flag copies load only when a memory command of the stage is
+accepted and hold between commands, so they equal ``csr_tbl_index[8:0]`` and
+the write flag only while ``em_cmd_pend`` is set. After a command to another
+target the index copies keep the old index, which is harmless because a unit
+uses them only with its command copy set. ``kmap_em_mu_sva`` is bound into
+every unit and compares each copy with its source under these conditions.
+The hold and phase copy is a ``kmap_slot`` instance (``u_slot``), so the
+checker of every ``kmap_slot`` also compares it with the reference copy.
 
 ``em_cmd_go`` fires for a command to a unit in a stateful, meter or counter
-role as well, and it clears the command copy. Such a unit's ``mu_go`` is
+role as well, and it clears the command copy. Such a unit's command access is
 masked by its role, so the command completes without an access, and no
 command copy stays set into a later program in which the unit is an exact
-way. The role is taken from the active program in the cycle of
-``em_cmd_go``, as in the shared command path.
+way. The role is taken from the active program, as in the shared command
+path.
 
-The always blocks of the copies, and that of ``kmap_slot``, carry the
-``keep`` attribute, because synthesis merges flops that have the same inputs.
-The attribute has no effect on the register declarations.
+The always blocks of the copies and port registers, and that of
+``kmap_slot``, carry the ``keep`` attribute, because synthesis merges flops
+that have the same inputs. The attribute has no effect on the register
+declarations.
 
-.. list-table:: Port copies of a memory unit
+.. list-table:: Copies in a memory unit
    :header-rows: 1
 
    * - copy
@@ -391,21 +489,10 @@ The attribute has no effect on the register declarations.
      - ``slot_hold``, ``slot_phase``
      - ``clk``, outputs of the unit's ``kmap_slot``, loaded from
        ``slot_hold_next``
-   * - ``mu_sweep``, ``mu_sweep_addr``
-     - ``em_sweep_on``, ``em_sweep_addr``
-     - ``gclk_sweep`` from ``u_sweep_icg`` of ``kmap_em_cmd``, open until the
-       sweep ends
    * - ``mu_cmd``, ``mu_cmd_wr``, ``mu_index``
      - the command for this unit, its write flag and ``csr_tbl_index[8:0]``
      - ``gclk_cmd`` from ``u_port_cmd_icg`` of ``kmap_em_cmd``, open with
        ``em_cmd_mine`` and ``em_cmd_go``
-
-The instruction memory has one enable, write enable and address for its nine
-macros, each driven by one gate of ``kmap_act_imem``. These are combinational
-selects of the sweep, packet, copy and command sources rather than flops, and
-the one ``kmap_sram_sp`` instance in ``kmap_act`` takes a single set of them,
-so copies per group of macros would change both. The nine loads of each pin
-are left to buffering.
 
 Unit ports
 ----------
@@ -616,8 +703,8 @@ top level connects every port by name.
      - ports
    * - ``kmap_sram_sp``
      - ``DEPTH``, ``WIDTH``
-     - ``clk``, ``sram_men``, ``sram_wen``, ``sram_addr``, ``sram_wdata``,
-       ``sram_rdata``
+     - ``clk``, ``sram_men``, ``sram_hold``, ``sram_wen``, ``sram_addr``,
+       ``sram_wdata``, ``sram_rdata``
    * - ``kmap_secded_enc``
      - ``DATA_W``, ``CHK_W``
      - ``secded_data``, ``secded_chk`` (combinational)
@@ -656,7 +743,8 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
        ``stg_phv_i``, ``stg_md_i``, ``seq_look_group_c0[27:0]``,
        ``seq_active_c0``, ``seq_run_c1``, ``seq_xapply_c1``
      - ``kx_phv_c0``, ``kx_xkey_c1``, ``kx_tkey_c0``, ``kx_xkey_c2``,
-       ``kx_hash0_c2``, ``kx_hash1_c2``, ``kx_match_en``, ``kx_cfg_en``
+       ``kx_hash0_c2``, ``kx_hash1_c2``, ``kx_hash0_c1``, ``kx_hash1_c1``,
+       ``kx_match_en``, ``kx_cfg_en``
    * - ``kmap_seq``
      - ``gclk_slot2``, ``gclk_slot4``, ``gclk_slot6``, ``gclk_slot8``,
        ``gclk_match``, ``gclk_imem``, ``gclk_cfg``, ``stg_vld_i``,
@@ -665,9 +753,10 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
        ``em_xinstr_c5``, ``em_xext_c5``, ``tc_hit_c5``, ``tc_instr_c5``,
        ``tc_ext_c5``, ``act_ctl_c5``
      - ``seq_look_group_c0[27:0]``, ``seq_active_c0``, ``seq_run_c1``,
-       ``seq_xapply_c1``, ``seq_tapply_c1``, ``seq_tepoch_c1``, ``seq_xapply_c2``,
-       ``seq_epoch_c2``, ``seq_instr_c5``, ``seq_epoch_c5``,
-       ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``, ``seq_ad_tern_c6``,
+       ``seq_xapply_c1``, ``seq_epoch_c1``, ``seq_tapply_c1``, ``seq_tepoch_c1``,
+       ``seq_xapply_c2``, ``seq_epoch_c2``, ``seq_instr_c5``, ``seq_epoch_c5``,
+       ``seq_hit_c5``, ``seq_ad_rd_c5``, ``seq_ad_ptr_c5``, ``seq_ad_tern_c5``,
+       ``seq_rmw_req_c5``, ``seq_rmw_idx_c5``, ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``, ``seq_ad_tern_c6``,
        ``seq_epoch_c6``, ``seq_rmw_req_c6``, ``seq_rmw_idx_c6``,
        ``seq_sfu_prog_c6``, ``seq_ins_rd_c6``, ``seq_instr_c6``,
        ``seq_vld_c8``, ``seq_phv_c8``, ``seq_hv_c8``, ``seq_md_c8``,
@@ -676,10 +765,14 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
        ``seq_slot_en[3:0]``, ``seq_match_en``, ``seq_imem_en``, ``seq_cfg_en``
    * - ``kmap_em``
      - ``gclk_match``, ``gclk_act``, ``gclk_cfg``, ``slot_hold_next`` (for
-       its port copies), ``kx_xkey_c2``, ``kx_hash0_c2``, ``kx_hash1_c2``, ``seq_xapply_c2``,
-       ``seq_epoch_c2``, ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``,
-       ``seq_ad_tern_c6``, ``seq_epoch_c6``, ``rmw_men``, ``rmw_wen``,
-       ``rmw_addr``, ``rmw_wdata``, ``rmw_epoch``
+       its slot copies), ``kx_hash0_c1``, ``kx_hash1_c1``,
+       ``seq_xapply_c1``, ``seq_epoch_c1``, ``kx_xkey_c2``, ``kx_hash0_c2``,
+       ``kx_hash1_c2``, ``seq_xapply_c2``, ``seq_epoch_c2``, ``seq_ad_rd_c5``,
+       ``seq_ad_ptr_c5``, ``seq_ad_tern_c5``, ``seq_epoch_c5``,
+       ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``, ``seq_ad_tern_c6``,
+       ``seq_epoch_c6``, ``rmw_men``, ``rmw_wen``, ``rmw_addr``, ``rmw_wdata``,
+       ``rmw_epoch``, ``rmw_men_next``, ``rmw_wen_next``, ``rmw_addr_next``,
+       ``rmw_epoch_next``
      - ``em_xhit_c5``, ``em_xdbe_c5``, ``em_xinstr_c5``, ``em_xext_c5``,
        ``em_ad_c9``, ``em_ad_dbe_c9``, ``em_rmw_word``, ``em_rmw_has_b0``,
        ``em_rmw_has_b1``, ``em_rmw_unit_b0``, ``em_rmw_unit_b1``,
@@ -689,7 +782,7 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
    * - ``kmap_act``
      - ``gclk_act``, ``gclk_cfg``, ``gclk_imem``, ``gclk_slot10``,
        ``gclk_out``, ``seq_instr_c5``, ``seq_epoch_c5``,
-       ``seq_ins_rd_c6``, ``seq_instr_c6``, ``seq_epoch_c6``, the
+       ``seq_hit_c5``, ``seq_ins_rd_c6``, ``seq_instr_c6``, ``seq_epoch_c6``, the
        ``seq_*_c8`` group,
        ``em_ad_c9``, ``em_ad_dbe_c9``, ``sfu_res_vld_c11``,
        ``sfu_res_cont_c11``, ``sfu_res_val_c11``, ``mtr_col_vld_c11``,
@@ -706,23 +799,27 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
      - ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``, ``tc_mem_en``,
        ``tc_wr_go``, ``tc_key_en``, ``tc_ent_en``, ``tc_cfg_en``
    * - ``kmap_sfu``
-     - ``gclk_rmw``, ``gclk_cfg``, ``seq_rmw_req_c6[1:0]``, ``seq_rmw_idx_c6`` (clients 0 and 1),
-       ``seq_sfu_prog_c6``, ``seq_epoch_c6``, ``seq_phv_c8``, ``seq_md_c8``,
+     - ``gclk_rmw``, ``gclk_cfg``, ``seq_rmw_req_c5[1:0]``,
+       ``seq_rmw_idx_c5``, ``seq_epoch_c5``, ``seq_rmw_req_c6[1:0]``,
+       ``seq_rmw_idx_c6`` (clients 0 and 1), ``seq_sfu_prog_c6``, ``seq_epoch_c6``, ``seq_phv_c8``, ``seq_md_c8``,
        ``seq_hit_c8``, ``seq_def_ad_c8``, ``em_ad_c9``, ``act_cancel_c9``, the
        ``em_rmw_*`` outputs of clients 0 and 1
      - ``sfu_rmw_men``, ``sfu_rmw_wen``, ``sfu_rmw_addr``,
-       ``sfu_rmw_wdata``, ``sfu_rmw_epoch`` (clients 0 and 1 of the
-       ``rmw_*`` inputs of ``kmap_em``), ``sfu_res_vld_c11``,
+       ``sfu_rmw_wdata``, ``sfu_rmw_epoch``, ``sfu_rmw_men_next``,
+       ``sfu_rmw_wen_next``, ``sfu_rmw_addr_next``, ``sfu_rmw_epoch_next``
+       (clients 0 and 1 of the ``rmw_*`` inputs of ``kmap_em``), ``sfu_res_vld_c11``,
        ``sfu_res_cont_c11``, ``sfu_res_val_c11``, ``sfu_pkt_dbe_c11``,
        ``sfu_err_sbe[1:0]``, ``sfu_err_dbe[1:0]``, ``sfu_err_loc``,
        ``sfu_bubble_req``, ``sfu_ord_go``, ``sfu_bank_en``, ``sfu_cfg_en``
    * - ``kmap_mtr``
-     - ``gclk_rmw``, ``gclk_cfg``, ``seq_rmw_req_c6[3:2]``, ``seq_rmw_idx_c6`` (clients 2 and 3, bits
-       ``[8:0]``), ``seq_epoch_c6``, ``seq_phv_c8``, ``seq_md_c8``,
+     - ``gclk_rmw``, ``gclk_cfg``, ``seq_rmw_req_c5[3:2]``,
+       ``seq_rmw_idx_c5``, ``seq_epoch_c5``, ``seq_rmw_req_c6[3:2]``,
+       ``seq_rmw_idx_c6`` (clients 2 and 3, bits ``[8:0]``), ``seq_epoch_c6``, ``seq_phv_c8``, ``seq_md_c8``,
        ``act_cancel_c9``, the ``em_rmw_*`` outputs of clients 2 and 3
      - ``mtr_rmw_men``, ``mtr_rmw_wen``, ``mtr_rmw_addr``,
-       ``mtr_rmw_wdata``, ``mtr_rmw_epoch`` (clients 2 and 3 of the
-       ``rmw_*`` inputs of ``kmap_em``), ``mtr_col_vld_c11``,
+       ``mtr_rmw_wdata``, ``mtr_rmw_epoch``, ``mtr_rmw_men_next``,
+       ``mtr_rmw_wen_next``, ``mtr_rmw_addr_next``, ``mtr_rmw_epoch_next``
+       (clients 2 and 3 of the ``rmw_*`` inputs of ``kmap_em``), ``mtr_col_vld_c11``,
        ``mtr_col_cont_c11``, ``mtr_col_c11``, ``mtr_pkt_dbe_c11``,
        ``mtr_err_sbe[1:0]``, ``mtr_err_dbe[1:0]``, ``mtr_err_loc``,
        ``mtr_bubble_req``, ``mtr_ord_go[1:0]``, ``mtr_bank_en``,
@@ -731,8 +828,8 @@ and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act``, ``kmap_tcam``, ``kmap_sfu`` a
 ``seq_ad_rd_c6`` is set for a hit whose controls set ``ad_en``. ``kmap_em``
 finds the action data unit from the pointer and its roles, and returns zero
 data without a read when there is none. The memory units are instances
-``g_unit[u].u_mu.u_sram`` of ``kmap_em`` and the instruction memory is
-``u_imem`` of ``kmap_act``.
+``g_unit[u].u_mu.u_sram`` of ``kmap_em`` and the instruction memory is the
+three instances ``u_imem_port.g_group[g].u_sram`` of ``kmap_act``.
 
 The exact match unit is split into six modules beside its memory units.
 ``kmap_em`` instantiates them and the eight ``kmap_em_mu``, and keeps the
@@ -750,23 +847,25 @@ and the layout of the program word are in ``rtl/include/kmap_em_word.vh``.
      - both program banks (``em_bank0_q``, ``em_bank1_q``), the register
        decode, ``em_cfg_hit`` and ``em_cfg_rdata``, the way, key mask and
        client role decode of each bank, the read-modify-write roles of the
-       active bank (``em_rmw_role_act``) and the action data unit of cycle 6
-       (``em_ad_unit_c6``)
+       active bank (``em_rmw_role_act``) and the action data unit of cycles 5
+       and 6 (``em_ad_unit_c5``, ``em_ad_unit_c6``)
    * - ``kmap_em_cmd``
      - ``u_cmd``
      - the initialization sweep (``em_sweep_addr``, ``em_sweep_done``), the
        command register ``em_cmd_pend`` with its SECDED encoder, the clock
-       gates of the port copies (``u_sweep_icg``, ``u_port_cmd_icg``), the
+       gate of the unit command copies (``u_port_cmd_icg``), the
        command read (``em_cmd_rd_c1``, ``em_cmd_rd_c2``) and the answer
        (``em_tbl_ack``, ``em_tbl_word`` behind ``u_ans_icg``)
    * - ``kmap_em_client``
      - ``u_client``
-     - the unit of each client in the bank of its access (``em_rmw_bind``),
-       the unit requests and the read word of each client (``em_rmw_sel_q``,
+     - the unit of each client in the bank of its access (``em_rmw_bind``)
+       and of the next cycle (``em_rmw_bind_next``), the unit requests of the
+       next cycle and the read word of each client (``em_rmw_sel_q``,
        ``em_rmw_word``)
    * - ``kmap_em_way``
      - ``u_way``
-     - the way selects and indexes of cycle 2, the registers of cycles 3 and
+     - the way selects and indexes of cycle 2 and of the next cycle
+       (``em_ways_next``, ``em_way_addr_next``), the registers of cycles 3 and
        4 (``em_key_c4``, ``em_kmask_c4``, ``em_ways_c4``), the way decoders
        and compares, the lowest-hit select and ``em_xhit_c5`` to
        ``em_xext_c5``
@@ -781,15 +880,17 @@ and the layout of the program word are in ``rtl/include/kmap_em_word.vh``.
        ``em_err_loc``
    * - ``kmap_em``
      - ``u_em``
-     - the memory units, ``em_mem_en``, the request nets ``em_cmd_port``,
-       ``em_way_units_c2``, ``em_pkt_way`` and ``em_pkt_ad``, and the bank
-       enables ``em_match_en`` and ``em_ad_en``
+     - the memory units, ``em_mem_en``, the next-cycle action data unit and
+       address (``em_ad_unit_next``, ``em_ad_addr_next``), the request nets
+       ``em_cmd_port``, ``em_way_units_c2``, ``em_pkt_way`` and
+       ``em_pkt_ad``, and the bank enables ``em_match_en`` and ``em_ad_en``
 
 ``kmap_em_sva`` and ``kmap_em_cov`` stay bound into ``kmap_em``. The bind
-connects the three nets that they read inside the modules by their
-hierarchical names: ``em_key_c4`` of ``u_way`` and ``em_rmw_sel_q`` of
-``u_client`` for the match bank check, and ``em_way_hit_c4`` of ``u_way`` for
-the way cover points. The sweep, command and answer checks are in
+connects the nets that they read inside the modules by their hierarchical
+names: ``em_key_c4`` of ``u_way`` and ``em_rmw_sel_q`` of ``u_client`` for the
+match bank check, ``em_sweep_on`` and ``em_sweep_addr`` of ``u_cmd`` and the
+``mu_addr`` and ``mu_wdata`` of every unit for the port register checks, and
+``em_way_hit_c4`` of ``u_way`` for the way cover points. The sweep, command and answer checks are in
 ``kmap_em_cmd_sva``, bound into ``kmap_em_cmd``, and the bank checker of the
 exact match program is bound into ``kmap_em_prog``.
 
@@ -966,6 +1067,10 @@ specification gives.
      - seq, em
      - 1
      - the action data read is for a ternary hit (role 6)
+   * - ``seq_rmw_req_c5``, ``seq_rmw_idx_c5``
+     - seq, sfu and mtr
+     - 4, 4 x 11
+     - client requests and indexes before their registers
    * - ``seq_rmw_req_c6``
      - seq, sfu and mtr
      - 4
@@ -988,6 +1093,12 @@ specification gives.
      - sfu and mtr, em
      - 4, 4, 4 x 9, 4 x 192, 4
      - memory port of each client, already qualified with the hold
+   * - ``rmw_men_next``, ``rmw_wen_next``, ``rmw_addr_next``,
+       ``rmw_epoch_next``
+     - sfu and mtr, em
+     - 4, 4, 4 x 9, 4
+     - the same port in the next cycle if it is not held, for the port
+       registers of the units
    * - ``em_rmw_word``
      - em, sfu and mtr
      - 4 x 192
@@ -1358,6 +1469,11 @@ other cycle, as the stage's OR of the unit answers needs.
      - ``u_word_icg``, one per memory unit
      - ``mu_word_q`` (192 flops)
      - ``mu_rd_q && !slot_hold``
+   * - ``em_mu``
+     - ``u_port_icg``, one per memory unit
+     - ``mu_port_men``, ``mu_port_wen``, ``mu_addr``, ``mu_data_cmd``,
+       ``mu_data_client``
+     - ``mu_access_next || mu_port_men``
    * - ``em``
      - ``u_ans_icg``
      - ``em_tbl_word`` (192)
@@ -1379,11 +1495,12 @@ other cycle, as the stage's OR of the unit answers needs.
      - ``imem_word_q`` (523)
      - ``imem_to_word && !slot_hold``
    * - ``kmap_sram_sp``
-     - ``u_icg``, one per memory
+     - ``u_icg``, one per memory unit and instruction memory group
      - the macros of the memory
-     - ``sram_men``
+     - ``sram_men && !sram_hold``
 
-The enables are formed from registers, apart from that of the memory clock.
+The enables are formed from registers, apart from that of ``u_port_icg``,
+which opens on the next access.
 Both answer registers have an asynchronous reset. The gate of ``em_tbl_word``
 is also open in reset, and that of ``tc_tbl_word`` is not. A register on a local gate keeps its value while
 held, so a memory unit's read data stays in ``em_word_q`` until the unit reads
