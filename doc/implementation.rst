@@ -102,16 +102,26 @@ which passes chains of 13 and four buffers, and ends at the descriptor
 register ``raw_c1`` of ``kmap_dep_dsc``. Its internal paths meet the clock with
 3.475 ns to spare.
 
-The stage report lists 78 maximum slew violations before layout, all on
-address pins of memory macros. The nine instruction memory macros of the
-action engine (``u_act.u_imem``) see up to 2.02 ns on ``A_ADDR[0]`` to
-``A_ADDR[5]``, against a limit of 0.60 ns, and the 24 macros of the memory units
-(``u_em``) up to 0.78 ns on ``A_ADDR[6]``. In both, one single-drive gate at the
-end of the address select (``sg13g2_nor3_1`` for the instruction memory,
-``sg13g2_o21ai_1`` or ``sg13g2_a21oi_1`` for a memory unit) drives the address bit
-of every macro of the memory, and synthesis places no buffer after it. Every
-path into a macro meets setup, the worst (into ``A_ADDR[5]`` of an instruction
-memory macro) by 2.562 ns.
+The stage report of commit 85300d6 lists 78 maximum slew violations before
+layout, all on address pins of memory macros. The nine instruction memory
+macros of the action engine see up to 2.02 ns on ``A_ADDR[0]`` to
+``A_ADDR[5]``, against a limit of 0.60 ns, and the 24 macros of the memory
+units (``u_em``) up to 0.78 ns on ``A_ADDR[6]``. In both, one single-drive gate
+at the end of the address select (``sg13g2_nor3_1`` for the instruction
+memory, ``sg13g2_o21ai_1`` or ``sg13g2_a21oi_1`` for a memory unit) drives the
+address bit of every macro of the memory, and synthesis places no buffer after
+it. Every path into a macro meets setup, the worst (into ``A_ADDR[5]`` of an
+instruction memory macro) by 2.562 ns.
+
+Since then the enable, write enable and address pins of every macro are
+driven from port registers of its own group of three macros
+(Microarchitecture, Memories), and the stage has not been synthesized again.
+The slew on those pins after the change is therefore not measured, and the
+figures of this section are of the design with the address select. ``make
+synth`` now prints the worst slew of each macro port pin class (``A_ADDR*``,
+``A_MEN``, ``A_WEN``, ``A_REN``, ``A_DIN*``) as ``macro_slew`` lines in
+``build/syn/kmap_stage.sta.rpt``. ``A_REN`` is driven through the one inverter
+of ``sram_wen`` in ``kmap_sram_sp``.
 
 The boundary check fails on 4,498 pairs of ports, each an output of a stage
 or of the deparser that is not a flop output into an input of the control
@@ -621,7 +631,9 @@ two cores.
 
 The macro address slew of the stage synthesis (up to 2.02 ns on the
 instruction memory and 0.78 ns on the memory unit, against 0.60 ns) is not
-shown after routing, because no memory has been routed. After the clock tree
+shown after routing, because no memory has been routed. The layouts below
+predate the port registers of the memory macros and have not been repeated
+with them. After the clock tree
 the memory unit's address pins are within the limit at the slow corner (0.366
 ns stacked, 0.463 ns in the row). In the row, ``A_ADDR[8]`` of one macro is at
 0.39 ns against 0.38 ns at the fast corner. The instruction memory's

@@ -138,20 +138,30 @@ Targets
        commit 24ce004). After layout, the clock at both corners has been
        shown for ``kmap_pnr_rmw`` only (Implementation results, Layout).
 
-       The stage report lists 78 maximum slew violations on macro address
-       pins, up to 2.02 ns against the limit of 0.60 ns on ``A_ADDR[0]`` to
-       ``A_ADDR[5]`` of the instruction memory macros and up to 0.78 ns on
-       ``A_ADDR[6]`` of the memory unit macros. In each, one single-drive
-       gate drives the address bit of all macros of the memory. Per-unit
-       register copies of the memory units' hold, phase, sweep and command
-       signals did not remove them, because the violating net is driven by
-       the last gate of the address select, after those registers. The
-       instruction memory's address comes from combinational logic in
-       ``kmap_act``. Neither memory has been routed. After the clock tree of
-       their unfinished layouts (Implementation results, Layout), the memory
-       unit's address pins are within the limit at the slow corner, and
-       ``A_ADDR[3]`` and ``A_ADDR[5]`` of the instruction memory are at
-       1.04 ns, each driven by a delay cell that hold repair added.
+       The stage report of commit 85300d6 lists 78 maximum slew violations
+       on macro address pins, up to 2.02 ns against the limit of 0.60 ns on
+       ``A_ADDR[0]`` to ``A_ADDR[5]`` of the instruction memory macros and
+       up to 0.78 ns on ``A_ADDR[6]`` of the memory unit macros. In each,
+       one single-drive gate at the end of the address select drove the
+       address bit of all macros of the memory. The enable, write enable and
+       address pins are now driven from port registers, one set per group
+       of three macros, loaded one cycle ahead (Microarchitecture,
+       Memories). The stage has not been synthesized since, so the slew on
+       these pins is not measured, and ``make synth SYN_UNITS=kmap_stage``
+       must be run to show it. The memory unit's write data is still an
+       AND-OR select of registered words by registered choices, with one
+       macro pin per bit. Neither memory has been routed. After the clock
+       tree of their unfinished layouts, which predate the port registers
+       (Implementation results, Layout), the memory unit's address pins are
+       within the limit at the slow corner, and ``A_ADDR[3]`` and
+       ``A_ADDR[5]`` of the instruction memory are at 1.04 ns, each driven
+       by a delay cell that hold repair added.
+
+       The port registers take their next-cycle values from ``kx``, ``seq``
+       and every ``kmap_rmw`` in cycles 1 and 5, which lengthens paths that
+       end in cycle 1 (the CRCs through the way index select) and in cycle
+       5 (the action resolution through the action data unit decode and the
+       client request select). Their slack has not been measured.
 
        The paths between units are timed from the units' own runs, so these
        effects are not in the figures. A unit output is timed into the
@@ -274,6 +284,15 @@ Verification
        raw write that closely through the control port, which takes one
        command at a time, so that case is checked by the model's self-test
        only.
+   * - next-cycle port of the read-modify-write clients
+     - ``rmw_unit`` and ``mtr_unit`` drive their memories from the port of
+       the current cycle and leave the cycle-5 inputs of ``kmap_sfu`` and
+       ``kmap_mtr`` idle, so they do not check ``rmw_men_next``,
+       ``rmw_wen_next``, ``rmw_addr_next`` and ``rmw_epoch_next``. The
+       forwarding proof (``make formal``) checks the first three under any
+       hold, with a free ``prs_epoch``, which is why ``rmw_epoch_next`` is
+       left out there. In the two-stage tests the ``a_pin_*`` checks of
+       ``kmap_em_sva`` cover all four through the memory unit ports.
    * - mutants in CI
      - Met in the two-core ``.ci/run`` of commit c687d0f (see CI time).
        ``.ci/run`` runs every row of the mutant table with ``make
@@ -457,7 +476,7 @@ writes no build time.
      - -
      - 36
    * - m02
-     - ``kmap_act_imem.v:267``
+     - ``kmap_act_imem.v:262``
      - ``commit``
      - schema
      - killed
@@ -541,35 +560,35 @@ writes no build time.
      - -
      - 13
    * - m14
-     - ``kmap_em_cmd.v:103``
+     - ``kmap_em_cmd.v:101``
      - ``cuckoo``
      - schema
      - killed
      - -
      - 1
    * - m15
-     - ``kmap_em_way.v:165``
+     - ``kmap_em_way.v:194``
      - ``pwr_idle``
      - schema
      - killed
      - -
      - 1
    * - m16
-     - ``kmap_em_way.v:158``
+     - ``kmap_em_way.v:187``
      - ``zonal``
      - schema
      - killed
      - -
      - 11
    * - m17
-     - ``kmap_kx.v:211``
+     - ``kmap_kx.v:215``
      - ``commit``
      - schema
      - killed
      - -
      - 11
    * - m18
-     - ``kmap_kx.v:303``
+     - ``kmap_kx.v:305``
      - ``zonal``
      - schema
      - killed
@@ -618,28 +637,28 @@ writes no build time.
      - -
      - 26
    * - m25
-     - ``kmap_seq_req.v:126``
+     - ``kmap_seq_req.v:127``
      - ``zonal``
      - schema
      - killed
      - -
      - 10
    * - m26
-     - ``kmap_seq.v:352``
+     - ``kmap_seq.v:372``
      - ``zonal``
      - schema
      - killed
      - -
      - 0
    * - m27
-     - ``kmap_stage.v:824``
+     - ``kmap_stage.v:875``
      - ``zonal``
      - schema
      - killed
      - -
      - 9
    * - m28
-     - ``kmap_stage.v:825``
+     - ``kmap_stage.v:876``
      - ``errors``
      - schema
      - killed
@@ -674,14 +693,14 @@ writes no build time.
      - -
      - 9
    * - m33
-     - ``kmap_rmw.v:232``
+     - ``kmap_rmw.v:249``
      - ``rmw_unit``
      - own
      - killed
      - -
      - 22
    * - m34
-     - ``kmap_rmw.v:524``
+     - ``kmap_rmw.v:580``
      - ``rmw_unit``
      - own
      - killed
@@ -723,21 +742,21 @@ writes no build time.
      - -
      - 19
    * - m40
-     - ``kmap_mtr.v:347``
+     - ``kmap_mtr.v:371``
      - ``mtr_unit``
      - own
      - killed
      - -
      - 114
    * - m41
-     - ``kmap_mtr.v:378``
+     - ``kmap_mtr.v:406``
      - ``mtr_unit``
      - own
      - killed
      - -
      - 52
    * - m42
-     - ``kmap_mtr.v:376``
+     - ``kmap_mtr.v:404``
      - ``mtr_unit``
      - own
      - killed
