@@ -94,6 +94,9 @@ module kmap_rmw_fwd (
   wire men;
   wire wen;
   wire addr;
+  wire men_next;
+  wire wen_next;
+  wire addr_next;
   wire [WORD_W-1:0] wdata;
   reg [WORD_W-1:0] mem[0:1];
   reg [WORD_W-1:0] dout;
@@ -165,6 +168,9 @@ module kmap_rmw_fwd (
       .slot_hold      (slot_hold),
       .prs_epoch      (epoch_in),
       .stg_id         (3'd0),
+      .seq_req_c5     (req_in),
+      .seq_idx_c5     (idx_in),
+      .seq_epoch_c5   (epoch_in),
       .seq_req_c6     (seq_req_c6),
       .seq_idx_c6     (seq_idx_c6),
       .seq_epoch_c6   (seq_epoch_c6),
@@ -186,6 +192,10 @@ module kmap_rmw_fwd (
       .rmw_addr       (addr),
       .rmw_wdata      (wdata),
       .rmw_epoch      (),
+      .rmw_men_next   (men_next),
+      .rmw_wen_next   (wen_next),
+      .rmw_addr_next  (addr_next),
+      .rmw_epoch_next (),
       .em_rmw_word    (word_q),
       .em_rmw_has_b0  (1'b1),
       .em_rmw_has_b1  (1'b1),
@@ -297,6 +307,26 @@ module kmap_rmw_fwd (
     end
   end
 
+  // the port registers of a memory unit, loaded from the next-cycle port and
+  // applied outside a held cycle
+  reg men_q;
+  reg wen_q;
+  reg addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      men_q  <= 1'b0;
+      wen_q  <= 1'b0;
+      addr_q <= 1'b0;
+    end else begin
+      men_q <= men_next;
+      wen_q <= wen_next;
+      if (men_next) begin
+        addr_q <= addr_next;
+      end
+    end
+  end
+
   // every write-back equals the reference, every answer the reference at its turn
   wire [CHK_W-1:0] mem_chk;
 
@@ -316,6 +346,10 @@ module kmap_rmw_fwd (
       end
       if (men && !wen) begin
         assert (!slot_phase && !slot_hold);
+      end
+      assert ((men_q && !slot_hold) == men);
+      if (men) begin
+        assert (wen_q == wen && addr_q == addr);
       end
       if (ack) begin
         assert (cmd_busy);
