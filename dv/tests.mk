@@ -32,6 +32,11 @@ endif
 export OBJCACHE ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
+# Python sets LC_CTYPE when it starts without a locale, as in CI, and ccache
+# hashes the locale, so the builds that dv/mutants/run.py starts would never
+# hit the objects of this tree's own builds. The locale only changes the
+# language of compiler messages.
+export CCACHE_SLOPPINESS ?= locale
 # The build goes without a precompiled header: ccache hashes it into every
 # object, and it was compiled at OPT_FAST, so the files that tb_opt.mk takes to
 # -O0 would refuse it.

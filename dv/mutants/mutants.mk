@@ -6,9 +6,15 @@ MUTANTS_WAIVED :=
 # Top-level rows that cannot take a run-time selector, each built on its own
 # copy. m30 connects a stage's output port to the chain slot of the stage
 # before it, which then has two drivers, a construct that Verilator builds only
-# with BLKANDNBLK waived.
+# with BLKANDNBLK waived. A port connection must be a net, so no selector can
+# choose between the two slots.
 MUTANTS_ALONE := m30
 MUTANTS_ALONE_VFLAGS := -Wno-BLKANDNBLK
+# Those copies are built hierarchically and take the stage, parser and
+# deparser objects from the compiler cache of the eight-stage build. A file
+# named here holds them back until it exists, so that they do not compile those
+# blocks beside the eight-stage build.
+MUTANTS_ALONE_AFTER ?=
 # rows built and run at once, each build with TB_JOBS jobs
 MUTANT_JOBS ?= 1
 # unit copies are built with coverage like the unit tests of make test, so
@@ -18,13 +24,14 @@ MUTANT_UNIT_COVERAGE ?= 1
 .PHONY: mutants mutants-equiv mutants-schema
 
 # Every row of the table, or the ids and test names in MUTANTS, against the
-# baseline of this tree's own builds. A unit row runs on its own copy in
-# build/mutants, and the top-level rows together on build/mutants/schema,
-# each behind the run-time selector +kmap_mutant.
+# baseline of this tree's own builds. The top-level rows run together on
+# build/mutants/schema and the parser rows on build/mutants/schema_prs, each
+# behind the run-time selector +kmap_mutant. The other unit rows run on copies
+# of their own in build/mutants.
 mutants:
 	TB_JOBS=$(TB_JOBS) TB_OPT=$(TB_OPT) COVERAGE=$(COVERAGE) UNIT_COVERAGE=$(MUTANT_UNIT_COVERAGE) python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) \
 	  --waived "$(MUTANTS_WAIVED)" --equivalent "$(MUTANTS_EQUIV)" --alone "$(MUTANTS_ALONE)" \
-	  --alone-vflags="$(MUTANTS_ALONE_VFLAGS)" $(MUTANTS)
+	  --alone-vflags="$(MUTANTS_ALONE_VFLAGS)" --alone-after="$(MUTANTS_ALONE_AFTER)" $(MUTANTS)
 
 # the schema copy alone, which make mutants then finds built
 mutants-schema:

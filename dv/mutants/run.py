@@ -23,6 +23,9 @@ BINARY = {"secded": "build/unit/secded/Vtb_secded", "prs_unit": "build/unit/prs/
 # test STAGES=2. They are put together into one copy, each behind a run-time
 # selector (schema.py), so that one build serves them all.
 SCHEMA = os.path.join(WORK, "schema")
+# the parser unit rows likewise share one copy, whose parser testbench each runs with its own selector
+PRS_SCHEMA = os.path.join(WORK, "schema_prs")
+PRS_TEST = "prs_unit"
 TOP_STAGES = "2"
 TOP_BINARY = "build/tb%s/Vtb_top" % TOP_STAGES
 TOP_RESULTS = "build/test%s" % TOP_STAGES
@@ -129,7 +132,7 @@ def cycle_limit(test):
     return None
 
 
-def run_test(copy, test, timeout, folder=None, selector=0, stop=True, vflags="", opt=""):
+def run_test(copy, test, timeout, folder=None, selector=0, stop=True, vflags="", hier=False):
     target, options = result_target(test, folder)
     result = os.path.join(copy, target)
     # a mutated run stops at its first error
@@ -138,8 +141,8 @@ def run_test(copy, test, timeout, folder=None, selector=0, stop=True, vflags="",
         command.append("TEST_PLUSARGS=+%s=%d" % (schema.SELECTOR, selector))
     if vflags:
         command.append("TB_EXTRA_VFLAGS=" + vflags)
-    if opt:
-        command.append("TB_OPT=" + opt)
+    if hier:
+        command.append("TB_HIER=1")
     limit = cycle_limit(test)
     if limit:
         command.append("TEST_MAX_CYCLES=%d" % limit)
@@ -223,6 +226,71 @@ def build_schema(rows, jobs):
     return held if built.returncode == 0 else None
 
 
+def build_prs_schema(rows):
+    """the copy with every parser row that takes a selector, its testbench built and run with no row enabled once;
+    returns the rows it holds by id, or None when it was not built or did not pass"""
+    held = {}
+    files = {}
+    for row in rows:
+        if not os.path.exists(row["file"]):
+            continue
+        lines = files.setdefault(row["file"], open(row["file"]).read().split("\n"))
+        number = locate(row, lines)
+        if number is None:
+            continue
+        try:
+            schema.rewrite(lines, number, row["old"], row["new"], int(row["id"][1:]))
+        except schema.Unfit as reason:
+            print("%s: cannot take a selector (%s), so it runs on its own copy" % (row["id"], reason), flush=True)
+            continue
+        held[row["id"]] = number
+    for lines in files.values():
+        schema.declare(lines)
+    copy_tree(PRS_SCHEMA, {path: "\n".join(lines) for path, lines in files.items()})
+    result = os.path.join(PRS_SCHEMA, "build", "test", PRS_TEST + ".result")
+    if os.path.exists(result):
+        os.remove(result)
+    start = time.time()
+    with open(os.path.join(WORK, "schema_prs.log"), "a") as log:
+        subprocess.run(["make", "-C", PRS_SCHEMA, "build/test/%s.result" % PRS_TEST, "COVERAGE=0"], stdout=log,
+                       stderr=subprocess.STDOUT, env=make_env(), check=False)
+    built = os.path.exists(os.path.join(PRS_SCHEMA, BINARY[PRS_TEST]))
+    passed = os.path.exists(result) and open(result).read().strip() == "PASS"
+    print("parser schema copy of %d rows: %s, %d s" % (
+        len(held), "passed with no row enabled" if passed else "built, FAILED with no row enabled" if built
+        else "NOT BUILT", time.time() - start), flush=True)
+    return held if passed else None
+
+
+def prs_schema(rows, known):
+    # built by the first row that needs it, while the others wait
+    with baseline_lock:
+        lock = known.setdefault("lock parser schema", threading.Lock())
+    with lock:
+        if "parser schema" not in known:
+            known["parser schema"] = build_prs_schema(rows)
+        return known["parser schema"]
+
+
+def run_prs_row(row, timeout):
+    # the parser schema copy's testbench with this row enabled, its result apart from those of the other rows
+    folder = os.path.join("build", "rows", row["id"])
+    result = os.path.join(PRS_SCHEMA, folder, "test", PRS_TEST + "_rerun.result")
+    if os.path.exists(result):
+        os.remove(result)
+    command = ["make", "-C", PRS_SCHEMA, os.path.join(folder, "test", PRS_TEST + "_rerun.result"), "BUILD=" + folder,
+               "PRS_UNIT_DIR=" + os.path.dirname(BINARY[PRS_TEST]),
+               "TEST_PLUSARGS=+%s=%d" % (schema.SELECTOR, int(row["id"][1:]))]
+    with open(os.path.join(PRS_SCHEMA, "make.log"), "a") as log:
+        try:
+            subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=make_env(), timeout=timeout, check=False)
+        except subprocess.TimeoutExpired:
+            return "not run"
+    if not os.path.exists(result):
+        return "not run"
+    return {"FAIL": "killed", "PASS": "survived"}.get(open(result).read().strip(), "not run")
+
+
 def apply(row, copy):
     path = os.path.join(copy, row["file"])
     if not os.path.exists(path):
@@ -252,14 +320,16 @@ def write_summary(rows):
                                                       row["test"], status))
 
 
-def run_row(row, args, known, held):
+def run_row(row, args, known, held, prs_rows):
     copy = os.path.join(WORK, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
     top = row["test"] not in BINARY
+    alone = row["id"] in args.alone.split()
     start = time.time()
     build = None
-    if top and held is None:
+    prs_held = prs_schema(prs_rows, known) if row["test"] == PRS_TEST and row["id"] not in args.alone.split() else {}
+    if top and not alone and held is None:
         number = None
         status = "not built"
     elif top and row["id"] in held:
@@ -271,33 +341,60 @@ def run_row(row, args, known, held):
             start = time.time()
             status = run_test(SCHEMA, row["test"], args.timeout, os.path.join("build", "rows", row["id"]),
                               int(row["id"][1:]))
-    else:
-        # on a copy of its own, for a top-level row a copy of the schema tree
-        # with no row selected, without its build folder
-        if top:
-            shutil.copytree(SCHEMA, copy, dirs_exist_ok=True, ignore=shutil.ignore_patterns("build"))
-        else:
-            copy_tree(copy)
-        number = apply(row, copy)
-        if number is None:
-            status = "line gone"
-        elif not baseline(row["test"], args.timeout, known) or (
-                top and not schema_baseline(row["test"], args.timeout, known)):
+    elif prs_held is None:
+        number = None
+        status = "not built"
+    elif row["id"] in prs_held:
+        # on the parser schema copy, whose build ran the test with no row enabled
+        number = prs_held[row["id"]]
+        if not baseline(row["test"], args.timeout, known):
             status = "no baseline"
         else:
             start = time.time()
-            # A top-level row of its own compiles nearly the whole model again, so
-            # it is built at -O0. Its test ends at the first error, and the slower
-            # run costs less than the compile saves.
-            status = run_test(copy, row["test"], args.timeout, vflags=args.alone_vflags if top else "",
-                              opt="-O0" if top else "")
+            status = run_prs_row(row, args.timeout)
+    elif top:
+        # A top-level row of its own is applied to a copy of this tree and built
+        # hierarchically, so the stage, parser and deparser blocks come from the
+        # compiler cache of the eight-stage build, which it waits for. Only the
+        # top model is compiled, once as the design, whose run is the baseline of
+        # this build, and again with the row applied.
+        copy_tree(copy)
+        source = os.path.join(copy, row["file"])
+        number = locate(row, open(source).read().split("\n")) if os.path.exists(source) else None
+        while args.alone_after and not os.path.exists(args.alone_after):
+            time.sleep(10)
+        if number is None:
+            status = "line gone"
+        elif not baseline(row["test"], args.timeout, known) or run_test(
+                copy, row["test"], args.timeout, os.path.join("build", "rows", "none"), stop=False,
+                vflags=args.alone_vflags, hier=True) != "survived":
+            status = "no baseline"
+        else:
+            apply(row, copy)
+            start = time.time()
+            status = run_test(copy, row["test"], args.timeout, vflags=args.alone_vflags, hier=True)
+        build = build_seconds(copy, row["test"])
+    else:
+        copy_tree(copy)
+        number = apply(row, copy)
+        if number is None:
+            status = "line gone"
+        elif not baseline(row["test"], args.timeout, known):
+            status = "no baseline"
+        else:
+            start = time.time()
+            status = run_test(copy, row["test"], args.timeout)
         build = build_seconds(copy, row["test"])
     total = int(time.time() - start)
     found = "" if number is None else str(number)
     with open(os.path.join(copy, "status"), "w") as out:
         out.write("%s\t%s\t%s\t%d\n" % (found, status, "" if build is None else build, total))
     moved = "" if number in (None, row["line"]) else " (moved from %d)" % row["line"]
-    where = "schema copy" if top and held is not None and row["id"] in held else "own copy"
+    where = "own copy"
+    if top and held is not None and row["id"] in held:
+        where = "schema copy"
+    elif prs_held and row["id"] in prs_held:
+        where = "parser schema copy"
     with print_lock:
         print("%s  %-14s %-11s %s:%s%s  %s, %s s build, %d s in all" % (
             row["id"], row["test"], status, row["file"], found or row["line"], moved, where,
@@ -316,6 +413,7 @@ def main():
     parser.add_argument("--equivalent", default="", help="rows that may survive, proved equivalent by make mutants-equiv")
     parser.add_argument("--alone", default="", help="top-level rows that cannot take a run-time selector")
     parser.add_argument("--alone-vflags", default="", help="Verilator options of the builds of those rows")
+    parser.add_argument("--alone-after", default="", help="a file whose presence those builds wait for")
     args = parser.parse_args()
 
     rows = read_table()
@@ -338,6 +436,7 @@ def main():
         return
 
     top_rows = [row for row in rows if row["test"] not in BINARY and row["id"] not in args.alone.split()]
+    prs_rows = [row for row in rows if row["test"] == PRS_TEST and row["id"] not in args.alone.split()]
     jobs = max(args.jobs, int(os.environ.get("TB_JOBS", "1")))
     if args.schema:
         sys.exit(0 if build_schema(top_rows, jobs) is not None else 1)
@@ -350,12 +449,28 @@ def main():
                            env=make_env(), check=False)
         # every top-level row of the table, so that the schema build is the same whichever rows are chosen;
         # it is built alone, so it takes the jobs of all the rows that follow it
-        held = build_schema(top_rows, jobs)
+        if any(row in top_rows for row in chosen):
+            held = build_schema(top_rows, jobs)
     known = {}
-    # rows with a build of their own first, because a late build would run alone at the end
-    order = sorted(chosen, key=lambda row: (held is not None and row["id"] in held, row["test"] in BINARY))
+    # Rows with a build of their own first, because a late build would run
+    # alone at the end. The first parser row builds the parser schema copy, so
+    # it goes with them, and the other parser rows, which wait for that build,
+    # after the unit rows.
+    first_prs = next((row["id"] for row in chosen if row in prs_rows), None)
+
+    def rank(row):
+        if row["id"] == first_prs or row["id"] in args.alone.split():
+            return 0
+        if row in prs_rows:
+            return 2
+        if row["test"] in BINARY:
+            return 1
+        return 3
+
+    order = sorted(chosen, key=rank)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        found = dict(zip((row["id"] for row in order), pool.map(lambda row: run_row(row, args, known, held), order)))
+        found = dict(zip((row["id"] for row in order),
+                         pool.map(lambda row: run_row(row, args, known, held, prs_rows), order)))
     statuses = [found[row["id"]] for row in chosen]
     write_summary(rows)
 
