@@ -25,10 +25,13 @@ lint-slang:
 	slang -q -f $(RTL_F) --top $(TOP)
 	slang -q -DSYNTHESIS --ignore-unknown-modules -f $(RTL_F) --top $(TOP)
 
-# elab: yosys reads the synthesis build and checks its structure
+# elab: yosys reads the synthesis build twice, in two processes, and checks
+# the structure of each
 elab:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	ELAB_READ=boxed yosys -q -l $(BUILD)/elab/boxed.log -c syn/elab.tcl & boxed=$$!; \
+	ELAB_READ=flat yosys -q -l $(BUILD)/elab/flat.log -c syn/elab.tcl; flat=$$?; \
+	wait $$boxed && [ $$flat -eq 0 ]
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # synth: every unit and the top's own cells in their own yosys process, each

@@ -76,7 +76,9 @@ starts at once.
 Meanwhile `make -j "$(nproc)" test-short` builds the two-stage testbench and
 runs the unit tests and the top-level tests that need no more than two
 stages. When `test-short` and the schema copy are done, `make mutants` runs
-every row of the mutant table, one row per core with one job each. When the eight-stage build and `test-short` have both
+every row of the mutant table, one row per core with one job each. Its one
+top-level row on a build of its own (m30) waits for the eight-stage build.
+When the eight-stage build and `test-short` have both
 ended, `make -j "$(nproc)" test` runs the tests that need all eight stages on
 the full build, beside the mutant rows. Last, `make coverage` merges the
 coverage of the two-stage build and of the unit tests.
@@ -85,13 +87,13 @@ The run fails if any of these fails.
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, slang on the synthesis build |
-| `make elab` | Yosys reads the synthesis build twice and checks each for latches, loops, undriven and multiply driven nets: the whole top flattened at two stages, which holds every module and the paths between units, and the eight-stage top with its control unit around the stage, parser and deparser as boxes |
+| `make elab` | Yosys reads the synthesis build twice, in two processes side by side, and checks each for latches, loops, undriven and multiply driven nets: the whole top flattened at two stages, which holds every module and the paths between units, and the eight-stage top with its control unit around the stage, parser and deparser as boxes |
 | `make formal` | SymbiYosys proofs on small sizes: the read-modify-write forwarding loop equals sequential update (`kmap_rmw`), ternary entry writes are atomic (`kmap_tcam`) |
 | `make test` | unit and top-level tests, ending with a line of passed and failed counts. `zonal`, `latency`, `throughput`, `throughput_all`, `zonal_load10` and `zonal_load100` (`TB_FULL_TESTS` in `dv/tests.mk`) run on the eight-stage build (`build/tb`, results in `build/test`), the other top-level tests on the two-stage build (`build/tb2`, results in `build/test2`). `frames_check` decodes the eight-stage zonal output with tshark. The tests listed in `dv/known_failures.txt` may fail without failing the run. |
 | `make test-short` | the part of `make test` that needs no eight-stage build |
 | `make test STAGES=N` | every top-level test on an N-stage build (`build/tbN`, results in `build/testN`) |
 | `make coverage` | runs the tests as `make test` does, merges their coverage with `verilator_coverage`, and prints the line and branch points of each `rtl/` file, the total against the 90% target, and the cover points of the test plan hit and missed. Any build with `COVERAGE=0` is made without coverage. |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its named test, `MUTANT_JOBS` rows at a time. A unit row is applied to its own copy of the tree in `build/mutants`. Unit copies are built with coverage, as `make test` builds the unit tests, so that the compiler cache serves their unchanged files (`MUTANT_UNIT_COVERAGE`). The top-level rows run on the two-stage build of one copy, `build/mutants/schema`, in which `dv/mutants/schema.py` puts every row behind a selector that the plusarg `+kmap_mutant=N` sets, so that a run enables exactly one row and a run without it is the design. A top-level row in `MUTANTS_ALONE`, which cannot take a selector, is applied to its own copy of that copy. A row whose line has moved is applied to the one line of its file that holds its old text. The test must pass on this tree's own build and on the schema copy with no row enabled first. A mutated run stops at its first error, and a top-level one fails on its cycle watchdog at twice the cycles of the baseline run plus 20,000. Rows in `MUTANTS_WAIVED` and `MUTANTS_EQUIV` (`dv/mutants/mutants.mk`) may survive. The run ends with the counts of the rows, and the result and times of each row go to `build/mutants/summary.tsv`. |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its named test, `MUTANT_JOBS` rows at a time. The top-level rows run on the two-stage build of one copy, `build/mutants/schema`, in which `dv/mutants/schema.py` puts every row behind a selector that the plusarg `+kmap_mutant=N` sets, so that a run enables exactly one row and a run without it is the design. The `prs_unit` rows run the same way on one parser testbench, built in `build/mutants/schema_prs` without coverage by the first of them, whose build also runs `prs_unit` with no row enabled. Every other unit row is applied to its own copy of the tree in `build/mutants`. Unit copies are built with coverage, as `make test` builds the unit tests, so that the compiler cache serves their unchanged files (`MUTANT_UNIT_COVERAGE`). A top-level row in `MUTANTS_ALONE`, which cannot take a selector, is applied to its own copy of the tree and built hierarchically at two stages (`TB_HIER=1`), so that the compiler cache serves the stage, parser and deparser blocks of the eight-stage build and only the top model is compiled. That copy is built and run once without the row as the baseline of its build, then with it. `MUTANTS_ALONE_AFTER` names a file that those rows wait for, which `.ci/run` writes when the eight-stage build ends. A row whose line has moved is applied to the one line of its file that holds its old text. The test must pass on this tree's own build and on the copy with no row enabled first. A mutated run stops at its first error, and a top-level one fails on its cycle watchdog at twice the cycles of the baseline run plus 20,000. Rows in `MUTANTS_WAIVED` and `MUTANTS_EQUIV` (`dv/mutants/mutants.mk`) may survive. The run ends with the counts of the rows, and the result and times of each row go to `build/mutants/summary.tsv`. |
 | `make mutants-schema` | builds the schema copy alone, which `make mutants` then finds up to date |
 | `make mutants-equiv` | eqy and SymbiYosys proofs that the rows in `MUTANTS_EQUIV` are equivalent to the design |
 | `make synth` | synthesis of the whole top with the IHP SG13G2 cells, one Yosys process per unit, and OpenSTA timing of every unit and of the paths between units, not in CI. `make -j2 synth` runs two units at once, `SYN_UNITS` reruns some units and joins them with the netlists of the others, and `STAGES=N` writes the control unit and the top of the N-stage build to `build/synN`. |
@@ -117,7 +119,9 @@ The two-stage build is flat, with `kmap_stage` in its own class
 (`dv/tb/kmap_tb.vlt`), and carries the coverage of the top-level tests. When
 ccache is installed, the C++ of every build goes through it, with its cache in
 `build/ccache`, so a unit mutant copy recompiles only the files that its
-mutation changes. The top-level tests adapt to the stage count. In the two-stage build
+mutation changes. The cache ignores the locale (`CCACHE_SLOPPINESS=locale`),
+because Python sets `LC_CTYPE` for the builds of `dv/mutants/run.py` when CI
+starts it without one. The top-level tests adapt to the stage count. In the two-stage build
 the zonal program keeps its first two stages and its test compares with the
 reference model only.
 
