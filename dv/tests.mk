@@ -78,13 +78,13 @@ TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONA
 # simulation, which a level-sensitive reset in silicon does not allow.
 # TB_EXTRA_VFLAGS is for the build of a mutant row that Verilator would refuse
 TB_EXTRA_VFLAGS ?=
-tb_vflags = $(TB_VFLAGS) $(TB_EXTRA_VFLAGS) $(if $(filter 1,$(call tb_hier,$(1))),+define+KMAP_HIER --hierarchical,--build) \
+tb_vflags = $(TB_VFLAGS) $(TB_EXTRA_VFLAGS) $(if $(filter 1,$(call tb_hier,$(1))),+define+KMAP_HIER --hierarchical) \
 	$(if $(filter 1,$(call tb_cov,$(1))),--coverage-line --coverage-user $(COV_VLT))
-TB_VFLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-initial-edge \
+TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-initial-edge \
 	-j $(TB_JOBS) --output-groups 0 \
 	--timescale 1ns/1ps --top-module tb_top -o Vtb_top +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests/cases \
-	$(TB_DEFINES) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/pcap" -MAKEFLAGS "$(TB_MAKEFLAGS)"
-TB_MAKEFLAGS = OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2 $(TB_NO_PCH) -f tb_opt.mk
+	$(TB_DEFINES) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/pcap" \
+	-MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2 $(TB_NO_PCH) -f tb_opt.mk"
 
 TEST_SEED ?= 1
 # TEST_STOP=1 ends a run at its first error, as the mutant rows do
@@ -113,22 +113,22 @@ TB_BINS := $(sort build/tb/Vtb_top build/tb2/Vtb_top $(TB_BIN))
 # minutes to compile at -O1 and seconds at -O0, so that file is built at -O0.
 # MAKEFILES hands the rule to the model's own make below the hierarchical one,
 # and there a second rule marks the top model's own verilation.
-# A hierarchical build is verilated first and compiled in a second make. In
-# one make (--build) every block is verilated twice at once, because its
-# wrapper and its makefile are two targets of one rule, and the block's
-# library could be archived from a class list the other run was rewriting.
+# Verilator's hierarchical makefile makes a block's wrapper and its makefile
+# two targets of one rule, so make -j verilated every block twice at once, and
+# the block's library could be archived from a class list that the other run
+# was rewriting. The rules below, which the -f of -MAKEFLAGS reads after
+# that makefile, take the makefile from the wrapper's one verilation.
 $(TB_BINS): %/Vtb_top: $(TB_DEPS)
 	@mkdir -p $*
 	@echo '%kmap_prog__Vclpkg__0.o: override OPT_FAST := -O0' > $*/tb_opt.mk
 	@echo 'hier_launch_verilator: VM_HIER_VERILATOR += $$(if $$(findstring Vtb_top__hier,$$(VM_HIER_LAUNCH_VERILATOR_ARGSFILE)),+define+KMAP_HIER_TOP)' \
 	  >> $*/tb_opt.mk
+	@for block in kmap_stage kmap_prs kmap_dep; do \
+	  printf 'V%s/V%s.mk: V%s/%s.sv\n\t@true\n' $$block $$block $$block $$block >> $*/tb_opt.mk; \
+	done
 	@start=$$(date +%s); \
 	MAKEFILES=$(CURDIR)/$*/tb_opt.mk verilator $(call tb_vflags,$*) --Mdir $* +define+KMAP_STAGES=$(call tb_stages,$*) -f $(TB_RTL_F) -f dv/sva/units/units.f \
 	  $(call tb_sv,$*) $(call tb_c,$*) > $*/build.log 2>&1 || { tail -40 $*/build.log; exit 1; }; \
-	if [ $(call tb_hier,$*) = 1 ]; then \
-	  MAKEFILES=$(CURDIR)/$*/tb_opt.mk make -C $* -f Vtb_top_hier.mk -j $(TB_JOBS) $(TB_MAKEFLAGS) hier_build \
-	    >> $*/build.log 2>&1 || { tail -40 $*/build.log; exit 1; }; \
-	fi; \
 	echo "testbench build $$(( $$(date +%s) - start )) s" | tee $*/build.time
 
 testbench: $(TB_BIN)
