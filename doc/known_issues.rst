@@ -279,8 +279,14 @@ Verification
        ``.ci/run`` runs every row of the mutant table with ``make
        mutants`` on any number of cores and prints the counts of killed,
        survived, waived and equivalent rows. The 18 rows of the units run
-       against their unit tests, each applied to its own copy in
-       ``build/mutants``. The 24 top-level rows run on the two-stage build.
+       against their unit tests. The five ``prs_unit`` rows (m19 to m23) are
+       put into one copy of the tree (``build/mutants/schema_prs``) in the
+       same way as the top-level rows below, and its parser testbench, built
+       once without coverage, runs once for each row with the row's
+       selector. The build also runs ``prs_unit`` with no row enabled, which
+       must pass. The other 13 unit rows are each applied to a copy of their
+       own in ``build/mutants``. The 24 top-level rows run on the two-stage
+       build.
        23 of them are put into one copy (``build/mutants/schema``) by
        ``dv/mutants/schema.py``, which replaces the expression that holds a
        row's change with a choice between the new and the old expression on
@@ -294,8 +300,14 @@ Verification
        baseline and fails the run. m30 is kept out of the schema copy
        (``MUTANTS_ALONE``), because its change is the select of an output
        port connection, which must be constant, and its build needs
-       BLKANDNBLK waived. It is built at ``-O0`` on its own copy of the
-       schema copy with no row enabled. A mutated
+       BLKANDNBLK waived. It is applied to a copy of the tree, built at two
+       stages with the stage, parser and deparser as hierarchical blocks
+       (``TB_HIER=1``) at the usual ``-O1``. Those blocks are the same C++
+       as in the eight-stage build, which m30 waits for in ``.ci/run``, so
+       the compiler cache serves them and only the top model (about 6 MB of
+       C++ against 80 MB for the flat two-stage model) is compiled. The copy
+       is built and runs ``zonal`` without the row first, which must pass,
+       and is then built again with it. A mutated
        run stops at its first reported error or assertion failure, and a
        top-level row fails on its cycle watchdog at twice the cycles of its
        baseline run plus 20,000, or earlier on the stall watchdog if the
@@ -427,6 +439,36 @@ Verification
        version of this design. On that version, a copy with an undriven, a
        multiply driven and a looped net planted in ``kmap_em`` failed ``make
        elab`` on all three in both reads. This has not been repeated.
+
+       At commit 3085861, ``make elab`` used 104 to 125 s of CPU, measured
+       on a loaded machine with ``yosys -t`` and with each read alone. The
+       flat two-stage read took 85 s,
+       of which 37 s in the slang front end, 18 s in ``check`` and most of
+       the rest in ``proc``, and the boxed eight-stage read 39 s, nearly all
+       in the slang front end, which costs the same with the control unit
+       boxed too. The 1,014 s above is the time at which ``elab`` ended in
+       that run, after ``lint``, so ``elab`` itself took 546 s of wall time
+       on its share of two busy cores. Giving the boxed read only the files
+       it elaborates fails, because slang resolves every instance in a boxed
+       module, and sv-elab no longer takes ``--ignore-unknown-modules``. The
+       two reads now run as two processes side by side, which shortens
+       ``make elab`` where a second core is free and leaves its checks as
+       they were.
+
+       An eight-core run on a clean clone with ccache and an empty home
+       folder failed to link the eight-stage build, with every method of
+       ``Vkmap_stage`` undefined. Verilator's makefile for the hierarchical
+       build names a block's wrapper and the block's makefile as two targets
+       of one rule, so ``make -j`` verilated every block twice at the same
+       time, and the block's library was archived while the second
+       verilation still rewrote its files. Two builds of commit 199e301 in
+       fresh clones with an empty home folder, one with an empty and one
+       with a shared compiler cache, linked, and both logs show each block
+       verilated twice and its library built before the second run ended.
+       The compiler cache only changes the timing. The testbench rule now
+       adds a rule per block after Verilator's makefile that takes the
+       block's makefile from its wrapper's verilation, so each block is
+       verilated once.
 
 Mutant rows
 -----------
