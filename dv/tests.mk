@@ -32,6 +32,11 @@ endif
 export OBJCACHE ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
+# Python sets LC_CTYPE when it starts without a locale, as in CI, and ccache
+# hashes the locale, so the builds that dv/mutants/run.py starts would never
+# hit the objects of this tree's own builds. The locale only changes the
+# language of compiler messages.
+export CCACHE_SLOPPINESS ?= locale
 # The build goes without a precompiled header: ccache hashes it into every
 # object, and it was compiled at OPT_FAST, so the files that tb_opt.mk takes to
 # -O0 would refuse it.
@@ -108,11 +113,19 @@ TB_BINS := $(sort build/tb/Vtb_top build/tb2/Vtb_top $(TB_BIN))
 # minutes to compile at -O1 and seconds at -O0, so that file is built at -O0.
 # MAKEFILES hands the rule to the model's own make below the hierarchical one,
 # and there a second rule marks the top model's own verilation.
+# Verilator's hierarchical makefile makes a block's wrapper and its makefile
+# two targets of one rule, so make -j verilated every block twice at once, and
+# the block's library could be archived from a class list that the other run
+# was rewriting. The rules below, which the -f of -MAKEFLAGS reads after
+# that makefile, take the makefile from the wrapper's one verilation.
 $(TB_BINS): %/Vtb_top: $(TB_DEPS)
 	@mkdir -p $*
 	@echo '%kmap_prog__Vclpkg__0.o: override OPT_FAST := -O0' > $*/tb_opt.mk
 	@echo 'hier_launch_verilator: VM_HIER_VERILATOR += $$(if $$(findstring Vtb_top__hier,$$(VM_HIER_LAUNCH_VERILATOR_ARGSFILE)),+define+KMAP_HIER_TOP)' \
 	  >> $*/tb_opt.mk
+	@for block in kmap_stage kmap_prs kmap_dep; do \
+	  printf 'V%s/V%s.mk: V%s/%s.sv\n\t@true\n' $$block $$block $$block $$block >> $*/tb_opt.mk; \
+	done
 	@start=$$(date +%s); \
 	MAKEFILES=$(CURDIR)/$*/tb_opt.mk verilator $(call tb_vflags,$*) --Mdir $* +define+KMAP_STAGES=$(call tb_stages,$*) -f $(TB_RTL_F) -f dv/sva/units/units.f \
 	  $(call tb_sv,$*) $(call tb_c,$*) > $*/build.log 2>&1 || { tail -40 $*/build.log; exit 1; }; \
