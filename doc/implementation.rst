@@ -155,6 +155,61 @@ the default-action substitution into the operand selects.
      - +1.076
 
 
+The parser and deparser were synthesized again after their program
+registers moved into ``kmap_prog_bank`` and the deparser took its own copy of
+the field map and header lengths (``make -j2 synth SYN_UNITS="kmap_prs
+kmap_dep"``, on a shared machine). Both units were synthesized and timed
+alone. The target then stops with an error, because the control unit, stage
+and top netlists were not made in that run, so the joined netlist and the
+boundary check between units were not run. The earlier figures are those of
+the table above (commit 85300d6). The parser and deparser changed in other
+ways since that commit as well, and the version just before this change was
+not synthesized, so the difference is not due to this change alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - flops
+     - worst setup slack (ns)
+   * - ``kmap_prs``, commit 85300d6
+     - 760,530
+     - 10.99 M
+     -
+     - +0.384
+   * - ``kmap_prs``, program banks
+     - 835,918
+     - 11.50 M
+     - 79,659
+     - +1.632
+   * - ``kmap_dep``, commit 85300d6
+     - 537,506
+     - 6.18 M
+     -
+     - +1.473
+   * - ``kmap_dep``, program banks and field map copy
+     - 555,139
+     - 6.46 M
+     - 21,376
+     - +1.772
+
+The copy holds 3,328 flops, the field map and header lengths of both banks.
+``kmap_prog_bank`` loads every bit of the shadow bank when any of its fields
+is written, through a select of the addressed field, the shadow bank and the
+active bank, where each register had its own load before. The worst paths of
+both units are of the same kind as before: the epoch fanout of the parse steps
+(``stp_epoch_o`` of step 1 into step 2) and the epoch bit of ``dep_md_i``
+into ``raw_c1`` of ``kmap_dep_dsc``. OpenSTA queries (``report_checks -from``
+an input port) on the two netlists give the program banks at least 4.5 ns of
+slack. In the deparser, ``prs_epoch`` reaches the copy with 5.367 ns to spare,
+``csr_cfg_prs_sel`` with 5.910 ns and ``csr_cfg_addr`` reaches the program
+with 4.614 ns. In the parser, ``csr_cfg_sel`` reaches the field map with
+5.806 ns and ``csr_cfg_addr`` with 4.522 ns. The parser took 33 minutes and
+3.3 GB in Yosys, the deparser 40 minutes and 3.2 GB.
+
+
 Gate-level reset
 ----------------
 
