@@ -154,6 +154,100 @@ the default-action substitution into the operand selects.
      - 0.88 M
      - +1.076
 
+Crossbar isolation flags
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each crossbar isolation flag of a stage is formed from the epoch and reach
+copies at the stage input and the group's own bypass copies. Before those
+copies, the flags took the epoch bit ``stg_md_i[88]`` from the end of the
+buffer chain that synthesis builds for its fanout into the program bank
+selects. The table compares the sequencer synthesized alone with ``make synth
+SYN_UNITS=kmap_seq`` on commit 199e301, without the copies, and on commit
+0d2df3e, with them. In these runs the flags are output ports, timed with the
+input and output delays of 2.5 ns of ``syn/kmap.sdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - without copies
+     - with copies
+   * - logic from the input port to a flag
+     - eleven buffers, ``a21oi``, ``nor2``
+     - ``mux2``, ``and2``
+   * - flag arrival after the input port (ns)
+     - 3.672
+     - 0.359
+   * - worst setup slack into a flag (ns)
+     - +1.545
+     - +4.858
+   * - worst slew on that path (ns)
+     - 0.265
+     - 0.068
+   * - worst setup slack of the unit (ns)
+     - +1.325
+     - +0.581
+   * - cells
+     - 37,545
+     - 37,264
+
+The worst path of the unit starts at ``stg_md_i[88]`` in both runs and ends
+at ``seq_tapply_c1``, through the chain of eleven buffers that drives the
+program bank select. It is not a flag path. Its slack fell from +1.325 to
++0.581 ns because the apply decision after the chain was mapped differently
+(a ``nor4`` of 0.46 ns), although its logic did not change. Neither run
+reports a maximum slew or capacitance violation. The flag figures come from
+``report_checks -to [get_ports seq_look_group_c0*]`` on the netlist of each run
+with ``syn/kmap.sdc``.
+
+The whole stage was synthesized with the copies by ``make synth
+SYN_UNITS=kmap_stage`` on commit 0d2df3e (22 minutes and 3.8 GB in Yosys).
+Its netlist keeps the 56 copy flops of the output register and the 56 bypass
+copies. The figures of the stage without the copies are those recorded for
+``make synth`` on commit 85300d6, and no slew was recorded for them. All come from ``report_checks -from`` the named
+input ports on the stage netlist with ``syn/kmap.sdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path in the stage netlist
+     - without copies, 85300d6 (ns)
+     - with copies, 0d2df3e (ns)
+   * - epoch input of the flags into ``seq_cond_c1``
+     - +1.847 from ``stg_md_i[88]``
+     - +3.349 from ``stg_epochs_i``
+   * - epoch input of the flags into ``kx_xkey_c1``
+     - +2.16 from ``stg_md_i[88]``
+     - +3.494 from ``stg_epochs_i``
+   * - ``stg_md_i[88]`` (bank selects) into ``seq_cond_c1``
+     - +1.847
+     - +2.363
+   * - ``stg_md_i[88]`` (bank selects) into ``kx_xkey_c1``
+     - +2.16
+     - +2.513
+   * - worst slew on the flag path
+     - not recorded
+     - 0.204
+   * - worst slew on the path from ``stg_md_i[88]``
+     - not recorded
+     - 0.387
+   * - worst setup slack of the stage
+     - +0.555
+     - +0.647
+
+With the copies, a flag is formed 0.32 ns after its input port by a ``mux2``
+and an ``and2``, and then reaches its loads through a tree of buffers. The
+worst path of the stage is still the meter path from ``rmw_far_c9`` to
+``meter_pfirst_c10``. The stage has 636,023 cells and 13.09 M um2. Its report
+lists 99 maximum slew violations, all on macro pins driven by the address and
+enable selects of the memories (``A_ADDR[0]`` to ``A_ADDR[5]`` and ``A_MEN`` of
+the instruction memory up to 1.58 ns, ``A_ADDR[5]`` to ``A_ADDR[7]`` of the
+memory units up to 0.78 ns), against 78 on the same kinds of pins at commit
+85300d6. None is on a flag or copy net. The other units and the join of
+``make synth`` were not run with the copies, so the paths between units are
+not timed, and ``make synth SYN_UNITS=kmap_stage`` itself ends with an error
+for the missing netlists of the other units.
+
 
 Gate-level reset
 ----------------

@@ -46,23 +46,22 @@ Features
        shadow select by epoch, the shadow load on a register write or the
        program copy, and the answer registers. One shared module per bank,
        with the field decode left in each unit, would hold that logic once.
-   * - crossbar isolation flag timing (``kmap_seq``, ``kmap_kx``)
-     - The 28 flag copies have 64 loads each, but in ``make synth
-       SYN_UNITS=kmap_seq`` a copy is formed 3.9 ns after ``stg_md_i``. The
-       epoch bit ``stg_md_i[88]`` also selects the program bank of the
-       sequencer, and synthesis builds that net as a chain of twelve buffers
-       (3.6 ns), from whose end the copies take it. The copy itself adds two
-       gates, and ``kmap_kx`` adds three buffer levels and the AND gate. In
-       the stage netlist of ``make synth`` every path from the epoch bit
-       meets the clock with the 2.5 ns input delay of ``syn/kmap.sdc``, the
-       worst by 1.847 ns into ``seq_cond_c1`` of the sequencer and 2.16 ns
-       into the exact key register ``kx_xkey_c1`` (``report_checks -from
-       [get_ports {stg_md_i[88]}]`` on that netlist). That path still passes
-       two buffers, a gate and a chain of seven buffers (3.3 ns). In the top
-       run of ``make synth`` the joined path from the previous stage's output
-       register through ``stg_md_i[88]`` meets the clock with 4.06 ns to
-       spare. Copies of the epoch and reach bits in the previous stage's
-       output register would remove the chain from the flag path.
+   * - epoch bit fanout at the stage input (``kmap_seq``, ``kmap_kx``)
+     - The crossbar isolation flags are formed from the epoch and reach
+       copies at the stage boundary (Implementation results, Crossbar
+       isolation flags), but the epoch bit ``stg_md_i[88]`` still selects the
+       program banks of the sequencer and the key crossbar, and synthesis
+       builds that net as a chain of buffers. In ``make synth
+       SYN_UNITS=kmap_stage`` on commit 0d2df3e its worst path meets the clock
+       with 2.363 ns to spare into ``seq_cond_c1``, with the 2.5 ns input
+       delay of ``syn/kmap.sdc``. In ``make synth SYN_UNITS=kmap_seq`` on the
+       same commit the path from it through the apply decision to
+       ``seq_tapply_c1`` is the worst of the unit, at +0.581 ns against
+       +1.325 ns without the copies, because that logic was mapped
+       differently. Copies of the epoch bit per group of bank select loads
+       would shorten these paths too. The joined top with the copies has not
+       been synthesized, so the path from the previous stage's output register
+       is not timed.
    * - parser
      - Headers have a fixed length per header number (see the interface
        specification, Known limits of this version).
