@@ -362,7 +362,7 @@ Port registers
 
 The enable, write enable and address pins of every macro are driven straight
 from flops. Each group of macros that shares these pins has its own set of
-port registers, which drives the pins of three macros only:
+port registers, which drives the pins of three macros only.
 
 .. list-table::
    :header-rows: 1
@@ -383,10 +383,11 @@ The registers load at the end of the cycle before the access from the port
 select of the next cycle, formed as if that cycle were not held. That select
 takes the same sources in the same order as the select of the access cycle
 would, but each source is replaced by the value its register holds in the
-next cycle: the value it loads when it loads at this edge, and its present
-value otherwise. The phase of the next cycle comes from the registered hold
-and phase. A packet read of an even cycle therefore uses the values of cycle
-1 or cycle 5, which the units that register them also export:
+next cycle. This is the value it loads at this edge if it loads, and its
+present value otherwise. The phase of the next cycle comes from the
+registered hold and phase. A packet read of an even cycle therefore uses the
+values of cycle 1 or cycle 5, which the units that register them also
+export.
 
 .. list-table::
    :header-rows: 1
@@ -412,7 +413,7 @@ and phase. A packet read of an even cycle therefore uses the values of cycle
 The active epoch (``prs_epoch``), the active program's roles, the program
 bank of a packet's epoch and the command fields are taken one cycle early.
 This is safe because none of them changes while a command is pending, the
-copy runs or a header of that epoch is in flight: the epoch flips only after
+copy runs or a header of that epoch is in flight. The epoch flips only after
 every command has completed, commands and shadow writes are refused during
 a commit, and the copy follows the last header of the old epoch. No latency
 changes, and the read and write timing at the macros is that of the access
@@ -440,8 +441,8 @@ command word.
 of ``kmap_em`` and the client ports and checks, for every unit and every cycle
 in which its macros are enabled, that the port registers hold its enable,
 write enable, address and write data. It also checks that the enable
-registers equal the select in every cycle that is not held. ``kmap_act_imem_sva`` does the
-same for the three instruction memory groups. The forwarding proof of
+registers equal the select in every cycle that is not held.
+``kmap_act_imem_sva`` does the same for the three instruction memory groups. The forwarding proof of
 ``kmap_rmw`` shows that registers loaded from the ``rmw_*_next`` outputs
 give ``rmw_men`` in every cycle that is not held, and ``rmw_wen`` and
 ``rmw_addr`` with every access, under any hold pattern.
