@@ -115,13 +115,46 @@ instruction memory macro) by 2.562 ns.
 
 Since then the enable, write enable and address pins of every macro are
 driven from port registers of its own group of three macros
-(Microarchitecture, Memories), and the stage has not been synthesized again.
-The slew on those pins after the change is therefore not measured, and the
-figures of this section are of the design with the address select. ``make
-synth`` now prints the worst slew of each macro port pin class (``A_ADDR*``,
-``A_MEN``, ``A_WEN``, ``A_REN``, ``A_DIN*``) as ``macro_slew`` lines in
-``build/syn/kmap_stage.sta.rpt``. ``A_REN`` is driven through the one inverter
-of ``sram_wen`` in ``kmap_sram_sp``.
+(Microarchitecture, Memories). ``make synth SYN_UNITS=kmap_stage`` on commit
+9e10392 (23 minutes and 3.8 GB in Yosys) prints the worst slew of each class
+of macro port pin as ``macro_slew`` lines in
+``build/syn/kmap_stage.sta.rpt``, and the stage report lists no maximum slew
+or capacitance violation. The worst pin of every class is on a memory unit
+macro, so the instruction memory pins are at or below these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - macro pins
+     - commit 85300d6 (ns)
+     - commit 9e10392 (ns)
+   * - ``A_ADDR`` of the instruction memory
+     - 2.02
+     - 0.345 or less
+   * - ``A_ADDR`` of the memory units
+     - 0.78
+     - 0.345
+   * - ``A_MEN``
+     - below 0.60, not reported
+     - 0.144
+   * - ``A_WEN``
+     - below 0.60, not reported
+     - 0.179
+   * - ``A_REN``
+     - below 0.60, not reported
+     - 0.143
+   * - ``A_DIN``
+     - below 0.60, not reported
+     - 0.144
+
+The limit is 0.60 ns. ``A_REN`` is driven through the one inverter of
+``sram_wen`` in ``kmap_sram_sp``. In the same run the stage has 616,368 cells
+and 13.13 M um2 (637,492 and 13.09 M at commit 85300d6), and its worst setup
+slack is +0.530 ns, still on the meter path from ``rmw_far_c9`` to
+``meter_pfirst_c10``. The worst path from a stage input, from ``stg_md_i``
+into the clock gate of a memory unit's port registers, has 2.743 ns to spare.
+The table at the top of this section is still that of commit 85300d6, because
+the other units have not been synthesized with this change.
 
 The boundary check fails on 4,498 pairs of ports, each an output of a stage
 or of the deparser that is not a flop output into an input of the control

@@ -146,11 +146,13 @@ Targets
        address bit of all macros of the memory. The enable, write enable and
        address pins are now driven from port registers, one set per group
        of three macros, loaded one cycle ahead (Microarchitecture,
-       Memories). The stage has not been synthesized since, so the slew on
-       these pins is not measured, and ``make synth SYN_UNITS=kmap_stage``
-       must be run to show it. The memory unit's write data is still an
-       AND-OR select of registered words by registered choices, with one
-       macro pin per bit. Neither memory has been routed. After the clock
+       Memories). ``make synth SYN_UNITS=kmap_stage`` on commit 9e10392
+       lists no slew violation, and the worst macro pins are at 0.345 ns
+       (``A_ADDR``), 0.144 ns (``A_MEN``) and 0.179 ns (``A_WEN``), with a
+       stage slack of +0.530 ns (Implementation results, Synthesis). The
+       whole top has not been synthesized with this change. The memory
+       unit's write data is still an AND-OR select of registered words by
+       registered choices, with one macro pin per bit. Neither memory has been routed. After the clock
        tree of their unfinished layouts, which predate the port registers
        (Implementation results, Layout), the memory unit's address pins are
        within the limit at the slow corner, and ``A_ADDR[3]`` and
@@ -161,7 +163,9 @@ Targets
        and every ``kmap_rmw`` in cycles 1 and 5, which lengthens paths that
        end in cycle 1 (the CRCs through the way index select) and in cycle
        5 (the action resolution through the action data unit decode and the
-       client request select). Their slack has not been measured.
+       client request select). These paths meet the clock in the stage run
+       above, whose worst path is still in the meter, but they have not been
+       timed after layout.
 
        The paths between units are timed from the units' own runs, so these
        effects are not in the figures. A unit output is timed into the
