@@ -94,6 +94,16 @@ SYN_UNITS=kmap_mtr`` at commit 24ce004) meets the clock with 0.702 ns to
 spare, on the same path from ``rmw_far_c9`` to ``meter_cfirst_c10``, in
 33,469 cells and 0.51 mm2.
 
+With the program registers of every stage unit in ``kmap_prog_bank`` and the
+stage's region select registered in ``kmap_csr``, ``make synth
+SYN_UNITS=kmap_stage`` at commit b4c5041 gives the stage 638,962 cells and
+13.09 M um2, with a worst setup slack of +0.668 ns on the meter path from
+``rmw_far_c9`` to ``meter_pfirst_c10``. Paths from input ports have 1.178 ns
+to spare (``stg_md_i[88]`` to ``seq_cond_c1``), and clock gate enables 3.362
+ns. The stage took 22 minutes and 3.9 GB in Yosys on a shared machine. The
+other units were not synthesized in that run, so it has no top-level figure,
+and the stage's macro address pin slew violations are unchanged by it.
+
 The worst path of the parser (+0.384 ns) starts at the epoch bit ``stp_epoch_o`` of
 parse step 3 and reaches the state register of step 4 through a chain of 23
 single-drive buffers, which synthesis builds for the fanout of that bit. The
