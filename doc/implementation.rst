@@ -101,8 +101,10 @@ SYN_UNITS=kmap_stage`` at commit b4c5041 gives the stage 638,962 cells and
 ``rmw_far_c9`` to ``meter_pfirst_c10``. Paths from input ports have 1.178 ns
 to spare (``stg_md_i[88]`` to ``seq_cond_c1``), and clock gate enables 3.362
 ns. The stage took 22 minutes and 3.9 GB in Yosys on a shared machine. The
-other units were not synthesized in that run, so it has no top-level figure,
-and the stage's macro address pin slew violations are unchanged by it.
+other units were not synthesized in that run, so it has no top-level figure.
+Its report still lists slew violations on macro address pins (the known
+issue), up to 1.58 ns on the instruction memory and 0.78 ns on the memory
+units.
 
 The worst path of the parser (+0.384 ns) starts at the epoch bit ``stp_epoch_o`` of
 parse step 3 and reaches the state register of step 4 through a chain of 23
