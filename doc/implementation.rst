@@ -134,6 +134,24 @@ The 13 added ``sg13g2_lgcp_1`` take 354 um2 of the 541 um2 added, and the
 enable logic the rest. The worst path into the enable of the event gate
 starts at ``csr_cfg_addr`` with the 2.5 ns input delay of ``syn/kmap.sdc``
 and meets the clock with 6.585 ns to spare.
+With the program registers of every stage unit in ``kmap_prog_bank`` and the
+stage's region select registered in ``kmap_csr``, ``make synth
+SYN_UNITS=kmap_stage`` at commit b4c5041 gives the stage 638,962 cells and
+13.09 M um2, with a worst setup slack of +0.668 ns on the meter path from
+``rmw_far_c9`` to ``meter_pfirst_c10``. Paths from input ports have 1.178 ns
+to spare (``stg_md_i[88]`` to ``seq_cond_c1``), and clock gate enables 3.362
+ns. The stage took 22 minutes and 3.9 GB in Yosys on a shared machine. The
+other units were not synthesized in that run, so it has no top-level figure.
+Its report still lists slew violations on macro address pins (the known
+issue), up to 1.58 ns on the instruction memory and 0.78 ns on the memory
+units.
+
+With every change of this round together (shared program banks, region selects, per-counter
+clock gates, isolation flag copies and registered macro pins), ``make synth SYN_UNITS=kmap_stage``
+at commit 8ea5e67 gives the stage 619,612 cells and 13.13 M um2. The worst setup slack is
++0.267 ns, on the same meter path from ``rmw_far_c9`` to ``meter_cfirst_c10``, and the report
+has no slew violation. The worst slew on a memory macro pin is 0.341 ns (``A_ADDR`` of a memory
+unit), against the 0.60 ns limit.
 
 The worst path of the parser (+0.384 ns) starts at the epoch bit ``stp_epoch_o`` of
 parse step 3 and reaches the state register of step 4 through a chain of 23
