@@ -275,7 +275,7 @@ Verification
        command at a time, so that case is checked by the model's self-test
        only.
    * - mutants in CI
-     - Met in the two-core ``.ci/run`` of commit c687d0f (see CI time).
+     - Met in the two-core ``.ci/run`` of commit 3b43591 (see CI time).
        ``.ci/run`` runs every row of the mutant table with ``make
        mutants`` on any number of cores and prints the counts of killed,
        survived, waived and equivalent rows. The 18 rows of the units run
@@ -374,7 +374,26 @@ Verification
    * - CI time
      - Inside the limit on two cores, not measured on eight. The aim is
        about 30 minutes on eight cores and well inside the 120-minute limit
-       on two. The ``.ci/run`` of commit c687d0f on a clean clone with an
+       on two. The ``.ci/run`` of commit 3b43591 on a clean clone with an
+       empty home folder, pinned to two cores (``taskset -c 0,1``) while
+       other builds and a layout run held the machine (load average 9 to 25
+       on eight cores, 15 on average), passed in 3,232 s, 45% of the limit,
+       with every row of the mutant table. Its steps ended at: ``lint``
+       544 s, ``elab`` 848 s, the eight-stage build 1,491 s,
+       ``mutants-schema`` 2,060 s, ``test-short`` 2,094 s, ``make test``
+       2,670 s (48 passed), ``formal`` 2,756 s, ``mutants-equiv`` 3,108 s
+       and ``make mutants`` 3,231 s (42 rows: 40 killed, 2 proved
+       equivalent), with ``make coverage`` (99.0%, 98 of 98 cover points)
+       before the end. Three changes account for most of the gain over the
+       run of commit c687d0f below. The five parser rows share one parser
+       testbench (124 s instead of 101 to 813 s each). m30 is built
+       hierarchically with the blocks of the eight-stage build from the
+       compiler cache (692 s and 367 s for its two builds instead of
+       2,166 s). ccache ignores the locale, so the unit mutant copies, which
+       ``dv/mutants/run.py`` builds with the ``LC_CTYPE`` that Python sets,
+       now hit the objects of the unit tests (31 to 85 s per row).
+
+       The ``.ci/run`` of commit c687d0f on a clean clone with an
        empty home folder, pinned to two cores (``taskset -c 0,1``, so
        ``nproc`` gave two) while a layout run, other builds and an
        eight-stage build held the other six cores, took 6,014 s, 84% of the
@@ -474,12 +493,15 @@ Mutant rows
 -----------
 
 The table holds every row of ``dv/mutants/mutants.tsv`` as the two-core
-``.ci/run`` of commit c687d0f ran it (``make mutants MUTANT_JOBS=2 TB_JOBS=1
+``.ci/run`` of commit 3b43591 ran it (``make mutants MUTANT_JOBS=2 TB_JOBS=1
 COVERAGE=0``): 40 rows killed, and m05 and m13 survived and are proved
-equivalent. The times are wall-clock seconds of the mutated run alone. A
-build time is given for m30 only, the one top-level row on a copy of its own.
-The schema copy is built once for the 23 rows it holds, and a unit testbench
-writes no build time.
+equivalent. The times are wall-clock seconds of the mutated run alone, with
+its build where it has one. A build time is given for m30 only, the one
+top-level row on a copy of its own, whose build without the row took 692 s
+before it. The schema copy is built once for the 23 rows it holds, the
+parser schema copy (124 s) once for the five ``prs_unit`` rows, and a unit
+testbench writes no build time. The parser rows were killed by test errors
+of ``prs_unit``, and m30 by the first error of ``zonal`` at cycle 8,441.
 
 .. list-table::
    :header-rows: 1
@@ -497,35 +519,35 @@ writes no build time.
      - schema
      - killed
      - -
-     - 36
+     - 26
    * - m02
      - ``kmap_act_imem.v:146``
      - ``commit``
      - schema
      - killed
      - -
-     - 10
+     - 6
    * - m03
      - ``kmap_act_vliw.v:166``
      - ``alu``
      - schema
      - killed
      - -
-     - 35
+     - 21
    * - m04
      - ``kmap_act_vliw.v:118``
      - ``errors``
      - schema
      - killed
      - -
-     - 13
+     - 8
    * - m05
      - ``kmap_csr.v:670``
      - ``regs``
      - schema
      - survived, proved equivalent
      - -
-     - 6
+     - 2
    * - m06
      - ``kmap_csr.v:720``
      - ``commit``
@@ -539,7 +561,7 @@ writes no build time.
      - schema
      - killed
      - -
-     - 39
+     - 20
    * - m08
      - ``kmap_csr_rspq.v:51``
      - ``regs``
@@ -553,14 +575,14 @@ writes no build time.
      - schema
      - killed
      - -
-     - 11
+     - 5
    * - m10
      - ``kmap_dep_dsc.v:193``
      - ``zonal``
      - schema
      - killed
      - -
-     - 12
+     - 4
    * - m11
      - ``kmap_dep_obuf.v:139``
      - ``random``
@@ -574,98 +596,98 @@ writes no build time.
      - schema
      - killed
      - -
-     - 9
+     - 4
    * - m13
      - ``kmap_dep_dsc.v:130``
      - ``zonal``
      - schema
      - survived, proved equivalent
      - -
-     - 13
+     - 5
    * - m14
      - ``kmap_em_cmd.v:103``
      - ``cuckoo``
      - schema
      - killed
      - -
-     - 1
+     - 0
    * - m15
      - ``kmap_em_way.v:165``
      - ``pwr_idle``
      - schema
      - killed
      - -
-     - 1
+     - 0
    * - m16
      - ``kmap_em_way.v:158``
      - ``zonal``
      - schema
      - killed
      - -
-     - 11
+     - 4
    * - m17
      - ``kmap_kx.v:211``
      - ``commit``
      - schema
      - killed
      - -
-     - 11
+     - 4
    * - m18
      - ``kmap_kx.v:303``
      - ``zonal``
      - schema
      - killed
      - -
-     - 10
+     - 5
    * - m19
      - ``kmap_prs_in.v:138``
      - ``prs_unit``
-     - own
+     - parser schema
      - killed
      - -
-     - 542
+     - 24
    * - m20
      - ``kmap_prs_in.v:177``
      - ``prs_unit``
-     - own
+     - parser schema
      - killed
      - -
-     - 174
+     - 0
    * - m21
      - ``kmap_prs_in.v:142``
      - ``prs_unit``
-     - own
+     - parser schema
      - killed
      - -
-     - 813
+     - 1
    * - m22
      - ``kmap_prs_step.v:269``
      - ``prs_unit``
-     - own
+     - parser schema
      - killed
      - -
-     - 647
+     - 1
    * - m23
      - ``kmap_prs_in.v:169``
      - ``prs_unit``
-     - own
+     - parser schema
      - killed
      - -
-     - 101
+     - 0
    * - m24
      - ``kmap_secded_dec.v:22``
      - ``secded``
      - own
      - killed
      - -
-     - 26
+     - 37
    * - m25
      - ``kmap_seq_req.v:126``
      - ``zonal``
      - schema
      - killed
      - -
-     - 10
+     - 4
    * - m26
      - ``kmap_seq.v:352``
      - ``zonal``
@@ -679,112 +701,112 @@ writes no build time.
      - schema
      - killed
      - -
-     - 9
+     - 3
    * - m28
      - ``kmap_stage.v:825``
      - ``errors``
      - schema
      - killed
      - -
-     - 20
+     - 5
    * - m29
      - ``kmap_slot.v:10``
      - ``latency``
      - schema
      - killed
      - -
-     - 34
+     - 14
    * - m30
      - ``kmap_top.v:308``
      - ``zonal``
-     - own
+     - own, hierarchical
      - killed
-     - 2166
-     - 2353
+     - 367
+     - 371
    * - m31
      - ``kmap_pwr.v:170``
      - ``pwr_unit``
      - own
      - killed
      - -
-     - 13
+     - 36
    * - m32
      - ``kmap_pwr.v:265``
      - ``pwr_unit``
      - own
      - killed
      - -
-     - 9
+     - 32
    * - m33
      - ``kmap_rmw.v:232``
      - ``rmw_unit``
      - own
      - killed
      - -
-     - 22
+     - 75
    * - m34
      - ``kmap_rmw.v:524``
      - ``rmw_unit``
      - own
      - killed
      - -
-     - 20
+     - 85
    * - m35
      - ``kmap_sfu_alu.v:366``
      - ``rmw_unit``
      - own
      - killed
      - -
-     - 23
+     - 73
    * - m36
      - ``kmap_sfu_alu.v:122``
      - ``rmw_unit``
      - own
      - killed
      - -
-     - 20
+     - 54
    * - m37
      - ``kmap_tcam.v:153``
      - ``tcam_unit``
      - own
      - killed
      - -
-     - 10
+     - 43
    * - m38
      - ``kmap_tcam.v:310``
      - ``tcam_unit``
      - own
      - killed
      - -
-     - 16
+     - 36
    * - m39
      - ``kmap_tcam.v:381``
      - ``tcam_unit``
      - own
      - killed
      - -
-     - 19
+     - 31
    * - m40
      - ``kmap_mtr.v:347``
      - ``mtr_unit``
      - own
      - killed
      - -
-     - 114
+     - 56
    * - m41
      - ``kmap_mtr.v:378``
      - ``mtr_unit``
      - own
      - killed
      - -
-     - 52
+     - 70
    * - m42
      - ``kmap_mtr.v:376``
      - ``mtr_unit``
      - own
      - killed
      - -
-     - 63
+     - 53
 
 No row has been drawn again and no fault has been rewritten since the table
 was first committed with 30 rows. Twelve rows (m31 to m42) were added by
