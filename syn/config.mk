@@ -18,6 +18,9 @@ export SDC_FILE = $(KMAP_ROOT)/syn/kmap.sdc
 # shared constraints do not have.
 export ABC_CLOCK_PERIOD_IN_PS = 10417
 
+# routing tracks on the pitches of the tech LEF
+export MAKE_TRACKS = $(KMAP_ROOT)/syn/make_tracks.tcl
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
@@ -54,27 +57,26 @@ ifeq ($(PNR_UNIT),kmap_csr)
 endif
 
 # The macros have their pins along one long edge on Metal2 and block Metal1
-# to Metal4, so every pin is reached from the channel beside that edge. A
-# 20 um channel between stacked instruction memory macros left the global
-# router with overflow, so the channels are 100 um.
+# to Metal4, so every pin is reached from the channel beside that edge. They
+# are placed by hand (syn/pnr), because the macro placer found no solution for
+# the instruction memory and left blockages over the memory unit's channel.
 
 # One memory unit with its port registers and select, as kmap_em places it.
-# Stacked, the unit's macros left the global router with overflow in the strip
-# between the macros and the side pins, so they stand in one row with their
-# pins up and no pin is placed below the top of the macros.
+# No pin is placed below the top of the macros.
 ifeq ($(PNR_UNIT),kmap_pnr_mu)
   export DIE_AREA = 0 0 2520 480
   export CORE_AREA = 20 20 2500 460
-  export MACRO_PLACE_HALO = 10 10
-  export POST_MACRO_PLACE_TCL = $(KMAP_ROOT)/syn/pnr/kmap_pnr_mu.tcl
+  export MACRO_PLACEMENT_TCL = $(KMAP_ROOT)/syn/pnr/kmap_pnr_mu_macros.tcl
   export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-260 -exclude right:0-260
 endif
 
-# the nine instruction memory macros with the port of kmap_act_imem
+# The nine instruction memory macros with the port of kmap_act_imem. The top
+# and left edges lie behind the macros, so the pins go on the other two.
 ifeq ($(PNR_UNIT),kmap_pnr_imem)
   export DIE_AREA = 0 0 1000 1800
   export CORE_AREA = 20 20 980 1780
-  export MACRO_PLACE_HALO = 10 50
+  export MACRO_PLACEMENT_TCL = $(KMAP_ROOT)/syn/pnr/kmap_pnr_imem_macros.tcl
+  export PLACE_PINS_ARGS = -exclude top:* -exclude left:*
 endif
 
 # the clock gates and activity counters with a register behind every gate
