@@ -11,7 +11,7 @@ MACROS := $(SRAM_V)/RM_IHPSG13_1P_512x64_c2_bm_bist.v $(SRAM_V)/RM_IHPSG13_1P_64
 
 TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage synth gl-reset pnr pnr-cts pnr-grt power model formal clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage synth gl-reset pnr pnr-cts pnr-grt pnr-tracks power model formal clean
 
 all: lint test elab
 
@@ -122,6 +122,13 @@ pnr-cts pnr-grt:
 	  mv $(PNR_DIR)/logs/ihp-sg13g2/$$nick/base/$(PNR_STAGE_DB)_report.log \
 	    $(PNR_DIR)/reports/ihp-sg13g2/$$nick/base/$(@:pnr-%=%)/ && \
 	  cat $(PNR_DIR)/reports/ihp-sg13g2/$$nick/base/$(@:pnr-%=%)/6_signoff.rpt
+
+# pnr-tracks: the signal pins of a placed layout over which no Metal2 track
+# passes where a Via1 cut fits on the pin
+pnr-tracks:
+	nick=$$($(PNR_FLOW) -s print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME: //p'); \
+	  KMAP_ODB=$(PNR_DIR)/results/ihp-sg13g2/$$nick/base/3_5_place_dp.odb \
+	  openroad -no_init -no_splash -exit syn/pnr_tracks.tcl
 
 include dv/coverage/coverage.mk
 include dv/unit/secded/secded.mk

@@ -304,6 +304,43 @@ the port on the same tree. With an ideal clock this is the same as counting
 from the clock port, so synthesis timing does not change. The gated clock
 outputs of a unit are generated clocks and take no output delay.
 
+Routing tracks
+~~~~~~~~~~~~~~
+
+The routing tracks come from ``syn/make_tracks.tcl`` (``MAKE_TRACKS``), which
+follows the pitches of the tech LEF: vertical tracks 0.48 um apart and
+horizontal tracks 0.42 um apart on Metal1 to Metal5. The platform's own track
+file has them the other way round on Metal2 to Metal5, with the vertical Metal2
+and Metal4 tracks 0.42 um apart. The cells sit on a site 0.48 um wide and their
+Metal1 pins are centred on that grid, so with those tracks most pins have no
+Metal2 track over them and the detailed router has to reach them off its
+tracks.
+
+The table counts the signal pins of the placed ternary block at depth 8 over
+which no Metal2 track passes at a position where a Via1 cut fits inside the
+pin. Every layout before the change, on every unit, opened detailed routing
+with tens of thousands of violations, nearly all shorts and spacing on Metal2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tracks
+     - Metal2 pitch (um)
+     - signal pins
+     - pins without a track
+   * - platform file
+     - 0.42
+     - 74,171
+     - 29,477 (39.7%)
+   * - ``syn/make_tracks.tcl``
+     - 0.48
+     - 74,243
+     - 58 (0.1%)
+
+Both counts are from ``make pnr-tracks PNR_UNIT=kmap_tcam`` on the placement
+database of ``make pnr PNR_UNIT=kmap_tcam``, run at commit 199e301 for the
+first and 31b9e47 for the second.
+
 Wrappers
 ~~~~~~~~
 

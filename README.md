@@ -98,6 +98,7 @@ The run fails if any of these fails.
 | `make gl-reset STAGES=N` | the N-stage top netlist of `make synth STAGES=N`, started from X in Icarus with the PDK's cell and memory models, checks every control output for unknown bits through reset and after it, not in CI. `GL_UNIT=kmap_csr`, `kmap_prs`, `kmap_dep` or `kmap_stage` runs the same check on that unit's netlist alone with its inputs idle. |
 | `make pnr` | layout of one unit (`PNR_UNIT`) with the OpenROAD flow scripts in `build/pnr/<unit>`, then `syn/pnr_check.py` on the flow's reports, not in CI |
 | `make pnr-cts`, `make pnr-grt` | the same reports on the clock tree or global routing database of a layout that has not finished, with placement parasitics, not in CI |
+| `make pnr-tracks` | the signal pins of a placed layout that no Metal2 track reaches, not in CI |
 | `make tb-gl` | the top-level testbench with the `kmap_stage` netlist of `make synth` in all eight stages and the rest of the design in RTL (`build/tbgl`), with cell models that Yosys writes from the typical Liberty file, not in CI |
 | `make test-gl` | `zonal_load10` and `zonal_load100` on that build, shortened to `GL_HEADERS` headers, each writing the switching activity of its counted window to a SAIF file beside its log in `build/testgl/<headers>`, not in CI |
 | `make tb-saif` | the eight-stage RTL testbench with Verilator's SAIF writer (`build/tbsaif`), without coverage, not in CI |
