@@ -380,14 +380,37 @@ Floorplans
 
 A macro has its pins along one long edge on Metal2 and blocks Metal1 to
 Metal4, so a pin can only be reached through the channel beside that edge and
-no signal crosses a macro below Metal5. The instruction memory stacks its nine
-macros with channels of 100 um (a halo of 10 by 50 um) on a die of 1,000 by
-1,800 um. The memory unit places its three macros in one row with their pins
-up on a die of 2,520 by 480 um, so all of its logic sits in the channel above
-them, and no port is placed below the top of the macros. The script that
-places them (``syn/pnr/kmap_pnr_mu.tcl``) runs after the macro placer, and it
-must also remove the hard placement blockages that the macro placer leaves
-where it had put the macros, because they would cover the channel.
+no signal crosses a macro below Metal5. The macros of both memories are placed
+by hand, from ``syn/pnr/kmap_pnr_mu_macros.tcl`` and
+``syn/pnr/kmap_pnr_imem_macros.tcl`` (``MACRO_PLACEMENT_TCL``), with the
+procedures of ``syn/pnr_macros.tcl``. Each macro is snapped to the Metal2 tracks
+and to a row boundary and fixed, so the macro placer finds no macro left to
+place and leaves no blockage of its own. The halo is a hard placement blockage
+of 10 um around each macro.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - die (um)
+     - macros
+     - lower left corners (um)
+     - pins
+   * - ``kmap_pnr_mu``
+     - 2,520 by 480
+     - three 512x64 in one row, mirrored (MX), pins up
+     - x = 40.32, 864.96, 1,689.60, y = 41.58
+     - top edge, and the side edges above 260 um
+   * - ``kmap_pnr_imem``
+     - 1,000 by 1,800
+     - nine 64x64 stacked at the left, pins down
+     - x = 40.32, y = 151.20 + 192.78 k for slice k
+     - right and bottom edges
+
+The memory unit's logic sits in the channel above its macros. The instruction
+memory has a channel of 128 um below every macro, and the channels open into a
+strip of 155 um along the right edge, which carries the vertical wiring past
+the macros.
 
 The control unit keeps its die of 1,100 um square, because its 8,418 ports
 need pins two tracks apart on two layers each way. ``kmap_tcam``, ``kmap_mtr``
@@ -432,7 +455,9 @@ core. The figures of ``kmap_pnr_rmw`` are those that ``syn/pnr_check.py``
 printed at the end of ``make pnr``, with the slack after extraction. Those of
 ``kmap_csr`` are from ``make pnr-grt PNR_UNIT=kmap_csr`` of commit f22cec3 on
 its global routing database with placement parasitics (fill cells not
-counted, antenna diodes counted).
+counted, antenna diodes counted). Those of the ternary block's third attempt
+are from ``make pnr-grt PNR_UNIT=kmap_tcam`` on its global routing database,
+with the same parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -482,9 +507,38 @@ counted, antenna diodes counted).
      - 5,313 and 20
      - +0.364 / +0.521 / +3.518 / +0.199 after global routing
      - 43,187 after the first iteration
+   * - ``kmap_tcam``, depth 8, attempt 3
+     - ``make pnr PNR_UNIT=kmap_tcam``, 31b9e47, four cores
+     - 1,200 square
+     - detailed routing, 16,975 violations after the second iteration, stopped in the third
+     - 14 to the end of global routing, then 88 in detailed routing
+     - 27,411 / 487,925 / 36% after global routing
+     - 4,052 and 150
+     - +0.720 / +0.397 / +4.579 / +0.200 after global routing
+     - 27,126 after the first iteration, 16,975 after the second
 
-Neither unit has a maximum slew or capacitance violation or a port without
-input or output delay at either corner.
+No unit in the table has a maximum slew or capacitance violation or a port
+without input or output delay at either corner.
+
+The third attempt of the ternary block ran with the routing tracks of the tech
+LEF (Routing tracks) and the sizing of the second attempt, alone on four cores
+of a machine shared with other builds (a load average of about 20 on eight
+cores). Synthesis and the steps up to the end of global routing took 14
+minutes. Global routing had no overflow, with 34% of Metal2 and 29% of Metal3
+used, against 5% and 3% of Metal4 and Metal5, and antenna repair added 25
+diodes and 270 jumpers. The first detailed routing iteration took 58 minutes
+and left 27,126 violations, against 40,333 in the first attempt. The spacing
+violations on Metal2 fell from 13,510 to 4,145 and the shorts on Metal2 from
+19,771 to 15,637. The rest are 2,598 shorts on Metal3, 4,491 places that the
+router marks for a recheck and 255 others. The second iteration took 22 minutes and left 16,975
+(11,364 shorts and 4,556 spacing violations on Metal2, 954 shorts on Metal3).
+The run was stopped at 10% of the third iteration, after 88 minutes of
+detailed routing, so that the memory unit could be laid out in the time left.
+Its global routing database (``results/ihp-sg13g2/kmap_tcam_d8/base/5_1_grt.odb``
+in ``build/pnr/kmap_tcam``) is kept, and ``make pnr PNR_UNIT=kmap_tcam`` goes on
+from it, with detailed routing started again from its first iteration. Where
+the remaining Metal2 shorts lie has not been examined, because the router
+writes its violation report only every fifth iteration.
 
 The read-modify-write unit (12,271 cells after synthesis) took 23 minutes of
 global routing, 21 of which were pin access. Its global routing had no

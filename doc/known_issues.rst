@@ -165,31 +165,49 @@ Targets
 
    * - layout (``make pnr``) and the gate-level test
      - Partly met, and listed with the best figure of each unit after its
-       second attempt. ``kmap_pnr_rmw`` (commit 85300d6) and ``kmap_csr``
+       third attempt. ``kmap_pnr_rmw`` (commit 85300d6) and ``kmap_csr``
        (second attempt, commit 50a7f1e) pass ``make pnr``, with every net
        routed, no router violation and positive setup and hold slack at both
-       corners (Implementation results, Layout). The ternary block at depth 8
-       routed with 40,333 violations after the first detailed routing
-       iteration of its first attempt, and its second, at 30% utilization and
-       a placement density of 0.45, was stopped in its first iteration with
-       33,761 violations at 40%. The instruction memory and the memory unit
-       each failed twice before detailed routing on their floorplans: global
-       routing overflow beside stacked macros, a macro placement without
-       solution, and the placement blockages that the macro placer leaves.
-       Their present floorplans have been run through the floorplan step
-       only. The clock gate unit with its stand-in banks reached its first
-       detailed routing iteration in its second attempt (3,582 violations at
-       80%). The meter and counter unit global routed without overflow in
-       both attempts. Its second (``make pnr PNR_UNIT=kmap_mtr`` at commit
-       79d5066, one core) has a worst slack of +0.364 ns setup and +0.521 ns
-       hold at the slow corner and +3.518 / +0.199 ns at the fast one after
-       global routing (``make pnr-grt``, placement parasitics), with 5,313
-       hold buffers and 681,213 um2 at 33% utilization. It left 43,187 router
-       violations after its first detailed routing iteration and was in the
-       second when this was written. The ternary block, clock gate and meter runs were stopped for
-       time, not by a failure of the flow, because a detailed routing of
-       26,000 cells or more takes several hours on the one or two cores
-       available to a run.
+       corners (Implementation results, Layout). Every other unit misses.
+
+       Every layout before commit 31b9e47 took the routing tracks of the
+       platform's own track file, whose vertical Metal2 tracks are 0.42 um
+       apart against the 0.48 um of the tech LEF and the cell site, so 39.7%
+       of the ternary block's signal pins had no Metal2 track over them.
+       Those runs opened detailed routing with tens of thousands of
+       violations, nearly all shorts and spacing on Metal2, and their counts
+       cannot be compared with later runs. ``syn/make_tracks.tcl`` now follows
+       the tech LEF.
+
+       The ternary block at depth 8 is the only unit laid out again since.
+       Its third attempt (``make pnr PNR_UNIT=kmap_tcam`` at commit 31b9e47)
+       left 27,126 violations after the first detailed routing iteration,
+       against 40,333 in the first attempt, still mostly shorts on Metal2
+       (15,637). Its second iteration left 16,975, and the run was stopped
+       in the third for time, with its global routing database kept for a
+       later run. Its worst slack after global routing is +0.720 ns setup and
+       +0.397 ns hold at the slow corner and +4.579 / +0.200 ns at the fast
+       one (``make pnr-grt``, placement parasitics).
+
+       The macros of the instruction memory and of the memory unit are now
+       placed by hand (``syn/pnr/kmap_pnr_imem_macros.tcl``,
+       ``syn/pnr/kmap_pnr_mu_macros.tcl``), and neither unit has been laid out
+       with them. Their best figures are still those of the earlier attempts,
+       which failed before detailed routing: global routing overflow beside
+       stacked macros, a macro placement without solution, and the placement
+       blockages that the macro placer leaves. The clock gate unit with its
+       stand-in banks reached its first detailed routing iteration in its
+       second attempt (3,582 violations at 80%). The meter and counter unit
+       (43,708 cells, laid out whole) global routed without overflow in both
+       attempts. Its second (``make pnr PNR_UNIT=kmap_mtr`` at commit 79d5066,
+       one core) has a worst slack of +0.364 ns setup and +0.521 ns hold at
+       the slow corner and +3.518 / +0.199 ns at the fast one after global
+       routing (``make pnr-grt``, placement parasitics), with 5,313 hold
+       buffers and 681,213 um2 at 33% utilization, and left 43,187 router
+       violations after its first detailed routing iteration. The clock
+       gate, memory and meter units were not run in the third attempt,
+       because one layout runs at a time and the ternary block took the time
+       available.
 
        The memory unit wrapper (``syn/pnr/kmap_pnr_mu.v``) instantiates
        ``kmap_em_mu``, the module that ``kmap_em`` places eight times, behind
