@@ -67,6 +67,9 @@ ifeq ($(PNR_UNIT),kmap_pnr_mu)
   export DIE_AREA = 0 0 2520 480
   export CORE_AREA = 20 20 2500 460
   export MACRO_PLACEMENT_TCL = $(KMAP_ROOT)/syn/pnr/kmap_pnr_mu_macros.tcl
+  export KMAP_BUFFER_PERCENT = 50
+  export PRE_CTS_TCL = $(KMAP_ROOT)/syn/pnr_hold.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(KMAP_ROOT)/syn/pnr_hold.tcl
   export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-260 -exclude right:0-260
 endif
 
