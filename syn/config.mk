@@ -79,7 +79,7 @@ ifeq ($(PNR_UNIT),kmap_pnr_imem)
   export DIE_AREA = 0 0 1000 1800
   export CORE_AREA = 20 20 980 1780
   export MACRO_PLACEMENT_TCL = $(KMAP_ROOT)/syn/pnr/kmap_pnr_imem_macros.tcl
-  export PLACE_PINS_ARGS = -exclude top:* -exclude left:*
+  export PLACE_PINS_ARGS = -exclude top:* -exclude left:* -exclude bottom:*
 endif
 
 # the clock gates and activity counters with a register behind every gate
