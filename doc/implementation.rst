@@ -437,8 +437,8 @@ figures are not sign-off figures.
 Results
 ~~~~~~~
 
-``kmap_pnr_rmw`` and ``kmap_csr`` pass ``make pnr``, and no other unit has
-passed it on this version. The second attempt of ``kmap_csr`` ran on commit
+``kmap_pnr_rmw``, ``kmap_csr`` and ``kmap_pnr_mu`` pass ``make pnr``, and no
+other unit has passed it on this version. The second attempt of ``kmap_csr`` ran on commit
 50a7f1e. It reached detailed routing after 75 minutes on two cores and was
 stopped in the fifth iteration, then ``make pnr PNR_UNIT=kmap_csr
 PNR_CORES=4`` went on from its global routing database on four cores
@@ -452,8 +452,8 @@ of ``kmap_pnr_rmw`` and ``kmap_csr`` were run on commit 85300d6, RTL and
 layout configuration alike, side by side on two cores (``taskset -c 4,5``,
 ``PNR_CORES=2``), so each wall time includes the time the run waited for a
 core. The figures of ``kmap_pnr_rmw`` are those that ``syn/pnr_check.py``
-printed at the end of ``make pnr``, with the slack after extraction. Those of
-``kmap_csr`` are from ``make pnr-grt PNR_UNIT=kmap_csr`` of commit f22cec3 on
+printed at the end of ``make pnr``, with the slack after extraction, and so
+are those of ``kmap_pnr_mu``. Those of ``kmap_csr`` are from ``make pnr-grt PNR_UNIT=kmap_csr`` of commit f22cec3 on
 its global routing database with placement parasitics (fill cells not
 counted, antenna diodes counted). Those of the ternary block's third attempt
 are from ``make pnr-grt PNR_UNIT=kmap_tcam`` on its global routing database,
@@ -516,6 +516,33 @@ with the same parasitics.
      - 4,052 and 150
      - +0.720 / +0.397 / +4.579 / +0.200 after global routing
      - 27,126 after the first iteration, 16,975 after the second
+   * - ``kmap_pnr_mu``, attempt 3
+     - ``make pnr PNR_UNIT=kmap_pnr_mu``, 5cc2a99, four cores
+     - 2,520 by 480, macros placed by hand
+     - passed, every net routed
+     - 11, with the clock tree step run twice
+     - 4,890 / 510,923 / 47%
+     - 853 and 0
+     - +2.544 / +0.335 / +4.176 / +0.136
+     - 0
+   * - ``kmap_pnr_imem``, attempt 3
+     - ``make pnr PNR_UNIT=kmap_pnr_imem``, 5cc2a99, four cores
+     - 1,000 by 1,800, macros placed by hand, pins on the right and bottom edges
+     - global routing, failed with an overflow of 774 (GRT-0116)
+     - 13
+     - not counted / 613,621 / 36% before global routing
+     - 1,384 at the clock tree
+     - not reached
+     - not reached
+   * - ``kmap_pnr_imem``, attempt 4
+     - ``make pnr PNR_UNIT=kmap_pnr_imem``, 78b985b, four cores
+     - 1,000 by 1,800, macros placed by hand, pins on the right edge
+     - global routing, 4,620 congested places after 25 of 30 extra iterations, stopped for time
+     - 15
+     - not counted / 613,621 / 36% before global routing
+     - 745 at the clock tree
+     - not reached
+     - not reached
 
 No unit in the table has a maximum slew or capacitance violation or a port
 without input or output delay at either corner.
@@ -539,6 +566,30 @@ in ``build/pnr/kmap_tcam``) is kept, and ``make pnr PNR_UNIT=kmap_tcam`` goes on
 from it, with detailed routing started again from its first iteration. Where
 the remaining Metal2 shorts lie has not been examined, because the router
 writes its violation report only every fifth iteration.
+
+The memory unit is the first unit laid out with its macros placed by hand
+(Floorplans). Its first run stopped at the clock tree step, where hold repair
+on the data inputs of the macros (237 endpoints) reached the resizer's limit
+of 20% of the cells with 805 buffers and a worst hold slack of -0.049 ns. With
+the limit at half the cells, as for the clock gate unit, the step inserted 853
+buffers. Global routing had no overflow, with 10% of Metal2 and 6% of Metal3
+used. The first detailed routing iteration left 1,317 violations and the
+fourth none. After 15 antenna diodes a second routing also ended with none.
+The worst slew on a macro address pin is 0.428 ns (``A_ADDR[0]`` of slice 1)
+at the slow corner.
+
+The instruction memory's third attempt placed its cells and built its clock
+tree on the hand floorplan, with 1,384 hold buffers, but its global routing
+ended with an overflow of 774 (476 on Metal4, 203 on Metal2), 405 of the 694
+congested places lying between 100 and 200 um from the bottom edge. That is
+the channel below the lowest macro, which also took every pin of the bottom
+edge. Global placement took 7 minutes, in routability mode for most of it. The
+fourth attempt moves every pin to the right edge, which leaves the bottom
+channel to the lowest macro. Its clock tree step inserted 745 hold buffers, and its
+global routing still had 4,620 congested places after 25 of its 30 extra
+iterations, spread evenly across the die, when it was stopped for time. The
+instruction memory needs a larger die or a lower placement density than the
+present 1,000 by 1,800 um at 0.60.
 
 The read-modify-write unit (12,271 cells after synthesis) took 23 minutes of
 global routing, 21 of which were pin access. Its global routing had no
@@ -683,9 +734,9 @@ placer found no solution for the 1,600 um die. The memory unit's stacked
 floorplan overflowed in the strip between the macros and the ports along the
 side edges. In its row floorplan, the blockages left by the macro placer kept
 the cells out of the channel, so 2,609 of them were placed under and between
-the macros and the global router overflowed over the macros. The current
-floorplans of both memories (die 1,000 by 1,800 um, and the row without those
-blockages) have been run through the floorplan step only.
+the macros and the global router overflowed over the macros. Both memories
+now have their macros placed by hand (Floorplans), with which the memory unit
+passes (third attempt above).
 
 The clock gate unit's first run stopped at the clock tree, where hold repair
 of 1,111 endpoints within the hold margin behind the gates reached the
@@ -711,9 +762,10 @@ the first detailed routing iteration of the ternary block took 54 minutes on
 two cores.
 
 The macro address slew of the stage synthesis (up to 2.02 ns on the
-instruction memory and 0.78 ns on the memory unit, against 0.60 ns) is not
-shown after routing, because no memory has been routed. After the clock tree
-the memory unit's address pins are within the limit at the slow corner (0.366
+instruction memory and 0.78 ns on the memory unit, against 0.60 ns) is gone in
+the routed memory unit, whose worst address pin is at 0.428 ns at the slow
+corner with no slew violation at either corner. The instruction memory has not
+been routed. On the earlier version, after the clock tree, the memory unit's address pins are within the limit at the slow corner (0.366
 ns stacked, 0.463 ns in the row). In the row, ``A_ADDR[8]`` of one macro is at
 0.39 ns against 0.38 ns at the fast corner. The instruction memory's
 ``A_ADDR[3]`` and ``A_ADDR[5]`` are at 1.04 ns at the slow corner. Each of

@@ -165,10 +165,11 @@ Targets
 
    * - layout (``make pnr``) and the gate-level test
      - Partly met, and listed with the best figure of each unit after its
-       third attempt. ``kmap_pnr_rmw`` (commit 85300d6) and ``kmap_csr``
-       (second attempt, commit 50a7f1e) pass ``make pnr``, with every net
-       routed, no router violation and positive setup and hold slack at both
-       corners (Implementation results, Layout). Every other unit misses.
+       third attempt. ``kmap_pnr_rmw`` (commit 85300d6), ``kmap_csr``
+       (second attempt, commit 50a7f1e) and ``kmap_pnr_mu`` (third attempt,
+       commit 5cc2a99) pass ``make pnr``, with every net routed, no router
+       violation and positive setup and hold slack at both corners
+       (Implementation results, Layout). Every other unit misses.
 
        Every layout before commit 31b9e47 took the routing tracks of the
        platform's own track file, whose vertical Metal2 tracks are 0.42 um
@@ -179,7 +180,8 @@ Targets
        cannot be compared with later runs. ``syn/make_tracks.tcl`` now follows
        the tech LEF.
 
-       The ternary block at depth 8 is the only unit laid out again since.
+       The ternary block at depth 8, the memory unit and the instruction
+       memory have been laid out since.
        Its third attempt (``make pnr PNR_UNIT=kmap_tcam`` at commit 31b9e47)
        left 27,126 violations after the first detailed routing iteration,
        against 40,333 in the first attempt, still mostly shorts on Metal2
@@ -189,13 +191,14 @@ Targets
        +0.397 ns hold at the slow corner and +4.579 / +0.200 ns at the fast
        one (``make pnr-grt``, placement parasitics).
 
-       The macros of the instruction memory and of the memory unit are now
-       placed by hand (``syn/pnr/kmap_pnr_imem_macros.tcl``,
-       ``syn/pnr/kmap_pnr_mu_macros.tcl``), and neither unit has been laid out
-       with them. Their best figures are still those of the earlier attempts,
-       which failed before detailed routing: global routing overflow beside
-       stacked macros, a macro placement without solution, and the placement
-       blockages that the macro placer leaves. The clock gate unit with its
+       The macros of both memories are now placed by hand
+       (``syn/pnr/kmap_pnr_mu_macros.tcl``,
+       ``syn/pnr/kmap_pnr_imem_macros.tcl``), with which the memory unit
+       passes. The instruction memory
+       placed its cells and built its clock tree on its hand floorplan, but
+       its global routing overflowed with pins on the right and bottom edges
+       (774) and was still congested with all pins on the right edge when it
+       was stopped for time. The clock gate unit with its
        stand-in banks reached its first detailed routing iteration in its
        second attempt (3,582 violations at 80%). The meter and counter unit
        (43,708 cells, laid out whole) global routed without overflow in both
@@ -205,9 +208,9 @@ Targets
        routing (``make pnr-grt``, placement parasitics), with 5,313 hold
        buffers and 681,213 um2 at 33% utilization, and left 43,187 router
        violations after its first detailed routing iteration. The clock
-       gate, memory and meter units were not run in the third attempt,
-       because one layout runs at a time and the ternary block took the time
-       available.
+       gate and meter units were not run in the third attempt, because one
+       layout runs at a time and the ternary block and the memories took the
+       time available.
 
        The memory unit wrapper (``syn/pnr/kmap_pnr_mu.v``) instantiates
        ``kmap_em_mu``, the module that ``kmap_em`` places eight times, behind
@@ -215,7 +218,8 @@ Targets
        layout attempts were taken on an earlier wrapper that repeated the
        unit's logic. The new wrapper has been read by Yosys with the files of
        ``syn/config.mk`` (``hierarchy -check``, ``proc`` and ``check
-       -assert``, commit 7386b36) and has not been laid out. The instruction
+       -assert``, commit 7386b36) and is the one laid out in the third
+       attempt. The instruction
        memory wrapper (``kmap_pnr_imem.v``) places ``kmap_act_imem`` and its
        macros as ``kmap_act`` does. The read-modify-write wrapper
        (``kmap_pnr_rmw.v``) still repeats the request and program registers

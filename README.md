@@ -150,8 +150,8 @@ This is release 1.0. Every unit and feature of the requirements is built and
 runs in the top-level tests, and no known issue is a data corruption or a
 hang. The targets that are not met are listed in
 [Known issues](doc/known_issues.rst) with their best figures after two
-attempts or more: the layout of the units other than `kmap_pnr_rmw` and
-`kmap_csr`, the gate-level top-level test and the power figure from its
+attempts or more: the layout of the units other than `kmap_pnr_rmw`,
+`kmap_csr` and `kmap_pnr_mu`, the gate-level top-level test and the power figure from its
 activity, and the reset check from unknown state on the whole top netlist,
 which has run on each unit netlist alone.
 
@@ -170,7 +170,8 @@ which has run on each unit netlist alone.
 | coverage | 99.0% of the line and branch points of `rtl/` (615 of 620 lines, 1,109 of 1,122 branches) and all 98 cover points of the test plan, from the two-stage and unit tests | `make coverage` in the `.ci/run` of commit c687d0f |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
 | layout of `kmap_pnr_rmw` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +0.613 / +0.397 ns at the slow corner and +4.230 / +0.158 ns at the fast one, 17,589 cells on a die of 802 um square | `make pnr PNR_UNIT=kmap_pnr_rmw` at commit 85300d6 |
-| layout of `kmap_csr` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +1.333 / +0.409 ns at the slow corner and +4.433 / +0.157 ns at the fast one, 32,314 cells on a die of 1,100 um square; the other units have not passed | `make pnr PNR_UNIT=kmap_csr` at commit 50a7f1e (the control unit has since changed in names and the shape of its corrected error sum, not laid out again) |
+| layout of `kmap_csr` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +1.333 / +0.409 ns at the slow corner and +4.433 / +0.157 ns at the fast one, 32,314 cells on a die of 1,100 um square | `make pnr PNR_UNIT=kmap_csr` at commit 50a7f1e (the control unit has since changed in names and the shape of its corrected error sum, not laid out again) |
+| layout of `kmap_pnr_mu` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +2.544 / +0.335 ns at the slow corner and +4.176 / +0.136 ns at the fast one, 4,890 cells and three macros on a die of 2,520 by 480 um | `make pnr PNR_UNIT=kmap_pnr_mu` at commit 5cc2a99 |
 | netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known; the whole top was not run | `make gl-reset STAGES=1 GL_UNIT=<unit>` at commit 85300d6 |
 | CI time | 6,014 s on two cores (`taskset -c 0,1`) with every mutant row, 84% of the 120-minute limit, with the other six cores busy; eight free cores not measured; against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit c687d0f (see Known issues for its six eight-stage failures, fixed by c4a25a7) |
 
