@@ -555,6 +555,43 @@ the port on the same tree. With an ideal clock this is the same as counting
 from the clock port, so synthesis timing does not change. The gated clock
 outputs of a unit are generated clocks and take no output delay.
 
+Routing tracks
+~~~~~~~~~~~~~~
+
+The routing tracks come from ``syn/make_tracks.tcl`` (``MAKE_TRACKS``), which
+follows the pitches of the tech LEF: vertical tracks 0.48 um apart and
+horizontal tracks 0.42 um apart on Metal1 to Metal5. The platform's own track
+file has them the other way round on Metal2 to Metal5, with the vertical Metal2
+and Metal4 tracks 0.42 um apart. The cells sit on a site 0.48 um wide and their
+Metal1 pins are centred on that grid, so with those tracks most pins have no
+Metal2 track over them and the detailed router has to reach them off its
+tracks.
+
+The table counts the signal pins of the placed ternary block at depth 8 over
+which no Metal2 track passes at a position where a Via1 cut fits inside the
+pin. Every layout before the change, on every unit, opened detailed routing
+with tens of thousands of violations, nearly all shorts and spacing on Metal2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tracks
+     - Metal2 pitch (um)
+     - signal pins
+     - pins without a track
+   * - platform file
+     - 0.42
+     - 74,171
+     - 29,477 (39.7%)
+   * - ``syn/make_tracks.tcl``
+     - 0.48
+     - 74,243
+     - 58 (0.1%)
+
+Both counts are from ``make pnr-tracks PNR_UNIT=kmap_tcam`` on the placement
+database of ``make pnr PNR_UNIT=kmap_tcam``, run at commit 199e301 for the
+first and 31b9e47 for the second.
+
 Wrappers
 ~~~~~~~~
 
@@ -594,14 +631,37 @@ Floorplans
 
 A macro has its pins along one long edge on Metal2 and blocks Metal1 to
 Metal4, so a pin can only be reached through the channel beside that edge and
-no signal crosses a macro below Metal5. The instruction memory stacks its nine
-macros with channels of 100 um (a halo of 10 by 50 um) on a die of 1,000 by
-1,800 um. The memory unit places its three macros in one row with their pins
-up on a die of 2,520 by 480 um, so all of its logic sits in the channel above
-them, and no port is placed below the top of the macros. The script that
-places them (``syn/pnr/kmap_pnr_mu.tcl``) runs after the macro placer, and it
-must also remove the hard placement blockages that the macro placer leaves
-where it had put the macros, because they would cover the channel.
+no signal crosses a macro below Metal5. The macros of both memories are placed
+by hand, from ``syn/pnr/kmap_pnr_mu_macros.tcl`` and
+``syn/pnr/kmap_pnr_imem_macros.tcl`` (``MACRO_PLACEMENT_TCL``), with the
+procedures of ``syn/pnr_macros.tcl``. Each macro is snapped to the Metal2 tracks
+and to a row boundary and fixed, so the macro placer finds no macro left to
+place and leaves no blockage of its own. The halo is a hard placement blockage
+of 10 um around each macro.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - die (um)
+     - macros
+     - lower left corners (um)
+     - pins
+   * - ``kmap_pnr_mu``
+     - 2,520 by 480
+     - three 512x64 in one row, mirrored (MX), pins up
+     - x = 40.32, 864.96, 1,689.60, y = 41.58
+     - top edge, and the side edges above 260 um
+   * - ``kmap_pnr_imem``
+     - 1,000 by 1,800
+     - nine 64x64 stacked at the left, pins down
+     - x = 40.32, y = 151.20 + 192.78 k for slice k
+     - right and bottom edges
+
+The memory unit's logic sits in the channel above its macros. The instruction
+memory has a channel of 128 um below every macro, and the channels open into a
+strip of 155 um along the right edge, which carries the vertical wiring past
+the macros.
 
 The control unit keeps its die of 1,100 um square, because its 8,418 ports
 need pins two tracks apart on two layers each way. ``kmap_tcam``, ``kmap_mtr``
@@ -628,8 +688,8 @@ figures are not sign-off figures.
 Results
 ~~~~~~~
 
-``kmap_pnr_rmw`` and ``kmap_csr`` pass ``make pnr``, and no other unit has
-passed it on this version. The second attempt of ``kmap_csr`` ran on commit
+``kmap_pnr_rmw``, ``kmap_csr`` and ``kmap_pnr_mu`` pass ``make pnr``, and no
+other unit has passed it on this version. The second attempt of ``kmap_csr`` ran on commit
 50a7f1e. It reached detailed routing after 75 minutes on two cores and was
 stopped in the fifth iteration, then ``make pnr PNR_UNIT=kmap_csr
 PNR_CORES=4`` went on from its global routing database on four cores
@@ -643,10 +703,12 @@ of ``kmap_pnr_rmw`` and ``kmap_csr`` were run on commit 85300d6, RTL and
 layout configuration alike, side by side on two cores (``taskset -c 4,5``,
 ``PNR_CORES=2``), so each wall time includes the time the run waited for a
 core. The figures of ``kmap_pnr_rmw`` are those that ``syn/pnr_check.py``
-printed at the end of ``make pnr``, with the slack after extraction. Those of
-``kmap_csr`` are from ``make pnr-grt PNR_UNIT=kmap_csr`` of commit f22cec3 on
+printed at the end of ``make pnr``, with the slack after extraction, and so
+are those of ``kmap_pnr_mu``. Those of ``kmap_csr`` are from ``make pnr-grt PNR_UNIT=kmap_csr`` of commit f22cec3 on
 its global routing database with placement parasitics (fill cells not
-counted, antenna diodes counted).
+counted, antenna diodes counted). Those of the ternary block's third attempt
+are from ``make pnr-grt PNR_UNIT=kmap_tcam`` on its global routing database,
+with the same parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -696,9 +758,89 @@ counted, antenna diodes counted).
      - 5,313 and 20
      - +0.364 / +0.521 / +3.518 / +0.199 after global routing
      - 43,187 after the first iteration
+   * - ``kmap_tcam``, depth 8, attempt 3
+     - ``make pnr PNR_UNIT=kmap_tcam``, 31b9e47, four cores
+     - 1,200 square
+     - detailed routing, 16,975 violations after the second iteration, stopped in the third
+     - 14 to the end of global routing, then 88 in detailed routing
+     - 27,411 / 487,925 / 36% after global routing
+     - 4,052 and 150
+     - +0.720 / +0.397 / +4.579 / +0.200 after global routing
+     - 27,126 after the first iteration, 16,975 after the second
+   * - ``kmap_pnr_mu``, attempt 3
+     - ``make pnr PNR_UNIT=kmap_pnr_mu``, 5cc2a99, four cores
+     - 2,520 by 480, macros placed by hand
+     - passed, every net routed
+     - 11, with the clock tree step run twice
+     - 4,890 / 510,923 / 47%
+     - 853 and 0
+     - +2.544 / +0.335 / +4.176 / +0.136
+     - 0
+   * - ``kmap_pnr_imem``, attempt 3
+     - ``make pnr PNR_UNIT=kmap_pnr_imem``, 5cc2a99, four cores
+     - 1,000 by 1,800, macros placed by hand, pins on the right and bottom edges
+     - global routing, failed with an overflow of 774 (GRT-0116)
+     - 13
+     - not counted / 613,621 / 36% before global routing
+     - 1,384 at the clock tree
+     - not reached
+     - not reached
+   * - ``kmap_pnr_imem``, attempt 4
+     - ``make pnr PNR_UNIT=kmap_pnr_imem``, 78b985b, four cores
+     - 1,000 by 1,800, macros placed by hand, pins on the right edge
+     - global routing, 4,620 congested places after 25 of 30 extra iterations, stopped for time
+     - 15
+     - not counted / 613,621 / 36% before global routing
+     - 745 at the clock tree
+     - not reached
+     - not reached
 
-Neither unit has a maximum slew or capacitance violation or a port without
-input or output delay at either corner.
+No unit in the table has a maximum slew or capacitance violation or a port
+without input or output delay at either corner.
+
+The third attempt of the ternary block ran with the routing tracks of the tech
+LEF (Routing tracks) and the sizing of the second attempt, alone on four cores
+of a machine shared with other builds (a load average of about 20 on eight
+cores). Synthesis and the steps up to the end of global routing took 14
+minutes. Global routing had no overflow, with 34% of Metal2 and 29% of Metal3
+used, against 5% and 3% of Metal4 and Metal5, and antenna repair added 25
+diodes and 270 jumpers. The first detailed routing iteration took 58 minutes
+and left 27,126 violations, against 40,333 in the first attempt. The spacing
+violations on Metal2 fell from 13,510 to 4,145 and the shorts on Metal2 from
+19,771 to 15,637. The rest are 2,598 shorts on Metal3, 4,491 places that the
+router marks for a recheck and 255 others. The second iteration took 22 minutes and left 16,975
+(11,364 shorts and 4,556 spacing violations on Metal2, 954 shorts on Metal3).
+The run was stopped at 10% of the third iteration, after 88 minutes of
+detailed routing, so that the memory unit could be laid out in the time left.
+Its global routing database (``results/ihp-sg13g2/kmap_tcam_d8/base/5_1_grt.odb``
+in ``build/pnr/kmap_tcam``) is kept, and ``make pnr PNR_UNIT=kmap_tcam`` goes on
+from it, with detailed routing started again from its first iteration. Where
+the remaining Metal2 shorts lie has not been examined, because the router
+writes its violation report only every fifth iteration.
+
+The memory unit is the first unit laid out with its macros placed by hand
+(Floorplans). Its first run stopped at the clock tree step, where hold repair
+on the data inputs of the macros (237 endpoints) reached the resizer's limit
+of 20% of the cells with 805 buffers and a worst hold slack of -0.049 ns. With
+the limit at half the cells, as for the clock gate unit, the step inserted 853
+buffers. Global routing had no overflow, with 10% of Metal2 and 6% of Metal3
+used. The first detailed routing iteration left 1,317 violations and the
+fourth none. After 15 antenna diodes a second routing also ended with none.
+The worst slew on a macro address pin is 0.428 ns (``A_ADDR[0]`` of slice 1)
+at the slow corner.
+
+The instruction memory's third attempt placed its cells and built its clock
+tree on the hand floorplan, with 1,384 hold buffers, but its global routing
+ended with an overflow of 774 (476 on Metal4, 203 on Metal2), 405 of the 694
+congested places lying between 100 and 200 um from the bottom edge. That is
+the channel below the lowest macro, which also took every pin of the bottom
+edge. Global placement took 7 minutes, in routability mode for most of it. The
+fourth attempt moves every pin to the right edge, which leaves the bottom
+channel to the lowest macro. Its clock tree step inserted 745 hold buffers, and its
+global routing still had 4,620 congested places after 25 of its 30 extra
+iterations, spread evenly across the die, when it was stopped for time. The
+instruction memory needs a larger die or a lower placement density than the
+present 1,000 by 1,800 um at 0.60.
 
 The read-modify-write unit (12,271 cells after synthesis) took 23 minutes of
 global routing, 21 of which were pin access. Its global routing had no
@@ -843,9 +985,9 @@ placer found no solution for the 1,600 um die. The memory unit's stacked
 floorplan overflowed in the strip between the macros and the ports along the
 side edges. In its row floorplan, the blockages left by the macro placer kept
 the cells out of the channel, so 2,609 of them were placed under and between
-the macros and the global router overflowed over the macros. The current
-floorplans of both memories (die 1,000 by 1,800 um, and the row without those
-blockages) have been run through the floorplan step only.
+the macros and the global router overflowed over the macros. Both memories
+now have their macros placed by hand (Floorplans), with which the memory unit
+passes (third attempt above).
 
 The clock gate unit's first run stopped at the clock tree, where hold repair
 of 1,111 endpoints within the hold margin behind the gates reached the
@@ -871,11 +1013,12 @@ the first detailed routing iteration of the ternary block took 54 minutes on
 two cores.
 
 The macro address slew of the stage synthesis (up to 2.02 ns on the
-instruction memory and 0.78 ns on the memory unit, against 0.60 ns) is not
-shown after routing, because no memory has been routed. The layouts below
-predate the port registers of the memory macros and have not been repeated
-with them. After the clock tree
-the memory unit's address pins are within the limit at the slow corner (0.366
+instruction memory and 0.78 ns on the memory unit, against 0.60 ns) is gone in
+the routed memory unit of commit 5cc2a99, whose worst address pin is at 0.428 ns
+at the slow corner with no slew violation at either corner. That layout predates
+the port registers of the memory macros, and no layout has been repeated with
+them. The instruction memory has not been routed. On the earlier version, after
+the clock tree, the memory unit's address pins are within the limit at the slow corner (0.366
 ns stacked, 0.463 ns in the row). In the row, ``A_ADDR[8]`` of one macro is at
 0.39 ns against 0.38 ns at the fast corner. The instruction memory's
 ``A_ADDR[3]`` and ``A_ADDR[5]`` are at 1.04 ns at the slow corner. Each of
