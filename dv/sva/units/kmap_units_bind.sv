@@ -360,8 +360,10 @@ bind kmap_dep kmap_bank_sva #(
 );
 `endif
 
-// the deparser's field map copy against the parser's own, from the top
-`ifndef KMAP_HIER_TOP
+// the deparser's field map copy against the parser's own, from the top. The
+// hierarchical build cannot see inside the parser and deparser blocks, so the
+// check runs in the flat builds only.
+`ifndef KMAP_HIER
 bind kmap_top kmap_fmap_copy_sva u_fmap_copy_sva (
     .clk        (clk),
     .rst_n      (rst_sync_n),
