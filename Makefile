@@ -135,15 +135,17 @@ include dv/tests.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/gl/gl.mk
+include dv/gl/replay/replay.mk
 
-# power: OpenSTA at the typical corner on the kmap_stage netlist of make synth
-# with the activity that the gate-level zonal_load10 and zonal_load100 runs
-# (make test-gl) wrote for each stage instance. POWER_ACTIVITY=rtl takes that
-# of the RTL runs of make test-saif instead, on the netlist's register, clock
-# gate and macro outputs and input ports, and OpenSTA propagates the rest. The
-# stages are split over POWER_JOBS sta processes of about 3 GB each, run with
-# make -j.
-POWER_ACTIVITY ?= gl
+# power: by default the unit netlist replays of make replay, summed over every
+# unit instance by make power-replay. POWER_ACTIVITY=gl takes the kmap_stage
+# netlist alone with the activity that the gate-level zonal_load10 and
+# zonal_load100 runs (make test-gl) wrote for each stage instance, and
+# POWER_ACTIVITY=rtl that of the RTL runs of make test-saif, on the netlist's
+# register, clock gate and macro outputs and input ports, with the rest
+# propagated by OpenSTA. Those two split the stages over POWER_JOBS sta
+# processes of about 3 GB each, run with make -j.
+POWER_ACTIVITY ?= replay
 POWER_RUN_DIR = $(if $(filter rtl,$(POWER_ACTIVITY)),$(SAIF_RUN_DIR),$(GL_RUN_DIR))
 POWER_DIR = $(BUILD)/power$(if $(filter rtl,$(POWER_ACTIVITY)),_rtl)
 POWER_NETLIST ?= $(GL_NETLIST)
@@ -165,9 +167,13 @@ $(POWER_DIR)/part%.log: $(POWER_RESULTS) FORCE
 
 FORCE:
 
+ifeq ($(POWER_ACTIVITY),replay)
+power: power-replay
+else
 power: $(POWER_PARTS)
 	set -o pipefail; POWER_LOGS="$(POWER_LOGS)" POWER_PARTS="$(POWER_PARTS)" \
 	  sta -no_init -no_splash -exit syn/power_sum.tcl | tee $(POWER_DIR)/power.log
+endif
 
 # every listed known issue may fail without failing the run
 test: $(RESULTS)

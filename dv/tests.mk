@@ -57,14 +57,17 @@ tb_cov = $(if $(filter 1,$(call tb_hier,$(1))),0,$(COVERAGE))
 TB_PROBES := dv/tb/kmap_stage_probe.sv dv/tb/kmap_slot_probe.sv
 tb_sv = $(if $(filter 1,$(call tb_hier,$(1))),dv/tb/kmap_tb_hier.vlt,dv/tb/kmap_tb.vlt) $(TB_SV) \
 	$(if $(filter 1,$(call tb_hier,$(1))),$(TB_PROBES)) dv/tb/tb_top.sv
+# unit port recorders, idle unless +record names a folder
+RECORD_SV := $(addprefix dv/gl/replay/,kmap_csr_record.sv kmap_prs_record.sv kmap_dep_record.sv \
+	kmap_stage_record.sv kmap_record_bind.sv)
 TB_SV := dv/pcap/kmap_pcap_pkg.sv dv/tb/kmap_tb_pkg.sv dv/tb/kmap_axis_if.sv dv/tb/kmap_axil_if.sv \
-	dv/tb/kmap_obs_if.sv dv/sva/kmap_top_sva.sv dv/sva/kmap_top_bind.sv $(COV_SV)
+	dv/tb/kmap_obs_if.sv dv/sva/kmap_top_sva.sv dv/sva/kmap_top_bind.sv $(RECORD_SV) $(COV_SV)
 TB_C := $(abspath $(wildcard dv/model/km_*.c) $(wildcard dv/pcap/kp_*.c dv/pcap/kmap_pcap.c))
 tb_c = $(TB_C) $(if $(filter 1,$(call tb_hier,$(1))),$(abspath dv/tb/kmap_obs.c))
 TB_DEPS := $(TB_SV) dv/tb/kmap_tb.vlt dv/tb/kmap_tb_hier.vlt $(TB_PROBES) dv/tb/kmap_obs.c dv/tb/tb_top.sv $(COV_VLT) dv/tb/kmap_bench.svh dv/tb/kmap_tests.svh dv/tb/kmap_feature_tests.svh \
 	dv/tb/kmap_target_tests.svh dv/tb/kmap_rmw_tests.svh \
 	$(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v rtl/*/*.f dv/tests/cases/zonal_tables.svh \
-	dv/sva/units/*) $(TB_RTL_F)
+	dv/sva/units/* dv/gl/replay/*.vh dv/gl/replay/*.svh) $(TB_RTL_F)
 TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONAL_TABLES)
 # The reset falls after the first time step, but the synchronized reset of the
 # top can start low. --x-initial-edge gives every flop with an asynchronous
@@ -78,6 +81,7 @@ tb_vflags = $(TB_VFLAGS) $(TB_EXTRA_VFLAGS) $(if $(filter 1,$(call tb_hier,$(1))
 TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-initial-edge \
 	-j $(TB_JOBS) --output-groups 0 \
 	--timescale 1ns/1ps --top-module tb_top -o Vtb_top +incdir+rtl/include +incdir+dv/tb +incdir+dv/tests/cases \
+	+incdir+dv/gl/replay \
 	$(TB_DEFINES) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/pcap" \
 	-MAKEFLAGS "OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O2 $(TB_NO_PCH) -f tb_opt.mk"
 

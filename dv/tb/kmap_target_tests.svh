@@ -105,10 +105,13 @@ task automatic t_zonal_load(string name, int spacing);
   int n_bypass = 0;
   longint ts0 = 64'd5_000_000_000;
   string saif;
+  string record;
+  int window;
   start();
   zonal_setup();
   void'($value$plusargs("zonal_headers=%d", n_hdr));
   if (!$value$plusargs("saif=%s", saif)) saif = "";
+  if (!$value$plusargs("record=%s", record)) record = "";
 
   if (!$value$plusargs("pcap=%s", in_pcap)) in_pcap = "";
   h = (in_pcap != "") ? kp_open_read(in_pcap) : -1;
@@ -160,6 +163,17 @@ task automatic t_zonal_load(string name, int spacing);
   if (saif != "") begin
     saif_close();
     $display("%s: activity file %s over %0d cycles", name, saif, axil_if.cycle - t0);
+  end
+
+  // the unit recordings take the same window by its cycle numbers
+  if (record != "") begin
+    window = $fopen({record, "/window.txt"}, "w");
+    check(window != 0, {"cannot write ", record, "/window.txt"});
+    if (window != 0) begin
+      $fdisplay(window, "%0d %0d", t0, axil_if.cycle);
+      $fclose(window);
+    end
+    $display("%s: unit recordings in %s, window from cycle %0d to %0d", name, record, t0, axil_if.cycle);
   end
   pwr_report(name, axil_if.cycle - t0, 1);
 endtask

@@ -1,0 +1,25 @@
+`define KMAP_RECORD_PORTS "kmap_stage_ports.vh"
+
+module kmap_stage_record (
+    `define KMAP_IN(name, width) name,
+    `define KMAP_OUT(name, width) name,
+    `include `KMAP_RECORD_PORTS
+    `undef KMAP_IN
+    `undef KMAP_OUT
+    clk
+);
+  input logic clk;
+  `define KMAP_IN(name, width) input logic [(width)-1:0] name;
+  `define KMAP_OUT(name, width) input logic [(width)-1:0] name;
+  `include `KMAP_RECORD_PORTS
+  `undef KMAP_IN
+  `undef KMAP_OUT
+
+  function automatic string unit_name();
+    return $sformatf("kmap_stage%0d", stg_id);
+  endfunction
+
+  `include "kmap_record.svh"
+endmodule
+
+`undef KMAP_RECORD_PORTS
