@@ -120,6 +120,7 @@ module kmap_replay_tb;
       #1.0 clk = 1'b1;
       #HALF clk = 1'b0;
       cycle = cycle + 1;
+      if (cycle % 2000 == 0) $display("replay: cycle %0d", cycle);
       if (cycle == last) ended = 1'b1;
     end
 
