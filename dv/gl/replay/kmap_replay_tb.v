@@ -103,14 +103,15 @@ module kmap_replay_tb;
       code = $fscanf(record, "%h", recorded); \
       if (code != 1) fail({"recording ends before the window does at ", `"name`"}); \
       if (checking && name !== recorded[(width)-1:0]) begin \
-        if ((^name) === 1'bx) begin \
-          if (cycle >= first) unknown_window = unknown_window + 1; \
-          else unknown_before = unknown_before + 1; \
-        end else differ = differ + 1; \
-        if (reported < REPORT_LIMIT) \
-          $display("replay: cycle %0d %0s is %h, recorded %h", cycle, `"name`", name, \
-                   recorded[(width)-1:0]); \
-        reported = reported + 1; \
+        if ((^name) === 1'bx && cycle < first) unknown_before = unknown_before + 1; \
+        else begin \
+          if ((^name) === 1'bx) unknown_window = unknown_window + 1; \
+          else differ = differ + 1; \
+          if (reported < REPORT_LIMIT) \
+            $display("replay: cycle %0d %0s is %h, recorded %h", cycle, `"name`", name, \
+                     recorded[(width)-1:0]); \
+          reported = reported + 1; \
+        end \
       end
       `include `REPLAY_PORTS
       `undef KMAP_IN
