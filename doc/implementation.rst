@@ -636,13 +636,159 @@ Power
 -----
 
 The power target is measured with OpenSTA at the typical corner (1.20 V,
-25 C) on the ``kmap_stage`` netlist of ``make synth``, once for each of the
-eight stages, with the switching activity of ``zonal_load10`` and
-``zonal_load100``. The parser, deparser, control unit and top glue are not in
-the figure. The whole top netlist (6,413,665 cells) does not fit in one
-Verilator build beside the other jobs of the machine, and the gate-level stage
-build described below has not been completed, so the figure of this version
-takes its activity from the RTL runs.
+25 C) on the unit netlists of ``make synth`` (``kmap_csr``, ``kmap_prs``,
+``kmap_dep`` and ``kmap_stage``), with the switching activity of
+``zonal_load10`` and ``zonal_load100``. The whole top netlist (6,413,665
+cells) does not fit in one simulator build on the 24 GB build machine, and
+the stage netlist inside the RTL top (``make tb-gl``) did not build (Gate-level
+builds below). The top-level test is therefore replayed unit by unit: the
+RTL run records the ports of every unit instance in every cycle, and each
+unit netlist is simulated alone on its own recording, compared with it, and
+its activity written out. The top's own cells (reset synchronizer, slot
+register and the OR of the stages' requests) are in no unit and are left out.
+
+Unit replay
+~~~~~~~~~~~
+
+``make record`` runs ``zonal_load10`` and ``zonal_load100`` on the
+eight-stage RTL build of ``make test`` (``build/tb``) with the same random
+initial state and checks, shortened to ``GL_HEADERS`` headers, with
+``+record`` naming a folder in ``build/record/<headers>``. Recorders bound
+into ``kmap_csr``, ``kmap_prs``, ``kmap_dep`` and ``kmap_stage``
+(``dv/gl/replay/kmap_record_bind.sv``) then write the value of every input
+and output port of their instance at every rising clock edge, in hex, one
+line per cycle, to ``kmap_csr.hex``, ``kmap_prs.hex``, ``kmap_dep.hex`` and
+``kmap_stage0.hex`` to ``kmap_stage7.hex``. The test writes the first and
+last cycle of its counted window to ``window.txt``. The recording starts at
+the first clock edge, not at the window, because the netlist has to reach
+the state of the window through the same reset, memory sweep and
+programming as the RTL. The recorders are in every testbench build and stay
+idle without ``+record``. Each unit's ports are listed once, in
+``dv/gl/replay/<unit>_ports.vh``, which the recorder, the bind and the
+replay testbench include.
+
+``make replay`` compiles ``dv/gl/replay/kmap_replay_tb.v`` with each unit
+netlist, the PDK's cell models and the behavioral SRAM models (with
+``FUNCTIONAL``) in Icarus Verilog 13 with ``-gno-specify``, once per unit, so
+the eight stage instances share one build, and runs every instance on its own
+recording. The testbench drives the recorded inputs of a cycle at the falling
+clock edge and compares every output with its recorded RTL value 1 ns before
+the rising edge. Comparison starts when the unit's reset (the output of the
+top's reset synchronizer) is first released, and the run ends with the
+counted window. An output that differs from the RTL is a mismatch, and so is
+an unknown bit on an output within the window. Unknown bits before the window
+are counted but do not fail the run, because every flop and memory bit of
+the netlist starts unknown, and a register without reset stays so until it
+is first loaded, where the RTL starts from a random value. The run prints the
+first ten differences and the counts, and passes with no mismatch.
+
+During the counted window Icarus dumps the nets of the netlist module, not
+those inside the cell models, to a VCD file. ``dv/gl/replay/vcd_saif.py``
+turns it into a SAIF file per instance, with the time at 0, at 1 and unknown
+and the toggle count of every net, placed on the cell output pin that
+drives the net and on the unit's input ports, and the VCD is deleted. Every
+cell output of the netlist is annotated from simulation, so OpenSTA
+propagates nothing. A net is counted at its settled value in each time step
+of the zero-delay simulation, so no glitch is counted.
+
+``make power`` (``POWER_ACTIVITY=replay``, the default) runs
+``syn/power_unit.tcl`` once per unit netlist, which annotates the SAIF file of
+every instance of the unit in turn and reports its dynamic power (internal
+and switching), then ``syn/power_replay_sum.tcl`` prints every instance at
+both loads, their sum as the top and the ratio. ``REPLAY_POWER_UNITS`` takes
+a subset of the units, and the sum then names the instances it lacks and
+fails. The gated clock nets get the ideal clock's zero transition, as in the
+stage report below.
+
+Replay results
+~~~~~~~~~~~~~~
+
+The runs below were made on the RTL of commit 199e301 with the netlists of
+``make -j2 synth SYN_UNITS="kmap_csr kmap_prs kmap_stage kmap_dep"`` on that
+commit, on a shared machine. The replay testbench was that of commit 61d3e0e
+for the control unit with 100 headers and the parser at 10% load, and that of
+0de4f58 for the others, which counts alike and only lists the failing outputs
+instead of the first ten unknown ones. Both recordings start
+the counted window at cycle 11,726, after reset, memory sweep and
+programming. The window is 2,150 cycles at 10% load and 350 at full load with
+100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under 25 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - headers
+     - cycles compared, 10% / full load
+     - outputs that differ
+     - unknown outputs in the window, 10% / full load
+     - result
+   * - ``kmap_csr``
+     - 100
+     - 13,864 / 12,064
+     - 0
+     - 0 / 0
+     - pass
+   * - ``kmap_csr``
+     - 200
+     - 15,864 / 12,264
+     - 0
+     - 0 / 0
+     - pass
+   * - ``kmap_prs``
+     - 100
+     - 13,864 / 12,064
+     - 0
+     - 120 / 66
+     - fail
+   * - ``kmap_prs``
+     - 200
+     - not run
+     -
+     -
+     -
+   * - ``kmap_dep``
+     - 100
+     - not finished
+     -
+     -
+     -
+   * - ``kmap_stage``
+     - 100, 200
+     - not run, no netlist
+     -
+     -
+     -
+
+The control unit netlist (15,681 cells with eight stages) compiles in 2 s and replays a run in
+under 30 s at 0.07 GB. The parser netlist (761,965 cells) took 1 min 12 s and
+8.07 GB to compile and 2.5 to 3.2 minutes and 3.0 GB per run. The parser
+outputs no value that differs from the RTL in any compared cycle. Its
+failures are unknown bits in the first cycles of the window on
+``prs_phv_o``, ``prs_hv_o`` and ``prs_md_o``, the header outputs, whose
+registers have no reset and are first loaded when the first header of the
+window leaves the parser. The RTL starts them at a random value. The
+reported cycles hold only these three outputs, and the counts are multiples
+of three, but the runs do not record whether ``prs_vld_o`` was low in every
+one of those cycles. Unknown outputs before the window were 35,142 in both
+runs, on the same registers. The deparser netlist (532,993 cells) compiled in
+43 s at 5.6 GB, and its two runs with 100 headers had not ended after more
+than 20 minutes, when they were stopped. No replay writes a progress line
+before it ends, because Icarus buffers the log.
+
+The stage netlist was not written. Its ``make synth`` was ended by the
+machine's out-of-memory killer in technology mapping, with the other units'
+syntheses and other jobs of the shared machine running, and a second attempt
+did not fit in the time left. The eight stage replays, and with them the sum
+of the top and the ratio, have therefore not been run, and the power target
+is still measured only on RTL activity (Measured power below).
+
+``make power GL_HEADERS=100 REPLAY_POWER_UNITS=kmap_csr`` and the same with
+200 headers give the control unit 16.156 and 16.162 mW at 10% and full load
+with 100 headers, and 16.158 and 16.169 mW with 200. Nearly all of it is the
+internal power of its flops at the clock, which has no gate in the control
+unit. The sum then names the ten instances it lacks and fails. The parser's
+SAIF files were written but ``make power`` refuses them, because its replays
+failed.
 
 RTL activity
 ~~~~~~~~~~~~

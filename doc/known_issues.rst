@@ -112,8 +112,23 @@ Targets
        only the nets of the synthesized netlist traced, verilated in 27
        minutes at 10.1 GB into 1.2 GB of C++, which gcc compiled at 6 to
        11 MB a minute on two cores (Implementation results, Power). Those
-       builds were not repeated on this version, and ``make power`` with the
-       gate-level activity has not been run.
+       builds were not repeated on this version, and ``make power
+       POWER_ACTIVITY=gl`` has not been run.
+
+       The unit replay (``make record``, ``make replay``, ``make power``)
+       stands in for the gate-level top-level test and has run in part
+       (Implementation results, Replay results). The control unit netlist
+       matches the RTL in every cycle of both loads at 100 and 200 headers.
+       The parser netlist differs in no known value at 100 headers, but its
+       replays fail on unknown header outputs in the first cycles of the
+       window, before the first header of the window loads their registers,
+       which have no reset. The deparser replays at 100 headers were stopped
+       unfinished after more than 20 minutes. The stage netlist was not
+       written, because its synthesis was ended by the out-of-memory killer
+       of the shared machine, and a second attempt did not fit in the time.
+       No stage has been replayed, so the replay gives no figure for the top
+       and no ratio, and 100 against 200 headers has been compared for the
+       control unit alone (16.156 against 16.158 mW at 10% load).
 
        The effect of each low-load change of this version (read-data
        registers loaded from gated banks, counters of open cycles, macro

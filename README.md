@@ -102,7 +102,9 @@ The run fails if any of these fails.
 | `make test-gl` | `zonal_load10` and `zonal_load100` on that build, shortened to `GL_HEADERS` headers, each writing the switching activity of its counted window to a SAIF file beside its log in `build/testgl/<headers>`, not in CI |
 | `make tb-saif` | the eight-stage RTL testbench with Verilator's SAIF writer (`build/tbsaif`), without coverage, not in CI |
 | `make test-saif` | `zonal_load10` and `zonal_load100` on that build, shortened to `GL_HEADERS` headers, with the activity of each stage mapped onto the register, clock gate and macro outputs and the input ports of the stage netlist of `make synth`, in `build/testsaif/<headers>`, not in CI |
-| `make power` | OpenSTA dynamic power of the eight stage netlists at 10% and full load at the typical corner, from the SAIF files of `make test-gl`, or of `make test-saif` with `POWER_ACTIVITY=rtl`, split over `POWER_JOBS` sta processes, not in CI. The gate-level build has not been completed ([Known issues](doc/known_issues.rst)), so only `POWER_ACTIVITY=rtl` has been run. |
+| `make record` | `zonal_load10` and `zonal_load100` on the eight-stage RTL build, shortened to `GL_HEADERS` headers, with every input and output port of each unit instance (control unit, parser, deparser and the eight stages) written in every cycle to `build/record/<headers>/<test>`, not in CI |
+| `make replay` | each unit netlist of `make synth` alone in Icarus with the PDK's cell and memory models, driven by the recording of each of its instances, every output compared with the RTL in every cycle, and a SAIF file of the counted window per instance in `build/replay/<headers>/<test>`, not in CI |
+| `make power` | OpenSTA dynamic power at the typical corner of every unit instance at 10% and full load from the SAIF files of `make replay`, their sum for the top and the ratio (`make power-replay`). `POWER_ACTIVITY=gl` or `rtl` takes the eight stage netlists alone with the activity of `make test-gl` or `make test-saif`, split over `POWER_JOBS` sta processes. Not in CI |
 | `make frames` | rebuilds the zonal frames, their expectations and tables with scapy (`dv/tests/cases/gen_frames.py`) |
 
 The top-level testbench is built with Verilator at `-O1` (`TB_OPT`). The
@@ -166,6 +168,7 @@ which has run on each unit netlist alone.
 | mutant table, 18 rows of the units and 24 of the top level, each against its named test | 40 killed, m05 and m13 survived and are proved equivalent, none waived (see Known issues) | `make mutants` in the two-core `.ci/run` of commit c687d0f, `make mutants-equiv` for m05 and m13 in the same run |
 | clock gating, zonal program at 10% and full load | over the 417 frames of `dv/tests/cases/zonal_in.pcap`, sent once at each load, the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle, and only their carriage gates open for headers | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit c4a25a7 |
 | dynamic power of the zonal program, 10% against full load, at the typical corner | 197.7 mW against 797.9 mW (24.8%) for the eight stage netlists, target at most 30%, from RTL activity on the registers, clock gates, macro outputs and ports of the stage netlist with the rest propagated by OpenSTA, not from the gate-level test; parser, deparser and control unit not included | `make power POWER_ACTIVITY=rtl` at commit f65c4ea (RTL of 85300d6) |
+| unit netlist replay of `zonal_load10` and `zonal_load100` against the RTL, every output in every cycle | control unit passes at 100 and 200 headers, 16.2 mW at both loads; parser differs in no known value at 100 headers but fails on unknown header outputs before the first header of the window; deparser runs stopped unfinished; stage not replayed (no netlist), so no figure for the top | `make record`, `make replay` and `make power REPLAY_POWER_UNITS=kmap_csr` with `GL_HEADERS=100` and `200`, RTL of 199e301, testbench of 0de4f58, not in CI |
 | coverage | 99.0% of the line and branch points of `rtl/` (615 of 620 lines, 1,109 of 1,122 branches) and all 98 cover points of the test plan, from the two-stage and unit tests | `make coverage` in the `.ci/run` of commit c687d0f |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
 | layout of `kmap_pnr_rmw` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +0.613 / +0.397 ns at the slow corner and +4.230 / +0.158 ns at the fast one, 17,589 cells on a die of 802 um square | `make pnr PNR_UNIT=kmap_pnr_rmw` at commit 85300d6 |
@@ -173,8 +176,9 @@ which has run on each unit netlist alone.
 | netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known; the whole top was not run | `make gl-reset STAGES=1 GL_UNIT=<unit>` at commit 85300d6 |
 | CI time | 6,014 s on two cores (`taskset -c 0,1`) with every mutant row, 84% of the 120-minute limit, with the other six cores busy; eight free cores not measured; against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit c687d0f (see Known issues for its six eight-stage failures, fixed by c4a25a7) |
 
-No test is listed as a known failure. The CI time, layout and the method of
-the power figure are in Known issues.
+No test is listed as a known failure. The CI time, layout, the method of
+the power figure and the unit replays that failed or did not run are in
+Known issues.
 
 Synthesis, layout and the power measurement are described in
 [Implementation results](doc/implementation.rst).
