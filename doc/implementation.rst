@@ -748,10 +748,10 @@ programming. The window is 2,150 cycles at 10% load and 350 at full load with
      -
    * - ``kmap_dep``
      - 100
+     - stopped at cycle 10,000, before the window
+     - none listed up to there
+     - not reached
      - not finished
-     -
-     -
-     -
    * - ``kmap_stage``
      - 100, 200
      - not run, no netlist
@@ -771,9 +771,10 @@ reported cycles hold only these three outputs, and the counts are multiples
 of three, but the runs do not record whether ``prs_vld_o`` was low in every
 one of those cycles. Unknown outputs before the window were 35,142 in both
 runs, on the same registers. The deparser netlist (532,993 cells) compiled in
-43 s at 5.6 GB, and its two runs with 100 headers had not ended after more
-than 20 minutes, when they were stopped. No replay writes a progress line
-before it ends, because Icarus buffers the log.
+43 s at 5.6 GB. Its two runs with 100 headers were stopped after 22 minutes,
+about 7.5 cycles a second, at cycle 10,000, before the window, with no
+failing output listed up to there. Icarus buffers the log, so a run shows
+its progress lines only when it ends.
 
 The stage netlist was not written. Its ``make synth`` was ended by the
 machine's out-of-memory killer in technology mapping, with the other units'

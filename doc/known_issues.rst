@@ -123,7 +123,8 @@ Targets
        replays fail on unknown header outputs in the first cycles of the
        window, before the first header of the window loads their registers,
        which have no reset. The deparser replays at 100 headers were stopped
-       unfinished after more than 20 minutes. The stage netlist was not
+       after 22 minutes at cycle 10,000, before their window, with no
+       failing output up to there. The stage netlist was not
        written, because its synthesis was ended by the out-of-memory killer
        of the shared machine, and a second attempt did not fit in the time.
        No stage has been replayed, so the replay gives no figure for the top
