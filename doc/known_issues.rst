@@ -266,13 +266,22 @@ Verification
    * - item
      - state
    * - coverage in CI (``make coverage``)
-     - Met. In the ``.ci/run`` of commit c687d0f on two cores, the
-       two-stage and unit tests reach 615 of 620 line and 1,109 of 1,122
-       branch points of ``rtl/`` (99.0%), against the 90% target, with the
+     - Met. In the ``.ci/run`` of commit 9088570, the two-stage and unit
+       tests reach 600 of 605 line and 1,008 of 1,018 branch points of
+       ``rtl/`` (99.1%), against the 90% target, with the
        points of the SECDED constant functions excluded (evaluated at
        elaboration), and hit all 98 cover points of the test plan. Verilator
        places one line point per block and one branch point per arm of each
        ``if`` and ``case``. ``dv/coverage/known_misses.txt`` lists no miss.
+   * - per-pass copies of the program bank (``kmap_prog_bank``)
+     - Every unit instantiates the module with ``PASSES`` 1. The pass select
+       of ``PASSES`` above 1 has been linted only, with no test, because no
+       unit holds a register per pass yet.
+   * - deparser field map copy check in the eight-stage build
+     - ``kmap_fmap_copy_sva`` reads registers inside ``kmap_prs`` and
+       ``kmap_dep``, which the hierarchical eight-stage build cannot reach,
+       so the check runs in the flat two-stage build only. No test plants a
+       difference between the copies to show that the check fires.
    * - ternary entries 64 to 127 after a change to 128-entry mode
      - ``tern_modes`` writes chained entries, changes to 128-entry mode and
        reads entries 64 to 127 back with commands, but entry 1 of its chained
@@ -401,9 +410,13 @@ Verification
        one of the new epoch, and the unit-number compare of the forwarding is
        reached by ``rmw_unit`` only.
    * - CI time
-     - Inside the limit on two cores, not measured on eight. The aim is
-       about 30 minutes on eight cores and well inside the 120-minute limit
-       on two. The ``.ci/run`` of commit 3b43591 on a clean clone with an
+     - Inside the limit on two cores and on eight. The aim is about 30
+       minutes on eight cores and well inside the 120-minute limit on two.
+       The ``.ci/run`` of commit 9088570 on a clean clone with an empty home
+       folder and eight cores, beside one two-stage testbench build, passed
+       in 1,416 s with every row of the mutant table (40 killed, 2 proved
+       equivalent), 48 tests passed and coverage at 99.1% with 98 of 98
+       cover points. The ``.ci/run`` of commit 3b43591 on a clean clone with an
        empty home folder, pinned to two cores (``taskset -c 0,1``) while
        other builds and a layout run held the machine (load average 9 to 25
        on eight cores, 15 on average), passed in 3,232 s, 45% of the limit,

@@ -168,18 +168,18 @@ which has run on each unit netlist alone.
 | throughput, 64-byte frames with an exact entry written every 16 cycles | 2,000 headers accepted in 4,000 cycles, exact table applied in every stage | `make build/test/throughput.result` at commit c4a25a7 |
 | throughput with every table, 64-byte frames with an exact entry written every 16 cycles | 20,000 headers accepted back to back, exact, ternary and stateful tables applied in every stage, no slot lost | `make build/test/throughput_all.result` at commit c4a25a7 |
 | zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped: 33 by the firewall, 30 by the policer and 17 by the parser as runts) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make build/test/zonal.result build/test/frames_check.result` at commit c4a25a7 |
-| proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` in the two-core `.ci/run` of commit 3b43591 |
-| mutant table, 18 rows of the units and 24 of the top level, each against its named test | 40 killed, m05 and m13 survived and are proved equivalent, none waived (see Known issues) | `make mutants` in the two-core `.ci/run` of commit 3b43591, `make mutants-equiv` for m05 and m13 in the same run |
+| proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` in the `.ci/run` of commit 9088570 |
+| mutant table, 18 rows of the units and 24 of the top level, each against its named test | 40 killed, m05 and m13 survived and are proved equivalent, none waived (see Known issues) | `make mutants` in the `.ci/run` of commit 9088570, `make mutants-equiv` for m05 and m13 in the same run |
 | clock gating, zonal program at 10% and full load | over the 417 frames of `dv/tests/cases/zonal_in.pcap`, sent once at each load, the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle, and only their carriage gates open for headers | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit c4a25a7 |
 | activity counter gates, zonal program at 10% and full load | in each bypassed stage, over 8,490 counted cycles, only the gates of `PWR_SLOTS` (417 cycles), `PWR_OPEN[0]` (2,919) and `PWR_OPEN[7]` (2,919) open, and the event register gate opens in 6,255 cycles; in the five active stages the gate of `PWR_OPEN[7]` opens in up to 5,719 cycles, every other counter gate in at most 3,200 and the event register gate in 6,655; at full load (984 cycles) the bypassed stages open the same three gates, in 417, 423 and 423 cycles | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit e819c11 |
 | dynamic power of the zonal program, 10% against full load, at the typical corner | 197.7 mW against 797.9 mW (24.8%) for the eight stage netlists, target at most 30%, from RTL activity on the registers, clock gates, macro outputs and ports of the stage netlist with the rest propagated by OpenSTA, not from the gate-level test; parser, deparser and control unit not included | `make power POWER_ACTIVITY=rtl` at commit f65c4ea (RTL of 85300d6) |
-| coverage | 99.0% of the line and branch points of `rtl/` (615 of 620 lines, 1,109 of 1,122 branches) and all 98 cover points of the test plan, from the two-stage and unit tests | `make coverage` in the `.ci/run` of commit 3b43591 |
+| coverage | 99.1% of the line and branch points of `rtl/` (600 of 605 lines, 1,008 of 1,018 branches) and all 98 cover points of the test plan, from the two-stage and unit tests | `make coverage` in the `.ci/run` of commit 9088570 |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
 | layout of `kmap_pnr_rmw` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +0.613 / +0.397 ns at the slow corner and +4.230 / +0.158 ns at the fast one, 17,589 cells on a die of 802 um square | `make pnr PNR_UNIT=kmap_pnr_rmw` at commit 85300d6 |
 | layout of `kmap_csr` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +1.333 / +0.409 ns at the slow corner and +4.433 / +0.157 ns at the fast one, 32,314 cells on a die of 1,100 um square | `make pnr PNR_UNIT=kmap_csr` at commit 50a7f1e (the control unit has since changed in names and the shape of its corrected error sum, not laid out again) |
 | layout of `kmap_pnr_mu` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +2.544 / +0.335 ns at the slow corner and +4.176 / +0.136 ns at the fast one, 4,890 cells and three macros on a die of 2,520 by 480 um | `make pnr PNR_UNIT=kmap_pnr_mu` at commit 5cc2a99 |
 | netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known; the whole top was not run | `make gl-reset STAGES=1 GL_UNIT=<unit>` at commit 85300d6 |
-| CI time | 3,232 s on two cores (`taskset -c 0,1`) with every mutant row, 45% of the 120-minute limit, while other builds held the machine (load average 15 on eight cores); eight cores not measured; against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit 3b43591 |
+| CI time | 1,416 s on eight cores with every mutant row, with one two-stage testbench build beside it; 3,232 s on two cores (`taskset -c 0,1`), 45% of the 120-minute limit, while other builds held the machine (load average 15 on eight cores); against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit 9088570 (eight cores) and 3b43591 (two cores) |
 
 No test is listed as a known failure. The CI time, layout and the method of
 the power figure are in Known issues.
