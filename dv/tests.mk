@@ -122,6 +122,9 @@ TB_BINS := $(sort build/tb/Vtb_top build/tb2/Vtb_top $(TB_BIN))
 # the block's library could be archived from a class list that the other run
 # was rewriting. The rules below, which the -f of -MAKEFLAGS reads after
 # that makefile, take the makefile from the wrapper's one verilation.
+# The top's own verilation builds and links the model in a make of its
+# own, which would archive the block libraries a second time while the
+# hierarchical make is still archiving them, so the top waits for them.
 $(TB_BINS): %/Vtb_top: $(TB_DEPS)
 	@mkdir -p $*
 	@echo '%kmap_prog__Vclpkg__0.o: override OPT_FAST := -O0' > $*/tb_opt.mk
@@ -130,6 +133,9 @@ $(TB_BINS): %/Vtb_top: $(TB_DEPS)
 	@for block in kmap_stage kmap_prs kmap_dep; do \
 	  printf 'V%s/V%s.mk: V%s/%s.sv\n\t@true\n' $$block $$block $$block $$block >> $*/tb_opt.mk; \
 	done
+	@if [ $(call tb_hier,$*) = 1 ]; then \
+	  echo 'Vtb_top.mk: Vkmap_prs/libkmap_prs.a Vkmap_stage/libkmap_stage.a Vkmap_dep/libkmap_dep.a' >> $*/tb_opt.mk; \
+	fi
 	@start=$$(date +%s); \
 	MAKEFILES=$(CURDIR)/$*/tb_opt.mk verilator $(call tb_vflags,$*) --Mdir $* +define+KMAP_STAGES=$(call tb_stages,$*) -f $(TB_RTL_F) -f dv/sva/units/units.f \
 	  $(call tb_sv,$*) $(call tb_c,$*) > $*/build.log 2>&1 || { tail -40 $*/build.log; exit 1; }; \
