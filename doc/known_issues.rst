@@ -428,9 +428,9 @@ Verification
    * - CI time
      - Inside the limit on two cores and on eight. The aim is about 30
        minutes on eight cores and well inside the 120-minute limit on two.
-       The ``.ci/run`` of commit 9088570 on a clean clone with an empty home
-       folder and eight cores, beside one two-stage testbench build, passed
-       in 1,416 s with every row of the mutant table (40 killed, 2 proved
+       The ``.ci/run`` of commit 7234c29 on a clean clone with an empty home
+       folder and eight cores passed in 1,329 s with every row of the
+       mutant table (40 killed, 2 proved
        equivalent), 48 tests passed and coverage at 99.1% with 98 of 98
        cover points. The ``.ci/run`` of commit 3b43591 on a clean clone with an
        empty home folder, pinned to two cores (``taskset -c 0,1``) while

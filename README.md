@@ -182,7 +182,7 @@ which has run on each unit netlist alone.
 | layout of `kmap_csr` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +1.333 / +0.409 ns at the slow corner and +4.433 / +0.157 ns at the fast one, 32,314 cells on a die of 1,100 um square | `make pnr PNR_UNIT=kmap_csr` at commit 50a7f1e (the control unit has since changed in names and the shape of its corrected error sum, not laid out again) |
 | layout of `kmap_pnr_mu` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +2.544 / +0.335 ns at the slow corner and +4.176 / +0.136 ns at the fast one, 4,890 cells and three macros on a die of 2,520 by 480 um | `make pnr PNR_UNIT=kmap_pnr_mu` at commit 5cc2a99 |
 | netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known; the whole top was not run | `make gl-reset STAGES=1 GL_UNIT=<unit>` at commit 85300d6 |
-| CI time | 1,416 s on eight cores with every mutant row, with one two-stage testbench build beside it; 3,232 s on two cores (`taskset -c 0,1`), 45% of the 120-minute limit, while other builds held the machine (load average 15 on eight cores); against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit 9088570 (eight cores) and 3b43591 (two cores) |
+| CI time | 1,329 s on eight cores with every mutant row; 3,232 s on two cores (`taskset -c 0,1`), 45% of the 120-minute limit, while other builds held the machine (load average 15 on eight cores); against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit 7234c29 (eight cores) and 3b43591 (two cores) |
 
 No test is listed as a known failure. The CI time, layout, the method of
 the power figure and the unit replays that failed or did not run are in
