@@ -14,6 +14,8 @@
 #define KMAP_STATUS              0x008u
 #define KMAP_COMMIT              0x00Cu
 #define KMAP_CMD                 0x010u
+#define KMAP_PASS                0x018u
+#define KMAP_ARB                 0x01Cu
 #define KMAP_STAGING(n)          (0x040u + 4u * (unsigned)(n))
 #define KMAP_RDATA(n)            (0x0C0u + 4u * (unsigned)(n))
 #define KMAP_ERR_SBE             0x200u
@@ -24,9 +26,15 @@
 #define KMAP_PKT_IN              0x220u
 #define KMAP_PKT_OUT             0x224u
 #define KMAP_PKT_DROP            0x228u
+#define KMAP_PKT_EGR             0x22Cu
 
 #define KMAP_ID_VALUE            0x4B4D4150u
 #define KMAP_N_STAGING           24u
+
+/* program pass select and arbitration weights */
+#define KMAP_PASS_INGRESS        0u
+#define KMAP_PASS_EGRESS         1u
+#define KMAP_ARB_WEIGHTS(ing, egr) (((unsigned)(ing) & 0xFu) | (((unsigned)(egr) & 0xFu) << 8))
 
 /* status */
 #define KMAP_STATUS_SWEEP_DONE      (1u << 0)
@@ -86,6 +94,12 @@
 #define KMAP_DEP_DSC_QUEUE       0x088u
 #define KMAP_DEP_DSC_FLAGS       0x08Cu
 #define KMAP_DEP_DSC_REASON      0x090u
+#define KMAP_DEP_DSC_BRIDGE      0x094u
+
+/* bits of the descriptor flags container */
+#define KMAP_DFLAG_DROP          (1u << 0)
+#define KMAP_DFLAG_MIRROR        (1u << 1)
+#define KMAP_DFLAG_EGR           (1u << 2)
 
 /* stage program */
 #define KMAP_KX_XLANE(w)         (0x000u + 4u * (unsigned)(w))

@@ -39,6 +39,40 @@ localparam integer TU_FLEN_W = 16;
 localparam integer TU_TS_LO = 24;
 localparam integer TU_TS_W = 64;
 
+// egress input tuser fields
+localparam integer EGR_TUSER_W = 192;
+localparam integer ETU_EPORT_LO = 0;
+localparam integer ETU_FLEN_LO = 8;
+localparam integer ETU_TS_LO = 24;
+localparam integer ETU_IPORT_LO = 88;
+localparam integer ETU_QUEUE_LO = 96;
+localparam integer ETU_QDEPTH_LO = 104;
+localparam integer ETU_QDELAY_LO = 120;
+localparam integer ETU_EPOCH = 152;
+localparam integer ETU_BRIDGE_LO = 160;
+localparam integer PORT_W = 8;
+localparam integer QUEUE_W = 8;
+localparam integer QDEPTH_W = 16;
+localparam integer QDELAY_W = 32;
+localparam integer BRIDGE_W = 32;
+
+// tuser carried by the parse steps: the ingress fields at their input
+// positions (the ingress port, frame length and timestamp of either pass),
+// then the egress fields and the pass, zero for an ingress header
+localparam integer PTU_EPORT_LO = 88;
+localparam integer PTU_QUEUE_LO = 96;
+localparam integer PTU_QDEPTH_LO = 104;
+localparam integer PTU_QDELAY_LO = 120;
+localparam integer PTU_IEPOCH = 152;
+localparam integer PTU_PASS = 153;
+localparam integer PTU_BRIDGE_LO = 154;
+localparam integer PTU_W = 186;
+
+// passes
+localparam integer N_PASS = 2;
+localparam integer PASS_INGRESS = 0;
+localparam integer PASS_EGRESS = 1;
+
 // packet header vector: byte b of the vector is phv[8*b+7:8*b]
 localparam integer N_CONT = 96;
 localparam integer N_CONT_CLASS = 32;
@@ -80,13 +114,21 @@ localparam integer MD_IPVLD = 126;
 localparam integer MD_IPHDR_LO = 127;
 localparam integer MD_IPHDR_W = 5;
 localparam integer MD_ERR = 132;
-localparam integer MD_W = 133;
+localparam integer MD_PASS = 133;
+localparam integer MD_W = 134;
 
 // field map metadata bytes
 localparam integer MDB_PORT = 0;
 localparam integer MDB_FLEN = 1;
 localparam integer MDB_TS = 3;
-localparam integer MDB_BYTES = 16;
+localparam integer MDB_EPORT = 11;
+localparam integer MDB_QUEUE = 12;
+localparam integer MDB_QDEPTH = 13;
+localparam integer MDB_QDELAY = 15;
+localparam integer MDB_BRIDGE = 19;
+localparam integer MDB_IEPOCH = 23;
+localparam integer MDB_PASS = 24;
+localparam integer MDB_BYTES = 32;
 
 // next-table number that applies no further stage, as does any number above
 // the last stage
@@ -117,6 +159,10 @@ localparam integer DSC_OUTLEN_LO = 72;
 localparam integer DSC_OUTLEN_W = 8;
 localparam integer DSC_PEND_LO = 80;
 localparam integer DSC_PEND_W = 8;
+localparam integer DSC_PASS = 88;
+localparam integer DSC_EGR = 89;
+localparam integer DSC_BRIDGE_LO = 96;
+localparam integer DSC_BRIDGE_W = 32;
 
 // drop reasons
 localparam [7:0] RSN_NONE = 8'h00;

@@ -16,6 +16,8 @@ localparam [11:0] REG_VERSION = 12'h004;
 localparam [11:0] REG_STATUS = 12'h008;
 localparam [11:0] REG_COMMIT = 12'h00C;
 localparam [11:0] REG_CMD = 12'h010;
+localparam [11:0] REG_PASS = 12'h018;
+localparam [11:0] REG_ARB = 12'h01C;
 localparam [11:0] REG_STAGING = 12'h040;
 localparam [11:0] REG_RDATA = 12'h0C0;
 localparam [11:0] REG_ERR_SBE = 12'h200;
@@ -26,9 +28,10 @@ localparam [11:0] REG_IRQ_ENABLE = 12'h214;
 localparam [11:0] REG_PKT_IN = 12'h220;
 localparam [11:0] REG_PKT_OUT = 12'h224;
 localparam [11:0] REG_PKT_DROP = 12'h228;
+localparam [11:0] REG_PKT_EGR = 12'h22C;
 
 localparam [31:0] KMAP_ID = 32'h4B4D_4150;
-localparam [31:0] KMAP_VERSION = 32'h0001_0000;
+localparam [31:0] KMAP_VERSION = 32'h0001_0100;
 localparam integer N_STAGING = 24;
 localparam integer STAGING_W = 768;
 
@@ -43,6 +46,14 @@ localparam integer ST_CMD_SBE = 6;
 localparam integer ST_CMD_DBE = 7;
 localparam integer ST_COMMIT_REFUSED = 8;
 localparam integer ST_WRITE_REFUSED = 9;
+
+// fields of REG_PASS and REG_ARB
+localparam integer PASS_SEL = 0;
+localparam integer ARB_ING_LO = 0;
+localparam integer ARB_EGR_LO = 8;
+localparam integer ARB_W = 4;
+localparam [3:0] ARB_ING_RESET = 4'd7;
+localparam [3:0] ARB_EGR_RESET = 4'd1;
 
 // indirect command fields
 localparam integer CMD_TGT_LO = 0;
@@ -109,10 +120,11 @@ localparam [10:0] DEP_DSC_MCAST = 11'h084;
 localparam [10:0] DEP_DSC_QUEUE = 11'h088;
 localparam [10:0] DEP_DSC_FLAGS = 11'h08C;
 localparam [10:0] DEP_DSC_REASON = 11'h090;
+localparam [10:0] DEP_DSC_BRIDGE = 11'h094;
 
 // fields of DEP_ORDER and DEP_DSC_*
 localparam integer N_DEP_ORDER = 32;
-localparam integer N_DEP_DSC = 5;
+localparam integer N_DEP_DSC = 6;
 localparam integer DSEL_IDX_W = 5;
 localparam integer DSEL_EN = 7;
 localparam integer DSC_SEL_PORT = 0;
@@ -120,6 +132,12 @@ localparam integer DSC_SEL_MCAST = 1;
 localparam integer DSC_SEL_QUEUE = 2;
 localparam integer DSC_SEL_FLAGS = 3;
 localparam integer DSC_SEL_REASON = 4;
+localparam integer DSC_SEL_BRIDGE = 5;
+
+// bits of the flags container
+localparam integer DFLAG_DROP = 0;
+localparam integer DFLAG_MIRROR = 1;
+localparam integer DFLAG_EGR = 2;
 
 // stage program
 localparam [10:0] KX_XLANE = 11'h000;
