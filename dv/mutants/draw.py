@@ -165,6 +165,16 @@ def logic_lines(path):
         yield number, code
 
 
+def changed_lines(path, since):
+    diff = subprocess.run(["git", "diff", "-U0", since, "HEAD", "--", path], capture_output=True, text=True,
+                          check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
 def mutate(code, number):
     # a wider declaration or part-select only pads with zeros, so ranges are left alone
     declaration = re.match(r"(wire|reg)\b[^=]*=", code)
@@ -216,7 +226,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", type=int, default=0, help="rows to append to an existing table")
     parser.add_argument("--units", nargs="*", help="draw only from these units, for a unit that joins later")
+    parser.add_argument("--since", help="draw only from lines added or changed after this commit")
     args = parser.parse_args()
+    if args.since and not args.add:
+        sys.exit("--since only adds rows (--add N)")
 
     files = subprocess.run(["git", "ls-files", "rtl/"], capture_output=True, text=True, check=True).stdout.split()
     pools = {}
@@ -225,7 +238,10 @@ def main():
         if args.units and unit not in args.units:
             continue
         if unit and path.endswith(".v"):
+            fresh = changed_lines(path, args.since) if args.since else None
             for number, code in logic_lines(path):
+                if fresh is not None and number not in fresh:
+                    continue
                 kind = "control" if is_control(code) else "data"
                 pools.setdefault(unit, {"control": [], "data": []})[kind].append((path, number, code))
 
