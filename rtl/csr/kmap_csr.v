@@ -7,6 +7,7 @@ module kmap_csr #(
     prs_epoch,
     prs_flip_ack,
     prs_pkt_in,
+    prs_pkt_egr,
     dep_pkt_out,
     dep_pkt_drop,
     s_axil_awvalid,
@@ -37,6 +38,8 @@ module kmap_csr #(
     csr_cfg_dep_sel,
     csr_cfg_wdata,
     csr_cfg_copy,
+    csr_cfg_pass,
+    csr_arb_weights,
     prs_cfg_rdata,
     prs_cfg_hit,
     dep_cfg_rdata,
@@ -99,6 +102,8 @@ module kmap_csr #(
   localparam [WORD_W-1:0] W_STATUS = REG_STATUS[11:2];
   localparam [WORD_W-1:0] W_COMMIT = REG_COMMIT[11:2];
   localparam [WORD_W-1:0] W_CMD = REG_CMD[11:2];
+  localparam [WORD_W-1:0] W_PASS = REG_PASS[11:2];
+  localparam [WORD_W-1:0] W_ARB = REG_ARB[11:2];
   localparam [WORD_W-1:0] W_STAGING = REG_STAGING[11:2];
   localparam [WORD_W-1:0] W_RDATA = REG_RDATA[11:2];
   localparam [WORD_W-1:0] W_ERR_SBE = REG_ERR_SBE[11:2];
@@ -109,6 +114,7 @@ module kmap_csr #(
   localparam [WORD_W-1:0] W_PKT_IN = REG_PKT_IN[11:2];
   localparam [WORD_W-1:0] W_PKT_OUT = REG_PKT_OUT[11:2];
   localparam [WORD_W-1:0] W_PKT_DROP = REG_PKT_DROP[11:2];
+  localparam [WORD_W-1:0] W_PKT_EGR = REG_PKT_EGR[11:2];
   localparam [WORD_W-1:0] W_STAGING_END = W_STAGING + N_STAGING[WORD_W-1:0];
   localparam [WORD_W-1:0] W_RDATA_END = W_RDATA + N_STAGING[WORD_W-1:0];
 
@@ -132,6 +138,7 @@ module kmap_csr #(
   input wire prs_epoch;
   input wire prs_flip_ack;
   input wire prs_pkt_in;
+  input wire prs_pkt_egr;
   input wire dep_pkt_out;
   input wire dep_pkt_drop;
 
@@ -164,6 +171,8 @@ module kmap_csr #(
   output reg csr_cfg_dep_sel;
   output reg [AXIL_DW-1:0] csr_cfg_wdata;
   output reg csr_cfg_copy;
+  output reg csr_cfg_pass;
+  output wire [2*ARB_W-1:0] csr_arb_weights;
   input wire [AXIL_DW-1:0] prs_cfg_rdata;
   input wire prs_cfg_hit;
   input wire [AXIL_DW-1:0] dep_cfg_rdata;
@@ -287,6 +296,11 @@ module kmap_csr #(
   reg [AXIL_DW-1:0] csr_pkt_in;
   reg [AXIL_DW-1:0] csr_pkt_out;
   reg [AXIL_DW-1:0] csr_pkt_drop;
+  reg [AXIL_DW-1:0] csr_pkt_egr;
+  reg [ARB_W-1:0] csr_arb_ing;
+  reg [ARB_W-1:0] csr_arb_egr;
+  wire csr_wr_pass_c1;
+  wire csr_wr_arb_c1;
   wire [STATUS_W-1:0] csr_status;
   wire [STATUS_W-1:0] csr_status_clr_c1;
   wire [IRQ_W-1:0] csr_irq_set;
@@ -399,6 +413,11 @@ module kmap_csr #(
       W_STATUS: csr_global_rd_data_c1[STATUS_W-1:0] = csr_status;
       W_COMMIT: csr_global_rd_data_c1 = {AXIL_DW{1'b0}};
       W_CMD: csr_global_rd_data_c1[CMD_W-1:0] = csr_cmd;
+      W_PASS: csr_global_rd_data_c1[PASS_SEL] = csr_cfg_pass;
+      W_ARB: begin
+        csr_global_rd_data_c1[ARB_ING_LO+:ARB_W] = csr_arb_ing;
+        csr_global_rd_data_c1[ARB_EGR_LO+:ARB_W] = csr_arb_egr;
+      end
       W_ERR_SBE: csr_global_rd_data_c1 = csr_err_sbe;
       W_ERR_DBE: csr_global_rd_data_c1 = csr_err_dbe;
       W_ERR_LOG: csr_global_rd_data_c1[LOG_W-1:0] = csr_err_log;
@@ -407,6 +426,7 @@ module kmap_csr #(
       W_PKT_IN: csr_global_rd_data_c1 = csr_pkt_in;
       W_PKT_OUT: csr_global_rd_data_c1 = csr_pkt_out;
       W_PKT_DROP: csr_global_rd_data_c1 = csr_pkt_drop;
+      W_PKT_EGR: csr_global_rd_data_c1 = csr_pkt_egr;
       default: begin
         csr_global_rd_hit_c1 = csr_in_staging_c1 | csr_in_rdata_c1;
         if (csr_in_staging_c1) begin
@@ -421,7 +441,8 @@ module kmap_csr #(
   // writable global registers
   always @* begin
     case (csr_word_c1)
-      W_STATUS, W_COMMIT, W_CMD, W_ERR_SBE, W_ERR_DBE, W_ERR_LOG, W_IRQ_STATUS, W_IRQ_ENABLE:
+      W_STATUS, W_COMMIT, W_CMD, W_PASS, W_ARB, W_ERR_SBE, W_ERR_DBE, W_ERR_LOG, W_IRQ_STATUS,
+          W_IRQ_ENABLE:
       csr_global_wr_hit_c1 = 1'b1;
       default: csr_global_wr_hit_c1 = csr_in_staging_c1;
     endcase
@@ -431,6 +452,8 @@ module kmap_csr #(
   assign csr_wr_status_c1 = csr_global_wr_c1 & (csr_word_c1 == W_STATUS);
   assign csr_wr_commit_c1 = csr_global_wr_c1 & (csr_word_c1 == W_COMMIT);
   assign csr_wr_cmd_c1 = csr_global_wr_c1 & (csr_word_c1 == W_CMD);
+  assign csr_wr_pass_c1 = csr_global_wr_c1 & (csr_word_c1 == W_PASS);
+  assign csr_wr_arb_c1 = csr_global_wr_c1 & (csr_word_c1 == W_ARB);
   assign csr_wr_staging_c1 = csr_global_wr_c1 & csr_in_staging_c1;
   assign csr_wr_sbe_c1 = csr_global_wr_c1 & (csr_word_c1 == W_ERR_SBE);
   assign csr_wr_dbe_c1 = csr_global_wr_c1 & (csr_word_c1 == W_ERR_DBE);
@@ -755,12 +778,32 @@ module kmap_csr #(
     end
   end
 
+  // pass select and arbitration weights
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_cfg_pass <= PASS_INGRESS[0];
+      csr_arb_ing  <= ARB_ING_RESET;
+      csr_arb_egr  <= ARB_EGR_RESET;
+    end else begin
+      if (csr_wr_pass_c1) begin
+        csr_cfg_pass <= csr_acc_wdata_c1[PASS_SEL];
+      end
+      if (csr_wr_arb_c1) begin
+        csr_arb_ing <= csr_acc_wdata_c1[ARB_ING_LO+:ARB_W];
+        csr_arb_egr <= csr_acc_wdata_c1[ARB_EGR_LO+:ARB_W];
+      end
+    end
+  end
+
+  assign csr_arb_weights = {csr_arb_egr, csr_arb_ing};
+
   // packet counters
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_pkt_in   <= {AXIL_DW{1'b0}};
       csr_pkt_out  <= {AXIL_DW{1'b0}};
       csr_pkt_drop <= {AXIL_DW{1'b0}};
+      csr_pkt_egr  <= {AXIL_DW{1'b0}};
     end else begin
       if (prs_pkt_in) begin
         csr_pkt_in <= csr_pkt_in + 1'b1;
@@ -770,6 +813,9 @@ module kmap_csr #(
       end
       if (dep_pkt_drop) begin
         csr_pkt_drop <= csr_pkt_drop + 1'b1;
+      end
+      if (prs_pkt_egr) begin
+        csr_pkt_egr <= csr_pkt_egr + 1'b1;
       end
     end
   end

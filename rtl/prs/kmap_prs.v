@@ -8,6 +8,14 @@ module kmap_prs (
     s_axis_tkeep,
     s_axis_tlast,
     s_axis_tuser,
+    s_axis_egr_tvalid,
+    s_axis_egr_tready,
+    s_axis_egr_tdata,
+    s_axis_egr_tkeep,
+    s_axis_egr_tlast,
+    s_axis_egr_tuser,
+    csr_cfg_pass,
+    csr_arb_weights,
     csr_cfg_sel,
     csr_cfg_wr,
     csr_cfg_rd,
@@ -35,11 +43,13 @@ module kmap_prs (
     prs_flip_ack,
     prs_epoch,
     prs_pkt_in,
+    prs_pkt_egr,
     prs_vld_o,
     prs_phv_o,
     prs_hv_o,
     prs_md_o,
     prs_epochs_o,
+    prs_passes_o,
     prs_reaches_o
 );
 
@@ -71,6 +81,16 @@ module kmap_prs (
   input wire [AXIS_KEEP_W-1:0] s_axis_tkeep;
   input wire s_axis_tlast;
   input wire [IN_TUSER_W-1:0] s_axis_tuser;
+
+  input wire s_axis_egr_tvalid;
+  output wire s_axis_egr_tready;
+  input wire [AXIS_W-1:0] s_axis_egr_tdata;
+  input wire [AXIS_KEEP_W-1:0] s_axis_egr_tkeep;
+  input wire s_axis_egr_tlast;
+  input wire [EGR_TUSER_W-1:0] s_axis_egr_tuser;
+
+  input wire csr_cfg_pass;
+  input wire [2*ARB_W-1:0] csr_arb_weights;
 
   input wire csr_cfg_sel;
   input wire csr_cfg_wr;
@@ -105,12 +125,14 @@ module kmap_prs (
   output wire prs_flip_ack;
   output wire prs_epoch;
   output wire prs_pkt_in;
+  output wire prs_pkt_egr;
 
   output wire prs_vld_o;
   output wire [PHV_W-1:0] prs_phv_o;
   output wire [N_HDR-1:0] prs_hv_o;
   output wire [MD_W-1:0] prs_md_o;
   output wire [N_ISO_GROUP-1:0] prs_epochs_o;
+  output wire [N_ISO_GROUP-1:0] prs_passes_o;
   output wire [N_ISO_GROUP-1:0] prs_reaches_o;
 
   // own slot copy
@@ -125,10 +147,10 @@ module kmap_prs (
       .slot_phase    (slot_phase)
   );
 
-  wire [START_W-1:0] prs_start_b0;
-  wire [START_W-1:0] prs_start_b1;
-  wire [PACE_W-1:0] prs_pace_b0;
-  wire [PACE_W-1:0] prs_pace_b1;
+  wire [N_PASS*START_W-1:0] prs_start_b0;
+  wire [N_PASS*START_W-1:0] prs_start_b1;
+  wire [N_PASS*PACE_W-1:0] prs_pace_b0;
+  wire [N_PASS*PACE_W-1:0] prs_pace_b1;
   wire [N_HDR-1:0] prs_ipv4_b0;
   wire [N_HDR-1:0] prs_ipv4_b1;
   wire [N_HDR*HLEN_W-1:0] prs_hlen_b0;
@@ -140,7 +162,7 @@ module kmap_prs (
   wire [N_LINK-1:0] link_vld;
   wire [N_LINK-1:0] link_epoch;
   wire [N_LINK*WIN_W-1:0] link_win;
-  wire [N_LINK*IN_TUSER_W-1:0] link_tuser;
+  wire [N_LINK*PTU_W-1:0] link_tuser;
   wire [N_LINK*POS_W-1:0] link_pos;
   wire [N_LINK-1:0] link_adv;
   wire [N_LINK*HLEN_W-1:0] link_advance_len;
@@ -189,6 +211,7 @@ module kmap_prs (
       .clk          (gclk_cfg),
       .rst_n        (rst_n),
       .prs_epoch    (prs_epoch),
+      .csr_cfg_pass (csr_cfg_pass),
       .csr_cfg_sel  (csr_cfg_sel),
       .csr_cfg_wr   (csr_cfg_wr),
       .csr_cfg_rd   (csr_cfg_rd),
@@ -211,37 +234,45 @@ module kmap_prs (
   );
 
   kmap_prs_in u_in (
-      .clk           (clk),
-      .gclk_pipe     (gclk_pipe),
-      .rst_n         (rst_n),
-      .slot_phase    (slot_phase),
-      .slot_hold     (slot_hold),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tkeep  (s_axis_tkeep),
-      .s_axis_tlast  (s_axis_tlast),
-      .s_axis_tuser  (s_axis_tuser),
-      .csr_sweep_done(csr_sweep_done),
-      .csr_flip_req  (csr_flip_req),
-      .stg_roles_diff(stg_roles_diff),
-      .stg_bubble_req(stg_bubble_req),
-      .prs_flip_ack  (prs_flip_ack),
-      .prs_epoch     (prs_epoch),
-      .prs_pkt_in    (prs_pkt_in),
-      .prs_start_b0  (prs_start_b0),
-      .prs_start_b1  (prs_start_b1),
-      .prs_pace_b0   (prs_pace_b0),
-      .prs_pace_b1   (prs_pace_b1),
-      .in_vld_c2     (link_vld[0]),
-      .in_epoch_c2   (link_epoch[0]),
-      .in_win_c2     (link_win[0+:WIN_W]),
-      .in_tuser_c2   (link_tuser[0+:IN_TUSER_W]),
-      .in_state_c2   (link_state[0+:PST_W]),
-      .in_la_c2      (link_la[0+:LA_W]),
-      .in_drop_c2    (link_drop[0]),
-      .in_reason_c2  (link_reason[0+:8]),
-      .in_bank_en    (in_bank_en)
+      .clk              (clk),
+      .gclk_pipe        (gclk_pipe),
+      .rst_n            (rst_n),
+      .slot_phase       (slot_phase),
+      .slot_hold        (slot_hold),
+      .s_axis_tvalid    (s_axis_tvalid),
+      .s_axis_tready    (s_axis_tready),
+      .s_axis_tdata     (s_axis_tdata),
+      .s_axis_tkeep     (s_axis_tkeep),
+      .s_axis_tlast     (s_axis_tlast),
+      .s_axis_tuser     (s_axis_tuser),
+      .s_axis_egr_tvalid(s_axis_egr_tvalid),
+      .s_axis_egr_tready(s_axis_egr_tready),
+      .s_axis_egr_tdata (s_axis_egr_tdata),
+      .s_axis_egr_tkeep (s_axis_egr_tkeep),
+      .s_axis_egr_tlast (s_axis_egr_tlast),
+      .s_axis_egr_tuser (s_axis_egr_tuser),
+      .csr_sweep_done   (csr_sweep_done),
+      .csr_flip_req     (csr_flip_req),
+      .csr_arb_weights  (csr_arb_weights),
+      .stg_roles_diff   (stg_roles_diff),
+      .stg_bubble_req   (stg_bubble_req),
+      .prs_flip_ack     (prs_flip_ack),
+      .prs_epoch        (prs_epoch),
+      .prs_pkt_in       (prs_pkt_in),
+      .prs_pkt_egr      (prs_pkt_egr),
+      .prs_start_b0     (prs_start_b0),
+      .prs_start_b1     (prs_start_b1),
+      .prs_pace_b0      (prs_pace_b0),
+      .prs_pace_b1      (prs_pace_b1),
+      .in_vld_c2        (link_vld[0]),
+      .in_epoch_c2      (link_epoch[0]),
+      .in_win_c2        (link_win[0+:WIN_W]),
+      .in_tuser_c2      (link_tuser[0+:PTU_W]),
+      .in_state_c2      (link_state[0+:PST_W]),
+      .in_la_c2         (link_la[0+:LA_W]),
+      .in_drop_c2       (link_drop[0]),
+      .in_reason_c2     (link_reason[0+:8]),
+      .in_bank_en       (in_bank_en)
   );
 
   // link 0
@@ -319,7 +350,7 @@ module kmap_prs (
           .stp_vld_i         (link_vld[k]),
           .stp_epoch_i       (link_epoch[k]),
           .stp_win_i         (link_win[k*WIN_W+:WIN_W]),
-          .stp_tuser_i       (link_tuser[k*IN_TUSER_W+:IN_TUSER_W]),
+          .stp_tuser_i       (link_tuser[k*PTU_W+:PTU_W]),
           .stp_state_i       (link_state[k*PST_W+:PST_W]),
           .stp_pos_i         (link_pos[k*POS_W+:POS_W]),
           .stp_adv_i         (link_adv[k]),
@@ -335,7 +366,7 @@ module kmap_prs (
           .stp_vld_o         (link_vld[k+1]),
           .stp_epoch_o       (link_epoch[k+1]),
           .stp_win_o         (link_win[(k+1)*WIN_W+:WIN_W]),
-          .stp_tuser_o       (link_tuser[(k+1)*IN_TUSER_W+:IN_TUSER_W]),
+          .stp_tuser_o       (link_tuser[(k+1)*PTU_W+:PTU_W]),
           .stp_state_o       (link_state[(k+1)*PST_W+:PST_W]),
           .stp_pos_o         (link_pos[(k+1)*POS_W+:POS_W]),
           .stp_adv_o         (link_adv[k+1]),
@@ -366,7 +397,7 @@ module kmap_prs (
       .ext_vld_c18         (link_vld[N_PSTEP]),
       .ext_epoch_c18       (link_epoch[N_PSTEP]),
       .ext_win_c18         (link_win[N_PSTEP*WIN_W+:WIN_W]),
-      .ext_tuser_c18       (link_tuser[N_PSTEP*IN_TUSER_W+:IN_TUSER_W]),
+      .ext_tuser_c18       (link_tuser[N_PSTEP*PTU_W+:PTU_W]),
       .ext_pos_c18         (link_pos[N_PSTEP*POS_W+:POS_W]),
       .ext_adv_c18         (link_adv[N_PSTEP]),
       .ext_advance_len_c18 (link_advance_len[N_PSTEP*HLEN_W+:HLEN_W]),
@@ -385,6 +416,7 @@ module kmap_prs (
       .prs_hv_o            (prs_hv_o),
       .prs_md_o            (prs_md_o),
       .prs_epochs_o        (prs_epochs_o),
+      .prs_passes_o        (prs_passes_o),
       .prs_reaches_o       (prs_reaches_o),
       .ext_bank_en         (ext_bank_en)
   );

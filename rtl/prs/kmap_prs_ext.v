@@ -29,6 +29,7 @@ module kmap_prs_ext (
     prs_hv_o,
     prs_md_o,
     prs_epochs_o,
+    prs_passes_o,
     prs_reaches_o,
     ext_bank_en
 );
@@ -53,18 +54,15 @@ module kmap_prs_ext (
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
-  // verilator lint_off UNUSEDSIGNAL
-  // only the first-table field is used after the steps
-  input wire [START_W-1:0] prs_start_b0;
-  input wire [START_W-1:0] prs_start_b1;
-  // verilator lint_on UNUSEDSIGNAL
+  input wire [N_PASS*START_W-1:0] prs_start_b0;
+  input wire [N_PASS*START_W-1:0] prs_start_b1;
   input wire [N_CONT*FM_W-1:0] prs_fmap_b0;
   input wire [N_CONT*FM_W-1:0] prs_fmap_b1;
 
   input wire ext_vld_c18;
   input wire ext_epoch_c18;
   input wire [WIN_W-1:0] ext_win_c18;
-  input wire [IN_TUSER_W-1:0] ext_tuser_c18;
+  input wire [PTU_W-1:0] ext_tuser_c18;
   input wire [POS_W-1:0] ext_pos_c18;
   input wire ext_adv_c18;
   input wire [HLEN_W-1:0] ext_advance_len_c18;
@@ -84,6 +82,7 @@ module kmap_prs_ext (
   output reg [N_HDR-1:0] prs_hv_o;
   output reg [MD_W-1:0] prs_md_o;
   output reg [N_ISO_GROUP-1:0] prs_epochs_o;
+  output reg [N_ISO_GROUP-1:0] prs_passes_o;
   output reg [N_ISO_GROUP-1:0] prs_reaches_o;
   output wire ext_bank_en;
 
@@ -101,7 +100,7 @@ module kmap_prs_ext (
   wire [PHV_BYTES-1:0] ext_ok_c18;
 
   reg ext_epoch_c19;
-  reg [IN_TUSER_W-1:0] ext_tuser_c19;
+  reg [PTU_W-1:0] ext_tuser_c19;
   reg ext_drop_c19;
   reg [MD_REASON_W-1:0] ext_reason_c19;
   reg [POS_W-1:0] ext_pend_c19;
@@ -116,7 +115,7 @@ module kmap_prs_ext (
   wire [N_CONT*SEL_W-1:0] ext_sel_c19;
 
   reg ext_epoch_c20;
-  reg [IN_TUSER_W-1:0] ext_tuser_c20;
+  reg [PTU_W-1:0] ext_tuser_c20;
   reg ext_drop_c20;
   reg [MD_REASON_W-1:0] ext_reason_c20;
   reg [POS_W-1:0] ext_pend_c20;
@@ -128,6 +127,11 @@ module kmap_prs_ext (
   reg [PHV_BYTES-1:0] ext_ok_c20;
 
   wire [PHV_W-1:0] ext_phv_c21;
+  wire ext_pass_c20;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the first-table field is used after the steps
+  wire [N_PASS*START_W-1:0] ext_start_ep_c20;
+  // verilator lint_on UNUSEDSIGNAL
   wire [MD_NTBL_W-1:0] ext_first_c21;
   wire ext_ipvld_c21;
   wire [MD_W-1:0] ext_md_c21;
@@ -214,7 +218,23 @@ module kmap_prs_ext (
   // byte source select
   assign ext_src_c19[0+:WIN_W] = ext_win_c18;
   assign ext_src_c19[8*META_BASE+:8*MDB_BYTES] = {
-    {8 * (MDB_BYTES - MDB_TS - 8) {1'b0}},
+    {8 * (MDB_BYTES - MDB_PASS - 1) {1'b0}},
+    7'd0,
+    ext_tuser_c19[PTU_PASS],
+    7'd0,
+    ext_tuser_c19[PTU_IEPOCH],
+    ext_tuser_c19[PTU_BRIDGE_LO+0+:8],
+    ext_tuser_c19[PTU_BRIDGE_LO+8+:8],
+    ext_tuser_c19[PTU_BRIDGE_LO+16+:8],
+    ext_tuser_c19[PTU_BRIDGE_LO+24+:8],
+    ext_tuser_c19[PTU_QDELAY_LO+0+:8],
+    ext_tuser_c19[PTU_QDELAY_LO+8+:8],
+    ext_tuser_c19[PTU_QDELAY_LO+16+:8],
+    ext_tuser_c19[PTU_QDELAY_LO+24+:8],
+    ext_tuser_c19[PTU_QDEPTH_LO+0+:8],
+    ext_tuser_c19[PTU_QDEPTH_LO+8+:8],
+    ext_tuser_c19[PTU_QUEUE_LO+:QUEUE_W],
+    ext_tuser_c19[PTU_EPORT_LO+:PORT_W],
     ext_tuser_c19[TU_TS_LO+0+:8],
     ext_tuser_c19[TU_TS_LO+8+:8],
     ext_tuser_c19[TU_TS_LO+16+:8],
@@ -273,8 +293,10 @@ module kmap_prs_ext (
   endgenerate
 
   // metadata bytes
-  assign ext_first_c21 = ext_epoch_c20 ? prs_start_b1[START_FIRST_LO+:MD_NTBL_W] :
-      prs_start_b0[START_FIRST_LO+:MD_NTBL_W];
+  assign ext_pass_c20 = ext_tuser_c20[PTU_PASS];
+  assign ext_start_ep_c20 = ext_epoch_c20 ? prs_start_b1 : prs_start_b0;
+  assign ext_first_c21 = ext_pass_c20 ? ext_start_ep_c20[START_W+START_FIRST_LO+:MD_NTBL_W] :
+      ext_start_ep_c20[START_FIRST_LO+:MD_NTBL_W];
   assign ext_ipvld_c21 = ext_ip_found_c20 & ~ext_drop_c20;
   assign ext_md_c21[MD_PORT_LO+:MD_PORT_W] = ext_tuser_c20[TU_PORT_LO+:TU_PORT_W];
   assign ext_md_c21[MD_FLEN_LO+:MD_FLEN_W] = ext_tuser_c20[TU_FLEN_LO+:TU_FLEN_W];
@@ -288,6 +310,7 @@ module kmap_prs_ext (
   assign ext_md_c21[MD_IPVLD] = ext_ipvld_c21;
   assign ext_md_c21[MD_IPHDR_LO+:MD_IPHDR_W] = ext_ipvld_c21 ? ext_iphdr_c20 : {MD_IPHDR_W{1'b0}};
   assign ext_md_c21[MD_ERR] = 1'b0;
+  assign ext_md_c21[MD_PASS] = ext_pass_c20;
 
   // unit boundary
   always @(posedge clk or negedge rst_n) begin
@@ -306,7 +329,7 @@ module kmap_prs_ext (
     end
   end
 
-  // Epoch and reach bits of stage 0, one pair of flops per isolation group of
+  // Epoch, pass and reach bits of stage 0, one set of flops per isolation group of
   // its key crossbar, loaded with the metadata. The keep attribute stops
   // synthesis from merging them back into one net.
   wire ext_reach_c21;
@@ -321,6 +344,7 @@ module kmap_prs_ext (
       always @(posedge clk) begin
         if (!slot_hold && slot_phase && ext_vld_c20) begin
           prs_epochs_o[group]  <= ext_md_c21[MD_EPOCH];
+          prs_passes_o[group]  <= ext_md_c21[MD_PASS];
           prs_reaches_o[group] <= ext_reach_c21;
         end
       end

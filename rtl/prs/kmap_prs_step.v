@@ -93,7 +93,7 @@ module kmap_prs_step (
   input wire stp_vld_i;
   input wire stp_epoch_i;
   input wire [WIN_W-1:0] stp_win_i;
-  input wire [IN_TUSER_W-1:0] stp_tuser_i;
+  input wire [PTU_W-1:0] stp_tuser_i;
   input wire [PST_W-1:0] stp_state_i;
   input wire [POS_W-1:0] stp_pos_i;
   input wire stp_adv_i;
@@ -110,7 +110,7 @@ module kmap_prs_step (
   output reg stp_vld_o;
   output reg stp_epoch_o;
   output reg [WIN_W-1:0] stp_win_o;
-  output reg [IN_TUSER_W-1:0] stp_tuser_o;
+  output reg [PTU_W-1:0] stp_tuser_o;
   output reg [PST_W-1:0] stp_state_o;
   output reg [POS_W-1:0] stp_pos_o;
   output reg stp_adv_o;

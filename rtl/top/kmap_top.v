@@ -9,6 +9,12 @@ module kmap_top #(
     s_axis_tkeep,
     s_axis_tlast,
     s_axis_tuser,
+    s_axis_egr_tvalid,
+    s_axis_egr_tready,
+    s_axis_egr_tdata,
+    s_axis_egr_tkeep,
+    s_axis_egr_tlast,
+    s_axis_egr_tuser,
     m_axis_tvalid,
     m_axis_tready,
     m_axis_tdata,
@@ -56,6 +62,13 @@ module kmap_top #(
   input wire s_axis_tlast;
   input wire [IN_TUSER_W-1:0] s_axis_tuser;
 
+  input wire s_axis_egr_tvalid;
+  output wire s_axis_egr_tready;
+  input wire [AXIS_W-1:0] s_axis_egr_tdata;
+  input wire [AXIS_KEEP_W-1:0] s_axis_egr_tkeep;
+  input wire s_axis_egr_tlast;
+  input wire [EGR_TUSER_W-1:0] s_axis_egr_tuser;
+
   output wire m_axis_tvalid;
   input wire m_axis_tready;
   output wire [AXIS_W-1:0] m_axis_tdata;
@@ -102,6 +115,8 @@ module kmap_top #(
   wire csr_cfg_dep_sel;
   wire [AXIL_DW-1:0] csr_cfg_wdata;
   wire csr_cfg_copy;
+  wire csr_cfg_pass;
+  wire [2*ARB_W-1:0] csr_arb_weights;
   wire [AXIL_DW-1:0] prs_cfg_rdata;
   wire prs_cfg_hit;
   wire [AXIL_DW-1:0] dep_cfg_rdata;
@@ -133,6 +148,7 @@ module kmap_top #(
   wire prs_flip_ack;
   wire prs_epoch;
   wire prs_pkt_in;
+  wire prs_pkt_egr;
   wire dep_hold_next;
   wire dep_pkt_out;
   wire dep_pkt_drop;
@@ -155,6 +171,7 @@ module kmap_top #(
   // the deparser takes no isolation flag copies
   wire [(STAGES+1)*N_ISO_GROUP-1:0] stg_epochs_chain;
   wire [(STAGES+1)*N_ISO_GROUP-1:0] stg_reaches_chain;
+  wire [(STAGES+1)*N_ISO_GROUP-1:0] stg_passes_chain;
   // verilator lint_on UNUSEDSIGNAL
 
   kmap_rst_sync u_rst_sync (
@@ -181,6 +198,7 @@ module kmap_top #(
       .prs_epoch        (prs_epoch),
       .prs_flip_ack     (prs_flip_ack),
       .prs_pkt_in       (prs_pkt_in),
+      .prs_pkt_egr      (prs_pkt_egr),
       .dep_pkt_out      (dep_pkt_out),
       .dep_pkt_drop     (dep_pkt_drop),
       .s_axil_awvalid   (s_axil_awvalid),
@@ -211,6 +229,8 @@ module kmap_top #(
       .csr_cfg_dep_sel  (csr_cfg_dep_sel),
       .csr_cfg_wdata    (csr_cfg_wdata),
       .csr_cfg_copy     (csr_cfg_copy),
+      .csr_cfg_pass     (csr_cfg_pass),
+      .csr_arb_weights  (csr_arb_weights),
       .prs_cfg_rdata    (prs_cfg_rdata),
       .prs_cfg_hit      (prs_cfg_hit),
       .dep_cfg_rdata    (dep_cfg_rdata),
@@ -246,48 +266,58 @@ module kmap_top #(
   assign stg_bubble_req = |stg_bubble_req_stage;
 
   kmap_prs u_prs (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .slot_hold_next(dep_hold_next),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tkeep  (s_axis_tkeep),
-      .s_axis_tlast  (s_axis_tlast),
-      .s_axis_tuser  (s_axis_tuser),
-      .csr_cfg_sel   (csr_cfg_prs_sel),
-      .csr_cfg_wr    (csr_cfg_wr),
-      .csr_cfg_rd    (csr_cfg_rd),
-      .csr_cfg_addr  (csr_cfg_addr),
-      .csr_cfg_wdata (csr_cfg_wdata),
-      .csr_cfg_copy  (csr_cfg_copy),
-      .prs_cfg_rdata (prs_cfg_rdata),
-      .prs_cfg_hit   (prs_cfg_hit),
-      .csr_tbl_req   (csr_tbl_req),
-      .csr_tbl_tgt   (csr_tbl_tgt),
-      .csr_tbl_op    (csr_tbl_op),
-      .csr_tbl_view  (csr_tbl_view),
-      .csr_tbl_stage (csr_tbl_stage),
-      .csr_tbl_unit  (csr_tbl_unit),
-      .csr_tbl_index (csr_tbl_index),
-      .csr_tbl_wdata (csr_tbl_wdata),
-      .prs_tbl_ack   (prs_tbl_ack),
-      .prs_tbl_rdata (prs_tbl_rdata),
-      .prs_tbl_sbe   (prs_tbl_sbe),
-      .prs_tbl_dbe   (prs_tbl_dbe),
-      .csr_sweep_done(csr_sweep_done),
-      .csr_flip_req  (csr_flip_req),
-      .stg_roles_diff(stg_roles_diff),
-      .stg_bubble_req(stg_bubble_req),
-      .prs_flip_ack  (prs_flip_ack),
-      .prs_epoch     (prs_epoch),
-      .prs_pkt_in    (prs_pkt_in),
-      .prs_vld_o     (stg_vld_chain[0]),
-      .prs_phv_o     (stg_phv_chain[0+:PHV_W]),
-      .prs_hv_o      (stg_hv_chain[0+:HV_W]),
-      .prs_md_o      (stg_md_chain[0+:MD_W]),
-      .prs_epochs_o  (stg_epochs_chain[0+:N_ISO_GROUP]),
-      .prs_reaches_o (stg_reaches_chain[0+:N_ISO_GROUP])
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .slot_hold_next   (dep_hold_next),
+      .s_axis_tvalid    (s_axis_tvalid),
+      .s_axis_tready    (s_axis_tready),
+      .s_axis_tdata     (s_axis_tdata),
+      .s_axis_tkeep     (s_axis_tkeep),
+      .s_axis_tlast     (s_axis_tlast),
+      .s_axis_tuser     (s_axis_tuser),
+      .s_axis_egr_tvalid(s_axis_egr_tvalid),
+      .s_axis_egr_tready(s_axis_egr_tready),
+      .s_axis_egr_tdata (s_axis_egr_tdata),
+      .s_axis_egr_tkeep (s_axis_egr_tkeep),
+      .s_axis_egr_tlast (s_axis_egr_tlast),
+      .s_axis_egr_tuser (s_axis_egr_tuser),
+      .csr_cfg_pass     (csr_cfg_pass),
+      .csr_arb_weights  (csr_arb_weights),
+      .csr_cfg_sel      (csr_cfg_prs_sel),
+      .csr_cfg_wr       (csr_cfg_wr),
+      .csr_cfg_rd       (csr_cfg_rd),
+      .csr_cfg_addr     (csr_cfg_addr),
+      .csr_cfg_wdata    (csr_cfg_wdata),
+      .csr_cfg_copy     (csr_cfg_copy),
+      .prs_cfg_rdata    (prs_cfg_rdata),
+      .prs_cfg_hit      (prs_cfg_hit),
+      .csr_tbl_req      (csr_tbl_req),
+      .csr_tbl_tgt      (csr_tbl_tgt),
+      .csr_tbl_op       (csr_tbl_op),
+      .csr_tbl_view     (csr_tbl_view),
+      .csr_tbl_stage    (csr_tbl_stage),
+      .csr_tbl_unit     (csr_tbl_unit),
+      .csr_tbl_index    (csr_tbl_index),
+      .csr_tbl_wdata    (csr_tbl_wdata),
+      .prs_tbl_ack      (prs_tbl_ack),
+      .prs_tbl_rdata    (prs_tbl_rdata),
+      .prs_tbl_sbe      (prs_tbl_sbe),
+      .prs_tbl_dbe      (prs_tbl_dbe),
+      .csr_sweep_done   (csr_sweep_done),
+      .csr_flip_req     (csr_flip_req),
+      .stg_roles_diff   (stg_roles_diff),
+      .stg_bubble_req   (stg_bubble_req),
+      .prs_flip_ack     (prs_flip_ack),
+      .prs_epoch        (prs_epoch),
+      .prs_pkt_in       (prs_pkt_in),
+      .prs_pkt_egr      (prs_pkt_egr),
+      .prs_vld_o        (stg_vld_chain[0]),
+      .prs_phv_o        (stg_phv_chain[0+:PHV_W]),
+      .prs_hv_o         (stg_hv_chain[0+:HV_W]),
+      .prs_md_o         (stg_md_chain[0+:MD_W]),
+      .prs_epochs_o     (stg_epochs_chain[0+:N_ISO_GROUP]),
+      .prs_passes_o     (stg_passes_chain[0+:N_ISO_GROUP]),
+      .prs_reaches_o    (stg_reaches_chain[0+:N_ISO_GROUP])
   );
 
   genvar s;
