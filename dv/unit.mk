@@ -4,7 +4,7 @@ PRS_UNIT_DIR ?= $(BUILD)/unit/prs
 PRS_UNIT_BIN := $(PRS_UNIT_DIR)/Vtb_prs
 PRS_UNIT_RTL_F ?= rtl/prs/prs.f
 PRS_UNIT_MODEL ?= $(filter-out %/test_model.c,$(wildcard dv/model/*.c))
-PRS_UNIT_SRCS := rtl/lib/kmap_slot.v rtl/lib/kmap_icg.v rtl/lib/kmap_prog_bank.v rtl/stage/kmap_pwr.v dv/pcap/kmap_pcap_pkg.sv dv/unit/prs/tb_prs.sv dv/pcap/kmap_pcap.c $(PRS_UNIT_MODEL)
+PRS_UNIT_SRCS := rtl/lib/kmap_slot.v rtl/lib/kmap_icg.v rtl/lib/kmap_prog_bank.v rtl/stage/kmap_pwr.v dv/pcap/kmap_pcap_pkg.sv dv/sva/units/kmap_prs_sva.sv dv/sva/units/kmap_prs_in_sva.sv dv/unit/prs/tb_prs.sv dv/pcap/kmap_pcap.c $(PRS_UNIT_MODEL)
 ZONAL_CASES := dv/tests/cases/zonal_in.pcap dv/tests/cases/zonal_in.txt
 PRS_UNIT_ARGS = +frames=dv/tests/cases/zonal_in.pcap +sidecar=dv/tests/cases/zonal_in.txt $(TEST_PLUSARGS)
 prs_unit_verdict = if grep -q "^TEST prs_unit PASS" $(1) && ! grep -q "%Error" $(1); then echo PASS; else echo FAIL; fi
@@ -15,7 +15,7 @@ $(BUILD)/test/prs_unit.result: $(PRS_UNIT_SRCS) $(ZONAL_CASES) $(wildcard rtl/pr
 	@rm -f $@
 	@if [ ! -f $(PRS_UNIT_RTL_F) ]; then \
 	  echo "missing $(PRS_UNIT_RTL_F)" > $(BUILD)/test/prs_unit.log; \
-	elif verilator --binary --timing -j 2 -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -CFLAGS -O1 \
+	elif verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-WIDTH -Wno-DECLFILENAME -CFLAGS -O1 \
 	    -Irtl/include -Mdir $(PRS_UNIT_DIR) --top-module tb_prs -f $(PRS_UNIT_RTL_F) $(PRS_UNIT_SRCS) $(COV_UNIT) \
 	    > $(PRS_UNIT_DIR)/build.log 2>&1; then \
 	  $(PRS_UNIT_BIN) $(PRS_UNIT_ARGS) $(call cov_run,$(BUILD)/test/prs_unit) > $(BUILD)/test/prs_unit.log 2>&1; \

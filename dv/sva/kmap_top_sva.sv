@@ -7,6 +7,12 @@ module kmap_top_sva (
     input logic [ 63:0] s_axis_tkeep,
     input logic         s_axis_tlast,
     input logic [ 87:0] s_axis_tuser,
+    input logic         s_axis_egr_tvalid,
+    input logic         s_axis_egr_tready,
+    input logic [511:0] s_axis_egr_tdata,
+    input logic [ 63:0] s_axis_egr_tkeep,
+    input logic         s_axis_egr_tlast,
+    input logic [191:0] s_axis_egr_tuser,
     input logic         m_axis_tvalid,
     input logic         m_axis_tready,
     input logic [511:0] m_axis_tdata,
@@ -36,6 +42,9 @@ module kmap_top_sva (
   logic m_fire;
   logic s_in_hdr;
   logic s_first;
+  logic e_fire;
+  logic e_in_hdr;
+  logic e_first;
   logic m_in_hdr;
   // outstanding transfers, deeper than any slave's queue
   logic [4:0] w_open;
@@ -52,6 +61,8 @@ module kmap_top_sva (
   assign s_fire  = s_axis_tvalid && s_axis_tready;
   assign m_fire  = m_axis_tvalid && m_axis_tready;
   assign s_first = s_fire && !s_in_hdr;
+  assign e_fire  = s_axis_egr_tvalid && s_axis_egr_tready;
+  assign e_first = e_fire && !e_in_hdr;
 
   always_comb for (int i = 0; i < 64; i++) m_keep_bits[8*i+:8] = {8{m_axis_tkeep[i]}};
 
@@ -59,6 +70,7 @@ module kmap_top_sva (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_in_hdr <= 1'b0;
+      e_in_hdr <= 1'b0;
       m_in_hdr <= 1'b0;
       m_stall  <= '0;
       aw_seen  <= 1'b0;
@@ -68,6 +80,7 @@ module kmap_top_sva (
     end else begin
       m_stall <= {m_stall[2:0], !m_axis_tready};
       if (s_fire) s_in_hdr <= !s_axis_tlast;
+      if (e_fire) e_in_hdr <= !s_axis_egr_tlast;
       if (m_fire) m_in_hdr <= !m_axis_tlast;
       if (s_axil_awvalid && s_axil_awready && !(w_seen || (s_axil_wvalid && s_axil_wready)))
         aw_seen <= 1'b1;
@@ -87,7 +100,7 @@ module kmap_top_sva (
 
   // nothing is accepted or offered in reset
   a_rst_quiet :
-  assert property (@(posedge clk) warm == 2'd3 && !rst_n |-> !s_axis_tready && !m_axis_tvalid && !s_axil_awready &&
+  assert property (@(posedge clk) warm == 2'd3 && !rst_n |-> !s_axis_tready && !s_axis_egr_tready && !m_axis_tvalid && !s_axil_awready &&
                    !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !irq);
 
   // The synchronizer holds the block in reset for the first two edges with rst_n high.
@@ -110,12 +123,33 @@ module kmap_top_sva (
       s_axis_tuser
   ));
 
-  // first beats one slot apart, second beat taken in the next cycle unless the output hold froze it
+  a_e_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_egr_tvalid && !s_axis_egr_tready |=>
+                   s_axis_egr_tvalid);
+  a_e_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_egr_tvalid && !s_axis_egr_tready |=>
+                   $stable(
+      s_axis_egr_tdata
+  ) && $stable(
+      s_axis_egr_tkeep
+  ) && $stable(
+      s_axis_egr_tlast
+  ) && $stable(
+      s_axis_egr_tuser
+  ));
+
+  // first beats of both inputs one slot apart, second beat taken in the next
+  // cycle unless the output hold froze it
   a_s_first_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) s_first |=> !s_first);
+  assert property (@(posedge clk) disable iff (!rst_n) s_first || e_first |=> !s_first && !e_first);
+  a_s_first_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_first && e_first));
   a_s_second_ready :
   assert property (@(posedge clk) disable iff (!rst_n) s_first && !s_axis_tlast && m_stall == '0 &&
                    m_axis_tready |=> s_axis_tready);
+  a_e_second_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) e_first && !s_axis_egr_tlast && m_stall == '0 &&
+                   m_axis_tready |=> s_axis_egr_tready);
 
   // output stream
   a_m_hold :

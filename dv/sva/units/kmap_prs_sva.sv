@@ -6,18 +6,24 @@ module kmap_prs_sva (
     input logic         s_axis_tvalid,
     input logic         s_axis_tready,
     input logic         s_axis_tlast,
+    input logic         s_axis_egr_tvalid,
+    input logic         s_axis_egr_tready,
+    input logic         s_axis_egr_tlast,
     input logic         csr_sweep_done,
     input logic         csr_flip_req,
     input logic         stg_roles_diff,
     input logic         prs_flip_ack,
     input logic         prs_epoch,
     input logic         prs_pkt_in,
+    input logic         prs_pkt_egr,
     input logic         csr_tbl_req,
     input logic [  2:0] csr_tbl_tgt,
     input logic         prs_tbl_ack,
     input logic [767:0] prs_tbl_rdata,
     input logic         prs_vld_o,
-    input logic [132:0] prs_md_o
+    input logic [133:0] prs_md_o,
+    input logic [ 27:0] prs_epochs_o,
+    input logic [ 27:0] prs_passes_o
 );
 
   `include "kmap_defs.vh"
@@ -29,18 +35,25 @@ module kmap_prs_sva (
   logic beat;
   logic first;
   logic in_hdr;
+  logic egr_beat;
+  logic egr_first;
+  logic egr_in_hdr;
   logic [2:0] blank_left;
 
-  assign beat  = s_axis_tvalid && s_axis_tready;
+  assign beat = s_axis_tvalid && s_axis_tready;
   assign first = beat && !in_hdr;
+  assign egr_beat = s_axis_egr_tvalid && s_axis_egr_tready;
+  assign egr_first = egr_beat && !egr_in_hdr;
 
   // header framing and the empty slots after a role-changing flip
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_hdr     <= 1'b0;
+      egr_in_hdr <= 1'b0;
       blank_left <= '0;
     end else begin
       if (beat) in_hdr <= !s_axis_tlast;
+      if (egr_beat) egr_in_hdr <= !s_axis_egr_tlast;
       if (prs_flip_ack) begin
         blank_left <= stg_roles_diff ? FLIP_BLANK_MORE : 3'd0;
       end else if (blank_left != '0 && !slot_phase && !slot_hold) begin
@@ -51,24 +64,36 @@ module kmap_prs_sva (
 
   // input handshake
   a_ready_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> !s_axis_tready);
+  assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> !s_axis_tready &&
+                   !s_axis_egr_tready);
   a_ready_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) !csr_sweep_done |-> !s_axis_tready);
+  assert property (@(posedge clk) disable iff (!rst_n) !csr_sweep_done |-> !s_axis_tready &&
+                   !s_axis_egr_tready);
   a_ready_odd :
   assert property (@(posedge clk) disable iff (!rst_n) slot_phase && s_axis_tready |-> in_hdr);
+  a_ready_odd_egr :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_phase && s_axis_egr_tready |->
+                   egr_in_hdr);
   a_first_even :
-  assert property (@(posedge clk) disable iff (!rst_n) first |-> !slot_phase);
+  assert property (@(posedge clk) disable iff (!rst_n) first || egr_first |-> !slot_phase);
+  a_first_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(first && egr_first));
   a_ready_open :
   assert property (@(posedge clk) disable iff (!rst_n) in_hdr && !slot_hold |-> s_axis_tready);
+  a_ready_open_egr :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_in_hdr && !slot_hold |->
+                   s_axis_egr_tready);
   a_blank :
   assert property (@(posedge clk) disable iff (!rst_n) (prs_flip_ack && stg_roles_diff) || blank_left != '0 |->
-                   !first);
+                   !first && !egr_first);
 
-  // one count per accepted header
+  // one count per accepted header, of either input
   a_pkt_in :
-  assert property (@(posedge clk) disable iff (!rst_n) first |=> prs_pkt_in);
+  assert property (@(posedge clk) disable iff (!rst_n) first || egr_first |=> prs_pkt_in);
   a_pkt_in_only :
-  assert property (@(posedge clk) disable iff (!rst_n) !first |=> !prs_pkt_in);
+  assert property (@(posedge clk) disable iff (!rst_n) !first && !egr_first |=> !prs_pkt_in);
+  a_pkt_egr :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> prs_pkt_egr == $past(egr_first));
 
   // epoch flip
   a_flip_req :
@@ -80,7 +105,8 @@ module kmap_prs_sva (
       prs_epoch
   )) == prs_flip_ack);
   a_flip_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) prs_flip_ack |-> !slot_phase && !in_hdr);
+  assert property (@(posedge clk) disable iff (!rst_n) prs_flip_ack |-> !slot_phase && !in_hdr &&
+                   !egr_in_hdr);
 
   // stage 0 boundary loads at the end of odd cycles that are not held
   a_vld_slot :
@@ -92,6 +118,9 @@ module kmap_prs_sva (
   a_drop_reason :
   assert property (@(posedge clk) disable iff (!rst_n) prs_vld_o && prs_md_o[MD_DROP] |->
                    prs_md_o[MD_REASON_LO+:MD_REASON_W] != RSN_NONE);
+  a_pass_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_vld_o |->
+                   prs_passes_o == {28{prs_md_o[MD_PASS]}} && prs_epochs_o == {28{prs_md_o[MD_EPOCH]}});
   a_drop_pend :
   assert property (@(posedge clk) disable iff (!rst_n) prs_vld_o && prs_md_o[MD_DROP] |->
                    prs_md_o[MD_PEND_LO+:MD_PEND_W] == '0);

@@ -7,6 +7,7 @@ bind kmap_csr_rspq kmap_csr_rspq_sva #(
 // out of the top model, which sees those blocks by their ports only.
 `ifndef KMAP_HIER_TOP
 bind kmap_prs kmap_prs_sva u_prs_sva (.*);
+bind kmap_prs_in kmap_prs_in_sva u_in_sva (.*);
 `endif
 `ifndef KMAP_HIER_TOP
 bind kmap_stage kmap_stage_sva u_stage_sva (.*);

@@ -1,6 +1,7 @@
 dv/sva/units/kmap_csr_sva.sv
 dv/sva/units/kmap_csr_rspq_sva.sv
 dv/sva/units/kmap_prs_sva.sv
+dv/sva/units/kmap_prs_in_sva.sv
 dv/sva/units/kmap_stage_sva.sv
 dv/sva/units/kmap_seq_sva.sv
 dv/sva/units/kmap_em_sva.sv

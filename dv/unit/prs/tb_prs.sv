@@ -51,6 +51,16 @@ module tb_prs;
   logic [AXIS_KEEP_W-1:0] s_axis_tkeep = '0;
   logic s_axis_tlast = 1'b0;
   logic [IN_TUSER_W-1:0] s_axis_tuser = '0;
+  logic s_axis_egr_tvalid = 1'b0;
+  logic s_axis_egr_tready;
+  logic [AXIS_W-1:0] s_axis_egr_tdata = '0;
+  logic [AXIS_KEEP_W-1:0] s_axis_egr_tkeep = '0;
+  logic s_axis_egr_tlast = 1'b0;
+  logic [EGR_TUSER_W-1:0] s_axis_egr_tuser = '0;
+  logic csr_cfg_pass = 1'b0;
+  logic [2*ARB_W-1:0] csr_arb_weights = {ARB_EGR_RESET, ARB_ING_RESET};
+  logic prs_pkt_egr;
+  logic [N_ISO_GROUP-1:0] prs_passes_o;
   logic csr_cfg_wr = 1'b0;
   logic csr_cfg_rd = 1'b0;
   logic [13:0] csr_cfg_addr = '0;
@@ -94,6 +104,14 @@ module tb_prs;
       .s_axis_tkeep(s_axis_tkeep),
       .s_axis_tlast(s_axis_tlast),
       .s_axis_tuser(s_axis_tuser),
+      .s_axis_egr_tvalid(s_axis_egr_tvalid),
+      .s_axis_egr_tready(s_axis_egr_tready),
+      .s_axis_egr_tdata(s_axis_egr_tdata),
+      .s_axis_egr_tkeep(s_axis_egr_tkeep),
+      .s_axis_egr_tlast(s_axis_egr_tlast),
+      .s_axis_egr_tuser(s_axis_egr_tuser),
+      .csr_cfg_pass(csr_cfg_pass),
+      .csr_arb_weights(csr_arb_weights),
       .csr_cfg_sel(csr_cfg_sel),
       .csr_cfg_wr(csr_cfg_wr),
       .csr_cfg_rd(csr_cfg_rd),
@@ -121,11 +139,13 @@ module tb_prs;
       .prs_flip_ack(prs_flip_ack),
       .prs_epoch(prs_epoch),
       .prs_pkt_in(prs_pkt_in),
+      .prs_pkt_egr(prs_pkt_egr),
       .prs_vld_o(prs_vld_o),
       .prs_phv_o(prs_phv_o),
       .prs_hv_o(prs_hv_o),
       .prs_md_o(prs_md_o),
       .prs_epochs_o(prs_epochs_o),
+      .prs_passes_o(prs_passes_o),
       .prs_reaches_o(prs_reaches_o)
   );
 
@@ -166,6 +186,8 @@ module tb_prs;
   // program copy kept by the testbench, indexed by physical bank
   logic [31:0] t_start[2];
   logic [31:0] t_pace[2];
+  logic [31:0] t_start_egr[2];
+  logic [31:0] t_pace_egr[2];
   logic [31:0] t_ipv4[2];
   logic [31:0] t_hlen[2][8];
   logic [31:0] t_fmap[2][N_CONT];
@@ -179,8 +201,10 @@ module tb_prs;
   task automatic clear_program();
     for (int b = 0; b < 2; b++) begin
       t_start[b] = '0;
-      t_pace[b]  = '0;
-      t_ipv4[b]  = '0;
+      t_pace[b] = '0;
+      t_start_egr[b] = '0;
+      t_pace_egr[b] = '0;
+      t_ipv4[b] = '0;
       for (int w = 0; w < 8; w++) t_hlen[b][w] = '0;
       for (int c = 0; c < N_CONT; c++) t_fmap[b][c] = '0;
       for (int s = 0; s < N_PSTEP; s++) begin
@@ -203,6 +227,8 @@ module tb_prs;
     shadow = !epoch_exp;
     t_start[shadow] = t_start[active];
     t_pace[shadow] = t_pace[active];
+    t_start_egr[shadow] = t_start_egr[active];
+    t_pace_egr[shadow] = t_pace_egr[active];
     t_ipv4[shadow] = t_ipv4[active];
     for (int w = 0; w < 8; w++) t_hlen[shadow][w] = t_hlen[active][w];
     for (int c = 0; c < N_CONT; c++) t_fmap[shadow][c] = t_fmap[active][c];
@@ -217,10 +243,10 @@ module tb_prs;
   endtask
 
   // register value at a parser region offset, from one bank
-  function automatic bit prs_reg_value(int offset, bit bank, output logic [31:0] value);
+  function automatic bit prs_reg_value(int offset, bit bank, bit pass, output logic [31:0] value);
     value = '0;
-    if (offset == int'(PRS_START)) value = t_start[bank];
-    else if (offset == int'(PRS_PACE)) value = t_pace[bank];
+    if (offset == int'(PRS_START)) value = pass ? t_start_egr[bank] : t_start[bank];
+    else if (offset == int'(PRS_PACE)) value = pass ? t_pace_egr[bank] : t_pace[bank];
     else if (offset == int'(PRS_IPV4)) value = t_ipv4[bank];
     else if (offset >= int'(PRS_HLEN) && offset < int'(PRS_HLEN) + 32 && offset % 4 == 0)
       value = t_hlen[bank][(offset-int'(PRS_HLEN))/4];
@@ -240,6 +266,13 @@ module tb_prs;
     longint ts;
     bit gap;
     int idle_before;
+    bit egr;
+    int eport;
+    int queue;
+    int qdepth;
+    int qdelay;
+    bit iepoch;
+    int bridge;
   endclass
 
   typedef struct {
@@ -252,6 +285,7 @@ module tb_prs;
 
   typedef struct {
     bit wr;
+    bit pass;
     logic [13:0] addr;
     logic [31:0] wdata;
     bit exp_hit;
@@ -290,8 +324,44 @@ module tb_prs;
   int bfm_idle = 0;
   bit bfm_gap_pending = 1'b0;
 
-  // what the parser should be doing at its input
+  Stim egr_cur;
+  int egr_beat = 0;
+  int egr_idle = 0;
+  bit egr_gap_pending = 1'b0;
+  bit egr_taken = 1'b0;
+  bit egr_taken_last = 1'b0;
+  bit beat_taken_last = 1'b0;
+  bit in_lazy = 1'b0;
+  bit egr_lazy = 1'b0;
+  Stim egr_q[$];
+
+  // what the parser should be doing at its inputs
   int in_state = IN_IDLE;
+  int egr_state = IN_IDLE;
+  bit slot_hdr_egr = 1'b0;
+
+  // Arbiter reference, from the rules of the interface specification. The
+  // turn and run are unknown after a slot whose closing the testbench cannot
+  // tell, and known again after 15 used grants to one input in a row.
+  int arb_grant = 0;
+  int arb_last = 0;
+  int arb_turn = 0;
+  int arb_run = 0;
+  bit arb_known = 1'b1;
+  int arb_sync = 0;
+  int arb_sync_input = 0;
+  int cov_grant[5];
+  int cov_weight_one = 0;
+  int cov_weight_fifteen = 0;
+  bit acc_record = 1'b0;
+  int acc_input[$];
+  int acc_ncyc[$];
+  int egr_accepted = 0;
+  int egr_pkt_count = 0;
+  int egr_checked = 0;
+  int egr_gap_seen = 0;
+  int arb_tests = 0;
+
   Stim slot_hdr;
   int slot_hdr_ncyc = 0;
   int slot_hdr_win = 0;
@@ -370,6 +440,7 @@ module tb_prs;
     e.hv = hv_word;
     for (int w = 0; w < 4; w++) e.md[32*w+:32] = md_words[w];
     e.md[MD_W-1:128] = md_words[4][MD_W-129:0];
+    if (s.egr) egress_expect(s, e);
     exp_q.push_back(e);
 
     reason_seen[e.md[MD_REASON_LO+:MD_REASON_W]]++;
@@ -382,9 +453,46 @@ module tb_prs;
     epoch_seen[e.md[MD_EPOCH]]++;
   endtask
 
+  // The model knows one pass, so the egress-only parts of the expected header
+  // are filled in here: the pass bit, the first table of the egress copy of
+  // PRS_START and every container that the field map takes from the metadata.
+  task automatic egress_expect(Stim s, ref expect_t e);
+    byte unsigned meta[MDB_BYTES];
+    bit bank;
+    logic [31:0] fm;
+    int offset;
+    int top;
+    bank = e.md[MD_EPOCH];
+    e.md[MD_PASS] = 1'b1;
+    e.md[MD_NTBL_LO+:MD_NTBL_W] = t_start_egr[bank][START_FIRST_LO+:MD_NTBL_W];
+    for (int i = 0; i < MDB_BYTES; i++) meta[i] = 8'h00;
+    meta[MDB_PORT]   = 8'(s.port);
+    meta[MDB_FLEN]   = 8'(s.flen >> 8);
+    meta[MDB_FLEN+1] = 8'(s.flen);
+    for (int i = 0; i < 8; i++) meta[MDB_TS+i] = 8'(s.ts >> (56 - 8 * i));
+    meta[MDB_EPORT] = 8'(s.eport);
+    meta[MDB_QUEUE] = 8'(s.queue);
+    meta[MDB_QDEPTH] = 8'(s.qdepth >> 8);
+    meta[MDB_QDEPTH+1] = 8'(s.qdepth);
+    for (int i = 0; i < 4; i++) meta[MDB_QDELAY+i] = 8'(s.qdelay >> (24 - 8 * i));
+    for (int i = 0; i < 4; i++) meta[MDB_BRIDGE+i] = 8'(s.bridge >> (24 - 8 * i));
+    meta[MDB_IEPOCH] = {7'd0, s.iepoch};
+    meta[MDB_PASS]   = 8'd1;
+    if (e.md[MD_DROP]) return;
+    for (int c = 0; c < N_CONT; c++) begin
+      fm = t_fmap[bank][c];
+      if (!fm[FM_EN] || !fm[FM_META]) continue;
+      offset = int'(fm[FM_OFF_LO+:FM_OFF_W]);
+      top = c < CONT_H_BASE ? PHV_B_BYTE + c :
+          (c < CONT_W_BASE ? PHV_H_BYTE + 2 * (c - CONT_H_BASE) + 1 : PHV_W_BYTE + 4 * (c - CONT_W_BASE) + 3);
+      for (int i = 0; i < cont_bytes(c); i++)
+      e.phv[8*(top-i)+:8] = (offset + i < MDB_BYTES) ? meta[offset+i] : 8'h00;
+    end
+  endtask
+
   function automatic string md_text(logic [MD_W-1:0] md);
     return $sformatf(
-        "port %0d flen %0d ts %0h epoch %0d ntbl %0d drop %0d reason %02h pend %0d ipsum %04h ipvld %0d iphdr %0d err %0d",
+        "port %0d flen %0d ts %0h epoch %0d ntbl %0d drop %0d reason %02h pend %0d ipsum %04h ipvld %0d iphdr %0d err %0d pass %0d",
         md[MD_PORT_LO+:MD_PORT_W],
         md[MD_FLEN_LO+:MD_FLEN_W],
         md[MD_TS_LO+:MD_TS_W],
@@ -396,7 +504,8 @@ module tb_prs;
         md[MD_IPSUM_LO+:MD_IPSUM_W],
         md[MD_IPVLD],
         md[MD_IPHDR_LO+:MD_IPHDR_W],
-        md[MD_ERR]
+        md[MD_ERR],
+        md[MD_PASS]
     );
   endfunction
 
@@ -420,6 +529,8 @@ module tb_prs;
       fail($sformatf(
            "header %0d md\n  got      %s\n  expected %s", e.id, md_text(prs_md_o), md_text(e.md)));
     // stage 0 is reached by a header that is not dropped and names table 0
+    if (prs_passes_o !== {N_ISO_GROUP{e.md[MD_PASS]}})
+      fail($sformatf("header %0d pass copies %07h", e.id, prs_passes_o));
     if (prs_epochs_o !== {N_ISO_GROUP{e.md[MD_EPOCH]}} ||
         prs_reaches_o !== {N_ISO_GROUP{!e.md[MD_DROP] && e.md[MD_NTBL_LO+:MD_NTBL_W] == 0}})
       fail($sformatf(
@@ -457,21 +568,95 @@ module tb_prs;
       end
     end
     if (first) checked++;
+    if (first && e.md[MD_PASS]) egr_checked++;
   endtask
 
-  // expected s_axis_tready, -1 where either level is allowed
-  function automatic int expected_ready();
+  // whether an even cycle may take a header, -1 where the testbench cannot tell
+  function automatic int slot_free();
     if (!csr_sweep_done) return 0;
     if (sweep_dontcare > 0) return -1;
-    if (slot_hold) return 0;
-    if (in_state != IN_IDLE) return 1;
-    if (slot_phase) return 0;
     if (pace_dontcare) return -1;
     if (roles_block > 0) return 0;
     if (pace_block) return 0;
     if (flip_request && stg_roles_diff && !flip_ack_seen) return -1;
     return 1;
   endfunction
+
+  // expected tready of an input, -1 where either level is allowed
+  function automatic int expected_ready(int input_id);
+    int state;
+    int free;
+    state = input_id != 0 ? egr_state : in_state;
+    if (!csr_sweep_done) return 0;
+    if (sweep_dontcare > 0) return -1;
+    if (slot_hold) return 0;
+    if (state != IN_IDLE) return 1;
+    if (slot_phase) return 0;
+    free = slot_free();
+    if (free <= 0) return free;
+    if (arb_grant < 0) return -1;
+    return int'(arb_grant == input_id);
+  endfunction
+
+  function automatic int arb_weight(int input_id);
+    logic [ARB_W-1:0] weight;
+    weight = csr_arb_weights[ARB_W*input_id+:ARB_W];
+    return weight == '0 ? 1 : int'(weight);
+  endfunction
+
+  // an even cycle that may take a header uses the grant, taken or not
+  task automatic arb_use(int free);
+    if (free == 0) return;
+    if (free < 0 || arb_grant < 0) begin
+      arb_known = 1'b0;
+      arb_sync  = 0;
+    end else if (arb_known) begin
+      if (arb_grant != arb_turn) begin
+        arb_turn = arb_grant;
+        arb_run  = 1;
+      end else if (arb_run < 15) arb_run++;
+    end else begin
+      if (arb_sync > 0 && arb_grant == arb_sync_input) arb_sync++;
+      else begin
+        arb_sync_input = arb_grant;
+        arb_sync = 1;
+      end
+      if (arb_sync >= 15) begin
+        arb_known = 1'b1;
+        arb_turn  = arb_grant;
+        arb_run   = 15;
+      end
+    end
+  endtask
+
+  // grant for the next even cycle, at the end of an odd one
+  task automatic arb_decide();
+    bit ingress_waiting;
+    bit egress_waiting;
+    ingress_waiting = s_axis_tvalid && in_state != IN_DISCARD;
+    egress_waiting  = s_axis_egr_tvalid && egr_state != IN_DISCARD;
+    if (ingress_waiting && egress_waiting) begin
+      if (!arb_known) arb_grant = -1;
+      else if (arb_run < arb_weight(arb_turn)) begin
+        arb_grant = arb_turn;
+        cov_grant[3]++;
+      end else begin
+        arb_grant = 1 - arb_turn;
+        cov_grant[4]++;
+        if (arb_weight(arb_turn) == 1 && arb_run == 1) cov_weight_one++;
+        if (arb_weight(arb_turn) == 15 && arb_run == 15) cov_weight_fifteen++;
+      end
+    end else if (ingress_waiting) begin
+      arb_grant = 0;
+      cov_grant[0]++;
+    end else if (egress_waiting) begin
+      arb_grant = 1;
+      cov_grant[1]++;
+    end else begin
+      arb_grant = arb_last;
+      cov_grant[2]++;
+    end
+  endtask
 
   // checks sample at the rising edge, inputs change at the falling edge
   always @(posedge clk) begin
@@ -488,6 +673,8 @@ module tb_prs;
 
   task automatic reset_cycle();
     if (s_axis_tready !== 1'b0) fail("s_axis_tready high in reset");
+    if (s_axis_egr_tready !== 1'b0) fail("s_axis_egr_tready high in reset");
+    if (prs_pkt_egr !== 1'b0) fail("prs_pkt_egr high in reset");
     if (prs_vld_o !== 1'b0) fail("prs_vld_o high in reset");
     if (prs_tbl_ack !== 1'b0) fail("prs_tbl_ack high in reset");
     if (prs_flip_ack !== 1'b0) fail("prs_flip_ack high in reset");
@@ -496,14 +683,28 @@ module tb_prs;
 
   task automatic run_cycle();
     int want;
+    int want_egr;
+    int free;
     bit held;
     bit odd;
     held = slot_hold;
     odd  = slot_phase;
     if (held) hold_seen++;
+    free = slot_free();
 
-    // input handshake
-    want = expected_ready();
+    // input handshakes
+    want = expected_ready(0);
+    want_egr = expected_ready(1);
+    if (want_egr >= 0 && s_axis_egr_tready !== want_egr[0])
+      fail($sformatf(
+           "s_axis_egr_tready %b, expected %0d (state %0d phase %b hold %b grant %0d)",
+           s_axis_egr_tready,
+           want_egr,
+           egr_state,
+           slot_phase,
+           slot_hold,
+           arb_grant
+           ));
     if (want >= 0 && s_axis_tready !== want[0])
       fail($sformatf(
            "s_axis_tready %b, expected %0d (state %0d phase %b hold %b pace %b roles %0d)",
@@ -515,11 +716,12 @@ module tb_prs;
            pace_block,
            roles_block
            ));
-    if (want == 0 && s_axis_tvalid && !slot_phase && !held && in_state == IN_IDLE) begin
+    if (free == 0 && s_axis_tvalid && !slot_phase && !held && in_state == IN_IDLE) begin
       if (pace_block) pace_seen++;
       if (roles_block > 0) roles_seen++;
     end
     if (s_axis_tvalid && s_axis_tready) begin
+      beat_taken_last = s_axis_tlast;
       take_beat();
       beat_taken = 1'b1;
     end else if (in_state == IN_WAIT2 && !held) begin
@@ -527,7 +729,22 @@ module tb_prs;
       in_state = IN_DISCARD;
       gap_seen++;
     end
+    if (s_axis_egr_tvalid && s_axis_egr_tready) begin
+      egr_taken_last = s_axis_egr_tlast;
+      egr_take_beat();
+      egr_taken = 1'b1;
+    end else if (egr_state == IN_WAIT2 && !held) begin
+      slot_hdr_gap = 1'b1;
+      egr_state = IN_DISCARD;
+      gap_seen++;
+      egr_gap_seen++;
+    end
     if (prs_pkt_in === 1'b1) pkt_in_count++;
+    if (prs_pkt_egr === 1'b1) egr_pkt_count++;
+
+    // arbiter reference
+    if (!held && !odd) arb_use(free);
+    if (!held && odd) arb_decide();
 
     // commit handshake
     if (prs_flip_ack === 1'b1) begin
@@ -566,6 +783,12 @@ module tb_prs;
         if (slot_phase) fail("first beat accepted in an odd cycle");
         if (slot_has_hdr) fail("two headers accepted in one slot");
         slot_has_hdr = 1'b1;
+        slot_hdr_egr = 1'b0;
+        arb_last = 0;
+        if (acc_record) begin
+          acc_input.push_back(0);
+          acc_ncyc.push_back(ncyc);
+        end
         slot_hdr = bfm_cur;
         slot_hdr_ncyc = ncyc;
         slot_hdr_win = count;
@@ -585,10 +808,45 @@ module tb_prs;
     bfm_advance();
   endtask
 
+  task automatic egr_take_beat();
+    int count;
+    count = keep_count(s_axis_egr_tkeep);
+    case (egr_state)
+      IN_IDLE: begin
+        if (slot_phase) fail("egress first beat accepted in an odd cycle");
+        if (slot_has_hdr) fail("two headers accepted in one slot");
+        slot_has_hdr = 1'b1;
+        slot_hdr_egr = 1'b1;
+        arb_last = 1;
+        if (acc_record) begin
+          acc_input.push_back(1);
+          acc_ncyc.push_back(ncyc);
+        end
+        slot_hdr = egr_cur;
+        slot_hdr_ncyc = ncyc;
+        slot_hdr_win = count;
+        slot_hdr_gap = 1'b0;
+        accepted++;
+        egr_accepted++;
+        egr_state = s_axis_egr_tlast ? IN_IDLE : IN_WAIT2;
+      end
+      IN_WAIT2: begin
+        slot_hdr_win += count;
+        egr_state = s_axis_egr_tlast ? IN_IDLE : IN_DISCARD;
+        if (!s_axis_egr_tlast) beat3_seen++;
+      end
+      default: begin
+        if (s_axis_egr_tlast) egr_state = IN_IDLE;
+      end
+    endcase
+    egr_advance();
+  endtask
+
   task automatic end_slot();
     int max_parse;
     int growth;
     int basis;
+    logic [31:0] pace;
     if (flip_ack_seen && !flip_done) begin
       km_commit_flip();
       epoch_exp = !epoch_exp;
@@ -602,10 +860,12 @@ module tb_prs;
     pace_dontcare = 1'b0;
     if (slot_has_hdr) begin
       model_header(slot_hdr, slot_hdr_gap ? AXIS_BYTES : slot_hdr_win, slot_hdr_gap, slot_hdr_ncyc);
-      max_parse = int'(t_pace[epoch_exp][15:8]);
-      growth = int'(t_pace[epoch_exp][7:0]);
+      pace = slot_hdr_egr ? t_pace_egr[epoch_exp] : t_pace[epoch_exp];
+      max_parse = int'(pace[15:8]);
+      growth = int'(pace[7:0]);
       basis = slot_hdr_win < max_parse ? slot_hdr_win : max_parse;
-      if (slot_hdr_gap) pace_dontcare = 1'b1;
+      // the window of a gap header is open, but no window passes max_parse
+      if (slot_hdr_gap) pace_dontcare = max_parse + growth > WIN_BYTES;
       else pace_block = basis + growth > WIN_BYTES;
     end
     slot_has_hdr = 1'b0;
@@ -701,6 +961,40 @@ module tb_prs;
     if (bfm_beat * AXIS_BYTES >= bfm_cur.nbytes) bfm_cur = null;
   endtask
 
+  task automatic egr_advance();
+    egr_beat++;
+    if (egr_cur.gap && egr_beat == 1) egr_gap_pending = 1'b1;
+    if (egr_beat * AXIS_BYTES >= egr_cur.nbytes) egr_cur = null;
+  endtask
+
+  task automatic egr_drive_beat();
+    int lo;
+    int count;
+    lo = egr_beat * AXIS_BYTES;
+    count = egr_cur.nbytes - lo;
+    if (count > AXIS_BYTES) count = AXIS_BYTES;
+    s_axis_egr_tvalid = 1'b1;
+    s_axis_egr_tdata  = '0;
+    s_axis_egr_tkeep  = '0;
+    for (int i = 0; i < count; i++) begin
+      s_axis_egr_tdata[8*i+:8] = egr_cur.data[lo+i];
+      s_axis_egr_tkeep[i] = 1'b1;
+    end
+    s_axis_egr_tlast = lo + count >= egr_cur.nbytes;
+    s_axis_egr_tuser = '0;
+    s_axis_egr_tuser[ETU_EPORT_LO+:PORT_W] = 8'(egr_cur.eport);
+    s_axis_egr_tuser[ETU_FLEN_LO+:16] = 16'(egr_cur.flen);
+    s_axis_egr_tuser[ETU_TS_LO+:64] = egr_cur.ts;
+    s_axis_egr_tuser[ETU_IPORT_LO+:PORT_W] = 8'(egr_cur.port);
+    s_axis_egr_tuser[ETU_QUEUE_LO+:QUEUE_W] = 8'(egr_cur.queue);
+    s_axis_egr_tuser[ETU_QDEPTH_LO+:QDEPTH_W] = 16'(egr_cur.qdepth);
+    s_axis_egr_tuser[ETU_QDELAY_LO+:QDELAY_W] = 32'(egr_cur.qdelay);
+    s_axis_egr_tuser[ETU_EPOCH] = egr_cur.iepoch;
+    // the unused bits carry noise, which the parser must ignore
+    s_axis_egr_tuser[ETU_EPOCH+1+:7] = 7'(rnd());
+    s_axis_egr_tuser[ETU_BRIDGE_LO+:BRIDGE_W] = 32'(egr_cur.bridge);
+  endtask
+
   task automatic drive_beat();
     int lo;
     int count;
@@ -762,14 +1056,17 @@ module tb_prs;
     slot_hold = slot_hold_next;
     slot_hold_next = next_hold;
 
-    // header input
+    // header inputs, a lazy source raises tvalid a cycle after each header
     if (!s_axis_tvalid || beat_taken) begin
+      bit pause;
+      pause = beat_taken && beat_taken_last && in_lazy;
       beat_taken = 1'b0;
       s_axis_tvalid = 1'b0;
       s_axis_tdata = '0;
       s_axis_tkeep = '0;
       s_axis_tlast = 1'b0;
-      if (bfm_gap_pending) bfm_gap_pending = 1'b0;
+      if (pause);
+      else if (bfm_gap_pending) bfm_gap_pending = 1'b0;
       else if (bfm_cur != null) drive_beat();
       else if (stim_q.size() > 0) begin
         if (bfm_idle < stim_q[0].idle_before) bfm_idle++;
@@ -778,6 +1075,27 @@ module tb_prs;
           bfm_cur  = stim_q.pop_front();
           bfm_beat = 0;
           drive_beat();
+        end
+      end
+    end
+    if (!s_axis_egr_tvalid || egr_taken) begin
+      bit pause;
+      pause = egr_taken && egr_taken_last && egr_lazy;
+      egr_taken = 1'b0;
+      s_axis_egr_tvalid = 1'b0;
+      s_axis_egr_tdata = '0;
+      s_axis_egr_tkeep = '0;
+      s_axis_egr_tlast = 1'b0;
+      if (pause);
+      else if (egr_gap_pending) egr_gap_pending = 1'b0;
+      else if (egr_cur != null) egr_drive_beat();
+      else if (egr_q.size() > 0) begin
+        if (egr_idle < egr_q[0].idle_before) egr_idle++;
+        else begin
+          egr_idle = 0;
+          egr_cur  = egr_q.pop_front();
+          egr_beat = 0;
+          egr_drive_beat();
         end
       end
     end
@@ -797,8 +1115,10 @@ module tb_prs;
     csr_cfg_rd = 1'b0;
     csr_cfg_addr = '0;
     csr_cfg_wdata = '0;
+    csr_cfg_pass = 1'b0;
     if (cfg_q.size() > 0) begin
       cfg_issue = cfg_q.pop_front();
+      csr_cfg_pass = cfg_issue.pass;
       csr_cfg_wr = cfg_issue.wr;
       csr_cfg_rd = !cfg_issue.wr;
       csr_cfg_addr = cfg_issue.addr;
@@ -827,6 +1147,24 @@ module tb_prs;
     s_axis_tvalid = 1'b0;
     s_axis_tkeep = '0;
     s_axis_tlast = 1'b0;
+    s_axis_egr_tvalid = 1'b0;
+    s_axis_egr_tkeep = '0;
+    s_axis_egr_tlast = 1'b0;
+    egr_cur = null;
+    egr_gap_pending = 1'b0;
+    egr_idle = 0;
+    egr_taken = 1'b0;
+    egr_q.delete();
+    egr_state = IN_IDLE;
+    egr_accepted = 0;
+    egr_pkt_count = 0;
+    arb_grant = 0;
+    arb_last = 0;
+    arb_turn = 0;
+    arb_run = 0;
+    arb_known = 1'b1;
+    arb_sync = 0;
+    csr_cfg_pass = 1'b0;
     csr_cfg_wr = 1'b0;
     csr_cfg_rd = 1'b0;
     csr_cfg_copy = 1'b0;
@@ -860,31 +1198,38 @@ module tb_prs;
   endtask
 
   // control plane, applied to the design and the model alike
-  task automatic cfg_write(int offset, logic [31:0] data);
+  // Only the ingress copy goes to the model, which knows one pass. The egress
+  // copies of PRS_START and PRS_PACE stay in the testbench.
+  task automatic cfg_write(int offset, logic [31:0] data, bit pass = 1'b0);
     cfg_t op;
     bit   shadow;
     shadow = !epoch_exp;
     op.wr = 1'b1;
+    op.pass = pass;
     op.addr = 14'((int'(RGN_PRS) + offset) >> 2);
     op.wdata = data;
     op.exp_hit = 1'b1;
     op.exp_rdata = '0;
     cfg_q.push_back(op);
-    if (offset == int'(PRS_START)) t_start[shadow] = data;
+    if (pass && offset == int'(PRS_START)) t_start_egr[shadow] = data;
+    else if (pass && offset == int'(PRS_PACE)) t_pace_egr[shadow] = data;
+    else if (offset == int'(PRS_START)) t_start[shadow] = data;
     else if (offset == int'(PRS_PACE)) t_pace[shadow] = data;
     else if (offset == int'(PRS_IPV4)) t_ipv4[shadow] = data;
     else if (offset >= int'(PRS_HLEN) && offset < int'(PRS_HLEN) + 32)
       t_hlen[shadow][(offset-int'(PRS_HLEN))/4] = data;
     else if (offset >= int'(PRS_FMAP) && offset < int'(PRS_FMAP) + 4 * N_CONT)
       t_fmap[shadow][(offset-int'(PRS_FMAP))/4] = data;
-    void'(km_axil_write(int'(RGN_PRS) + offset, data));
+    if (!pass || (offset != int'(PRS_START) && offset != int'(PRS_PACE)))
+      void'(km_axil_write(int'(RGN_PRS) + offset, data));
   endtask
 
-  task automatic cfg_read(int address);
+  task automatic cfg_read(int address, bit pass = 1'b0);
     cfg_t op;
     int   offset;
     bit   active;
     op.wr = 1'b0;
+    op.pass = pass;
     op.addr = 14'(address >> 2);
     op.wdata = '0;
     op.exp_hit = 1'b0;
@@ -893,7 +1238,7 @@ module tb_prs;
       offset = address - int'(RGN_PRS);
       active = offset >= int'(VIEW_ACTIVE);
       if (active) offset -= int'(VIEW_ACTIVE);
-      op.exp_hit = prs_reg_value(offset, active ? epoch_exp : !epoch_exp, op.exp_rdata);
+      op.exp_hit = prs_reg_value(offset, active ? epoch_exp : !epoch_exp, pass, op.exp_rdata);
     end
     cfg_q.push_back(op);
   endtask
@@ -985,7 +1330,9 @@ module tb_prs;
   endtask
 
   task automatic wait_traffic();
-    while (stim_q.size() > 0 || bfm_cur != null || bfm_gap_pending || in_state != IN_IDLE || exp_q.size() > 0)
+    while (stim_q.size() > 0 || bfm_cur != null || bfm_gap_pending || in_state != IN_IDLE ||
+           egr_q.size() > 0 || egr_cur != null || egr_gap_pending || egr_state != IN_IDLE ||
+           exp_q.size() > 0)
       @(negedge clk);
     wait_cycles(4);
   endtask
@@ -1016,6 +1363,9 @@ module tb_prs;
       base = int'(RGN_PRS) + (view != 0 ? int'(VIEW_ACTIVE) : 0);
       cfg_read(base + int'(PRS_START));
       cfg_read(base + int'(PRS_PACE));
+      cfg_read(base + int'(PRS_START), 1'b1);
+      cfg_read(base + int'(PRS_PACE), 1'b1);
+      cfg_read(base + int'(PRS_IPV4), 1'b1);
       cfg_read(base + int'(PRS_IPV4));
       for (int w = 0; w < 8; w++) cfg_read(base + int'(PRS_HLEN) + 4 * w);
       for (int c = 0; c < N_CONT; c++) begin
@@ -1333,9 +1683,176 @@ module tb_prs;
     end
   endtask
 
+  // egress pass program: its own first table and containers from every metadata byte
+  task automatic load_egress();
+    cfg_write(int'(PRS_START), {12'd0, 4'd5, 8'd12, 8'd0}, 1'b1);
+    cfg_write(int'(PRS_PACE), 32'h0000_8000, 1'b1);
+    cfg_write(int'(PRS_FMAP) + 4 * cont_index(2, 24), fmap_meta(MDB_EPORT));
+    cfg_write(int'(PRS_FMAP) + 4 * cont_index(2, 25), fmap_meta(MDB_QDELAY));
+    cfg_write(int'(PRS_FMAP) + 4 * cont_index(2, 26), fmap_meta(MDB_BRIDGE));
+    cfg_write(int'(PRS_FMAP) + 4 * cont_index(2, 27), fmap_meta(MDB_IEPOCH));
+    cfg_write(int'(PRS_FMAP) + 4 * cont_index(1, 30), fmap_meta(MDB_BYTES - 2));
+    cfg_write(int'(PRS_FMAP) + 4 * cont_index(0, 30), fmap_meta(MDB_PASS));
+    cfg_write(int'(PRS_FMAP) + 4 * cont_index(0, 31), fmap_meta(MDB_TS + 7));
+  endtask
+
+  function automatic Stim arb_stim(bit egress, bit gap);
+    Stim s;
+    s = new_stim(0);
+    s.egr = egress;
+    s.gap = gap;
+    s.nbytes = gap ? urange(AXIS_BYTES + 1, WIN_BYTES) : urange(14, AXIS_BYTES);
+    s.flen = s.nbytes + (chance(50) ? urange(0, 300) : 0);
+    s.eport = urange(0, 255);
+    s.queue = urange(0, 255);
+    s.qdepth = urange(0, 65535);
+    s.qdelay = int'(rnd());
+    s.iepoch = chance(50);
+    s.bridge = int'(rnd());
+    for (int i = 0; i < MAX_BYTES; i++) s.data[i] = alphabet_byte();
+    return s;
+  endfunction
+
+  function automatic Stim arb_stim_random(bit egress);
+    Stim s;
+    s = arb_stim(egress, 1'b0);
+    s.idle_before = random_idle();
+    case (urange(
+        0, 9
+    ))
+      0, 1, 2: s.nbytes = urange(14, AXIS_BYTES);
+      3: s.nbytes = WIN_BYTES;
+      4: s.nbytes = urange(WIN_BYTES + 1, MAX_BYTES);
+      default: s.nbytes = urange(AXIS_BYTES + 1, WIN_BYTES);
+    endcase
+    s.flen = s.nbytes + (chance(40) ? urange(0, 300) : 0);
+    if (s.nbytes > AXIS_BYTES && chance(8)) s.gap = 1'b1;
+    return s;
+  endfunction
+
+  // A burst with both queues full from the start. The acceptance log gives
+  // the throughput while both inputs hold headers and, with eager sources,
+  // the runs of consecutive grants, which must equal the weights.
+  task automatic arb_burst(string name, int ingress_count, int egress_count, int weight_ingress,
+                           int weight_egress, bit lazy_ingress, bit lazy_egress, int gap_ingress,
+                           int gap_egress, bit check_runs);
+    int last_index[2];
+    int end_index;
+    int run_start;
+    int runs;
+    int length;
+    int errors_before;
+    errors_before = errors;
+    csr_arb_weights = {4'(weight_egress), 4'(weight_ingress)};
+    in_lazy = lazy_ingress;
+    egr_lazy = lazy_egress;
+    wait_cycles(40);
+    acc_input.delete();
+    acc_ncyc.delete();
+    acc_record = 1'b1;
+    for (int n = 0; n < ingress_count; n++)
+      stim_q.push_back(arb_stim(1'b0, gap_ingress > 0 && n % gap_ingress == gap_ingress - 1));
+    for (int n = 0; n < egress_count; n++)
+      egr_q.push_back(arb_stim(1'b1, gap_egress > 0 && n % gap_egress == gap_egress - 1));
+    wait_traffic();
+    acc_record = 1'b0;
+    in_lazy = 1'b0;
+    egr_lazy = 1'b0;
+
+    if (acc_input.size() != ingress_count + egress_count)
+      fail(
+          $sformatf(
+          "%s: %0d headers accepted, %0d sent", name, acc_input.size(), ingress_count + egress_count
+          ));
+    last_index[0] = -1;
+    last_index[1] = -1;
+    foreach (acc_input[i]) last_index[acc_input[i]] = i;
+    end_index = acc_input.size() - 1;
+    if (ingress_count > 0 && egress_count > 0)
+      end_index = last_index[0] < last_index[1] ? last_index[0] : last_index[1];
+
+    // one header every two cycles while a header waits
+    for (int i = 1; i <= end_index; i++)
+      if (acc_ncyc[i] - acc_ncyc[i-1] != 2)
+        fail($sformatf(
+             "%s: headers %0d and %0d accepted %0d cycles apart",
+             name,
+             i - 1,
+             i,
+             acc_ncyc[i] - acc_ncyc[i-1]
+             ));
+
+    // every run of grants but the first and the last
+    runs = 0;
+    run_start = 0;
+    if (check_runs)
+      for (int i = 1; i <= end_index + 1; i++) begin
+        if (i <= end_index && acc_input[i] == acc_input[run_start]) continue;
+        length = i - run_start;
+        if (run_start > 0 && i <= end_index) begin
+          runs++;
+          if (length != arb_weight(acc_input[run_start]))
+            fail($sformatf(
+                 "%s: run of %0d %s headers, weight %0d",
+                 name,
+                 length,
+                 acc_input[run_start] != 0 ? "egress" : "ingress",
+                 arb_weight(
+                     acc_input[run_start]
+                 )
+                 ));
+        end
+        run_start = i;
+      end
+    if (check_runs && runs < 4) fail($sformatf("%s: only %0d full runs", name, runs));
+    $display("arbiter %s: %0d headers, %0d full runs checked, %s", name, acc_input.size(), runs,
+             errors == errors_before ? "ok" : "FAIL");
+    arb_tests++;
+  endtask
+
+  // random headers on both inputs with holds, weight changes, lazy sources and a live commit
+  task automatic arb_random(int count);
+    hold_percent = 10;
+    fork
+      for (int n = 0; n < count; n++) begin
+        stim_q.push_back(arb_stim_random(1'b0));
+        while (stim_q.size() > 8) @(negedge clk);
+      end
+      for (int n = 0; n < count; n++) begin
+        egr_q.push_back(arb_stim_random(1'b1));
+        while (egr_q.size() > 8) @(negedge clk);
+      end
+      for (int n = 0; n < 12; n++) begin
+        wait_cycles(urange(20, 200));
+        csr_arb_weights = 8'(rnd());
+        in_lazy = chance(30);
+        egr_lazy = chance(30);
+      end
+      begin
+        wait_cycles(600);
+        commit(1'b1, 1'b0);
+      end
+    join
+    wait_traffic();
+    hold_percent = 0;
+    in_lazy = 1'b0;
+    egr_lazy = 1'b0;
+    arb_tests++;
+  endtask
+
   task automatic finish_test();
     if (pkt_in_count != accepted)
       fail($sformatf("prs_pkt_in pulsed %0d times for %0d headers", pkt_in_count, accepted));
+    if (egr_pkt_count != egr_accepted)
+      fail($sformatf(
+           "prs_pkt_egr pulsed %0d times for %0d egress headers", egr_pkt_count, egr_accepted));
+    for (int c = 0; c < 5; c++)
+      if (cov_grant[c] == 0) fail($sformatf("grant case %0d not seen", c));
+    if (cov_weight_one == 0) fail("no turn switched at weight 1");
+    if (cov_weight_fifteen == 0) fail("no turn switched at weight 15");
+    if (egr_checked == 0) fail("no egress header checked");
+    if (egr_gap_seen == 0) fail("no egress input gap");
+    if (arb_tests != 14) fail($sformatf("%0d of 14 arbiter tests ran", arb_tests));
 
     // coverage that the run must reach
     for (int r = 0; r <= 4; r++)
@@ -1366,6 +1883,11 @@ module tb_prs;
           "note: %0d dropped headers differ from the model only in fields the specification leaves open",
           drop_open_diffs
       );
+    $display(
+        "grants: ingress alone %0d, egress alone %0d, neither %0d, both kept %0d, both switched %0d, at weight 1 %0d, at weight 15 %0d",
+        cov_grant[0], cov_grant[1], cov_grant[2], cov_grant[3], cov_grant[4], cov_weight_one,
+        cov_weight_fifteen);
+    $display("egress headers checked %0d, egress gaps %0d", egr_checked, egr_gap_seen);
     $display("epochs %0d/%0d, paced %0d, role slots %0d, held %0d, cfg %0d, entries %0d, reads %0d",
              epoch_seen[0], epoch_seen[1], pace_seen, roles_seen, hold_seen, cfg_seen, tbl_seen,
              readback_seen);
@@ -1503,7 +2025,30 @@ module tb_prs;
     send_pcap(frames_path, side_path, 40);
     wait_traffic();
 
+    // the egress input beside the ingress one
+    load_egress();
+    commit(1'b0, 1'b0);
+    check_maps();
+    readback(1'b0);
+    arb_burst("ingress alone", 40, 0, 7, 1, 1'b0, 1'b0, 0, 0, 1'b0);
+    arb_burst("ingress alone, lazy source", 40, 0, 7, 1, 1'b1, 1'b0, 0, 0, 1'b0);
+    arb_burst("egress alone", 0, 40, 7, 1, 1'b0, 1'b0, 0, 0, 1'b0);
+    arb_burst("egress alone, lazy source", 0, 40, 7, 1, 1'b0, 1'b1, 0, 0, 1'b0);
+    arb_burst("weights 1:1", 60, 60, 1, 1, 1'b0, 1'b0, 0, 0, 1'b1);
+    arb_burst("weights 7:1", 140, 20, 7, 1, 1'b0, 1'b0, 0, 0, 1'b1);
+    arb_burst("weights 15:1", 150, 10, 15, 1, 1'b0, 1'b0, 0, 0, 1'b1);
+    arb_burst("weights 1:15", 10, 150, 1, 15, 1'b0, 1'b0, 0, 0, 1'b1);
+    arb_burst("weights 0:0", 40, 40, 0, 0, 1'b0, 1'b0, 0, 0, 1'b1);
+    arb_burst("weights 3:5", 60, 100, 3, 5, 1'b0, 1'b0, 0, 0, 1'b1);
+    arb_burst("egress gaps, ingress streams", 60, 30, 1, 1, 1'b0, 1'b0, 0, 3, 1'b0);
+    arb_burst("ingress gaps, egress streams", 30, 60, 1, 1, 1'b0, 1'b0, 3, 0, 1'b0);
+    arb_burst("both sources lazy", 40, 40, 1, 1, 1'b1, 1'b1, 0, 0, 1'b0);
+    arb_random(400);
+
     finish_test();
   end
 
 endmodule
+
+bind kmap_prs kmap_prs_sva u_prs_sva (.*);
+bind kmap_prs_in kmap_prs_in_sva u_in_sva (.*);
