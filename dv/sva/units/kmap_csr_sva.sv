@@ -24,7 +24,11 @@ module kmap_csr_sva #(
     input logic              csr_flip_req,
     input logic              prs_flip_ack,
     input logic              csr_sweep_done,
-    input logic [STAGES-1:0] stg_copy_busy
+    input logic [STAGES-1:0] stg_copy_busy,
+    input logic              csr_cfg_pass,
+    input logic [       7:0] csr_arb_weights,
+    input logic              prs_pkt_in,
+    input logic              prs_pkt_egr
 );
 
   `include "kmap_defs.vh"
@@ -169,5 +173,21 @@ module kmap_csr_sva #(
   // sweep end is final
   a_sweep_final :
   assert property (@(posedge clk) disable iff (!rst_n) csr_sweep_done |=> csr_sweep_done);
+
+  // the pass select holds still for the program access that reads it
+  a_pass_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cfg_wr || csr_cfg_rd |-> $stable(
+      csr_cfg_pass
+  ));
+
+  // an egress header is also a header in
+  a_pkt_egr_in :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_pkt_egr |-> prs_pkt_in);
+
+  // pass and weights out of reset
+  a_pass_reset :
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> !csr_cfg_pass && csr_arb_weights == {ARB_EGR_RESET, ARB_ING_RESET});
 
 endmodule
