@@ -1742,6 +1742,7 @@ module tb_prs;
     int runs;
     int length;
     int errors_before;
+    string verdict;
     errors_before = errors;
     csr_arb_weights = {4'(weight_egress), 4'(weight_ingress)};
     in_lazy = lazy_ingress;
@@ -1805,8 +1806,9 @@ module tb_prs;
         run_start = i;
       end
     if (check_runs && runs < 4) fail($sformatf("%s: only %0d full runs", name, runs));
+    verdict = errors == errors_before ? "ok" : "FAIL";
     $display("arbiter %s: %0d headers, %0d full runs checked, %s", name, acc_input.size(), runs,
-             errors == errors_before ? "ok" : "FAIL");
+             verdict);
     arb_tests++;
   endtask
 
