@@ -2,6 +2,7 @@ module kmap_dep (
     clk,
     rst_n,
     prs_epoch,
+    csr_cfg_pass,
     dep_vld_i,
     dep_phv_i,
     dep_hv_i,
@@ -47,6 +48,7 @@ module kmap_dep (
   input wire clk;
   input wire rst_n;
   input wire prs_epoch;
+  input wire csr_cfg_pass;
   input wire dep_vld_i;
   input wire [PHV_W-1:0] dep_phv_i;
   input wire [N_HDR-1:0] dep_hv_i;
@@ -150,8 +152,8 @@ module kmap_dep (
   wire dep_csum_b1;
   wire [N_DEP_ORDER*DEP_SEL_W-1:0] dep_order_b0;
   wire [N_DEP_ORDER*DEP_SEL_W-1:0] dep_order_b1;
-  wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b0;
-  wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b1;
+  wire [N_PASS*N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b0;
+  wire [N_PASS*N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b1;
   wire [N_HDR*HLEN_W-1:0] dep_hlen_b0;
   wire [N_HDR*HLEN_W-1:0] dep_hlen_b1;
   wire [N_CONT*FM_W-1:0] dep_fmap_b0;
@@ -161,6 +163,7 @@ module kmap_dep (
       .clk            (gclk_cfg),
       .rst_n          (rst_n),
       .prs_epoch      (prs_epoch),
+      .csr_cfg_pass   (csr_cfg_pass),
       .csr_cfg_sel    (csr_cfg_sel),
       .csr_cfg_prs_sel(csr_cfg_prs_sel),
       .csr_cfg_wr     (csr_cfg_wr),

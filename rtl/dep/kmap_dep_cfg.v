@@ -2,6 +2,7 @@ module kmap_dep_cfg (
     clk,
     rst_n,
     prs_epoch,
+    csr_cfg_pass,
     csr_cfg_sel,
     csr_cfg_prs_sel,
     csr_cfg_wr,
@@ -38,12 +39,12 @@ module kmap_dep_cfg (
   localparam integer HLENS_W = N_HDR * HLEN_W;
   localparam integer FMAP_W = N_CONT * FM_W;
   localparam integer MAP_W = HLENS_W + FMAP_W;
+  localparam integer DSC_BANK_W = N_DEP_DSC * DEP_SEL_W;
 
-  // bank word layout
+  // bank word layout, the descriptor selects in a bank of their own per pass
   localparam integer REG_CSUM = 0;
   localparam integer REG_ORDER_LO = 1;
-  localparam integer REG_DSC_LO = REG_ORDER_LO + N_DEP_ORDER * DEP_SEL_W;
-  localparam integer REG_W = REG_DSC_LO + N_DEP_DSC * DEP_SEL_W;
+  localparam integer REG_W = REG_ORDER_LO + N_DEP_ORDER * DEP_SEL_W;
 
   // word addresses inside the region
   localparam integer VIEW_ABIT = VIEW_BIT - 2;
@@ -56,6 +57,7 @@ module kmap_dep_cfg (
   input wire clk;
   input wire rst_n;
   input wire prs_epoch;
+  input wire csr_cfg_pass;
   input wire csr_cfg_sel;
   input wire csr_cfg_prs_sel;
   input wire csr_cfg_wr;
@@ -73,8 +75,8 @@ module kmap_dep_cfg (
   output wire dep_csum_b1;
   output wire [N_DEP_ORDER*DEP_SEL_W-1:0] dep_order_b0;
   output wire [N_DEP_ORDER*DEP_SEL_W-1:0] dep_order_b1;
-  output wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b0;
-  output wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b1;
+  output wire [N_PASS*DSC_BANK_W-1:0] dep_dsc_b0;
+  output wire [N_PASS*DSC_BANK_W-1:0] dep_dsc_b1;
   output wire [HLENS_W-1:0] dep_hlen_b0;
   output wire [HLENS_W-1:0] dep_hlen_b1;
   output wire [FMAP_W-1:0] dep_fmap_b0;
@@ -94,7 +96,15 @@ module kmap_dep_cfg (
   wire [REG_W-1:0] dep_cfg_word_next;
   wire [REG_W-1:0] dep_cfg_b0_q;
   wire [REG_W-1:0] dep_cfg_b1_q;
+  wire [DSC_BANK_W-1:0] dep_dsc_word;
+  wire [DSC_BANK_W-1:0] dep_dsc_shadow_word;
+  wire [DSC_BANK_W-1:0] dep_dsc_word_next;
   wire dep_cfg_own_en;
+  wire dep_dsc_en;
+  wire [AXIL_DW-1:0] dep_reg_rdata;
+  wire [AXIL_DW-1:0] dep_dsc_rdata;
+  wire dep_reg_hit;
+  wire dep_dsc_hit;
   reg [AXIL_DW-1:0] dep_cfg_read;
 
   // address decode
@@ -102,7 +112,7 @@ module kmap_dep_cfg (
   assign dep_cfg_is_ctrl = (dep_cfg_off == W_CTRL);
   assign dep_cfg_is_order = (dep_cfg_off >= W_ORDER) && (dep_cfg_off < W_ORDER_END);
   assign dep_cfg_is_dsc = (dep_cfg_off >= W_DSC) && (dep_cfg_off < W_DSC_END);
-  assign dep_cfg_is_reg = dep_cfg_is_ctrl | dep_cfg_is_order | dep_cfg_is_dsc;
+  assign dep_cfg_is_reg = dep_cfg_is_ctrl | dep_cfg_is_order;
   assign dep_cfg_order_idx = dep_cfg_off[ORDER_IDX_W-1:0] - W_ORDER[ORDER_IDX_W-1:0];
   assign dep_cfg_dsc_idx = dep_cfg_off[DSC_IDX_W-1:0] - W_DSC[DSC_IDX_W-1:0];
 
@@ -138,13 +148,13 @@ module kmap_dep_cfg (
   generate
     for (k = 0; k < N_DEP_DSC; k = k + 1) begin : g_dsc
       localparam [DSC_IDX_W-1:0] IDX = k;
-      localparam integer LO = REG_DSC_LO + k * DEP_SEL_W;
+      localparam integer LO = k * DEP_SEL_W;
       wire hit = dep_cfg_is_dsc & (dep_cfg_dsc_idx == IDX);
-      wire [DEP_SEL_W-1:0] rd_sel = dep_cfg_word[LO+:DEP_SEL_W];
+      wire [DEP_SEL_W-1:0] rd_sel = dep_dsc_word[LO+:DEP_SEL_W];
 
-      assign dep_cfg_word_next[LO+:DEP_SEL_W] = hit ?
+      assign dep_dsc_word_next[LO+:DEP_SEL_W] = hit ?
           {csr_cfg_wdata[DSEL_EN], csr_cfg_wdata[DSEL_IDX_W-1:0]} :
-          dep_cfg_shadow_word[LO+:DEP_SEL_W];
+          dep_dsc_shadow_word[LO+:DEP_SEL_W];
       assign dep_cfg_dsc_words[k*AXIL_DW+:AXIL_DW] = {
         {AXIL_DW - DSEL_EN - 1{1'b0}},
         rd_sel[DEP_SEL_EN],
@@ -189,19 +199,49 @@ module kmap_dep_cfg (
       .bank_load_word  (),
       .bank0_q         (dep_cfg_b0_q),
       .bank1_q         (dep_cfg_b1_q),
-      .bank_rdata      (dep_cfg_rdata),
-      .bank_hit        (dep_cfg_hit),
+      .bank_rdata      (dep_reg_rdata),
+      .bank_hit        (dep_reg_hit),
       .bank_shadow_en  (),
       .bank_cfg_en     (dep_cfg_own_en)
   );
+
+  kmap_prog_bank #(
+      .WORD_W(DSC_BANK_W),
+      .PASSES(N_PASS)
+  ) u_dsc_bank (
+      .gclk_cfg        (clk),
+      .rst_n           (rst_n),
+      .prs_epoch       (prs_epoch),
+      .csr_cfg_sel     (csr_cfg_sel),
+      .csr_cfg_wr      (csr_cfg_wr),
+      .csr_cfg_rd      (csr_cfg_rd),
+      .csr_cfg_copy    (csr_cfg_copy),
+      .bank_view       (csr_cfg_addr[VIEW_ABIT]),
+      .bank_pass       (csr_cfg_pass),
+      .bank_field      (dep_cfg_is_dsc),
+      .bank_known      (dep_cfg_is_dsc),
+      .bank_word_next  (dep_dsc_word_next),
+      .bank_value      (dep_cfg_read),
+      .bank_cfg_word   (dep_dsc_word),
+      .bank_shadow_word(dep_dsc_shadow_word),
+      .bank_active_word(),
+      .bank_load_word  (),
+      .bank0_q         (dep_dsc_b0),
+      .bank1_q         (dep_dsc_b1),
+      .bank_rdata      (dep_dsc_rdata),
+      .bank_hit        (dep_dsc_hit),
+      .bank_shadow_en  (),
+      .bank_cfg_en     (dep_dsc_en)
+  );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign dep_csum_b0  = dep_cfg_b0_q[REG_CSUM];
-  assign dep_csum_b1  = dep_cfg_b1_q[REG_CSUM];
-  assign dep_order_b0 = dep_cfg_b0_q[REG_ORDER_LO+:N_DEP_ORDER*DEP_SEL_W];
-  assign dep_order_b1 = dep_cfg_b1_q[REG_ORDER_LO+:N_DEP_ORDER*DEP_SEL_W];
-  assign dep_dsc_b0   = dep_cfg_b0_q[REG_DSC_LO+:N_DEP_DSC*DEP_SEL_W];
-  assign dep_dsc_b1   = dep_cfg_b1_q[REG_DSC_LO+:N_DEP_DSC*DEP_SEL_W];
+  // each bank answers only for its own addresses
+  assign dep_cfg_rdata = dep_reg_rdata | dep_dsc_rdata;
+  assign dep_cfg_hit   = dep_reg_hit | dep_dsc_hit;
+  assign dep_csum_b0   = dep_cfg_b0_q[REG_CSUM];
+  assign dep_csum_b1   = dep_cfg_b1_q[REG_CSUM];
+  assign dep_order_b0  = dep_cfg_b0_q[REG_ORDER_LO+:N_DEP_ORDER*DEP_SEL_W];
+  assign dep_order_b1  = dep_cfg_b1_q[REG_ORDER_LO+:N_DEP_ORDER*DEP_SEL_W];
 
   // Copy of the parser's header lengths and field map, loaded by the parser
   // region's writes and the program copy in the same cycle as the parser's
@@ -260,6 +300,6 @@ module kmap_dep_cfg (
   assign dep_fmap_b1 = dep_map_b1_q[HLENS_W+:FMAP_W];
 
   // program bank enable
-  assign dep_cfg_en  = dep_cfg_own_en | dep_map_en;
+  assign dep_cfg_en  = dep_cfg_own_en | dep_dsc_en | dep_map_en;
 
 endmodule

@@ -26,6 +26,8 @@ module kmap_dep_dsc (
   localparam integer CONT_IDX_W = 5;
   localparam integer BYTE_W = 8;
   localparam integer CONT_H_W = (PHV_W_LO - PHV_H_LO) / N_CONT_CLASS;
+  localparam integer CONT_W_W = (PHV_W - PHV_W_LO) / N_CONT_CLASS;
+  localparam integer SEL_BANK_W = N_DEP_DSC * DEP_SEL_W;
 
   // descriptor select slots
 
@@ -43,7 +45,10 @@ module kmap_dep_dsc (
   localparam integer RAW_INPORT = RAW_PEND + MD_PEND_W;
   localparam integer RAW_ERR = RAW_INPORT + MD_PORT_W;
   localparam integer RAW_EPOCH = RAW_ERR + 1;
-  localparam integer RAW_W = RAW_EPOCH + 1;
+  localparam integer RAW_PASS = RAW_EPOCH + 1;
+  localparam integer RAW_EGR = RAW_PASS + 1;
+  localparam integer RAW_BRIDGE = RAW_EGR + 1;
+  localparam integer RAW_W = RAW_BRIDGE + DSC_BRIDGE_W;
 
   localparam [OUT_LEN_W-1:0] ONE_BEAT = AXIS_BYTES[OUT_LEN_W-1:0];
   localparam [OUT_LEN_W-1:0] TWO_BEATS = ONE_BEAT << 1;
@@ -64,30 +69,38 @@ module kmap_dep_dsc (
   input wire dep_vld_c8;
   input wire dep_vld_c10;
   input wire [OUT_LEN_W-1:0] dep_total_c4;
-  input wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b0;
-  input wire [N_DEP_DSC*DEP_SEL_W-1:0] dep_dsc_b1;
+  input wire [N_PASS*SEL_BANK_W-1:0] dep_dsc_b0;
+  input wire [N_PASS*SEL_BANK_W-1:0] dep_dsc_b1;
   output reg [DSC_W-1:0] dep_dsc_c11;
   output reg [BEAT_W-1:0] dep_last_c11;
 
   wire dep_load_even = ~slot_hold & ~slot_phase;
 
-  // c0: container fields
-  wire [N_DEP_DSC*DEP_SEL_W-1:0] dsc_sel_c0 = dep_md_i[MD_EPOCH] ? dep_dsc_b1 : dep_dsc_b0;
+  // c0: container fields, named by the selects of the header's epoch and pass
+  wire dsc_pass_c0 = dep_md_i[MD_PASS];
+  wire [SEL_BANK_W-1:0] dsc_sel_c0 = dep_md_i[MD_EPOCH] ?
+      dep_dsc_b1[SEL_BANK_W*dsc_pass_c0+:SEL_BANK_W] :
+      dep_dsc_b0[SEL_BANK_W*dsc_pass_c0+:SEL_BANK_W];
   wire [DEP_SEL_W-1:0] dsc_port_sel_c0 = dsc_sel_c0[DSC_SEL_PORT*DEP_SEL_W+:DEP_SEL_W];
   wire [DEP_SEL_W-1:0] dsc_mcast_sel_c0 = dsc_sel_c0[DSC_SEL_MCAST*DEP_SEL_W+:DEP_SEL_W];
   wire [DEP_SEL_W-1:0] dsc_queue_sel_c0 = dsc_sel_c0[DSC_SEL_QUEUE*DEP_SEL_W+:DEP_SEL_W];
   wire [DEP_SEL_W-1:0] dsc_flags_sel_c0 = dsc_sel_c0[DSC_SEL_FLAGS*DEP_SEL_W+:DEP_SEL_W];
   wire [DEP_SEL_W-1:0] dsc_reason_sel_c0 = dsc_sel_c0[DSC_SEL_REASON*DEP_SEL_W+:DEP_SEL_W];
+  wire [DEP_SEL_W-1:0] dsc_bridge_sel_c0 = dsc_sel_c0[DSC_SEL_BRIDGE*DEP_SEL_W+:DEP_SEL_W];
 
   wire [PHV_W-PHV_H_LO-1:0] dsc_phv_h_c0 = dep_phv_i[PHV_W-1:PHV_H_LO];
   wire [PHV_H_LO-PHV_B_LO-1:0] dsc_phv_b_c0 = dep_phv_i[PHV_H_LO-1:PHV_B_LO];
+  wire [PHV_W-PHV_W_LO-1:0] dsc_phv_w_c0 = dep_phv_i[PHV_W-1:PHV_W_LO];
   wire [DSC_PORTMAP_W-1:0] dsc_port_c0 =
       dsc_phv_h_c0[dsc_port_sel_c0[CONT_IDX_W-1:0]*CONT_H_W+:DSC_PORTMAP_W];
   wire [DSC_MCAST_W-1:0] dsc_mcast_c0 =
       dsc_phv_h_c0[dsc_mcast_sel_c0[CONT_IDX_W-1:0]*CONT_H_W+:DSC_MCAST_W];
   wire [DSC_QUEUE_W-1:0] dsc_queue_c0 =
       dsc_phv_b_c0[dsc_queue_sel_c0[CONT_IDX_W-1:0]*BYTE_W+:DSC_QUEUE_W];
-  wire [1:0] dsc_flags_c0 = dsc_phv_b_c0[dsc_flags_sel_c0[CONT_IDX_W-1:0]*BYTE_W+:2];
+  wire [DFLAG_EGR:0] dsc_flags_c0 =
+      dsc_phv_b_c0[dsc_flags_sel_c0[CONT_IDX_W-1:0]*BYTE_W+:DFLAG_EGR+1];
+  wire [DSC_BRIDGE_W-1:0] dsc_bridge_c0 =
+      dsc_phv_w_c0[dsc_bridge_sel_c0[CONT_IDX_W-1:0]*CONT_W_W+:DSC_BRIDGE_W];
   wire [BYTE_W-1:0] dsc_reason_c0 = dsc_phv_b_c0[dsc_reason_sel_c0[CONT_IDX_W-1:0]*BYTE_W+:BYTE_W];
 
   wire [RAW_W-1:0] dsc_raw_c0;
@@ -98,8 +111,11 @@ module kmap_dep_dsc (
       {DSC_MCAST_W{1'b0}};
   assign dsc_raw_c0[RAW_QUEUE+:DSC_QUEUE_W] = dsc_queue_sel_c0[DEP_SEL_EN] ? dsc_queue_c0 :
       {DSC_QUEUE_W{1'b0}};
-  assign dsc_raw_c0[RAW_PDROP] = dsc_flags_sel_c0[DEP_SEL_EN] & dsc_flags_c0[0];
-  assign dsc_raw_c0[RAW_MIRROR] = dsc_flags_sel_c0[DEP_SEL_EN] & dsc_flags_c0[1];
+  assign dsc_raw_c0[RAW_PDROP] = dsc_flags_sel_c0[DEP_SEL_EN] & dsc_flags_c0[DFLAG_DROP];
+  assign dsc_raw_c0[RAW_MIRROR] = dsc_flags_sel_c0[DEP_SEL_EN] & dsc_flags_c0[DFLAG_MIRROR];
+  assign dsc_raw_c0[RAW_EGR] = dsc_flags_sel_c0[DEP_SEL_EN] & dsc_flags_c0[DFLAG_EGR];
+  assign dsc_raw_c0[RAW_BRIDGE+:DSC_BRIDGE_W] = dsc_bridge_sel_c0[DEP_SEL_EN] ? dsc_bridge_c0 :
+      {DSC_BRIDGE_W{1'b0}};
   assign dsc_raw_c0[RAW_REASON_EN] = dsc_reason_sel_c0[DEP_SEL_EN];
   assign dsc_raw_c0[RAW_REASON+:BYTE_W] = dsc_reason_sel_c0[DEP_SEL_EN] ? dsc_reason_c0 :
       {BYTE_W{1'b0}};
@@ -109,6 +125,7 @@ module kmap_dep_dsc (
   assign dsc_raw_c0[RAW_INPORT+:MD_PORT_W] = dep_md_i[MD_PORT_LO+:MD_PORT_W];
   assign dsc_raw_c0[RAW_ERR] = dep_md_i[MD_ERR];
   assign dsc_raw_c0[RAW_EPOCH] = dep_md_i[MD_EPOCH];
+  assign dsc_raw_c0[RAW_PASS] = dsc_pass_c0;
 
   reg [RAW_W-1:0] dsc_raw_c1;
   reg [RAW_W-1:0] dsc_raw_c3;
@@ -158,12 +175,15 @@ module kmap_dep_dsc (
       dsc_c4[DSC_MCAST_LO+:DSC_MCAST_W] = dsc_raw_c3[RAW_MCAST+:DSC_MCAST_W];
       dsc_c4[DSC_QUEUE_LO+:DSC_QUEUE_W] = dsc_raw_c3[RAW_QUEUE+:DSC_QUEUE_W];
       dsc_c4[DSC_MIRROR] = dsc_raw_c3[RAW_MIRROR];
+      dsc_c4[DSC_EGR] = dsc_raw_c3[RAW_EGR];
+      dsc_c4[DSC_BRIDGE_LO+:DSC_BRIDGE_W] = dsc_raw_c3[RAW_BRIDGE+:DSC_BRIDGE_W];
       dsc_c4[DSC_DELTA_LO+:DSC_DELTA_W] = delta_c4;
       dsc_c4[DSC_OUTLEN_LO+:DSC_OUTLEN_W] = outlen_c4;
     end
     dsc_c4[DSC_DROP] = drop_c4;
     dsc_c4[DSC_ERR] = dsc_raw_c3[RAW_ERR];
     dsc_c4[DSC_EPOCH] = dsc_raw_c3[RAW_EPOCH];
+    dsc_c4[DSC_PASS] = dsc_raw_c3[RAW_PASS];
     dsc_c4[DSC_REASON_LO+:DSC_REASON_W] = dsc_reason_c4;
     dsc_c4[DSC_INPORT_LO+:DSC_INPORT_W] = dsc_raw_c3[RAW_INPORT+:MD_PORT_W];
     dsc_c4[DSC_PEND_LO+:DSC_PEND_W] = dsc_raw_c3[RAW_PEND+:MD_PEND_W];

@@ -66,6 +66,7 @@ module kmap_act (
     act_hv_o,
     act_md_o,
     act_epochs_o,
+    act_passes_o,
     act_reaches_o,
     act_vliw_en,
     act_cfg_en,
@@ -167,6 +168,7 @@ module kmap_act (
   output wire [N_HDR-1:0] act_hv_o;
   output wire [MD_W-1:0] act_md_o;
   output wire [N_ISO_GROUP-1:0] act_epochs_o;
+  output wire [N_ISO_GROUP-1:0] act_passes_o;
   output wire [N_ISO_GROUP-1:0] act_reaches_o;
   output wire act_vliw_en;
   output wire act_cfg_en;
@@ -312,6 +314,7 @@ module kmap_act (
       .act_hv_o        (act_hv_o),
       .act_md_o        (act_md_o),
       .act_epochs_o    (act_epochs_o),
+      .act_passes_o    (act_passes_o),
       .act_reaches_o   (act_reaches_o),
       .act_vliw_en     (act_vliw_en),
       .vliw_slot_en    (act_slot_en)

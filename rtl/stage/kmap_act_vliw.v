@@ -36,6 +36,7 @@ module kmap_act_vliw (
     act_hv_o,
     act_md_o,
     act_epochs_o,
+    act_passes_o,
     act_reaches_o,
     act_vliw_en,
     vliw_slot_en
@@ -88,6 +89,7 @@ module kmap_act_vliw (
   output reg [N_HDR-1:0] act_hv_o;
   output reg [MD_W-1:0] act_md_o;
   output reg [N_ISO_GROUP-1:0] act_epochs_o;
+  output reg [N_ISO_GROUP-1:0] act_passes_o;
   output reg [N_ISO_GROUP-1:0] act_reaches_o;
   output wire act_vliw_en;
   output wire [1:0] vliw_slot_en;
@@ -393,8 +395,8 @@ module kmap_act_vliw (
     end
   end
 
-  // Epoch and reach bits of the next stage, one pair of flops per isolation
-  // group of its key crossbar, loaded with the metadata. The keep attribute
+  // Epoch, pass and reach bits of the next stage, one set of flops per
+  // isolation group of its key crossbar, loaded with the metadata. The keep attribute
   // stops synthesis from merging them back into one net.
   wire [MD_NTBL_W-1:0] vliw_next_stage;
   wire vliw_reach_c11;
@@ -409,6 +411,7 @@ module kmap_act_vliw (
       always @(posedge gclk_out) begin
         if (slot_phase && !slot_hold && vliw_vld_c10) begin
           act_epochs_o[group]  <= vliw_md_c11[MD_EPOCH];
+          act_passes_o[group]  <= vliw_md_c11[MD_PASS];
           act_reaches_o[group] <= vliw_reach_c11;
         end
       end

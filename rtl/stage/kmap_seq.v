@@ -12,6 +12,7 @@ module kmap_seq (
     slot_phase,
     slot_hold,
     prs_epoch,
+    csr_cfg_pass,
     csr_cfg_sel,
     csr_cfg_wr,
     csr_cfg_rd,
@@ -26,6 +27,7 @@ module kmap_seq (
     stg_hv_i,
     stg_md_i,
     stg_epochs_i,
+    stg_passes_i,
     stg_reaches_i,
     kx_phv_c0,
     kx_hash0_c2,
@@ -104,6 +106,7 @@ module kmap_seq (
   input wire slot_phase;
   input wire slot_hold;
   input wire prs_epoch;
+  input wire csr_cfg_pass;
   input wire csr_cfg_sel;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
@@ -118,6 +121,7 @@ module kmap_seq (
   input wire [N_HDR-1:0] stg_hv_i;
   input wire [MD_W-1:0] stg_md_i;
   input wire [N_ISO_GROUP-1:0] stg_epochs_i;
+  input wire [N_ISO_GROUP-1:0] stg_passes_i;
   input wire [N_ISO_GROUP-1:0] stg_reaches_i;
   input wire [PHV_W-1:0] kx_phv_c0;
   input wire [CRC_W-1:0] kx_hash0_c2;
@@ -172,10 +176,10 @@ module kmap_seq (
   output wire seq_imem_en;
 
   // program banks and access
-  wire [SQC_W-1:0] seq_bank0_q;
-  wire [SQC_W-1:0] seq_bank1_q;
+  wire [N_PASS*SQC_W-1:0] seq_bank0_q;
+  wire [N_PASS*SQC_W-1:0] seq_bank1_q;
   wire seq_shadow_en;
-  wire seq_shadow_bypass;
+  wire [N_PASS-1:0] seq_shadow_bypass;
 
   // cycles 0 and 1
   wire [SQC_W-1:0] seq_prog_c0;
@@ -222,6 +226,7 @@ module kmap_seq (
       .rst_n(rst_n),
       .csr_cfg_sel(csr_cfg_sel),
       .prs_epoch(prs_epoch),
+      .csr_cfg_pass(csr_cfg_pass),
       .csr_cfg_wr(csr_cfg_wr),
       .csr_cfg_rd(csr_cfg_rd),
       .csr_cfg_addr(csr_cfg_addr),
@@ -236,8 +241,9 @@ module kmap_seq (
       .seq_shadow_bypass(seq_shadow_bypass)
   );
 
-  // gateway and apply decision
-  assign seq_prog_c0 = stg_md_i[MD_EPOCH] ? seq_bank1_q : seq_bank0_q;
+  // gateway and apply decision, from the copy of the header's epoch and pass
+  assign seq_prog_c0 = stg_md_i[MD_EPOCH] ? seq_bank1_q[SQC_W*stg_md_i[MD_PASS]+:SQC_W] :
+      seq_bank0_q[SQC_W*stg_md_i[MD_PASS]+:SQC_W];
 
   kmap_seq_gw u_gw (
       .gclk_match(gclk_match),
@@ -252,6 +258,7 @@ module kmap_seq (
       .stg_vld_i(stg_vld_i),
       .stg_md_i(stg_md_i),
       .stg_epochs_i(stg_epochs_i),
+      .stg_passes_i(stg_passes_i),
       .stg_reaches_i(stg_reaches_i),
       .kx_phv_c0(kx_phv_c0),
       .seq_prog_c0(seq_prog_c0),
@@ -447,16 +454,19 @@ module kmap_seq (
   assign seq_match_en = ~slot_hold & (slot_phase ? seq_run_c2 : seq_active_c0 | seq_run_c4);
   assign seq_imem_en = seq_slot_end & (seq_hit_c5 | seq_ins_rd_c6);
 
-  // default action of the epoch
+  // default action of the epoch and pass
   wire seq_epoch_c8;
+  wire seq_pass_c8;
 
   assign seq_epoch_c8 = seq_md_c8[MD_EPOCH];
-  assign seq_def_instr_c8 = seq_epoch_c8 ? seq_bank1_q[SQC_DEFINS_LO+:INS_W] :
-      seq_bank0_q[SQC_DEFINS_LO+:INS_W];
-  assign seq_def_ad_c8 = seq_epoch_c8 ? seq_bank1_q[SQC_DEFAD_LO+:AD_W] :
-      seq_bank0_q[SQC_DEFAD_LO+:AD_W];
+  assign seq_pass_c8 = seq_md_c8[MD_PASS];
+  assign seq_def_instr_c8 = seq_epoch_c8 ?
+      seq_bank1_q[SQC_W*seq_pass_c8+SQC_DEFINS_LO+:INS_W] :
+      seq_bank0_q[SQC_W*seq_pass_c8+SQC_DEFINS_LO+:INS_W];
+  assign seq_def_ad_c8 = seq_epoch_c8 ? seq_bank1_q[SQC_W*seq_pass_c8+SQC_DEFAD_LO+:AD_W] :
+      seq_bank0_q[SQC_W*seq_pass_c8+SQC_DEFAD_LO+:AD_W];
   assign seq_def_ntbl_c8 = seq_epoch_c8 ?
-      seq_bank1_q[SQC_DEFCTL_LO+CTL_NTBL_LO+:CTL_NTBL_W] :
-      seq_bank0_q[SQC_DEFCTL_LO+CTL_NTBL_LO+:CTL_NTBL_W];
+      seq_bank1_q[SQC_W*seq_pass_c8+SQC_DEFCTL_LO+CTL_NTBL_LO+:CTL_NTBL_W] :
+      seq_bank0_q[SQC_W*seq_pass_c8+SQC_DEFCTL_LO+CTL_NTBL_LO+:CTL_NTBL_W];
 
 endmodule

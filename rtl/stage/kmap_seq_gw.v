@@ -11,6 +11,7 @@ module kmap_seq_gw (
     stg_vld_i,
     stg_md_i,
     stg_epochs_i,
+    stg_passes_i,
     stg_reaches_i,
     kx_phv_c0,
     seq_prog_c0,
@@ -45,10 +46,11 @@ module kmap_seq_gw (
   input wire slot_hold;
   input wire prs_epoch;
   input wire seq_shadow_en;
-  input wire seq_shadow_bypass;
+  input wire [N_PASS-1:0] seq_shadow_bypass;
   input wire stg_vld_i;
   input wire [MD_W-1:0] stg_md_i;
   input wire [N_ISO_GROUP-1:0] stg_epochs_i;
+  input wire [N_ISO_GROUP-1:0] stg_passes_i;
   input wire [N_ISO_GROUP-1:0] stg_reaches_i;
   input wire [PHV_W-1:0] kx_phv_c0;
   input wire [SQC_W-1:0] seq_prog_c0;
@@ -145,20 +147,21 @@ module kmap_seq_gw (
   assign seq_active_c0 = stg_vld_i & seq_look_c0;
 
   // Every flag copy of the crossbar isolation is formed from flops. The bypass
-  // bits come from the group's own copies here, and the epoch and reach bits
-  // from copies in the output register of the previous stage. The keep
-  // attribute stops the flops from being merged.
+  // bits come from the group's own copies here, one per epoch and pass, and
+  // the epoch, pass and reach bits from copies in the output register of the
+  // previous stage. The keep attribute stops the flops from being merged.
   genvar group;
   generate
     for (group = 0; group < N_ISO_GROUP; group = group + 1) begin : g_look
-      reg run0_q;
-      reg run1_q;
+      reg  [N_PASS-1:0] run0_q;
+      reg  [N_PASS-1:0] run1_q;
+      wire [N_PASS-1:0] run_epoch;
 
       (* keep *)
       always @(posedge gclk_cfg or negedge rst_n) begin
         if (!rst_n) begin
-          run0_q <= 1'b0;
-          run1_q <= 1'b0;
+          run0_q <= {N_PASS{1'b0}};
+          run1_q <= {N_PASS{1'b0}};
         end else if (seq_shadow_en) begin
           if (prs_epoch) begin
             run0_q <= ~seq_shadow_bypass;
@@ -168,8 +171,8 @@ module kmap_seq_gw (
         end
       end
 
-      assign seq_look_group_c0[group] = stg_reaches_i[group] &
-          (stg_epochs_i[group] ? run1_q : run0_q);
+      assign run_epoch = stg_epochs_i[group] ? run1_q : run0_q;
+      assign seq_look_group_c0[group] = stg_reaches_i[group] & run_epoch[stg_passes_i[group]];
     end
   endgenerate
 

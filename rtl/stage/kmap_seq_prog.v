@@ -3,6 +3,7 @@ module kmap_seq_prog (
     rst_n,
     csr_cfg_sel,
     prs_epoch,
+    csr_cfg_pass,
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_addr,
@@ -45,6 +46,7 @@ module kmap_seq_prog (
   input wire rst_n;
   input wire csr_cfg_sel;
   input wire prs_epoch;
+  input wire csr_cfg_pass;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
@@ -53,17 +55,16 @@ module kmap_seq_prog (
   output wire [31:0] seq_cfg_rdata;
   output wire seq_cfg_hit;
   output wire seq_cfg_en;
-  output wire [SQC_W-1:0] seq_bank0_q;
-  output wire [SQC_W-1:0] seq_bank1_q;
+  output wire [N_PASS*SQC_W-1:0] seq_bank0_q;
+  output wire [N_PASS*SQC_W-1:0] seq_bank1_q;
   output wire seq_shadow_en;
-  output wire seq_shadow_bypass;
+  output reg [N_PASS-1:0] seq_shadow_bypass;
 
   wire [SQC_W-1:0] seq_shadow;
   reg [SQC_W-1:0] seq_shadow_next;
-  // verilator lint_off UNUSEDSIGNAL
-  // only the bypass bit is copied out
-  wire [SQC_W-1:0] seq_shadow_load;
-  // verilator lint_on UNUSEDSIGNAL
+  wire [N_PASS*SQC_W-1:0] seq_active_banks;
+  wire [N_PASS*SQC_W-1:0] seq_shadow_banks;
+  integer pass;
 
   wire seq_cfg_view;
   wire [8:0] seq_cfg_word;
@@ -129,6 +130,7 @@ module kmap_seq_prog (
   // verilator lint_off PINCONNECTEMPTY
   kmap_prog_bank #(
       .WORD_W    (SQC_W),
+      .PASSES    (N_PASS),
       .RESET_WORD(SEQ_RESET)
   ) u_bank (
       .gclk_cfg        (gclk_cfg),
@@ -139,7 +141,7 @@ module kmap_seq_prog (
       .csr_cfg_rd      (csr_cfg_rd),
       .csr_cfg_copy    (csr_cfg_copy),
       .bank_view       (seq_cfg_view),
-      .bank_pass       (1'b0),
+      .bank_pass       (csr_cfg_pass),
       .bank_field      (seq_cfg_known),
       .bank_known      (seq_cfg_known),
       .bank_word_next  (seq_shadow_next),
@@ -147,7 +149,7 @@ module kmap_seq_prog (
       .bank_cfg_word   (seq_cfg_bank),
       .bank_shadow_word(seq_shadow),
       .bank_active_word(),
-      .bank_load_word  (seq_shadow_load),
+      .bank_load_word  (),
       .bank0_q         (seq_bank0_q),
       .bank1_q         (seq_bank1_q),
       .bank_rdata      (seq_cfg_rdata),
@@ -157,7 +159,21 @@ module kmap_seq_prog (
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // bypass bit for flag copies
-  assign seq_shadow_bypass = seq_shadow_load[SQC_CTRL_LO+SEQC_BYPASS];
+  // Bypass bit of each pass as the shadow load leaves it. A write changes the
+  // addressed pass only, and the program copy takes both passes.
+  assign seq_active_banks = prs_epoch ? seq_bank1_q : seq_bank0_q;
+  assign seq_shadow_banks = prs_epoch ? seq_bank0_q : seq_bank1_q;
+
+  always @* begin
+    for (pass = 0; pass < N_PASS; pass = pass + 1) begin
+      if (csr_cfg_copy) begin
+        seq_shadow_bypass[pass] = seq_active_banks[SQC_W*pass+SQC_CTRL_LO+SEQC_BYPASS];
+      end else if (pass[0] == csr_cfg_pass) begin
+        seq_shadow_bypass[pass] = seq_shadow_next[SQC_CTRL_LO+SEQC_BYPASS];
+      end else begin
+        seq_shadow_bypass[pass] = seq_shadow_banks[SQC_W*pass+SQC_CTRL_LO+SEQC_BYPASS];
+      end
+    end
+  end
 
 endmodule

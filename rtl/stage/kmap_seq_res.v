@@ -80,8 +80,8 @@ module kmap_seq_res (
   input wire [CRC_W-1:0] kx_hash0_c2;
   input wire [CRC_W-1:0] kx_hash1_c2;
   // verilator lint_on UNUSEDSIGNAL
-  input wire [SQC_W-1:0] seq_bank0_q;
-  input wire [SQC_W-1:0] seq_bank1_q;
+  input wire [N_PASS*SQC_W-1:0] seq_bank0_q;
+  input wire [N_PASS*SQC_W-1:0] seq_bank1_q;
   input wire em_xhit_c5;
   input wire em_xdbe_c5;
   input wire [4:0] em_xinstr_c5;
@@ -194,8 +194,9 @@ module kmap_seq_res (
     end
   endgenerate
 
-  assign seq_idx_sel_c4 = seq_md_c4[MD_EPOCH] ? seq_bank1_q[SQC_IDX_LO+:SQC_IDX_W] :
-      seq_bank0_q[SQC_IDX_LO+:SQC_IDX_W];
+  assign seq_idx_sel_c4 = seq_md_c4[MD_EPOCH] ?
+      seq_bank1_q[SQC_W*seq_md_c4[MD_PASS]+SQC_IDX_LO+:SQC_IDX_W] :
+      seq_bank0_q[SQC_W*seq_md_c4[MD_PASS]+SQC_IDX_LO+:SQC_IDX_W];
 
   always @* begin
     for (idx_client = 0; idx_client < N_RMW; idx_client = idx_client + 1) begin
@@ -217,12 +218,15 @@ module kmap_seq_res (
   // cycle 5 table priority
   wire [CTL_USED_W-1:0] seq_def_ctl_c5;
   wire seq_tfirst_c5;
+  wire seq_pass_c5;
 
   assign seq_epoch_c5 = seq_md_c4[MD_EPOCH];
-  assign seq_def_ctl_c5 = seq_epoch_c5 ? seq_bank1_q[SQC_DEFCTL_LO+:CTL_USED_W] :
-      seq_bank0_q[SQC_DEFCTL_LO+:CTL_USED_W];
-  assign seq_tfirst_c5 = seq_epoch_c5 ? seq_bank1_q[SQC_CTRL_LO+SEQC_TFIRST] :
-      seq_bank0_q[SQC_CTRL_LO+SEQC_TFIRST];
+  assign seq_pass_c5 = seq_md_c4[MD_PASS];
+  assign seq_def_ctl_c5 = seq_epoch_c5 ?
+      seq_bank1_q[SQC_W*seq_pass_c5+SQC_DEFCTL_LO+:CTL_USED_W] :
+      seq_bank0_q[SQC_W*seq_pass_c5+SQC_DEFCTL_LO+:CTL_USED_W];
+  assign seq_tfirst_c5 = seq_epoch_c5 ? seq_bank1_q[SQC_W*seq_pass_c5+SQC_CTRL_LO+SEQC_TFIRST] :
+      seq_bank0_q[SQC_W*seq_pass_c5+SQC_CTRL_LO+SEQC_TFIRST];
 
   // a way with a double-bit error is an exact miss, so the ternary table decides
   assign seq_xwin_c5 = seq_run_c4 & seq_xapply_c4 & em_xhit_c5 & ~em_xdbe_c5;

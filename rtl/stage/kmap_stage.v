@@ -4,11 +4,13 @@ module kmap_stage (
     stg_id,
     slot_hold_next,
     prs_epoch,
+    csr_cfg_pass,
     stg_vld_i,
     stg_phv_i,
     stg_hv_i,
     stg_md_i,
     stg_epochs_i,
+    stg_passes_i,
     stg_reaches_i,
     stg_vld_o,
     stg_phv_o,
@@ -16,6 +18,7 @@ module kmap_stage (
     stg_md_o,
     csr_cfg_sel,
     stg_epochs_o,
+    stg_passes_o,
     stg_reaches_o,
     csr_cfg_wr,
     csr_cfg_rd,
@@ -68,11 +71,13 @@ module kmap_stage (
   input wire [2:0] stg_id;
   input wire slot_hold_next;
   input wire prs_epoch;
+  input wire csr_cfg_pass;
   input wire stg_vld_i;
   input wire [PHV_W-1:0] stg_phv_i;
   input wire [HV_W-1:0] stg_hv_i;
   input wire [MD_W-1:0] stg_md_i;
   input wire [N_ISO_GROUP-1:0] stg_epochs_i;
+  input wire [N_ISO_GROUP-1:0] stg_passes_i;
   input wire [N_ISO_GROUP-1:0] stg_reaches_i;
   output wire stg_vld_o;
   output wire [PHV_W-1:0] stg_phv_o;
@@ -80,6 +85,7 @@ module kmap_stage (
   output wire [MD_W-1:0] stg_md_o;
   input wire csr_cfg_sel;
   output wire [N_ISO_GROUP-1:0] stg_epochs_o;
+  output wire [N_ISO_GROUP-1:0] stg_passes_o;
   output wire [N_ISO_GROUP-1:0] stg_reaches_o;
   input wire csr_cfg_wr;
   input wire csr_cfg_rd;
@@ -496,6 +502,7 @@ module kmap_stage (
       .slot_phase       (seq_slot_phase),
       .slot_hold        (seq_slot_hold),
       .prs_epoch        (prs_epoch),
+      .csr_cfg_pass     (csr_cfg_pass),
       .csr_cfg_sel      (csr_cfg_sel),
       .csr_cfg_wr       (csr_cfg_wr),
       .csr_cfg_rd       (csr_cfg_rd),
@@ -510,6 +517,7 @@ module kmap_stage (
       .stg_hv_i         (stg_hv_i),
       .stg_md_i         (stg_md_i),
       .stg_epochs_i     (stg_epochs_i),
+      .stg_passes_i     (stg_passes_i),
       .stg_reaches_i    (stg_reaches_i),
       .kx_phv_c0        (kx_phv_c0),
       .kx_hash0_c2      (kx_hash0_c2),
@@ -632,6 +640,7 @@ module kmap_stage (
       .act_hv_o        (stg_hv_o),
       .act_md_o        (stg_md_o),
       .act_epochs_o    (stg_epochs_o),
+      .act_passes_o    (stg_passes_o),
       .act_reaches_o   (stg_reaches_o),
       .act_vliw_en     (act_vliw_en),
       .act_cfg_en      (act_cfg_en),

@@ -154,7 +154,12 @@ module kmap_top #(
   // verilator lint_off UNUSEDSIGNAL
   // the deparser takes no isolation flag copies
   wire [(STAGES+1)*N_ISO_GROUP-1:0] stg_epochs_chain;
+  wire [(STAGES+1)*N_ISO_GROUP-1:0] stg_passes_chain;
   wire [(STAGES+1)*N_ISO_GROUP-1:0] stg_reaches_chain;
+  wire csr_cfg_pass;
+
+  assign csr_cfg_pass = 1'b0;
+  assign stg_passes_chain[0+:N_ISO_GROUP] = {N_ISO_GROUP{1'b0}};
   // verilator lint_on UNUSEDSIGNAL
 
   kmap_rst_sync u_rst_sync (
@@ -301,11 +306,13 @@ module kmap_top #(
           .stg_id        (STAGE_ID),
           .slot_hold_next(dep_hold_next),
           .prs_epoch     (prs_epoch),
+          .csr_cfg_pass  (csr_cfg_pass),
           .stg_vld_i     (stg_vld_chain[s]),
           .stg_phv_i     (stg_phv_chain[s*PHV_W+:PHV_W]),
           .stg_hv_i      (stg_hv_chain[s*HV_W+:HV_W]),
           .stg_md_i      (stg_md_chain[s*MD_W+:MD_W]),
           .stg_epochs_i  (stg_epochs_chain[s*N_ISO_GROUP+:N_ISO_GROUP]),
+          .stg_passes_i  (stg_passes_chain[s*N_ISO_GROUP+:N_ISO_GROUP]),
           .stg_reaches_i (stg_reaches_chain[s*N_ISO_GROUP+:N_ISO_GROUP]),
           .stg_vld_o     (stg_vld_chain[s+1]),
           .stg_phv_o     (stg_phv_chain[(s+1)*PHV_W+:PHV_W]),
@@ -313,6 +320,7 @@ module kmap_top #(
           .stg_md_o      (stg_md_chain[(s+1)*MD_W+:MD_W]),
           .csr_cfg_sel   (csr_cfg_stage_sel[s]),
           .stg_epochs_o  (stg_epochs_chain[(s+1)*N_ISO_GROUP+:N_ISO_GROUP]),
+          .stg_passes_o  (stg_passes_chain[(s+1)*N_ISO_GROUP+:N_ISO_GROUP]),
           .stg_reaches_o (stg_reaches_chain[(s+1)*N_ISO_GROUP+:N_ISO_GROUP]),
           .csr_cfg_wr    (csr_cfg_wr),
           .csr_cfg_rd    (csr_cfg_rd),
@@ -348,6 +356,7 @@ module kmap_top #(
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .prs_epoch      (prs_epoch),
+      .csr_cfg_pass   (csr_cfg_pass),
       .dep_vld_i      (stg_vld_chain[STAGES]),
       .dep_phv_i      (stg_phv_chain[STAGES*PHV_W+:PHV_W]),
       .dep_hv_i       (stg_hv_chain[STAGES*HV_W+:HV_W]),
