@@ -5,6 +5,7 @@ module kmap_act_vliw_sva (
     input logic          slot_hold,
     input logic          seq_vld_c8,
     input logic          seq_hit_c8,
+    input logic [ 133:0] seq_md_c8,
     input logic [ 511:0] seq_def_instr_c8,
     input logic [ 127:0] seq_def_ad_c8,
     input logic [ 127:0] em_ad_c9,
@@ -14,7 +15,7 @@ module kmap_act_vliw_sva (
     input logic          vliw_run_c9,
     input logic [ 511:0] vliw_ins_c9,
     input logic [ 127:0] vliw_ad_c9,
-    input logic [ 132:0] vliw_md_c9,
+    input logic [ 133:0] vliw_md_c9,
     input logic          act_vld_o,
     input logic          vliw_run_c11,
     input logic [1791:0] vliw_phv_c10,
@@ -22,12 +23,13 @@ module kmap_act_vliw_sva (
     input logic          act_vliw_en,
     input logic [   1:0] vliw_slot_en,
     input logic          vliw_vld_c10,
-    input logic [ 132:0] vliw_md_c10,
+    input logic [ 133:0] vliw_md_c10,
     input logic [  31:0] vliw_hv_c10,
     input logic [  95:0] vliw_wr_c11,
     input logic [1791:0] vliw_res_c11,
-    input logic [ 132:0] act_md_o,
+    input logic [ 133:0] act_md_o,
     input logic [  27:0] act_epochs_o,
+    input logic [  27:0] act_passes_o,
     input logic [  27:0] act_reaches_o,
     input logic [1791:0] act_phv_o,
     input logic [  27:0] seq_used_c8,
@@ -47,6 +49,10 @@ module kmap_act_vliw_sva (
 
   assign hit_c9 = slot_phase && vliw_run_c9 && seq_hit_c8;
   assign dbe_c9 = imem_dbe_c9 || em_ad_dbe_c9;
+
+  // the pass of a header is never rewritten
+  a_pass_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) vliw_md_c9[MD_PASS] == seq_md_c8[MD_PASS]);
 
   // the default action replaces a hit only after a double-bit error
   a_hit_kept :
@@ -117,6 +123,8 @@ module kmap_act_vliw_sva (
       act_md_o
   ) && $stable(
       act_epochs_o
+  ) && $stable(
+      act_passes_o
   ) && $stable(
       act_reaches_o
   ) && $stable(

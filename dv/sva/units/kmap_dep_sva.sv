@@ -13,7 +13,9 @@ module kmap_dep_sva (
     input logic [127:0] m_axis_tuser,
     input logic         dep_pkt_out,
     input logic         dep_pkt_drop,
-    input logic [127:0] dep_dsc_c11
+    input logic [127:0] dep_dsc_c11,
+    input logic         dep_vld_i,
+    input logic [133:0] dep_md_i
 );
 
   `include "kmap_defs.vh"
@@ -53,5 +55,30 @@ module kmap_dep_sva (
   assert property (@(posedge clk) disable iff (!rst_n) dep_pkt_out == (m_axis_tvalid && m_axis_tready && m_axis_tlast));
   a_pkt_drop :
   assert property (@(posedge clk) disable iff (!rst_n) dep_pkt_drop |-> dep_pkt_out);
+
+  // a dropped header reports no egress flag and no bridge field
+  a_drop_no_egr :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && m_axis_tuser[DSC_DROP] |->
+                   !m_axis_tuser[DSC_EGR] && m_axis_tuser[DSC_BRIDGE_LO+:DSC_BRIDGE_W] == '0);
+
+  // The descriptor carries the pass of its header. Headers leave in the order
+  // they came in, one per last beat, so the passes wait in a queue between.
+  bit passes[$];
+  logic pass_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passes.delete();
+    end else begin
+      if (dep_pkt_out) void'(passes.pop_front());
+      if (dep_vld_i && !slot_phase && !slot_hold) passes.push_back(dep_md_i[MD_PASS]);
+    end
+  end
+
+  assign pass_head = passes.size() > 0 ? passes[0] : 1'b0;
+
+  a_dsc_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |->
+                   passes.size() > 0 && m_axis_tuser[DSC_PASS] == pass_head);
 
 endmodule

@@ -11,7 +11,15 @@ bind kmap_prs kmap_prs_sva u_prs_sva (.*);
 `ifndef KMAP_HIER_TOP
 bind kmap_stage kmap_stage_sva u_stage_sva (.*);
 `endif
-bind kmap_seq kmap_seq_sva u_seq_sva (.*);
+// the word checks also read the copy selects of the resolution cycles
+bind kmap_seq kmap_seq_sva #(
+    .WORD_W(SQC_W)
+) u_seq_sva (
+    .seq_idx_sel_c4(u_res.seq_idx_sel_c4),
+    .seq_def_ctl_c5(u_res.seq_def_ctl_c5),
+    .seq_tfirst_c5 (u_res.seq_tfirst_c5),
+    .*
+);
 // the match bank check also covers the key and client select registers
 bind kmap_em kmap_em_sva u_em_sva (
     .em_key_c4(u_way.em_key_c4),
