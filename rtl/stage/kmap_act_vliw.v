@@ -409,7 +409,7 @@ module kmap_act_vliw (
     for (group = 0; group < N_ISO_GROUP; group = group + 1) begin : g_iso_copy
       (* keep *)
       always @(posedge gclk_out) begin
-        if (slot_phase && !slot_hold && vliw_vld_c10) begin
+        if (vliw_vld_c10 && slot_phase && !slot_hold) begin
           act_epochs_o[group]  <= vliw_md_c11[MD_EPOCH];
           act_passes_o[group]  <= vliw_md_c11[MD_PASS];
           act_reaches_o[group] <= vliw_reach_c11;
