@@ -14,7 +14,6 @@ module kmap_dep_sva (
     input logic         dep_pkt_out,
     input logic         dep_pkt_drop,
     input logic [127:0] dep_dsc_c11,
-    input logic         dep_vld_i,
     input logic [133:0] dep_md_i
 );
 
