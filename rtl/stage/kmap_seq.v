@@ -241,9 +241,23 @@ module kmap_seq (
       .seq_shadow_bypass(seq_shadow_bypass)
   );
 
-  // gateway and apply decision, from the copy of the header's epoch and pass
-  assign seq_prog_c0 = stg_md_i[MD_EPOCH] ? seq_bank1_q[SQC_W*stg_md_i[MD_PASS]+:SQC_W] :
-      seq_bank0_q[SQC_W*stg_md_i[MD_PASS]+:SQC_W];
+  // Gateway and apply decision, from the copy of the header's epoch and pass.
+  // The four-way select of each bit takes its epoch and pass from a group's
+  // flag copies, spread over the groups, because the metadata bits alone
+  // would drive every select of the word through a long buffer chain.
+  genvar word_bit;
+  generate
+    for (word_bit = 0; word_bit < SQC_W; word_bit = word_bit + 1) begin : g_prog_c0
+      localparam integer COPY = word_bit % N_ISO_GROUP;
+      wire [N_PASS-1:0] copies_epoch0;
+      wire [N_PASS-1:0] copies_epoch1;
+
+      assign copies_epoch0 = {seq_bank0_q[SQC_W+word_bit], seq_bank0_q[word_bit]};
+      assign copies_epoch1 = {seq_bank1_q[SQC_W+word_bit], seq_bank1_q[word_bit]};
+      assign seq_prog_c0[word_bit] = stg_epochs_i[COPY] ? copies_epoch1[stg_passes_i[COPY]] :
+          copies_epoch0[stg_passes_i[COPY]];
+    end
+  endgenerate
 
   kmap_seq_gw u_gw (
       .gclk_match(gclk_match),
