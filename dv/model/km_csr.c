@@ -16,8 +16,11 @@ void km_reset(void)
 
     memset(&km, 0, sizeof(km));
     for (bank = 0; bank < 2; bank++)
-        for (s = 0; s < KM_STAGES; s++)
+        for (s = 0; s < KM_STAGES; s++) {
             km.bank[bank].stg[s].seq_ctrl = 1;
+            km.bank[bank].egress.seq[s].seq_ctrl = 1;
+        }
+    km.arb = KM_ARB_RESET;
     km.sweep_done = 1;
 }
 
@@ -64,7 +67,12 @@ int km_roles_differ(void)
 
 int km_pace_slot(int win_len)
 {
-    uint32_t pace = km.bank[km.epoch].prs.pace;
+    return km_pace_slot_pass(win_len, 0);
+}
+
+int km_pace_slot_pass(int win_len, int pass)
+{
+    uint32_t pace = pass ? km.bank[km.epoch].egress.pace : km.bank[km.epoch].prs.pace;
     int growth = (int)(pace & 0xFF);
     int parse = (int)((pace >> 8) & 0xFF);
     int len = win_len < parse ? win_len : parse;
@@ -182,7 +190,7 @@ static uint32_t *km_dep_reg(km_dep_regs *regs, int offset, uint32_t *mask)
         *mask = 0x9F9F9F9Fu;
         return &regs->order[(offset - 0x040) >> 2];
     }
-    if (offset >= 0x080 && offset <= 0x090) {
+    if (offset >= 0x080 && offset <= 0x080 + 4 * (KM_DSC_SELECTS - 1)) {
         *mask = 0x9Fu;
         return &regs->dsc[(offset - 0x080) >> 2];
     }
@@ -294,19 +302,98 @@ static uint32_t *km_stage_reg(km_stage_regs *regs, int offset, uint32_t *mask)
     return NULL;
 }
 
+/* egress copy of a stage's sequencer register, NULL outside the block */
+static uint32_t *km_seq_copy(km_seq_regs *seq, int offset)
+{
+    switch (offset) {
+    case 0x100:
+        return &seq->seq_ctrl;
+    case 0x104:
+        return &seq->gw_mode;
+    case 0x108:
+        return &seq->gw_sel[0];
+    case 0x10C:
+        return &seq->gw_mask[0];
+    case 0x110:
+        return &seq->gw_const[0];
+    case 0x114:
+        return &seq->gw_sel[1];
+    case 0x118:
+        return &seq->gw_mask[1];
+    case 0x11C:
+        return &seq->gw_const[1];
+    case 0x120:
+        return &seq->def_ctl;
+    case 0x124:
+        return &seq->seq_idx;
+    default:
+        break;
+    }
+    if (offset >= 0x140 && offset <= 0x17C)
+        return &seq->def_instr[(offset - 0x140) >> 2];
+    if (offset >= 0x180 && offset <= 0x18C)
+        return &seq->def_ad[(offset - 0x180) >> 2];
+    return NULL;
+}
+
 /* program register of a bank at a byte address, NULL when unmapped */
 static uint32_t *km_program_reg(int addr, int bank, uint32_t *mask)
 {
     int offset = addr & 0x7FF;
     km_program *prog = &km.bank[bank];
+    int egress = km.pass_select & 1u;
+    uint32_t *reg;
 
-    if (addr >= 0x1000 && addr < 0x2000)
-        return km_prs_reg(&prog->prs, offset, mask);
-    if (addr >= 0x2000 && addr < 0x3000)
-        return km_dep_reg(&prog->dep, offset, mask);
-    if (addr >= 0x4000 && addr < 0x4000 + 0x1000 * km_stages)
-        return km_stage_reg(&prog->stg[(addr - 0x4000) >> 12], offset, mask);
+    if (addr >= 0x1000 && addr < 0x2000) {
+        reg = km_prs_reg(&prog->prs, offset, mask);
+        if (reg && egress && offset == 0x000)
+            return &prog->egress.start;
+        if (reg && egress && offset == 0x004)
+            return &prog->egress.pace;
+        return reg;
+    }
+    if (addr >= 0x2000 && addr < 0x3000) {
+        reg = km_dep_reg(&prog->dep, offset, mask);
+        if (reg && egress && offset >= 0x080 && offset <= 0x080 + 4 * (KM_DSC_SELECTS - 1))
+            return &prog->egress.dsc[(offset - 0x080) >> 2];
+        return reg;
+    }
+    if (addr >= 0x4000 && addr < 0x4000 + 0x1000 * km_stages) {
+        int s = (addr - 0x4000) >> 12;
+        reg = km_stage_reg(&prog->stg[s], offset, mask);
+        if (reg && egress && km_seq_copy(&prog->egress.seq[s], offset))
+            return km_seq_copy(&prog->egress.seq[s], offset);
+        return reg;
+    }
     return NULL;
+}
+
+/* the program a header of a pass runs: the shared registers and its pass's copy */
+void km_pass_view(const km_program *bank, int pass, km_program *view)
+{
+    const km_pass_regs *copy = &bank->egress;
+    int s;
+
+    *view = *bank;
+    if (!pass)
+        return;
+    view->prs.start = copy->start;
+    view->prs.pace = copy->pace;
+    memcpy(view->dep.dsc, copy->dsc, sizeof(view->dep.dsc));
+    for (s = 0; s < KM_STAGES; s++) {
+        const km_seq_regs *seq = &copy->seq[s];
+        km_stage_regs *sr = &view->stg[s];
+
+        sr->seq_ctrl = seq->seq_ctrl;
+        sr->gw_mode = seq->gw_mode;
+        memcpy(sr->gw_sel, seq->gw_sel, sizeof(sr->gw_sel));
+        memcpy(sr->gw_mask, seq->gw_mask, sizeof(sr->gw_mask));
+        memcpy(sr->gw_const, seq->gw_const, sizeof(sr->gw_const));
+        sr->def_ctl = seq->def_ctl;
+        sr->seq_idx = seq->seq_idx;
+        memcpy(sr->def_instr, seq->def_instr, sizeof(sr->def_instr));
+        memcpy(sr->def_ad, seq->def_ad, sizeof(sr->def_ad));
+    }
 }
 
 /* activity counters, offset within the stage region or -1 */
@@ -576,6 +663,12 @@ static int km_global_write(int addr, uint32_t data)
         return KM_OKAY;
     case 0x010:
         return km_command(data);
+    case 0x018:
+        km.pass_select = data & 1u;
+        return KM_OKAY;
+    case 0x01C:
+        km.arb = data & KM_ARB_MASK;
+        return KM_OKAY;
     case 0x200:
         km.err_sbe = 0;
         return KM_OKAY;
@@ -613,7 +706,7 @@ static int km_global_read(int addr, uint32_t *data)
         *data = 0x4B4D4150u;
         break;
     case 0x004:
-        *data = 0x00010000u;
+        *data = 0x00010100u;
         break;
     case 0x008:
         *data = km_status();
@@ -622,6 +715,12 @@ static int km_global_read(int addr, uint32_t *data)
         break;
     case 0x010:
         *data = km.cmd;
+        break;
+    case 0x018:
+        *data = km.pass_select;
+        break;
+    case 0x01C:
+        *data = km.arb;
         break;
     case 0x200:
         *data = km.err_sbe;
@@ -646,6 +745,9 @@ static int km_global_read(int addr, uint32_t *data)
         break;
     case 0x228:
         *data = km.pkt_drop;
+        break;
+    case 0x22C:
+        *data = km.pkt_egr;
         break;
     default:
         return KM_SLVERR;

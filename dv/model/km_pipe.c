@@ -23,7 +23,7 @@ static int km_hlen(const km_prs_regs *prs, int hdr)
 /* parser */
 
 static void km_run_parser(const km_program *prog, int epoch, const km_window *win, int port, int frame_len,
-                          uint64_t ts, int gap, km_hdr *hdr)
+                          uint64_t ts, int gap, const km_hdr *egress, km_hdr *hdr)
 {
     const km_prs_regs *prs = &prog->prs;
     int start[KM_HDRS];
@@ -36,7 +36,7 @@ static void km_run_parser(const km_program *prog, int epoch, const km_window *wi
     int done = 0;
     int reason = 0;
     int step;
-    uint8_t meta[16];
+    uint8_t meta[KM_MD_BYTES];
     int c;
     int i;
 
@@ -46,6 +46,15 @@ static void km_run_parser(const km_program *prog, int epoch, const km_window *wi
     hdr->ts = ts;
     hdr->epoch = epoch;
     hdr->ntbl = (int)((prs->start >> 16) & 0xFu);
+    if (egress) {
+        hdr->pass = 1;
+        hdr->eport = egress->eport & 0xFFu;
+        hdr->queue = egress->queue & 0xFFu;
+        hdr->qdepth = egress->qdepth & 0xFFFFu;
+        hdr->qdelay = egress->qdelay;
+        hdr->iepoch = egress->iepoch & 1;
+        hdr->bridge = egress->bridge;
+    }
 
     /* parse steps */
     if (gap)
@@ -115,6 +124,16 @@ static void km_run_parser(const km_program *prog, int epoch, const km_window *wi
     meta[2] = (uint8_t)hdr->flen;
     for (i = 0; i < 8; i++)
         meta[3 + i] = (uint8_t)(ts >> (56 - 8 * i));
+    meta[11] = (uint8_t)hdr->eport;
+    meta[12] = (uint8_t)hdr->queue;
+    meta[13] = (uint8_t)(hdr->qdepth >> 8);
+    meta[14] = (uint8_t)hdr->qdepth;
+    for (i = 0; i < 4; i++) {
+        meta[15 + i] = (uint8_t)(hdr->qdelay >> (24 - 8 * i));
+        meta[19 + i] = (uint8_t)(hdr->bridge >> (24 - 8 * i));
+    }
+    meta[23] = (uint8_t)hdr->iepoch;
+    meta[24] = (uint8_t)hdr->pass;
 
     /* extraction */
     for (c = 0; c < KM_CONTS; c++) {
@@ -128,7 +147,7 @@ static void km_run_parser(const km_program *prog, int epoch, const km_window *wi
             continue;
         if ((fm >> 1) & 1u) {
             for (i = 0; i < width; i++)
-                value = (value << 8) | (offset + i < 16 ? meta[offset + i] : 0);
+                value = (value << 8) | (offset + i < KM_MD_BYTES ? meta[offset + i] : 0);
         } else {
             if (!((valid >> number) & 1u))
                 continue;
@@ -727,6 +746,8 @@ static void km_run_deparser(const km_program *prog, km_hdr *hdr, uint8_t *out, i
     uint32_t queue = 0;
     uint32_t mirror = 0;
     uint32_t reason = 0;
+    uint32_t egr = 0;
+    uint32_t bridge = 0;
     uint32_t flags;
     int drop = hdr->drop;
     int j;
@@ -789,7 +810,9 @@ static void km_run_deparser(const km_program *prog, km_hdr *hdr, uint8_t *out, i
             portmap = km_dsc_cont(dep, hdr, KM_DSC_PORT, 32);
             mcast = km_dsc_cont(dep, hdr, KM_DSC_MCAST, 32);
             queue = km_dsc_cont(dep, hdr, KM_DSC_QUEUE, 0) & 0xFu;
-            mirror = (flags >> 1) & 1u;
+            mirror = (flags >> KM_DFLAG_MIRROR) & 1u;
+            egr = (flags >> KM_DFLAG_EGR) & 1u;
+            bridge = km_dsc_cont(dep, hdr, KM_DSC_BRIDGE, 64);
             reason = km_dsc_cont(dep, hdr, KM_DSC_REASON, 0);
         }
     }
@@ -797,12 +820,13 @@ static void km_run_deparser(const km_program *prog, km_hdr *hdr, uint8_t *out, i
     /* descriptor */
     desc[1] = ((uint32_t)drop << 4) | ((uint32_t)(hdr->err != 0) << 6) | ((uint32_t)hdr->epoch << 7) |
               ((reason & 0xFFu) << 8);
-    desc[2] = hdr->port | ((uint32_t)hdr->pend << 16);
+    desc[2] = hdr->port | ((uint32_t)hdr->pend << 16) | ((uint32_t)hdr->pass << 24);
     if (!drop) {
         uint32_t delta = (uint32_t)(length - hdr->pend) & 0x1FFu;
         desc[0] = (portmap & 0xFFFFu) | ((mcast & 0xFFFFu) << 16);
         desc[1] |= queue | (mirror << 5) | (delta << 16);
-        desc[2] |= (uint32_t)length << 8;
+        desc[2] |= ((uint32_t)length << 8) | (egr << 25);
+        desc[3] = bridge;
         memcpy(out, edited, (size_t)length);
         *out_len = length;
     }
@@ -837,6 +861,7 @@ static void km_pack_md(const km_hdr *hdr, unsigned int *md)
     for (i = 0; i < 5; i++)
         km_set_bit(bits, 127 + i, (hdr->iphdr >> i) & 1);
     km_set_bit(bits, 132, hdr->err);
+    km_set_bit(bits, 133, hdr->pass);
     for (i = 0; i < 5; i++)
         md[i] = bits[i];
 }
@@ -863,32 +888,73 @@ void km_last_header(unsigned int *phv, unsigned int *hv, unsigned int *md)
     km_export(&km_last, phv, hv, md);
 }
 
-void km_parse(const unsigned char *in_bytes, int win_len, int port, int frame_len, long long ts, int gap,
-              unsigned int *phv, unsigned int *hv, unsigned int *md)
+/* egress tuser words as the input carries them */
+static void km_egress_fields(const unsigned int *tuser, km_hdr *fields, int *port, int *frame_len, long long *ts)
 {
+    memset(fields, 0, sizeof(*fields));
+    fields->pass = 1;
+    fields->eport = km_field(tuser, 0, 8);
+    *frame_len = (int)km_field(tuser, 8, 16);
+    *ts = (long long)((uint64_t)km_field(tuser, 24, 32) | ((uint64_t)km_field(tuser, 56, 32) << 32));
+    *port = (int)km_field(tuser, 88, 8);
+    fields->queue = km_field(tuser, 96, 8);
+    fields->qdepth = km_field(tuser, 104, 16);
+    fields->qdelay = km_field(tuser, 120, 32);
+    fields->iepoch = km_bit(tuser, 152);
+    fields->bridge = km_field(tuser, 160, 32);
+}
+
+static void km_parse_pass(const unsigned char *in_bytes, int win_len, int port, int frame_len, long long ts,
+                          int gap, const km_hdr *egress, unsigned int *phv, unsigned int *hv, unsigned int *md)
+{
+    static km_program view;
     km_window win;
     km_hdr hdr;
 
+    km_pass_view(&km.bank[km.epoch], egress != NULL, &view);
     km_window_of(&win, in_bytes, win_len);
-    km_run_parser(&km.bank[km.epoch], km.epoch, &win, port, frame_len, (uint64_t)ts, gap, &hdr);
+    km_run_parser(&view, km.epoch, &win, port, frame_len, (uint64_t)ts, gap, egress, &hdr);
     km_export(&hdr, phv, hv, md);
 }
 
-void km_packet(const unsigned char *in_bytes, int win_len, int port, int frame_len, long long ts, int gap,
-               unsigned char *out_bytes, int *out_len, unsigned int *desc, unsigned int *mem_en)
+void km_parse(const unsigned char *in_bytes, int win_len, int port, int frame_len, long long ts, int gap,
+              unsigned int *phv, unsigned int *hv, unsigned int *md)
 {
-    const km_program *prog = &km.bank[km.epoch];
+    km_parse_pass(in_bytes, win_len, port, frame_len, ts, gap, NULL, phv, hv, md);
+}
+
+void km_parse_egr(const unsigned char *in_bytes, int win_len, const unsigned int *tuser, int gap, unsigned int *phv,
+                  unsigned int *hv, unsigned int *md)
+{
+    km_hdr fields;
+    int port;
+    int frame_len;
+    long long ts;
+
+    km_egress_fields(tuser, &fields, &port, &frame_len, &ts);
+    km_parse_pass(in_bytes, win_len, port, frame_len, ts, gap, &fields, phv, hv, md);
+}
+
+static void km_packet_pass(const unsigned char *in_bytes, int win_len, int port, int frame_len, long long ts,
+                           int gap, const km_hdr *egress, unsigned char *out_bytes, int *out_len, unsigned int *desc,
+                           unsigned int *mem_en)
+{
+    static km_program view;
+    const km_program *prog = &view;
     km_window win;
     km_hdr hdr;
     uint32_t descriptor[4];
     int s;
 
+    km_pass_view(&km.bank[km.epoch], egress != NULL, &view);
     km_window_of(&win, in_bytes, win_len);
     km.collect_errors = 1;
     km.last_err_count = 0;
     km.pkt_in++;
+    if (egress)
+        km.pkt_egr++;
 
-    km_run_parser(prog, km.epoch, &win, port, frame_len, (uint64_t)ts, gap, &hdr);
+    km_run_parser(prog, km.epoch, &win, port, frame_len, (uint64_t)ts, gap, egress, &hdr);
     for (s = km_stages; s < KM_STAGES; s++)
         memset(&mem_en[4 * s], 0, 4 * sizeof(mem_en[0]));
     for (s = 0; s < km_stages; s++) {
@@ -908,4 +974,69 @@ void km_packet(const unsigned char *in_bytes, int win_len, int port, int frame_l
     if (hdr.drop)
         km.pkt_drop++;
     km.collect_errors = 0;
+}
+
+void km_packet(const unsigned char *in_bytes, int win_len, int port, int frame_len, long long ts, int gap,
+               unsigned char *out_bytes, int *out_len, unsigned int *desc, unsigned int *mem_en)
+{
+    km_packet_pass(in_bytes, win_len, port, frame_len, ts, gap, NULL, out_bytes, out_len, desc, mem_en);
+}
+
+void km_packet_egr(const unsigned char *in_bytes, int win_len, const unsigned int *tuser, int gap,
+                   unsigned char *out_bytes, int *out_len, unsigned int *desc, unsigned int *mem_en)
+{
+    km_hdr fields;
+    int port;
+    int frame_len;
+    long long ts;
+
+    km_egress_fields(tuser, &fields, &port, &frame_len, &ts);
+    km_packet_pass(in_bytes, win_len, port, frame_len, ts, gap, &fields, out_bytes, out_len, desc, mem_en);
+}
+
+/* grant predictor */
+
+static int km_arb_weight(int input)
+{
+    int weight = (int)((km.arb >> (input ? 8 : 0)) & 0xFu);
+
+    return weight ? weight : 1;
+}
+
+void km_arb_reset(void)
+{
+    km.arb_grant = 0;
+    km.arb_last = 0;
+    km.arb_turn = 0;
+    km.arb_run = 0;
+}
+
+int km_arb_grant(void)
+{
+    return km.arb_grant;
+}
+
+void km_arb_even(int open, int taken)
+{
+    if (open) {
+        if (km.arb_grant == km.arb_turn) {
+            if (km.arb_run < 15)
+                km.arb_run++;
+        } else {
+            km.arb_turn = km.arb_grant;
+            km.arb_run = 1;
+        }
+    }
+    if (taken >= 0)
+        km.arb_last = taken & 1;
+}
+
+void km_arb_odd(int ingress_waiting, int egress_waiting)
+{
+    if (ingress_waiting && egress_waiting)
+        km.arb_grant = km.arb_run < km_arb_weight(km.arb_turn) ? km.arb_turn : !km.arb_turn;
+    else if (ingress_waiting || egress_waiting)
+        km.arb_grant = egress_waiting;
+    else
+        km.arb_grant = km.arb_last;
 }

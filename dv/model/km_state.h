@@ -29,6 +29,26 @@
 #define KM_MTR_PROFS 8
 #define KM_CLIENTS 4
 #define KM_PWR_COUNTS 5
+#define KM_PASSES 2
+#define KM_MD_BYTES 32
+#define KM_DSC_SELECTS 6
+
+/* REG_ARB, ingress weight [3:0] and egress weight [11:8] */
+#define KM_ARB_MASK 0x00000F0Fu
+#define KM_ARB_RESET 0x00000107u
+
+/* dsc[] order */
+#define KM_DSC_PORT 0
+#define KM_DSC_MCAST 1
+#define KM_DSC_QUEUE 2
+#define KM_DSC_FLAGS 3
+#define KM_DSC_REASON 4
+#define KM_DSC_BRIDGE 5
+
+/* descriptor flag bits */
+#define KM_DFLAG_DROP 0
+#define KM_DFLAG_MIRROR 1
+#define KM_DFLAG_EGR 2
 
 /* drop reasons */
 #define KM_RSN_RUNT 0x01
@@ -101,15 +121,8 @@ typedef struct {
 typedef struct {
     uint32_t ctrl;
     uint32_t order[8];
-    uint32_t dsc[5];
+    uint32_t dsc[KM_DSC_SELECTS];
 } km_dep_regs;
-
-/* dsc[] order */
-#define KM_DSC_PORT 0
-#define KM_DSC_MCAST 1
-#define KM_DSC_QUEUE 2
-#define KM_DSC_FLAGS 3
-#define KM_DSC_REASON 4
 
 typedef struct {
     uint32_t xlane[4];
@@ -156,11 +169,34 @@ typedef struct {
     uint64_t ext;
 } km_tentry;
 
+/* sequencer block of a stage, one copy per pass */
+typedef struct {
+    uint32_t seq_ctrl;
+    uint32_t gw_mode;
+    uint32_t gw_sel[2];
+    uint32_t gw_mask[2];
+    uint32_t gw_const[2];
+    uint32_t def_ctl;
+    uint32_t seq_idx;
+    uint32_t def_instr[16];
+    uint32_t def_ad[4];
+} km_seq_regs;
+
+/* the egress pass copy of the per-pass registers */
+typedef struct {
+    uint32_t start;
+    uint32_t pace;
+    uint32_t dsc[KM_DSC_SELECTS];
+    km_seq_regs seq[KM_STAGES];
+} km_pass_regs;
+
+/* prs, dep and stg hold the shared registers and the ingress pass copy */
 typedef struct {
     km_prs_regs prs;
     km_dep_regs dep;
     km_stage_regs stg[KM_STAGES];
     km_pentry pent[KM_PSTEPS][KM_PENTS];
+    km_pass_regs egress;
 } km_program;
 
 typedef struct {
@@ -201,6 +237,17 @@ typedef struct {
     uint32_t pkt_in;
     uint32_t pkt_out;
     uint32_t pkt_drop;
+    uint32_t pkt_egr;
+
+    /* REG_PASS and REG_ARB */
+    uint32_t pass_select;
+    uint32_t arb;
+
+    /* grant predictor */
+    int arb_grant;
+    int arb_last;
+    int arb_turn;
+    int arb_run;
 
     int collect_errors;
     int last_err_count;
@@ -223,6 +270,13 @@ typedef struct {
     int ipvld;
     int iphdr;
     int err;
+    int pass;
+    uint32_t eport;
+    uint32_t queue;
+    uint32_t qdepth;
+    uint32_t qdelay;
+    int iepoch;
+    uint32_t bridge;
 } km_hdr;
 
 extern km_state km;
@@ -304,6 +358,8 @@ void km_apply_command(uint32_t cmd, const uint32_t *data);
 void km_ordered_flush(void);
 void km_tern_lookup(int stage, const km_stage_regs *regs, const uint8_t *tkey, const uint8_t *xkey, int *hit,
                     uint32_t *instr, uint64_t *ext);
+
+void km_pass_view(const km_program *bank, int pass, km_program *view);
 
 /* containers */
 int km_cont_width(int cont);

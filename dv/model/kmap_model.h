@@ -36,6 +36,35 @@ void km_parse(const unsigned char *in_bytes, int win_len, int port, int frame_le
               unsigned int *phv, unsigned int *hv, unsigned int *md);
 
 /*
+ * Egress pass headers, one call per header accepted on s_axis_egr, in the one
+ * acceptance order of both inputs. tuser[k] is the egress input's tuser bits
+ * [32k+31:32k] (six words, 192 bits), sampled on the first beat. The header
+ * runs its epoch's egress pass copy of PRS_START, PRS_PACE, every stage's
+ * sequencer block and the DEP_DSC_* selects, and the shared rest of the
+ * program. Outputs are as for km_packet; the descriptor carries the pass bit,
+ * and md[4] bit 5 (MD_PASS) is set. km_packet stays the ingress entry.
+ */
+void km_packet_egr(const unsigned char *in_bytes, int win_len, const unsigned int *tuser, int gap,
+                   unsigned char *out_bytes, int *out_len, unsigned int *desc, unsigned int *mem_en);
+void km_parse_egr(const unsigned char *in_bytes, int win_len, const unsigned int *tuser, int gap, unsigned int *phv,
+                  unsigned int *hv, unsigned int *md);
+
+/*
+ * Grant prediction of the input arbiter, reset by km_reset and km_arb_reset.
+ * Call per cycle that is not held, in cycle order: km_arb_even in an even
+ * cycle with open set when the slot may accept a header and taken the input
+ * whose first beat was accepted (0 ingress, 1 egress, -1 none), and km_arb_odd
+ * in an odd cycle with each input's waiting flag (tvalid high and not
+ * discarding late beats in the next cycle). km_arb_grant returns the input
+ * granted for the next even cycle. Weights come from the model's REG_ARB at
+ * the km_arb_odd call, so a test changes them only while both inputs are idle.
+ */
+void km_arb_reset(void);
+int km_arb_grant(void);
+void km_arb_even(int open, int taken);
+void km_arb_odd(int ingress_waiting, int egress_waiting);
+
+/*
  * Ordered commands. A write to CMD with target TERN, REG, METER or COUNT is
  * accepted or refused at once, but takes effect only when km_ordered_apply
  * is called between the two km_packet calls of the headers it falls between.
@@ -98,10 +127,12 @@ int km_pwr_exact(int stage, int offset);
 
 /*
  * State the testbench may need for timing. km_pace_slot tells whether the
- * slot after a header of win_len bytes accepts nothing under the active
- * PRS_PACE, and km_roles_differ whether the pending commit changes a unit role.
+ * slot after an ingress header of win_len bytes accepts nothing under the
+ * active PRS_PACE, km_pace_slot_pass the same for a header of either pass
+ * (0 ingress, 1 egress) under its pass's copy, and km_roles_differ whether the pending commit changes a unit role.
  */
 void km_set_sweep_done(int done);
+int km_pace_slot_pass(int win_len, int pass);
 int km_commit_busy(void);
 int km_flip_pending(void);
 int km_roles_differ(void);

@@ -428,7 +428,7 @@ static void test_registers(void)
     int data;
 
     check_value(rd(0x000), 0x4B4D4150u, "ID");
-    check_value(rd(0x004), 0x00010000u, "VERSION");
+    check_value(rd(0x004), 0x00010100u, "VERSION");
     check_value(rd(0x008), 0x1u, "STATUS after reset");
     check_value(rd(STAGE(5, 0x100)), 1, "SEQ_CTRL resets to bypass");
     check_value(rd(STAGE(5, 0x900)), 1, "SEQ_CTRL active view resets to bypass");
@@ -2014,6 +2014,276 @@ static void test_index_sources(void)
     check_value(rd(STAGE(6, 0x70C)), 3, "PWR_RMW counts the three operations of the first header");
 }
 
+/* egress pass */
+
+static void egr_tuser(unsigned int *tuser, unsigned int eport, unsigned int flen, unsigned long long ts,
+                      unsigned int iport, unsigned int queue, unsigned int qdepth, unsigned int qdelay,
+                      unsigned int iepoch, unsigned int bridge)
+{
+    memset(tuser, 0, 6 * sizeof(tuser[0]));
+    put_field(tuser, 0, 8, eport);
+    put_field(tuser, 8, 16, flen);
+    put_field(tuser, 24, 32, (unsigned int)ts);
+    put_field(tuser, 56, 32, (unsigned int)(ts >> 32));
+    put_field(tuser, 88, 8, iport);
+    put_field(tuser, 96, 8, queue);
+    put_field(tuser, 104, 16, qdepth);
+    put_field(tuser, 120, 32, qdelay);
+    put_field(tuser, 152, 1, iepoch);
+    put_field(tuser, 160, 32, bridge);
+}
+
+static void arb_cycles(int slots, int ingress, int egress, int *grants, int *taken_counts)
+{
+    int k;
+
+    taken_counts[0] = taken_counts[1] = 0;
+    for (k = 0; k < slots; k++) {
+        int grant = km_arb_grant();
+        int wants = grant ? egress : ingress;
+        grants[k] = grant;
+        km_arb_even(1, wants ? grant : -1);
+        if (wants)
+            taken_counts[grant]++;
+        km_arb_odd(ingress, egress);
+    }
+}
+
+static void test_arbiter(void)
+{
+    int grants[64];
+    int counts[2];
+    int ok;
+    int k;
+
+    km_reset();
+    check_value((unsigned int)km_arb_grant(), 0, "grant resets to ingress");
+    check_value(rd(0x01C), 0x107u, "REG_ARB reset");
+
+    /* 7 to 1 under saturation */
+    arb_cycles(32, 1, 1, grants, counts);
+    ok = 1;
+    for (k = 0; k < 32; k++)
+        if (grants[k] != ((k % 8) == 7))
+            ok = 0;
+    check(ok, "weights 7 and 1 give seven ingress grants, then one egress");
+
+    /* neither waiting keeps the last taker, egress took last here */
+    arb_cycles(4, 0, 0, grants, counts);
+    check(grants[0] == 0 && grants[1] == 1 && grants[2] == 1 && grants[3] == 1,
+          "neither waiting keeps the grant with the last taker");
+
+    /* egress alone: every slot */
+    arb_cycles(16, 0, 1, grants, counts);
+    check_value((unsigned int)counts[1], 16, "egress alone takes every slot");
+
+    /* 1 to 15 */
+    km_reset();
+    wr(0x01C, 0x0F01u);
+    arb_cycles(48, 1, 1, grants, counts);
+    ok = 1;
+    for (k = 0; k < 48; k++)
+        if (grants[k] != ((k % 16) != 0))
+            ok = 0;
+    check(ok, "weights 1 and 15 give one ingress grant, then fifteen egress");
+
+    /* a weight of zero acts as one */
+    km_reset();
+    wr(0x01C, 0);
+    check_value(rd(0x01C), 0, "REG_ARB holds zero weights");
+    arb_cycles(8, 1, 1, grants, counts);
+    check(counts[0] == 4 && counts[1] == 4 && grants[0] == 0 && grants[1] == 1, "zero weights alternate");
+
+    /* closed slots use no grant */
+    km_reset();
+    counts[0] = counts[1] = 0;
+    ok = 1;
+    for (k = 0; k < 48; k++) {
+        int grant = km_arb_grant();
+        int open = (k % 3) != 2;
+        km_arb_even(open, open ? grant : -1);
+        if (open)
+            counts[grant]++;
+        if (open && (counts[0] + counts[1]) % 8 == 0 && counts[1] != (counts[0] + counts[1]) / 8)
+            ok = 0;
+        km_arb_odd(1, 1);
+    }
+    check(ok && counts[0] == 28 && counts[1] == 4, "closed slots leave the shares of the open ones");
+
+    /* a grant not taken uses the turn */
+    km_reset();
+    for (k = 0; k < 7; k++) {
+        km_arb_even(1, -1);
+        km_arb_odd(1, 1);
+    }
+    check_value((unsigned int)km_arb_grant(), 1, "seven untaken ingress grants end the ingress turn");
+
+    /* the run saturates at 15 */
+    km_reset();
+    wr(0x01C, 0x010Fu);
+    for (k = 0; k < 40; k++) {
+        km_arb_even(1, 0);
+        km_arb_odd(1, 0);
+    }
+    km_arb_even(1, 0);
+    km_arb_odd(1, 1);
+    check_value((unsigned int)km_arb_grant(), 1, "a saturated run of 15 ends the turn at weight 15");
+}
+
+static void test_egress(void)
+{
+    unsigned int tuser[6];
+    unsigned int phv[56];
+    unsigned int md[5];
+    unsigned int hv = 0;
+    unsigned int desc[4];
+    unsigned int mem_en[32];
+    unsigned int instr[16];
+    unsigned char out[160];
+    int out_len = 0;
+    int data;
+
+    km_reset();
+    check_value(rd(0x018), 0, "REG_PASS reset");
+    wr(0x018, 0xFFFFFFFFu);
+    check_value(rd(0x018), 1, "REG_PASS keeps bit 0");
+    wr(0x01C, 0xFFFFFFFFu);
+    check_value(rd(0x01C), 0xF0Fu, "REG_ARB keeps its weights");
+    wr(0x01C, 0x107u);
+    check_value(rd(0x22C), 0, "PKT_EGR reset");
+    check(km_axil_write(0x22C, 1) == 2, "PKT_EGR is read-only");
+    check_value(rd(STAGE(0, 0x100)), 1, "egress SEQ_CTRL resets to bypass");
+    check_value(rd(STAGE(1, 0x900)), 1, "egress SEQ_CTRL active view resets to bypass");
+
+    /* egress copies */
+    wr(0x1000, 0x5u | (0u << 8));
+    wr(0x1004, 0x4048u);
+    wr(0x2094, 0xFFu);
+    check_value(rd(0x2094), 0x9Fu, "DEP_DSC_BRIDGE keeps enable and index");
+    wr(0x2094, 0x80u | 2u);
+    wr(0x208C, 0x80u | 6u);
+    wr(STAGE(0, 0x100), 1u << 1);
+    wr(STAGE(0, 0x104), 1u << 2);
+    memset(instr, 0, sizeof(instr));
+    put_slot(instr, 0, opslot(6, 0, 0, 3, 6));
+    put_slot(instr, 1, opslot(66, 0, 0, 2, 0));
+    instr[12] = 0xCAFEF00Du;
+    write_def_instr(0, instr);
+    wr(STAGE(0, 0x124), 0x01020304u);
+
+    /* shared registers seen from both passes */
+    wr(0x1008, 0x1u);
+    wr(0x1040, 14u);
+    wr(STAGE(0, 0x200), 0x1u);
+    wr(0x018, 0);
+    check_value(rd(0x1008), 0x1u, "PRS_IPV4 shared");
+    check_value(rd(0x1040), 14u, "PRS_HLEN shared");
+    check_value(rd(STAGE(0, 0x200)), 0x1u, "EM_ROLES shared");
+    check_value(rd(0x1000), 0, "ingress PRS_START untouched by the egress write");
+    check_value(rd(0x1004), 0, "ingress PRS_PACE untouched");
+    check_value(rd(0x2094), 0, "ingress DEP_DSC_BRIDGE untouched");
+    check_value(rd(STAGE(0, 0x100)), 1, "ingress SEQ_CTRL still bypass");
+    check_value(rd(STAGE(0, 0x124)), 0, "ingress SEQ_IDX untouched");
+    check_value(rd(STAGE(0, 0x140)), 0, "ingress SEQ_DEF_INSTR untouched");
+
+    /* ingress program: start state 1, header 0 of 14 bytes, accept */
+    wr(0x1000, 0x1u);
+    parser_entry(0, 0, 1, 0, 0, presult(0, 0, 1, 1, 0));
+    wr(0x1100 + 4 * 64, fmap(1, 0, 19));
+    wr(0x1100 + 4 * 65, fmap(1, 0, 15));
+    wr(0x1100 + 4 * 32, fmap(1, 0, 13));
+    wr(0x1100 + 4 * 0, fmap(1, 0, 11));
+    wr(0x1100 + 4 * 1, fmap(1, 0, 12));
+    wr(0x1100 + 4 * 2, fmap(1, 0, 23));
+    wr(0x1100 + 4 * 3, fmap(1, 0, 24));
+    wr(0x1100 + 4 * 4, fmap(1, 0, 0));
+    wr(0x1100 + 4 * 33, fmap(1, 0, 1));
+    wr(0x1100 + 4 * 5, fmap(1, 0, 31));
+    wr(0x1100 + 4 * 34, fmap(1, 0, 30));
+    wr(0x1100 + 4 * 67, fmap(1, 0, 3));
+    wr(0x2040, 0x80u);
+    wr(0x018, 1);
+    wr(0x1000, 0x1u);
+    wr(0x00C, 1);
+    km_commit_flip();
+    km_commit_done();
+    check_value(rd(0x1800), 0x1u, "egress PRS_START active after the commit");
+    check_value(rd(0x1804), 0x4048u, "egress PRS_PACE copied by the commit");
+    check_value(rd(0x2894), 0x82u, "egress DEP_DSC_BRIDGE active");
+    check_value(rd(STAGE(0, 0x924)), 0x01020304u, "egress SEQ_IDX active");
+    check_value(rd(STAGE(0, 0x124)), 0x01020304u, "egress SEQ_IDX copied into the shadow");
+    wr(0x018, 0);
+    check_value(rd(0x1804), 0, "ingress PRS_PACE active");
+    check_value(rd(STAGE(0, 0x900)), 1, "ingress SEQ_CTRL active");
+    check(km_pace_slot_pass(64, 1) == 1 && km_pace_slot_pass(64, 0) == 0, "pacing per pass");
+
+    /* metadata of an egress header */
+    egr_tuser(tuser, 0x5A, 0x0222, 0x1122334455667788ULL, 0x07, 0xA3, 0xBEEF, 0x01020304u, 1, 0x89ABCDEFu);
+    km_parse_egr(frame, 64, tuser, 0, phv, &hv, md);
+    check_value(cont(phv, 64), 0x89ABCDEFu, "bridged metadata bytes 19 to 22");
+    check_value(cont(phv, 65), 0x01020304u, "queue delay bytes 15 to 18");
+    check_value(cont(phv, 32), 0xBEEFu, "queue depth bytes 13 and 14");
+    check_value(cont(phv, 0), 0x5Au, "egress port byte 11");
+    check_value(cont(phv, 1), 0xA3u, "queue byte 12");
+    check_value(cont(phv, 2), 1u, "ingress epoch byte 23");
+    check_value(cont(phv, 3), 1u, "pass byte 24");
+    check_value(cont(phv, 4), 7u, "ingress port byte 0 from the egress tuser");
+    check_value(cont(phv, 33), 0x0222u, "frame length bytes 1 and 2");
+    check_value(cont(phv, 5), 0u, "byte 31 zero");
+    check_value(cont(phv, 34), 0u, "bytes 30 and 31 zero");
+    check_value(cont(phv, 67), 0x11223344u, "dequeue timestamp bytes 3 to 6");
+    check_value((md[4] >> 5) & 1u, 1u, "MD_PASS of an egress header");
+    check_value(md[0] & 0xFFu, 7u, "md port of an egress header");
+
+    km_parse(frame, 64, 9, 128, 5, 0, phv, &hv, md);
+    check(cont(phv, 64) == 0 && cont(phv, 65) == 0 && cont(phv, 32) == 0 && cont(phv, 0) == 0 &&
+              cont(phv, 1) == 0 && cont(phv, 2) == 0 && cont(phv, 3) == 0,
+          "egress bytes read zero for an ingress header");
+    check_value((md[4] >> 5) & 1u, 0u, "MD_PASS of an ingress header");
+
+    /* descriptors and enables of both passes */
+    km_packet(frame, 64, 9, 128, 5, 0, out, &out_len, desc, mem_en);
+    check_value((unsigned int)out_len, 14, "ingress output length");
+    check_value(desc[2], 9u | (14u << 8) | (14u << 16), "ingress descriptor word 2, pass 0, egr 0");
+    check_value(desc[3], 0, "ingress bridge zero without a select");
+    check_value(mem_en[0] | mem_en[1] | mem_en[2], 0, "ingress stage 0 bypassed enables nothing");
+
+    km_packet_egr(frame, 64, tuser, 0, out, &out_len, desc, mem_en);
+    check_value((unsigned int)out_len, 14, "egress output length");
+    check_value(desc[2], 7u | (14u << 8) | (14u << 16) | (1u << 24) | (1u << 25),
+                "egress descriptor inport, pass and egr");
+    check_value((desc[1] >> 5) & 1u, 1u, "egress mirror from its flags select");
+    check_value(desc[3], 0xCAFEF00Du, "egress bridge from its select");
+    check_value(mem_en[0], 0x1u, "egress stage 0 reads its way unit");
+    check_value(rd(0x220), 2, "PKT_IN counts both inputs");
+    check_value(rd(0x22C), 1, "PKT_EGR counts the egress input");
+
+    /* an egress program drop carries the pass and no egr or bridge */
+    wr(0x018, 1);
+    memset(instr, 0, sizeof(instr));
+    put_slot(instr, 0, opslot(6, 0, 0, 3, 7));
+    put_slot(instr, 1, opslot(66, 0, 0, 2, 0));
+    instr[12] = 0xCAFEF00Du;
+    write_def_instr(0, instr);
+    wr(0x00C, 1);
+    km_commit_flip();
+    km_commit_done();
+    km_packet_egr(frame, 64, tuser, 0, out, &out_len, desc, mem_en);
+    check_value((unsigned int)out_len, 0, "egress program drop leaves empty");
+    check_value(desc[2], 7u | (14u << 16) | (1u << 24), "dropped egress header keeps the pass, no egr");
+    check_value(desc[3], 0, "dropped egress header has no bridge");
+    check_value(desc[1] & 0xFF10u, (1u << 4) | (0x10u << 8), "egress program drop reason");
+
+    /* gap drop on the egress input */
+    km_packet_egr(frame, 64, tuser, 1, out, &out_len, desc, mem_en);
+    check_value(desc[2], 7u | (1u << 24), "egress gap drop descriptor word 2");
+    check_value(rd(0x22C), 3, "PKT_EGR after three egress headers");
+
+    /* the pass select does not reach shared or global registers */
+    check(km_axil_read(0x1008, &data) == 0 && data == 1, "PRS_IPV4 read with PASS 1");
+    wr(0x018, 0);
+}
+
 int main(void)
 {
     km_reset();
@@ -2033,6 +2303,8 @@ int main(void)
     test_index_sources();
     test_ordered_and_activity();
     test_rmw_memcmd();
+    test_arbiter();
+    test_egress();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }
