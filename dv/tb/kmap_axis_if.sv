@@ -7,7 +7,7 @@ interface kmap_axis_if (
   logic        [511:0] tdata;
   logic        [ 63:0] tkeep;
   logic                tlast;
-  logic        [127:0] tuser;
+  logic        [191:0] tuser;
 
   // samples of the last rising edge, read by the classes at the falling edge
   int unsigned         cycle = 0;
@@ -17,7 +17,7 @@ interface kmap_axis_if (
   logic        [511:0] data_q;
   logic        [ 63:0] keep_q;
   logic                last_q;
-  logic        [127:0] user_q;
+  logic        [191:0] user_q;
 
   always @(posedge clk) begin
     cycle   <= cycle + 1;

@@ -3,11 +3,13 @@
 // The class is included inside tb_top, so it reaches clk and rst_n by name.
 class kmap_bench;
   virtual kmap_axis_if in_if;
+  virtual kmap_axis_if egr_if;
   virtual kmap_axis_if out_if;
   virtual kmap_axil_if axil_if;
   virtual kmap_obs_if obs_if;
 
   kmap_axis_source src;
+  kmap_axis_source esrc;
   kmap_axis_sink sink;
   kmap_axil_master bus;
   kmap_scoreboard sb;
@@ -24,6 +26,14 @@ class kmap_bench;
     bus = new(axil_if);
     sb = new(in_if, out_if, obs_if);
     drv = new(bus, sb);
+  endfunction
+
+  // the egress input, its source and the grant checker
+  function void attach_egress(virtual kmap_axis_if egr_if);
+    this.egr_if = egr_if;
+    esrc = new(egr_if);
+    esrc.egress = 1;
+    sb.attach_egress(egr_if);
   endfunction
 
   // zonal program
@@ -615,6 +625,7 @@ class kmap_bench;
     @(negedge clk);
     rst_n = 1'b0;
     src.flush();
+    if (esrc != null) esrc.flush();
     sb.flush();
     km_reset();
     km_set_sweep_done(0);
@@ -636,13 +647,18 @@ class kmap_bench;
   task automatic drain();
     do
       @(negedge clk);
-    while (src.q.size() != 0 || src.busy || sb.pend.size() != 0 || sb.in_state != 0);
+    while (src.q.size() != 0 || src.busy || sb.pend.size() != 0 || !sb.inputs_idle() ||
+           (esrc != null && (esrc.q.size() != 0 || esrc.busy)));
     for (int i = 0; i < 4000 && sb.ord_busy(); i++) @(negedge clk);
     wait_cycles(20);
   endtask
 
   task automatic send(kmap_frame f);
     src.q.push_back(f);
+  endtask
+
+  task automatic send_egr(kmap_frame f);
+    esrc.q.push_back(f);
   endtask
 
   function automatic void check(bit cond, string msg);
@@ -659,6 +675,9 @@ class kmap_bench;
     $display(
         "stats: %0d in, %0d out, %0d gaps, %0d exact latencies, max latency %0d, %0d enable checks, %0d moves",
         sb.n_in, sb.n_out, sb.n_gap, sb.n_lat_exact, sb.lat_max, sb.n_memchk, drv.n_moves);
+    if (sb.n_egr != 0 || sb.arb_check)
+      $display("egress: %0d headers on the egress input, %0d grant checks, %0d grant errors", sb.n_egr,
+               sb.n_grant_checks, sb.n_arb_err);
     if (kmap_log::n_err == 0) $display("TEST %s PASS", test_name);
     else $display("TEST %s FAIL with %0d errors", test_name, kmap_log::n_err);
     $finish;
@@ -666,4 +685,5 @@ class kmap_bench;
 
   `include "kmap_tests.svh"
   `include "kmap_target_tests.svh"
+  `include "kmap_egress_tests.svh"
 endclass

@@ -38,6 +38,30 @@ package kmap_tb_pkg;
     output int unsigned desc[4],
     output int unsigned mem_en[32]
   );
+  import "DPI-C" function void km_packet_egr(
+    input byte unsigned in_bytes[128],
+    input int win_len,
+    input int unsigned tuser[6],
+    input int gap,
+    output byte unsigned out_bytes[160],
+    output int out_len,
+    output int unsigned desc[4],
+    output int unsigned mem_en[32]
+  );
+  import "DPI-C" function void km_arb_reset();
+  import "DPI-C" function int km_arb_grant();
+  import "DPI-C" function void km_arb_even(
+    input int open,
+    input int taken
+  );
+  import "DPI-C" function void km_arb_odd(
+    input int ingress_waiting,
+    input int egress_waiting
+  );
+  import "DPI-C" function int km_pace_slot_pass(
+    input int win_len,
+    input int pass
+  );
   import "DPI-C" function int km_ordered_pending();
   import "DPI-C" function int km_ordered_apply();
   import "DPI-C" function void km_set_cycle(input longint cycle);
@@ -313,6 +337,28 @@ package kmap_tb_pkg;
     int beat_gap = 0;
     int tag = 0;
 
+    // egress input fields, port and ts being the ingress port and dequeue time
+    bit [7:0] eport = 0;
+    bit [7:0] queue = 0;
+    bit [15:0] qdepth = 0;
+    bit [31:0] qdelay = 0;
+    bit iepoch = 0;
+    bit [31:0] bridge = 0;
+
+    function bit [EGR_TUSER_W-1:0] egress_tuser();
+      bit [EGR_TUSER_W-1:0] u = '0;
+      u[ETU_EPORT_LO+:PORT_W] = eport;
+      u[ETU_FLEN_LO+:TU_FLEN_W] = 16'(frame_len());
+      u[ETU_TS_LO+:TU_TS_W] = ts;
+      u[ETU_IPORT_LO+:PORT_W] = port[7:0];
+      u[ETU_QUEUE_LO+:QUEUE_W] = queue;
+      u[ETU_QDEPTH_LO+:QDEPTH_W] = qdepth;
+      u[ETU_QDELAY_LO+:QDELAY_W] = qdelay;
+      u[ETU_EPOCH] = iepoch;
+      u[ETU_BRIDGE_LO+:BRIDGE_W] = bridge;
+      return u;
+    endfunction
+
     function int frame_len();
       return (flen < 0) ? data.size() : flen;
     endfunction
@@ -335,6 +381,8 @@ package kmap_tb_pkg;
     int flen;
     longint ts;
     int gap;
+    int pass;
+    bit [EGR_TUSER_W-1:0] etuser;
   endclass
 
   class kmap_out;
@@ -354,6 +402,9 @@ package kmap_tb_pkg;
     int idle_max = 4;
     int sent = 0;
     bit busy = 0;
+    // egress carries the egress tuser, late raises tvalid a cycle after each handshake
+    bit egress = 0;
+    bit late = 0;
 
     function new(virtual kmap_axis_if v);
       vif = v;
@@ -384,7 +435,7 @@ package kmap_tb_pkg;
         end
         busy = 1;
         f = q.pop_front();
-        n_idle = f.idle;
+        n_idle = f.idle + late;
         if (idle_pct > 0 && $urandom_range(99) < idle_pct) n_idle += $urandom_range(idle_max, 1);
         if (n_idle > 0) begin
           idle_bus();
@@ -415,9 +466,12 @@ package kmap_tb_pkg;
         end
         vif.tlast = (b == n_beat - 1);
         vif.tuser = '0;
-        vif.tuser[TU_PORT_LO+:TU_PORT_W] = f.port[7:0];
-        vif.tuser[TU_FLEN_LO+:TU_FLEN_W] = f.frame_len();
-        vif.tuser[TU_TS_LO+:TU_TS_W] = f.ts;
+        if (egress) vif.tuser = f.egress_tuser();
+        else begin
+          vif.tuser[TU_PORT_LO+:TU_PORT_W] = f.port[7:0];
+          vif.tuser[TU_FLEN_LO+:TU_FLEN_W] = f.frame_len();
+          vif.tuser[TU_TS_LO+:TU_TS_W] = f.ts;
+        end
         vif.tvalid = 1'b1;
         do @(negedge vif.clk); while (!vif.fire_q && vif.rst_n);
         if (!vif.rst_n) begin
@@ -682,7 +736,7 @@ package kmap_tb_pkg;
     bit [23:0] pe_res[8][32];
     bit [31:0] dep_ctrl;
     bit [7:0] dep_order[32];
-    bit [31:0] dsc[5];
+    bit [31:0] dsc[N_DEP_DSC];
     bit [7:0] xlane[8][16];
     bit [31:0] hash_sel[8][2];
     bit [31:0] seed[8][2];
@@ -709,6 +763,20 @@ package kmap_tb_pkg;
     bit [31:0] mtr_cbs[8][8];
     bit [31:0] mtr_pbs[8][8];
     bit [31:0] mtr_ctl[8];
+
+    // egress pass copy of the per-pass registers, the fields above being the ingress copy
+    bit [31:0] e_prs_start;
+    bit [31:0] e_prs_pace;
+    bit [31:0] e_dsc[N_DEP_DSC];
+    bit [31:0] e_seq_ctrl[8];
+    bit [31:0] e_gw_mode[8];
+    bit [31:0] e_gw_sel[8][2];
+    bit [31:0] e_gw_mask[8][2];
+    bit [31:0] e_gw_const[8][2];
+    bit [31:0] e_def_ctl[8];
+    bit [511:0] e_def_instr[8];
+    bit [127:0] e_def_ad[8];
+    bit [31:0] e_seq_idx[8];
 
     function new();
       prs_start = 0;
@@ -765,6 +833,22 @@ package kmap_tb_pkg;
           mtr_pbs[s][q] = 0;
         end
       end
+      e_prs_start = 0;
+      e_prs_pace = 0;
+      foreach (e_dsc[j]) e_dsc[j] = 0;
+      for (int s = 0; s < 8; s++) begin
+        e_seq_ctrl[s] = 32'h1;
+        e_gw_mode[s] = 0;
+        for (int n = 0; n < 2; n++) begin
+          e_gw_sel[s][n] = 0;
+          e_gw_mask[s][n] = 0;
+          e_gw_const[s][n] = 0;
+        end
+        e_def_ctl[s] = 0;
+        e_def_instr[s] = '0;
+        e_def_ad[s] = '0;
+        e_seq_idx[s] = 0;
+      end
     endfunction
 
     function kmap_prog clone();
@@ -808,7 +892,61 @@ package kmap_tb_pkg;
       p.mtr_cbs = mtr_cbs;
       p.mtr_pbs = mtr_pbs;
       p.mtr_ctl = mtr_ctl;
+      p.e_prs_start = e_prs_start;
+      p.e_prs_pace = e_prs_pace;
+      p.e_dsc = e_dsc;
+      p.e_seq_ctrl = e_seq_ctrl;
+      p.e_gw_mode = e_gw_mode;
+      p.e_gw_sel = e_gw_sel;
+      p.e_gw_mask = e_gw_mask;
+      p.e_gw_const = e_gw_const;
+      p.e_def_ctl = e_def_ctl;
+      p.e_def_instr = e_def_instr;
+      p.e_def_ad = e_def_ad;
+      p.e_seq_idx = e_seq_idx;
       return p;
+    endfunction
+
+    // the egress pass copy, written with REG_PASS set
+    function void egress_regs(ref int unsigned addr[$], ref int unsigned data[$]);
+      int unsigned b;
+      addr.delete();
+      data.delete();
+      addr.push_back(RGN_PRS + PRS_START);
+      data.push_back(e_prs_start);
+      addr.push_back(RGN_PRS + PRS_PACE);
+      data.push_back(e_prs_pace);
+      for (int j = 0; j < N_DEP_DSC; j++) begin
+        addr.push_back(RGN_DEP + DEP_DSC_PORT + 4 * j);
+        data.push_back(e_dsc[j]);
+      end
+      for (int s = 0; s < STAGES; s++) begin
+        b = stage_base(s);
+        addr.push_back(b + SEQ_CTRL);
+        data.push_back(e_seq_ctrl[s]);
+        addr.push_back(b + SEQ_GW_MODE);
+        data.push_back(e_gw_mode[s]);
+        for (int n = 0; n < 2; n++) begin
+          addr.push_back(b + SEQ_GW0_SEL + 12 * n);
+          data.push_back(e_gw_sel[s][n]);
+          addr.push_back(b + SEQ_GW0_MASK + 12 * n);
+          data.push_back(e_gw_mask[s][n]);
+          addr.push_back(b + SEQ_GW0_CONST + 12 * n);
+          data.push_back(e_gw_const[s][n]);
+        end
+        addr.push_back(b + SEQ_DEF_CTL);
+        data.push_back(e_def_ctl[s]);
+        for (int w = 0; w < 16; w++) begin
+          addr.push_back(b + SEQ_DEF_INSTR + 4 * w);
+          data.push_back(e_def_instr[s][32*w+:32]);
+        end
+        for (int w = 0; w < 4; w++) begin
+          addr.push_back(b + SEQ_DEF_AD + 4 * w);
+          data.push_back(e_def_ad[s][32*w+:32]);
+        end
+        addr.push_back(b + SEQ_IDX);
+        data.push_back(e_seq_idx[s]);
+      end
     endfunction
 
     // same entries in every parser step
@@ -850,7 +988,7 @@ package kmap_tb_pkg;
         addr.push_back(RGN_DEP + DEP_ORDER + 4 * w);
         data.push_back({dep_order[4*w+3], dep_order[4*w+2], dep_order[4*w+1], dep_order[4*w]});
       end
-      for (int j = 0; j < 5; j++) begin
+      for (int j = 0; j < N_DEP_DSC; j++) begin
         addr.push_back(RGN_DEP + DEP_DSC_PORT + 4 * j);
         data.push_back(dsc[j]);
       end
@@ -1037,6 +1175,7 @@ package kmap_tb_pkg;
 
   class kmap_scoreboard;
     virtual kmap_axis_if iv;
+    virtual kmap_axis_if ev;
     virtual kmap_axis_if ov;
     virtual kmap_obs_if obs;
 
@@ -1113,11 +1252,30 @@ package kmap_tb_pkg;
     // even cycles in which the input refused a waiting header
     int unsigned withheld[$];
 
-    // input state: 0 idle, 1 second beat due, 2 discarding
-    int in_state = 0;
-    kmap_hdr cur;
-    int unsigned second_due = 0;
+    // input state of ingress [0] and egress [1]: 0 idle, 1 second beat due, 2 discarding
+    int in_state[2] = '{0, 0};
+    kmap_hdr cur[2];
+    int unsigned second_due[2] = '{0, 0};
     bit skip_step = 0;
+    int n_egr = 0;
+
+    // Grant checker. The slot-open flag of an even cycle is taken from the two
+    // tready being both low, except where the granted input is discarding late
+    // beats and its tready says nothing about the slot. The closing reasons
+    // themselves (pacing, commit slots, withheld slots, sweep) are checked by
+    // their own tests.
+    bit arb_check = 0;
+    int n_arb_err = 0;
+    int n_grant_checks = 0;
+    int unsigned pace_close_pc = 0;
+    bit pace_close = 0;
+    // per even cycle that is not held, after the sweep: the grant, whether the slot was open and the taker
+    bit keep_slots = 0;
+    int slot_grant[$];
+    bit slot_open[$];
+    int slot_taken[$];
+    int unsigned slot_pc[$];
+    bit slot_why[$];
 
     // output state
     bit o_started = 0;
@@ -1149,7 +1307,8 @@ package kmap_tb_pkg;
       skip_step = 1;
       n_lost += pend.size();
       pend.delete();
-      in_state  = 0;
+      in_state  = '{0, 0};
+      pace_close = 0;
       o_started = 0;
       o_bytes.delete();
       o_keep.delete();
@@ -1172,6 +1331,14 @@ package kmap_tb_pkg;
     function void sweep_seen();
       checking = 1;
       checked  = pc;
+    endfunction
+
+    function void attach_egress(virtual kmap_axis_if e);
+      ev = e;
+    endfunction
+
+    function bit inputs_idle();
+      return in_state[0] == 0 && in_state[1] == 0;
     endfunction
 
     function int unsigned pc_of(int unsigned c);
@@ -1246,9 +1413,11 @@ package kmap_tb_pkg;
         obs_odd[k] = obs.phase_q;
       end
       if (live) begin
-        in_monitor(c);
-        if (checking && moving && !obs.phase_q && iv.valid_q && !iv.ready_q && in_state == 0)
+        if (checking && moving && !obs.phase_q && !iv.ready_q && (ev == null || !ev.ready_q) &&
+            ((iv.valid_q && in_state[0] == 0) || (ev != null && ev.valid_q && in_state[1] == 0)))
           withheld.push_back(pc);
+        if (moving && ev != null) arb_step();
+        in_monitor(c);
         for (int s = 0; s < STAGES; s++) begin
           if ((obs_ord_go(s) || obs_tc_wr(s)) && !moving)
             kmap_log::error($sformatf("stage %0d places a command in held cycle %0d", s, c));
@@ -1282,54 +1451,127 @@ package kmap_tb_pkg;
     endfunction
 
     function void in_monitor(int unsigned c);
+      port_monitor(0, iv, c);
+      if (ev != null) port_monitor(1, ev, c);
+    endfunction
+
+    function void port_monitor(int p, virtual kmap_axis_if v, int unsigned c);
       int cnt;
-      if (iv.fire_q) begin
-        cnt = $countones(iv.keep_q);
-        case (in_state)
+      if (v.fire_q) begin
+        cnt = $countones(v.keep_q);
+        case (in_state[p])
           0: begin
-            cur = new();
-            cur.acc = c;
-            cur.pacc = pc;
-            cur.index = n_in;
-            foreach (cur.win[i]) cur.win[i] = 0;
-            for (int i = 0; i < cnt; i++) cur.win[i] = iv.data_q[8*i+:8];
-            cur.win_len = cnt;
-            cur.port = iv.user_q[TU_PORT_LO+:TU_PORT_W];
-            cur.flen = iv.user_q[TU_FLEN_LO+:TU_FLEN_W];
-            cur.ts = iv.user_q[TU_TS_LO+:TU_TS_W];
-            cur.gap = 0;
+            cur[p] = new();
+            cur[p].acc = c;
+            cur[p].pacc = pc;
+            cur[p].index = n_in;
+            cur[p].pass = p;
+            foreach (cur[p].win[i]) cur[p].win[i] = 0;
+            for (int i = 0; i < cnt; i++) cur[p].win[i] = v.data_q[8*i+:8];
+            cur[p].win_len = cnt;
+            cur[p].etuser = v.user_q[EGR_TUSER_W-1:0];
+            if (p == 0) begin
+              cur[p].port = v.user_q[TU_PORT_LO+:TU_PORT_W];
+              cur[p].flen = v.user_q[TU_FLEN_LO+:TU_FLEN_W];
+              cur[p].ts = v.user_q[TU_TS_LO+:TU_TS_W];
+            end else begin
+              cur[p].port = v.user_q[ETU_IPORT_LO+:PORT_W];
+              cur[p].flen = v.user_q[ETU_FLEN_LO+:TU_FLEN_W];
+              cur[p].ts = v.user_q[ETU_TS_LO+:TU_TS_W];
+            end
+            cur[p].gap = 0;
             if (any_first && c - prev_first < 2)
               kmap_log::error($sformatf("first beats accepted in cycles %0d and %0d", prev_first, c
                               ));
             prev_first = c;
             any_first  = 1;
-            if (iv.last_q) finish_hdr();
+            if (v.last_q) finish_hdr(p);
             else begin
-              in_state   = 1;
-              second_due = c + 1;
+              in_state[p]   = 1;
+              second_due[p] = c + 1;
             end
           end
           1: begin
-            for (int i = 0; i < cnt; i++) cur.win[64+i] = iv.data_q[8*i+:8];
-            cur.win_len += cnt;
-            finish_hdr();
-            in_state = iv.last_q ? 0 : 2;
+            for (int i = 0; i < cnt; i++) cur[p].win[64+i] = v.data_q[8*i+:8];
+            cur[p].win_len += cnt;
+            finish_hdr(p);
+            in_state[p] = v.last_q ? 0 : 2;
           end
-          default: if (iv.last_q) in_state = 0;
+          default: if (v.last_q) in_state[p] = 0;
         endcase
-      end else if (in_state == 1 && c >= second_due && iv.ready_q) begin
-        cur.gap = 1;
+      end else if (in_state[p] == 1 && c >= second_due[p] && v.ready_q) begin
+        cur[p].gap = 1;
         n_gap++;
-        finish_hdr();
-        in_state = 2;
+        finish_hdr(p);
+        in_state[p] = 2;
       end
     endfunction
 
-    function void finish_hdr();
-      pend.push_back(cur);
-      if (n_in == 0) first_acc = cur.acc;
-      last_acc = cur.acc;
+    // Grant of the even cycle just ended against the model's prediction, and
+    // the waiting flags of an odd one, before in_monitor moves the input states.
+    function void arb_step();
+      bit ready[2];
+      bit discard[2];
+      bit fire[2];
+      bit last[2];
+      bit open;
+      int grant = km_arb_grant();
+      int taken = -1;
+      fire[0] = iv.fire_q;
+      fire[1] = ev.fire_q;
+      last[0] = iv.last_q;
+      last[1] = ev.last_q;
+      for (int p = 0; p < 2; p++) discard[p] = (in_state[p] == 2);
+      ready[0] = iv.ready_q && !discard[0];
+      ready[1] = ev.ready_q && !discard[1];
+      if (!obs.phase_q) begin
+        for (int p = 0; p < 2; p++) if (fire[p] && in_state[p] == 0) taken = p;
+        open = ready[0] || ready[1];
+        if (discard[grant] && !ready[!grant])
+          open = !(pace_close && pace_close_pc == pc) && ords.size() == 0 && !flip_pending &&
+              checking;
+        if (arb_check && checking) begin
+          n_grant_checks++;
+          if (ready[0] && ready[1]) arb_error("both inputs ready in one even cycle");
+          else if (ready[!grant])
+            arb_error($sformatf("%s ready, grant predicted for %s", grant ? "ingress" : "egress",
+                                grant ? "egress" : "ingress"));
+        end
+        if (keep_slots && checking) begin
+          slot_grant.push_back(grant);
+          slot_open.push_back(open);
+          slot_taken.push_back(taken);
+          slot_pc.push_back(pc);
+          slot_why.push_back((pace_close && pace_close_pc == pc) || ords.size() != 0 || flip_pending);
+        end
+        km_arb_even(open, taken);
+      end else begin
+        bit waiting[2];
+        for (int p = 0; p < 2; p++) begin
+          bit valid = p ? ev.valid_q : iv.valid_q;
+          bit discard_next = (in_state[p] == 2 && !(fire[p] && last[p])) ||
+              (in_state[p] == 1 && !(fire[p] && last[p]));
+          waiting[p] = valid && !discard_next;
+        end
+        km_arb_odd(waiting[0], waiting[1]);
+      end
+    endfunction
+
+    function void arb_error(string msg);
+      n_arb_err++;
+      kmap_log::error($sformatf("grant, pipeline cycle %0d: %s", pc, msg));
+    endfunction
+
+    function void finish_hdr(int p);
+      pend.push_back(cur[p]);
+      if (n_in == 0) first_acc = cur[p].acc;
+      last_acc = cur[p].acc;
+      if (km_pace_slot_pass(cur[p].win_len, p) != 0) begin
+        pace_close = 1;
+        pace_close_pc = cur[p].pacc + 2;
+      end
       n_in++;
+      if (p) n_egr++;
     endfunction
 
     function void out_monitor(int unsigned c);
@@ -1395,7 +1637,11 @@ package kmap_tb_pkg;
 
       foreach (ob[i]) ob[i] = 0;
       km_set_cycle(longint'(h.pacc));
-      km_packet(h.win, h.win_len, h.port, h.flen, h.ts, h.gap, ob, olen, d, me);
+      if (h.pass) begin
+        int unsigned tu[6];
+        for (int k = 0; k < 6; k++) tu[k] = h.etuser[32*k+:32];
+        km_packet_egr(h.win, h.win_len, tu, h.gap, ob, olen, d, me);
+      end else km_packet(h.win, h.win_len, h.port, h.flen, h.ts, h.gap, ob, olen, d, me);
       exp_desc = {d[3], d[2], d[1], d[0]};
 
       if (desc !== exp_desc)
@@ -1662,7 +1908,8 @@ package kmap_tb_pkg;
           break;
         end
       end
-      if (in_state == 1 && cur.acc < aw_cycle && r.lower == n_in) r.lower = n_in + 1;
+      for (int p = 0; p < 2; p++)
+        if (in_state[p] == 1 && cur[p].acc < aw_cycle && r.lower == n_in) r.lower = n_in + 1;
       ords.push_back(r);
       while (early_pc.size() > 0) begin
         ord_place(early_stage.pop_front(), early_pc.pop_front(), early_tern.pop_front());
@@ -1839,6 +2086,9 @@ package kmap_tb_pkg;
     bit cmd_open = 0;
     bit commit_cmd_open = 0;
 
+    // REG_PASS as last written through this driver
+    bit pass_select = 0;
+
     function new(kmap_axil_master b, kmap_scoreboard s);
       bus = b;
       sb  = s;
@@ -1850,6 +2100,7 @@ package kmap_tb_pkg;
       shadow   = new();
       active   = new();
       cmd_open = 0;
+      pass_select = 0;
       for (int s = 0; s < 8; s++) begin
         for (int w = 0; w < 4; w++) for (int i = 0; i < 512; i++) tocc[s][w][i] = 0;
       end
@@ -1864,6 +2115,7 @@ package kmap_tb_pkg;
       int a = addr & 16'hFFFF;
       if (a == REG_STATUS || a == REG_ERR_SBE || a == REG_ERR_DBE || a == REG_ERR_LOG) return 1;
       if (a == REG_IRQ_STATUS || a == REG_PKT_IN || a == REG_PKT_OUT || a == REG_PKT_DROP) return 1;
+      if (a == REG_PKT_EGR) return 1;
       if (pwr_addr(a)) return 1;
       if (a >= RGN_PRS && a[11] && sb.flip_pending) return 1;
       return 0;
@@ -1920,6 +2172,7 @@ package kmap_tb_pkg;
         cmd_open = 1;
         note_cmd(data, bus.last_aw_cycle);
       end
+      if ((addr & 16'hFFFF) == REG_PASS && resp == RESP_OKAY) pass_select = data[0];
     endtask
 
     // a write whose response is checked later, so that writes can follow each other
@@ -2067,9 +2320,20 @@ package kmap_tb_pkg;
       int unsigned d1[$];
       bit [767:0] r;
       int st;
+      bit changed;
       p.regs(a1, d1);
       shadow.regs(a0, d0);
+      if (pass_select) set_pass(0);
       foreach (a1[i]) if (d1[i] != d0[i]) wr(a1[i], d1[i], RESP_OKAY);
+      p.egress_regs(a1, d1);
+      shadow.egress_regs(a0, d0);
+      changed = 0;
+      foreach (a1[i]) if (d1[i] != d0[i]) changed = 1;
+      if (changed) begin
+        set_pass(1);
+        foreach (a1[i]) if (d1[i] != d0[i]) wr(a1[i], d1[i], RESP_OKAY);
+        set_pass(0);
+      end
       for (int s = 0; s < N_PSTEP; s++)
         for (int e = 0; e < N_PENT; e++)
           if (p.parser_staging(s, e) != shadow.parser_staging(s, e))
@@ -2079,6 +2343,10 @@ package kmap_tb_pkg;
           if (p.instr[s][i] != shadow.instr[s][i])
             cmd(TGT_INSTR, OP_WRITE, 0, s, 0, i, {256'h0, p.instr[s][i]}, 16, r, st);
       shadow = p.clone();
+    endtask
+
+    task set_pass(bit pass);
+      wr(REG_PASS, pass, RESP_OKAY);
     endtask
 
     // the copy reads and writes each of the 32 instruction words of every stage once
@@ -2344,6 +2612,7 @@ package kmap_tb_pkg;
       rd(REG_PKT_IN, v, 1);
       rd(REG_PKT_OUT, v, 1);
       rd(REG_PKT_DROP, v, 1);
+      rd(REG_PKT_EGR, v, 1);
       @(negedge vif.clk);
       if (vif.irq !== (km_irq() != 0))
         kmap_log::error($sformatf("irq %b, model %0d", vif.irq, km_irq()));

@@ -11,11 +11,13 @@ module tb_top;
   always #5.208 clk = ~clk;
 
   kmap_axis_if in_if (clk);
+  kmap_axis_if egr_if (clk);
   kmap_axis_if out_if (clk);
   kmap_axil_if axil_if (clk);
   kmap_obs_if obs_if (clk);
 
   assign in_if.rst_n   = rst_n;
+  assign egr_if.rst_n  = rst_n;
   assign out_if.rst_n  = rst_n;
   assign axil_if.rst_n = rst_n;
   assign obs_if.rst_n  = rst_n;
@@ -31,12 +33,18 @@ module tb_top;
       .s_axis_tkeep  (in_if.tkeep),
       .s_axis_tlast  (in_if.tlast),
       .s_axis_tuser  (in_if.tuser[87:0]),
+      .s_axis_egr_tvalid(egr_if.tvalid),
+      .s_axis_egr_tready(egr_if.tready),
+      .s_axis_egr_tdata (egr_if.tdata),
+      .s_axis_egr_tkeep (egr_if.tkeep),
+      .s_axis_egr_tlast (egr_if.tlast),
+      .s_axis_egr_tuser (egr_if.tuser[EGR_TUSER_W-1:0]),
       .m_axis_tvalid (out_if.tvalid),
       .m_axis_tready (out_if.tready),
       .m_axis_tdata  (out_if.tdata),
       .m_axis_tkeep  (out_if.tkeep),
       .m_axis_tlast  (out_if.tlast),
-      .m_axis_tuser  (out_if.tuser),
+      .m_axis_tuser  (out_if.tuser[DSC_W-1:0]),
       .s_axil_awvalid(axil_if.awvalid),
       .s_axil_awready(axil_if.awready),
       .s_axil_awaddr (axil_if.awaddr),
@@ -224,12 +232,15 @@ kmap_bench bench;
     stop_first_error = $test$plusargs("stop_first_error");
     void'($value$plusargs("errors_shown=%d", kmap_log::n_shown));
     bench = new(in_if, out_if, axil_if, obs_if);
+    bench.attach_egress(egr_if);
     bench.bus.idle_bus();
     bench.src.idle_bus();
+    bench.esrc.idle_bus();
     out_if.tready = 1'b0;
     fork
       bench.bus.collect();
       bench.src.run();
+      bench.esrc.run();
       bench.sink.run();
       bench.sb.run();
     join_none
@@ -254,6 +265,7 @@ kmap_bench bench;
       default: begin
         bit found;
         bench.feature_test(test_name, found);
+        if (!found) bench.egress_test(test_name, found);
         if (!found) kmap_log::error($sformatf("unknown test %s", test_name));
       end
     endcase
