@@ -1547,6 +1547,10 @@ package kmap_tb_pkg;
         km_arb_even(open, taken);
       end else begin
         bit waiting[2];
+        if (arb_check && checking)
+          for (int p = 0; p < 2; p++)
+            if ((p ? ev.ready_q : iv.ready_q) && in_state[p] == 0)
+              arb_error($sformatf("%s ready in an odd cycle with no beat due", p ? "egress" : "ingress"));
         for (int p = 0; p < 2; p++) begin
           bit valid = p ? ev.valid_q : iv.valid_q;
           bit discard_next = (in_state[p] == 2 && !(fire[p] && last[p])) ||
