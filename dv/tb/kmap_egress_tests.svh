@@ -369,9 +369,11 @@ task automatic eg_check_shares(int wi, int we, int unsigned end_pc, string what)
   check(runs.size() >= 6, $sformatf("%s: only %0d runs of grants", what, runs.size()));
 endtask
 
+int unsigned eg_end_pc;
+
 task automatic t_egr_saturate();
-  int wi[3] = '{7, 1, 1};
-  int we[3] = '{1, 1, 15};
+  int wi[4] = '{7, 1, 1, 0};
+  int we[4] = '{1, 1, 15, 3};
   bit [63:0] packets;
   bit [63:0] bytes;
   int st;
@@ -380,10 +382,10 @@ task automatic t_egr_saturate();
 
   // a header with a window over 120 bytes on ingress or 112 on egress closes the next slot
   eg_pace(8 | (128 << 8), 16 | (128 << 8));
-  for (int k = 0; k < 3; k++) begin
+  for (int k = 0; k < 4; k++) begin
     int unsigned end_pc;
-    int n_ingress = 60 * wi[k];
-    int n_egress = 60 * we[k];
+    int n_ingress = 60 * (wi[k] == 0 ? 1 : wi[k]);
+    int n_egress = 60 * (we[k] == 0 ? 1 : we[k]);
     eg_weights(wi[k], we[k]);
     sb.slot_grant.delete();
     sb.slot_open.delete();
@@ -396,14 +398,23 @@ task automatic t_egr_saturate();
     for (int i = 0; i < n_egress; i++)
       send_egr(eg_frame($urandom_range(5) == 0 ? 128 : $urandom_range(112, 60)));
 
+    // the shares hold while both inputs have headers queued
+    eg_end_pc = 0;
+    fork
+      begin
+        while (src.q.size() != 0 && esrc.q.size() != 0) @(negedge clk);
+        eg_end_pc = sb.pc;
+      end
+    join_none
+
     // counter reads find every slot in use, so each waits for a withheld slot
     for (int r = 0; r < 3; r++) begin
       wait_cycles($urandom_range(200, 50));
       if (src.q.size() > 20 && esrc.q.size() > 20)
         drv.count_read(0, $urandom_range(9), 0, packets, bytes, st);
     end
-    while (src.q.size() != 0 && esrc.q.size() != 0) @(negedge clk);
-    end_pc = sb.pc;
+    while (eg_end_pc == 0) @(negedge clk);
+    end_pc = eg_end_pc;
     drain();
     sb.keep_slots = 0;
     eg_check_shares(wi[k], we[k], end_pc, $sformatf("weights %0d and %0d", wi[k], we[k]));
