@@ -293,6 +293,23 @@ Verification
      - Every unit instantiates the module with ``PASSES`` 1. The pass select
        of ``PASSES`` above 1 has been linted only, with no test, because no
        unit holds a register per pass yet.
+   * - grant checker of the egress tests
+     - The scoreboard takes the open flag of an even cycle from the two
+       ``tready`` being both low, so a slot that the design closes for no
+       reason goes unseen there. Only ``egr_saturate`` checks every closed
+       slot against its cause, and it knows two causes: a pacing slot
+       predicted from the pass's ``PRS_PACE`` in the active epoch, and a
+       register, meter or counter command still pending. Commit slots are not
+       told apart, so a commit that changes ``PRS_PACE`` or unit roles under
+       saturation is not covered by that check. The model reads ``ARB`` when
+       the bench writes it, so the tests change the weights only while both
+       inputs are idle, and a decision made during an ``ARB`` write is never
+       checked.
+   * - reset tests of the egress input
+     - ``egr_reset`` checks that both ``tready`` stay low in reset and through
+       the sweep, but the sources present no ``tvalid`` while ``rst_n`` is
+       low, so a transfer accepted in reset would be seen only as a
+       ``tready`` fault.
    * - deparser field map copy check in the eight-stage build
      - ``kmap_fmap_copy_sva`` reads registers inside ``kmap_prs`` and
        ``kmap_dep``, which the hierarchical eight-stage build cannot reach,
