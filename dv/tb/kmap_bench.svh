@@ -676,8 +676,12 @@ class kmap_bench;
         "stats: %0d in, %0d out, %0d gaps, %0d exact latencies, max latency %0d, %0d enable checks, %0d moves",
         sb.n_in, sb.n_out, sb.n_gap, sb.n_lat_exact, sb.lat_max, sb.n_memchk, drv.n_moves);
     if (sb.n_egr != 0 || sb.arb_check)
-      $display("egress: %0d headers on the egress input, %0d grant checks, %0d grant errors", sb.n_egr,
-               sb.n_grant_checks, sb.n_arb_err);
+      $display(
+          "egress: %0d headers on the egress input, %0d grant checks, %0d grant errors",
+          sb.n_egr,
+          sb.n_grant_checks,
+          sb.n_arb_err
+      );
     if (kmap_log::n_err == 0) $display("TEST %s PASS", test_name);
     else $display("TEST %s FAIL with %0d errors", test_name, kmap_log::n_err);
     $finish;

@@ -163,7 +163,7 @@ endtask
 
 task automatic eg_pace(int ingress_pace, int egress_pace);
   kmap_prog p = drv.shadow.clone();
-  p.prs_pace = ingress_pace;
+  p.prs_pace   = ingress_pace;
   p.e_prs_pace = egress_pace;
   drv.install_program(p);
 endtask
@@ -214,16 +214,16 @@ task automatic t_egr_regs();
     drv.wr(RGN_PRS + PRS_START, tag | 32'h3_0C01, RESP_OKAY);
     drv.wr(RGN_PRS + PRS_PACE, pass ? 32'h4010 : 32'h2008, RESP_OKAY);
     for (int j = 0; j < N_DEP_DSC; j++)
-      drv.wr(RGN_DEP + DEP_DSC_PORT + 4 * j, 32'h80 | (pass ? 16 + j : j), RESP_OKAY);
+    drv.wr(RGN_DEP + DEP_DSC_PORT + 4 * j, 32'h80 | (pass ? 16 + j : j), RESP_OKAY);
     for (int k = 0; k < 2; k++) begin
       int s = k ? STAGES - 1 : 0;
       int sb_base = RGN_STAGE0 + RGN_STAGE_STRIDE * s;
       for (int o = SEQ_CTRL; o <= SEQ_IDX; o += 4)
-        drv.wr(sb_base + o, tag | (o << 4) | (pass << 2) | s, RESP_OKAY);
+      drv.wr(sb_base + o, tag | (o << 4) | (pass << 2) | s, RESP_OKAY);
       for (int w = 0; w < 16; w++)
-        drv.wr(sb_base + SEQ_DEF_INSTR + 4 * w, tag | (w << 8) | (pass << 4) | s, RESP_OKAY);
+      drv.wr(sb_base + SEQ_DEF_INSTR + 4 * w, tag | (w << 8) | (pass << 4) | s, RESP_OKAY);
       for (int w = 0; w < 4; w++)
-        drv.wr(sb_base + SEQ_DEF_AD + 4 * w, tag | (w << 12) | s, RESP_OKAY);
+      drv.wr(sb_base + SEQ_DEF_AD + 4 * w, tag | (w << 12) | s, RESP_OKAY);
     end
   end
 
@@ -283,7 +283,7 @@ task automatic eg_stream(bit egress, bit late, int n, bit one_beat, output int g
   int first = sb.n_out;
   int unsigned prev = 0;
   kmap_axis_source s = egress ? esrc : src;
-  gaps = 0;
+  gaps   = 0;
   s.late = late;
   for (int i = 0; i < n; i++) begin
     kmap_frame f = eg_frame(one_beat ? $urandom_range(64, 60) : $urandom_range(128, 60));
@@ -296,7 +296,8 @@ task automatic eg_stream(bit egress, bit late, int n, bit one_beat, output int g
     if (i > first && sb.outs[i].acc != prev + 2) gaps++;
     prev = sb.outs[i].acc;
   end
-  check(sb.outs.size() - first == n, $sformatf("%0d of %0d headers left", sb.outs.size() - first, n));
+  check(sb.outs.size() - first == n, $sformatf("%0d of %0d headers left", sb.outs.size() - first, n
+        ));
 endtask
 
 task automatic t_egr_throughput();
@@ -307,7 +308,8 @@ task automatic t_egr_throughput();
   sb.keep_records = 1;
   for (int egress = 1; egress >= 0; egress--) begin
     eg_stream(egress, 0, 300, 0, gaps);
-    $display("egr_throughput: %s eager source, one and two beats, %0d slots lost", name[egress], gaps);
+    $display("egr_throughput: %s eager source, one and two beats, %0d slots lost", name[egress],
+             gaps);
     check(gaps == 0, $sformatf("%s eager source lost %0d slots", name[egress], gaps));
     eg_stream(egress, 1, 300, 1, gaps);
     $display("egr_throughput: %s late source, one beat, %0d slots lost", name[egress], gaps);
@@ -341,16 +343,21 @@ task automatic eg_check_shares(int wi, int we, int unsigned end_pc, string what)
       n_closed++;
       if (!sb.slot_why[k]) begin
         n_bad++;
-        kmap_log::error($sformatf("%s: slot in cycle %0d closed for no known reason", what,
-                                  sb.slot_pc[k]));
+        kmap_log::error($sformatf(
+                        "%s: slot in cycle %0d closed for no known reason", what, sb.slot_pc[k]));
       end
       continue;
     end
     n_open++;
     if (sb.slot_taken[k] != sb.slot_grant[k]) begin
       n_bad++;
-      kmap_log::error($sformatf("%s: slot in cycle %0d granted to %0d, taken by %0d", what,
-                                sb.slot_pc[k], sb.slot_grant[k], sb.slot_taken[k]));
+      kmap_log::error($sformatf(
+                      "%s: slot in cycle %0d granted to %0d, taken by %0d",
+                      what,
+                      sb.slot_pc[k],
+                      sb.slot_grant[k],
+                      sb.slot_taken[k]
+                      ));
       continue;
     end
     if (runs.size() == 0 || run_input[$] != sb.slot_taken[k]) begin
@@ -361,8 +368,14 @@ task automatic eg_check_shares(int wi, int we, int unsigned end_pc, string what)
   for (int r = 1; r + 1 < runs.size(); r++)
     if (runs[r] != w[run_input[r]]) begin
       n_bad++;
-      kmap_log::error($sformatf("%s: run %0d of %0d grants to input %0d, weight %0d", what, r,
-                                runs[r], run_input[r], w[run_input[r]]));
+      kmap_log::error($sformatf(
+                      "%s: run %0d of %0d grants to input %0d, weight %0d",
+                      what,
+                      r,
+                      runs[r],
+                      run_input[r],
+                      w[run_input[r]]
+                      ));
     end
   $display("egr_saturate: %s, %0d open and %0d closed slots checked, %0d full runs, %0d faults",
            what, n_open, n_closed, runs.size() > 2 ? runs.size() - 2 : 0, n_bad);
@@ -394,9 +407,9 @@ task automatic t_egr_saturate();
     sb.slot_why.delete();
     sb.keep_slots = 1;
     for (int i = 0; i < n_ingress; i++)
-      send(eg_frame($urandom_range(5) == 0 ? 128 : $urandom_range(120, 60)));
+    send(eg_frame($urandom_range(5) == 0 ? 128 : $urandom_range(120, 60)));
     for (int i = 0; i < n_egress; i++)
-      send_egr(eg_frame($urandom_range(5) == 0 ? 128 : $urandom_range(112, 60)));
+    send_egr(eg_frame($urandom_range(5) == 0 ? 128 : $urandom_range(112, 60)));
 
     // the shares hold while both inputs have headers queued
     eg_end_pc = 0;
@@ -495,8 +508,8 @@ task automatic t_egr_reset();
     km_set_sweep_done(1);
     sb.sweep_seen();
     wait_cycles(12);
-    check(sb.n_in == first_in + 2, $sformatf("%0d of the two waiting headers taken after the sweep",
-                                             sb.n_in - first_in));
+    check(sb.n_in == first_in + 2, $sformatf(
+          "%0d of the two waiting headers taken after the sweep", sb.n_in - first_in));
     drain();
     drv.sync_check();
   end
@@ -512,8 +525,8 @@ endtask
 task automatic t_egr_hold();
   eg_start();
   eg_install(eg_prog());
-  src.idle_pct = 20;
-  esrc.idle_pct = 30;
+  src.idle_pct   = 20;
+  esrc.idle_pct  = 30;
   sink.ready_pct = 50;
   for (int i = 0; i < 400; i++) begin
     send(eg_frame());
@@ -522,7 +535,7 @@ task automatic t_egr_hold();
   wait_cycles(1500);
   for (int i = 0; i < 4; i++) begin
     sink.low_from = out_if.cycle + 20;
-    sink.low_to = out_if.cycle + 20 + $urandom_range(300, 40);
+    sink.low_to   = out_if.cycle + 20 + $urandom_range(300, 40);
     wait_cycles(400);
   end
   drain();
@@ -533,7 +546,7 @@ task automatic t_egr_hold();
     send_egr(eg_frame());
   end
   drain();
-  src.idle_pct = 0;
+  src.idle_pct  = 0;
   esrc.idle_pct = 0;
   check(sb.n_lat_exact >= 600, $sformatf("%0d headers with an exact latency", sb.n_lat_exact));
 endtask

@@ -834,14 +834,14 @@ package kmap_tb_pkg;
         end
       end
       e_prs_start = 0;
-      e_prs_pace = 0;
+      e_prs_pace  = 0;
       foreach (e_dsc[j]) e_dsc[j] = 0;
       for (int s = 0; s < 8; s++) begin
         e_seq_ctrl[s] = 32'h1;
-        e_gw_mode[s] = 0;
+        e_gw_mode[s]  = 0;
         for (int n = 0; n < 2; n++) begin
-          e_gw_sel[s][n] = 0;
-          e_gw_mask[s][n] = 0;
+          e_gw_sel[s][n]   = 0;
+          e_gw_mask[s][n]  = 0;
           e_gw_const[s][n] = 0;
         end
         e_def_ctl[s] = 0;
@@ -1307,9 +1307,9 @@ package kmap_tb_pkg;
       skip_step = 1;
       n_lost += pend.size();
       pend.delete();
-      in_state  = '{0, 0};
+      in_state   = '{0, 0};
       pace_close = 0;
-      o_started = 0;
+      o_started  = 0;
       o_bytes.delete();
       o_keep.delete();
       o_user.delete();
@@ -1469,15 +1469,15 @@ package kmap_tb_pkg;
             foreach (cur[p].win[i]) cur[p].win[i] = 0;
             for (int i = 0; i < cnt; i++) cur[p].win[i] = v.data_q[8*i+:8];
             cur[p].win_len = cnt;
-            cur[p].etuser = v.user_q[EGR_TUSER_W-1:0];
+            cur[p].etuser  = v.user_q[EGR_TUSER_W-1:0];
             if (p == 0) begin
               cur[p].port = v.user_q[TU_PORT_LO+:TU_PORT_W];
               cur[p].flen = v.user_q[TU_FLEN_LO+:TU_FLEN_W];
-              cur[p].ts = v.user_q[TU_TS_LO+:TU_TS_W];
+              cur[p].ts   = v.user_q[TU_TS_LO+:TU_TS_W];
             end else begin
               cur[p].port = v.user_q[ETU_IPORT_LO+:PORT_W];
               cur[p].flen = v.user_q[ETU_FLEN_LO+:TU_FLEN_W];
-              cur[p].ts = v.user_q[ETU_TS_LO+:TU_TS_W];
+              cur[p].ts   = v.user_q[ETU_TS_LO+:TU_TS_W];
             end
             cur[p].gap = 0;
             if (any_first && c - prev_first < 2)
@@ -1534,23 +1534,28 @@ package kmap_tb_pkg;
           n_grant_checks++;
           if (ready[0] && ready[1]) arb_error("both inputs ready in one even cycle");
           else if (ready[!grant])
-            arb_error($sformatf("%s ready, grant predicted for %s", grant ? "ingress" : "egress",
-                                grant ? "egress" : "ingress"));
+            arb_error($sformatf(
+                      "%s ready, grant predicted for %s",
+                      grant ? "ingress" : "egress",
+                      grant ? "egress" : "ingress"
+                      ));
         end
         if (keep_slots && checking) begin
           slot_grant.push_back(grant);
           slot_open.push_back(open);
           slot_taken.push_back(taken);
           slot_pc.push_back(pc);
-          slot_why.push_back((pace_close && pace_close_pc == pc) || ords.size() != 0 || flip_pending);
+          slot_why.push_back(
+              (pace_close && pace_close_pc == pc) || ords.size() != 0 || flip_pending);
         end
         km_arb_even(open, taken);
       end else begin
         bit waiting[2];
         if (arb_check && checking)
           for (int p = 0; p < 2; p++)
-            if ((p ? ev.ready_q : iv.ready_q) && in_state[p] == 0)
-              arb_error($sformatf("%s ready in an odd cycle with no beat due", p ? "egress" : "ingress"));
+          if ((p ? ev.ready_q : iv.ready_q) && in_state[p] == 0)
+            arb_error($sformatf(
+                      "%s ready in an odd cycle with no beat due", p ? "egress" : "ingress"));
         for (int p = 0; p < 2; p++) begin
           bit valid = p ? ev.valid_q : iv.valid_q;
           bit discard_next = (in_state[p] == 2 && !(fire[p] && last[p])) ||
@@ -1913,7 +1918,7 @@ package kmap_tb_pkg;
         end
       end
       for (int p = 0; p < 2; p++)
-        if (in_state[p] == 1 && cur[p].acc < aw_cycle && r.lower == n_in) r.lower = n_in + 1;
+      if (in_state[p] == 1 && cur[p].acc < aw_cycle && r.lower == n_in) r.lower = n_in + 1;
       ords.push_back(r);
       while (early_pc.size() > 0) begin
         ord_place(early_stage.pop_front(), early_pc.pop_front(), early_tern.pop_front());
@@ -2101,8 +2106,8 @@ package kmap_tb_pkg;
     endfunction
 
     function void reset_state();
-      shadow   = new();
-      active   = new();
+      shadow = new();
+      active = new();
       cmd_open = 0;
       pass_select = 0;
       for (int s = 0; s < 8; s++) begin
