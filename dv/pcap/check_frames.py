@@ -85,45 +85,58 @@ def read_pcap(path):
     return frames
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--got", default=os.path.join(ROOT, "build", "test", "zonal_out.pcap"))
-    parser.add_argument("--expected", default=os.path.join(ROOT, "dv", "tests", "cases", "zonal_expected.pcap"))
-    args = parser.parse_args()
-
-    tshark = shutil.which("tshark")
-    if tshark is None:
-        fail("tshark not found")
-    for path in (args.got, args.expected):
+def compare(tshark, got_path, want_path, label):
+    for path in (got_path, want_path):
         if not os.path.isfile(path):
             fail("missing %s" % path)
-
-    got = decode(tshark, args.got)
-    want = decode(tshark, args.expected)
-    got_bytes = read_pcap(args.got)
-    want_bytes = read_pcap(args.expected)
+    got = decode(tshark, got_path)
+    want = decode(tshark, want_path)
+    got_bytes = read_pcap(got_path)
+    want_bytes = read_pcap(want_path)
     if len(want) == 0:
-        fail("%s holds no frames" % args.expected)
+        fail("%s holds no frames" % want_path)
 
     errors = []
     if len(got) != len(want):
-        errors.append("frame count %d, expected %d" % (len(got), len(want)))
+        errors.append("%s frame count %d, expected %d" % (label, len(got), len(want)))
 
     # field by field
     for index, (got_row, want_row) in enumerate(zip(got, want)):
         for field, got_value, want_value in zip(FIELDS, got_row, want_row):
             if got_value != want_value:
-                errors.append("frame %d %s: %r, expected %r" % (index + 1, field, got_value, want_value))
+                errors.append("%s frame %d %s: %r, expected %r" % (label, index + 1, field, got_value, want_value))
 
     # whole frames, to catch payload splice faults that decode alike
     for index, (got_frame, want_frame) in enumerate(zip(got_bytes, want_bytes)):
         if got_frame != want_frame:
             diff = next((i for i in range(min(len(got_frame), len(want_frame)))
                          if got_frame[i] != want_frame[i]), min(len(got_frame), len(want_frame)))
-            errors.append("frame %d bytes differ from offset %d" % (index + 1, diff))
+            errors.append("%s frame %d bytes differ from offset %d" % (label, index + 1, diff))
 
     checked = sum(1 for row in want if row[FIELDS.index("ip.checksum.status")])
-    print("%d frames compared, %d with a checked IPv4 checksum" % (min(len(got), len(want)), checked))
+    tagged = sum(1 for row in want if row[FIELDS.index("vlan.id")])
+    print("%s: %d frames compared, %d with a checked IPv4 checksum, %d tagged" %
+          (label, min(len(got), len(want)), checked, tagged))
+    return errors
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--got", default=os.path.join(ROOT, "build", "test", "zonal_out.pcap"))
+    parser.add_argument("--expected", default=os.path.join(ROOT, "dv", "tests", "cases", "zonal_expected.pcap"))
+    # the egress pass of the zonal program, checked when both are named
+    parser.add_argument("--egress-got")
+    parser.add_argument("--egress-expected")
+    args = parser.parse_args()
+    if (args.egress_got is None) != (args.egress_expected is None):
+        fail("--egress-got and --egress-expected go together")
+
+    tshark = shutil.which("tshark")
+    if tshark is None:
+        fail("tshark not found")
+    errors = compare(tshark, args.got, args.expected, "ingress")
+    if args.egress_got is not None:
+        errors += compare(tshark, args.egress_got, args.egress_expected, "egress")
     if errors:
         for line in errors[:MAX_REPORT]:
             print(line)

@@ -678,6 +678,188 @@ def write_state(path, state):
         out.writelines(lines)
 
 
+# egress part of the zonal program, on stages 5 to 7 in the egress pass. The
+# ingress pass marks a forwarded frame for the egress pass when its portmap
+# holds one of MARK_PORTS, with its IPv4 source address as the bridge value.
+EGR_SEED = 20261222
+MARK_PORTS = 0x0334
+EGR_VLAN_STAGE = 5
+EGR_FILTER_STAGE = 6
+EGR_COUNT_STAGE = 7
+EGR_PUSH = [(2, 0x2190), (5, 0x0191)]
+EGR_REWRITE = [(4, 0x4192), (8, 0x0193)]
+EGR_POP = [9]
+HAIRPIN_REASON = 0x30
+ISOLATE_REASON = 0x31
+STALE_REASON = 0x32
+# the inside zone 10.1.0.0/16 never leaves on the outside port
+ISOLATE_NET = 0x0A01
+STALE_NS = 500_000
+EGR_PUSH_MAP = dict(EGR_PUSH)
+EGR_REWRITE_MAP = dict(EGR_REWRITE)
+
+
+class EgressState:
+    def __init__(self):
+        self.port_counts = {}
+
+
+def ingress_mark(raw, reason, portmap):
+    if reason or not portmap & MARK_PORTS:
+        return 0, 0
+    _, hdrs, _ = zonal_parse(raw, len(raw))
+    bridge = 0
+    if "ipv4" in hdrs:
+        at = hdrs["ipv4"]
+        bridge = int.from_bytes(raw[at + 12:at + 16], "big")
+    return 1, bridge
+
+
+# one egress header: stage 5 tags, stage 6 filters, stage 7 counts
+def egress_expected(raw, side, state):
+    eport, iport, queue, qdepth, qdelay, bridge = (side[k] for k in
+                                                   ("eport", "iport", "queue", "qdepth", "qdelay", "bridge"))
+    flen = len(raw)
+    reason, hdrs, pend = zonal_parse(raw, flen)
+    assert reason == 0, "egress frame outside the zonal parse graph"
+
+    if qdelay >= STALE_NS:
+        drop = STALE_REASON
+    elif eport == iport:
+        drop = HAIRPIN_REASON
+    elif eport == OUTSIDE_PORT and bridge >> 16 == ISOLATE_NET:
+        drop = ISOLATE_REASON
+    else:
+        drop = 0
+    if drop:
+        return {"drop": 1, "reason": drop, "queue": 0, "mcast": 0, "bridge": 0, "frame": None}
+    state.port_counts[eport] = (state.port_counts.get(eport, (0, 0))[0] + 1,
+                                state.port_counts.get(eport, (0, 0))[1] + flen)
+
+    eth = Ether(raw[0:14])
+    tags = []
+    for name in ("vlan0", "vlan1"):
+        if name in hdrs:
+            tags.append(Dot1Q(raw[hdrs[name]:hdrs[name] + 4]))
+    if not tags and eport in EGR_PUSH_MAP:
+        tci = EGR_PUSH_MAP[eport]
+        tags = [Dot1Q(prio=tci >> 13, dei=(tci >> 12) & 1, vlan=tci & 0xFFF, type=eth.type)]
+        eth.type = 0x8100
+    elif tags and eport in EGR_REWRITE_MAP:
+        tci = EGR_REWRITE_MAP[eport]
+        tags[0].prio, tags[0].dei, tags[0].vlan = tci >> 13, (tci >> 12) & 1, tci & 0xFFF
+    elif tags and eport in EGR_POP:
+        eth.type = tags[0].type
+        tags = tags[1:]
+
+    # the deparser recomputes an unchanged IPv4 header incrementally
+    ip_bytes = b""
+    if "ipv4" in hdrs:
+        at = hdrs["ipv4"]
+        old20 = raw[at:at + 20]
+        chksum = incremental_csum(IP(old20).chksum, ip_sum(old20), ip_sum(old20))
+        ip_bytes = old20[:10] + struct.pack("!H", chksum) + old20[12:20]
+    l4 = hdrs.get("tcp", hdrs.get("udp"))
+    header = bytes(eth) + b"".join(bytes(t) for t in tags) + ip_bytes
+    if l4 is not None:
+        header += raw[l4:pend]
+    return {"drop": 0, "reason": 0, "queue": queue & 0xF, "mcast": qdepth, "bridge": bridge,
+            "frame": header + raw[pend:]}
+
+
+def egress_tuser(rng, raw, eport, iport, queue, ts, bridge):
+    # one in twelve waited past the stale limit
+    qdelay = rng.randrange(STALE_NS, 4 * STALE_NS) if rng.randrange(12) == 0 else rng.randrange(0, STALE_NS)
+    return {"eport": eport, "flen": len(raw), "ts": ts + qdelay + rng.randrange(100, 2000), "iport": iport,
+            "queue": (rng.randrange(16) << 4) | queue, "qdepth": rng.randrange(0x10000), "qdelay": qdelay,
+            "iepoch": 1, "bridge": bridge}
+
+
+# Marked ingress outputs return on up to two of their marked ports, then
+# frames built here reach every egress rule on every port.
+def build_egress(rng, marked):
+    frames = []
+    for raw, port, queue, ts, portmap, bridge in marked:
+        ports = [p for p in range(N_PORTS) if portmap >> p & MARK_PORTS >> p & 1]
+        for eport in rng.sample(ports, min(2, len(ports))):
+            frames.append((raw, egress_tuser(rng, raw, eport, port, queue, ts, bridge)))
+    ts = TS_START + 50_000_000
+    for eport in range(N_PORTS):
+        for tags in (0, 1, 2):
+            for proto in (6, 17):
+                raw = frame(rng, tags, ipv4(rng, proto), rng.randrange(0, 120))
+                iport = rng.choice([p for p in range(N_PORTS) if p != eport])
+                bridge = rng.choice([0x0A010000 | rng.randrange(0x10000), rng.getrandbits(32)])
+                ts += rng.randrange(600, 20000)
+                frames.append((raw, egress_tuser(rng, raw, eport, iport, rng.randrange(8), ts, bridge)))
+        raw = frame(rng, 0, ipv4(rng, 17), rng.randrange(0, 40))
+        frames.append((raw, egress_tuser(rng, raw, eport, eport, 0, ts, 0)))
+    rng.shuffle(frames)
+    return frames
+
+
+def write_egress(outdir, ingress, tables_path):
+    rng = random.Random(EGR_SEED)
+    marked, marks = [], []
+    for raw, port, ts, reason, portmap, queue, out in ingress:
+        egr, bridge = ingress_mark(raw, reason, portmap)
+        marks.append("%d 0x%08x\n" % (egr, bridge))
+        if egr:
+            marked.append((out, port, queue, ts, portmap, bridge))
+
+    state = EgressState()
+    inputs, side_in, side_out, outputs = [], [], [], []
+    for raw, side in build_egress(rng, marked):
+        want = egress_expected(raw, side, state)
+        inputs.append((raw, side["ts"]))
+        side_in.append(" ".join(str(side[k]) for k in ("eport", "flen", "ts", "iport", "queue", "qdepth", "qdelay",
+                                                      "iepoch", "bridge")) + "\n")
+        side_out.append("%d 0x%02x %d %d 0x%08x\n" % (want["drop"], want["reason"], want["queue"], want["mcast"],
+                                                      want["bridge"]))
+        if want["frame"] is not None:
+            outputs.append((want["frame"], side["ts"]))
+
+    write_pcap(os.path.join(outdir, "zonal_egr_in.pcap"), inputs)
+    write_pcap(os.path.join(outdir, "zonal_egr_expected.pcap"), outputs)
+    for name, lines in (("zonal_egr_in.txt", side_in), ("zonal_egr_expected.txt", side_out),
+                        ("zonal_egr_mark.txt", marks)):
+        with open(os.path.join(outdir, name), "w") as out:
+            out.writelines(lines)
+    with open(os.path.join(outdir, "zonal_egr_state.txt"), "w") as out:
+        out.write("# kind stage index values\n")
+        for port in range(N_PORTS):
+            out.write("count %d %d %d %d\n" % ((EGR_COUNT_STAGE, port) + state.port_counts.get(port, (0, 0))))
+    write_egress_tables(tables_path)
+
+    drops = [line.split()[1] for line in side_out if line[0] == "1"]
+    print("egress: %d of %d ingress outputs marked, %d egress frames, %d forwarded" %
+          (len(marked), sum(1 for item in ingress if item[3] == 0), len(inputs), len(outputs)))
+    for code in (HAIRPIN_REASON, ISOLATE_REASON, STALE_REASON):
+        print("egress reason 0x%02x: %d" % (code, drops.count("0x%02x" % code)))
+
+
+def write_egress_tables(path):
+    lines = ["\n// egress part\n"]
+    lines.append("localparam logic [15:0] ZE_MARK_PORTS = 16'h%04x;\n" % MARK_PORTS)
+    lines.append("localparam int ZE_VLAN = %d;\n" % EGR_VLAN_STAGE)
+    lines.append("localparam int ZE_FILTER = %d;\n" % EGR_FILTER_STAGE)
+    lines.append("localparam int ZE_COUNT = %d;\n" % EGR_COUNT_STAGE)
+    lines.append("localparam int ZE_PUSH_N = %d;\n" % len(EGR_PUSH))
+    lines.append(sv_array("logic [7:0]", "ZE_PUSH_PORT", "ZE_PUSH_N", 8, [p for p, _ in EGR_PUSH]))
+    lines.append(sv_array("logic [15:0]", "ZE_PUSH_TCI", "ZE_PUSH_N", 16, [t for _, t in EGR_PUSH]))
+    lines.append("localparam int ZE_REWRITE_N = %d;\n" % len(EGR_REWRITE))
+    lines.append(sv_array("logic [7:0]", "ZE_REWRITE_PORT", "ZE_REWRITE_N", 8, [p for p, _ in EGR_REWRITE]))
+    lines.append(sv_array("logic [15:0]", "ZE_REWRITE_TCI", "ZE_REWRITE_N", 16, [t for _, t in EGR_REWRITE]))
+    lines.append("localparam int ZE_POP_N = %d;\n" % len(EGR_POP))
+    lines.append(sv_array("logic [7:0]", "ZE_POP_PORT", "ZE_POP_N", 8, EGR_POP))
+    for name, code in (("HAIRPIN", HAIRPIN_REASON), ("ISOLATE", ISOLATE_REASON), ("STALE", STALE_REASON)):
+        lines.append("localparam logic [7:0] ZE_RSN_%s = 8'h%02x;\n" % (name, code))
+    lines.append("localparam logic [15:0] ZE_ISOLATE_NET = 16'h%04x;\n" % ISOLATE_NET)
+    lines.append("localparam logic [31:0] ZE_STALE_NS = 32'd%d;\n" % STALE_NS)
+    with open(path, "a") as out:
+        out.writelines(lines)
+
+
 def main():
     outdir = sys.argv[1] if len(sys.argv) > 1 else HERE
     rng = random.Random(SEED)
@@ -685,10 +867,11 @@ def main():
 
     state = ZonalState()
     ts = TS_START
-    inputs, outputs, side_in, side_out = [], [], [], []
+    inputs, outputs, side_in, side_out, ingress = [], [], [], [], []
     for raw, port, gap in frames:
         ts += gap if gap is not None else rng.randrange(600, 20000)
         reason, portmap, queue, out = expected(raw, port, ts, state)
+        ingress.append((raw, port, ts, reason, portmap, queue, out))
         inputs.append((raw, ts))
         side_in.append("%d %d\n" % (port, ts))
         side_out.append("%d 0x%02x 0x%04x %d\n" % (1 if reason else 0, reason, portmap, queue))
@@ -703,6 +886,7 @@ def main():
         out.writelines(side_out)
     write_tables(os.path.join(outdir, "zonal_tables.svh"))
     write_state(os.path.join(outdir, "zonal_state.txt"), state)
+    write_egress(outdir, ingress, os.path.join(outdir, "zonal_tables.svh"))
 
     drops = sum(1 for line in side_out if line[0] == "1")
     print("%d frames, %d forwarded, %d dropped" % (len(inputs), len(outputs), drops))

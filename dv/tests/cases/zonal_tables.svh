@@ -181,3 +181,22 @@ localparam int ZN_MTR_PIR_M = 3277;
 localparam int ZN_MTR_X = 9;
 localparam int ZN_MTR_CBS = 3000;
 localparam int ZN_MTR_PBS = 6000;
+
+// egress part
+localparam logic [15:0] ZE_MARK_PORTS = 16'h0334;
+localparam int ZE_VLAN = 5;
+localparam int ZE_FILTER = 6;
+localparam int ZE_COUNT = 7;
+localparam int ZE_PUSH_N = 2;
+localparam logic [7:0] ZE_PUSH_PORT[ZE_PUSH_N] = '{8'h02, 8'h05};
+localparam logic [15:0] ZE_PUSH_TCI[ZE_PUSH_N] = '{16'h2190, 16'h0191};
+localparam int ZE_REWRITE_N = 2;
+localparam logic [7:0] ZE_REWRITE_PORT[ZE_REWRITE_N] = '{8'h04, 8'h08};
+localparam logic [15:0] ZE_REWRITE_TCI[ZE_REWRITE_N] = '{16'h4192, 16'h0193};
+localparam int ZE_POP_N = 1;
+localparam logic [7:0] ZE_POP_PORT[ZE_POP_N] = '{8'h09};
+localparam logic [7:0] ZE_RSN_HAIRPIN = 8'h30;
+localparam logic [7:0] ZE_RSN_ISOLATE = 8'h31;
+localparam logic [7:0] ZE_RSN_STALE = 8'h32;
+localparam logic [15:0] ZE_ISOLATE_NET = 16'h0a01;
+localparam logic [31:0] ZE_STALE_NS = 32'd500000;
