@@ -3,6 +3,7 @@ bind kmap_top kmap_top_cov u_top_cov (.*);
 // out of the top model, which sees those blocks by their ports only.
 `ifndef KMAP_HIER_TOP
 bind kmap_prs kmap_prs_cov u_prs_cov (.*);
+bind kmap_prs kmap_arb_cov u_arb_cov (.*);
 `endif
 `ifndef KMAP_HIER_TOP
 bind kmap_stage kmap_stage_cov u_stage_cov (.*);
@@ -13,6 +14,10 @@ bind kmap_kx kmap_kx_cov u_kx_cov (
 );
 // bit 0 of the sequencer program is the stage bypass
 bind kmap_seq kmap_seq_cov u_seq_cov (
+    .seq_bypass_c1(seq_prog_c0[0]),
+    .*
+);
+bind kmap_seq kmap_pass_cov u_pass_cov (
     .seq_bypass_c1(seq_prog_c0[0]),
     .*
 );
