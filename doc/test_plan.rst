@@ -151,6 +151,20 @@ Features
      - ``gap``, ``latency``, ``throughput``, ``throughput_all``, ``random``
      - ``kmap_top_cov.c_out_stall``, ``kmap_dep_obuf_cov.c_hold``,
        ``kmap_stage_cov.c_held_slot``
+   * - egress input and arbitration
+     - ``egr_regs``, ``egr_throughput``, ``egr_saturate``, ``egr_gap``,
+       ``egr_reset``, ``egr_hold``, ``egr_mixed``
+     - ``kmap_arb_cov``: ``c_grant_only_ingress``, ``c_grant_only_egress``,
+       ``c_grant_idle_ingress``, ``c_grant_idle_egress``,
+       ``c_grant_both_stay``, ``c_grant_both_switch``, ``c_grant_untaken``,
+       ``c_weight_ingress_zero``, ``c_weight_egress_zero``,
+       ``c_weight_ingress_max``, ``c_weight_egress_max``
+   * - per-pass program, shared stages and bridge
+     - ``zonal_egr``, ``frames_check``, ``egr_mixed``, ``egr_shared``,
+       ``egr_commit``
+     - ``kmap_pass_cov``: ``c_bypass_ingress``, ``c_bypass_egress``,
+       ``c_jump_ingress``, ``c_jump_egress``, ``c_active_ingress``,
+       ``c_active_egress``, ``c_skip_ingress``, ``c_skip_egress``
 
 Test lengths
 ------------
@@ -301,6 +315,117 @@ and unless both counts of compared frames equal the outputs (forwarded outputs
 for the pcap), which it prints. With fewer stages, or with frames built in the
 testbench, it prints that the generator's files are not compared.
 
+Egress pass
+-----------
+
+The egress pass is checked by the tests below. Every one of them runs the
+reference model on the headers of both inputs in their one acceptance order,
+so every output header and descriptor of either pass, every memory enable and
+every control read is compared as in the other top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - test
+     - stimulus and checks
+   * - ``egr_regs``
+     - ``REG_PASS``, ``REG_ARB``, ``REG_PKT_EGR`` and ``REG_VERSION``, and the
+       two pass copies of every per-pass program register in both views
+   * - ``egr_throughput``
+     - egress-only traffic at one header every two cycles, from a source that
+       presents each header at once and from one that raises ``tvalid`` a
+       cycle after each handshake, and the same for ingress-only traffic
+   * - ``egr_saturate``
+     - both inputs saturated, shares of accepted slots equal to the weights
+       over every full round, and no empty slot but an untaken grant or a
+       slot withheld for one of the existing reasons
+   * - ``egr_gap``
+     - a missing second beat and late-beat discard on each input
+   * - ``egr_reset``
+     - reset under mixed traffic, both ``tready`` low until the sweep ends
+   * - ``egr_hold``
+     - output hold with mixed traffic
+   * - ``egr_mixed``
+     - the mixed load of the architecture's egress pass targets, below
+   * - ``egr_shared``
+     - one register cell and one counter used by both passes, below
+   * - ``egr_commit``
+     - commits that move a table between the passes and change the bridge
+       layout, below
+   * - ``zonal_egr``
+     - the zonal program with its egress part, against the generator, below
+
+``egr_mixed`` runs on the two-stage build. Stage 0 of the ingress pass marks
+a header for the egress pass when bits 2 to 0 of its IPv4 identification are
+zero, and the testbench makes exactly one header of every eight consecutive
+ingress headers so, at a random place in the eight. The marked header copies
+its source address into the bridge container. Stage 1 of the egress pass
+rewrites or pushes a tag by egress port and counts each port. The 20,000
+ingress headers are offered at the ports' worst case of 41.7 million a second
+in the 48 million slots: header ``k`` is offered in slot
+``floor(48k/41.7) + j``, with ``j`` drawn from 0 to ``J = 8``, and never before
+the header ahead of it. Every output with the ``egr`` flag is returned on the
+egress input from 0 to 128 cycles after it leaves, with its bridge value, its
+ingress port and epoch, and random queue, depth and delay fields. The weights
+are 7 and 1, and the test fails unless every marked header came back and left
+again.
+
+The backlog of an input is the number of its headers whose offer slot has
+passed and which it has not yet accepted, and the test checks it in every
+cycle. No slot of this program closes for pacing, commit or ordered commands,
+so while the ingress input waits it loses at most one slot in each round of
+eight to the egress input, and takes at least ``L - ceil(L/8) - 1`` of any
+``L`` consecutive slots. At most ``ceil((L + J) x 41.7/48) + 1`` ingress
+headers are offered in ``L`` slots, so the ingress backlog stays at or below
+``ceil(J x 41.7/48) + 4`` plus the header being presented, which is 12. The
+egress input receives at most one header for every eight ingress headers
+accepted in any ``L + 64`` slots (the spread of the return delay), plus two
+for the random place in the eight. At most ``41.7/48 x (L + 64) + 7 + 12``
+ingress headers are accepted in that time, and the egress input takes at
+least ``floor(L/8) - 1`` of ``L`` slots while it waits, so its backlog stays
+at or below ``(41.7/48 x 64 + 19)/8 + 4`` plus the header being presented,
+which is 15. The test reports the largest backlog of each input.
+
+``egr_shared`` runs on the two-stage build. Stateful ALU 0 of stage 0 and its
+counter 0 are used by the default action of both passes on index zero, the
+ingress pass adding one to the cell and the egress pass XORing a constant
+into it, so that the final value depends on the order of the headers. Bursts
+of interleaved ingress and egress headers, back to back and with gaps, run
+while the control plane reads the cell and the counter between them. Every
+read is compared with the model, and at the end the cell and the counter are
+read and compared with the model and with the totals the test counts itself.
+
+``egr_commit`` runs on the two-stage build under mixed traffic. The first
+commit moves the exact table of stage 1 from the ingress pass to the egress
+pass: the sequencer program of both passes changes and the table's entries
+stay. The second commit moves the bridge value from bits 11 to 0 to bits 27
+to 16. The testbench holds back the egress headers that return from ingress
+headers of the old epoch and presents them after the flip, and the new egress
+program reads the old layout for a header whose ingress epoch bit is the old
+epoch, as the interface specification requires. The test fails unless headers
+of both passes ran in each epoch and old-epoch egress headers arrived after
+the flip.
+
+``zonal_egr`` runs on the eight-stage build. The zonal program keeps its
+ingress stages and adds stage 5 of the ingress pass, whose gateway marks a
+forwarded header whose portmap holds port 2, 4, 5, 8 or 9 and copies its IPv4
+source address into the bridge. The egress pass uses stages 5 to 7, which the
+ingress pass leaves free or bypasses: stage 5 pushes a tag on untagged
+headers (exact table on the egress port) and rewrites or pops the tag of
+tagged ones (ternary table), stage 6 drops a header that waited past 500 us,
+returns to its own ingress port, or leaves the inside zone 10.1.0.0/16 on the
+outside port, and stage 7 counts the forwarded headers of each egress port.
+``gen_frames.py`` writes the egress frames with their ``tuser`` fields
+(``zonal_egr_in.pcap`` and ``.txt``), the descriptors and frames it expects
+(``zonal_egr_expected.txt`` and ``.pcap``), the mark and bridge of each
+ingress output (``zonal_egr_mark.txt``) and the port counters
+(``zonal_egr_state.txt``), computed with scapy independently of the model.
+The egress frames are the marked outputs of the ingress frames, each on up to
+two of its marked ports, and frames built to reach every egress rule on every
+port. Both streams run at once. ``frames_check`` decodes the egress output
+with tshark as it does the ingress output, checksums included.
+
 Errors and the error log
 ------------------------
 
@@ -446,3 +571,21 @@ Cover points
      - reset entered with traffic in flight, and a read or write address
        handshake in the first cycle after the reset ends inside the block
        (the third rising edge with ``rst_n`` high)
+   * - ``kmap_arb_cov.c_grant_only_ingress``, ``c_grant_only_egress``
+     - only one input waits in the odd cycle and takes the grant
+   * - ``kmap_arb_cov.c_grant_idle_ingress``, ``c_grant_idle_egress``
+     - neither input waits and the grant stays with the input of the last
+       accepted header
+   * - ``kmap_arb_cov.c_grant_both_stay``, ``c_grant_both_switch``
+     - both inputs wait and the grant stays or passes to the other input
+   * - ``kmap_arb_cov.c_grant_untaken``
+     - a grant is not taken while the other input presents a header
+   * - ``kmap_arb_cov.c_weight_ingress_zero``, ``c_weight_egress_zero``
+     - a weight of 0 gives one grant, as a weight of 1
+   * - ``kmap_arb_cov.c_weight_ingress_max``, ``c_weight_egress_max``
+     - a weight of 15 gives 15 grants in a row before the other input's turn
+   * - ``kmap_pass_cov.c_bypass_*``, ``c_jump_*``, ``c_active_*``,
+       ``c_skip_*`` (ingress, egress)
+     - a live header of each pass passes a stage bypassed for its pass, a
+       stage its next-table number skips, an active stage, and a stage whose
+       gateway skips the tables
