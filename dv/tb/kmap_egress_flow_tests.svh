@@ -1,129 +1,91 @@
-// egress input helpers
-kmap_frame eg_sent[$];
-int eg_in_first = 0;
-int eg_eg_first = 0;
-bit eg_in_mid = 0;
-bit eg_eg_mid = 0;
-bit eg_accept_log[$];
-bit eg_logging = 0;
+// zonal egress program, mixed load, shared state and commit tests of the egress pass
 
-function automatic bit [191:0] eg_tuser(int eport, int flen, longint ts, int iport, int queue,
-                                        int qdepth, int qdelay, bit iepoch, bit [31:0] bridge);
-  bit [191:0] u = '0;
-  u[ETU_EPORT_LO+:PORT_W] = eport[7:0];
-  u[ETU_FLEN_LO+:16] = flen[15:0];
-  u[ETU_TS_LO+:64] = ts;
-  u[ETU_IPORT_LO+:PORT_W] = iport[7:0];
-  u[ETU_QUEUE_LO+:QUEUE_W] = queue[7:0];
-  u[ETU_QDEPTH_LO+:QDEPTH_W] = qdepth[15:0];
-  u[ETU_QDELAY_LO+:QDELAY_W] = qdelay;
-  u[ETU_EPOCH] = iepoch;
-  u[ETU_BRIDGE_LO+:BRIDGE_W] = bridge;
-  return u;
-endfunction
+// first beats accepted on each input, and their order while fl_logging is set
+int fl_in_first = 0;
+int fl_eg_first = 0;
+bit fl_in_mid = 0;
+bit fl_eg_mid = 0;
+bit fl_log[$];
+bit fl_logging = 0;
+kmap_frame fl_sent[$];
 
-task automatic eg_send(kmap_frame f, bit [191:0] tuser);
-  f.etuser = tuser;
-  eg_sent.push_back(f);
-  esrc.q.push_back(f);
+task automatic fl_send(kmap_frame f);
+  fl_sent.push_back(f);
+  send_egr(f);
 endtask
 
-function automatic int eg_queued();
+function automatic int fl_queued();
   return esrc.q.size() + (esrc.busy ? 1 : 0);
 endfunction
 
-task automatic eg_drain();
-  while (eg_queued() > 0 || src.q.size() > 0 || src.busy) wait_cycles(1);
-  drain();
-endtask
-
-// first beats accepted on each input, and their order while eg_logging is set
-task automatic eg_watch();
+task automatic fl_watch();
   forever begin
     @(negedge clk);
     if (!rst_n) begin
-      eg_in_mid = 0;
-      eg_eg_mid = 0;
+      fl_in_mid = 0;
+      fl_eg_mid = 0;
       continue;
     end
     if (in_if.fire_q) begin
-      if (!eg_in_mid) begin
-        eg_in_first++;
-        if (eg_logging) eg_accept_log.push_back(0);
+      if (!fl_in_mid) begin
+        fl_in_first++;
+        if (fl_logging) fl_log.push_back(0);
       end
-      eg_in_mid = !in_if.last_q;
+      fl_in_mid = !in_if.last_q;
     end
     if (egr_if.fire_q) begin
-      if (!eg_eg_mid) begin
-        eg_eg_first++;
-        if (eg_logging) eg_accept_log.push_back(1);
+      if (!fl_eg_mid) begin
+        fl_eg_first++;
+        if (fl_logging) fl_log.push_back(1);
       end
-      eg_eg_mid = !egr_if.last_q;
+      fl_eg_mid = !egr_if.last_q;
     end
   end
 endtask
 
-// per-pass registers of one pass, the egress copy through REG_PASS
-task automatic eg_pass_write(int pass, kmap_prog e, bit [31:0] bridge_sel);
-  int unsigned b;
-  drv.wr(REG_PASS, pass, RESP_OKAY);
-  drv.wr(RGN_PRS + PRS_START, e.prs_start, RESP_OKAY);
-  drv.wr(RGN_PRS + PRS_PACE, e.prs_pace, RESP_OKAY);
-  for (int j = 0; j < 5; j++) drv.wr(RGN_DEP + DEP_DSC_PORT + 4 * j, e.dsc[j], RESP_OKAY);
-  drv.wr(RGN_DEP + DEP_DSC_BRIDGE, bridge_sel, RESP_OKAY);
-  for (int s = 0; s < STAGES; s++) begin
-    b = e.stage_base(s);
-    drv.wr(b + SEQ_CTRL, e.seq_ctrl[s], RESP_OKAY);
-    drv.wr(b + SEQ_GW_MODE, e.gw_mode[s], RESP_OKAY);
-    for (int n = 0; n < 2; n++) begin
-      drv.wr(b + SEQ_GW0_SEL + 12 * n, e.gw_sel[s][n], RESP_OKAY);
-      drv.wr(b + SEQ_GW0_MASK + 12 * n, e.gw_mask[s][n], RESP_OKAY);
-      drv.wr(b + SEQ_GW0_CONST + 12 * n, e.gw_const[s][n], RESP_OKAY);
-    end
-    drv.wr(b + SEQ_DEF_CTL, e.def_ctl[s], RESP_OKAY);
-    drv.wr(b + SEQ_IDX, e.seq_idx[s], RESP_OKAY);
-    for (int w = 0; w < 16; w++) drv.wr(b + SEQ_DEF_INSTR + 4 * w, e.def_instr[s][32*w+:32], RESP_OKAY);
-    for (int w = 0; w < 4; w++) drv.wr(b + SEQ_DEF_AD + 4 * w, e.def_ad[s][32*w+:32], RESP_OKAY);
-  end
-  drv.wr(REG_PASS, PASS_INGRESS, RESP_OKAY);
-endtask
-
-// The shared program and the ingress copy go through the driver, which
-// tracks them, and the egress copy and both bridge selects are written here.
-task automatic eg_install(kmap_prog p, bit [31:0] ingress_bridge, kmap_prog e, bit [31:0] egress_bridge);
-  drv.load(p);
-  drv.wr(RGN_DEP + DEP_DSC_BRIDGE, ingress_bridge, RESP_OKAY);
-  eg_pass_write(PASS_EGRESS, e, egress_bridge);
-  drv.commit();
-endtask
-
-function automatic bit [31:0] eg_sel(int index);
+function automatic bit [31:0] fl_sel(int index);
   return 32'h80 | index;
 endfunction
 
 // the frame the traffic manager returns: the edited header, then the payload from the parse end
-function automatic kmap_frame eg_returned(kmap_out r, kmap_frame f);
+function automatic kmap_frame fl_returned(kmap_out r, kmap_frame f);
   kmap_frame g = new();
   for (int k = 0; k < r.len; k++) g.data.push_back(r.bytes[k]);
   for (int k = r.desc[DSC_PEND_LO+:8]; k < f.data.size(); k++) g.data.push_back(f.data[k]);
-  g.port = f.port;
-  g.ts = f.ts;
+  g.port = r.desc[DSC_INPORT_LO+:8];
+  g.ts = f.ts + $urandom_range(200000, 500);
+  g.iepoch = r.desc[DSC_EPOCH];
+  g.bridge = r.desc[DSC_BRIDGE_LO+:32];
+  g.eport = fl_lowest_port(r.desc[DSC_PORTMAP_LO+:16]);
+  g.queue = {4'($urandom_range(15)), r.desc[DSC_QUEUE_LO+:4]};
+  g.qdepth = $urandom_range(16'hFFFF);
+  g.qdelay = $urandom_range(100000);
   return g;
 endfunction
 
-function automatic int eg_lowest_port(bit [15:0] portmap);
+function automatic int fl_lowest_port(bit [15:0] portmap);
   for (int k = 0; k < 16; k++) if (portmap[k]) return k;
   return 0;
 endfunction
 
+// queue fields of an egress frame built here, the frame's port being its ingress port
+function automatic void fl_egress_fields(kmap_frame f, bit iepoch, bit [31:0] bridge);
+  f.eport = $urandom_range(9);
+  f.queue = $urandom_range(255);
+  f.qdepth = $urandom_range(16'hFFFF);
+  f.qdelay = $urandom();
+  f.iepoch = iepoch;
+  f.bridge = bridge;
+endfunction
+
 // outputs of one pass, in their order
-function automatic void eg_split(int pass, ref kmap_out outs[$]);
+function automatic void fl_split(int pass, ref kmap_out outs[$]);
   outs.delete();
   foreach (sb.outs[i]) if (sb.outs[i].desc[DSC_PASS] == pass) outs.push_back(sb.outs[i]);
 endfunction
 
 // metadata of the egress pass in spare containers of the flat test header
-function automatic void eg_ft_meta(kmap_prog p);
+function automatic void fl_ft_meta(kmap_prog p);
   p.fmap[cont_b(17)] = fmap_entry(0, MDB_EPORT, 1);
   p.fmap[cont_b(18)] = fmap_entry(0, MDB_QUEUE, 1);
   p.fmap[cont_h(17)] = fmap_entry(0, MDB_QDEPTH, 1);
@@ -133,71 +95,40 @@ function automatic void eg_ft_meta(kmap_prog p);
   p.fmap[cont_b(20)] = fmap_entry(0, MDB_PASS, 1);
 endfunction
 
-// the egress copy of the flat test program: its parse and descriptor selects, every stage bypassed
-function automatic kmap_prog eg_ft_pass(kmap_prog p);
-  kmap_prog e = new();
-  e.prs_start = p.prs_start;
-  e.prs_pace = p.prs_pace;
-  e.dsc = p.dsc;
-  return e;
+// Descriptor containers of the flat tests, the same in both passes: portmap
+// H15, queue B14, flags B15, bridge W15. The egress pass parses as the
+// ingress pass does and bypasses every stage until a test enables one.
+localparam int FL_BRIDGE_W = 15;
+
+function automatic kmap_prog fl_ft_prog();
+  kmap_prog p = ft_prog();
+  fl_ft_meta(p);
+  p.dsc[DSC_SEL_PORT] = fl_sel(15);
+  p.dsc[DSC_SEL_QUEUE] = fl_sel(14);
+  p.dsc[DSC_SEL_FLAGS] = fl_sel(15);
+  p.dsc[DSC_SEL_BRIDGE] = fl_sel(FL_BRIDGE_W);
+  p.e_prs_start = p.prs_start;
+  p.e_prs_pace = p.prs_pace;
+  p.e_dsc = p.dsc;
+  return p;
 endfunction
 
-// descriptor containers of the flat tests: portmap H15, queue B14, flags B15, bridge W15
-localparam int EG_BRIDGE_W = 15;
-
-function automatic void eg_ft_dsc(kmap_prog p);
-  p.dsc[0] = eg_sel(15);
-  p.dsc[2] = eg_sel(14);
-  p.dsc[3] = eg_sel(15);
-endfunction
-
-function automatic kmap_frame eg_ft_frame();
+function automatic kmap_frame fl_ft_frame();
   kmap_frame f = ft_frame();
   ft_set(f, cont_b(15), 0);
   return f;
 endfunction
 
-function automatic bit [191:0] eg_random_tuser(kmap_frame f, bit iepoch, bit [31:0] bridge);
-  return eg_tuser($urandom_range(9), f.data.size(), f.ts + $urandom_range(200000), f.port,
-                  $urandom_range(255), $urandom_range(16'hFFFF), $urandom(), iepoch, bridge);
-endfunction
-
 // Mixed load of the egress pass targets. Stage 0 of the ingress pass marks
 // a header whose B0 has its low three bits clear, with W1 as the bridge, and
 // stage 1 of the egress pass rewrites W2 by egress port and counts each port.
-localparam int EG_MIX_HEADERS = 20000;
-localparam int EG_MIX_JITTER = 8;
-localparam int EG_MIX_SPREAD = 128;
-localparam real EG_MIX_RATE = 41.7 / 48.0;
-
-function automatic kmap_prog eg_mix_prog();
-  kmap_prog p = ft_prog();
-  eg_ft_meta(p);
-  eg_ft_dsc(p);
-  p.seq_ctrl[0] = 0;
-  p.gw_mode[0] = GWM_C0 | (1 << 6);
-  p.gw_sel[0][0] = cont_b(0) | (GW_EQ << 8);
-  p.gw_mask[0][0] = 32'h7;
-  p.gw_const[0][0] = 0;
-  p.def_instr[0][0+:24] = op(cont_b(15), OPC_OR, 15, KIND_CONST, 0);
-  p.def_instr[0][24+:24] = op(cont_w(EG_BRIDGE_W), OPC_COPY, 1, KIND_CONT, 0);
-  p.def_instr[0][INS_CONST0_LO+:32] = 1 << DFLAG_EGR;
-  if (STAGES > 1) begin
-    for (int j = 0; j < 10; j++) p.tlane[1][j] = LANE_ZERO;
-    p.tlane[1][0] = phv_byte(cont_b(17), 0);
-    p.roles[1] = ROLE_COUNT;
-    for (int k = 0; k < 4; k++) begin
-      p.instr[1][k] = eg_mix_egress_instr();
-      p.instr[1][k][48+:24] = op(cont_w(2), OPC_SET, 0, KIND_CONST, 1);
-      p.instr[1][k][INS_CONST1_LO+:32] = 32'hE000_0000 | k;
-      p.act_ctl[1][k] = ctl_cnt(SRC_CONT);
-    end
-  end
-  return p;
-endfunction
+localparam int FL_MIX_HEADERS = 20000;
+localparam int FL_MIX_JITTER = 8;
+localparam int FL_MIX_SPREAD = 128;
+localparam real FL_MIX_RATE = 41.7 / 48.0;
 
 // every egress action clears the egr flag and shows the bridge in W3
-function automatic bit [511:0] eg_mix_egress_instr();
+function automatic bit [511:0] fl_mix_egress_instr();
   bit [511:0] w = '0;
   w[0+:24] = op(cont_b(15), OPC_AND, 15, KIND_CONST, 0);
   w[24+:24] = op(cont_w(3), OPC_COPY, 18, KIND_CONT, 0);
@@ -205,31 +136,47 @@ function automatic bit [511:0] eg_mix_egress_instr();
   return w;
 endfunction
 
-function automatic kmap_prog eg_mix_pass(kmap_prog p);
-  kmap_prog e = eg_ft_pass(p);
-  if (STAGES > 1) begin
-    e.seq_ctrl[1] = 1 << SEQC_TEN;
-    e.gw_mode[1] = GWM_C0 | (2 << 2);
-    e.gw_sel[1][0] = cont_b(17) | (GW_LT << 8);
-    e.gw_mask[1][0] = 32'hFF;
-    e.gw_const[1][0] = 4;
-    e.def_instr[1] = eg_mix_egress_instr();
-    e.def_ctl[1] = ctl_cnt(SRC_CONT);
-    e.seq_idx[1] = cont_b(17) << IDXC_CNT_LO;
+function automatic kmap_prog fl_mix_prog();
+  kmap_prog p = fl_ft_prog();
+  p.seq_ctrl[0] = 0;
+  p.gw_mode[0] = GWM_C0 | (1 << 6);
+  p.gw_sel[0][0] = cont_b(0) | (GW_EQ << 8);
+  p.gw_mask[0][0] = 32'h7;
+  p.gw_const[0][0] = 0;
+  p.def_instr[0][0+:24] = op(cont_b(15), OPC_OR, 15, KIND_CONST, 0);
+  p.def_instr[0][24+:24] = op(cont_w(FL_BRIDGE_W), OPC_COPY, 1, KIND_CONT, 0);
+  p.def_instr[0][INS_CONST0_LO+:32] = 1 << DFLAG_EGR;
+  if (STAGES < 2) return p;
+
+  for (int j = 0; j < 10; j++) p.tlane[1][j] = LANE_ZERO;
+  p.tlane[1][0] = phv_byte(cont_b(17), 0);
+  p.roles[1] = ROLE_COUNT;
+  for (int k = 0; k < 4; k++) begin
+    p.instr[1][k] = fl_mix_egress_instr();
+    p.instr[1][k][48+:24] = op(cont_w(2), OPC_SET, 0, KIND_CONST, 1);
+    p.instr[1][k][INS_CONST1_LO+:32] = 32'hE000_0000 | k;
+    p.act_ctl[1][k] = ctl_cnt(SRC_CONT);
   end
-  return e;
+  p.e_seq_ctrl[1] = 1 << SEQC_TEN;
+  p.e_gw_mode[1] = GWM_C0 | (2 << 2);
+  p.e_gw_sel[1][0] = cont_b(17) | (GW_LT << 8);
+  p.e_gw_mask[1][0] = 32'hFF;
+  p.e_gw_const[1][0] = 4;
+  p.e_def_instr[1] = fl_mix_egress_instr();
+  p.e_def_ctl[1] = ctl_cnt(SRC_CONT);
+  p.e_seq_idx[1] = cont_b(17) << IDXC_CNT_LO;
+  return p;
 endfunction
 
-task automatic eg_mix_install();
-  kmap_prog p = eg_mix_prog();
-  eg_install(p, eg_sel(EG_BRIDGE_W), eg_mix_pass(p), eg_sel(EG_BRIDGE_W));
+task automatic fl_mix_install();
+  drv.install_program(fl_mix_prog());
   if (STAGES > 1)
     for (int k = 0; k < 4; k++) drv.tern_write(1, k, tern_data({72'h0, k[7:0]}, 80'hFF, 0, 0, 1, k, 0));
 endtask
 
 // one header of eight consecutive ingress headers is marked, at a random place
-function automatic kmap_frame eg_mix_frame(bit mark);
-  kmap_frame f = eg_ft_frame();
+function automatic kmap_frame fl_mix_frame(bit mark);
+  kmap_frame f = fl_ft_frame();
   bit [7:0] b0 = $urandom_range(255);
   b0[2:0] = mark ? 3'd0 : 3'($urandom_range(7, 1));
   ft_set(f, cont_b(0), b0);
@@ -240,19 +187,18 @@ endfunction
 task automatic t_egr_mixed();
   kmap_frame pool[$];
   kmap_frame f;
-  kmap_frame back_frame[$];
-  bit [191:0] back_user[$];
+  kmap_frame back[$];
   int unsigned back_at[$];
   int offer_at[$];
   kmap_out r;
+  kmap_out outs[$];
   int n_ing_out = 0;
   int n_seen = 0;
   int n_marked = 0;
   int n_returned = 0;
   int offered = 0;
-  int t0;
+  int unsigned t0;
   int slot;
-  int next_offer = 0;
   int ing_backlog;
   int egr_backlog;
   int ing_max = 0;
@@ -260,34 +206,29 @@ task automatic t_egr_mixed();
   int ing_bound;
   int egr_bound;
   int mark_at = 0;
-  kmap_out outs[$];
 
-  start();
-  eg_mix_install();
+  eg_start();
+  fl_mix_install();
   sb.keep_records = 1;
   fork
-    eg_watch();
+    fl_watch();
   join_none
 
   // offer slots: header k in slot floor(k x 48/41.7) plus jitter, in order
-  for (int k = 0; k < EG_MIX_HEADERS; k++) begin
+  for (int k = 0; k < FL_MIX_HEADERS; k++) begin
     if (k % 8 == 0) mark_at = $urandom_range(7);
-    slot = int'($floor(k / EG_MIX_RATE)) + $urandom_range(EG_MIX_JITTER);
+    slot = int'($floor(k / FL_MIX_RATE)) + $urandom_range(FL_MIX_JITTER);
     if (k > 0 && slot < offer_at[k-1]) slot = offer_at[k-1];
     offer_at.push_back(slot);
-    pool.push_back(eg_mix_frame(k % 8 == mark_at));
+    pool.push_back(fl_mix_frame(k % 8 == mark_at));
   end
-  ing_bound = int'($ceil(EG_MIX_JITTER * EG_MIX_RATE)) + 5;
-  egr_bound = int'($ceil((EG_MIX_RATE * EG_MIX_SPREAD / 2 + 19.0) / 8.0)) + 5;
+  ing_bound = int'($ceil(FL_MIX_JITTER * FL_MIX_RATE)) + 5;
+  egr_bound = int'($ceil((FL_MIX_RATE * FL_MIX_SPREAD / 2 + 19.0) / 8.0)) + 5;
 
-  // the slot phase of the offers follows the pipeline's own
-  wait_cycles(1);
-  while (obs_if.phase_q) wait_cycles(1);
   t0 = in_if.cycle;
-  while (offered < EG_MIX_HEADERS || n_ing_out < EG_MIX_HEADERS || back_frame.size() > 0 ||
-         eg_queued() > 0 || src.q.size() > 0 || src.busy) begin
+  while (offered < FL_MIX_HEADERS || n_ing_out < FL_MIX_HEADERS || back.size() > 0 || fl_queued() > 0) begin
     @(negedge clk);
-    while (offered < EG_MIX_HEADERS && in_if.cycle - t0 >= 2 * offer_at[offered]) begin
+    while (offered < FL_MIX_HEADERS && in_if.cycle - t0 >= 2 * offer_at[offered]) begin
       send_tracked(pool[offered]);
       offered++;
     end
@@ -299,49 +240,45 @@ task automatic t_egr_mixed();
       f = sent[n_ing_out++];
       if (!r.desc[DSC_EGR]) continue;
       n_marked++;
-      back_frame.push_back(eg_returned(r, f));
-      back_user.push_back(eg_tuser(
-                          eg_lowest_port(r.desc[DSC_PORTMAP_LO+:16]), back_frame[$].data.size(),
-                          f.ts + 5000, r.desc[DSC_INPORT_LO+:8], r.desc[DSC_QUEUE_LO+:4] | ($urandom_range(15) << 4),
-                          $urandom_range(16'hFFFF), $urandom_range(100000), r.desc[DSC_EPOCH],
-                          r.desc[DSC_BRIDGE_LO+:32]));
-      back_at.push_back(in_if.cycle + $urandom_range(EG_MIX_SPREAD));
+      back.push_back(fl_returned(r, f));
+      back_at.push_back(in_if.cycle + $urandom_range(FL_MIX_SPREAD));
     end
     while (back_at.size() > 0 && in_if.cycle >= back_at[0]) begin
       void'(back_at.pop_front());
-      eg_send(back_frame.pop_front(), back_user.pop_front());
+      fl_send(back.pop_front());
       n_returned++;
     end
 
-    ing_backlog = offered - eg_in_first;
-    egr_backlog = n_returned - eg_eg_first;
+    ing_backlog = offered - fl_in_first;
+    egr_backlog = n_returned - fl_eg_first;
     if (ing_backlog > ing_max) ing_max = ing_backlog;
     if (egr_backlog > egr_max) egr_max = egr_backlog;
-    if (in_if.cycle - t0 > 4 * EG_MIX_HEADERS + 100000) begin
+    if (in_if.cycle - t0 > 4 * FL_MIX_HEADERS + 100000) begin
       check(0, "mixed load did not finish");
       break;
     end
   end
-  eg_drain();
+  drain();
 
   $display("egr_mixed: %0d ingress headers in %0d cycles, %0d marked and returned, backlog at most %0d ingress (bound %0d), %0d egress (bound %0d)",
-           EG_MIX_HEADERS, in_if.cycle - t0, n_marked, ing_max, ing_bound, egr_max, egr_bound);
-  check(n_marked == EG_MIX_HEADERS / 8, $sformatf("%0d ingress headers marked, expected %0d", n_marked,
-                                                  EG_MIX_HEADERS / 8));
+           FL_MIX_HEADERS, in_if.cycle - t0, n_marked, ing_max, ing_bound, egr_max, egr_bound);
+  check(n_marked == FL_MIX_HEADERS / 8, $sformatf("%0d ingress headers marked, expected %0d", n_marked,
+                                                  FL_MIX_HEADERS / 8));
   check(n_returned == n_marked, $sformatf("%0d of %0d marked headers returned", n_returned, n_marked));
-  eg_split(PASS_EGRESS, outs);
+  fl_split(PASS_EGRESS, outs);
   check(outs.size() == n_returned, $sformatf("%0d egress headers left, %0d returned", outs.size(), n_returned));
   check(ing_max <= ing_bound, $sformatf("ingress backlog reached %0d, bound %0d", ing_max, ing_bound));
   check(egr_max <= egr_bound, $sformatf("egress backlog reached %0d, bound %0d", egr_max, egr_bound));
 
   // weights at their edges with both inputs saturated
-  eg_weights_check(15, 0);
-  eg_weights_check(0, 15);
-  eg_weights_check(7, 1);
+  fl_weights_check(15, 0);
+  fl_weights_check(0, 15);
+  fl_weights_check(7, 1);
+  drv.sync_check();
 endtask
 
 // both inputs saturated: runs of accepted first beats match the weights
-task automatic eg_weights_check(int w_ing, int w_egr);
+task automatic fl_weights_check(int w_ing, int w_egr);
   kmap_frame f;
   int runs[2][$];
   int run = 0;
@@ -350,32 +287,34 @@ task automatic eg_weights_check(int w_ing, int w_egr);
   int n_bad = 0;
   want[0] = (w_ing == 0) ? 1 : w_ing;
   want[1] = (w_egr == 0) ? 1 : w_egr;
-  drv.wr(REG_ARB, (w_ing << ARB_ING_LO) | (w_egr << ARB_EGR_LO), RESP_OKAY);
-  eg_accept_log.delete();
+  eg_weights(w_ing, w_egr);
+  fl_log.delete();
   for (int i = 0; i < 24 * (want[0] + want[1]); i++) begin
-    f = eg_mix_frame(0);
+    f = fl_mix_frame(0);
     if (i % 2 == 0) send_tracked(f);
-    else eg_send(f, eg_random_tuser(f, 0, 0));
+    else begin
+      fl_egress_fields(f, 0, 0);
+      fl_send(f);
+    end
   end
-  while (src.q.size() == 0 || eg_queued() == 0) wait_cycles(1);
-  eg_logging = 1;
+  fl_logging = 1;
   while (src.q.size() > 2 && esrc.q.size() > 2) wait_cycles(1);
-  eg_logging = 0;
-  eg_drain();
+  fl_logging = 0;
+  drain();
 
   // the first and the last run may be cut
-  foreach (eg_accept_log[i]) begin
-    if (eg_accept_log[i] != last && last >= 0) begin
+  foreach (fl_log[i]) begin
+    if (fl_log[i] != last && last >= 0) begin
       runs[last].push_back(run);
       run = 0;
     end
-    last = eg_accept_log[i];
+    last = fl_log[i];
     run++;
   end
   for (int k = 0; k < 2; k++) begin
     for (int i = 1; i < runs[k].size(); i++) if (runs[k][i] != want[k]) n_bad++;
-    if (k == 0 || runs[k].size() < 3) check(runs[k].size() >= 3, $sformatf(
-          "weights %0d and %0d: %0d runs of input %0d seen", w_ing, w_egr, runs[k].size(), k));
+    check(runs[k].size() >= 3, $sformatf("weights %0d and %0d: %0d runs of input %0d seen", w_ing, w_egr,
+                                         runs[k].size(), k));
   end
   check(n_bad == 0, $sformatf("weights %0d and %0d: %0d runs of accepted headers differ from the weights",
                               w_ing, w_egr, n_bad));
@@ -386,11 +325,10 @@ endtask
 // One register cell and one counter of stage 0 serve the default action of
 // both passes: the ingress pass adds one to the cell, the egress pass XORs a
 // constant into it, and each header shows the old value in W2.
-localparam bit [31:0] EG_SHARED_XOR = 32'h0F0F_00FF;
+localparam bit [31:0] FL_SHARED_XOR = 32'h0F0F_00FF;
 
 task automatic t_egr_shared();
-  kmap_prog p = ft_prog();
-  kmap_prog e;
+  kmap_prog p = fl_ft_prog();
   kmap_frame f;
   bit [31:0] v;
   bit [31:0] cell;
@@ -402,9 +340,7 @@ task automatic t_egr_shared();
   int st;
   int n_read = 0;
 
-  start();
-  eg_ft_meta(p);
-  eg_ft_dsc(p);
+  eg_start();
   p.seq_ctrl[0] = 0;
   p.roles[0] = ROLE_REG0 | (ROLE_COUNT << 4);
   p.def_ctl[0] = ctl_sfu(0, SRC_ZERO, 0) | ctl_cnt(SRC_ZERO);
@@ -413,19 +349,19 @@ task automatic t_egr_shared();
                 sfu_pexp_of(SOP_KEEP, 0, SOP_ADD, 1), 32'h1);
   p.sfu_program(0, 0, 1, sfu_pctl_of(
                 0, SBK_CONST, 0, 0, SPR_TRUE, 0, 0, SPR_FALSE, 0, 0, SRS_OLD, cont_w(2)),
-                sfu_pexp_of(SOP_KEEP, 0, SOP_XOR, 1), EG_SHARED_XOR);
-  e = eg_ft_pass(p);
-  e.seq_ctrl[0] = 0;
-  e.def_ctl[0] = ctl_sfu(0, SRC_ZERO, 1) | ctl_cnt(SRC_ZERO);
-  eg_install(p, 0, e, 0);
+                sfu_pexp_of(SOP_KEEP, 0, SOP_XOR, 1), FL_SHARED_XOR);
+  p.e_seq_ctrl[0] = 0;
+  p.e_def_ctl[0] = ctl_sfu(0, SRC_ZERO, 1) | ctl_cnt(SRC_ZERO);
+  drv.install_program(p);
   drv.reg_write(0, 0, 0, 32'h1234_0000);
   cell = 32'h1234_0000;
   sb.keep_records = 1;
-  eg_accept_log.delete();
-  eg_logging = 1;
   fork
-    eg_watch();
+    fl_watch();
   join_none
+  wait_cycles(4);
+  fl_log.delete();
+  fl_logging = 1;
 
   // bursts of both passes, back to back and with gaps, reads between them
   for (int burst = 0; burst < 12; burst++) begin
@@ -433,10 +369,11 @@ task automatic t_egr_shared();
     esrc.idle_pct = (burst % 3 == 2) ? 0 : 40;
     fork
       for (int i = 0; i < 30; i++) begin
-        f = eg_ft_frame();
+        f = fl_ft_frame();
         send_tracked(f);
-        f = eg_ft_frame();
-        eg_send(f, eg_random_tuser(f, 0, 0));
+        f = fl_ft_frame();
+        fl_egress_fields(f, 0, 0);
+        fl_send(f);
       end
       for (int i = 0; i < 6; i++) begin
         wait_cycles($urandom_range(20));
@@ -446,25 +383,27 @@ task automatic t_egr_shared();
         n_read++;
       end
     join
-    if (burst % 4 == 3) eg_drain();
+    if (burst % 4 == 3) drain();
   end
-  eg_drain();
-  eg_logging = 0;
+  drain();
+  fl_logging = 0;
+  src.idle_pct = 0;
+  esrc.idle_pct = 0;
 
   // the testbench's own sums in acceptance order
-  foreach (eg_accept_log[i]) cell = eg_accept_log[i] ? cell ^ EG_SHARED_XOR : cell + 1;
+  foreach (fl_log[i]) cell = fl_log[i] ? cell ^ FL_SHARED_XOR : cell + 1;
   foreach (sent[i]) begin
     want_packets++;
     want_octets += sent[i].frame_len();
   end
-  foreach (eg_sent[i]) begin
+  foreach (fl_sent[i]) begin
     want_packets++;
-    want_octets += eg_sent[i].data.size();
+    want_octets += fl_sent[i].frame_len();
   end
   drv.reg_read(0, 0, 0, v, st);
   check(v == km_reg_peek(0, 0, 0), $sformatf("shared cell reads %08h, model %08h", v, km_reg_peek(0, 0, 0)));
   check(v == cell, $sformatf("shared cell reads %08h, %0d headers in acceptance order give %08h", v,
-                             eg_accept_log.size(), cell));
+                             fl_log.size(), cell));
   drv.count_read(0, 0, 0, packets, octets, st);
   km_count_peek(0, 0, peek);
   check({octets, packets} == {peek[3], peek[2], peek[1], peek[0]}, $sformatf(
@@ -473,23 +412,20 @@ task automatic t_egr_shared();
   check(packets == want_packets && octets == want_octets, $sformatf(
         "shared counter reads %0d packets %0d bytes, sent %0d and %0d", packets, octets, want_packets,
         want_octets));
-  check(eg_accept_log.size() == sent.size() + eg_sent.size(), $sformatf(
-        "%0d first beats logged for %0d headers", eg_accept_log.size(), sent.size() + eg_sent.size()));
-  $display("egr_shared: %0d ingress and %0d egress headers, %0d control reads between them",
-           sent.size(), eg_sent.size(), n_read);
+  check(fl_log.size() == sent.size() + fl_sent.size(), $sformatf(
+        "%0d first beats logged for %0d headers", fl_log.size(), sent.size() + fl_sent.size()));
+  $display("egr_shared: %0d ingress and %0d egress headers, %0d control reads between them", sent.size(),
+           fl_sent.size(), n_read);
   ft_quiet_checks();
 endtask
 
 // Commits under mixed traffic. The first moves the exact table of stage 1
 // from the ingress pass to the egress pass, the second moves the bridge from
 // bits 11 to 0 to bits 27 to 16 while egress headers of the old epoch wait.
-localparam int EG_COMMIT_KEYS = 8;
+localparam int FL_COMMIT_KEYS = 8;
 
-function automatic kmap_prog eg_move_prog(bit egress_table, output kmap_prog e);
-  kmap_prog p = ft_prog();
-  eg_ft_meta(p);
-  eg_ft_dsc(p);
-  e = eg_ft_pass(p);
+function automatic kmap_prog fl_move_prog(bit egress_table);
+  kmap_prog p = fl_ft_prog();
   if (STAGES < 2) return p;
   for (int i = 0; i < 4; i++) p.xlane[1][i] = phv_byte(cont_w(0), i);
   p.hash_sel[1][1] = 1;
@@ -502,78 +438,68 @@ function automatic kmap_prog eg_move_prog(bit egress_table, output kmap_prog e);
   p.seq_ctrl[1] = egress_table ? 0 : (1 << SEQC_XEN);
   p.gw_mode[1] = 1 << 2;
   p.def_instr[1] = ft_set_const(cont_w(5), egress_table ? 32'h3333_0000 : 32'h1111_0000);
-  e.seq_ctrl[1] = egress_table ? (1 << SEQC_XEN) : 0;
-  e.gw_mode[1] = 1 << 2;
-  e.def_instr[1] = ft_set_const(cont_w(5), egress_table ? 32'h4444_0000 : 32'h2222_0000);
+  p.e_seq_ctrl[1] = egress_table ? (1 << SEQC_XEN) : 0;
+  p.e_gw_mode[1] = 1 << 2;
+  p.e_def_instr[1] = ft_set_const(cont_w(5), egress_table ? 32'h4444_0000 : 32'h2222_0000);
   return p;
 endfunction
 
-function automatic bit [31:0] eg_move_key(int k);
+function automatic bit [31:0] fl_move_key(int k);
   return 32'hCAFE_0000 | k;
 endfunction
 
 // three of four frames carry a key, and W4 shows action data only after a hit
-function automatic kmap_frame eg_move_frame();
-  kmap_frame f = eg_ft_frame();
+function automatic kmap_frame fl_move_frame();
+  kmap_frame f = fl_ft_frame();
   ft_set(f, cont_w(4), 0);
-  if ($urandom_range(3) != 0) ft_set(f, cont_w(0), eg_move_key($urandom_range(EG_COMMIT_KEYS - 1)));
+  if ($urandom_range(3) != 0) ft_set(f, cont_w(0), fl_move_key($urandom_range(FL_COMMIT_KEYS - 1)));
   return f;
 endfunction
 
-// bridge layouts: the old one in W15 bits 11 to 0, the new one in bits 27 to 16
-function automatic kmap_prog eg_layout_prog(bit new_layout, bit new_epoch, output kmap_prog e);
-  kmap_prog p = ft_prog();
-  eg_ft_meta(p);
-  eg_ft_dsc(p);
-  e = eg_ft_pass(p);
-  p.seq_ctrl[0] = 0;
-  p.def_instr[0][0+:24] = op(cont_b(15), OPC_OR, 15, KIND_CONST, 0);
-  p.def_instr[0][INS_CONST0_LO+:32] = 1 << DFLAG_EGR;
-  p.def_instr[0][INS_CONST1_LO+:32] = 32'hFFF;
-  if (!new_layout) p.def_instr[0][24+:24] = op(cont_w(EG_BRIDGE_W), OPC_AND, 1, KIND_CONST, 1);
-  else begin
-    p.def_instr[0][24+:24] = op(cont_w(14), OPC_AND, 1, KIND_CONST, 1);
-    if (STAGES > 1) begin
-      p.seq_ctrl[1] = 0;
-      p.def_instr[1][0+:24] = op(cont_w(EG_BRIDGE_W), OPC_SHL, 14, KIND_IMM, 16);
-    end
-  end
-
-  // egress: W13 takes the bridge value by the layout of the header's ingress epoch
-  for (int j = 0; j < 10; j++) p.tlane[0][j] = LANE_ZERO;
-  p.tlane[0][0] = phv_byte(cont_b(19), 0);
-  p.instr[0][0] = eg_clear_egr();
-  p.instr[0][0][24+:24] = op(cont_w(13), OPC_AND, 18, KIND_CONST, 1);
-  p.instr[0][0][INS_CONST1_LO+:32] = 32'hFFF;
-  p.instr[0][1] = eg_clear_egr();
-  p.instr[0][1][24+:24] = op(cont_w(13), OPC_SHR, 18, KIND_IMM, 16);
-  e.seq_ctrl[0] = new_layout ? (1 << SEQC_TEN) : 0;
-  e.gw_mode[0] = 2 << 2;
-  e.def_instr[0] = p.instr[0][0];
-  return p;
-endfunction
-
-function automatic bit [511:0] eg_clear_egr();
+function automatic bit [511:0] fl_clear_egr();
   bit [511:0] w = '0;
   w[0+:24] = op(cont_b(15), OPC_AND, 15, KIND_CONST, 0);
   w[INS_CONST0_LO+:32] = ~(32'h1 << DFLAG_EGR);
   return w;
 endfunction
 
-task automatic eg_layout_entries(bit old_epoch);
-  drv.tern_write(0, 0, tern_data({79'h0, old_epoch}, 80'h1, 0, 0, 1, 0, 0));
-  drv.tern_write(0, 1, tern_data({79'h0, !old_epoch}, 80'h1, 0, 0, 1, 1, 0));
-endtask
+// Bridge layouts: the old one in W15 bits 11 to 0, the new one in bits 27 to
+// 16. An egress header decodes the value into W13, by the layout of its
+// ingress epoch under the new program (ternary table on B19).
+function automatic kmap_prog fl_layout_prog(bit new_layout);
+  kmap_prog p = fl_ft_prog();
+  p.seq_ctrl[0] = 0;
+  p.def_instr[0][0+:24] = op(cont_b(15), OPC_OR, 15, KIND_CONST, 0);
+  p.def_instr[0][INS_CONST0_LO+:32] = 1 << DFLAG_EGR;
+  p.def_instr[0][INS_CONST1_LO+:32] = 32'hFFF;
+  if (!new_layout) p.def_instr[0][24+:24] = op(cont_w(FL_BRIDGE_W), OPC_AND, 1, KIND_CONST, 1);
+  else begin
+    p.def_instr[0][24+:24] = op(cont_w(14), OPC_AND, 1, KIND_CONST, 1);
+    if (STAGES > 1) begin
+      p.seq_ctrl[1] = 0;
+      p.def_instr[1][0+:24] = op(cont_w(FL_BRIDGE_W), OPC_SHL, 14, KIND_IMM, 16);
+    end
+  end
+
+  for (int j = 0; j < 10; j++) p.tlane[0][j] = LANE_ZERO;
+  p.tlane[0][0] = phv_byte(cont_b(19), 0);
+  p.instr[0][0] = fl_clear_egr();
+  p.instr[0][0][24+:24] = op(cont_w(13), OPC_AND, 18, KIND_CONST, 1);
+  p.instr[0][0][INS_CONST1_LO+:32] = 32'hFFF;
+  p.instr[0][1] = fl_clear_egr();
+  p.instr[0][1][24+:24] = op(cont_w(13), OPC_SHR, 18, KIND_IMM, 16);
+  p.e_seq_ctrl[0] = new_layout ? (1 << SEQC_TEN) : 0;
+  p.e_gw_mode[0] = 2 << 2;
+  p.e_def_instr[0] = p.instr[0][0];
+  return p;
+endfunction
 
 task automatic t_egr_commit();
   kmap_prog p;
-  kmap_prog e;
   kmap_frame f;
   kmap_out r;
-  kmap_out ing[$];
   kmap_out egr[$];
   kmap_frame held[$];
-  bit [191:0] held_user[$];
   bit stop = 0;
   bit old_epoch;
   bit hold_old = 0;
@@ -584,9 +510,9 @@ task automatic t_egr_commit();
   int n_late_old = 0;
   int n_layout = 0;
   bit [31:0] ad_value;
-  int k;
+  bit [31:0] want;
 
-  start();
+  eg_start();
   sb.keep_records = 1;
   foreach (n_epoch[i, j]) begin
     n_epoch[i][j] = 0;
@@ -594,13 +520,13 @@ task automatic t_egr_commit();
   end
 
   // table moves from the ingress pass to the egress pass
-  p = eg_move_prog(0, e);
-  eg_install(p, eg_sel(EG_BRIDGE_W), e, eg_sel(EG_BRIDGE_W));
+  p = fl_move_prog(0);
+  drv.install_program(p);
   if (STAGES > 1)
-    for (int i = 0; i < EG_COMMIT_KEYS; i++) begin
+    for (int i = 0; i < FL_COMMIT_KEYS; i++) begin
       bit [7:0] phv[PHV_BYTES];
-      foreach (phv[b]) phv[b] = 0;
-      set_cont(phv, cont_w(0), eg_move_key(i));
+      phv_clear(phv);
+      set_cont(phv, cont_w(0), fl_move_key(i));
       drv.mem_write(1, p.ad_unit(1, 0), i, {151'h0, 32'hAD00_0000 | i});
       add_entry(1, key_of(p.xlane[1], phv), 0, i);
     end
@@ -609,27 +535,22 @@ task automatic t_egr_commit();
   esrc.idle_pct = 30;
   fork
     while (!stop) begin
-      if (src.q.size() < 4) begin
-        f = eg_move_frame();
-        send_tracked(f);
-      end
-      if (eg_queued() < 4) begin
-        f = eg_move_frame();
-        eg_send(f, eg_random_tuser(f, old_epoch, $urandom()));
+      if (src.q.size() < 4) send_tracked(fl_move_frame());
+      if (fl_queued() < 4) begin
+        f = fl_move_frame();
+        fl_egress_fields(f, old_epoch, $urandom());
+        fl_send(f);
       end
       wait_cycles(1);
     end
     begin
       wait_cycles(1500);
-      p = eg_move_prog(1, e);
-      drv.load(p);
-      eg_pass_write(PASS_EGRESS, e, eg_sel(EG_BRIDGE_W));
-      drv.commit();
+      drv.install_program(fl_move_prog(1));
       wait_cycles(1500);
       stop = 1;
     end
   join
-  eg_drain();
+  drain();
 
   // a key hit shows its action data in W4 only where the pass applied the table
   foreach (sb.outs[i]) begin
@@ -638,7 +559,7 @@ task automatic t_egr_commit();
     ad_value = ft_out(r, cont_w(4));
     if (ad_value[31:16] == 16'hAD00) n_hit[r.desc[DSC_PASS]][r.desc[DSC_EPOCH] != old_epoch]++;
   end
-  $display("egr_commit: table move, headers (ingress old, new, egress old, new) %0d %0d %0d %0d, hits %0d %0d %0d %0d",
+  $display("egr_commit: table move, headers ingress %0d old %0d new, egress %0d old %0d new, hits %0d %0d %0d %0d",
            n_epoch[0][0], n_epoch[0][1], n_epoch[1][0], n_epoch[1][1], n_hit[0][0], n_hit[0][1], n_hit[1][0],
            n_hit[1][1]);
   check(n_epoch[0][0] > 0 && n_epoch[0][1] > 0 && n_epoch[1][0] > 0 && n_epoch[1][1] > 0,
@@ -648,62 +569,60 @@ task automatic t_egr_commit();
           "the exact table hit in a pass that did not apply it, or never in the one that did");
 
   // bridge layout change with old-epoch egress headers after the flip
-  p = eg_layout_prog(0, 0, e);
-  eg_install(p, eg_sel(EG_BRIDGE_W), e, eg_sel(EG_BRIDGE_W));
+  drv.install_program(fl_layout_prog(0));
   old_epoch = km_status_epoch();
-  eg_layout_entries(old_epoch);
+  drv.tern_write(0, 0, tern_data({79'h0, old_epoch}, 80'h1, 0, 0, 1, 0, 0));
+  drv.tern_write(0, 1, tern_data({79'h0, !old_epoch}, 80'h1, 0, 0, 1, 1, 0));
   sb.outs.delete();
-  n_seen = 0;
   sent.delete();
-  eg_sent.delete();
+  fl_sent.delete();
   stop = 0;
   hold_old = 1;
   fork
     while (!stop) begin
-      if (src.q.size() < 4) send_tracked(eg_ft_frame());
+      if (src.q.size() < 4) send_tracked(fl_ft_frame());
 
-      // ingress outputs return at once, except that old-epoch ones wait for the flip
+      // ingress outputs return at once, except that half the old-epoch ones wait for the flip
       while (n_seen < sb.outs.size()) begin
         r = sb.outs[n_seen++];
         if (r.desc[DSC_PASS]) continue;
-        f = eg_returned(r, sent[n_ing++]);
+        f = fl_returned(r, sent[n_ing++]);
         if (!r.desc[DSC_EGR]) continue;
-        if (hold_old && r.desc[DSC_EPOCH] == old_epoch && $urandom_range(1)) begin
-          held.push_back(f);
-          held_user.push_back(eg_random_tuser(f, r.desc[DSC_EPOCH], r.desc[DSC_BRIDGE_LO+:32]));
-        end else eg_send(f, eg_random_tuser(f, r.desc[DSC_EPOCH], r.desc[DSC_BRIDGE_LO+:32]));
+        if (hold_old && r.desc[DSC_EPOCH] == old_epoch && $urandom_range(1)) held.push_back(f);
+        else fl_send(f);
       end
       wait_cycles(1);
     end
     begin
       wait_cycles(2000);
-      p = eg_layout_prog(1, !old_epoch, e);
-      drv.load(p);
-      eg_pass_write(PASS_EGRESS, e, eg_sel(EG_BRIDGE_W));
-      drv.commit();
+      drv.install_program(fl_layout_prog(1));
       hold_old = 0;
-      while (held.size() > 0) eg_send(held.pop_front(), held_user.pop_front());
+      while (held.size() > 0) fl_send(held.pop_front());
       wait_cycles(2000);
       stop = 1;
     end
   join
-  eg_drain();
+  drain();
 
   // every egress header decodes the bridge value of its ingress pass
-  eg_split(PASS_EGRESS, egr);
+  fl_split(PASS_EGRESS, egr);
+  check(egr.size() == fl_sent.size(), $sformatf("%0d egress outputs for %0d headers", egr.size(),
+                                                fl_sent.size()));
   foreach (egr[i]) begin
-    f = eg_sent[i];
-    k = ft_cont(f, cont_w(1)) & 32'hFFF;
-    if (egr[i].desc[DSC_DROP]) continue;
+    if (i >= fl_sent.size()) break;
+    f = fl_sent[i];
+    want = ft_cont(f, cont_w(1)) & 32'hFFF;
     n_layout++;
-    if (f.etuser[ETU_EPOCH] == old_epoch && egr[i].desc[DSC_EPOCH] != old_epoch) n_late_old++;
-    check(ft_out(egr[i], cont_w(13)) == k, $sformatf(
+    if (f.iepoch == old_epoch && egr[i].desc[DSC_EPOCH] != old_epoch) n_late_old++;
+    check(ft_out(egr[i], cont_w(13)) == want, $sformatf(
           "egress header %0d (ingress epoch %0d, epoch %0d) decodes bridge %08h, ingress W1 gives %03h", i,
-          f.etuser[ETU_EPOCH], egr[i].desc[DSC_EPOCH], ft_out(egr[i], cont_w(13)), k));
+          f.iepoch, egr[i].desc[DSC_EPOCH], ft_out(egr[i], cont_w(13)), want));
   end
   $display("egr_commit: bridge layout, %0d egress headers decoded, %0d of the old epoch after the flip",
            n_layout, n_late_old);
   check(n_late_old > 0, "no egress header of the old epoch arrived after the flip");
+  src.idle_pct = 0;
+  esrc.idle_pct = 0;
   ft_quiet_checks();
 endtask
 
@@ -719,6 +638,16 @@ function automatic kmap_prog zonal_egr_prog();
   p.fmap[cont_h(19)] = fmap_entry(0, MDB_QDEPTH, 1);
   p.fmap[cont_w(14)] = fmap_entry(0, MDB_QDELAY, 1);
   p.fmap[cont_w(13)] = fmap_entry(0, MDB_BRIDGE, 1);
+
+  // egress descriptor: mcast H19 (queue depth), queue B13, flags B4, reason B5, bridge W13
+  p.dsc[DSC_SEL_BRIDGE] = fl_sel(13);
+  p.e_prs_start = p.prs_start;
+  p.e_prs_pace = p.prs_pace;
+  p.e_dsc[DSC_SEL_MCAST] = fl_sel(19);
+  p.e_dsc[DSC_SEL_QUEUE] = fl_sel(13);
+  p.e_dsc[DSC_SEL_FLAGS] = fl_sel(4);
+  p.e_dsc[DSC_SEL_REASON] = fl_sel(5);
+  p.e_dsc[DSC_SEL_BRIDGE] = fl_sel(13);
   if (STAGES <= ZE_COUNT) return p;
 
   // stage 5 of the ingress pass marks headers bound for a marked port
@@ -762,6 +691,24 @@ function automatic kmap_prog zonal_egr_prog();
 
   // stage 7: counters of forwarded headers by egress port
   p.roles[ZE_COUNT] = ROLE_COUNT;
+
+  // egress pass: stage 5 tags, 6 filters, 7 counts
+  p.e_seq_ctrl[ZE_VLAN] = (1 << SEQC_XEN) | (1 << SEQC_TEN);
+  p.e_gw_mode[ZE_VLAN] = GWM_C0 | (2 << 2) | (1 << 4);
+  p.e_gw_sel[ZE_VLAN][0] = cont_h(4) | (GW_NE << 8);
+  p.e_gw_mask[ZE_VLAN][0] = 32'hFFFF;
+  p.e_seq_ctrl[ZE_FILTER] = 1 << SEQC_TEN;
+  p.e_gw_mode[ZE_FILTER] = GWM_C0 | (2 << 4);
+  p.e_gw_sel[ZE_FILTER][0] = cont_w(14) | (GW_GE << 8);
+  p.e_gw_mask[ZE_FILTER][0] = 32'hFFFF_FFFF;
+  p.e_gw_const[ZE_FILTER][0] = ZE_STALE_NS;
+  p.e_def_instr[ZE_FILTER] = zn_drop(ZE_RSN_STALE);
+  p.e_seq_ctrl[ZE_COUNT] = 0;
+  p.e_gw_mode[ZE_COUNT] = GWM_C0 | (1 << 6);
+  p.e_gw_sel[ZE_COUNT][0] = cont_b(4) | (GW_EQ << 8);
+  p.e_gw_mask[ZE_COUNT][0] = 32'h1;
+  p.e_def_ctl[ZE_COUNT] = ctl_cnt(SRC_CONT);
+  p.e_seq_idx[ZE_COUNT] = cont_b(10) << IDXC_CNT_LO;
   return p;
 endfunction
 
@@ -798,42 +745,12 @@ function automatic tlane_t zonal_egr_prog_lanes();
   return lane;
 endfunction
 
-function automatic kmap_prog zonal_egr_pass();
-  kmap_prog e = new();
-  e.prs_start = ST_ETH | (12 << 8);
-  e.prs_pace = 4 | (62 << 8);
-  e.dsc[1] = eg_sel(19);
-  e.dsc[2] = eg_sel(13);
-  e.dsc[3] = eg_sel(4);
-  e.dsc[4] = eg_sel(5);
-  if (STAGES <= ZE_COUNT) return e;
-
-  e.seq_ctrl[ZE_VLAN] = (1 << SEQC_XEN) | (1 << SEQC_TEN);
-  e.gw_mode[ZE_VLAN] = GWM_C0 | (2 << 2) | (1 << 4);
-  e.gw_sel[ZE_VLAN][0] = cont_h(4) | (GW_NE << 8);
-  e.gw_mask[ZE_VLAN][0] = 32'hFFFF;
-
-  e.seq_ctrl[ZE_FILTER] = 1 << SEQC_TEN;
-  e.gw_mode[ZE_FILTER] = GWM_C0 | (2 << 4);
-  e.gw_sel[ZE_FILTER][0] = cont_w(14) | (GW_GE << 8);
-  e.gw_mask[ZE_FILTER][0] = 32'hFFFF_FFFF;
-  e.gw_const[ZE_FILTER][0] = ZE_STALE_NS;
-  e.def_instr[ZE_FILTER] = zn_drop(ZE_RSN_STALE);
-
-  e.seq_ctrl[ZE_COUNT] = 0;
-  e.gw_mode[ZE_COUNT] = GWM_C0 | (1 << 6);
-  e.gw_sel[ZE_COUNT][0] = cont_b(4) | (GW_EQ << 8);
-  e.gw_mask[ZE_COUNT][0] = 32'h1;
-  e.def_ctl[ZE_COUNT] = ctl_cnt(SRC_CONT);
-  e.seq_idx[ZE_COUNT] = cont_b(10) << IDXC_CNT_LO;
-  return e;
-endfunction
 
 task automatic zonal_egr_setup();
   kmap_prog p = zonal_egr_prog();
   bit [7:0] phv[PHV_BYTES];
   int entry = 0;
-  eg_install(p, eg_sel(13), zonal_egr_pass(), eg_sel(13));
+  drv.install_program(p);
   zonal_install();
   if (STAGES <= ZE_COUNT) return;
 
@@ -883,16 +800,23 @@ task automatic zonal_egr_read(string path);
       check(0, {"sidecar line missing or short in ", side});
       break;
     end
-    f.port = v[3];
+    f.eport = v[0];
+    f.flen = v[1];
     f.ts = v[2];
-    eg_send(f, eg_tuser(v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8]));
+    f.port = v[3];
+    f.queue = v[4];
+    f.qdepth = v[5];
+    f.qdelay = v[6];
+    f.iepoch = v[7];
+    f.bridge = v[8];
+    fl_send(f);
   end
   kp_close(h);
   $fclose(fd);
 endtask
 
 // the frame a header leaves as: edited header, then the payload from the parse end
-function automatic int eg_rebuild(kmap_out r, kmap_frame f, ref byte unsigned frame_buf[KP_MAX_FRAME]);
+function automatic int fl_rebuild(kmap_out r, kmap_frame f, ref byte unsigned frame_buf[KP_MAX_FRAME]);
   int n = 0;
   for (int k = 0; k < r.len; k++) frame_buf[n++] = r.bytes[k];
   for (int k = r.desc[DSC_PEND_LO+:8]; k < f.data.size() && n < KP_MAX_FRAME; k++) frame_buf[n++] = f.data[k];
@@ -900,7 +824,7 @@ function automatic int eg_rebuild(kmap_out r, kmap_frame f, ref byte unsigned fr
 endfunction
 
 // forwarded frames of one pass against the generator's pcap, and written for tshark
-task automatic eg_frames_compare(string label, kmap_out outs[$], kmap_frame frames[$], string want_path,
+task automatic fl_frames_compare(string label, kmap_out outs[$], kmap_frame frames[$], string want_path,
                                  string out_path);
   byte unsigned frame_buf[KP_MAX_FRAME];
   byte unsigned want[KP_MAX_FRAME];
@@ -915,7 +839,7 @@ task automatic eg_frames_compare(string label, kmap_out outs[$], kmap_frame fram
   check(h_want >= 0, {"cannot read ", want_path});
   foreach (outs[i]) begin
     if (outs[i].desc[DSC_DROP]) continue;
-    n = eg_rebuild(outs[i], frames[i], frame_buf);
+    n = fl_rebuild(outs[i], frames[i], frame_buf);
     if (h_out >= 0) kp_write(h_out, frame_buf, n, frames[i].ts);
     n_fwd++;
     if (h_want < 0) continue;
@@ -964,7 +888,7 @@ task automatic t_zonal_egr();
   int n_egr_drop = 0;
   int n_tagged = 0;
 
-  start();
+  eg_start();
   zonal_egr_setup();
   sb.keep_records = 1;
   if (!$value$plusargs("pcap=%s", in_pcap)) in_pcap = "dv/tests/cases/zonal_in.pcap";
@@ -990,14 +914,14 @@ task automatic t_zonal_egr();
     kp_close(hs);
   end
   zonal_egr_read(egr_pcap);
-  $display("zonal_egr: %0d ingress and %0d egress frames", sent.size(), eg_sent.size());
-  eg_drain();
+  $display("zonal_egr: %0d ingress and %0d egress frames", sent.size(), fl_sent.size());
+  drain();
 
-  eg_split(PASS_INGRESS, ing);
-  eg_split(PASS_EGRESS, egr);
-  check(ing.size() == sent.size() && egr.size() == eg_sent.size(), $sformatf(
+  fl_split(PASS_INGRESS, ing);
+  fl_split(PASS_EGRESS, egr);
+  check(ing.size() == sent.size() && egr.size() == fl_sent.size(), $sformatf(
         "%0d ingress and %0d egress outputs for %0d and %0d frames", ing.size(), egr.size(), sent.size(),
-        eg_sent.size()));
+        fl_sent.size()));
   if (STAGES <= ZE_COUNT) begin
     $display("zonal_egr: %0d stages, generator expectations not compared", STAGES);
     return;
@@ -1032,7 +956,7 @@ task automatic t_zonal_egr();
       check(0, $sformatf("egress expectations end before output %0d", i));
       break;
     end
-    f = eg_sent[i];
+    f = fl_sent[i];
     n_egr_drop += w[0];
     check(egr[i].desc[DSC_DROP] == w[0][0] && egr[i].desc[DSC_REASON_LO+:8] == w[1][7:0] &&
             egr[i].desc[DSC_QUEUE_LO+:4] == w[2][3:0] && egr[i].desc[DSC_MCAST_LO+:16] == w[3][15:0] &&
@@ -1043,18 +967,18 @@ task automatic t_zonal_egr();
   end
   if (fd != 0) $fclose(fd);
 
-  eg_frames_compare("ingress", ing, sent, "dv/tests/cases/zonal_expected.pcap", {out_dir, "/zonal_egr_in_out.pcap"});
-  eg_frames_compare("egress", egr, eg_sent, "dv/tests/cases/zonal_egr_expected.pcap",
+  fl_frames_compare("ingress", ing, sent, "dv/tests/cases/zonal_expected.pcap", {out_dir, "/zonal_egr_in_out.pcap"});
+  fl_frames_compare("egress", egr, fl_sent, "dv/tests/cases/zonal_egr_expected.pcap",
                     {out_dir, "/zonal_egr_out.pcap"});
   $display("zonal_egr: %0d ingress outputs marked, %0d egress headers dropped by the filter", n_mark, n_egr_drop);
   check(n_mark > 0 && n_egr_drop > 0, "the zonal egress traffic did not reach the mark and the filter");
 
   zonal_state_check("dv/tests/cases/zonal_state.txt");
-  eg_count_check("dv/tests/cases/zonal_egr_state.txt");
+  fl_count_check("dv/tests/cases/zonal_egr_state.txt");
 endtask
 
 // egress port counters against the model and the generator
-task automatic eg_count_check(string path);
+task automatic fl_count_check(string path);
   int fd = $fopen(path, "r");
   string line;
   string kind;
