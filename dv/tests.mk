@@ -3,7 +3,7 @@ TB_TESTS := smoke regs zonal alu random latency gap reset commit cuckoo errors e
 	tern_torn tern_modes tern_prio xkey128 sfu_same_cell sfu_neighbour sfu_dbe sfu_starve mtr_wrap mtr_b2b \
 	cnt_clear rmw_dbe sidefx_random reset_first rmw_memcmd rmw_rerole sbe_stateful axil_both \
 	axil_owed rmw_raw_near sfu_default_ad rmw_cmd_rerole pwr_idle seq_jump \
-	egr_regs egr_throughput egr_saturate egr_gap egr_reset egr_hold
+	egr_regs egr_throughput egr_saturate egr_gap egr_reset egr_hold egr_mixed egr_shared egr_commit zonal_egr
 
 # Tests that need all eight stages run on the full build (build/tb, results in
 # build/test), the others on the two-stage build (build/tb2, results in
@@ -11,7 +11,7 @@ TB_TESTS := smoke regs zonal alu random latency gap reset commit cuckoo errors e
 # STAGES=N builds build/tbN and runs every top-level test there alone. The
 # unit tests and frames_check (the tshark decode of the five-stage zonal
 # program) run with STAGES=8 only.
-TB_FULL_TESTS := zonal latency throughput throughput_all zonal_load10 zonal_load100
+TB_FULL_TESTS := zonal latency throughput throughput_all zonal_load10 zonal_load100 zonal_egr
 
 STAGES ?= 8
 ifeq ($(STAGES),8)
@@ -110,6 +110,7 @@ TEST_ARGS_zonal_load10 := +pcap=$(CASES)/zonal_in.pcap
 TEST_ARGS_zonal_load100 := +pcap=$(CASES)/zonal_in.pcap
 TEST_ARGS_throughput_all := +max_cycles=600000
 TEST_ARGS_throughput := +max_cycles=600000
+TEST_ARGS_zonal_egr = +out_dir=$(@D)
 
 tb_stages = $(if $(filter build/tb,$(1)),8,$(patsubst build/tb%,%,$(1)))
 TB_BINS := $(sort build/tb/Vtb_top build/tb2/Vtb_top $(TB_BIN))
