@@ -331,7 +331,7 @@ task automatic t_egr_shared();
   kmap_prog p = fl_ft_prog();
   kmap_frame f;
   bit [31:0] v;
-  bit [31:0] cell;
+  bit [31:0] cell_value;
   bit [63:0] packets;
   bit [63:0] octets;
   bit [63:0] want_packets = 0;
@@ -354,7 +354,7 @@ task automatic t_egr_shared();
   p.e_def_ctl[0] = ctl_sfu(0, SRC_ZERO, 1) | ctl_cnt(SRC_ZERO);
   drv.install_program(p);
   drv.reg_write(0, 0, 0, 32'h1234_0000);
-  cell = 32'h1234_0000;
+  cell_value = 32'h1234_0000;
   sb.keep_records = 1;
   fork
     fl_watch();
@@ -391,7 +391,7 @@ task automatic t_egr_shared();
   esrc.idle_pct = 0;
 
   // the testbench's own sums in acceptance order
-  foreach (fl_log[i]) cell = fl_log[i] ? cell ^ FL_SHARED_XOR : cell + 1;
+  foreach (fl_log[i]) cell_value = fl_log[i] ? cell_value ^ FL_SHARED_XOR : cell_value + 1;
   foreach (sent[i]) begin
     want_packets++;
     want_octets += sent[i].frame_len();
@@ -402,8 +402,8 @@ task automatic t_egr_shared();
   end
   drv.reg_read(0, 0, 0, v, st);
   check(v == km_reg_peek(0, 0, 0), $sformatf("shared cell reads %08h, model %08h", v, km_reg_peek(0, 0, 0)));
-  check(v == cell, $sformatf("shared cell reads %08h, %0d headers in acceptance order give %08h", v,
-                             fl_log.size(), cell));
+  check(v == cell_value, $sformatf("shared cell reads %08h, %0d headers in acceptance order give %08h", v,
+                             fl_log.size(), cell_value));
   drv.count_read(0, 0, 0, packets, octets, st);
   km_count_peek(0, 0, peek);
   check({octets, packets} == {peek[3], peek[2], peek[1], peek[0]}, $sformatf(
@@ -712,6 +712,8 @@ function automatic kmap_prog zonal_egr_prog();
   return p;
 endfunction
 
+localparam int N_ZONAL_PORTS = 10;
+
 function automatic tlane_t ze_filter_lanes();
   tlane_t lane;
   foreach (lane[j]) lane[j] = LANE_ZERO;
@@ -774,7 +776,6 @@ task automatic zonal_egr_setup();
   drv.tern_write(ZE_FILTER, entry++, tern_data(80'h0, 80'h0, 0, 0, 1, 2, 0));
 endtask
 
-localparam int N_ZONAL_PORTS = 10;
 
 // egress frames and their tuser from the generator's pcap and sidecar
 task automatic zonal_egr_read(string path);
