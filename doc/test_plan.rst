@@ -387,6 +387,11 @@ least ``floor(L/8) - 1`` of ``L`` slots while it waits, so its backlog stays
 at or below ``(41.7/48 x 64 + 19)/8 + 4`` plus the header being presented,
 which is 15. The test reports the largest backlog of each input.
 
+``egr_mixed`` then saturates both inputs at the weights 15 and 0, 0 and 15,
+and 7 and 1 in turn. While both inputs hold queued headers, every run of
+first beats from one input, except the first, must have the length of that
+input's weight, a weight of 0 counting as 1.
+
 ``egr_shared`` runs on the two-stage build. Stateful ALU 0 of stage 0 and its
 counter 0 are used by the default action of both passes on index zero, the
 ingress pass adding one to the cell and the egress pass XORing a constant
