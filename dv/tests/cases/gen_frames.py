@@ -803,7 +803,7 @@ def write_egress(outdir, ingress, tables_path):
     marked, marks = [], []
     for raw, port, ts, reason, portmap, queue, out in ingress:
         egr, bridge = ingress_mark(raw, reason, portmap)
-        marks.append("%d 0x%08x\n" % (egr, bridge))
+        marks.append("%d %08x\n" % (egr, bridge))
         if egr:
             marked.append((out, port, queue, ts, portmap, bridge))
 
@@ -814,8 +814,8 @@ def write_egress(outdir, ingress, tables_path):
         inputs.append((raw, side["ts"]))
         side_in.append(" ".join(str(side[k]) for k in ("eport", "flen", "ts", "iport", "queue", "qdepth", "qdelay",
                                                       "iepoch", "bridge")) + "\n")
-        side_out.append("%d 0x%02x %d %d 0x%08x\n" % (want["drop"], want["reason"], want["queue"], want["mcast"],
-                                                      want["bridge"]))
+        side_out.append("%d %02x %d %d %08x\n" % (want["drop"], want["reason"], want["queue"], want["mcast"],
+                                                  want["bridge"]))
         if want["frame"] is not None:
             outputs.append((want["frame"], side["ts"]))
 
@@ -831,11 +831,11 @@ def write_egress(outdir, ingress, tables_path):
             out.write("count %d %d %d %d\n" % ((EGR_COUNT_STAGE, port) + state.port_counts.get(port, (0, 0))))
     write_egress_tables(tables_path)
 
-    drops = [line.split()[1] for line in side_out if line[0] == "1"]
+    drops = [int(line.split()[1], 16) for line in side_out if line[0] == "1"]
     print("egress: %d of %d ingress outputs marked, %d egress frames, %d forwarded" %
           (len(marked), sum(1 for item in ingress if item[3] == 0), len(inputs), len(outputs)))
     for code in (HAIRPIN_REASON, ISOLATE_REASON, STALE_REASON):
-        print("egress reason 0x%02x: %d" % (code, drops.count("0x%02x" % code)))
+        print("egress reason 0x%02x: %d" % (code, drops.count(code)))
 
 
 def write_egress_tables(path):
