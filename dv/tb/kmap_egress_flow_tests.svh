@@ -139,7 +139,7 @@ endfunction
 function automatic kmap_prog fl_mix_prog();
   kmap_prog p = fl_ft_prog();
   p.seq_ctrl[0] = 0;
-  p.gw_mode[0] = GWM_C0 | (1 << 6);
+  p.gw_mode[0] = GWM_C0 | (1 << 6) | (2 << 8);
   p.gw_sel[0][0] = cont_b(0) | (GW_EQ << 8);
   p.gw_mask[0][0] = 32'h7;
   p.gw_const[0][0] = 0;
@@ -147,6 +147,12 @@ function automatic kmap_prog fl_mix_prog();
   p.def_instr[0][24+:24] = op(cont_w(FL_BRIDGE_W), OPC_COPY, 1, KIND_CONT, 0);
   p.def_instr[0][INS_CONST0_LO+:32] = 1 << DFLAG_EGR;
   if (STAGES < 2) return p;
+
+  // An unmarked ingress header skips stage 1 by its next table, and every
+  // egress header starts at table 1, past an egress stage 0 that is not bypassed.
+  p.seq_ctrl[1] = 0;
+  p.e_prs_start = p.prs_start | (1 << 16);
+  p.e_seq_ctrl[0] = 0;
 
   for (int j = 0; j < 10; j++) p.tlane[1][j] = LANE_ZERO;
   p.tlane[1][0] = phv_byte(cont_b(17), 0);
@@ -352,6 +358,12 @@ task automatic t_egr_shared();
                 sfu_pexp_of(SOP_KEEP, 0, SOP_XOR, 1), FL_SHARED_XOR);
   p.e_seq_ctrl[0] = 0;
   p.e_def_ctl[0] = ctl_sfu(0, SRC_ZERO, 1) | ctl_cnt(SRC_ZERO);
+
+  // the gateway of egress stage 1 skips a header with B0 odd
+  p.e_seq_ctrl[1] = 0;
+  p.e_gw_mode[1] = GWM_C0 | (1 << 6);
+  p.e_gw_sel[1][0] = cont_b(0) | (GW_EQ << 8);
+  p.e_gw_mask[1][0] = 32'h1;
   drv.install_program(p);
   drv.reg_write(0, 0, 0, 32'h1234_0000);
   cell_value = 32'h1234_0000;
