@@ -356,12 +356,16 @@ every control read is compared as in the other top-level tests.
    * - ``zonal_egr``
      - the zonal program with its egress part, against the generator, below
 
-``egr_mixed`` runs on the two-stage build. Stage 0 of the ingress pass marks
-a header for the egress pass when bits 2 to 0 of its IPv4 identification are
-zero, and the testbench makes exactly one header of every eight consecutive
+``egr_mixed`` runs on the two-stage build with the flat 112-byte header of
+the feature tests, whose containers are all emitted. Stage 0 of the ingress
+pass marks a header for the egress pass when bits 2 to 0 of container ``B0``
+are zero, and the testbench makes exactly one header of every eight consecutive
 ingress headers so, at a random place in the eight. The marked header copies
-its source address into the bridge container. Stage 1 of the egress pass
-rewrites or pushes a tag by egress port and counts each port. The 20,000
+``W1`` into the bridge container, and an unmarked header skips
+stage 1 by its next-table number. Every egress header starts at table 1, past
+an egress stage 0 that is not bypassed, and stage 1 of the egress pass
+rewrites a container by egress port in its ternary table and counts each
+port. The 20,000
 ingress headers are offered at the ports' worst case of 41.7 million a second
 in the 48 million slots: header ``k`` is offered in slot
 ``floor(48k/41.7) + j``, with ``j`` drawn from 0 to ``J = 8``, and never before
@@ -395,7 +399,8 @@ input's weight, a weight of 0 counting as 1.
 ``egr_shared`` runs on the two-stage build. Stateful ALU 0 of stage 0 and its
 counter 0 are used by the default action of both passes on index zero, the
 ingress pass adding one to the cell and the egress pass XORing a constant
-into it, so that the final value depends on the order of the headers. Bursts
+into it, so that the final value depends on the order of the headers. The gateway of
+egress stage 1 skips half of the egress headers. Bursts
 of interleaved ingress and egress headers, back to back and with gaps, run
 while the control plane reads the cell and the counter between them. Every
 read is compared with the model, and at the end the cell and the counter are
