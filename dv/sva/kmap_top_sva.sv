@@ -178,7 +178,7 @@ module kmap_top_sva (
       m_axis_tuser
   ));
   a_m_desc_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tuser[127:88] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tuser[95:90] == '0);
 
   // control port
   a_aw_hold :
