@@ -546,6 +546,24 @@ Verification
        adds a rule per block after Verilator's makefile that takes the
        block's makefile from its wrapper's verilation, so each block is
        verilated once.
+   * - egress flow tests and their cover points
+     - ``zonal_egr`` runs on the eight-stage build, which has no coverage, so
+       the cover points of ``kmap_arb_cov`` and ``kmap_pass_cov`` are counted
+       from ``egr_mixed``, ``egr_shared`` and ``egr_commit`` on the two-stage
+       build. ``kmap_arb_cov`` rebuilds the waiting flags and the grant from
+       the input ports alone, so it takes an input in the middle of a header
+       as waiting only with that header's last beat and does not model a
+       discard that ends in the odd cycle. It covers, and checks nothing; the
+       grant is checked against the model's arbiter by the scoreboard.
+   * - backlog bound of ``egr_mixed``
+     - The bound of the test plan holds only while no slot closes for
+       pacing, a commit or an ordered command, which the program and the
+       test avoid. A run with such slots needs its own bound.
+   * - ingress epoch of the zonal egress frames
+     - ``gen_frames.py`` gives every egress frame of ``zonal_egr`` the
+       ingress epoch bit 1, whatever epoch its ingress pass ran in, because
+       the zonal egress program does not read it. The bit is tested by
+       ``egr_commit``.
 
 Mutant rows
 -----------
