@@ -70,8 +70,8 @@ endfunction
 
 // queue fields of an egress frame built here, the frame's port being its ingress port
 function automatic void fl_egress_fields(kmap_frame f, bit iepoch, bit [31:0] bridge);
-  f.eport = $urandom_range(9);
-  f.queue = $urandom_range(255);
+  f.eport  = $urandom_range(9);
+  f.queue  = $urandom_range(255);
   f.qdepth = $urandom_range(16'hFFFF);
   f.qdelay = $urandom();
   f.iepoch = iepoch;
@@ -150,8 +150,8 @@ function automatic kmap_prog fl_mix_prog();
 
   // An unmarked ingress header skips stage 1 by its next table, and every
   // egress header starts at table 1, past an egress stage 0 that is not bypassed.
-  p.seq_ctrl[1] = 0;
-  p.e_prs_start = p.prs_start | (1 << 16);
+  p.seq_ctrl[1]   = 0;
+  p.e_prs_start   = p.prs_start | (1 << 16);
   p.e_seq_ctrl[0] = 0;
 
   for (int j = 0; j < 10; j++) p.tlane[1][j] = LANE_ZERO;
@@ -177,7 +177,8 @@ endfunction
 task automatic fl_mix_install();
   drv.install_program(fl_mix_prog());
   if (STAGES > 1)
-    for (int k = 0; k < 4; k++) drv.tern_write(1, k, tern_data({72'h0, k[7:0]}, 80'hFF, 0, 0, 1, k, 0));
+    for (int k = 0; k < 4; k++)
+      drv.tern_write(1, k, tern_data({72'h0, k[7:0]}, 80'hFF, 0, 0, 1, k, 0));
 endtask
 
 // one header of eight consecutive ingress headers is marked, at a random place
@@ -266,15 +267,20 @@ task automatic t_egr_mixed();
   end
   drain();
 
-  $display("egr_mixed: %0d ingress headers in %0d cycles, %0d marked and returned, backlog at most %0d ingress (bound %0d), %0d egress (bound %0d)",
-           FL_MIX_HEADERS, in_if.cycle - t0, n_marked, ing_max, ing_bound, egr_max, egr_bound);
-  check(n_marked == FL_MIX_HEADERS / 8, $sformatf("%0d ingress headers marked, expected %0d", n_marked,
-                                                  FL_MIX_HEADERS / 8));
-  check(n_returned == n_marked, $sformatf("%0d of %0d marked headers returned", n_returned, n_marked));
+  $display(
+      "egr_mixed: %0d ingress headers in %0d cycles, %0d marked and returned, backlog at most %0d ingress (bound %0d), %0d egress (bound %0d)",
+      FL_MIX_HEADERS, in_if.cycle - t0, n_marked, ing_max, ing_bound, egr_max, egr_bound);
+  check(n_marked == FL_MIX_HEADERS / 8, $sformatf(
+        "%0d ingress headers marked, expected %0d", n_marked, FL_MIX_HEADERS / 8));
+  check(n_returned == n_marked, $sformatf("%0d of %0d marked headers returned", n_returned, n_marked
+        ));
   fl_split(PASS_EGRESS, outs);
-  check(outs.size() == n_returned, $sformatf("%0d egress headers left, %0d returned", outs.size(), n_returned));
-  check(ing_max <= ing_bound, $sformatf("ingress backlog reached %0d, bound %0d", ing_max, ing_bound));
-  check(egr_max <= egr_bound, $sformatf("egress backlog reached %0d, bound %0d", egr_max, egr_bound));
+  check(outs.size() == n_returned, $sformatf(
+        "%0d egress headers left, %0d returned", outs.size(), n_returned));
+  check(ing_max <= ing_bound, $sformatf("ingress backlog reached %0d, bound %0d", ing_max, ing_bound
+        ));
+  check(egr_max <= egr_bound, $sformatf("egress backlog reached %0d, bound %0d", egr_max, egr_bound
+        ));
 
   // weights at their edges with both inputs saturated
   fl_weights_check(15, 0);
@@ -319,13 +325,17 @@ task automatic fl_weights_check(int w_ing, int w_egr);
   end
   for (int k = 0; k < 2; k++) begin
     for (int i = 1; i < runs[k].size(); i++) if (runs[k][i] != want[k]) n_bad++;
-    check(runs[k].size() >= 3, $sformatf("weights %0d and %0d: %0d runs of input %0d seen", w_ing, w_egr,
-                                         runs[k].size(), k));
+    check(runs[k].size() >= 3, $sformatf(
+          "weights %0d and %0d: %0d runs of input %0d seen", w_ing, w_egr, runs[k].size(), k));
   end
-  check(n_bad == 0, $sformatf("weights %0d and %0d: %0d runs of accepted headers differ from the weights",
-                              w_ing, w_egr, n_bad));
-  $display("egr_mixed: weights %0d and %0d, %0d ingress and %0d egress runs", w_ing, w_egr, runs[0].size(),
-           runs[1].size());
+  check(n_bad == 0, $sformatf(
+        "weights %0d and %0d: %0d runs of accepted headers differ from the weights",
+        w_ing,
+        w_egr,
+        n_bad
+        ));
+  $display("egr_mixed: weights %0d and %0d, %0d ingress and %0d egress runs", w_ing, w_egr,
+           runs[0].size(), runs[1].size());
 endtask
 
 // One register cell and one counter of stage 0 serve the default action of
@@ -377,7 +387,7 @@ task automatic t_egr_shared();
 
   // bursts of both passes, back to back and with gaps, reads between them
   for (int burst = 0; burst < 12; burst++) begin
-    src.idle_pct = (burst % 3 == 0) ? 0 : 40;
+    src.idle_pct  = (burst % 3 == 0) ? 0 : 40;
     esrc.idle_pct = (burst % 3 == 2) ? 0 : 40;
     fork
       for (int i = 0; i < 30; i++) begin
@@ -413,21 +423,38 @@ task automatic t_egr_shared();
     want_octets += fl_sent[i].frame_len();
   end
   drv.reg_read(0, 0, 0, v, st);
-  check(v == km_reg_peek(0, 0, 0), $sformatf("shared cell reads %08h, model %08h", v, km_reg_peek(0, 0, 0)));
-  check(v == cell_value, $sformatf("shared cell reads %08h, %0d headers in acceptance order give %08h", v,
-                             fl_log.size(), cell_value));
+  check(v == km_reg_peek(0, 0, 0), $sformatf(
+        "shared cell reads %08h, model %08h", v, km_reg_peek(0, 0, 0)));
+  check(v == cell_value, $sformatf(
+        "shared cell reads %08h, %0d headers in acceptance order give %08h",
+        v,
+        fl_log.size(),
+        cell_value
+        ));
   drv.count_read(0, 0, 0, packets, octets, st);
   km_count_peek(0, 0, peek);
   check({octets, packets} == {peek[3], peek[2], peek[1], peek[0]}, $sformatf(
-        "shared counter reads %0d packets %0d bytes, model %0d %0d", packets, octets, {peek[1], peek[0]},
-        {peek[3], peek[2]}));
+        "shared counter reads %0d packets %0d bytes, model %0d %0d",
+        packets,
+        octets,
+        {
+          peek[1], peek[0]
+        },
+        {
+          peek[3], peek[2]
+        }
+        ));
   check(packets == want_packets && octets == want_octets, $sformatf(
-        "shared counter reads %0d packets %0d bytes, sent %0d and %0d", packets, octets, want_packets,
-        want_octets));
+        "shared counter reads %0d packets %0d bytes, sent %0d and %0d",
+        packets,
+        octets,
+        want_packets,
+        want_octets
+        ));
   check(fl_log.size() == sent.size() + fl_sent.size(), $sformatf(
         "%0d first beats logged for %0d headers", fl_log.size(), sent.size() + fl_sent.size()));
-  $display("egr_shared: %0d ingress and %0d egress headers, %0d control reads between them", sent.size(),
-           fl_sent.size(), n_read);
+  $display("egr_shared: %0d ingress and %0d egress headers, %0d control reads between them",
+           sent.size(), fl_sent.size(), n_read);
   ft_quiet_checks();
 endtask
 
@@ -528,7 +555,7 @@ task automatic t_egr_commit();
   sb.keep_records = 1;
   foreach (n_epoch[i, j]) begin
     n_epoch[i][j] = 0;
-    n_hit[i][j] = 0;
+    n_hit[i][j]   = 0;
   end
 
   // table moves from the ingress pass to the egress pass
@@ -567,13 +594,14 @@ task automatic t_egr_commit();
   // a key hit shows its action data in W4 only where the pass applied the table
   foreach (sb.outs[i]) begin
     r = sb.outs[i];
-    n_epoch[r.desc[DSC_PASS]][r.desc[DSC_EPOCH] != old_epoch]++;
+    n_epoch[r.desc[DSC_PASS]][r.desc[DSC_EPOCH]!=old_epoch]++;
     ad_value = ft_out(r, cont_w(4));
-    if (ad_value[31:16] == 16'hAD00) n_hit[r.desc[DSC_PASS]][r.desc[DSC_EPOCH] != old_epoch]++;
+    if (ad_value[31:16] == 16'hAD00) n_hit[r.desc[DSC_PASS]][r.desc[DSC_EPOCH]!=old_epoch]++;
   end
-  $display("egr_commit: table move, headers ingress %0d old %0d new, egress %0d old %0d new, hits %0d %0d %0d %0d",
-           n_epoch[0][0], n_epoch[0][1], n_epoch[1][0], n_epoch[1][1], n_hit[0][0], n_hit[0][1], n_hit[1][0],
-           n_hit[1][1]);
+  $display(
+      "egr_commit: table move, headers ingress %0d old %0d new, egress %0d old %0d new, hits %0d %0d %0d %0d",
+      n_epoch[0][0], n_epoch[0][1], n_epoch[1][0], n_epoch[1][1], n_hit[0][0], n_hit[0][1],
+      n_hit[1][0], n_hit[1][1]);
   check(n_epoch[0][0] > 0 && n_epoch[0][1] > 0 && n_epoch[1][0] > 0 && n_epoch[1][1] > 0,
         "the table move did not see headers of both passes in both epochs");
   if (STAGES > 1)
@@ -618,8 +646,8 @@ task automatic t_egr_commit();
 
   // every egress header decodes the bridge value of its ingress pass
   fl_split(PASS_EGRESS, egr);
-  check(egr.size() == fl_sent.size(), $sformatf("%0d egress outputs for %0d headers", egr.size(),
-                                                fl_sent.size()));
+  check(egr.size() == fl_sent.size(), $sformatf(
+        "%0d egress outputs for %0d headers", egr.size(), fl_sent.size()));
   foreach (egr[i]) begin
     if (i >= fl_sent.size()) break;
     f = fl_sent[i];
@@ -627,13 +655,21 @@ task automatic t_egr_commit();
     n_layout++;
     if (f.iepoch == old_epoch && egr[i].desc[DSC_EPOCH] != old_epoch) n_late_old++;
     check(ft_out(egr[i], cont_w(13)) == want, $sformatf(
-          "egress header %0d (ingress epoch %0d, epoch %0d) decodes bridge %08h, ingress W1 gives %03h", i,
-          f.iepoch, egr[i].desc[DSC_EPOCH], ft_out(egr[i], cont_w(13)), want));
+          "egress header %0d (ingress epoch %0d, epoch %0d) decodes bridge %08h, ingress W1 gives %03h",
+          i,
+          f.iepoch,
+          egr[i].desc[DSC_EPOCH],
+          ft_out(
+              egr[i], cont_w(13)
+          ),
+          want
+          ));
   end
-  $display("egr_commit: bridge layout, %0d egress headers decoded, %0d of the old epoch after the flip",
-           n_layout, n_late_old);
+  $display(
+      "egr_commit: bridge layout, %0d egress headers decoded, %0d of the old epoch after the flip",
+      n_layout, n_late_old);
   check(n_late_old > 0, "no egress header of the old epoch arrived after the flip");
-  src.idle_pct = 0;
+  src.idle_pct  = 0;
   esrc.idle_pct = 0;
   ft_quiet_checks();
 endtask
@@ -694,7 +730,8 @@ function automatic kmap_prog zonal_egr_prog();
   p.act_ctl[ZE_VLAN][0] = 1 << CTL_AD_EN;
   p.instr[ZE_VLAN][1][0+:24] = op(cont_h(2), OPC_COPY, 4, KIND_IMM, 0);
   p.instr[ZE_VLAN][1][INS_HVCLR_LO+:32] = 1 << H_VLAN1;
-  for (int k = 0; k < ZE_REWRITE_N; k++) p.instr[ZE_VLAN][2+k] = ft_set_const(cont_h(3), ZE_REWRITE_TCI[k]);
+  for (int k = 0; k < ZE_REWRITE_N; k++)
+  p.instr[ZE_VLAN][2+k] = ft_set_const(cont_h(3), ZE_REWRITE_TCI[k]);
 
   // stage 6: hairpin and zone rules, every other header falls to a rule that does nothing
   p.tlane[ZE_FILTER] = ze_filter_lanes();
@@ -775,16 +812,28 @@ task automatic zonal_egr_setup();
     add_entry(ZE_VLAN, key_of(p.xlane[ZE_VLAN], phv), 0, i);
   end
   for (int i = 0; i < ZE_REWRITE_N; i++)
-    drv.tern_write(ZE_VLAN, i, tern_data(ze_port_key(ZE_REWRITE_PORT[i]), 80'hFF, 0, 0, 1, 2 + i, 0));
+    drv.tern_write(ZE_VLAN, i, tern_data(ze_port_key(ZE_REWRITE_PORT[i]), 80'hFF, 0, 0, 1, 2 + i, 0
+                   ));
   for (int i = 0; i < ZE_POP_N; i++)
-    drv.tern_write(ZE_VLAN, ZE_REWRITE_N + i, tern_data(ze_port_key(ZE_POP_PORT[i]), 80'hFF, 0, 0, 1, 1, 0));
+    drv.tern_write(ZE_VLAN, ZE_REWRITE_N + i, tern_data(
+                   ze_port_key(ZE_POP_PORT[i]), 80'hFF, 0, 0, 1, 1, 0));
 
   for (int port = 0; port < N_ZONAL_PORTS; port++)
     drv.tern_write(ZE_FILTER, entry++, tern_data(
                    ze_filter_key(port, port, 0), ze_filter_key(8'hFF, 8'hFF, 0), 0, 0, 1, 0, 0));
   drv.tern_write(ZE_FILTER, entry++, tern_data(
-                 ze_filter_key(ZN_OUTSIDE_PORT, 0, ZE_ISOLATE_NET), ze_filter_key(8'hFF, 0, 16'hFFFF), 0, 0, 1,
-                 1, 0));
+                 ze_filter_key(
+                     ZN_OUTSIDE_PORT, 0, ZE_ISOLATE_NET
+                 ),
+                 ze_filter_key(
+                     8'hFF, 0, 16'hFFFF
+                 ),
+                 0,
+                 0,
+                 1,
+                 1,
+                 0
+                 ));
   drv.tern_write(ZE_FILTER, entry++, tern_data(80'h0, 80'h0, 0, 0, 1, 2, 0));
 endtask
 
@@ -808,8 +857,11 @@ task automatic zonal_egr_read(string path);
   ) == 1) begin
     f = new();
     for (int i = 0; i < len && i < KP_MAX_FRAME; i++) f.data.push_back(frame_buf[i]);
-    if (!$fgets(line, fd) || $sscanf(line, "%d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5],
-                                     v[6], v[7], v[8]) != 9) begin
+    if (!$fgets(
+            line, fd
+        ) || $sscanf(
+            line, "%d %d %d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8]
+        ) != 9) begin
       check(0, {"sidecar line missing or short in ", side});
       break;
     end
@@ -829,16 +881,18 @@ task automatic zonal_egr_read(string path);
 endtask
 
 // the frame a header leaves as: edited header, then the payload from the parse end
-function automatic int fl_rebuild(kmap_out r, kmap_frame f, ref byte unsigned frame_buf[KP_MAX_FRAME]);
+function automatic int fl_rebuild(kmap_out r, kmap_frame f,
+                                  ref byte unsigned frame_buf[KP_MAX_FRAME]);
   int n = 0;
   for (int k = 0; k < r.len; k++) frame_buf[n++] = r.bytes[k];
-  for (int k = r.desc[DSC_PEND_LO+:8]; k < f.data.size() && n < KP_MAX_FRAME; k++) frame_buf[n++] = f.data[k];
+  for (int k = r.desc[DSC_PEND_LO+:8]; k < f.data.size() && n < KP_MAX_FRAME; k++)
+  frame_buf[n++] = f.data[k];
   return n;
 endfunction
 
 // forwarded frames of one pass against the generator's pcap, and written for tshark
-task automatic fl_frames_compare(string label, kmap_out outs[$], kmap_frame frames[$], string want_path,
-                                 string out_path);
+task automatic fl_frames_compare(string label, kmap_out outs[$], kmap_frame frames[$],
+                                 string want_path, string out_path);
   byte unsigned frame_buf[KP_MAX_FRAME];
   byte unsigned want[KP_MAX_FRAME];
   int h_out = kp_open_write(out_path);
@@ -864,13 +918,14 @@ task automatic fl_frames_compare(string label, kmap_out outs[$], kmap_frame fram
     begin
       bit same = (len == n);
       for (int k = 0; k < n && same; k++) if (want[k] != frame_buf[k]) same = 0;
-      check(same, $sformatf("%s: output %0d differs from the generator's expected frame", label, i));
+      check(same, $sformatf("%s: output %0d differs from the generator's expected frame", label, i
+            ));
     end
   end
   if (h_out >= 0) kp_close(h_out);
   if (h_want >= 0) begin
-    check(kp_read(h_want, want, KP_MAX_FRAME, len, ts) == 0,
-          $sformatf("%s: expected pcap holds more frames than were forwarded", label));
+    check(kp_read(h_want, want, KP_MAX_FRAME, len, ts) == 0, $sformatf(
+          "%s: expected pcap holds more frames than were forwarded", label));
     kp_close(h_want);
   end
   check(n_cmp == n_fwd, $sformatf("%s: %0d of %0d forwarded frames compared", label, n_cmp, n_fwd));
@@ -933,8 +988,12 @@ task automatic t_zonal_egr();
   fl_split(PASS_INGRESS, ing);
   fl_split(PASS_EGRESS, egr);
   check(ing.size() == sent.size() && egr.size() == fl_sent.size(), $sformatf(
-        "%0d ingress and %0d egress outputs for %0d and %0d frames", ing.size(), egr.size(), sent.size(),
-        fl_sent.size()));
+        "%0d ingress and %0d egress outputs for %0d and %0d frames",
+        ing.size(),
+        egr.size(),
+        sent.size(),
+        fl_sent.size()
+        ));
   if (STAGES <= ZE_COUNT) begin
     $display("zonal_egr: %0d stages, generator expectations not compared", STAGES);
     return;
@@ -946,16 +1005,32 @@ task automatic t_zonal_egr();
   check(hs >= 0 && fd != 0, "cannot read the ingress expectations");
   foreach (ing[i]) begin
     if (hs < 0 || fd == 0) break;
-    if (kp_side_read(hs, v0, v1, v2, v3) < 4 || !$fgets(line, fd) || $sscanf(line, "%d %h", w[0], w[1]) != 2) begin
+    if (kp_side_read(
+            hs, v0, v1, v2, v3
+        ) < 4 || !$fgets(
+            line, fd
+        ) || $sscanf(
+            line, "%d %h", w[0], w[1]
+        ) != 2) begin
       check(0, $sformatf("ingress expectations end before output %0d", i));
       break;
     end
     n_mark += w[0];
-    check(ing[i].desc[DSC_DROP] == v0[0] && ing[i].desc[DSC_REASON_LO+:8] == v1[7:0] &&
+    check(
+        ing[i].desc[DSC_DROP] == v0[0] && ing[i].desc[DSC_REASON_LO+:8] == v1[7:0] &&
             ing[i].desc[DSC_PORTMAP_LO+:16] == v2[15:0] && ing[i].desc[DSC_QUEUE_LO+:4] == v3[3:0] &&
             ing[i].desc[DSC_EGR] == w[0][0] && ing[i].desc[DSC_BRIDGE_LO+:32] == w[1][31:0],
-          $sformatf("ingress output %0d descriptor %032h, generator drop %0d reason %02h portmap %04h queue %0d egr %0d bridge %08h",
-                    i, ing[i].desc, v0, v1, v2, v3, w[0], w[1]));
+        $sformatf(
+        "ingress output %0d descriptor %032h, generator drop %0d reason %02h portmap %04h queue %0d egr %0d bridge %08h",
+        i,
+        ing[i].desc,
+        v0,
+        v1,
+        v2,
+        v3,
+        w[0],
+        w[1]
+        ));
   end
   if (hs >= 0) kp_close(hs);
   if (fd != 0) $fclose(fd);
@@ -965,26 +1040,42 @@ task automatic t_zonal_egr();
   check(fd != 0, "cannot read the egress expectations");
   foreach (egr[i]) begin
     if (fd == 0) break;
-    if (!$fgets(line, fd) || $sscanf(line, "%d %h %d %d %h", w[0], w[1], w[2], w[3], w[4]) != 5) begin
+    if (!$fgets(
+            line, fd
+        ) || $sscanf(
+            line, "%d %h %d %d %h", w[0], w[1], w[2], w[3], w[4]
+        ) != 5) begin
       check(0, $sformatf("egress expectations end before output %0d", i));
       break;
     end
     f = fl_sent[i];
     n_egr_drop += w[0];
-    check(egr[i].desc[DSC_DROP] == w[0][0] && egr[i].desc[DSC_REASON_LO+:8] == w[1][7:0] &&
+    check(
+        egr[i].desc[DSC_DROP] == w[0][0] && egr[i].desc[DSC_REASON_LO+:8] == w[1][7:0] &&
             egr[i].desc[DSC_QUEUE_LO+:4] == w[2][3:0] && egr[i].desc[DSC_MCAST_LO+:16] == w[3][15:0] &&
             egr[i].desc[DSC_BRIDGE_LO+:32] == w[4][31:0] && !egr[i].desc[DSC_EGR] &&
             egr[i].desc[DSC_PORTMAP_LO+:16] == 0 && egr[i].desc[DSC_INPORT_LO+:8] == f.port[7:0],
-          $sformatf("egress output %0d descriptor %032h, generator drop %0d reason %02h queue %0d qdepth %0d bridge %08h",
-                    i, egr[i].desc, w[0], w[1], w[2], w[3], w[4]));
+        $sformatf(
+        "egress output %0d descriptor %032h, generator drop %0d reason %02h queue %0d qdepth %0d bridge %08h",
+        i,
+        egr[i].desc,
+        w[0],
+        w[1],
+        w[2],
+        w[3],
+        w[4]
+        ));
   end
   if (fd != 0) $fclose(fd);
 
-  fl_frames_compare("ingress", ing, sent, "dv/tests/cases/zonal_expected.pcap", {out_dir, "/zonal_egr_in_out.pcap"});
-  fl_frames_compare("egress", egr, fl_sent, "dv/tests/cases/zonal_egr_expected.pcap",
-                    {out_dir, "/zonal_egr_out.pcap"});
-  $display("zonal_egr: %0d ingress outputs marked, %0d egress headers dropped by the filter", n_mark, n_egr_drop);
-  check(n_mark > 0 && n_egr_drop > 0, "the zonal egress traffic did not reach the mark and the filter");
+  fl_frames_compare("ingress", ing, sent, "dv/tests/cases/zonal_expected.pcap", {
+                    out_dir, "/zonal_egr_in_out.pcap"});
+  fl_frames_compare("egress", egr, fl_sent, "dv/tests/cases/zonal_egr_expected.pcap", {
+                    out_dir, "/zonal_egr_out.pcap"});
+  $display("zonal_egr: %0d ingress outputs marked, %0d egress headers dropped by the filter",
+           n_mark, n_egr_drop);
+  check(n_mark > 0 && n_egr_drop > 0,
+        "the zonal egress traffic did not reach the mark and the filter");
 
   zonal_state_check("dv/tests/cases/zonal_state.txt");
   fl_count_check("dv/tests/cases/zonal_egr_state.txt");
@@ -1017,11 +1108,27 @@ task automatic fl_count_check(string path);
     drv.count_read(stage, index, 0, packets, octets, st);
     km_count_peek(stage, index, peek);
     check({octets, packets} == {peek[3], peek[2], peek[1], peek[0]}, $sformatf(
-          "stage %0d counter %0d reads %0d packets %0d bytes, model %0d packets %0d bytes", stage, index,
-          packets, octets, {peek[1], peek[0]}, {peek[3], peek[2]}));
+          "stage %0d counter %0d reads %0d packets %0d bytes, model %0d packets %0d bytes",
+          stage,
+          index,
+          packets,
+          octets,
+          {
+            peek[1], peek[0]
+          },
+          {
+            peek[3], peek[2]
+          }
+          ));
     check(packets == v0 && octets == v1, $sformatf(
-          "stage %0d counter %0d reads %0d packets %0d bytes, generator %0d %0d", stage, index, packets,
-          octets, v0, v1));
+          "stage %0d counter %0d reads %0d packets %0d bytes, generator %0d %0d",
+          stage,
+          index,
+          packets,
+          octets,
+          v0,
+          v1
+          ));
     n++;
   end
   $fclose(fd);
