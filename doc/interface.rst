@@ -4,8 +4,9 @@ Kitchener-MAP interface specification
 Kitchener-MAP is a match-action pipeline that takes up to the first 128 bytes
 of each frame as a header, parses it into a packet header vector (PHV), runs it
 through eight stages of exact-match tables and actions, and emits the edited
-header with a 128-bit descriptor. Everything runs on one clock, ``clk``, and
-one active-low asynchronous reset, ``rst_n``. This document specifies what is
+header with a 128-bit descriptor. A second input returns headers from the
+traffic manager for an egress pass through the same stages. Everything runs on
+one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. This document specifies what is
 seen at the ports and in the registers, completely enough to write a reference
 model and tests from. Where two requests can meet on one address or resource,
 the outcome is given, or the order is stated to be free.
@@ -50,6 +51,27 @@ Ports
      - 88
      - ingress port ``[7:0]``, frame length in bytes ``[23:8]``,
        timestamp in ns ``[87:24]``, sampled on the first beat
+   * - ``s_axis_egr_tvalid``, ``s_axis_egr_tready``
+     - in, out
+     - 1
+     - egress pass input handshake
+   * - ``s_axis_egr_tdata``
+     - in
+     - 512
+     - header bytes, as ``s_axis_tdata``
+   * - ``s_axis_egr_tkeep``
+     - in
+     - 64
+     - valid bytes, contiguous from byte 0
+   * - ``s_axis_egr_tlast``
+     - in
+     - 1
+     - last beat of a header
+   * - ``s_axis_egr_tuser``
+     - in
+     - 192
+     - queue and frame fields from the traffic manager (see `Egress input`_),
+       sampled on the first beat
    * - ``m_axis_tvalid``, ``m_axis_tready``
      - out, in
      - 1
@@ -91,45 +113,170 @@ Header input
 A header is one or two beats. Header byte ``i`` is in beat ``i/64`` at lane
 ``i%64``. The window length is the number of bytes kept in its beats, at most
 128. The frame length in ``tuser`` is the length of the whole frame, and may be
-larger than the window.
+larger than the window. The ingress input ``s_axis_*`` and the egress input
+``s_axis_egr_*`` follow the same beat rules, each with its own state.
 
 The block runs in two-cycle slots, an even and an odd cycle. A header's first
 beat is accepted only in an even cycle and its second beat must be presented in
-the cycle after it. ``s_axis_tready`` is high in an even cycle unless one of the
-following holds, and then that slot accepts no header:
+the cycle after it. A slot is open unless one of the following holds, and then
+it accepts no header on either input:
 
 - the block is in reset or the memory initialization sweep has not ended;
 - the output is held (see `Flow control`_);
 - the previous slot accepted a header with
-  ``min(window length, PRS_PACE.max_parse) + PRS_PACE.max_growth > 128``;
+  ``min(window length, PRS_PACE.max_parse) + PRS_PACE.max_growth > 128``,
+  taken from ``PRS_PACE`` of that header's own pass and epoch;
 - the slot is one of the five empty slots of a commit that changes a memory
   unit role (see `Program and commit`_);
 - a register, meter or counter command has found no free slot in its stage
   within 64 slots, and this is the first slot after its request that would
-  otherwise accept a header (see `Ordered operations`_).
+  otherwise be open (see `Ordered operations`_).
 
-``s_axis_tready`` is high in the odd cycle after a first beat without
-``tlast``. If ``s_axis_tvalid`` is low in that cycle, the header is dropped
-with reason ``GAP``, and its later beats are accepted and discarded until
-``tlast``, in every cycle that is not held. Beats after the second beat of a
-header are likewise accepted and discarded until ``tlast``, and the header
-goes on with its first 128 bytes. ``s_axis_tready`` is low in every other odd
-cycle.
+In the even cycle of an open slot, the ``tready`` of the input that holds the
+grant is high and that of the other input is low (see `Arbitration`_). A
+held cycle is not part of any slot, and the slot goes on in the next cycle
+that is not held.
+
+An input's ``tready`` is high in the odd cycle after its first beat without
+``tlast``. If its ``tvalid`` is low in that cycle, the header is dropped
+with reason ``GAP``, and the later beats of that input are accepted and
+discarded until ``tlast``, in every cycle that is not held. Beats after the
+second beat of a header are likewise accepted and discarded until ``tlast``,
+and the header goes on with its first 128 bytes. While an input discards, its
+``tready`` is high in every cycle that is not held, even and odd, and no
+first beat is taken from it. Its ``tready`` is low in every other odd cycle.
+
+Egress input
+~~~~~~~~~~~~
+
+The egress input takes headers of frames that the traffic manager has queued
+and now dequeues for the egress pass. Its ``tdata``, ``tkeep`` and ``tlast``
+are those of the ingress input. Its ``tuser`` is sampled on the first beat.
+
+.. list-table:: ``s_axis_egr_tuser``
+   :header-rows: 1
+
+   * - bits
+     - field
+     - description
+   * - ``[7:0]``
+     - eport
+     - egress port of the frame
+   * - ``[23:8]``
+     - flen
+     - frame length in bytes
+   * - ``[87:24]``
+     - ts
+     - dequeue timestamp in ns
+   * - ``[95:88]``
+     - iport
+     - ingress port of the frame
+   * - ``[103:96]``
+     - queue
+     - queue the frame was dequeued from. Programs use the low four bits,
+       as the descriptor's queue field does
+   * - ``[119:104]``
+     - qdepth
+     - queue depth, in the traffic manager's own units
+   * - ``[151:120]``
+     - qdelay
+     - time the frame spent in the queue, in ns
+   * - ``[152]``
+     - iepoch
+     - epoch bit of the frame's ingress pass (descriptor bit 39)
+   * - ``[159:153]``
+     - 
+     - ignored
+   * - ``[191:160]``
+     - bridge
+     - bridged metadata, the descriptor bridge field of the frame's ingress
+       pass
+
+For an egress-pass header, the frame length, the dequeue timestamp and the
+ingress port take the place of the ingress ``tuser`` fields wherever this
+document uses them: the ``RUNT`` check, the meters, the counters' byte count,
+the stateful timestamp operand, the metadata bytes 0 to 10 and the
+descriptor's inport. The other egress fields reach a program only through the
+metadata bytes of the field map (see `Parser`_).
+
+Arbitration
+~~~~~~~~~~~
+
+Both inputs feed one slot sequence. A registered weighted round robin decides
+which input may present a first beat in each even cycle. Its state is reset to
+the values given below.
+
+.. list-table:: Arbiter state
+   :header-rows: 1
+
+   * - state
+     - reset
+     - description
+   * - grant
+     - ingress
+     - input whose ``tready`` may be high in the next even cycle
+   * - last
+     - ingress
+     - input that took the last accepted first beat
+   * - turn
+     - ingress
+     - input that used the latest grant
+   * - run
+     - 0
+     - grants used in a row by ``turn``, 1 to 15, saturating at 15
+
+The weights ``w(ingress)`` and ``w(egress)`` are the fields of ``ARB``, a
+weight of 0 acting as 1. They are not part of the program and have no epoch.
+
+An input is *waiting* in an odd cycle when its ``tvalid`` is high in that
+cycle (a first beat held, or the last beat of its current header) and it will
+not be discarding late beats in the next cycle. At the end of every odd cycle
+that is not held, grant is loaded as follows:
+
+1. If exactly one input is waiting, grant becomes that input.
+2. If neither is waiting, grant becomes last.
+3. If both are waiting, grant becomes turn if ``run < w(turn)``, and the other
+   input otherwise.
+
+In the even cycle of every open slot the granted input uses one grant,
+whether it presents a first beat or not. If it is turn, run counts up,
+saturating at 15. Otherwise turn becomes the granted input and run becomes 1.
+A granted input that does not present a first beat, or that is still
+discarding late beats, leaves the slot empty. A slot that is not open, and a
+held cycle, use no grant and leave turn and run unchanged. grant is loaded at
+the end of every odd cycle that is not held, also in a slot that is not open
+and during the initialization sweep.
+
+With both inputs saturated, the accepted slots therefore go in rounds of
+``w(ingress)`` ingress headers and ``w(egress)`` egress headers (7 and 1 after
+reset). A single active input is granted every open slot, also when its
+source raises ``tvalid`` only in the cycle after each handshake, because last
+keeps the grant with it while the other input is idle.
+
+A grant decision made after the write response of an ``ARB`` write uses the
+new weights. A decision between the write's address handshake and its
+response may use the old or the new weights.
+
+Each ``tready`` is a function of registers only, so no logic path runs from
+either ``tvalid`` to either ``tready``.
 
 Output and latency
 ~~~~~~~~~~~~~~~~~~
 
-Every accepted header leaves exactly once, in arrival order. An edited header
-of ``n`` bytes leaves in ``max(1, ceil(n/64))`` beats, the last one with
-``tlast``. A dropped header leaves as one beat with ``tkeep`` zero and
-``tlast`` set. ``m_axis`` follows the AXI4-Stream rules: once
-``m_axis_tvalid`` is high, the beat is held until ``m_axis_tready``.
+The headers accepted on both inputs form one sequence in the order of their
+first beats, and arrival order in this document means the order of that
+sequence. Every accepted header leaves exactly once, in arrival order, on the
+one output. An edited header of ``n`` bytes leaves in ``max(1, ceil(n/64))``
+beats, the last one with ``tlast``. A dropped header leaves as one beat with
+``tkeep`` zero and ``tlast`` set. ``m_axis`` follows the AXI4-Stream rules:
+once ``m_axis_tvalid`` is high, the beat is held until ``m_axis_tready``.
 
 The latency from the cycle in which the first input beat is accepted to the
 cycle in which ``m_axis_tvalid`` first presents that header's first beat is
-130 cycles for every header and every program, when ``m_axis_tready`` has not
-held the pipeline in between. Under backpressure a header also waits for the
-beats buffered ahead of it.
+130 cycles for every header of either pass and every program, when
+``m_axis_tready`` has not held the pipeline in between. Under backpressure a
+header also waits for the beats buffered ahead of it. The traffic manager must
+not use that backpressure for a port (see `Rules for the traffic manager`_).
 
 Descriptor
 ~~~~~~~~~~
@@ -169,20 +316,32 @@ Descriptor
      - signed header length change, edited length minus parse end offset
    * - ``[71:64]``
      - inport
-     - ingress port from the input ``tuser``
+     - ingress port from the input ``tuser`` (``iport`` on the egress input)
    * - ``[79:72]``
      - outlen
      - edited header length in bytes
    * - ``[87:80]``
      - pend
      - parse end offset, where the payload splice starts
-   * - ``[127:88]``
+   * - ``[88]``
+     - pass
+     - 0 for a header of the ingress input, 1 for one of the egress input
+   * - ``[89]``
+     - egr
+     - bit 2 of the container named by ``DEP_DSC_FLAGS``, the request for an
+       egress pass of the frame
+   * - ``[95:90]``
      - 
      - zero
+   * - ``[127:96]``
+     - bridge
+     - the 32-bit container named by ``DEP_DSC_BRIDGE``, metadata for the
+       frame's egress pass
 
-A container field whose select register is not enabled reads as zero. A
-dropped header's descriptor carries drop, reason, error, epoch, inport and pend.
-Its other fields are zero.
+The container selects are those of the header's own pass and epoch. A
+container field whose select register is not enabled reads as zero. A
+dropped header's descriptor carries drop, reason, error, epoch, pass, inport
+and pend. Its other fields are zero, egr and bridge included.
 
 .. list-table:: Drop reasons
    :header-rows: 1
@@ -219,9 +378,10 @@ bits and ``W0`` to ``W31`` of 32 bits, 224 bytes in all. Containers are numbered
 is numbered for the key crossbar as follows. ``Bk`` is byte ``k``. ``Hk`` is
 bytes ``32+2k`` (low) and ``33+2k`` (high). ``Wk`` is bytes ``96+4k`` (low) to
 ``99+4k`` (high). Beside the containers travel 32 header valid bits and the
-intrinsic metadata (ingress port, frame length, timestamp, epoch, next-table
-number, drop state, parse end offset, the received IPv4 sum and the error
-flag).
+intrinsic metadata (ingress port, frame length, timestamp, epoch, pass,
+next-table number, drop state, parse end offset, the received IPv4 sum and the
+error flag). The pass is 0 for a header of the ingress input and 1 for one of
+the egress input.
 
 Parser
 ------
@@ -232,7 +392,8 @@ fills the containers. A header number ``h`` (0 to 31) has the fixed length
 
 Each step has a state (8 bits), a position ``pos`` and a lookahead offset
 ``la``, both in bytes. The first step starts with ``PRS_START.state``, ``pos``
-0 and ``PRS_START.la``. A step forms the key ``{state, lookahead}``, where the
+0 and ``PRS_START.la``, from ``PRS_START`` of the header's own pass and epoch.
+The parser entries, header lengths and field map are shared by both passes. A step forms the key ``{state, lookahead}``, where the
 lookahead is the four window bytes at ``pos+la`` to ``pos+la+3``, the first of
 them in bits ``[31:24]``. A byte outside the window reads as zero. The step
 compares the key with its 32 parser entries, and the lowest-numbered valid
@@ -257,9 +418,42 @@ Extraction then sets every container ``c`` from its field map entry
 valid, the container is zero. With ``meta`` clear, the container takes the
 bytes at ``start(hdr) + off`` onward, the first byte as the most significant,
 and bytes outside the window read as zero. With ``meta`` set, it takes the
-metadata bytes at ``off`` onward in the same way, from this 16-byte list:
-ingress port (byte 0), frame length (bytes 1 and 2, most significant first),
-timestamp (bytes 3 to 10, most significant first), zero (bytes 11 to 15).
+metadata bytes at ``off`` onward in the same way, from the 32-byte list below,
+and bytes past 31 read as zero. A field of several bytes is stored with its
+most significant byte at the lowest byte number. Bytes 11 to 24 are zero for
+a header of the ingress input.
+
+.. list-table:: Metadata bytes
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0
+     - ingress port
+   * - 1, 2
+     - frame length
+   * - 3 to 10
+     - timestamp (the dequeue timestamp for the egress pass)
+   * - 11
+     - egress port, ``eport``
+   * - 12
+     - queue, ``queue``
+   * - 13, 14
+     - queue depth, ``qdepth``
+   * - 15 to 18
+     - queue delay, ``qdelay``
+   * - 19 to 22
+     - bridged metadata, ``bridge``
+   * - 23
+     - ingress epoch ``iepoch`` in bit 0, bits 7 to 1 zero
+   * - 24
+     - pass in bit 0, bits 7 to 1 zero
+   * - 25 to 31
+     - zero
+
+For example, a 32-bit container with ``meta`` set and ``off`` 19 receives the
+bridged metadata exactly as ``s_axis_egr_tuser[191:160]``, and a 16-bit
+container at ``off`` 23 receives ``iepoch`` in bit 8 and the pass in bit 0.
 
 The first valid header in parse order whose bit is set in ``PRS_IPV4`` is the
 IPv4 header. The parser records its number and the one's complement sum of its
@@ -268,15 +462,19 @@ the checksum. The last byte of an odd length forms a word with a zero low byte,
 here and in the deparser's sum.
 
 Every header leaves the parser with the next-table number
-``PRS_START.first``.
+``PRS_START.first`` of its own pass and epoch.
 
 Stages
 ------
 
-Stage ``s`` (0 to 7) works on the PHV as the previous stage left it. It is
-*active* for a header that is not dropped, when ``SEQ_CTRL.bypass`` is clear
-and the next-table number is at most ``s``. An inactive stage changes nothing.
-An active stage does the following.
+Stage ``s`` (0 to 7) works on the PHV as the previous stage left it. A header
+uses the sequencer registers (``SEQ_*``, offsets 0x100 to 0x1FF) of its own
+pass and epoch, and every other register, table and memory of the stage is
+shared by both passes. The stage is *active* for a header that is not dropped,
+when ``SEQ_CTRL.bypass`` of the header's pass is clear and the next-table
+number is at most ``s``. An inactive stage changes nothing. A stage bypassed
+for a header's pass keeps its clocks gated for that header as a bypassed stage
+does (see `Activity counters`_). An active stage does the following.
 
 Gateway
 ~~~~~~~
@@ -821,7 +1019,7 @@ header accepted after ``STATUS.cmd_done`` has been set. Where in that window is
 free, and software that needs a header counted waits for it to leave before
 reading. A register, meter or counter command enters its stage's pipeline in a
 slot whose header does not use that memory. When no such slot comes within 64
-slots, the input accepts no header in one slot to make one, so the command
+slots, neither input accepts a header in one slot to make one, so the command
 completes within 160 slots that are not held. A ternary entry write takes
 effect at the end of an odd cycle that is not held, so no lookup compares with
 one entry and selects the result of another.
@@ -847,7 +1045,10 @@ arrived wrong therefore stays wrong.
 
 The header is dropped as ``OVERSIZE`` if the edited length exceeds 160 bytes.
 It is a program drop when ``DEP_DSC_FLAGS`` is enabled and bit 0 of its
-container is set, with the reason from ``DEP_DSC_REASON`` or ``PROGRAM``. A
+container is set, with the reason from ``DEP_DSC_REASON`` or ``PROGRAM``. The
+deparser's ``DEP_DSC_*`` selects are those of the header's own pass and epoch,
+and ``DEP_CTRL``, ``DEP_ORDER``, the field map and the header lengths are
+shared by both passes. A
 parser reason takes precedence over ``OVERSIZE``, and that over a program
 drop.
 
@@ -859,6 +1060,38 @@ header, the whole pipeline from the input to the deparser is held for that
 cycle. A held cycle changes no pipeline state, accesses no memory and accepts
 no input beat. The output buffer holds two headers of up to three beats each,
 so headers are never lost to backpressure. Bytes outside ``tkeep`` are zero.
+
+Rules for the traffic manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hold stops both passes and both inputs, so ``m_axis_tready`` must never
+carry the backpressure of one egress port, for headers of either pass. A port
+paused by flow control or a closed transmission gate would otherwise stop the
+ingress pass of every port for as long as the pause lasts. The traffic
+manager that consumes ``m_axis`` must follow two rules:
+
+- It drops an ingress-pass header (descriptor pass 0) that it cannot buffer,
+  rather than lowering ``m_axis_tready``.
+- It dequeues a frame for the egress pass only against transmit credit of its
+  port that covers the frame and every frame of that port already presented
+  on ``s_axis_egr`` and not yet taken from ``m_axis``, which is at most the
+  headers within the 130-cycle latency and the two headers of the output
+  buffer. An egress-pass header (descriptor pass 1) can therefore always be
+  taken when it leaves.
+
+The block never waits on ``s_axis_egr`` to free its output.
+
+The egress pass of a frame can run under a newer program than its ingress
+pass, because a commit can flip the epoch while the frame waits in a queue.
+The ``iepoch`` field returns the epoch of the ingress pass, and metadata byte
+23 gives it to the egress program. A commit that changes the layout of the
+bridged metadata (the ingress program's ``DEP_DSC_BRIDGE`` container and what
+it holds) must keep the old layout readable by the new egress program for
+frames whose ``iepoch`` names the old epoch, or the new egress program must
+drop those frames. The bit tells only two programs apart, so a frame that
+waits in a queue across two such commits carries the epoch bit of the newest
+program. Software must let the frames of the older layout leave the queues
+before it commits a second layout change.
 
 Program and commit
 ------------------
@@ -873,9 +1106,10 @@ entries and memory unit words are not versioned.
 
 Writing 1 to ``COMMIT`` starts a commit and sets ``STATUS.commit_busy``. Once
 every indirect command accepted before it has completed, the active epoch flips
-at the next input slot. Headers accepted in or after that slot carry the new
-epoch. If the two epochs give any memory unit of any stage a different role,
-the five slots starting with the flip slot accept no header. When the last
+at the next input slot. Headers accepted in or after that slot, on either
+input, carry the new epoch. If the two epochs give any memory unit of any
+stage a different role, the five slots starting with the flip slot accept no
+header. When the last
 header of the old epoch has left, the new program is copied into the shadow,
 and then ``STATUS.commit_busy`` clears and ``IRQ_STATUS.commit`` is set.
 
@@ -883,6 +1117,43 @@ While ``STATUS.commit_busy`` is set, a write to ``COMMIT``, a write to a shadow
 program register and an indirect command are refused with ``SLVERR``, and set
 ``STATUS.commit_refused``, ``STATUS.write_refused`` or
 ``STATUS.cmd_refused``. A refused write changes nothing.
+
+Passes
+~~~~~~
+
+Some program registers exist once per pass in each epoch, and a header uses
+the copy of its own pass in its own epoch. They are listed below. Every other
+program register, the parser entries and the instruction words exist once per
+epoch and serve both passes.
+
+.. list-table:: Registers with one copy per pass
+   :header-rows: 1
+
+   * - region
+     - offsets
+     - registers
+   * - parser
+     - 0x000, 0x004
+     - ``PRS_START``, ``PRS_PACE``
+   * - deparser
+     - 0x080 to 0x094
+     - ``DEP_DSC_PORT``, ``DEP_DSC_MCAST``, ``DEP_DSC_QUEUE``,
+       ``DEP_DSC_FLAGS``, ``DEP_DSC_REASON``, ``DEP_DSC_BRIDGE``
+   * - each stage
+     - 0x100 to 0x1FF
+     - ``SEQ_CTRL``, ``SEQ_GW_MODE``, ``SEQ_GW0_SEL``, ``SEQ_GW0_MASK``,
+       ``SEQ_GW0_CONST``, ``SEQ_GW1_SEL``, ``SEQ_GW1_MASK``,
+       ``SEQ_GW1_CONST``, ``SEQ_DEF_CTL``, ``SEQ_IDX``, ``SEQ_DEF_INSTR``,
+       ``SEQ_DEF_AD``
+
+A control-plane read or write of one of these registers, in the shadow or the
+active view, reaches the copy of the pass that ``PASS`` selects when the
+access is served. An access served after a write to ``PASS`` uses the new
+value. Every other register ignores ``PASS``. Both copies reset to the reset
+values of the register table, so after reset every stage is bypassed for both
+passes. A commit flips both passes together, and its copy into the shadow
+copies both. A program written for the ingress pass alone leaves every stage
+bypassed for the egress pass.
 
 Indirect table access
 ---------------------
@@ -1098,7 +1369,7 @@ same cycle changes can therefore return the old or the new value.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010100
    * - 0x008
      - ``STATUS``
      - RO, W1C
@@ -1115,6 +1386,16 @@ same cycle changes can therefore return the old or the new value.
      - ``CMD``
      - RW
      - indirect command, reads the last one accepted
+   * - 0x018
+     - ``PASS``
+     - RW
+     - ``[0]`` pass of the per-pass program registers that control-plane
+       accesses reach, 0 ingress, 1 egress (see `Passes`_)
+   * - 0x01C
+     - ``ARB``
+     - RW
+     - arbitration weights, ``[3:0]`` ingress (resets to 7), ``[11:8]``
+       egress (resets to 1), 0 acting as 1 (see `Arbitration`_)
    * - 0x040 to 0x09C
      - ``STAGING0`` to ``STAGING23``
      - RW
@@ -1149,7 +1430,7 @@ same cycle changes can therefore return the old or the new value.
    * - 0x220
      - ``PKT_IN``
      - RO
-     - headers accepted, wrapping
+     - headers accepted on both inputs, wrapping
    * - 0x224
      - ``PKT_OUT``
      - RO
@@ -1158,6 +1439,10 @@ same cycle changes can therefore return the old or the new value.
      - ``PKT_DROP``
      - RO
      - headers emitted with the drop flag, wrapping
+   * - 0x22C
+     - ``PKT_EGR``
+     - RO
+     - headers accepted on the egress input, wrapping
 
 A read of an unmapped address returns zero with ``SLVERR``, and a write to one,
 or to an active view or a read-only register, is answered with ``SLVERR`` and
@@ -1172,10 +1457,10 @@ to 15 mean unused.
      - description
    * - 0x000
      - ``PRS_START``
-     - ``[7:0]`` state, ``[15:8]`` la, ``[19:16]`` first
+     - ``[7:0]`` state, ``[15:8]`` la, ``[19:16]`` first, one copy per pass
    * - 0x004
      - ``PRS_PACE``
-     - ``[7:0]`` max_growth, ``[15:8]`` max_parse (bytes)
+     - ``[7:0]`` max_growth, ``[15:8]`` max_parse (bytes), one copy per pass
    * - 0x008
      - ``PRS_IPV4``
      - header numbers that are IPv4, one bit each
@@ -1185,6 +1470,8 @@ to 15 mean unused.
    * - 0x100 to 0x27C
      - ``PRS_FMAP[c]``
      - ``[0]`` en, ``[1]`` meta, ``[6:2]`` hdr, ``[14:8]`` off
+
+``DEP_DSC_PORT`` to ``DEP_DSC_BRIDGE`` have one copy per pass.
 
 .. list-table:: Deparser program
    :header-rows: 1
@@ -1209,10 +1496,17 @@ to 15 mean unused.
      - ``[7]`` en, ``[4:0]`` 8-bit container
    * - 0x08C
      - ``DEP_DSC_FLAGS``
-     - ``[7]`` en, ``[4:0]`` 8-bit container, bit 0 drop, bit 1 mirror
+     - ``[7]`` en, ``[4:0]`` 8-bit container, bit 0 drop, bit 1 mirror, bit
+       2 egr
    * - 0x090
      - ``DEP_DSC_REASON``
      - ``[7]`` en, ``[4:0]`` 8-bit container
+   * - 0x094
+     - ``DEP_DSC_BRIDGE``
+     - ``[7]`` en, ``[4:0]`` 32-bit container
+
+The stage registers at offsets 0x100 to 0x1FF (``SEQ_*``) have one copy per
+pass.
 
 .. list-table:: Stage program
    :header-rows: 1
@@ -1317,10 +1611,14 @@ swept with zero words, which are invalid entries with correct check bits. The
 sweep takes the same number of cycles after every reset, and
 ``STATUS.sweep_done`` sets when it ends. A ``CMD`` write is refused if its
 address handshake falls before the cycle in which the sweep ends, and the
-sweep refuses none from that cycle on. ``s_axis_tready`` stays low until three
-cycles after that cycle and rises first in it. The sweep ends in the second
-cycle of a slot, so the input opens one whole slot after the slot in which the
-command path opens.
+sweep refuses none from that cycle on. ``s_axis_tready`` and
+``s_axis_egr_tready`` stay low until three cycles after that cycle. That cycle
+is the even cycle of the first open slot, and the input that holds the grant
+has its ``tready`` high in it and can deliver a first beat there. The grant
+follows the rules of `Arbitration`_ through the sweep, so it is the egress
+input if only that input was waiting in the cycle before, and the ingress
+input otherwise. The sweep ends in the second cycle of a slot, so the inputs
+open one whole slot after the slot in which the command path opens.
 
 Memory enables
 --------------
@@ -1419,7 +1717,8 @@ including the stage output register, belongs to bank 0, which has one clock
 gate per slot register. ``PWR_OPEN[0]`` counts the cycles in which any of
 them is open. A bank is gated in every cycle in which none of its registers
 can change, and a bypassed stage keeps banks 1 to 4 and 6 gated while headers
-pass through it, so their open counts do not advance. ``PWR_OPEN[7]`` is not
+pass through it, so their open counts do not advance. A stage that is bypassed
+for one pass only does so for the headers of that pass. ``PWR_OPEN[7]`` is not
 itself in bank 7. It counts the cycles in which another activity counter of
 the stage changes or is cleared, so a stage that receives no header and no
 access keeps every count, ``PWR_OPEN[7]`` included, unchanged. An access is a
