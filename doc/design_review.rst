@@ -9,7 +9,9 @@ does not exist yet. The plan of the ternary, stateful, meter, counter and power
 features was reviewed the same way before their design, which gave the cases
 N1 to N19. The plan changes of the open counts, operand isolation, memory
 clock gates and early stateful operands were read the same way after their
-first design pass, which gave the cases P1 to P7.
+first design pass, which gave the cases P1 to P7. The egress pass, a second
+input that shares the slots and stages, was reviewed the same way before its
+design, which gave the cases E1 to E5.
 
 .. list-table::
    :header-rows: 1
@@ -365,3 +367,69 @@ first design pass, which gave the cases P1 to P7.
      - low
      - The cycle-8 picks are gated by the issue flag.
      - ``a_pick_quiet`` of ``kmap_sfu_alu_sva``.
+   * - E1
+     - Every queued frame came back for the egress pass. At the ports' worst
+       case of 41.7 million 64-byte frames a second the slots would have had
+       to carry 83 million headers a second against 48 million, and at equal
+       weights the ingress input got 24 million slots a second, so the
+       ingress buffer lost 42% of the frames.
+     - high
+     - The ingress program marks the frames that need an egress pass with the
+       descriptor's ``egr`` flag, and only those come back. The arbitration
+       weights reset to 7 ingress and 1 egress grants, and a mixed-load
+       target at the ports' worst case was added.
+     - ``egr_mixed``: ingress offered at 41.7 million headers a second with
+       one in eight marked, every marked header returned on the egress
+       input, 20,000 ingress headers at weights 7 and 1, every header of both
+       passes checked against the model and the backlog of each input
+       bounded.
+   * - E2
+     - A commit under traffic moved the bridged metadata from bits
+       ``[11:0]`` to ``[27:16]`` of its container. Frames queued in the
+       traffic manager had passed ingress under the old program, and their
+       egress headers ran the new one and read the wrong bits.
+     - medium
+     - The egress input returns the epoch bit of the ingress pass, and
+       metadata byte 23 carries it to the program. The interface
+       specification requires a commit that changes the bridge layout to
+       keep the old layout readable or to drop such frames by their epoch.
+     - ``egr_commit``: a commit under mixed traffic that changes the bridge
+       layout, with egress headers of the old epoch arriving after the flip,
+       checked against the model. The rule itself is stated in the interface
+       specification (Rules for the traffic manager) and is not a test.
+   * - E3
+     - A port paused by flow control, or behind a closed transmission gate,
+       lowered ``m_axis_tready`` for its egress-pass headers, and the global
+       hold stopped the ingress pass of every port for the length of the
+       pause.
+     - medium
+     - The interface specification gives the traffic manager a rule for each
+       pass. It drops an ingress-pass header it cannot buffer, and dequeues a
+       frame for the egress pass only against transmit credit that covers the
+       pipeline latency and the output buffer, so an egress-pass header is
+       always taken.
+     - The rule is stated in the interface specification (Rules for the
+       traffic manager). ``egr_hold`` runs output hold with mixed traffic of
+       both passes and checks every header against the model.
+   * - E4
+     - An egress-only source that raised ``tvalid`` one cycle after each
+       handshake. In the odd cycle neither input was waiting, the grant fell
+       back to ingress, and the egress input got one header every four
+       cycles.
+     - medium
+     - With neither input waiting, the grant stays with the input that took
+       the last accepted first beat (ingress after reset).
+     - ``egr_throughput``: egress-only traffic at one header every two
+       cycles from an eager source and from one that raises ``tvalid`` a
+       cycle after each handshake, and the same for ingress-only traffic.
+   * - E5
+     - The saturation target said that no slot is empty while an input
+       waits, but the pacing slot after a long header and the slot withheld
+       for an ordered operation are empty by design, so the test would have
+       failed or been rewritten from its results.
+     - low
+     - The target excepts the slots that are closed for one of the existing
+       reasons, and a closed slot uses no grant.
+     - ``egr_saturate``: both inputs saturated, with long headers and counter
+       reads, checking that the shares equal the weights exactly over every
+       full round and that no other slot is empty.
