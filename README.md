@@ -6,23 +6,25 @@ a 512-bit AXI4-Stream, parses them into a 1,792-bit packet header vector, runs
 the vector through eight stages of exact and ternary tables, VLIW actions,
 stateful ALUs, meters and counters, and
 emits the edited header with a 128-bit descriptor, at one header every two
-cycles and a fixed latency (see Measured results). A 32-bit AXI4-Lite port programs it.
-The RTL is Verilog-2005 for IHP SG13G2 at 96 MHz.
+cycles and a fixed latency (see Measured results). A second 512-bit input
+returns queued headers from the traffic manager for an egress pass through the
+same stages. A 32-bit AXI4-Lite port programs it. The RTL is Verilog-2005 for
+IHP SG13G2 at 96 MHz.
 
 ```
-              +------------------------------ kmap_csr <--- s_axil (AXI4-Lite)
-              |  program, table access,           |
-              |  commit, errors, irq              +---> irq
-              v
- s_axis --> kmap_prs --> stage 0 --> ... --> stage 7 --> kmap_dep --> m_axis
- (512-bit)  8 parse      kmap_kx   key crossbar, CRC     emit, checksum,
-            steps,       kmap_em   8 x 512-word units    descriptor,
-            extraction   kmap_tcam 2 x 64 ternary        output buffer
-                         kmap_seq  gateway, resolution   and hold
-                         kmap_act  VLIW, instruction mem
-                         kmap_sfu  2 stateful ALUs
-                         kmap_mtr  meters, counters
-                         kmap_pwr  clock gates, activity
+                 +--------------------------- kmap_csr <--- s_axil (AXI4-Lite)
+                 |  program, table access,        |
+                 |  commit, errors, irq           +---> irq
+                 v
+ s_axis -----> kmap_prs --> stage 0 --> ... --> stage 7 --> kmap_dep --> m_axis
+ (ingress)     arbiter,     kmap_kx   key crossbar, CRC     emit, checksum,
+ s_axis_egr -> 8 parse      kmap_em   8 x 512-word units    descriptor,
+ (egress)      steps,       kmap_tcam 2 x 64 ternary        output buffer
+               extraction   kmap_seq  gateway, resolution   and hold
+                            kmap_act  VLIW, instruction mem
+                            kmap_sfu  2 stateful ALUs
+                            kmap_mtr  meters, counters
+                            kmap_pwr  clock gates, activity
 ```
 
 ## Features
@@ -45,6 +47,15 @@ The RTL is Verilog-2005 for IHP SG13G2 at 96 MHz.
   checksum, length delta and descriptor.
 - Two program epochs with commit between two headers, SECDED on every SRAM word
   with error counters, log and interrupt.
+- Egress pass: a second header input, whose headers share the slots and
+  stages with the ingress headers under a weighted round robin (7 to 1 after
+  reset, set in `ARB`). Its `tuser` brings the egress port, queue, queue depth
+  and delay, the ingress epoch and 32 bits of bridged metadata, which programs
+  read through the field map. The start state, pacing, stage sequencer
+  programs and descriptor selects have one copy per pass, and the descriptor
+  gains the pass, an `egr` flag that marks a frame for its egress pass, and a
+  32-bit bridge field. Both passes leave on the one output in acceptance
+  order with the same fixed latency.
 - Clock gates in eight banks per stage (the carriage with one gate per slot
   register, the activity counters with one gate per counter) and two each in
   the parser and deparser, opened only by the loads of their registers, so a
