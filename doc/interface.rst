@@ -1073,11 +1073,11 @@ manager that consumes ``m_axis`` must follow two rules:
 - It drops an ingress-pass header (descriptor pass 0) that it cannot buffer,
   rather than lowering ``m_axis_tready``.
 - It dequeues a frame for the egress pass only against transmit credit of its
-  port that covers the frame and every frame of that port already presented
-  on ``s_axis_egr`` and not yet taken from ``m_axis``, which is at most the
+  port. The credit must cover the frame and every frame of that port already
+  presented on ``s_axis_egr`` and not yet taken from ``m_axis``, that is the
   headers within the 130-cycle latency and the two headers of the output
-  buffer. An egress-pass header (descriptor pass 1) can therefore always be
-  taken when it leaves.
+  buffer. An egress-pass header (descriptor pass 1) can then always be taken
+  when it leaves.
 
 The block never waits on ``s_axis_egr`` to free its output.
 
@@ -1109,9 +1109,9 @@ every indirect command accepted before it has completed, the active epoch flips
 at the next input slot. Headers accepted in or after that slot, on either
 input, carry the new epoch. If the two epochs give any memory unit of any
 stage a different role, the five slots starting with the flip slot accept no
-header. When the last
-header of the old epoch has left, the new program is copied into the shadow,
-and then ``STATUS.commit_busy`` clears and ``IRQ_STATUS.commit`` is set.
+header. When the last header of the old epoch has left, the new program is
+copied into the shadow, and then ``STATUS.commit_busy`` clears and
+``IRQ_STATUS.commit`` is set.
 
 While ``STATUS.commit_busy`` is set, a write to ``COMMIT``, a write to a shadow
 program register and an indirect command are refused with ``SLVERR``, and set
