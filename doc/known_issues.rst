@@ -53,6 +53,14 @@ Features
    * - clock gate test enable
      - Every ``kmap_icg`` instance ties ``icg_test_en`` low, because the top
        has no scan enable. A scan insertion must connect it.
+   * - ingress epoch of the egress pass
+     - ``iepoch`` on the egress input is one bit, so it tells apart only the
+       two latest programs. A frame that waits in the traffic manager across
+       two commits that change the bridge layout carries the bit of the
+       newest program and is read with the wrong layout. The interface
+       specification (Rules for the traffic manager) makes software let such
+       frames leave the queues before a second layout change. No test holds
+       a frame across two commits.
 
 Targets
 -------
