@@ -18,7 +18,7 @@ Hierarchy
      u_csr        kmap_csr
      u_prs        kmap_prs
        u_slot     kmap_slot
-       u_cfg      kmap_prs_cfg   (program: kmap_prog_bank, kmap_prs_map)
+       u_cfg      kmap_prs_cfg   (program: kmap_prog_bank per pass and shared, kmap_prs_map)
        u_pwr      kmap_pwr       (two banks, no counters)
      g_stage[s].u_stage   kmap_stage   (stg_id tied to s, csr_cfg_sel from csr_cfg_stage_sel[s])
        u_slot, u_slot_kx, u_slot_seq, u_slot_act   kmap_slot
@@ -44,7 +44,7 @@ Hierarchy
      u_dep        kmap_dep
        u_slot, u_slot_plan, u_slot_dsc, u_slot_xbar, u_slot_csum,
        u_slot_obuf   kmap_slot
-       u_cfg      kmap_dep_cfg   (program and field map copy: kmap_prog_bank, kmap_prs_map)
+       u_cfg      kmap_dep_cfg   (program, descriptor selects per pass and field map copy: kmap_prog_bank, kmap_prs_map)
        u_pwr      kmap_pwr       (two banks, no counters)
 
 Support modules: ``kmap_sram_sp`` (single-port SRAM wrapper), ``kmap_icg``
@@ -326,7 +326,9 @@ A register held once per pass as well as per epoch is a bank with
 ``PASSES`` above 1. Each epoch bank then holds ``PASSES`` copies of the word,
 side by side in ``bank0_q`` and ``bank1_q`` with pass 0 in the low bits. A
 register access reaches the copy that ``bank_pass`` names, and the program
-copy moves every pass. Every stage unit uses one pass.
+copy moves every pass. ``kmap_seq_prog`` uses two passes with
+``bank_pass`` tied to ``csr_cfg_pass``, and every other stage unit uses one
+(see `Egress pass`_).
 
 .. list-table:: ``kmap_prog_bank`` parameters
    :header-rows: 1
@@ -685,6 +687,10 @@ top level connects every port by name.
        ``s_axis_tkeep``, ``s_axis_tlast``, ``s_axis_tuser``
      - in, out, in, in, in, in
      - 1, 1, 512, 64, 1, 88
+   * - ``s_axis_egr_tvalid``, ``s_axis_egr_tready``, ``s_axis_egr_tdata``,
+       ``s_axis_egr_tkeep``, ``s_axis_egr_tlast``, ``s_axis_egr_tuser``
+     - in, out, in, in, in, in
+     - 1, 1, 512, 64, 1, ``EGR_TUSER_W`` (192)
    * - ``m_axis_tvalid``, ``m_axis_tready``, ``m_axis_tdata``,
        ``m_axis_tkeep``, ``m_axis_tlast``, ``m_axis_tuser``
      - out, in, out, out, out, out
@@ -721,13 +727,16 @@ top level connects every port by name.
    * - ``clk``, ``rst_n``, ``slot_hold_next``
      - in
      - 1
-   * - ``s_axis_*``
+   * - ``s_axis_*``, ``s_axis_egr_*``
      - as the top
      - 
    * - ``csr_cfg_sel``, ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_addr``,
        ``csr_cfg_wdata``, ``csr_cfg_copy``
      - in
      - 1, 1, 1, 14, 32, 1
+   * - ``csr_cfg_pass``, ``csr_arb_weights``
+     - in
+     - 1, 8
    * - ``prs_cfg_rdata``, ``prs_cfg_hit``
      - out
      - 32, 1
@@ -743,15 +752,15 @@ top level connects every port by name.
        ``stg_bubble_req``
      - in
      - 1
-   * - ``prs_flip_ack``, ``prs_epoch``, ``prs_pkt_in``
+   * - ``prs_flip_ack``, ``prs_epoch``, ``prs_pkt_in``, ``prs_pkt_egr``
      - out
      - 1
    * - ``prs_vld_o``, ``prs_phv_o``, ``prs_hv_o``, ``prs_md_o``
      - out
      - 1, 1792, 32, ``MD_W``
-   * - ``prs_epochs_o``, ``prs_reaches_o``
+   * - ``prs_epochs_o``, ``prs_passes_o``, ``prs_reaches_o``
      - out
-     - 28, 28
+     - 28, 28, 28
 
 .. list-table:: ``kmap_stage``
    :header-rows: 1
@@ -765,21 +774,21 @@ top level connects every port by name.
    * - ``stg_id``
      - in
      - 3
-   * - ``csr_cfg_sel``
+   * - ``csr_cfg_sel``, ``csr_cfg_pass``
      - in
      - 1
    * - ``stg_vld_i``, ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``
      - in
      - 1, 1792, 32, ``MD_W``
-   * - ``stg_epochs_i``, ``stg_reaches_i``
+   * - ``stg_epochs_i``, ``stg_passes_i``, ``stg_reaches_i``
      - in
-     - 28, 28
+     - 28, 28, 28
    * - ``stg_vld_o``, ``stg_phv_o``, ``stg_hv_o``, ``stg_md_o``
      - out
      - 1, 1792, 32, ``MD_W``
-   * - ``stg_epochs_o``, ``stg_reaches_o``
+   * - ``stg_epochs_o``, ``stg_passes_o``, ``stg_reaches_o``
      - out
-     - 28, 28
+     - 28, 28, 28
    * - ``csr_cfg_*`` as the parser
      - in
      - 
@@ -808,7 +817,7 @@ top level connects every port by name.
    * - port
      - dir
      - width
-   * - ``clk``, ``rst_n``, ``prs_epoch``
+   * - ``clk``, ``rst_n``, ``prs_epoch``, ``csr_cfg_pass``
      - in
      - 1
    * - ``dep_vld_i``, ``dep_phv_i``, ``dep_hv_i``, ``dep_md_i``
@@ -837,7 +846,7 @@ top level connects every port by name.
      - dir
      - width
    * - ``clk``, ``rst_n``, ``slot_hold``, ``prs_epoch``, ``prs_flip_ack``,
-       ``prs_pkt_in``, ``dep_pkt_out``, ``dep_pkt_drop``
+       ``prs_pkt_in``, ``prs_pkt_egr``, ``dep_pkt_out``, ``dep_pkt_drop``
      - in
      - 1
    * - ``s_axil_*``, ``irq``
@@ -847,6 +856,9 @@ top level connects every port by name.
        ``csr_cfg_copy``
      - out
      - 1, 1, 14, 32, 1
+   * - ``csr_cfg_pass``, ``csr_arb_weights``
+     - out
+     - 1, 8
    * - ``csr_cfg_stage_sel``, ``csr_cfg_prs_sel``, ``csr_cfg_dep_sel``
      - out
      - ``STAGES``, 1, 1
@@ -933,7 +945,7 @@ answer with ``<unit>_cfg_rdata`` and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act
      - ``gclk_slot2``, ``gclk_slot4``, ``gclk_slot6``, ``gclk_slot8``,
        ``gclk_match``, ``gclk_imem``, ``gclk_cfg``, ``stg_vld_i``,
        ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``, ``stg_epochs_i``,
-       ``stg_reaches_i``, ``kx_phv_c0``,
+       ``stg_passes_i``, ``stg_reaches_i``, ``csr_cfg_pass``, ``kx_phv_c0``,
        ``kx_hash0_c2``, ``kx_hash1_c2``, ``em_xhit_c5``, ``em_xdbe_c5``,
        ``em_xinstr_c5``, ``em_xext_c5``, ``tc_hit_c5``, ``tc_instr_c5``,
        ``tc_ext_c5``, ``act_ctl_c5``
@@ -974,8 +986,8 @@ answer with ``<unit>_cfg_rdata`` and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act
        ``mtr_col_cont_c11``, ``mtr_col_c11``, ``sfu_pkt_dbe_c11``,
        ``mtr_pkt_dbe_c11``
      - ``act_ctl_c5``, ``act_cancel_c9``, ``act_vld_o``, ``act_phv_o``,
-       ``act_hv_o``, ``act_md_o``, ``act_epochs_o``, ``act_reaches_o``,
-       ``act_sweep_done``, ``act_copy_busy``,
+       ``act_hv_o``, ``act_md_o``, ``act_epochs_o``, ``act_passes_o``,
+       ``act_reaches_o``, ``act_sweep_done``, ``act_copy_busy``,
        ``act_mem_en``, ``act_err_sbe``, ``act_err_dbe``,
        ``act_err_loc[12:0]``, ``act_vliw_en``, ``act_cfg_en``,
        ``act_imem_en``, ``act_slot_en[1:0]``
@@ -1590,7 +1602,7 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
      - ``odd && (seq_vld_c8 || vliw_vld_c10)``
    * - 0 carriage, output gate
      - ``act_vliw``: ``act_vld_o``, ``act_phv_o``, ``act_hv_o``,
-       ``act_md_o``, ``act_epochs_o``, ``act_reaches_o``
+       ``act_md_o``, ``act_epochs_o``, ``act_passes_o``, ``act_reaches_o``
      - ``odd && (vliw_vld_c10 || act_vld_o)``
    * - 1 match path
      - ``kx``: ``kx_vld_c1``, ``kx_epoch_c1``, ``kx_xkey_c1``,
@@ -1843,16 +1855,18 @@ enable, so ``pwr_test_en`` is tied low and every gate follows its enable.
      - ``dep_cfg_en``, which also opens for a write in the parser region
 
 Each parser section opens bank 0 in the phase in which its valid bit enters or
-leaves a register: ``in_bank_en`` is ``in_first_c0 || in_vld_c1`` in the even
+leaves a register: ``in_bank_en`` is ``in_take_c0 || in_vld_c1`` in the even
 cycle and ``in_vld_c1 || in_vld_c2`` in the odd one, ``stp_bank_en`` of a
 step is ``stp_vld_i || stp_act_c1`` even and ``stp_vld_i || stp_vld_o`` odd,
 ``ext_bank_en`` is ``ext_vld_c18 || ext_vld_c19`` even
 and ``ext_vld_c19 || ext_vld_c20 || prs_vld_o`` odd, and ``csum_bank_en`` is
 ``csum_vld_c18 || csum_vld_c20`` even and ``csum_vld_c19`` odd, each without
-the hold. The slot, flip, blank and pace flops of ``kmap_prs_in``
-(``in_open_q``, ``in_skip_q``, ``in_pace_q``, ``in_arm_q``, ``in_bubble_q``,
-``in_blank_q``, ``prs_epoch``, ``prs_flip_ack``, ``prs_pkt_in``) stay on
-``clk``, because they follow the input and the commit in every cycle. In the
+the hold. The slot, flip, blank, pace and arbiter flops of ``kmap_prs_in``
+(``in_open_q``, ``in_skip_q``, ``in_egr_skip_q``, ``in_pace_q``,
+``in_arm_q``, ``in_bubble_q``, ``in_blank_q``, ``in_grant_q``, ``in_last_q``,
+``in_turn_q``, ``in_run_q``, ``prs_epoch``, ``prs_flip_ack``, ``prs_pkt_in``,
+``prs_pkt_egr``) stay on ``clk``, because they follow the inputs and the
+commit in every cycle. In the
 deparser, the output buffer, ``dep_hold`` and the slot copies stay on
 ``clk``, because they follow ``m_axis_tready`` in every cycle. The deparser
 enable is one term for the whole pipeline, because a header keeps one of the
@@ -2052,3 +2066,188 @@ has left instead of the last header's halves in every cycle. The lookahead
 byte selects of every step still follow the window of every header, and the
 extraction crossbar runs for a header that the parser has dropped, because
 that header keeps its slot and leaves as an empty beat.
+
+Egress pass
+-----------
+
+The egress input joins the ingress input in ``kmap_prs_in``, and from the
+first-beat register on both share one capture path, so the parse steps, the
+stages and the deparser see one sequence of headers. A header's pass travels
+as ``md[MD_PASS]``, set from the parse-step ``tuser``, and selects the
+per-pass program copies wherever a unit reads its program.
+
+Input section
+~~~~~~~~~~~~~
+
+The closing reasons of a slot are shared by both inputs and form
+``in_slot_free`` from ``in_open_q``, ``in_pace_q``, ``in_bubble_q`` and
+``in_blank_q``. The late-beat discard has one flop per input, ``in_skip_q``
+for the ingress input and ``in_egr_skip_q`` for the egress input, each with
+its own gap, drain and ``tlast`` terms. The slot is open for the ingress input
+when it is free, the grant is ingress and ``in_skip_q`` is clear, and for the
+egress input in the same way with ``in_egr_skip_q``.
+
+.. list-table:: Arbiter registers of ``kmap_prs_in``
+   :header-rows: 1
+
+   * - register
+     - width
+     - reset
+     - loads
+   * - ``in_grant_q``
+     - 1
+     - ingress
+     - ``in_grant_d`` at the end of every odd cycle that is not held
+   * - ``in_last_q``
+     - 1
+     - ingress
+     - the accepting input, with every first beat (``in_take_c0``)
+   * - ``in_turn_q``
+     - 1
+     - ingress
+     - ``in_grant_q`` when it differs, in an even cycle with the slot free
+       and not held (``in_turn_use``)
+   * - ``in_run_q``
+     - ``ARB_W``
+     - 0
+     - 1 when the turn changes, else one more up to 15, on ``in_turn_use``
+
+An input counts as waiting when its ``tvalid`` is high and its next discard
+state (``in_skip_d`` or ``in_egr_skip_d``) is clear. ``in_grant_d`` takes the
+only waiting input, ``in_last_q`` when neither waits, and with both waiting
+``in_turn_q`` while ``in_run_q`` is below the turn's weight, the other input
+otherwise. The weights come from ``csr_arb_weights`` (ingress in ``[3:0]``,
+egress in ``[7:4]``), two registers of ``kmap_csr`` that reset to
+``ARB_ING_RESET`` and ``ARB_EGR_RESET``, and ``kmap_prs_in`` turns a weight
+of zero into one. ``in_turn_use`` does not look at the discard flops, so a
+grant to an input that is still discarding is used and the slot stays empty.
+
+Each ``tready`` is formed from ``slot_hold``, ``slot_phase``, the grant, the
+slot and discard flops and the first-beat flags ``in_vld_c1``,
+``in_last_c1`` and ``in_src_c1``, all registers. Neither ``tvalid`` reaches a
+``tready``, and the ``tvalid`` terms of the arbiter end at the input of
+``in_grant_q``.
+
+The first beat is captured from the input that ``in_grant_q`` names: data and
+keep mask into ``in_beat_c1``, the parse-step ``tuser`` into
+``in_tuser_c1``, the pace decision of the first beat into ``in_pace0_c1``,
+and the input into ``in_src_c1``. The second beat and its pace decision are
+taken from the input that ``in_src_c1`` names. Both capture selects are
+flops, so the capture mux adds no path from a handshake. The second-beat
+``tready``, the gap and the drop with ``GAP`` follow ``in_src_c1`` as well,
+through ``in_wait`` and ``in_egr_wait``.
+
+The parse-step ``tuser`` is ``PTU_W`` (186) bits wide, and ``link_tuser``
+carries it through the eight steps to the extraction. The ingress ``tuser``
+fills its own positions and the rest is zero. For an egress header the
+ingress port, frame length and dequeue timestamp are placed at the ingress
+positions, so the runt check, the metadata and every later use of these fields
+need no pass select. The egress port, queue, queue depth, queue delay,
+ingress epoch, pass and bridged metadata follow at ``PTU_*``, with
+``PTU_PASS`` set.
+
+``PRS_START`` and ``PRS_PACE`` are read per pass. The first beat's pace
+decision uses the growth field of the granted input's pass in the active
+epoch, and the second beat's uses the pass of ``in_src_c1`` in the header's
+epoch, as does the start state and lookahead loaded into ``in_state_c2`` and
+``in_la_c2``. The first next-table number is taken at the extraction
+(``ext_first_c21``) from the pass bit of the carried ``tuser``.
+
+The epoch flips only after an odd cycle in which neither input is left
+discarding (``in_flip_go``). ``prs_pkt_in`` pulses for a first beat on either
+input and ``prs_pkt_egr`` for one on the egress input, and ``kmap_csr``
+counts them in ``PKT_IN`` and ``PKT_EGR``.
+
+Metadata and pass flags
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``kmap_prs_ext`` writes ``MD_PASS`` from ``PTU_PASS`` and extends the metadata
+byte source of the field map to ``MDB_BYTES`` (32): the egress fields from
+``PTU_*`` in bytes 11 to 22, most significant byte first, the ingress epoch in
+bit 0 of byte 23 and the pass in bit 0 of byte 24. An ingress header carries
+zeros there because its ``tuser`` does.
+
+The crossbar isolation flag of group ``g`` now selects the bypass copy by
+pass as well as by epoch. ``run0_q`` and ``run1_q`` of ``kmap_seq_gw`` hold
+one inverted bypass bit per pass (``N_PASS`` bits each), loaded from
+``seq_shadow_bypass[N_PASS-1:0]``, which ``kmap_seq_prog`` forms for both
+passes: from the active bank on a program copy, from the written word for
+the pass that ``csr_cfg_pass`` names, and from the shadow bank for the other
+pass. The flag is ``stg_reaches_i[g] && run_epoch[stg_passes_i[g]]``, with
+``run_epoch`` the copy of the epoch that ``stg_epochs_i[g]`` names.
+``stg_passes_i`` and ``stg_passes_o`` are copies of the pass bit beside the
+epoch and reach copies, one flop per group in the output register of
+``kmap_act_vliw`` (``act_passes_o``) and of ``kmap_prs_ext``
+(``prs_passes_o``), loaded with the metadata. A stage bypassed for a
+header's pass therefore keeps its crossbar inputs still for that header, and
+its banks stay gated as for a stage bypassed in both passes. The copies of
+the last stage are left open in the top.
+
+Per-pass program banks
+~~~~~~~~~~~~~~~~~~~~~~
+
+The per-pass registers are kept in ``kmap_prog_bank`` instances with
+``PASSES`` equal to ``N_PASS`` (2), and ``bank_pass`` of each is
+``csr_cfg_pass``. ``kmap_csr`` drives ``csr_cfg_pass`` from the ``PASS``
+register and ``csr_arb_weights`` from ``ARB``. A program copy moves both
+passes. Every copy resets to the bank's ``RESET_WORD``, so ``SEQ_CTRL.bypass``
+is set in both passes after reset.
+
+.. list-table:: Program banks with two passes
+   :header-rows: 1
+
+   * - unit
+     - instance
+     - registers
+     - beside
+   * - ``kmap_prs_cfg``
+     - ``u_pass_bank``
+     - ``PRS_START``, ``PRS_PACE``
+     - ``u_shared_bank`` with ``PRS_IPV4``, ``PRS_HLEN`` and ``PRS_FMAP``
+   * - ``kmap_seq_prog``
+     - ``u_bank``
+     - every ``SEQ_*`` register of offsets 0x100 to 0x1FF
+     - 
+   * - ``kmap_dep_cfg``
+     - ``u_dsc_bank``
+     - ``DEP_DSC_PORT`` to ``DEP_DSC_BRIDGE``
+     - ``u_bank`` with ``DEP_CTRL`` and ``DEP_ORDER``, and the field map
+       copy
+
+Where a unit splits its registers into a per-pass bank and a shared bank,
+each bank answers only its own addresses, and the unit ORs the two
+``bank_rdata``, ``bank_hit`` and ``bank_cfg_en`` outputs. The datapath reads
+the word of pass ``p`` as bits ``[WORD_W p +: WORD_W]`` of ``bank0_q`` or
+``bank1_q``, with ``p`` the pass bit of the metadata in the cycle of the read.
+
+.. list-table:: Per-pass reads in the stage
+   :header-rows: 1
+
+   * - cycle
+     - signal
+     - fields
+   * - 0
+     - ``seq_prog_c0``
+     - the whole word of the header's epoch and pass, for the gateway and
+       the apply decision
+   * - 4
+     - ``seq_idx_sel_c4``
+     - ``SEQ_IDX``
+   * - 5
+     - ``seq_def_ctl_c5``, ``seq_tfirst_c5``
+     - ``SEQ_DEF_CTL``, ``SEQ_CTRL.tfirst``
+   * - 8
+     - ``seq_def_instr_c8``, ``seq_def_ad_c8``, ``seq_def_ntbl_c8``
+     - ``SEQ_DEF_INSTR``, ``SEQ_DEF_AD``, next-table number of
+       ``SEQ_DEF_CTL``
+
+Descriptor
+~~~~~~~~~~
+
+``kmap_dep_dsc`` takes the selects of the header's epoch and pass in its
+cycle 0. The flags container gives three bits, drop (``DFLAG_DROP``), mirror
+(``DFLAG_MIRROR``) and egr (``DFLAG_EGR``), and the bridge select names a
+32-bit container, read through ``dsc_phv_w_c0``. The raw descriptor gains
+``RAW_PASS``, ``RAW_EGR`` and the 32 bits at ``RAW_BRIDGE``. In cycle 4,
+``DSC_EGR`` and ``DSC_BRIDGE`` are copied only for a header that is not
+dropped, and ``DSC_PASS`` for every header.
