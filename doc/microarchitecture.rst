@@ -2251,3 +2251,19 @@ cycle 0. The flags container gives three bits, drop (``DFLAG_DROP``), mirror
 ``RAW_PASS``, ``RAW_EGR`` and the 32 bits at ``RAW_BRIDGE``. In cycle 4,
 ``DSC_EGR`` and ``DSC_BRIDGE`` are copied only for a header that is not
 dropped, and ``DSC_PASS`` for every header.
+
+Checkers of the pass
+~~~~~~~~~~~~~~~~~~~~
+
+``kmap_seq_sva`` asserts that every pass copy at the stage input equals the
+pass bit of ``stg_md_i`` from the first header after reset
+(``a_pass_copies``), that the sequencer reads of cycles 0, 4 and 8 take the
+word of the header's own epoch and pass (``a_word_c0``, ``a_word_c4``,
+``a_word_c8``), and that a header whose pass has the stage bypassed opens no
+crossbar group, applies no table, reads no instruction or action data and
+requests no stateful, meter or counter operation (``a_bypass_c0`` to
+``a_bypass_c8``). ``kmap_act_vliw_sva`` asserts that the pass bit passes the
+action engine unchanged (``a_pass_kept``). ``kmap_dep_sva`` asserts that a
+dropped header's descriptor has neither egr nor a bridge field
+(``a_drop_no_egr``) and that every descriptor carries the pass of its header,
+in arrival order (``a_dsc_pass``).
