@@ -298,9 +298,11 @@ Verification
        places one line point per block and one branch point per arm of each
        ``if`` and ``case``. ``dv/coverage/known_misses.txt`` lists no miss.
    * - per-pass copies of the program bank (``kmap_prog_bank``)
-     - Every unit instantiates the module with ``PASSES`` 1. The pass select
-       of ``PASSES`` above 1 has been linted only, with no test, because no
-       unit holds a register per pass yet.
+     - ``kmap_prs_cfg``, ``kmap_seq_prog`` and ``kmap_dep_cfg`` instantiate
+       the module with ``PASSES`` 2 for the per-pass registers of the egress
+       pass, and every other bank has one pass. ``egr_regs`` writes and reads
+       both copies of every per-pass register in both views. No result of it
+       is recorded in this document.
    * - deparser field map copy check in the eight-stage build
      - ``kmap_fmap_copy_sva`` reads registers inside ``kmap_prs`` and
        ``kmap_dep``, which the hierarchical eight-stage build cannot reach,
