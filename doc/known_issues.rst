@@ -81,6 +81,14 @@ Targets
    * - fixed latency of at most 160 cycles
      - 130 cycles for every header, checked on every header of every test
        with ``m_axis_tready`` high.
+   * - egress pass: egress-only throughput, exact weight shares under
+       saturation, the mixed load at the ports' worst case, one latency for
+       both passes, ingress-only throughput with the egress input idle
+     - Not measured in this document. ``egr_throughput``, ``egr_saturate``,
+       ``egr_mixed`` and the latency check of every top-level test cover
+       them, and no result of theirs is recorded here. The throughput,
+       latency and power figures above and in the README were measured
+       before the egress input existed.
    * - dynamic power at 10% load at most 30% of full load
      - Met on RTL activity, not measured at gate level. ``make power
        POWER_ACTIVITY=rtl`` at commit f65c4ea (the RTL of 85300d6) gives the
