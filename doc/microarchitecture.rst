@@ -2219,6 +2219,10 @@ each bank answers only its own addresses, and the unit ORs the two
 ``bank_rdata``, ``bank_hit`` and ``bank_cfg_en`` outputs. The datapath reads
 the word of pass ``p`` as bits ``[WORD_W p +: WORD_W]`` of ``bank0_q`` or
 ``bank1_q``, with ``p`` the pass bit of the metadata in the cycle of the read.
+The word of cycle 0 is the exception. Bit ``b`` of ``seq_prog_c0`` takes its
+epoch and pass from the flag copies of group ``b % 28`` (``stg_epochs_i`` and
+``stg_passes_i``), because the metadata bits alone would drive the select of
+every bit of the word through a long buffer chain.
 
 .. list-table:: Per-pass reads in the stage
    :header-rows: 1
@@ -2267,3 +2271,15 @@ action engine unchanged (``a_pass_kept``). ``kmap_dep_sva`` asserts that a
 dropped header's descriptor has neither egr nor a bridge field
 (``a_drop_no_egr``) and that every descriptor carries the pass of its header,
 in arrival order (``a_dsc_pass``).
+
+``kmap_prs_in_sva`` checks the input section against the arbitration rules:
+at most one first beat per cycle, only in an even cycle and only from the
+granted input, the grant loaded from the inputs waiting in the odd cycle
+before and held in every other cycle, no run of one input past its weight
+while both wait, a ``tready`` in an odd cycle only for a second beat that is
+due or a discard, both ``tready`` low in reset and before the sweep ends, and
+``prs_pkt_in`` and ``prs_pkt_egr`` against the accepted first beats. It
+covers each grant case and the weights 1 and 15. ``kmap_csr_sva`` asserts
+that ``csr_cfg_pass`` holds still in a cycle with a configuration strobe
+(``a_pass_steady``) and that every egress count is also a header count
+(``a_pkt_egr_in``).
