@@ -104,9 +104,9 @@ for one whole slot:
      - 130
 
 A stage boundary is ``{vld, phv[1791:0], hv[31:0], md[MD_W-1:0]}``, with 28
-copies of the epoch bit (``epochs``) and 28 of the next stage's reach bit
-(``reaches``) beside it for the operand isolation, loaded at the end of an odd
-cycle that is not held. Inside a stage, a signal named ``*_c<k>`` is valid in
+copies of the epoch bit (``epochs``), 28 of the pass bit (``passes``) and 28
+of the next stage's reach bit (``reaches``) beside it for the operand
+isolation, loaded at the end of an odd cycle that is not held. Inside a stage, a signal named ``*_c<k>`` is valid in
 stage cycle ``k``. A name ending in ``_o`` is a registered unit output.
 
 Stage cycles
