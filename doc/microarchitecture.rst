@@ -2009,21 +2009,22 @@ isolated vectors cost 1,792 AND gates each.
 A single flag net would drive 1,792 gates and be built as a long buffer chain,
 so both flags exist once per 64-bit group of the vector (28 copies, each of
 64 loads). ``seq_used_c8`` is 28 flops. The crossbar flag of group ``g`` is
-``stg_reaches_i[g] && (stg_epochs_i[g] ? run1_q : run0_q)``, an epoch select
-and an AND gate after flops only. ``run0_q`` and ``run1_q`` are the group's own
-copies of the inverted bypass bits of the two program banks in
-``kmap_seq_gw``, loaded with the banks.
+``stg_reaches_i[g] && (stg_epochs_i[g] ? run1_q : run0_q)[stg_passes_i[g]]``,
+an epoch and pass select and an AND gate after flops only. ``run0_q`` and
+``run1_q`` are the group's own copies of the inverted bypass bits of the two
+program banks in ``kmap_seq_gw``, one bit per pass, loaded with the banks.
 
-``stg_epochs_i[g]`` and ``stg_reaches_i[g]`` are copies of the header's epoch
-bit and reach bit, held in the output register of the previous stage
-(``kmap_act_vliw``) or of the parser (``kmap_prs_ext``). The reach bit is high
+``stg_epochs_i[g]``, ``stg_passes_i[g]`` and ``stg_reaches_i[g]`` are copies
+of the header's epoch, pass and reach bits, held in the output register of the
+previous stage (``kmap_act_vliw``) or of the parser (``kmap_prs_ext``). The
+reach bit is high
 for a header that is not dropped and whose next-table number is not past the
 receiving stage. A stage takes its own ``stg_id`` plus one as the number of
 the receiving stage, and the parser takes stage 0. The copies load on the
 same clock, with the same enable and from the same metadata as ``md``, and
 have no reset, as ``md`` has none. From the first header that enters the
 boundary register after reset they equal the bits that they copy. Before it
-both are unknown, and the vector that they isolate carries no header. The
+all three are unknown, and the vector that they isolate carries no header. The
 epoch bit of ``stg_md_i`` also selects the program banks of the sequencer and
 the key crossbar, and synthesis builds that fanout as a long buffer chain, so
 the flags take their own copies instead. The copies of the last stage are
