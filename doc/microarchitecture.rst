@@ -2168,21 +2168,18 @@ byte source of the field map to ``MDB_BYTES`` (32): the egress fields from
 bit 0 of byte 23 and the pass in bit 0 of byte 24. An ingress header carries
 zeros there because its ``tuser`` does.
 
-The crossbar isolation flag of group ``g`` now selects the bypass copy by
-pass as well as by epoch. ``run0_q`` and ``run1_q`` of ``kmap_seq_gw`` hold
-one inverted bypass bit per pass (``N_PASS`` bits each), loaded from
+The crossbar isolation flag (see `Operand isolation`_) selects its bypass
+copy by pass as well as by epoch. ``run0_q`` and ``run1_q`` of
+``kmap_seq_gw`` hold one inverted bypass bit per pass, loaded from
 ``seq_shadow_bypass[N_PASS-1:0]``, which ``kmap_seq_prog`` forms for both
-passes: from the active bank on a program copy, from the written word for
-the pass that ``csr_cfg_pass`` names, and from the shadow bank for the other
-pass. The flag is ``stg_reaches_i[g] && run_epoch[stg_passes_i[g]]``, with
-``run_epoch`` the copy of the epoch that ``stg_epochs_i[g]`` names.
-``stg_passes_i`` and ``stg_passes_o`` are copies of the pass bit beside the
+passes: from the active bank on a program copy, from the written word for the
+pass that ``csr_cfg_pass`` names, and from the shadow bank for the other
+pass. The pass copies ``stg_passes_i`` and ``stg_passes_o`` sit beside the
 epoch and reach copies, one flop per group in the output register of
 ``kmap_act_vliw`` (``act_passes_o``) and of ``kmap_prs_ext``
 (``prs_passes_o``), loaded with the metadata. A stage bypassed for a
 header's pass therefore keeps its crossbar inputs still for that header, and
-its banks stay gated as for a stage bypassed in both passes. The copies of
-the last stage are left open in the top.
+its banks stay gated as for a stage bypassed in both passes.
 
 Per-pass program banks
 ~~~~~~~~~~~~~~~~~~~~~~
