@@ -2277,7 +2277,10 @@ before and held in every other cycle, no run of one input past its weight
 while both wait, a ``tready`` in an odd cycle only for a second beat that is
 due or a discard, both ``tready`` low in reset and before the sweep ends, and
 ``prs_pkt_in`` and ``prs_pkt_egr`` against the accepted first beats. It
-covers each grant case and the weights 1 and 15. ``kmap_csr_sva`` asserts
+covers each grant case and the weights 1 and 15. ``kmap_prs_sva`` asserts that
+the parser's pass and epoch copies equal the bits of ``prs_md_o`` for every
+header (``a_pass_copies``), and the parser unit testbench compares the pass
+copies with the model's metadata of every header. ``kmap_csr_sva`` asserts
 that ``csr_cfg_pass`` holds still in a cycle with a configuration strobe
 (``a_pass_steady``) and that every egress count is also a header count
 (``a_pkt_egr_in``).
