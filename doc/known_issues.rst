@@ -53,6 +53,14 @@ Features
    * - clock gate test enable
      - Every ``kmap_icg`` instance ties ``icg_test_en`` low, because the top
        has no scan enable. A scan insertion must connect it.
+   * - ingress epoch of the egress pass
+     - ``iepoch`` on the egress input is one bit, so it tells apart only the
+       two latest programs. A frame that waits in the traffic manager across
+       two commits that change the bridge layout carries the bit of the
+       newest program and is read with the wrong layout. The interface
+       specification (Rules for the traffic manager) makes software let such
+       frames leave the queues before a second layout change. No test holds
+       a frame across two commits.
 
 Targets
 -------
@@ -73,6 +81,14 @@ Targets
    * - fixed latency of at most 160 cycles
      - 130 cycles for every header, checked on every header of every test
        with ``m_axis_tready`` high.
+   * - egress pass: egress-only throughput, exact weight shares under
+       saturation, the mixed load at the ports' worst case, one latency for
+       both passes, ingress-only throughput with the egress input idle
+     - Not measured in this document. ``egr_throughput``, ``egr_saturate``,
+       ``egr_mixed`` and the latency check of every top-level test cover
+       them, and no result of theirs is recorded here. The throughput,
+       latency and power figures above and in the README were measured
+       before the egress input existed.
    * - dynamic power at 10% load at most 30% of full load
      - Met on RTL activity, not measured at gate level. ``make power
        POWER_ACTIVITY=rtl`` at commit f65c4ea (the RTL of 85300d6) gives the
@@ -290,9 +306,11 @@ Verification
        places one line point per block and one branch point per arm of each
        ``if`` and ``case``. ``dv/coverage/known_misses.txt`` lists no miss.
    * - per-pass copies of the program bank (``kmap_prog_bank``)
-     - Every unit instantiates the module with ``PASSES`` 1. The pass select
-       of ``PASSES`` above 1 has been linted only, with no test, because no
-       unit holds a register per pass yet.
+     - ``kmap_prs_cfg``, ``kmap_seq_prog`` and ``kmap_dep_cfg`` instantiate
+       the module with ``PASSES`` 2 for the per-pass registers of the egress
+       pass, and every other bank has one pass. ``egr_regs`` writes and reads
+       both copies of every per-pass register in both views. It passes on the
+       two-stage build.
    * - grant checker of the egress tests
      - The scoreboard takes the open flag of an even cycle from the two
        ``tready`` being both low, so a slot that the design closes for no
