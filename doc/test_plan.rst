@@ -390,7 +390,7 @@ ingress headers are accepted in that time, and the egress input takes at
 least ``floor(L/8) - 1`` of ``L`` slots while it waits, so its backlog stays
 at or below ``(41.7/48 x 64 + 19)/8 + 4`` plus the header being presented,
 which is 15. The test reports the largest backlog of each input. In ``make
-build/test2/egr_mixed.result`` at commit 994698f, the 20,000 ingress
+build/test2/egr_mixed.result`` at commits 994698f and f42c263, the 20,000 ingress
 headers took 46,229 cycles and the
 largest backlogs were 9 ingress and 7 egress headers.
 
