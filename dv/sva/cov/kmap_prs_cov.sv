@@ -10,7 +10,7 @@ module kmap_prs_cov (
     input logic         stg_bubble_req,
     input logic         prs_flip_ack,
     input logic         prs_vld_o,
-    input logic [132:0] prs_md_o
+    input logic [133:0] prs_md_o
 );
 
   `include "kmap_defs.vh"

@@ -5,7 +5,7 @@ module kmap_seq_cov (
     input logic         slot_phase,
     input logic         slot_hold,
     input logic         stg_vld_i,
-    input logic [132:0] stg_md_i,
+    input logic [133:0] stg_md_i,
     input logic         seq_bypass_c1,
     input logic         seq_active_c0,
     input logic         seq_skip_c1,

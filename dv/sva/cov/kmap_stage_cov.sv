@@ -4,7 +4,7 @@ module kmap_stage_cov (
     input logic         slot_phase,
     input logic         slot_hold,
     input logic         stg_vld_i,
-    input logic [132:0] stg_md_i,
+    input logic [133:0] stg_md_i,
     input logic         seq_vld_c8,
     input logic [  1:0] em_err_dbe,
     input logic [  3:0] em_err_sbe,

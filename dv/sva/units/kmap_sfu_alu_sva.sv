@@ -17,7 +17,7 @@ module kmap_sfu_alu_sva (
     input logic [  30:0] alu_pctl_c9,
     input logic [  31:0] alu_k_c9,
     input logic [1791:0] seq_phv_c8,
-    input logic [ 132:0] seq_md_c8,
+    input logic [ 133:0] seq_md_c8,
     input logic          seq_hit_c8,
     input logic [ 127:0] seq_def_ad_c8,
     input logic [ 127:0] em_ad_c9
@@ -28,7 +28,7 @@ module kmap_sfu_alu_sva (
 
   // operand B from the interface specification, as seen in cycle 9
   function automatic logic [31:0] operand_b(logic [30:0] pctl, logic [31:0] k, logic [1791:0] phv,
-                                            logic [132:0] md, logic hit, logic [127:0] default_ad,
+                                            logic [133:0] md, logic hit, logic [127:0] default_ad,
                                             logic [127:0] hit_ad);
     int number;
     logic [127:0] ad;
