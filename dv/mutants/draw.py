@@ -32,6 +32,10 @@ UNITS = [
 # test per file, first match on file and line text
 TESTS = [
     (r"^rtl/prs/", r"", "prs_unit"),
+    (r"^rtl/csr/", r"pass|arb|egr", "egr_regs"),
+    (r"^rtl/dep/kmap_dep_cfg", r"rdata", "egr_regs"),
+    (r"^rtl/(stage|dep)/", r"pass|egr|bridge", "egr_commit"),
+    (r"^rtl/top/", r"egr|pass", "egr_throughput"),
     (r"^rtl/lib/kmap_secded", r"", "secded"),
     (r"^rtl/stage/kmap_pwr", r"", "pwr_unit"),
     (r"^rtl/stage/kmap_(rmw|sfu)", r"", "rmw_unit"),

@@ -4,11 +4,11 @@ MUTANTS_EQUIV := m05 m13
 # rows that may survive, each with its reason in the known issues
 MUTANTS_WAIVED :=
 # Top-level rows that cannot take a run-time selector, each built on its own
-# copy. m30 connects a stage's output port to the chain slot of the stage
-# before it, which then has two drivers, a construct that Verilator builds only
-# with BLKANDNBLK waived. A port connection must be a net, so no selector can
-# choose between the two slots.
-MUTANTS_ALONE := m30
+# copy. m30, m52 and m53 connect an output port of the parser or a stage to
+# the wrong chain slot, which then has two drivers, a construct that Verilator
+# builds only with BLKANDNBLK waived. A port connection must be a net, so no
+# selector can choose between the two slots.
+MUTANTS_ALONE := m30 m52 m53
 MUTANTS_ALONE_VFLAGS := -Wno-BLKANDNBLK
 # Those copies are built hierarchically and take the stage, parser and
 # deparser objects from the compiler cache of the eight-stage build. A file
