@@ -21,11 +21,45 @@ module kmap_replay_tb;
   integer differ;
   integer unknown_before;
   integer unknown_window;
+  integer held_skipped;
   integer reported;
   reg reset_seen;
   reg checking;
   reg dumping;
   reg ended;
+  reg held_loaded;
+
+  // Header registers without reset hold the random start value of the RTL
+  // until the first header loads them, and a header only ever reloads them.
+  // They are compared in every cycle from the first one in which their valid
+  // is recorded high, and skipped before it.
+  function held_output;
+    input [8*64-1:0] name;
+    begin
+      held_output = 1'b0;
+`ifdef REPLAY_HELD
+      `define KMAP_HELD_BY(valid)
+      `define KMAP_HELD(output) if (name == `"output`") held_output = 1'b1;
+      `include `REPLAY_HELD
+      `undef KMAP_HELD_BY
+      `undef KMAP_HELD
+`endif
+    end
+  endfunction
+
+  function held_valid;
+    input [8*64-1:0] name;
+    begin
+      held_valid = 1'b0;
+`ifdef REPLAY_HELD
+      `define KMAP_HELD_BY(valid) if (name == `"valid`") held_valid = 1'b1;
+      `define KMAP_HELD(output)
+      `include `REPLAY_HELD
+      `undef KMAP_HELD_BY
+      `undef KMAP_HELD
+`endif
+    end
+  endfunction
 
   `define KMAP_IN(name, width) reg [(width)-1:0] name;
   `define KMAP_OUT(name, width) wire [(width)-1:0] name;
@@ -57,7 +91,9 @@ module kmap_replay_tb;
     differ = 0;
     unknown_before = 0;
     unknown_window = 0;
+    held_skipped = 0;
     reported = 0;
+    held_loaded = 1'b0;
     reset_seen = 1'b0;
     checking = 1'b0;
     dumping = 1'b0;
@@ -102,7 +138,9 @@ module kmap_replay_tb;
       `define KMAP_OUT(name, width) \
       code = $fscanf(record, "%h", recorded); \
       if (code != 1) fail({"recording ends before the window does at ", `"name`"}); \
-      if (checking && name !== recorded[(width)-1:0]) begin \
+      if (checking && held_valid(`"name`") && recorded[0] === 1'b1) held_loaded = 1'b1; \
+      if (checking && !held_loaded && held_output(`"name`")) held_skipped = held_skipped + 1; \
+      else if (checking && name !== recorded[(width)-1:0]) begin \
         if ((^name) === 1'bx && cycle < first) unknown_before = unknown_before + 1; \
         else begin \
           if ((^name) === 1'bx) unknown_window = unknown_window + 1; \
@@ -133,6 +171,11 @@ module kmap_replay_tb;
     $display(
         "replay: %0d cycles compared, %0d outputs differ, %0d unknown in the window, %0d unknown before it",
         checked, differ, unknown_window, unknown_before);
+    $display("replay: %0d header outputs skipped before their first header, first header %0s",
+             held_skipped, held_loaded ? "reached the outputs" : "never reached the outputs");
+`ifdef REPLAY_HELD
+    if (!held_loaded) differ = differ + 1;
+`endif
     if (differ == 0 && unknown_window == 0 && checked > 0) $display("replay: PASS");
     else $display("replay: FAIL");
     $finish;

@@ -23,11 +23,15 @@ record: $(addprefix $(RECORD_DIR)/,$(addsuffix .result,$(GL_TESTS)))
 
 # One Icarus build per unit netlist of make synth with the PDK's cell and
 # memory models, shared by every instance and run of that unit.
-$(BUILD)/replay/%/replay.vvp: dv/gl/replay/kmap_replay_tb.v dv/gl/replay/%_ports.vh
+# An output listed in <unit>_held.vh is a header register without reset,
+# compared from the first header that reaches it.
+replay_held = $(if $(wildcard dv/gl/replay/$(1)_held.vh),'-DREPLAY_HELD="$(1)_held.vh"')
+
+$(BUILD)/replay/%/replay.vvp: dv/gl/replay/kmap_replay_tb.v dv/gl/replay/%_ports.vh $$(wildcard dv/gl/replay/$$*_held.vh)
 	@test -s $(call replay_netlist,$*) || { echo "replay: no $(call replay_netlist,$*), run make synth"; exit 1; }
 	@mkdir -p $(@D)
 	/usr/bin/time -v -o $(@D)/compile.time iverilog -g2005 -gno-specify -o $@.tmp -s kmap_replay_tb \
-	  -Idv/gl/replay -DREPLAY_UNIT=$* '-DREPLAY_PORTS="$*_ports.vh"' -DFUNCTIONAL \
+	  -Idv/gl/replay -DREPLAY_UNIT=$* '-DREPLAY_PORTS="$*_ports.vh"' $(call replay_held,$*) -DFUNCTIONAL \
 	  dv/gl/replay/kmap_replay_tb.v $(call replay_netlist,$*) $(GL_MODELS) 2> $(@D)/compile.log || \
 	  { grep -v "sorry: ifnone with an edge-sensitive path" $(@D)/compile.log; exit 1; }
 	@mv $@.tmp $@

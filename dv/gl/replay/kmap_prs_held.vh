@@ -1,0 +1,6 @@
+`KMAP_HELD_BY(prs_vld_o)
+`KMAP_HELD(prs_phv_o)
+`KMAP_HELD(prs_hv_o)
+`KMAP_HELD(prs_md_o)
+`KMAP_HELD(prs_epochs_o)
+`KMAP_HELD(prs_reaches_o)

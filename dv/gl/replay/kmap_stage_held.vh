@@ -1,0 +1,6 @@
+`KMAP_HELD_BY(stg_vld_o)
+`KMAP_HELD(stg_phv_o)
+`KMAP_HELD(stg_hv_o)
+`KMAP_HELD(stg_md_o)
+`KMAP_HELD(stg_epochs_o)
+`KMAP_HELD(stg_reaches_o)
