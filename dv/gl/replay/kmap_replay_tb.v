@@ -171,9 +171,9 @@ module kmap_replay_tb;
     $display(
         "replay: %0d cycles compared, %0d outputs differ, %0d unknown in the window, %0d unknown before it",
         checked, differ, unknown_window, unknown_before);
+`ifdef REPLAY_HELD
     $display("replay: %0d header outputs skipped before their first header, first header %0s",
              held_skipped, held_loaded ? "reached the outputs" : "never reached the outputs");
-`ifdef REPLAY_HELD
     if (!held_loaded) differ = differ + 1;
 `endif
     if (differ == 0 && unknown_window == 0 && checked > 0) $display("replay: PASS");
