@@ -22,35 +22,17 @@ $(RECORD_DIR)/%.result: build/tb/Vtb_top
 record: $(addprefix $(RECORD_DIR)/,$(addsuffix .result,$(GL_TESTS)))
 
 # One Icarus build per unit netlist of make synth with the PDK's cell and
-# memory models, shared by every instance and run of that unit. The units in
-# REPLAY_FLAT_UNITS are built instead from the netlist with the Yosys models of
-# the Liberty cells flattened into it, as for make tb-gl. The nets keep their
-# names, and the clock gates and memory macros stay instances.
-REPLAY_FLAT_UNITS ?=
-replay_sources = $(if $(filter $(1),$(REPLAY_FLAT_UNITS)),\
-	$(BUILD)/replay/$(1)/$(1)_flat.v dv/gl/sg13g2_lgcp_1.v $(MACROS) $(SRAM_V)/RM_IHPSG13_1P_core_behavioral_bm_bist.v,\
-	$(call replay_netlist,$(1)) $(GL_MODELS))
-replay_flat = $(if $(filter $(1),$(REPLAY_FLAT_UNITS)),$(BUILD)/replay/$(1)/$(1)_flat.v)
-
-$(BUILD)/replay/%_flat.v: $$(call replay_netlist,$$(notdir $$*)) $(GL_CELLS) dv/gl/sg13g2_lgcp_1.v
-	@mkdir -p $(@D)
-	/usr/bin/time -v -o $(@D)/flatten.time yosys -q -l $(@D)/flatten.log -p "read_verilog $(GL_CELLS); proc; \
-	  read_verilog -lib dv/gl/sg13g2_lgcp_1.v; read_liberty -lib $(MACRO_LIBS_TYP); \
-	  read_verilog $(call replay_netlist,$(notdir $*)); hierarchy -top $(notdir $*); \
-	  setattr -set keep 1 $(notdir $*)/w:*; flatten; opt_clean -purge; write_verilog -noattr $@.tmp"
-	@mv $@.tmp $@
-
-# An output listed in <unit>_held.vh is a header register without reset,
-# compared from the first header that reaches it.
+# memory models, shared by every instance and run of that unit. An output
+# listed in <unit>_held.vh is a header register without reset, compared from
+# the first header that reaches it.
 replay_held = $(if $(wildcard dv/gl/replay/$(1)_held.vh),'-DREPLAY_HELD="$(1)_held.vh"')
 
-$(BUILD)/replay/%/replay.vvp: dv/gl/replay/kmap_replay_tb.v dv/gl/replay/%_ports.vh $$(wildcard dv/gl/replay/$$*_held.vh) \
-  $$(call replay_flat,$$*)
+$(BUILD)/replay/%/replay.vvp: dv/gl/replay/kmap_replay_tb.v dv/gl/replay/%_ports.vh $$(wildcard dv/gl/replay/$$*_held.vh)
 	@test -s $(call replay_netlist,$*) || { echo "replay: no $(call replay_netlist,$*), run make synth"; exit 1; }
 	@mkdir -p $(@D)
 	/usr/bin/time -v -o $(@D)/compile.time iverilog -g2005 -gno-specify -o $@.tmp -s kmap_replay_tb \
 	  -Idv/gl/replay -DREPLAY_UNIT=$* '-DREPLAY_PORTS="$*_ports.vh"' $(call replay_held,$*) -DFUNCTIONAL \
-	  dv/gl/replay/kmap_replay_tb.v $(call replay_sources,$*) 2> $(@D)/compile.log || \
+	  dv/gl/replay/kmap_replay_tb.v $(call replay_netlist,$*) $(GL_MODELS) 2> $(@D)/compile.log || \
 	  { grep -v "sorry: ifnone with an edge-sensitive path" $(@D)/compile.log; exit 1; }
 	@mv $@.tmp $@
 
