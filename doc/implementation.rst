@@ -1078,6 +1078,35 @@ the netlist starts unknown, and a register without reset stays so until it
 is first loaded, where the RTL starts from a random value. The run prints the
 first ten differences and the counts, and passes with no mismatch.
 
+The header outputs of the parser and the stage are the exception. They are
+registers without reset that only a header loads, so before the first header
+reaches them the RTL holds its random start value, which the specification
+does not define. Each of them is skipped until the first cycle in which the
+recorded valid of its unit is high, and compared in every cycle from then on,
+including the cycles without a header, where both keep the last header. Every
+other output is compared in every cycle after reset. A run in which no header
+reaches the outputs fails, because the header outputs were then never
+compared. The lists are in ``dv/gl/replay/<unit>_held.vh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - outputs compared from the first header
+     - valid
+   * - ``kmap_prs``
+     - ``prs_phv_o``, ``prs_hv_o``, ``prs_md_o``, ``prs_epochs_o``,
+       ``prs_reaches_o``
+     - ``prs_vld_o``
+   * - ``kmap_stage``
+     - ``stg_phv_o``, ``stg_hv_o``, ``stg_md_o``, ``stg_epochs_o``,
+       ``stg_reaches_o``
+     - ``stg_vld_o``
+
+The deparser needs no such list, because its stream outputs are forced to
+zero while ``m_axis_tvalid`` is low and masked by ``m_axis_tkeep``, and the
+control unit has none.
+
 During the counted window Icarus dumps the nets of the netlist module, not
 those inside the cell models, to a VCD file. ``dv/gl/replay/vcd_saif.py``
 turns it into a SAIF file per instance, with the time at 0, at 1 and unknown
