@@ -1061,7 +1061,10 @@ the state of the window through the same reset, memory sweep and
 programming as the RTL. The recorders are in every testbench build and stay
 idle without ``+record``. Each unit's ports are listed once, in
 ``dv/gl/replay/<unit>_ports.vh``, which the recorder, the bind and the
-replay testbench include.
+replay testbench include. A recorder opens its file at the second clock edge
+and writes the line of the first edge then, because a stage takes its file
+name from ``stg_id``, which the hierarchical build has not yet driven at the
+first edge.
 
 ``make replay`` compiles ``dv/gl/replay/kmap_replay_tb.v`` with each unit
 netlist, the PDK's cell models and the behavioral SRAM models (with
