@@ -1131,93 +1131,287 @@ stage report below.
 Replay results
 ~~~~~~~~~~~~~~
 
-The runs below were made on the RTL of commit 199e301 with the netlists of
-``make -j2 synth SYN_UNITS="kmap_csr kmap_prs kmap_stage kmap_dep"`` on that
-commit, on a shared machine. The replay testbench was that of commit 61d3e0e
-for the control unit with 100 headers and the parser at 10% load, and that of
-0de4f58 for the others, which counts alike and only lists the failing outputs
-instead of the first ten unknown ones. Both recordings start
-the counted window at cycle 11,726, after reset, memory sweep and
-programming. The window is 2,150 cycles at 10% load and 350 at full load with
-100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under 25 s.
+The runs below were made on the RTL of commit 14cbe8f with the netlists of
+``make synth-unit-kmap_csr``, ``synth-unit-kmap_prs``, ``synth-unit-kmap_dep``
+and ``synth-unit-kmap_stage`` on that commit, and the replay testbench and
+recorders of this version, on a shared machine with a load average of 20 to
+34 on eight cores. ``make record`` with ``GL_HEADERS=100`` and ``200`` starts
+the counted window at cycle 11,734 in all four runs, after reset, memory sweep
+and programming. The window is 2,150 cycles at 10% load and 350 at full load
+with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
+70 s.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - headers
-     - cycles compared, 10% / full load
-     - outputs that differ
-     - unknown outputs in the window, 10% / full load
-     - result
+     - cells
+     - synthesis
+     - Icarus compile
+     - replay run
    * - ``kmap_csr``
-     - 100
-     - 13,864 / 12,064
-     - 0
-     - 0 / 0
-     - pass
-   * - ``kmap_csr``
-     - 200
-     - 15,864 / 12,264
-     - 0
-     - 0 / 0
-     - pass
+     - 15,720
+     - 10 s
+     - 2 s, 0.19 GB
+     - under 1 min, 0.07 GB
    * - ``kmap_prs``
-     - 100
-     - 13,864 / 12,064
-     - 0
-     - 120 / 66
-     - fail
-   * - ``kmap_prs``
-     - 200
-     - not run
-     -
-     -
-     -
+     - 848,923
+     - 13 min, 3.3 GB
+     - 69 s, 8.7 GB
+     - 24 min, 3.2 GB
    * - ``kmap_dep``
-     - 100
-     - stopped at cycle 10,000, before the window
-     - none listed up to there
-     - not reached
-     - not finished
+     - 552,120
+     - 22 min, 3.2 GB
+     - 56 s, 5.8 GB
+     - about 6.6 cycles a second, 2.1 GB
    * - ``kmap_stage``
-     - 100, 200
-     - not run, no netlist
+     - 619,612
+     - 22 min, 3.8 GB
+     - 50 s, 6.5 GB
+     - 6 to 10 min, 2.4 GB
+
+.. list-table::
+   :header-rows: 1
+
+   * - headers
+     - test
+     - instance
+     - cycles compared
+     - outputs that differ
+     - unknown outputs in the window
+     - header outputs skipped
+     - result
+   * - 100
+     - ``zonal_load10``
+     - ``kmap_csr``
+     - 13,872
+     - 0
+     - 0
+     - no list
+     - pass
+   * - 100
+     - ``zonal_load10``
+     - ``kmap_prs``
+     - 13,872
+     - 0
+     - 0
+     - 58,810
+     - pass
+   * - 100
+     - ``zonal_load10``
+     - ``kmap_dep``
+     - running at the commit, restarted after the out-of-memory killer ended its first run
      -
      -
      -
+     - not finished
+   * - 100
+     - ``zonal_load10``
+     - ``kmap_stage0``
+     - 13,872
+     - 0
+     - 0
+     - 58,870
+     - pass
+   * - 100
+     - ``zonal_load10``
+     - ``kmap_stage1``
+     - 13,872
+     - 0
+     - 0
+     - 58,930
+     - pass
+   * - 100
+     - ``zonal_load10``
+     - ``kmap_stage2``
+     - 13,872
+     - 0
+     - 0
+     - 58,990
+     - pass
+   * - 100
+     - ``zonal_load10``
+     - ``kmap_stage3``
+     - 13,872
+     - 0
+     - 0
+     - 59,050
+     - pass
+   * - 100
+     - ``zonal_load10``
+     - ``kmap_stage4``
+     - 13,872
+     - 0
+     - 0
+     - 59,110
+     - pass
+   * - 100
+     - ``zonal_load10``
+     - ``kmap_stage5``
+     - 13,872
+     - 0
+     - 0
+     - 59,170
+     - pass
+   * - 100
+     - ``zonal_load10``
+     - ``kmap_stage6``
+     - 13,872
+     - 0
+     - 0
+     - 59,230
+     - pass
+   * - 100
+     - ``zonal_load10``
+     - ``kmap_stage7``
+     - ended by the out-of-memory killer in the window
+     -
+     -
+     -
+     - not finished
+   * - 100
+     - ``zonal_load100``
+     - ``kmap_csr``
+     - 12,072
+     - 0
+     - 0
+     - no list
+     - pass
+   * - 100
+     - ``zonal_load100``
+     - ``kmap_prs``
+     - ended by the out-of-memory killer
+     -
+     -
+     -
+     - not finished
+   * - 100
+     - ``zonal_load100``
+     - ``kmap_dep``
+     - running at the commit
+     -
+     -
+     -
+     - not finished
+   * - 100
+     - ``zonal_load100``
+     - ``kmap_stage0``
+     - 12,072
+     - 0
+     - 0
+     - 58,780
+     - pass
+   * - 100
+     - ``zonal_load100``
+     - ``kmap_stage1``
+     - 12,072
+     - 0
+     - 0
+     - 58,840
+     - pass
+   * - 100
+     - ``zonal_load100``
+     - ``kmap_stage2``
+     - running at the commit
+     -
+     -
+     -
+     - not finished
+   * - 200
+     - ``zonal_load10``
+     - ``kmap_csr``
+     - 15,872
+     - 0
+     - 0
+     - no list
+     - pass
+   * - 200
+     - ``zonal_load10``
+     - ``kmap_prs``
+     - ended by the out-of-memory killer
+     -
+     -
+     -
+     - not finished
+   * - 200
+     - ``zonal_load10``
+     - ``kmap_dep``
+     - stopped to free memory for the stage runs
+     -
+     -
+     -
+     - not finished
+   * - 200
+     - ``zonal_load100``
+     - ``kmap_csr``
+     - 12,272
+     - 0
+     - 0
+     - no list
+     - pass
+   * - 200
+     - ``zonal_load100``
+     - ``kmap_prs``
+     - ended by the out-of-memory killer in the window
+     -
+     -
+     -
+     - not finished
+   * - 200
+     - ``zonal_load100``
+     - ``kmap_dep``
+     - stopped to free memory for the stage runs
+     -
+     -
+     -
+     - not finished
 
-The control unit netlist (15,681 cells with eight stages) compiles in 2 s and replays a run in
-under 30 s at 0.07 GB. The parser netlist (761,965 cells) took 1 min 12 s and
-8.07 GB to compile and 2.5 to 3.2 minutes and 3.0 GB per run. The parser
-outputs no value that differs from the RTL in any compared cycle. Its
-failures are unknown bits in the first cycles of the window on
-``prs_phv_o``, ``prs_hv_o`` and ``prs_md_o``, the header outputs, whose
-registers have no reset and are first loaded when the first header of the
-window leaves the parser. The RTL starts them at a random value. The
-reported cycles hold only these three outputs, and the counts are multiples
-of three, but the runs do not record whether ``prs_vld_o`` was low in every
-one of those cycles. Unknown outputs before the window were 35,142 in both
-runs, on the same registers. The deparser netlist (532,993 cells) compiled in
-43 s at 5.6 GB. Its two runs with 100 headers were stopped after 22 minutes,
-about 7.5 cycles a second, at cycle 10,000, before the window, with no
-failing output listed up to there. Icarus buffers the log, so a run shows
-its progress lines only when it ends.
+The parser now passes at 10% load. No output value differs from the RTL and
+no output is unknown in the window. Its five header outputs were skipped in
+the 11,762 cycles between the release of reset and the first header that
+reached them, and compared in every cycle after it. Every stage instance that
+finished passes in the same way, each skipping its header outputs until the
+first header reached it.
 
-The stage netlist was not written. Its ``make synth`` was ended by the
-machine's out-of-memory killer in technology mapping, with the other units'
-syntheses and other jobs of the shared machine running, and a second attempt
-did not fit in the time left. The eight stage replays, and with them the sum
-of the top and the ratio, have therefore not been run, and the power target
-is still measured only on RTL activity (Measured power below).
+Not every run finished before this version was committed. The shared machine
+ran out of memory five times during these runs, and its out-of-memory killer
+ended the replay process each time (the parser runs at 3.2 GB were the largest
+of them). The runs of the table marked not finished have no result, and the
+eight stages at 200 headers and the stages from 3 on at full load with 100
+headers had not been started. The runs that were still going were left
+running, with their logs in ``build/replay/<headers>/<test>``.
 
-``make power GL_HEADERS=100 REPLAY_POWER_UNITS=kmap_csr`` and the same with
-200 headers give the control unit 16.156 and 16.162 mW at 10% and full load
-with 100 headers, and 16.158 and 16.169 mW with 200. Nearly all of it is the
-internal power of its flops at the clock, which has no gate in the control
-unit. The sum then names the ten instances it lacks and fails. The parser's
-SAIF files were written but ``make power`` refuses them, because its replays
-failed.
+The deparser netlist runs at about 7 cycles a second of processor time in
+Icarus, against about 75 for the parser and 120 for the stage. A VCD of cycles
+300 to 306 of ``zonal_load10``, where the deparser holds no header, shows
+13,112 of its nets changing in every cycle and 36,589 in every other cycle,
+following ``slot_phase``. A deparser replay of 14,000 cycles therefore needs
+about 35 minutes of processor time, which took over an hour on the shared
+machine.
+
+Verilator was not used for the large netlists. On an earlier version of this
+design it verilated the stage netlist in 27 minutes at 10.1 GB into 1.2 GB of
+C++, which gcc compiled at 6 to 11 MB a minute (Gate-level builds below),
+which does not fit beside the other jobs of the build machine. A netlist with
+the Yosys cell models flattened into it, as for ``make tb-gl``, was tried for
+Icarus to save the memory of the cell instances, and its Yosys run for the
+parser was ended by the out-of-memory killer at 11.3 GB.
+
+About 290,000 of the 621,691 cell outputs of a stage are unknown for part of
+its window at 10% load. In stage 0, 207,123 of them are unknown in less than
+the first tenth of the window, and 83,987 throughout it. The latter are
+registers that no header of the run loads, and the logic behind them, such as
+the ALU lanes that the zonal program leaves unused, the exact-match word
+register and the read-modify-write data. Their nets count no toggle, so they
+add no switching power to the figure.
+
+The sta run of ``make power`` for the control unit alone (``make
+build/power_replay/100/kmap_csr.log GL_HEADERS=100``, and the same with 200
+headers) gives it 16.208 and 16.215 mW at 10% and full load
+with 100 headers, and 16.211 and 16.222 mW with 200. The other units lack
+replays of one load or both, so ``make power`` has not given a figure for the
+top or a ratio on this version, and the power target is still measured only
+on RTL activity (Measured power below).
 
 RTL activity
 ~~~~~~~~~~~~

@@ -100,20 +100,22 @@ Targets
        POWER_ACTIVITY=gl`` has not been run.
 
        The unit replay (``make record``, ``make replay``, ``make power``)
-       stands in for the gate-level top-level test and has run in part
-       (Implementation results, Replay results). The control unit netlist
-       matches the RTL in every cycle of both loads at 100 and 200 headers.
-       The parser netlist differs in no known value at 100 headers, but its
-       replays fail on unknown header outputs in the first cycles of the
-       window, before the first header of the window loads their registers,
-       which have no reset. The deparser replays at 100 headers were stopped
-       after 22 minutes at cycle 10,000, before their window, with no
-       failing output up to there. The stage netlist was not
-       written, because its synthesis was ended by the out-of-memory killer
-       of the shared machine, and a second attempt did not fit in the time.
-       No stage has been replayed, so the replay gives no figure for the top
-       and no ratio, and 100 against 200 headers has been compared for the
-       control unit alone (16.156 against 16.158 mW at 10% load).
+       stands in for the gate-level top-level test and has run in part on
+       this version (Implementation results, Replay results). The
+       parser header outputs, which are registers without reset, are now
+       compared from the first header that reaches them, and every other
+       output in every cycle. On that basis the control unit passes at both
+       loads with 100 and 200 headers, and the parser and stages 0 to 6 pass
+       at 10% load with 100 headers, as does stage 0 at full load. The other
+       runs were ended by the out-of-memory killer of the shared machine,
+       were still running when this version was committed, or were not
+       started, and the deparser replays at about 7 cycles a second need
+       over an hour each. ``make power`` has therefore given no figure for
+       the top and no ratio, and 100 against 200 headers has been compared
+       for the control unit alone (16.208 against 16.211 mW at 10% load).
+       Verilator was not used for the large netlists, because its build of
+       the stage netlist on an earlier version needed 10.1 GB and hours of
+       gcc.
 
        The effect of each low-load change of this version (read-data
        registers loaded from gated banks, counters of open cycles, macro
