@@ -1408,8 +1408,11 @@ add no switching power to the figure.
 The sta run of ``make power`` for the control unit alone (``make
 build/power_replay/100/kmap_csr.log GL_HEADERS=100``, and the same with 200
 headers) gives it 16.208 and 16.215 mW at 10% and full load
-with 100 headers, and 16.211 and 16.222 mW with 200. The other units lack
-replays of one load or both, so ``make power`` has not given a figure for the
+with 100 headers, and 16.211 and 16.222 mW with 200. The same sta script
+(``syn/power_unit.tcl``), run by hand on the SAIF file of stage 0 at 10% load
+with 100 headers, gives that stage 27.772 mW (22.290 sequential, 3.399
+combinational, 1.861 clock, 0.221 macro), against 35.8 mW from RTL activity.
+The other units lack replays of one load or both, so ``make power`` has not given a figure for the
 top or a ratio on this version, and the power target is still measured only
 on RTL activity (Measured power below).
 
