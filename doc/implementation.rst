@@ -1377,17 +1377,17 @@ Not every run finished before this version was committed. The shared machine
 ran out of memory five times during these runs, and its out-of-memory killer
 ended the replay process each time (the parser runs at 3.2 GB were the largest
 of them). The runs of the table marked not finished have no result, and the
-eight stages at 200 headers and the stages from 3 on at full load with 100
-headers had not been started. The runs that were still going were left
-running, with their logs in ``build/replay/<headers>/<test>``.
+eight stages at 200 headers and stages 3 to 7 at full load with 100 headers
+had not been started. The runs still going at the commit were left running,
+with their logs in ``build/replay/<headers>/<test>``.
 
 The deparser netlist runs at about 7 cycles a second of processor time in
 Icarus, against about 75 for the parser and 120 for the stage. A VCD of cycles
 300 to 306 of ``zonal_load10``, where the deparser holds no header, shows
 13,112 of its nets changing in every cycle and 36,589 in every other cycle,
 following ``slot_phase``. A deparser replay of 14,000 cycles therefore needs
-about 35 minutes of processor time, which took over an hour on the shared
-machine.
+about 35 minutes of processor time, and the deparser runs started here had
+not finished after up to 85 minutes on the shared machine.
 
 Verilator was not used for the large netlists. On an earlier version of this
 design it verilated the stage netlist in 27 minutes at 10.1 GB into 1.2 GB of
@@ -1412,9 +1412,9 @@ with 100 headers, and 16.211 and 16.222 mW with 200. The same sta script
 (``syn/power_unit.tcl``), run by hand on the SAIF file of stage 0 at 10% load
 with 100 headers, gives that stage 27.772 mW (22.290 sequential, 3.399
 combinational, 1.861 clock, 0.221 macro), against 35.8 mW from RTL activity.
-The other units lack replays of one load or both, so ``make power`` has not given a figure for the
-top or a ratio on this version, and the power target is still measured only
-on RTL activity (Measured power below).
+The other units lack replays of one load or both, so ``make power`` has not
+given a figure for the top or a ratio on this version, and the power target
+is still measured only on RTL activity (Measured power below).
 
 RTL activity
 ~~~~~~~~~~~~
