@@ -1409,9 +1409,10 @@ The sta run of ``make power`` for the control unit alone (``make
 build/power_replay/100/kmap_csr.log GL_HEADERS=100``, and the same with 200
 headers) gives it 16.208 and 16.215 mW at 10% and full load
 with 100 headers, and 16.211 and 16.222 mW with 200. The same sta script
-(``syn/power_unit.tcl``), run by hand on the SAIF file of stage 0 at 10% load
-with 100 headers, gives that stage 27.772 mW (22.290 sequential, 3.399
-combinational, 1.861 clock, 0.221 macro), against 35.8 mW from RTL activity.
+(``syn/power_unit.tcl``), run by hand on the SAIF files of stages 0 and 1 at
+10% load with 100 headers, gives stage 0 27.772 mW (22.290 sequential, 3.399
+combinational, 1.861 clock, 0.221 macro) and stage 1 23.818 mW, against 35.8
+and 30.5 mW from RTL activity.
 The other units lack replays of one load or both, so ``make power`` has not
 given a figure for the top or a ratio on this version, and the power target
 is still measured only on RTL activity (Measured power below).
