@@ -1264,7 +1264,7 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
    * - 100
      - ``zonal_load10``
      - ``kmap_stage7``
-     - ended by the out-of-memory killer in the window
+     - running at the commit, restarted after the out-of-memory killer ended its first run in the window
      -
      -
      -
@@ -1312,7 +1312,47 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
    * - 100
      - ``zonal_load100``
      - ``kmap_stage2``
+     - 12,072
+     - 0
+     - 0
+     - 58,900
+     - pass
+   * - 100
+     - ``zonal_load100``
+     - ``kmap_stage3``
+     - 12,072
+     - 0
+     - 0
+     - 58,960
+     - pass
+   * - 100
+     - ``zonal_load100``
+     - ``kmap_stage4``
+     - 12,072
+     - 0
+     - 0
+     - 59,020
+     - pass
+   * - 100
+     - ``zonal_load100``
+     - ``kmap_stage5``
      - running at the commit
+     -
+     -
+     -
+     - not finished
+   * - 100
+     - ``zonal_load100``
+     - ``kmap_stage6``
+     - not started at the commit
+     -
+     -
+     -
+     - not finished
+   * - 100
+     - ``zonal_load100``
+     - ``kmap_stage7``
+     - not started at the commit
      -
      -
      -
@@ -1366,7 +1406,8 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
      -
      - not finished
 
-The parser now passes at 10% load. No output value differs from the RTL and
+The parser now passes at 10% load, and stages 0 to 6 at 10% load and 0 to 3
+at full load pass. No output value differs from the RTL and
 no output is unknown in the window. Its five header outputs were skipped in
 the 11,762 cycles between the release of reset and the first header that
 reached them, and compared in every cycle after it. Every stage instance that
@@ -1377,7 +1418,7 @@ Not every run finished before this version was committed. The shared machine
 ran out of memory five times during these runs, and its out-of-memory killer
 ended the replay process each time (the parser runs at 3.2 GB were the largest
 of them). The runs of the table marked not finished have no result, and the
-eight stages at 200 headers and stages 3 to 7 at full load with 100 headers
+eight stages at 200 headers and stages 6 and 7 at full load with 100 headers
 had not been started. The runs still going at the commit were left running,
 with their logs in ``build/replay/<headers>/<test>``.
 
