@@ -1453,7 +1453,11 @@ with 100 headers, and 16.211 and 16.222 mW with 200. The same sta script
 (``syn/power_unit.tcl``), run by hand on the SAIF files of stages 0 and 1 at
 10% load with 100 headers, gives stage 0 27.772 mW (22.290 sequential, 3.399
 combinational, 1.861 clock, 0.221 macro) and stage 1 23.818 mW, against 35.8
-and 30.5 mW from RTL activity.
+and 30.5 mW from RTL activity. At full load stage 0 takes 86.325 mW (59.345
+sequential, 15.737 combinational, 4.911 clock, 6.340 macro), so its own ratio
+is 32.2%, where RTL activity gives it 35.8 against 146.4 mW (24.5%). The
+ratio of the top also counts the bypassed stages and the other units, so
+this ratio of one stage is no measure of the target.
 The other units lack replays of one load or both, so ``make power`` has not
 given a figure for the top or a ratio on this version, and the power target
 is still measured only on RTL activity (Measured power below).

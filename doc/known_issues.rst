@@ -113,6 +113,8 @@ Targets
        over an hour each. ``make power`` has therefore given no figure for
        the top and no ratio, and 100 against 200 headers has been compared
        for the control unit alone (16.208 against 16.211 mW at 10% load).
+       Stage 0 alone, replayed at both loads with 100 headers, takes 27.772
+       against 86.325 mW (32.2%), where RTL activity gave it 24.5%.
        Verilator was not used for the large netlists, because its build of
        the stage netlist on an earlier version needed 10.1 GB and hours of
        gcc.
