@@ -4,3 +4,4 @@
 `KMAP_HELD(prs_md_o)
 `KMAP_HELD(prs_epochs_o)
 `KMAP_HELD(prs_reaches_o)
+`KMAP_HELD(prs_passes_o)

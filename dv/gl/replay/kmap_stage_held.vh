@@ -4,3 +4,4 @@
 `KMAP_HELD(stg_md_o)
 `KMAP_HELD(stg_epochs_o)
 `KMAP_HELD(stg_reaches_o)
+`KMAP_HELD(stg_passes_o)
