@@ -1264,11 +1264,11 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
    * - 100
      - ``zonal_load10``
      - ``kmap_stage7``
-     - running at the commit, restarted after the out-of-memory killer ended its first run in the window
-     -
-     -
-     -
-     - not finished
+     - 13,872
+     - 0
+     - 0
+     - 59,290
+     - pass
    * - 100
      - ``zonal_load100``
      - ``kmap_csr``
@@ -1336,27 +1336,27 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
    * - 100
      - ``zonal_load100``
      - ``kmap_stage5``
-     - running at the commit
-     -
-     -
-     -
-     - not finished
+     - 12,072
+     - 0
+     - 0
+     - 59,080
+     - pass
    * - 100
      - ``zonal_load100``
      - ``kmap_stage6``
-     - not started at the commit
-     -
-     -
-     -
-     - not finished
+     - 12,072
+     - 0
+     - 0
+     - 59,140
+     - pass
    * - 100
      - ``zonal_load100``
      - ``kmap_stage7``
-     - not started at the commit
-     -
-     -
-     -
-     - not finished
+     - 12,072
+     - 0
+     - 0
+     - 59,200
+     - pass
    * - 200
      - ``zonal_load10``
      - ``kmap_csr``
@@ -1406,8 +1406,8 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
      -
      - not finished
 
-The parser now passes at 10% load, and stages 0 to 6 at 10% load and 0 to 3
-at full load pass. No output value differs from the RTL and
+The parser now passes at 10% load, and stages 0 to 6 at 10% load and all
+eight at full load pass. No output value differs from the RTL and
 no output is unknown in the window. Its five header outputs were skipped in
 the 11,762 cycles between the release of reset and the first header that
 reached them, and compared in every cycle after it. Every stage instance that
@@ -1418,8 +1418,7 @@ Not every run finished before this version was committed. The shared machine
 ran out of memory five times during these runs, and its out-of-memory killer
 ended the replay process each time (the parser runs at 3.2 GB were the largest
 of them). The runs of the table marked not finished have no result, and the
-eight stages at 200 headers and stages 6 and 7 at full load with 100 headers
-had not been started. The runs still going at the commit were left running,
+eight stages at 200 headers had not been started. The runs still going at the commit were left running,
 with their logs in ``build/replay/<headers>/<test>``.
 
 The deparser netlist runs at about 7 cycles a second of processor time in

@@ -106,7 +106,7 @@ Targets
        compared from the first header that reaches them, and every other
        output in every cycle. On that basis the control unit passes at both
        loads with 100 and 200 headers, and the parser and stages 0 to 6 pass
-       at 10% load with 100 headers, as do stages 0 to 3 at full load. The other
+       at 10% load with 100 headers, as do all eight stages at full load. The other
        runs were ended by the out-of-memory killer of the shared machine,
        were still running when this version was committed, or were not
        started, and the deparser replays at about 7 cycles a second need
