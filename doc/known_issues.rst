@@ -105,7 +105,7 @@ Targets
        parser header outputs, which are registers without reset, are now
        compared from the first header that reaches them, and every other
        output in every cycle. On that basis the control unit passes at both
-       loads with 100 and 200 headers, and the parser and stages 0 to 6 pass
+       loads with 100 and 200 headers, and the parser and every stage pass
        at 10% load with 100 headers, as do all eight stages at full load. The other
        runs were ended by the out-of-memory killer of the shared machine,
        were still running when this version was committed, or were not

@@ -175,7 +175,7 @@ which has run on each unit netlist alone.
 | clock gating, zonal program at 10% and full load | over the 417 frames of `dv/tests/cases/zonal_in.pcap`, sent once at each load, the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle, and only their carriage gates open for headers | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit c4a25a7 |
 | activity counter gates, zonal program at 10% and full load | in each bypassed stage, over 8,490 counted cycles, only the gates of `PWR_SLOTS` (417 cycles), `PWR_OPEN[0]` (2,919) and `PWR_OPEN[7]` (2,919) open, and the event register gate opens in 6,255 cycles; in the five active stages the gate of `PWR_OPEN[7]` opens in up to 5,719 cycles, every other counter gate in at most 3,200 and the event register gate in 6,655; at full load (984 cycles) the bypassed stages open the same three gates, in 417, 423 and 423 cycles | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit e819c11 |
 | dynamic power of the zonal program, 10% against full load, at the typical corner | 197.7 mW against 797.9 mW (24.8%) for the eight stage netlists, target at most 30%, from RTL activity on the registers, clock gates, macro outputs and ports of the stage netlist with the rest propagated by OpenSTA, not from the gate-level test; parser, deparser and control unit not included | `make power POWER_ACTIVITY=rtl` at commit f65c4ea (RTL of 85300d6) |
-| unit netlist replay of `zonal_load10` and `zonal_load100` against the RTL, every output in every cycle, the header outputs of the parser and stage from their first header | control unit passes at both loads with 100 and 200 headers, 16.2 mW at both loads; parser and stages 0 to 6 pass at 10% load with 100 headers, all eight stages at full load; the other runs were ended by the out-of-memory killer, unfinished or not started (deparser about 7 cycles a second in Icarus), so no figure for the top and no ratio | `make record`, `make replay` targets with `GL_HEADERS=100` and `200`, and the control unit's sta run of `make power`, RTL of 14cbe8f, not in CI |
+| unit netlist replay of `zonal_load10` and `zonal_load100` against the RTL, every output in every cycle, the header outputs of the parser and stage from their first header | control unit passes at both loads with 100 and 200 headers, 16.2 mW at both loads; parser passes at 10% load and all eight stages at both loads with 100 headers; the other runs were ended by the out-of-memory killer, unfinished or not started (deparser about 7 cycles a second in Icarus), so no figure for the top and no ratio | `make record`, `make replay` targets with `GL_HEADERS=100` and `200`, and the control unit's sta run of `make power`, RTL of 14cbe8f, not in CI |
 | coverage | 99.1% of the line and branch points of `rtl/` (600 of 605 lines, 1,008 of 1,018 branches) and all 98 cover points of the test plan, from the two-stage and unit tests | `make coverage` in the `.ci/run` of commit 9088570 |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
 | layout of `kmap_pnr_rmw` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +0.613 / +0.397 ns at the slow corner and +4.230 / +0.158 ns at the fast one, 17,589 cells on a die of 802 um square | `make pnr PNR_UNIT=kmap_pnr_rmw` at commit 85300d6 |
