@@ -1407,7 +1407,7 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
      - not finished
 
 The parser now passes at 10% load, and all eight stages pass at both loads
-eight at full load pass. No output value differs from the RTL and
+with 100 headers. No output value differs from the RTL and
 no output is unknown in the window. Its five header outputs were skipped in
 the 11,762 cycles between the release of reset and the first header that
 reached them, and compared in every cycle after it. Every stage instance that
