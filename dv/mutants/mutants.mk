@@ -1,6 +1,6 @@
 MUTANTS ?=
 # rows proved equivalent, each with its eqy or sby script in dv/mutants/equiv
-MUTANTS_EQUIV := m05 m13
+MUTANTS_EQUIV := m05 m13 m51
 # rows that may survive, each with its reason in the known issues
 MUTANTS_WAIVED :=
 # Top-level rows that cannot take a run-time selector, each built on its own

@@ -7,6 +7,7 @@ module kmap_csr_m05 #(
     input wire prs_epoch,
     input wire prs_flip_ack,
     input wire prs_pkt_in,
+    input wire prs_pkt_egr,
     input wire dep_pkt_out,
     input wire dep_pkt_drop,
     input wire s_axil_awvalid,
@@ -43,7 +44,7 @@ module kmap_csr_m05 #(
 
   // every output of one copy, in port order
   localparam integer OUT_W = 1 + 1 + 1 + 2 + 1 + 1 + 32 + 2 + 1 + 1 + 1 + 14 + 32 + 1 + 1 + 3 + 2 + 1 + 3 + 3 +
-      12 + 768 + 1 + 1;
+      12 + 768 + 1 + 1 + 1 + 8;
 
   wire [OUT_W-1:0] gold_out;
   wire [OUT_W-1:0] mutant_out;
@@ -68,6 +69,7 @@ module kmap_csr_m05 #(
       .prs_epoch     (prs_epoch),
       .prs_flip_ack  (prs_flip_ack),
       .prs_pkt_in    (prs_pkt_in),
+      .prs_pkt_egr   (prs_pkt_egr),
       .dep_pkt_out   (dep_pkt_out),
       .dep_pkt_drop  (dep_pkt_drop),
       .s_axil_awvalid(s_axil_awvalid),
@@ -95,6 +97,8 @@ module kmap_csr_m05 #(
       .csr_cfg_addr  (gold_out[57:44]),
       .csr_cfg_wdata (gold_out[89:58]),
       .csr_cfg_copy  (gold_out[90]),
+      .csr_cfg_pass  (gold_out[886]),
+      .csr_arb_weights(gold_out[894:887]),
       .prs_cfg_rdata (prs_cfg_rdata),
       .prs_cfg_hit   (prs_cfg_hit),
       .dep_cfg_rdata (dep_cfg_rdata),
@@ -135,6 +139,7 @@ module kmap_csr_m05 #(
       .prs_epoch     (prs_epoch),
       .prs_flip_ack  (prs_flip_ack),
       .prs_pkt_in    (prs_pkt_in),
+      .prs_pkt_egr   (prs_pkt_egr),
       .dep_pkt_out   (dep_pkt_out),
       .dep_pkt_drop  (dep_pkt_drop),
       .s_axil_awvalid(s_axil_awvalid),
@@ -162,6 +167,8 @@ module kmap_csr_m05 #(
       .csr_cfg_addr  (mutant_out[57:44]),
       .csr_cfg_wdata (mutant_out[89:58]),
       .csr_cfg_copy  (mutant_out[90]),
+      .csr_cfg_pass  (mutant_out[886]),
+      .csr_arb_weights(mutant_out[894:887]),
       .prs_cfg_rdata (prs_cfg_rdata),
       .prs_cfg_hit   (prs_cfg_hit),
       .dep_cfg_rdata (dep_cfg_rdata),

@@ -1686,7 +1686,8 @@ module tb_prs;
   // egress pass program: its own first table and containers from every metadata byte
   task automatic load_egress();
     cfg_write(int'(PRS_START), {12'd0, 4'd5, 8'd12, 8'd0}, 1'b1);
-    cfg_write(int'(PRS_PACE), 32'h0000_8000, 1'b1);
+    // a parse limit past the window with no growth must never pace
+    cfg_write(int'(PRS_PACE), 32'h0000_C800, 1'b1);
     cfg_write(int'(PRS_FMAP) + 4 * cont_index(2, 24), fmap_meta(MDB_EPORT));
     cfg_write(int'(PRS_FMAP) + 4 * cont_index(2, 25), fmap_meta(MDB_QDELAY));
     cfg_write(int'(PRS_FMAP) + 4 * cont_index(2, 26), fmap_meta(MDB_BRIDGE));
