@@ -256,6 +256,57 @@ the default-action substitution into the operand selects.
      - 0.88 M
      - +1.076
 
+Egress pass
+~~~~~~~~~~~
+
+The units that the egress pass changed were synthesized again on their own
+(``make synth-unit-<unit>``), each in one Yosys process. The whole top was
+not synthesized again, so the paths between units are those of commit
+85300d6 above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - commit
+     - cells
+     - area (um2)
+     - worst setup slack (ns)
+   * - ``kmap_prs``
+     - 454804e
+     - 909,076
+     - 12.03 M
+     - +1.112
+   * - ``kmap_seq``
+     - dbdc336
+     - 54,648
+     - 1.12 M
+     - +1.632
+   * - ``kmap_stage``
+     - a9abeab
+     - 639,311
+     - 13.4 M
+     - +0.392
+   * - ``kmap_dep``
+     - a9abeab
+     - 556,018
+     - 6.5 M
+     - +1.440
+
+The parser's worst path is still the epoch bit of step 5 fanning out into the
+done flag of step 6. Its two-input section has 5.6 ns of slack from either
+``tvalid`` into the first-beat capture and 6.5 ns from the grant register to
+``s_axis_egr_tready``. The stage's worst path now starts at the pass bit of
+cycle 8 (``seq_pass_c8``) and runs through the four-way select of the
+default instruction into an ALU opcode register of cycle 10. The second pass
+copy of the sequencer word grew the sequencer by about half. Its cycle 0
+select takes the epoch and pass from the 28 flag copies of the previous
+stage, spread over the word's bits, because with the metadata bits alone
+the same run of ``make synth-unit-kmap_seq`` missed the clock by 0.363 ns
+through a chain of seven buffers. The worst slew on a macro address pin is
+0.341 ns, and the stage run reports no slew violation. The stage took 21
+minutes and 4.0 GB in Yosys, the deparser 21 minutes and 3.2 GB.
+
 Crossbar isolation flags
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -688,9 +739,12 @@ figures are not sign-off figures.
 Results
 ~~~~~~~
 
-``kmap_pnr_rmw``, ``kmap_csr`` and ``kmap_pnr_mu`` pass ``make pnr``, and no
-other unit has passed it on this version. The second attempt of ``kmap_csr`` ran on commit
-50a7f1e. It reached detailed routing after 75 minutes on two cores and was
+``kmap_pnr_rmw``, ``kmap_csr``, ``kmap_pnr_mu`` and ``kmap_pnr_pwr`` pass
+``make pnr``, and no other unit has passed it on this version. The clock gate
+unit passed on its third attempt, the first with the routing tracks of the
+tech LEF, on the RTL of release 1.0 (commit 14cbe8f). The egress pass changed
+none of the laid-out units except the control unit, whose layout predates it.
+The second attempt of ``kmap_csr`` ran on commit 50a7f1e. It reached detailed routing after 75 minutes on two cores and was
 stopped in the fifth iteration, then ``make pnr PNR_UNIT=kmap_csr
 PNR_CORES=4`` went on from its global routing database on four cores
 (``taskset -c 4-7``), in 183 minutes to the end of the check. Since then the
@@ -775,6 +829,15 @@ with the same parasitics.
      - 4,890 / 510,923 / 47%
      - 853 and 0
      - +2.544 / +0.335 / +4.176 / +0.136
+     - 0
+   * - ``kmap_pnr_pwr``, attempt 3
+     - ``make pnr PNR_UNIT=kmap_pnr_pwr PNR_CORES=8``, 14cbe8f, eight cores
+     - 527 square
+     - passed, every net routed
+     - 7
+     - 5,372 / 104,355 / 44%
+     - 1,215 and 2
+     - +2.804 / +0.406 / +5.771 / +0.168
      - 0
    * - ``kmap_pnr_imem``, attempt 3
      - ``make pnr PNR_UNIT=kmap_pnr_imem``, 5cc2a99, four cores

@@ -84,11 +84,21 @@ Targets
    * - egress pass: egress-only throughput, exact weight shares under
        saturation, the mixed load at the ports' worst case, one latency for
        both passes, ingress-only throughput with the egress input idle
-     - Not measured in this document. ``egr_throughput``, ``egr_saturate``,
-       ``egr_mixed`` and the latency check of every top-level test cover
-       them, and no result of theirs is recorded here. The throughput,
-       latency and power figures above and in the README were measured
-       before the egress input existed.
+     - Met on the two-stage build in the ``.ci/run`` of commit ae0085e.
+       ``egr_throughput`` loses no slot on either input alone, from an eager
+       source and from one that raises ``tvalid`` a cycle after each
+       handshake. ``egr_saturate`` finds every full round of grants equal to
+       the weights (7:1, 1:1, 1:15 and 0:3, 114 rounds each) and every empty
+       slot a grant not taken, a pacing slot or a slot withheld for a
+       counter read. ``egr_mixed`` offers 20,000 ingress headers at the rate
+       of 41.7 million a second with one in eight returned on the egress
+       input, checks all 23,460 headers against the model and keeps the
+       backlog at 9 ingress and 7 egress headers, within the bounds of the
+       test plan. Every header of every test leaves with the fixed latency
+       of its build (58 cycles at two stages, 130 at eight in ``zonal_egr``).
+       ``throughput_all``, ``latency`` and the ``zonal_load`` tests run with
+       the egress input idle and pass unchanged. The throughput and latency
+       rows above were measured before the egress input existed.
    * - dynamic power at 10% load at most 30% of full load
      - Met on RTL activity, not measured at gate level. ``make power
        POWER_ACTIVITY=rtl`` at commit f65c4ea (the RTL of 85300d6) gives the
@@ -421,6 +431,25 @@ Verification
        cycle with no header and no access, against the interface
        specification's rule that such a stage keeps every count unchanged.
        Before ``pwr_idle`` it survived every test and was waived.
+   * - mutant m51 (table order bit of the pass copy) survives
+     - Equivalent. The control field sits at bit 0 of the sequencer word
+       (``SQC_CTRL_LO`` is 0), so the mutated index ``SQC_W*pass -
+       SQC_CTRL_LO + SEQC_TFIRST`` names the same bit as the design's. ``make
+       mutants-equiv`` proves with eqy (sat strategy) that ``kmap_seq_res``
+       with the mutation equals the design.
+   * - mutant m45 (mirror flag of the descriptor)
+     - Killed by ``egr_throughput``. The draw named ``zonal``, whose
+       two-stage program sets no mirror flag, and the row survived it in the
+       ``.ci/run`` of commit ae0085e. ``egr_throughput`` takes its flags
+       container from header bytes, so its first header with the mirror bit
+       set differs from the model. The row now names that test.
+   * - mutant m50 (egress second-beat pacing)
+     - Killed by ``prs_unit``. It survived the ``.ci/run`` of commit ae0085e,
+       because the parser testbench gave the egress pass a parse limit equal
+       to the window, where the term that the row changes has no effect. The
+       egress pass of that testbench now has a parse limit of 200 bytes with
+       no growth, which never paces, and the mutant paces after every
+       two-beat egress header.
    * - mutant m05 (commit settle count) survives
      - Equivalent in the design's context. The mutation shortens the settle
        state of the commit sequence from two cycles to one, so the sequence
@@ -440,7 +469,12 @@ Verification
        after the other on one core, and ``make mutants-equiv`` 319 s. It
        has not been shown that the proof fails without the condition: the
        counterexample would be about 75 cycles deep, and pdr reached frame
-       73 in 15 minutes without finding one.
+       73 in 15 minutes without finding one. The miter follows the control
+       unit's ports: in the ``.ci/run`` of commit ae0085e the proof failed
+       because the miter left the new egress header count input of each copy
+       unconnected and free, so the two copies counted different headers.
+       The miter now drives both from one input and compares the pass select
+       and the arbitration weights too.
    * - mutant m10 (deparser descriptor load)
      - Killed by ``zonal`` through the deparser checker's ``a_dsc_hold``,
        which requires the cycle-11 descriptor register to keep its value in

@@ -164,23 +164,29 @@ logic that drives it in `kmap_stage`.
 
 ## Release
 
-This is release 1.0. Every unit and feature of the requirements is built and
-runs in the top-level tests, and no known issue is a data corruption or a
-hang. The targets that are not met are listed in
-[Known issues](doc/known_issues.rst) with their best figures after two
-attempts or more: the layout of the units other than `kmap_pnr_rmw`,
-`kmap_csr` and `kmap_pnr_mu`, the gate-level top-level test and the power figure from its
-activity, and the reset check from unknown state on the whole top netlist,
-which has run on each unit netlist alone.
+This is release 1.1 (`VERSION` reads 0x00010100): release 1.0, in which every
+unit and feature of the requirements is built and runs in the top-level
+tests, and the egress pass, the first item of the requirements' later work.
+No known issue is a data corruption or a hang. The targets that are not met
+are listed in [Known issues](doc/known_issues.rst) with their best figures
+after two attempts or more: the layout of the units other than
+`kmap_pnr_rmw`, `kmap_csr`, `kmap_pnr_mu` and `kmap_pnr_pwr`, the gate-level
+top-level test and the power figure from its activity, and the reset check
+from unknown state on the whole top netlist, which has run on each unit
+netlist alone.
 
 ## Measured results
 
 | result | figure | measured by |
 | --- | --- | --- |
-| latency, first input beat to first output beat | 130 cycles for every header, against a limit of 160 | `make build/test/latency.result` at commit c4a25a7, and every test with `m_axis_tready` high |
+| latency, first input beat to first output beat | 130 cycles for every header of either pass, against a limit of 160 | `make build/test/latency.result` at commit c4a25a7 and in the `.ci/run` of commit ae0085e, and every test with `m_axis_tready` high |
 | throughput, 64-byte frames with an exact entry written every 16 cycles | 2,000 headers accepted in 4,000 cycles, exact table applied in every stage | `make build/test/throughput.result` at commit c4a25a7 |
-| throughput with every table, 64-byte frames with an exact entry written every 16 cycles | 20,000 headers accepted back to back, exact, ternary and stateful tables applied in every stage, no slot lost | `make build/test/throughput_all.result` at commit c4a25a7 |
+| throughput with every table, 64-byte frames with an exact entry written every 16 cycles | 20,000 headers accepted back to back, exact, ternary and stateful tables applied in every stage, no slot lost, with the egress input idle | `make build/test/throughput_all.result` at commit c4a25a7 and in the `.ci/run` of commit ae0085e |
 | zonal program on scapy-built frames | 417 frames (337 forwarded, 80 dropped: 33 by the firewall, 30 by the policer and 17 by the parser as runts) agree with the reference model, the scapy expectations and tshark's decode with checksum validation | `make build/test/zonal.result build/test/frames_check.result` at commit c4a25a7 |
+| egress pass, one input alone | no slot lost on the egress input alone or the ingress input alone, from an eager source and from one that raises `tvalid` a cycle after each handshake, every header checked | `make build/test2/egr_throughput.result` in the `.ci/run` of commit ae0085e |
+| egress pass, both inputs saturated | every full round of grants equal to the weights (7:1, 1:1, 1:15, and 0:3 taken as 1:3), 114 rounds each, with long headers and counter reads mixed in, and every empty slot a grant not taken, a pacing slot or a withheld slot | `make build/test2/egr_saturate.result` in the `.ci/run` of commit ae0085e |
+| egress pass, mixed load at the ports' worst case | 20,000 ingress headers offered at 41.7 million a second, 2,500 marked and returned on the egress input, weights 7 and 1, all 23,460 headers checked against the model, backlog at most 9 ingress and 7 egress headers | `make build/test2/egr_mixed.result` in the `.ci/run` of commit ae0085e |
+| zonal program with its egress part | 417 ingress frames as before and 471 egress-pass headers (381 forwarded with per-port tag push, rewrite or pop, 90 dropped by the egress filter) agree with the model, the scapy expectations and tshark's decode with checksum validation, 10 per-port counters read back | `make build/test/zonal_egr.result build/test/frames_check.result` in the `.ci/run` of commit ae0085e |
 | proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` in the `.ci/run` of commit 9088570 |
 | mutant table, 18 rows of the units and 24 of the top level, each against its named test | 40 killed, m05 and m13 survived and are proved equivalent, none waived (see Known issues) | `make mutants` in the `.ci/run` of commit 9088570, `make mutants-equiv` for m05 and m13 in the same run |
 | clock gating, zonal program at 10% and full load | over the 417 frames of `dv/tests/cases/zonal_in.pcap`, sent once at each load, the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle, and only their carriage gates open for headers | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit c4a25a7 |
@@ -189,9 +195,11 @@ which has run on each unit netlist alone.
 | unit netlist replay of `zonal_load10` and `zonal_load100` against the RTL, every output in every cycle, the header outputs of the parser and stage from their first header | control unit passes at both loads with 100 and 200 headers, 16.2 mW at both loads; parser passes at 10% load and all eight stages at both loads with 100 headers; the other runs were ended by the out-of-memory killer, unfinished or not started (deparser about 7 cycles a second in Icarus), so no figure for the top and no ratio | `make record`, `make replay` targets with `GL_HEADERS=100` and `200`, and the control unit's sta run of `make power`, RTL of 14cbe8f, not in CI |
 | coverage | 99.1% of the line and branch points of `rtl/` (600 of 605 lines, 1,008 of 1,018 branches) and all 98 cover points of the test plan, from the two-stage and unit tests | `make coverage` in the `.ci/run` of commit 9088570 |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
+| 96 MHz at the slow corner, units changed by the egress pass | worst setup slack of the parser +1.112 ns (909,076 cells), stage +0.392 ns (639,311 cells), deparser +1.440 ns (556,018 cells); the whole top was not synthesized again | `make synth-unit-kmap_prs STAGES=2` at commit 454804e, `make synth-unit-kmap_stage` and `make synth-unit-kmap_dep` at commit a9abeab |
 | layout of `kmap_pnr_rmw` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +0.613 / +0.397 ns at the slow corner and +4.230 / +0.158 ns at the fast one, 17,589 cells on a die of 802 um square | `make pnr PNR_UNIT=kmap_pnr_rmw` at commit 85300d6 |
 | layout of `kmap_csr` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +1.333 / +0.409 ns at the slow corner and +4.433 / +0.157 ns at the fast one, 32,314 cells on a die of 1,100 um square | `make pnr PNR_UNIT=kmap_csr` at commit 50a7f1e (the control unit has since changed in names and the shape of its corrected error sum, not laid out again) |
 | layout of `kmap_pnr_mu` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +2.544 / +0.335 ns at the slow corner and +4.176 / +0.136 ns at the fast one, 4,890 cells and three macros on a die of 2,520 by 480 um | `make pnr PNR_UNIT=kmap_pnr_mu` at commit 5cc2a99 |
+| layout of `kmap_pnr_pwr` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +2.804 / +0.406 ns at the slow corner and +5.771 / +0.168 ns at the fast one, 5,372 cells on a die of 527 um square | `make pnr PNR_UNIT=kmap_pnr_pwr` at commit 14cbe8f |
 | netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known; the whole top was not run | `make gl-reset STAGES=1 GL_UNIT=<unit>` at commit 85300d6 |
 | CI time | 1,329 s on eight cores with every mutant row; 3,232 s on two cores (`taskset -c 0,1`), 45% of the 120-minute limit, while other builds held the machine (load average 15 on eight cores); against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit 7234c29 (eight cores) and 3b43591 (two cores) |
 
