@@ -812,6 +812,15 @@ with the same parasitics.
      - 5,313 and 20
      - +0.364 / +0.521 / +3.518 / +0.199 after global routing
      - 43,187 after the first iteration
+   * - ``kmap_mtr``, attempt 3
+     - ``make pnr PNR_UNIT=kmap_mtr PNR_CORES=8``, 14cbe8f, eight cores shared with the egress builds
+     - 1,766 square
+     - detailed routing, 16,367 violations after the second iteration, paused in the third
+     - 13 to detailed routing, then 130 for two iterations
+     - not counted / 917,364 / 31% after global routing
+     - 5,161 and 27
+     - not measured
+     - 27,591 after the first iteration, 16,367 after the second
    * - ``kmap_tcam``, depth 8, attempt 3
      - ``make pnr PNR_UNIT=kmap_tcam``, 31b9e47, four cores
      - 1,200 square

@@ -210,10 +210,12 @@ Targets
    * - layout (``make pnr``) and the gate-level test
      - Partly met, and listed with the best figure of each unit after its
        third attempt. ``kmap_pnr_rmw`` (commit 85300d6), ``kmap_csr``
-       (second attempt, commit 50a7f1e) and ``kmap_pnr_mu`` (third attempt,
-       commit 5cc2a99) pass ``make pnr``, with every net routed, no router
-       violation and positive setup and hold slack at both corners
-       (Implementation results, Layout). Every other unit misses.
+       (second attempt, commit 50a7f1e), ``kmap_pnr_mu`` (third attempt,
+       commit 5cc2a99) and ``kmap_pnr_pwr`` (third attempt, commit 14cbe8f)
+       pass ``make pnr``, with every net routed, no router violation and
+       positive setup and hold slack at both corners (Implementation
+       results, Layout). The ternary block, the instruction memory and the
+       meter and counter unit miss.
 
        Every layout before commit 31b9e47 took the routing tracks of the
        platform's own track file, whose vertical Metal2 tracks are 0.42 um
@@ -242,19 +244,22 @@ Targets
        placed its cells and built its clock tree on its hand floorplan, but
        its global routing overflowed with pins on the right and bottom edges
        (774) and was still congested with all pins on the right edge when it
-       was stopped for time. The clock gate unit with its
-       stand-in banks reached its first detailed routing iteration in its
-       second attempt (3,582 violations at 80%). The meter and counter unit
-       (43,708 cells, laid out whole) global routed without overflow in both
-       attempts. Its second (``make pnr PNR_UNIT=kmap_mtr`` at commit 79d5066,
-       one core) has a worst slack of +0.364 ns setup and +0.521 ns hold at
-       the slow corner and +3.518 / +0.199 ns at the fast one after global
+       was stopped for time. The clock gate unit with its stand-in banks
+       passes on its third attempt, the first with the tech LEF tracks, in 7
+       minutes on eight cores. The meter and counter unit (43,708 cells,
+       laid out whole) global routed without overflow in all three attempts.
+       Its second (``make pnr PNR_UNIT=kmap_mtr`` at commit 79d5066, one
+       core) has a worst slack of +0.364 ns setup and +0.521 ns hold at the
+       slow corner and +3.518 / +0.199 ns at the fast one after global
        routing (``make pnr-grt``, placement parasitics), with 5,313 hold
-       buffers and 681,213 um2 at 33% utilization, and left 43,187 router
-       violations after its first detailed routing iteration. The clock
-       gate and meter units were not run in the third attempt, because one
-       layout runs at a time and the ternary block and the memories took the
-       time available.
+       buffers and 681,213 um2 at 33% utilization. Its third (``make pnr
+       PNR_UNIT=kmap_mtr PNR_CORES=8`` at commit 14cbe8f, with the tech LEF
+       tracks) reached detailed routing in 13 minutes and left 27,591
+       router violations after the first iteration and 16,367 after the
+       second, against 43,187 after the first iteration of the second
+       attempt. It was paused in the third iteration while the CI runs of
+       the egress pass held the machine, and its database is kept in the
+       layout folder of that run for a later session.
 
        The memory unit wrapper (``syn/pnr/kmap_pnr_mu.v``) instantiates
        ``kmap_em_mu``, the module that ``kmap_em`` places eight times, behind
