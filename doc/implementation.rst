@@ -816,7 +816,7 @@ with the same parasitics.
      - ``make pnr PNR_UNIT=kmap_mtr PNR_CORES=8``, 14cbe8f, eight cores shared with the egress builds
      - 1,766 square
      - detailed routing, 16,367 violations after the second iteration, paused in the third
-     - 13 to detailed routing, then 130 for two iterations
+     - 13 to detailed routing, then 55 for two iterations
      - not counted / 917,364 / 31% after global routing
      - 5,161 and 27
      - not measured
