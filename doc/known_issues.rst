@@ -317,11 +317,11 @@ Verification
    * - item
      - state
    * - coverage in CI (``make coverage``)
-     - Met. In the ``.ci/run`` of commit 9088570, the two-stage and unit
-       tests reach 600 of 605 line and 1,008 of 1,018 branch points of
+     - Met. In the ``.ci/run`` of commit 0de906f, the two-stage and unit
+       tests reach 607 of 614 line and 1,066 of 1,074 branch points of
        ``rtl/`` (99.1%), against the 90% target, with the
        points of the SECDED constant functions excluded (evaluated at
-       elaboration), and hit all 98 cover points of the test plan. Verilator
+       elaboration), and hit all 117 cover points of the test plan. Verilator
        places one line point per block and one branch point per arm of each
        ``if`` and ``case``. ``dv/coverage/known_misses.txt`` lists no miss.
    * - per-pass copies of the program bank (``kmap_prog_bank``)
@@ -383,7 +383,7 @@ Verification
        left out there. In the two-stage tests the ``a_pin_*`` checks of
        ``kmap_em_sva`` cover all four through the memory unit ports.
    * - mutants in CI
-     - Met in the two-core ``.ci/run`` of commit 3b43591 (see CI time).
+     - Met in the ``.ci/run`` of commit 0de906f (see CI time).
        ``.ci/run`` runs every row of the mutant table with ``make
        mutants`` on any number of cores and prints the counts of killed,
        survived, waived and equivalent rows. The 18 rows of the units run
@@ -506,6 +506,22 @@ Verification
    * - CI time
      - Inside the limit on two cores and on eight. The aim is about 30
        minutes on eight cores and well inside the 120-minute limit on two.
+       With the egress pass (58 tests, 53 mutant rows, three of them built
+       alone), the ``.ci/run`` of commit 0de906f on a clean clone with an
+       empty home folder, pinned to six cores (``taskset -c 2-7``) beside a
+       two-core run, passed in 1,842 s: ``lint`` 387 s, the eight-stage
+       build 466 s, ``elab`` 603 s, ``formal`` 688 s, ``test-short`` 822 s,
+       ``make test`` 1,025 s, ``mutants-equiv`` 1,240 s, ``mutants-schema``
+       1,281 s and ``make mutants`` 1,840 s (50 killed, 3 proved
+       equivalent). The two-core run beside it (``taskset -c 0,1``), of
+       commit ae0085e, ended in 3,004 s, 42% of the limit: ``lint`` 298 s,
+       ``elab`` 538 s, the eight-stage build 967 s, ``mutants-schema``
+       1,568 s, ``test-short`` 1,663 s, ``formal`` 2,125 s and ``make
+       mutants`` 3,003 s. It failed, because m45, m50 and m51 survived there
+       and the miter of m05 did not yet follow the control unit's ports
+       (Mutant rows). The next commit changed only those, and the build and
+       the test list are the same. No two-core run of 0de906f was made.
+       The runs of earlier versions follow.
        The ``.ci/run`` of commit 7234c29 on a clean clone with an empty home
        folder and eight cores passed in 1,329 s with every row of the
        mutant table (40 killed, 2 proved
@@ -961,10 +977,91 @@ of ``prs_unit``, and m30 by the first error of ``zonal`` at cycle 8,441.
      - killed
      - -
      - 53
+   * - m43
+     - ``kmap_act_vliw.v:412``
+     - ``alu``
+     - schema
+     - killed
+     - -
+     - 14
+   * - m44
+     - ``kmap_csr.v:791``
+     - ``egr_regs``
+     - schema
+     - killed
+     - -
+     - 0
+   * - m45
+     - ``kmap_dep_dsc.v:115``
+     - ``egr_throughput``
+     - schema
+     - killed
+     - -
+     - 1
+   * - m46
+     - ``kmap_dep_cfg.v:239``
+     - ``egr_regs``
+     - schema
+     - killed
+     - -
+     - 1
+   * - m47
+     - ``kmap_prs_in.v:223``
+     - ``prs_unit``
+     - parser schema
+     - killed
+     - -
+     - 0
+   * - m48
+     - ``kmap_prs_cfg.v:116``
+     - ``prs_unit``
+     - parser schema
+     - killed
+     - -
+     - 1
+   * - m49
+     - ``kmap_prs_in.v:265``
+     - ``prs_unit``
+     - parser schema
+     - killed
+     - -
+     - 1
+   * - m50
+     - ``kmap_prs_in.v:296``
+     - ``prs_unit``
+     - parser schema
+     - killed
+     - -
+     - 1
+   * - m51
+     - ``kmap_seq_res.v:228``
+     - ``egr_commit``
+     - schema
+     - survived, proved equivalent
+     - -
+     - 8
+   * - m52
+     - ``kmap_top.v:314``
+     - ``zonal``
+     - own, hierarchical
+     - killed
+     - 98
+     - 105
+   * - m53
+     - ``kmap_top.v:348``
+     - ``egr_throughput``
+     - own, hierarchical
+     - killed
+     - 212
+     - 213
 
 No row has been drawn again and no fault has been rewritten since the table
 was first committed with 30 rows. Twelve rows (m31 to m42) were added by
-later draws from the read-modify-write, ternary, meter and clock gate units.
+later draws from the read-modify-write, ternary, meter and clock gate units,
+and eleven (m43 to m53, six in control logic) by a draw limited to the lines
+that the egress pass changed (``dv/mutants/draw.py --add 12 --since
+14cbe8f``, where a unit whose changed lines take no fault gives no row). Rows
+m43 to m53 are listed as the six-core ``.ci/run`` of commit 0de906f ran them.
 When code moved, a row followed its line with the same old and new text. Where
 the line itself was rewritten, the row took the same fault on the line that
 now does that job, as follows.
