@@ -815,7 +815,7 @@ with the same parasitics.
    * - ``kmap_mtr``, attempt 3
      - ``make pnr PNR_UNIT=kmap_mtr PNR_CORES=8``, 14cbe8f, eight cores shared with the egress builds
      - 1,766 square
-     - detailed routing, 16,367 violations after the second iteration, paused in the third
+     - detailed routing, 16,367 violations after the second iteration, stopped in the third
      - 13 to detailed routing, then 55 for two iterations
      - not counted / 917,364 / 31% after global routing
      - 5,161 and 27
@@ -1230,12 +1230,12 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
      - 848,923
      - 13 min, 3.3 GB
      - 69 s, 8.7 GB
-     - 24 min, 3.2 GB
+     - 3 to 24 min, 3.2 GB
    * - ``kmap_dep``
      - 552,120
      - 22 min, 3.2 GB
      - 56 s, 5.8 GB
-     - about 6.6 cycles a second, 2.1 GB
+     - 29 to 42 min, 2.1 GB
    * - ``kmap_stage``
      - 619,612
      - 22 min, 3.8 GB
@@ -1272,11 +1272,11 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
    * - 100
      - ``zonal_load10``
      - ``kmap_dep``
-     - running at the commit, restarted after the out-of-memory killer ended its first run
-     -
-     -
-     -
-     - not finished
+     - 13,872
+     - 0
+     - 0
+     - no list
+     - pass
    * - 100
      - ``zonal_load10``
      - ``kmap_stage0``
@@ -1352,19 +1352,19 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
    * - 100
      - ``zonal_load100``
      - ``kmap_prs``
-     - ended by the out-of-memory killer
-     -
-     -
-     -
-     - not finished
+     - 12,072
+     - 0
+     - 0
+     - 58,720
+     - pass
    * - 100
      - ``zonal_load100``
      - ``kmap_dep``
-     - running at the commit
-     -
-     -
-     -
-     - not finished
+     - 12,072
+     - 0
+     - 0
+     - no list
+     - pass
    * - 100
      - ``zonal_load100``
      - ``kmap_stage0``
@@ -1478,9 +1478,8 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
      -
      - not finished
 
-The parser now passes at 10% load, and all eight stages pass at both loads
-with 100 headers. No output value differs from the RTL and
-no output is unknown in the window. Its five header outputs were skipped in
+Every unit instance passes at both loads with 100 headers. No output value
+differs from the RTL and no output is unknown in the window. Its five header outputs were skipped in
 the 11,762 cycles between the release of reset and the first header that
 reached them, and compared in every cycle after it. Every stage instance that
 finished passes in the same way, each skipping its header outputs until the
@@ -1499,7 +1498,9 @@ Icarus, against about 75 for the parser and 120 for the stage. A VCD of cycles
 13,112 of its nets changing in every cycle and 36,589 in every other cycle,
 following ``slot_phase``. A deparser replay of 14,000 cycles therefore needs
 about 35 minutes of processor time, and the deparser runs started here had
-not finished after up to 85 minutes on the shared machine.
+not finished after up to 85 minutes on the shared machine. Its replays of
+100 headers were run again alone and took 29 minutes at full load and 42 at
+10% load.
 
 Verilator was not used for the large netlists. On an earlier version of this
 design it verilated the stage netlist in 27 minutes at 10.1 GB into 1.2 GB of
@@ -1517,21 +1518,47 @@ the ALU lanes that the zonal program leaves unused, the exact-match word
 register and the read-modify-write data. Their nets count no toggle, so they
 add no switching power to the figure.
 
-The sta run of ``make power`` for the control unit alone (``make
-build/power_replay/100/kmap_csr.log GL_HEADERS=100``, and the same with 200
-headers) gives it 16.208 and 16.215 mW at 10% and full load
-with 100 headers, and 16.211 and 16.222 mW with 200. The same sta script
-(``syn/power_unit.tcl``), run by hand on the SAIF files of stages 0 and 1 at
-10% load with 100 headers, gives stage 0 27.772 mW (22.290 sequential, 3.399
-combinational, 1.861 clock, 0.221 macro) and stage 1 23.818 mW, against 35.8
-and 30.5 mW from RTL activity. At full load stage 0 takes 86.325 mW (59.345
-sequential, 15.737 combinational, 4.911 clock, 6.340 macro), so its own ratio
-is 32.2%, where RTL activity gives it 35.8 against 146.4 mW (24.5%). The
-ratio of the top also counts the bypassed stages and the other units, so
-this ratio of one stage is no measure of the target.
-The other units lack replays of one load or both, so ``make power`` has not
-given a figure for the top or a ratio on this version, and the power target
-is still measured only on RTL activity (Measured power below).
+The sta runs of ``make power-replay`` (``syn/power_unit.tcl``, one process
+per unit with the SAIF files of its instances, and the sum of
+``syn/power_replay_sum.tcl``) give the figures below with 100 headers, at the
+typical corner. The stage's 16 files were split over six sta processes, run
+side by side, and their lines joined into the stage's log, because one
+process takes each file in turn. The control unit gives 16.211 and 16.222 mW
+with 200 headers, against 16.208 and 16.215 mW with 100. No other unit has a
+200-header figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - 10% load (mW)
+     - full load (mW)
+   * - ``kmap_csr``
+     - 16.208
+     - 16.215
+   * - ``kmap_prs``
+     - 129.267
+     - 121.403
+   * - ``kmap_dep``
+     - 107.516
+     - 113.959
+   * - stages 0 to 4 (active)
+     - 126.836
+     - 404.074
+   * - stages 5 to 7 (bypassed)
+     - 29.732
+     - 93.627
+   * - top
+     - 409.559
+     - 749.278
+
+The ratio of the top is 54.7%, against the target of at most 30%, and that of
+the eight stages alone 31.5%. The parser and deparser take about the same
+power at both loads: at 10% load the parser's registers take 114.550 mW
+against 82.124 at full load, and the deparser's combinational logic 40.525
+against 45.453 mW. The bypassed stages take 9.9 mW each at 10% load and 31.2
+at full load. These figures replace the RTL-activity figure as the measure of
+the target (Known issues).
 
 RTL activity
 ~~~~~~~~~~~~
@@ -1594,7 +1621,9 @@ both loads.
 Measured power
 ~~~~~~~~~~~~~~
 
-The table is from ``make power POWER_ACTIVITY=rtl POWER_JOBS=2`` at commit
+This section keeps the earlier figure from RTL activity, which the replay
+figure of Replay results above replaces as the measure of the target. The
+table is from ``make power POWER_ACTIVITY=rtl POWER_JOBS=2`` at commit
 f65c4ea (the RTL of 85300d6), after ``make tb-saif`` and ``make test-saif``
 with 400 headers, on two cores of a shared machine. The build took 44 minutes
 with a peak of 2.7 GB, each run under 1.5 minutes at 0.45 GB, and each sta

@@ -100,58 +100,37 @@ Targets
        the egress input idle and pass unchanged. The throughput and latency
        rows above were measured before the egress input existed.
    * - dynamic power at 10% load at most 30% of full load
-     - Met on RTL activity, not measured at gate level. ``make power
-       POWER_ACTIVITY=rtl`` at commit f65c4ea (the RTL of 85300d6) gives the
-       eight stage netlists 197.7 mW at 10% load against 797.9 mW at full
-       load, 24.8% (Implementation results, Power). Its activity comes from
-       the RTL runs of ``zonal_load10`` and ``zonal_load100`` with 400
-       headers, written onto the input ports and the register, clock gate
-       and macro outputs of the stage netlist. OpenSTA propagates the rest,
-       so combinational activity is estimated, and 28,226 registers of every
-       stage (the ternary entries and results and 960 container copies of
-       the sequencer) take propagated activity, because Verilator does not
-       trace signals past its default width and array limits. Raising
-       ``--trace-max-width`` and ``--trace-max-array`` in ``make tb-saif``
-       would annotate them, and has not been run. The parser, deparser and
-       control unit are outside the figure, and 400 headers have not been
-       shown to give a steady figure. The gate-level measurement that the
-       target names needs the ``kmap_stage`` netlist in all eight stages of
-       the RTL top (``make tb-gl``). On an earlier version of this design,
-       four builds of it passed the 11 GB allowed for them within 2.5 to 11
-       minutes and were stopped, and the fifth, a protected library with
-       only the nets of the synthesized netlist traced, verilated in 27
-       minutes at 10.1 GB into 1.2 GB of C++, which gcc compiled at 6 to
-       11 MB a minute on two cores (Implementation results, Power). Those
-       builds were not repeated on this version, and ``make power
-       POWER_ACTIVITY=gl`` has not been run.
+     - Not met at gate level. The unit replay, which stands in for the
+       gate-level top-level test (Implementation results, Replay results),
+       gives the whole top 409.6 mW at 10% load against 749.3 mW at full
+       load, 54.7%, at the typical corner (``make record``, ``make replay``
+       and the sta runs of ``make power-replay`` with ``GL_HEADERS=100``, on
+       the netlists of the release 1.0 RTL, commit 14cbe8f). Every unit
+       instance matches the RTL in every cycle of both loads (the header
+       outputs of the parser and stages from their first header). The eight
+       stages alone take 156.6 against 497.7 mW (31.5%), the parser 129.3
+       against 121.4 mW, the deparser 107.5 against 114.0 mW and the control
+       unit 16.2 mW at both loads, so the parser and deparser, which take
+       the same power at both loads, hold the ratio above the target.
+       ``make power POWER_ACTIVITY=rtl`` on the RTL of 85300d6 gave the
+       stages alone 24.8%, from register activity with the combinational
+       activity propagated by OpenSTA, and that figure is replaced by this
+       one.
 
-       The unit replay (``make record``, ``make replay``, ``make power``)
-       stands in for the gate-level top-level test and has run in part on
-       this version (Implementation results, Replay results). The
-       parser header outputs, which are registers without reset, are now
-       compared from the first header that reaches them, and every other
-       output in every cycle. On that basis the control unit passes at both
-       loads with 100 and 200 headers, and the parser and every stage pass
-       at 10% load with 100 headers, as do all eight stages at full load. The other
-       runs were ended by the out-of-memory killer of the shared machine,
-       were still running when this version was committed, or were not
-       started, and the deparser replays at about 7 cycles a second need
-       over an hour each. ``make power`` has therefore given no figure for
-       the top and no ratio, and 100 against 200 headers has been compared
-       for the control unit alone (16.208 against 16.211 mW at 10% load).
-       Stage 0 alone, replayed at both loads with 100 headers, takes 27.772
-       against 86.325 mW (32.2%), where RTL activity gave it 24.5%.
-       Verilator was not used for the large netlists, because its build of
-       the stage netlist on an earlier version needed 10.1 GB and hours of
-       gcc.
-
-       The effect of each low-load change of this version (read-data
-       registers loaded from gated banks, counters of open cycles, macro
-       clock gates, operand isolation) has not been measured apart, because
-       the previous figure came from a different method. The figure is of
-       the RTL before the last two enable changes, which close the
-       read-modify-write bank one cycle earlier after each burst and keep the
-       key crossbar's bank closed for a header that the gateway skips.
+       The parser's sequential power at 10% load (114.6 mW) is above that
+       at full load (82.1 mW), and the deparser's combinational logic
+       changes 13,112 nets in every cycle without a header, following
+       ``slot_phase``. Both point at registers clocked and logic switched
+       in every cycle whatever the traffic, which the next attempt must
+       find and gate. About 400,000 cell outputs of the parser and of the
+       deparser and 290,000 of a stage are unknown for part of their window
+       (registers that no header has loaded and the logic behind them), and
+       count no toggle, so the figures may read low. 100 against 200
+       headers has been compared for the control unit alone (16.208 against
+       16.211 mW at 10% load), because the 200-header replays of the
+       parser, deparser and stages did not finish, so the steadiness of the
+       ratio is not shown. The egress pass is not in these netlists, and the
+       egress input is idle in both tests.
    * - 96 MHz at the slow corner
      - Not shown. ``make -j2 synth`` on commit 85300d6 gives the whole top
        a worst setup slack of +0.384 ns, in the parser. The stage
@@ -257,9 +236,9 @@ Targets
        tracks) reached detailed routing in 13 minutes and left 27,591
        router violations after the first iteration and 16,367 after the
        second, against 43,187 after the first iteration of the second
-       attempt. It was paused in the third iteration while the CI runs of
-       the egress pass held the machine, and its database is kept in the
-       layout folder of that run for a later session.
+       attempt. It was stopped in the third iteration to free memory for the
+       gate-level power runs, and its global routing database was kept on
+       the build machine for a later attempt.
 
        The memory unit wrapper (``syn/pnr/kmap_pnr_mu.v``) instantiates
        ``kmap_em_mu``, the module that ``kmap_em`` places eight times, behind

@@ -171,9 +171,10 @@ No known issue is a data corruption or a hang. The targets that are not met
 are listed in [Known issues](doc/known_issues.rst) with their best figures
 after two attempts or more: the layout of the units other than
 `kmap_pnr_rmw`, `kmap_csr`, `kmap_pnr_mu` and `kmap_pnr_pwr`, the gate-level
-top-level test and the power figure from its activity, and the reset check
-from unknown state on the whole top netlist, which has run on each unit
-netlist alone.
+top-level test, which runs as a replay of each unit netlist, the power target,
+which that replay misses at 54.7% against 30%, and the reset check from
+unknown state on the whole top netlist, which has run on each unit netlist
+alone.
 
 ## Measured results
 
@@ -191,8 +192,8 @@ netlist alone.
 | mutant table, 22 rows of the units and 31 of the top level, each against its named test | 50 killed, m05, m13 and m51 survived and are proved equivalent, none waived (see Known issues) | `make mutants` and `make mutants-equiv` in the `.ci/run` of commit 0de906f |
 | clock gating, zonal program at 10% and full load | over the 417 frames of `dv/tests/cases/zonal_in.pcap`, sent once at each load, the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle, and only their carriage gates open for headers | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit c4a25a7 |
 | activity counter gates, zonal program at 10% and full load | in each bypassed stage, over 8,490 counted cycles, only the gates of `PWR_SLOTS` (417 cycles), `PWR_OPEN[0]` (2,919) and `PWR_OPEN[7]` (2,919) open, and the event register gate opens in 6,255 cycles; in the five active stages the gate of `PWR_OPEN[7]` opens in up to 5,719 cycles, every other counter gate in at most 3,200 and the event register gate in 6,655; at full load (984 cycles) the bypassed stages open the same three gates, in 417, 423 and 423 cycles | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit e819c11 |
-| dynamic power of the zonal program, 10% against full load, at the typical corner | 197.7 mW against 797.9 mW (24.8%) for the eight stage netlists, target at most 30%, from RTL activity on the registers, clock gates, macro outputs and ports of the stage netlist with the rest propagated by OpenSTA, not from the gate-level test; parser, deparser and control unit not included | `make power POWER_ACTIVITY=rtl` at commit f65c4ea (RTL of 85300d6) |
-| unit netlist replay of `zonal_load10` and `zonal_load100` against the RTL, every output in every cycle, the header outputs of the parser and stage from their first header | control unit passes at both loads with 100 and 200 headers, 16.2 mW at both loads; parser passes at 10% load and all eight stages at both loads with 100 headers; the other runs were ended by the out-of-memory killer, unfinished or not started (deparser about 7 cycles a second in Icarus), so no figure for the top and no ratio | `make record`, `make replay` targets with `GL_HEADERS=100` and `200`, and the control unit's sta run of `make power`, RTL of 14cbe8f, not in CI |
+| dynamic power of the zonal program, 10% against full load, at the typical corner | 409.6 mW against 749.3 mW (54.7%) for the whole top, target at most 30%, not met: the eight stages 156.6 against 497.7 mW (31.5%), parser 129.3 against 121.4 mW, deparser 107.5 against 114.0 mW, control unit 16.2 mW at both; from the unit netlist replay with 100 headers, the steadiness between 100 and 200 headers shown for the control unit only | `make record`, `make replay` and the sta runs of `make power-replay` with `GL_HEADERS=100`, netlists of the RTL of 14cbe8f, not in CI |
+| unit netlist replay of `zonal_load10` and `zonal_load100` against the RTL, every output in every cycle, the header outputs of the parser and stage from their first header | every unit instance (control unit, parser, deparser, eight stages) passes at both loads with 100 headers, and the control unit also with 200 | `make record` and `make replay` with `GL_HEADERS=100` and `200`, RTL of 14cbe8f, not in CI |
 | coverage | 99.1% of the line and branch points of `rtl/` (607 of 614 lines, 1,066 of 1,074 branches) and all 117 cover points of the test plan, from the two-stage and unit tests | `make coverage` in the `.ci/run` of commit 0de906f |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
 | 96 MHz at the slow corner, units changed by the egress pass | worst setup slack of the parser +1.112 ns (909,076 cells), stage +0.392 ns (639,311 cells), deparser +1.440 ns (556,018 cells); the whole top was not synthesized again | `make synth-unit-kmap_prs STAGES=2` at commit 454804e, `make synth-unit-kmap_stage` and `make synth-unit-kmap_dep` at commit a9abeab |
