@@ -19,7 +19,7 @@ Hierarchy
      u_prs        kmap_prs
        u_slot     kmap_slot
        u_cfg      kmap_prs_cfg   (program: kmap_prog_bank per pass and shared, kmap_prs_map)
-       u_pwr      kmap_pwr       (two banks, no counters)
+       u_pwr      kmap_pwr       (33 banks, no counters)
      g_stage[s].u_stage   kmap_stage   (stg_id tied to s, csr_cfg_sel from csr_cfg_stage_sel[s])
        u_slot, u_slot_kx, u_slot_seq, u_slot_act   kmap_slot
        u_kx       kmap_kx
@@ -1375,7 +1375,7 @@ Clock gating and activity counters
 ----------------------------------
 
 Every stage has one ``kmap_pwr`` (``u_pwr``), and the parser and deparser
-each have one with two banks and no counters. It owns one ``kmap_icg`` per clock bank. The
+each have one without counters. It owns one ``kmap_icg`` per clock bank. The
 units compute the enable of each bank as the OR of every register load enable
 of that bank in the cycle, with the hold already in it, and clock the bank's
 registers with ``pwr_gclk[b]`` instead of ``clk``. The latch of the gate is open
@@ -1820,10 +1820,13 @@ In ``kmap_stage``, ``pwr_gclk[BANK_MATCH]`` drives ``gclk_match``,
 5. The enables of the other registers of banks 1 and 3 join ``pwr_bank_en``
 when those registers move to the gated clocks.
 
-The parser and deparser each hold a ``kmap_pwr`` with ``BANKS = 2`` and
-``COUNTERS = 0`` (``u_pwr`` of ``kmap_prs`` and of ``kmap_dep``), whose
-bank 0 is the pipeline and bank 1 the program. The top level has no scan test
-enable, so ``pwr_test_en`` is tied low and every gate follows its enable.
+The parser and deparser each hold a ``kmap_pwr`` with ``COUNTERS = 0``
+(``u_pwr`` of ``kmap_prs`` and of ``kmap_dep``). The deparser has two banks,
+0 for the pipeline and 1 for the program. The parser has 33, one for the
+program and one for each group of pipeline registers that loads in the same
+cycle of a header, numbered by the ``PRS_BANK_*`` and ``STEP_BANK_*``
+localparams of ``kmap_prs``. The top level has no scan test enable, so
+``pwr_test_en`` is tied low and every gate follows its enable.
 
 .. list-table:: Parser and deparser banks
    :header-rows: 1
@@ -1831,19 +1834,47 @@ enable, so ``pwr_test_en`` is tied low and every gate follows its enable.
    * - bank
      - registers
      - enable
-   * - parser 0
-     - ``kmap_prs_in``: ``in_vld_c1``, ``in_last_c1``, ``in_epoch_c1``,
-       ``in_beat_c1``, ``in_tuser_c1``, ``in_pace0_c1`` and every ``in_*_c2``.
-       The eight ``kmap_prs_step`` pipelines (``stp_*_c1``, ``stp_*_o``),
-       ``kmap_prs_ext`` (``ext_*_c19``, ``ext_*_c20``, ``prs_*_o``) and
-       ``kmap_prs_csum`` (``csum_*_c19`` to ``csum_*_c21``)
-     - ``in_bank_en || stp_bank_en[0..7] || ext_bank_en || csum_bank_en``
-   * - parser 1
+   * - parser 0 (``PRS_BANK_CFG``)
      - the program of ``kmap_prs_cfg`` (both banks), ``prs_cfg_hit``,
        ``prs_cfg_rdata``, both banks of the entries of every step,
        ``tbl_busy_q``, ``prs_tbl_ack``, ``prs_tbl_rdata``
      - ``prs_cfg_en || csr_cfg_copy || tbl_mine || tbl_busy_q ||
        prs_tbl_ack``
+   * - parser 1 (``PRS_BANK_IN_C1``)
+     - ``in_vld_c1``, ``in_last_c1``, ``in_src_c1``, ``in_epoch_c1``,
+       ``in_beat_c1``, ``in_tuser_c1``, ``in_pace0_c1``
+     - ``in_c1_en``: ``in_take_c0 || (even && in_vld_c1)``
+   * - parser 2 (``PRS_BANK_IN_C2``)
+     - every ``in_*_c2``
+     - ``in_c2_en``: ``odd && (in_vld_c1 || in_vld_c2)``
+   * - parser 3 (``PRS_BANK_EXT_C19``)
+     - every ``ext_*_c19``
+     - ``ext_c19_en``: ``even && (ext_vld_c18 || ext_vld_c19)``
+   * - parser 4 (``PRS_BANK_EXT_C20``)
+     - every ``ext_*_c20``
+     - ``ext_c20_en``: ``odd && (ext_vld_c19 || ext_vld_c20)``
+   * - parser 5 (``PRS_BANK_EXT_OUT``)
+     - ``prs_vld_o``, ``prs_phv_o``, ``prs_hv_o``, ``prs_md_o``,
+       ``prs_epochs_o``, ``prs_passes_o``, ``prs_reaches_o``
+     - ``ext_out_en``: ``odd && (ext_vld_c20 || prs_vld_o)``
+   * - parser 6 (``PRS_BANK_CSUM_C19``)
+     - ``csum_from_c19``, ``csum_end_c19``, ``csum_odd_c19``
+     - ``csum_c19_en``: ``even && csum_vld_c18``
+   * - parser 7 (``PRS_BANK_CSUM_C20``)
+     - ``csum_part_c20``, ``csum_odd_c20``
+     - ``csum_c20_en``: ``odd && csum_vld_c19``
+   * - parser 8 (``PRS_BANK_CSUM_C21``)
+     - ``csum_total_c21``, ``csum_odd_c21``
+     - ``csum_c21_en``: ``even && csum_vld_c20``
+   * - parser 9 + 3k (step k, ``STEP_BANK_C1``)
+     - ``stp_act_c1``, ``stp_drop_c1``, ``stp_reason_c1``, ``stp_pos_c1``
+     - ``stp_c1_en``: ``even && (stp_vld_i || stp_act_c1)``
+   * - parser 10 + 3k (step k, ``STEP_BANK_LOOK``)
+     - ``stp_look_c1``
+     - ``stp_look_en``: ``even && stp_vld_i && !stp_drop_i && !stp_done_i``
+   * - parser 11 + 3k (step k, ``STEP_BANK_C2``)
+     - every ``stp_*_o``
+     - ``stp_c2_en``: ``odd && (stp_vld_i || stp_vld_o)``
    * - deparser 0
      - ``dep_vld_q``, ``dep_phv_c2`` to ``dep_phv_c6``, every register of
        ``kmap_dep_plan``, ``kmap_dep_dsc``, ``kmap_dep_xbar`` and
@@ -1854,20 +1885,23 @@ enable, so ``pwr_test_en`` is tied low and every gate follows its enable.
        field map and header lengths, ``dep_cfg_hit``, ``dep_cfg_rdata``
      - ``dep_cfg_en``, which also opens for a write in the parser region
 
-Each parser section opens bank 0 in the phase in which its valid bit enters or
-leaves a register: ``in_bank_en`` is ``in_take_c0 || in_vld_c1`` in the even
-cycle and ``in_vld_c1 || in_vld_c2`` in the odd one, ``stp_bank_en`` of a
-step is ``stp_vld_i || stp_act_c1`` even and ``stp_vld_i || stp_vld_o`` odd,
-``ext_bank_en`` is ``ext_vld_c18 || ext_vld_c19`` even
-and ``ext_vld_c19 || ext_vld_c20 || prs_vld_o`` odd, and ``csum_bank_en`` is
-``csum_vld_c18 || csum_vld_c20`` even and ``csum_vld_c19`` odd, each without
-the hold. The slot, flip, blank, pace and arbiter flops of ``kmap_prs_in``
+In the table, ``even`` stands for ``!slot_hold && !slot_phase`` and ``odd``
+for ``!slot_hold && slot_phase``. The enable of a parser pipeline gate is the
+OR of the load conditions of its registers, so the gate opens at the slot edge
+at which a header enters those registers and at the one at which its valid
+flag returns to zero, and is closed in every other cycle. Every register keeps
+its own load enable, and the logic is the same with every gate open. The
+enables come from flops and the slot copy, except ``in_take_c0``, which
+follows ``s_axis_tvalid`` and ``s_axis_egr_tvalid``. The lookahead of a step
+has a gate of its own because it loads only for a header that is still
+parsing, and most headers finish or are dropped before the last step.
+
+The slot, flip, blank, pace and arbiter flops of ``kmap_prs_in``
 (``in_open_q``, ``in_skip_q``, ``in_egr_skip_q``, ``in_pace_q``,
 ``in_arm_q``, ``in_bubble_q``, ``in_blank_q``, ``in_grant_q``, ``in_last_q``,
 ``in_turn_q``, ``in_run_q``, ``prs_epoch``, ``prs_flip_ack``, ``prs_pkt_in``,
 ``prs_pkt_egr``) stay on ``clk``, because they follow the inputs and the
-commit in every cycle. In the
-deparser, the output buffer, ``dep_hold`` and the slot copies stay on
+commit in every cycle. In the deparser, the output buffer, ``dep_hold`` and the slot copies stay on
 ``clk``, because they follow ``m_axis_tready`` in every cycle. The deparser
 enable is one term for the whole pipeline, because a header keeps one of the
 valid bits set from its arrival to the output buffer.
@@ -1879,10 +1913,10 @@ bank, and none of them changes what a header sees:
   only beside ``in_vld_c1``. It now loads with a first beat.
 - ``csum_part_c20`` and ``csum_total_c21`` of the parser checksum loaded at
   every slot. They now load beside ``ext_vld_c19`` and ``ext_vld_c20``,
-  which ``kmap_prs_ext`` exports for this, instead of opening bank 0 at
+  which ``kmap_prs_ext`` exports for this, instead of opening their gate at
   every slot.
 
-The plan placed only the program and the entries in parser bank 1. The table
+The plan placed only the program and the entries in the parser's program bank. The table
 answer registers of the parser (``tbl_busy_q``, ``prs_tbl_ack`` and the
 768-bit ``prs_tbl_rdata``) joined it, because on ``clk`` they would load at
 every cycle for nothing.
@@ -1891,7 +1925,10 @@ Bound checkers (``kmap_bank_sva``, bound in ``kmap_units_bind.sv``) check
 that a register of a closed bank keeps its value. The check uses the enable of
 the register's own unit, which is narrower than the bank enable, so it fails
 as soon as a unit leaves out one of its loads, even in cycles in which another
-unit opens the bank.
+unit opens the bank. The parser's pipeline gates are checked in
+``kmap_prs_sva`` instead, which reads the registers behind each gate through
+the instance names of ``kmap_prs`` (``a_gate_*``) and covers the opening of
+every gate (``c_gate_*``).
 
 .. list-table:: Bank checkers
    :header-rows: 1
@@ -1926,13 +1963,7 @@ unit opens the bank.
      - ``tc_ent_en``
      - ``tc_value_q``, ``tc_mask_q``, ``tc_valid_q``, ``tc_res_q``
    * - parser 0
-     - ``prs_bank_en[0]``
-     - ``link_vld``, ``link_epoch``, ``link_win``, ``link_state``,
-       ``link_drop``, ``ext_vld_c19``, ``ext_vld_c20``, ``csum_sum_c21``,
-       ``prs_vld_o``, ``prs_phv_o``, ``prs_md_o``, ``prs_epochs_o``,
-       ``prs_reaches_o``
-   * - parser 1
-     - ``prs_bank_en[1]``
+     - ``prs_bank_en[PRS_BANK_CFG]``
      - ``prs_fmap_b0``, ``prs_fmap_b1``, ``prs_hlen_b0``, ``prs_hlen_b1``,
        ``prs_cfg_hit``, ``prs_cfg_rdata``, ``tbl_busy_q``, ``prs_tbl_ack``,
        ``prs_tbl_rdata``

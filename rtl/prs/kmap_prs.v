@@ -66,10 +66,22 @@ module kmap_prs (
   localparam integer N_LINK = N_PSTEP + 1;
   localparam integer LOOK_W = 32;
 
-  // clock banks
-  localparam integer N_PRS_BANK = 2;
-  localparam integer PRS_BANK_PIPE = 0;
-  localparam integer PRS_BANK_CFG = 1;
+  // clock banks, three per parse step from PRS_BANK_STEP
+  localparam integer PRS_BANK_CFG = 0;
+  localparam integer PRS_BANK_IN_C1 = 1;
+  localparam integer PRS_BANK_IN_C2 = 2;
+  localparam integer PRS_BANK_EXT_C19 = 3;
+  localparam integer PRS_BANK_EXT_C20 = 4;
+  localparam integer PRS_BANK_EXT_OUT = 5;
+  localparam integer PRS_BANK_CSUM_C19 = 6;
+  localparam integer PRS_BANK_CSUM_C20 = 7;
+  localparam integer PRS_BANK_CSUM_C21 = 8;
+  localparam integer PRS_BANK_STEP = 9;
+  localparam integer STEP_BANK_C1 = 0;
+  localparam integer STEP_BANK_LOOK = 1;
+  localparam integer STEP_BANK_C2 = 2;
+  localparam integer STEP_BANKS = 3;
+  localparam integer N_PRS_BANK = PRS_BANK_STEP + STEP_BANKS * N_PSTEP;
 
   input wire clk;
   input wire rst_n;
@@ -184,18 +196,23 @@ module kmap_prs (
   wire ext_vld_c20;
 
   // clock banks
-  wire in_bank_en;
-  wire [N_PSTEP-1:0] stp_bank_en;
-  wire ext_bank_en;
-  wire csum_bank_en;
+  wire in_c1_en;
+  wire in_c2_en;
+  wire [N_PSTEP-1:0] stp_c1_en;
+  wire [N_PSTEP-1:0] stp_look_en;
+  wire [N_PSTEP-1:0] stp_c2_en;
+  wire ext_c19_en;
+  wire ext_c20_en;
+  wire ext_out_en;
+  wire csum_c19_en;
+  wire csum_c20_en;
+  wire csum_c21_en;
   wire prs_cfg_en;
   wire [N_PRS_BANK-1:0] prs_bank_en;
   wire [N_PRS_BANK-1:0] prs_gclk;
-  wire gclk_pipe;
   wire gclk_cfg;
 
-  assign gclk_pipe = prs_gclk[PRS_BANK_PIPE];
-  assign gclk_cfg  = prs_gclk[PRS_BANK_CFG];
+  assign gclk_cfg = prs_gclk[PRS_BANK_CFG];
 
   // table access
   wire tbl_mine;
@@ -235,7 +252,8 @@ module kmap_prs (
 
   kmap_prs_in u_in (
       .clk              (clk),
-      .gclk_pipe        (gclk_pipe),
+      .gclk_c1          (prs_gclk[PRS_BANK_IN_C1]),
+      .gclk_c2          (prs_gclk[PRS_BANK_IN_C2]),
       .rst_n            (rst_n),
       .slot_phase       (slot_phase),
       .slot_hold        (slot_hold),
@@ -272,7 +290,8 @@ module kmap_prs (
       .in_la_c2         (link_la[0+:LA_W]),
       .in_drop_c2       (link_drop[0]),
       .in_reason_c2     (link_reason[0+:8]),
-      .in_bank_en       (in_bank_en)
+      .in_c1_en         (in_c1_en),
+      .in_c2_en         (in_c2_en)
   );
 
   // link 0
@@ -328,8 +347,11 @@ module kmap_prs (
   generate
     for (k = 0; k < N_PSTEP; k = k + 1) begin : g_step
       localparam [CMD_UNIT_W-1:0] STEP = k;
+      localparam integer BANK = PRS_BANK_STEP + STEP_BANKS * k;
       kmap_prs_step u_step (
-          .gclk_pipe         (gclk_pipe),
+          .gclk_c1           (prs_gclk[BANK+STEP_BANK_C1]),
+          .gclk_look         (prs_gclk[BANK+STEP_BANK_LOOK]),
+          .gclk_c2           (prs_gclk[BANK+STEP_BANK_C2]),
           .gclk_cfg          (gclk_cfg),
           .rst_n             (rst_n),
           .slot_phase        (slot_phase),
@@ -379,14 +401,22 @@ module kmap_prs (
           .stp_hvld_o        (link_hvld[(k+1)*N_HDR+:N_HDR]),
           .stp_ip_found_o    (link_ip_found[k+1]),
           .stp_iphdr_o       (link_iphdr[(k+1)*HDR_W+:HDR_W]),
-          .stp_bank_en       (stp_bank_en[k])
+          .stp_c1_en         (stp_c1_en[k]),
+          .stp_look_en       (stp_look_en[k]),
+          .stp_c2_en         (stp_c2_en[k])
       );
+
+      assign prs_bank_en[BANK+STEP_BANK_C1]   = stp_c1_en[k];
+      assign prs_bank_en[BANK+STEP_BANK_LOOK] = stp_look_en[k];
+      assign prs_bank_en[BANK+STEP_BANK_C2]   = stp_c2_en[k];
     end
   endgenerate
 
   // extraction, cycles 18 to 21
   kmap_prs_ext u_ext (
-      .clk                 (gclk_pipe),
+      .gclk_c19            (prs_gclk[PRS_BANK_EXT_C19]),
+      .gclk_c20            (prs_gclk[PRS_BANK_EXT_C20]),
+      .gclk_out            (prs_gclk[PRS_BANK_EXT_OUT]),
       .rst_n               (rst_n),
       .slot_phase          (slot_phase),
       .slot_hold           (slot_hold),
@@ -418,11 +448,15 @@ module kmap_prs (
       .prs_epochs_o        (prs_epochs_o),
       .prs_passes_o        (prs_passes_o),
       .prs_reaches_o       (prs_reaches_o),
-      .ext_bank_en         (ext_bank_en)
+      .ext_c19_en          (ext_c19_en),
+      .ext_c20_en          (ext_c20_en),
+      .ext_out_en          (ext_out_en)
   );
 
   kmap_prs_csum u_csum (
-      .clk                  (gclk_pipe),
+      .gclk_c19             (prs_gclk[PRS_BANK_CSUM_C19]),
+      .gclk_c20             (prs_gclk[PRS_BANK_CSUM_C20]),
+      .gclk_c21             (prs_gclk[PRS_BANK_CSUM_C21]),
       .slot_phase           (slot_phase),
       .slot_hold            (slot_hold),
       .prs_hlen_b0          (prs_hlen_b0),
@@ -435,15 +469,24 @@ module kmap_prs (
       .csum_header_start_c18(link_header_start[N_PSTEP*HS_W+:HS_W]),
       .csum_iphdr_c18       (link_iphdr[N_PSTEP*HDR_W+:HDR_W]),
       .csum_sum_c21         (csum_sum_c21),
-      .csum_bank_en         (csum_bank_en)
+      .csum_c19_en          (csum_c19_en),
+      .csum_c20_en          (csum_c20_en),
+      .csum_c21_en          (csum_c21_en)
   );
 
-  // The pipeline bank opens for a header in the input capture, a step, the
-  // extraction or the checksum, and the program bank for a register access,
-  // an entry command or a commit copy.
-  assign prs_bank_en[PRS_BANK_PIPE] = in_bank_en | (|stp_bank_en) | ext_bank_en | csum_bank_en;
+  // The pipeline gates open in the cycle that their registers load for a
+  // header, and the program bank for a register access, an entry command or a
+  // commit copy.
   assign prs_bank_en[PRS_BANK_CFG] = prs_cfg_en | csr_cfg_copy | tbl_mine | tbl_busy_q |
       prs_tbl_ack;
+  assign prs_bank_en[PRS_BANK_IN_C1] = in_c1_en;
+  assign prs_bank_en[PRS_BANK_IN_C2] = in_c2_en;
+  assign prs_bank_en[PRS_BANK_EXT_C19] = ext_c19_en;
+  assign prs_bank_en[PRS_BANK_EXT_C20] = ext_c20_en;
+  assign prs_bank_en[PRS_BANK_EXT_OUT] = ext_out_en;
+  assign prs_bank_en[PRS_BANK_CSUM_C19] = csum_c19_en;
+  assign prs_bank_en[PRS_BANK_CSUM_C20] = csum_c20_en;
+  assign prs_bank_en[PRS_BANK_CSUM_C21] = csum_c21_en;
 
   // without counters the gate unit gives no register answer
   // verilator lint_off PINCONNECTEMPTY

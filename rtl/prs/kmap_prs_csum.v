@@ -1,5 +1,7 @@
 module kmap_prs_csum (
-    clk,
+    gclk_c19,
+    gclk_c20,
+    gclk_c21,
     slot_phase,
     slot_hold,
     prs_hlen_b0,
@@ -12,7 +14,9 @@ module kmap_prs_csum (
     csum_header_start_c18,
     csum_iphdr_c18,
     csum_sum_c21,
-    csum_bank_en
+    csum_c19_en,
+    csum_c20_en,
+    csum_c21_en
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -28,7 +32,9 @@ module kmap_prs_csum (
   localparam integer PART_W = SUM_W + 2;
   localparam integer TOTAL_W = SUM_W + 6;
 
-  input wire clk;
+  input wire gclk_c19;
+  input wire gclk_c20;
+  input wire gclk_c21;
   input wire slot_phase;
   input wire slot_hold;
   input wire [N_HDR*HLEN_W-1:0] prs_hlen_b0;
@@ -41,7 +47,9 @@ module kmap_prs_csum (
   input wire [N_HDR*POS_W-1:0] csum_header_start_c18;
   input wire [HDR_W-1:0] csum_iphdr_c18;
   output wire [SUM_W-1:0] csum_sum_c21;
-  output wire csum_bank_en;
+  output wire csum_c19_en;
+  output wire csum_c20_en;
+  output wire csum_c21_en;
 
   wire [N_HDR*HLEN_W-1:0] csum_hlen_c18;
   wire [N_HDR*8-1:0] csum_hlen_pad_c18;
@@ -99,7 +107,7 @@ module kmap_prs_csum (
     end
   endgenerate
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c19) begin
     if (!slot_hold && !slot_phase && csum_vld_c18) begin
       csum_from_c19 <= csum_from_c18;
       csum_end_c19  <= {1'b0, csum_start_c18} + {2'b00, csum_len_c18};
@@ -132,7 +140,7 @@ module kmap_prs_csum (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c20) begin
     if (!slot_hold && slot_phase && csum_vld_c19) begin
       csum_part_c20 <= csum_part_c19;
       csum_odd_c20  <= csum_odd_c19;
@@ -152,7 +160,7 @@ module kmap_prs_csum (
     csum_total_c20 = csum_tree_c20[1];
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c21) begin
     if (!slot_hold && !slot_phase && csum_vld_c20) begin
       csum_total_c21 <= csum_total_c20;
       csum_odd_c21   <= csum_odd_c20;
@@ -165,7 +173,9 @@ module kmap_prs_csum (
   assign csum_ones_c21 = csum_fold_c21[SUM_W-1:0] + {{(SUM_W - 1) {1'b0}}, csum_fold_c21[SUM_W]};
   assign csum_sum_c21 = csum_odd_c21 ? {csum_ones_c21[7:0], csum_ones_c21[15:8]} : csum_ones_c21;
 
-  // checksum bank enable
-  assign csum_bank_en = ~slot_hold & (slot_phase ? csum_vld_c19 : csum_vld_c18 | csum_vld_c20);
+  // checksum gates
+  assign csum_c19_en = ~slot_hold & ~slot_phase & csum_vld_c18;
+  assign csum_c20_en = ~slot_hold & slot_phase & csum_vld_c19;
+  assign csum_c21_en = ~slot_hold & ~slot_phase & csum_vld_c20;
 
 endmodule

@@ -1,5 +1,7 @@
 module kmap_prs_ext (
-    clk,
+    gclk_c19,
+    gclk_c20,
+    gclk_out,
     rst_n,
     slot_phase,
     slot_hold,
@@ -31,7 +33,9 @@ module kmap_prs_ext (
     prs_epochs_o,
     prs_passes_o,
     prs_reaches_o,
-    ext_bank_en
+    ext_c19_en,
+    ext_c20_en,
+    ext_out_en
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -50,7 +54,9 @@ module kmap_prs_ext (
   localparam integer SEL_W = 2;
   localparam [POS_W:0] WIN_END = WIN_BYTES[POS_W:0];
 
-  input wire clk;
+  input wire gclk_c19;
+  input wire gclk_c20;
+  input wire gclk_out;
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
@@ -84,7 +90,9 @@ module kmap_prs_ext (
   output reg [N_ISO_GROUP-1:0] prs_epochs_o;
   output reg [N_ISO_GROUP-1:0] prs_passes_o;
   output reg [N_ISO_GROUP-1:0] prs_reaches_o;
-  output wire ext_bank_en;
+  output wire ext_c19_en;
+  output wire ext_c20_en;
+  output wire ext_out_en;
 
   // final header check
   wire [POS_W:0] ext_next_c18;
@@ -192,7 +200,7 @@ module kmap_prs_ext (
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_c19 or negedge rst_n) begin
     if (!rst_n) begin
       ext_vld_c19 <= 1'b0;
     end else if (!slot_hold && !slot_phase) begin
@@ -200,7 +208,7 @@ module kmap_prs_ext (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c19) begin
     if (!slot_hold && !slot_phase && ext_vld_c18) begin
       ext_epoch_c19 <= ext_epoch_c18;
       ext_tuser_c19 <= ext_tuser_c18;
@@ -249,7 +257,7 @@ module kmap_prs_ext (
   };
   assign ext_src_c19[8*META_END+:8*(SRC_BYTES-META_END)] = {(8 * (SRC_BYTES - META_END)) {1'b0}};
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_c20 or negedge rst_n) begin
     if (!rst_n) begin
       ext_vld_c20 <= 1'b0;
     end else if (!slot_hold && slot_phase) begin
@@ -257,7 +265,7 @@ module kmap_prs_ext (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c20) begin
     if (!slot_hold && slot_phase && ext_vld_c19) begin
       ext_epoch_c20 <= ext_epoch_c19;
       ext_tuser_c20 <= ext_tuser_c19;
@@ -313,7 +321,7 @@ module kmap_prs_ext (
   assign ext_md_c21[MD_PASS] = ext_pass_c20;
 
   // unit boundary
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_out or negedge rst_n) begin
     if (!rst_n) begin
       prs_vld_o <= 1'b0;
     end else if (!slot_hold && slot_phase) begin
@@ -321,7 +329,7 @@ module kmap_prs_ext (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_out) begin
     if (!slot_hold && slot_phase && ext_vld_c20) begin
       prs_phv_o <= ext_phv_c21;
       prs_hv_o  <= ext_drop_c20 ? {N_HDR{1'b0}} : ext_hvld_c20;
@@ -341,7 +349,7 @@ module kmap_prs_ext (
   generate
     for (group = 0; group < N_ISO_GROUP; group = group + 1) begin : g_iso_copy
       (* keep *)
-      always @(posedge clk) begin
+      always @(posedge gclk_out) begin
         if (!slot_hold && slot_phase && ext_vld_c20) begin
           prs_epochs_o[group]  <= ext_md_c21[MD_EPOCH];
           prs_passes_o[group]  <= ext_md_c21[MD_PASS];
@@ -351,8 +359,9 @@ module kmap_prs_ext (
     end
   endgenerate
 
-  // extraction bank
-  assign ext_bank_en = ~slot_hold & (slot_phase ? ext_vld_c19 | ext_vld_c20 | prs_vld_o :
-      ext_vld_c18 | ext_vld_c19);
+  // extraction gates
+  assign ext_c19_en = ~slot_hold & ~slot_phase & (ext_vld_c18 | ext_vld_c19);
+  assign ext_c20_en = ~slot_hold & slot_phase & (ext_vld_c19 | ext_vld_c20);
+  assign ext_out_en = ~slot_hold & slot_phase & (ext_vld_c20 | prs_vld_o);
 
 endmodule

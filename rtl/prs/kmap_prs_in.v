@@ -1,6 +1,7 @@
 module kmap_prs_in (
     clk,
-    gclk_pipe,
+    gclk_c1,
+    gclk_c2,
     rst_n,
     slot_phase,
     slot_hold,
@@ -37,7 +38,8 @@ module kmap_prs_in (
     in_la_c2,
     in_drop_c2,
     in_reason_c2,
-    in_bank_en
+    in_c1_en,
+    in_c2_en
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -57,7 +59,8 @@ module kmap_prs_in (
   localparam [ARB_W-1:0] RUN_ONE = {{(ARB_W - 1) {1'b0}}, 1'b1};
 
   input wire clk;
-  input wire gclk_pipe;
+  input wire gclk_c1;
+  input wire gclk_c2;
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
@@ -102,7 +105,8 @@ module kmap_prs_in (
   output reg [LA_W-1:0] in_la_c2;
   output reg in_drop_c2;
   output reg [MD_REASON_W-1:0] in_reason_c2;
-  output wire in_bank_en;
+  output wire in_c1_en;
+  output wire in_c2_en;
 
   // shared slot state
   reg in_open_q;
@@ -370,7 +374,7 @@ module kmap_prs_in (
   end
 
   // first beat
-  always @(posedge gclk_pipe or negedge rst_n) begin
+  always @(posedge gclk_c1 or negedge rst_n) begin
     if (!rst_n) begin
       in_vld_c1  <= 1'b0;
       in_last_c1 <= 1'b0;
@@ -387,7 +391,7 @@ module kmap_prs_in (
   end
 
   // the grant register alone steers the first-beat capture
-  always @(posedge gclk_pipe) begin
+  always @(posedge gclk_c1) begin
     if (in_take_c0) begin
       in_epoch_c1 <= prs_epoch;
       in_beat_c1 <= in_grant_q ? (s_axis_egr_tdata & in_egr_keep_mask) :
@@ -398,7 +402,7 @@ module kmap_prs_in (
   end
 
   // second beat
-  always @(posedge gclk_pipe or negedge rst_n) begin
+  always @(posedge gclk_c2 or negedge rst_n) begin
     if (!rst_n) begin
       in_vld_c2 <= 1'b0;
     end else if (!slot_hold && slot_phase) begin
@@ -406,7 +410,7 @@ module kmap_prs_in (
     end
   end
 
-  always @(posedge gclk_pipe) begin
+  always @(posedge gclk_c2) begin
     if (!slot_hold && slot_phase && in_vld_c1) begin
       in_epoch_c2 <= in_epoch_c1;
       in_win_c2 <= {(in_second_any ? in_beat2_c1 : {AXIS_W{1'b0}}), in_beat_c1};
@@ -418,7 +422,9 @@ module kmap_prs_in (
     end
   end
 
-  // capture bank, the slot, flip, blank, pace and arbiter flops above stay on the free clock
-  assign in_bank_en = ~slot_hold & (slot_phase ? in_vld_c1 | in_vld_c2 : in_take_c0 | in_vld_c1);
+  // Capture gates, one per beat. The slot, flip, blank, pace and arbiter flops
+  // above stay on the free clock.
+  assign in_c1_en = in_take_c0 | (~slot_hold & ~slot_phase & in_vld_c1);
+  assign in_c2_en = ~slot_hold & slot_phase & (in_vld_c1 | in_vld_c2);
 
 endmodule

@@ -1,5 +1,7 @@
 module kmap_prs_step (
-    gclk_pipe,
+    gclk_c1,
+    gclk_look,
+    gclk_c2,
     gclk_cfg,
     rst_n,
     slot_phase,
@@ -48,7 +50,9 @@ module kmap_prs_step (
     stp_hvld_o,
     stp_ip_found_o,
     stp_iphdr_o,
-    stp_bank_en
+    stp_c1_en,
+    stp_look_en,
+    stp_c2_en
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -70,7 +74,9 @@ module kmap_prs_step (
   localparam integer LOOK_BYTES = 4;
   localparam [POS_W:0] WIN_END = WIN_BYTES[POS_W:0];
 
-  input wire gclk_pipe;
+  input wire gclk_c1;
+  input wire gclk_look;
+  input wire gclk_c2;
   input wire gclk_cfg;
   input wire rst_n;
   input wire slot_phase;
@@ -123,7 +129,9 @@ module kmap_prs_step (
   output reg [N_HDR-1:0] stp_hvld_o;
   output reg stp_ip_found_o;
   output reg [HDR_W-1:0] stp_iphdr_o;
-  output wire stp_bank_en;
+  output wire stp_c1_en;
+  output wire stp_look_en;
+  output wire stp_c2_en;
 
   wire [N_PENT*ENT_W-1:0] stp_ent_b0;
   wire [N_PENT*ENT_W-1:0] stp_ent_b1;
@@ -220,7 +228,7 @@ module kmap_prs_step (
     end
   endgenerate
 
-  always @(posedge gclk_pipe or negedge rst_n) begin
+  always @(posedge gclk_c1 or negedge rst_n) begin
     if (!rst_n) begin
       stp_act_c1 <= 1'b0;
     end else if (!slot_hold && !slot_phase) begin
@@ -228,7 +236,7 @@ module kmap_prs_step (
     end
   end
 
-  always @(posedge gclk_pipe) begin
+  always @(posedge gclk_c1) begin
     if (!slot_hold && !slot_phase && stp_vld_i) begin
       stp_drop_c1 <= stp_drop_i | stp_fail_c0;
       stp_reason_c1 <= ~stp_fail_c0 ? stp_reason_i : (stp_runt_c0 ? RSN_RUNT : RSN_DEPTH);
@@ -237,7 +245,7 @@ module kmap_prs_step (
   end
 
   // the entry compare reads the lookahead only for a header still parsing
-  always @(posedge gclk_pipe) begin
+  always @(posedge gclk_look) begin
     if (!slot_hold && !slot_phase && stp_vld_i && !stp_drop_i && !stp_done_i) begin
       stp_look_c1 <= stp_look_c0;
     end
@@ -298,7 +306,7 @@ module kmap_prs_step (
   assign stp_nomatch_c1 = stp_act_c1 & ~stp_any_c1;
 
   // next step
-  always @(posedge gclk_pipe or negedge rst_n) begin
+  always @(posedge gclk_c2 or negedge rst_n) begin
     if (!rst_n) begin
       stp_vld_o <= 1'b0;
     end else if (!slot_hold && slot_phase) begin
@@ -306,7 +314,7 @@ module kmap_prs_step (
     end
   end
 
-  always @(posedge gclk_pipe) begin
+  always @(posedge gclk_c2) begin
     if (!slot_hold && slot_phase && stp_vld_i) begin
       stp_epoch_o <= stp_epoch_i;
       stp_win_o <= stp_win_i;
@@ -334,7 +342,10 @@ module kmap_prs_step (
     end
   end
 
-  // pipeline bank enable
-  assign stp_bank_en = ~slot_hold & (stp_vld_i | (slot_phase ? stp_vld_o : stp_act_c1));
+  // Step gates. The lookahead has a gate of its own because it loads only for
+  // a header still parsing, and most headers finish before the last step.
+  assign stp_c1_en   = ~slot_hold & ~slot_phase & (stp_vld_i | stp_act_c1);
+  assign stp_look_en = ~slot_hold & ~slot_phase & stp_vld_i & ~stp_drop_i & ~stp_done_i;
+  assign stp_c2_en   = ~slot_hold & slot_phase & (stp_vld_i | stp_vld_o);
 
 endmodule

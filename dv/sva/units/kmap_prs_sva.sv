@@ -23,7 +23,8 @@ module kmap_prs_sva (
     input logic         prs_vld_o,
     input logic [133:0] prs_md_o,
     input logic [ 27:0] prs_epochs_o,
-    input logic [ 27:0] prs_passes_o
+    input logic [ 27:0] prs_passes_o,
+    input logic [ 32:0] prs_bank_en
 );
 
   `include "kmap_defs.vh"
@@ -31,6 +32,17 @@ module kmap_prs_sva (
 
   // the flip slot is the first of the five empty slots, the counter covers the other four
   localparam [2:0] FLIP_BLANK_MORE = 3'd4;
+
+  // bank numbers of kmap_prs
+  localparam int BANK_IN_C1 = 1;
+  localparam int BANK_IN_C2 = 2;
+  localparam int BANK_EXT_C19 = 3;
+  localparam int BANK_EXT_C20 = 4;
+  localparam int BANK_EXT_OUT = 5;
+  localparam int BANK_CSUM_C19 = 6;
+  localparam int BANK_CSUM_C20 = 7;
+  localparam int BANK_CSUM_C21 = 8;
+  localparam int BANK_STEP = 9;
 
   logic beat;
   logic first;
@@ -137,5 +149,155 @@ module kmap_prs_sva (
   ) == TGT_PARSER);
   a_tbl_rdata_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !prs_tbl_ack |-> prs_tbl_rdata == '0);
+
+  // The registers behind a closed pipeline gate keep their value. They are
+  // read through the instance names of kmap_prs.
+  a_gate_in_c1 :
+  assert property (@(posedge clk) disable iff (!rst_n) !prs_bank_en[BANK_IN_C1] |=> $stable(
+      {
+        u_in.in_vld_c1,
+        u_in.in_last_c1,
+        u_in.in_src_c1,
+        u_in.in_epoch_c1,
+        u_in.in_beat_c1,
+        u_in.in_tuser_c1,
+        u_in.in_pace0_c1
+      }
+  ));
+  a_gate_in_c2 :
+  assert property (@(posedge clk) disable iff (!rst_n) !prs_bank_en[BANK_IN_C2] |=> $stable(
+      {
+        u_in.in_vld_c2,
+        u_in.in_epoch_c2,
+        u_in.in_win_c2,
+        u_in.in_tuser_c2,
+        u_in.in_state_c2,
+        u_in.in_la_c2,
+        u_in.in_drop_c2,
+        u_in.in_reason_c2
+      }
+  ));
+  a_gate_ext_c19 :
+  assert property (@(posedge clk) disable iff (!rst_n) !prs_bank_en[BANK_EXT_C19] |=> $stable(
+      {
+        u_ext.ext_vld_c19,
+        u_ext.ext_epoch_c19,
+        u_ext.ext_tuser_c19,
+        u_ext.ext_drop_c19,
+        u_ext.ext_reason_c19,
+        u_ext.ext_pend_c19,
+        u_ext.ext_hvld_c19,
+        u_ext.ext_ip_found_c19,
+        u_ext.ext_iphdr_c19,
+        u_ext.ext_addr_c19,
+        u_ext.ext_ok_c19
+      }
+  ));
+  a_gate_ext_c20 :
+  assert property (@(posedge clk) disable iff (!rst_n) !prs_bank_en[BANK_EXT_C20] |=> $stable(
+      {
+        u_ext.ext_vld_c20,
+        u_ext.ext_epoch_c20,
+        u_ext.ext_tuser_c20,
+        u_ext.ext_drop_c20,
+        u_ext.ext_reason_c20,
+        u_ext.ext_pend_c20,
+        u_ext.ext_hvld_c20,
+        u_ext.ext_ip_found_c20,
+        u_ext.ext_iphdr_c20,
+        u_ext.ext_cand_c20,
+        u_ext.ext_sel_c20,
+        u_ext.ext_ok_c20
+      }
+  ));
+  a_gate_ext_out :
+  assert property (@(posedge clk) disable iff (!rst_n) !prs_bank_en[BANK_EXT_OUT] |=> $stable(
+      {
+        u_ext.prs_vld_o,
+        u_ext.prs_phv_o,
+        u_ext.prs_hv_o,
+        u_ext.prs_md_o,
+        u_ext.prs_epochs_o,
+        u_ext.prs_passes_o,
+        u_ext.prs_reaches_o
+      }
+  ));
+  a_gate_csum_c19 :
+  assert property (@(posedge clk) disable iff (!rst_n) !prs_bank_en[BANK_CSUM_C19] |=> $stable(
+      {u_csum.csum_from_c19, u_csum.csum_end_c19, u_csum.csum_odd_c19}
+  ));
+  a_gate_csum_c20 :
+  assert property (@(posedge clk) disable iff (!rst_n) !prs_bank_en[BANK_CSUM_C20] |=> $stable(
+      {u_csum.csum_part_c20, u_csum.csum_odd_c20}
+  ));
+  a_gate_csum_c21 :
+  assert property (@(posedge clk) disable iff (!rst_n) !prs_bank_en[BANK_CSUM_C21] |=> $stable(
+      {u_csum.csum_total_c21, u_csum.csum_odd_c21}
+  ));
+
+  // every pipeline gate opens
+  c_gate_in_c1 :
+  cover property (@(posedge clk) disable iff (!rst_n) prs_bank_en[BANK_IN_C1]);
+  c_gate_in_c2 :
+  cover property (@(posedge clk) disable iff (!rst_n) prs_bank_en[BANK_IN_C2]);
+  c_gate_ext_c19 :
+  cover property (@(posedge clk) disable iff (!rst_n) prs_bank_en[BANK_EXT_C19]);
+  c_gate_ext_c20 :
+  cover property (@(posedge clk) disable iff (!rst_n) prs_bank_en[BANK_EXT_C20]);
+  c_gate_ext_out :
+  cover property (@(posedge clk) disable iff (!rst_n) prs_bank_en[BANK_EXT_OUT]);
+  c_gate_csum_c19 :
+  cover property (@(posedge clk) disable iff (!rst_n) prs_bank_en[BANK_CSUM_C19]);
+  c_gate_csum_c20 :
+  cover property (@(posedge clk) disable iff (!rst_n) prs_bank_en[BANK_CSUM_C20]);
+  c_gate_csum_c21 :
+  cover property (@(posedge clk) disable iff (!rst_n) prs_bank_en[BANK_CSUM_C21]);
+
+  // parse step gates
+  for (genvar k = 0; k < N_PSTEP; k++) begin : g_step_gate
+    localparam int BANK = BANK_STEP + 3 * k;
+
+    a_gate_c1 :
+    assert property (@(posedge clk) disable iff (!rst_n) !prs_bank_en[BANK] |=> $stable(
+        {
+          g_step[k].u_step.stp_act_c1,
+          g_step[k].u_step.stp_drop_c1,
+          g_step[k].u_step.stp_reason_c1,
+          g_step[k].u_step.stp_pos_c1
+        }
+    ));
+    a_gate_look :
+    assert property (@(posedge clk) disable iff (!rst_n) !prs_bank_en[BANK+1] |=> $stable(
+        g_step[k].u_step.stp_look_c1
+    ));
+    a_gate_c2 :
+    assert property (@(posedge clk) disable iff (!rst_n) !prs_bank_en[BANK+2] |=> $stable(
+        {
+          g_step[k].u_step.stp_vld_o,
+          g_step[k].u_step.stp_epoch_o,
+          g_step[k].u_step.stp_win_o,
+          g_step[k].u_step.stp_tuser_o,
+          g_step[k].u_step.stp_state_o,
+          g_step[k].u_step.stp_pos_o,
+          g_step[k].u_step.stp_adv_o,
+          g_step[k].u_step.stp_advance_len_o,
+          g_step[k].u_step.stp_la_o,
+          g_step[k].u_step.stp_done_o,
+          g_step[k].u_step.stp_drop_o,
+          g_step[k].u_step.stp_reason_o,
+          g_step[k].u_step.stp_header_start_o,
+          g_step[k].u_step.stp_hvld_o,
+          g_step[k].u_step.stp_ip_found_o,
+          g_step[k].u_step.stp_iphdr_o
+        }
+    ));
+
+    c_gate_c1 :
+    cover property (@(posedge clk) disable iff (!rst_n) prs_bank_en[BANK]);
+    c_gate_look :
+    cover property (@(posedge clk) disable iff (!rst_n) prs_bank_en[BANK+1]);
+    c_gate_c2 :
+    cover property (@(posedge clk) disable iff (!rst_n) prs_bank_en[BANK+2]);
+  end
 
 endmodule

@@ -224,47 +224,6 @@ bind kmap_tcam kmap_bank_sva #(
 );
 `ifndef KMAP_HIER_TOP
 bind kmap_prs kmap_bank_sva #(
-    .BANK("parser pipeline"),
-    .W($bits(
-        {
-          link_vld,
-          link_ep,
-          link_win,
-          link_state,
-          link_drop,
-          ext_vld_c19,
-          ext_vld_c20,
-          csum_sum_c21,
-          prs_vld_o,
-          prs_phv_o,
-          prs_md_o,
-          prs_epochs_o,
-          prs_reaches_o
-        }
-    ))
-) u_pipe_sva (
-    .clk(clk),
-    .rst_n(rst_n),
-    .bank_en(prs_bank_en[PRS_BANK_PIPE]),
-    .bank_q({
-      link_vld,
-      link_ep,
-      link_win,
-      link_state,
-      link_drop,
-      ext_vld_c19,
-      ext_vld_c20,
-      csum_sum_c21,
-      prs_vld_o,
-      prs_phv_o,
-      prs_md_o,
-      prs_epochs_o,
-      prs_reaches_o
-    })
-);
-`endif
-`ifndef KMAP_HIER_TOP
-bind kmap_prs kmap_bank_sva #(
     .BANK("parser program"),
     .W($bits(
         {
