@@ -126,7 +126,10 @@ Targets
        header pass through them in every cycle, with or without a header.
        Taking the select from the header's valid bit as well would stop
        that. The cause in the parser has not been found. Both must be gated
-       before the target can be met. About 400,000 cell outputs of the parser and of the
+       before the target can be met. The parser's pipeline bank has since
+       been split into one gate per register group that loads in one cycle
+       of a header (Microarchitecture, Clock gating and activity counters),
+       and the replay has not been run on that RTL. About 400,000 cell outputs of the parser and of the
        deparser and 290,000 of a stage are unknown for part of their window
        (registers that no header has loaded and the logic behind them), and
        count no toggle, so the figures may read low. 100 against 200

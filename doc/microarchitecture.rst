@@ -1927,8 +1927,13 @@ the register's own unit, which is narrower than the bank enable, so it fails
 as soon as a unit leaves out one of its loads, even in cycles in which another
 unit opens the bank. The parser's pipeline gates are checked in
 ``kmap_prs_sva`` instead, which reads the registers behind each gate through
-the instance names of ``kmap_prs`` (``a_gate_*``) and covers the opening of
-every gate (``c_gate_*``).
+the instance names of ``kmap_prs``. Its ``a_load_*`` checks assert the gate
+enable in every cycle in which a register of the gate loads or its valid flag
+changes, from the load conditions of the register processes, so they fail
+when an enable leaves out a load. In simulation a register behind its own
+closed gate cannot change, so the ``a_gate_*`` checks that such a register
+keeps its value fail only when a register is clocked from the wrong gate.
+``c_gate_*`` covers the opening of every gate.
 
 .. list-table:: Bank checkers
    :header-rows: 1
@@ -1967,6 +1972,9 @@ every gate (``c_gate_*``).
      - ``prs_fmap_b0``, ``prs_fmap_b1``, ``prs_hlen_b0``, ``prs_hlen_b1``,
        ``prs_cfg_hit``, ``prs_cfg_rdata``, ``tbl_busy_q``, ``prs_tbl_ack``,
        ``prs_tbl_rdata``
+   * - parser 1 to 32
+     - ``prs_bank_en[1]`` to ``prs_bank_en[32]``, in ``kmap_prs_sva``
+     - the registers of each gate in the parser bank table
    * - deparser 0
      - ``dep_bank_en[0]``
      - ``dep_vld_q``, ``dep_phv_c2``, ``dep_phv_c6``, ``dep_total_c4``,

@@ -235,6 +235,40 @@ module kmap_prs_sva (
       {u_csum.csum_total_c21, u_csum.csum_odd_c21}
   ));
 
+  // A register that loads, or a valid flag that changes, must find its gate
+  // open. The conditions are those of the register processes, so a gate
+  // enable that leaves out a load fails here.
+  logic even;
+  logic odd;
+
+  assign even = !slot_hold && !slot_phase;
+  assign odd  = !slot_hold && slot_phase;
+
+  a_load_in_c1 :
+  assert property (@(posedge clk) disable iff (!rst_n) u_in.in_take_c0 ||
+                   (even && u_in.in_vld_c1) |-> prs_bank_en[BANK_IN_C1]);
+  a_load_in_c2 :
+  assert property (@(posedge clk) disable iff (!rst_n) odd && (u_in.in_vld_c1 || u_in.in_vld_c2)
+                   |-> prs_bank_en[BANK_IN_C2]);
+  a_load_ext_c19 :
+  assert property (@(posedge clk) disable iff (!rst_n) even &&
+                   (u_ext.ext_vld_c18 || u_ext.ext_vld_c19) |-> prs_bank_en[BANK_EXT_C19]);
+  a_load_ext_c20 :
+  assert property (@(posedge clk) disable iff (!rst_n) odd &&
+                   (u_ext.ext_vld_c19 || u_ext.ext_vld_c20) |-> prs_bank_en[BANK_EXT_C20]);
+  a_load_ext_out :
+  assert property (@(posedge clk) disable iff (!rst_n) odd && (u_ext.ext_vld_c20 || prs_vld_o)
+                   |-> prs_bank_en[BANK_EXT_OUT]);
+  a_load_csum_c19 :
+  assert property (@(posedge clk) disable iff (!rst_n) even && u_csum.csum_vld_c18 |->
+                   prs_bank_en[BANK_CSUM_C19]);
+  a_load_csum_c20 :
+  assert property (@(posedge clk) disable iff (!rst_n) odd && u_csum.csum_vld_c19 |->
+                   prs_bank_en[BANK_CSUM_C20]);
+  a_load_csum_c21 :
+  assert property (@(posedge clk) disable iff (!rst_n) even && u_csum.csum_vld_c20 |->
+                   prs_bank_en[BANK_CSUM_C21]);
+
   // every pipeline gate opens
   c_gate_in_c1 :
   cover property (@(posedge clk) disable iff (!rst_n) prs_bank_en[BANK_IN_C1]);
@@ -291,6 +325,19 @@ module kmap_prs_sva (
           g_step[k].u_step.stp_iphdr_o
         }
     ));
+
+    a_load_c1 :
+    assert property (@(posedge clk) disable iff (!rst_n) even &&
+                     (g_step[k].u_step.stp_vld_i || g_step[k].u_step.stp_act_c1) |->
+                     prs_bank_en[BANK]);
+    a_load_look :
+    assert property (@(posedge clk) disable iff (!rst_n) even && g_step[k].u_step.stp_vld_i &&
+                     !g_step[k].u_step.stp_drop_i && !g_step[k].u_step.stp_done_i |->
+                     prs_bank_en[BANK+1]);
+    a_load_c2 :
+    assert property (@(posedge clk) disable iff (!rst_n) odd &&
+                     (g_step[k].u_step.stp_vld_i || g_step[k].u_step.stp_vld_o) |->
+                     prs_bank_en[BANK+2]);
 
     c_gate_c1 :
     cover property (@(posedge clk) disable iff (!rst_n) prs_bank_en[BANK]);
