@@ -2,6 +2,8 @@ module kmap_act_alu #(
     parameter integer WIDTH = 8
 ) (
     clk,
+    gclk_operand,
+    gclk_result,
     rst_n,
     slot_phase,
     slot_hold,
@@ -21,6 +23,8 @@ module kmap_act_alu #(
   localparam integer SHIFT_W = $clog2(WIDTH);
 
   input wire clk;
+  input wire gclk_operand;
+  input wire gclk_result;
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
@@ -62,7 +66,7 @@ module kmap_act_alu #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_operand) begin
     if (slot_phase && !slot_hold && |alu_sel_c9) begin
       alu_opc_c10 <= alu_opc_pick;
       alu_opa_c10 <= alu_opa_pick;
@@ -114,7 +118,7 @@ module kmap_act_alu #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_result) begin
     if (!slot_phase && !slot_hold && alu_act_c10) begin
       alu_res_c11 <= alu_res_c10;
     end

@@ -249,6 +249,31 @@ module kmap_act_vliw (
   assign act_vliw_en = ~slot_hold &
       (slot_phase ? vliw_run_c9 | vliw_run_c10 : vliw_run_c10 | vliw_run_c11);
 
+  // The alu operands and results load only for a running header, and the
+  // flags beside them in bank 3 also load the zero behind it. The wide
+  // registers have gates of their own, so a lone header clocks each once.
+  wire vliw_operand_en;
+  wire vliw_result_en;
+  wire vliw_operand_gclk;
+  wire vliw_result_gclk;
+
+  assign vliw_operand_en = slot_phase & ~slot_hold & vliw_run_c9;
+  assign vliw_result_en  = ~slot_phase & ~slot_hold & vliw_run_c10;
+
+  kmap_icg u_operand_icg (
+      .clk        (clk),
+      .icg_en     (vliw_operand_en),
+      .icg_test_en(1'b0),
+      .icg_gclk   (vliw_operand_gclk)
+  );
+
+  kmap_icg u_result_icg (
+      .clk        (clk),
+      .icg_en     (vliw_result_en),
+      .icg_test_en(1'b0),
+      .icg_gclk   (vliw_result_gclk)
+  );
+
   // one alu per container
   wire [ PHV_W-1:0] vliw_res_c11;
   wire [N_CONT-1:0] vliw_wr_c11;
@@ -272,16 +297,18 @@ module kmap_act_vliw (
         kmap_act_alu #(
             .WIDTH(8)
         ) u_alu (
-            .clk        (gclk_act),
-            .rst_n      (rst_n),
-            .slot_phase (slot_phase),
-            .slot_hold  (slot_hold),
-            .alu_sel_c9 (sel),
-            .alu_opc_c9 (vliw_opc_c9),
-            .alu_opa_c9 (vliw_opa8_c9),
-            .alu_opb_c9 (vliw_opb8_c9),
-            .alu_res_c11(vliw_res_c11[PHV_B_LO+8*cont+:8]),
-            .alu_wr_c11 (vliw_wr_c11[cont])
+            .clk         (gclk_act),
+            .gclk_operand(vliw_operand_gclk),
+            .gclk_result (vliw_result_gclk),
+            .rst_n       (rst_n),
+            .slot_phase  (slot_phase),
+            .slot_hold   (slot_hold),
+            .alu_sel_c9  (sel),
+            .alu_opc_c9  (vliw_opc_c9),
+            .alu_opa_c9  (vliw_opa8_c9),
+            .alu_opb_c9  (vliw_opb8_c9),
+            .alu_res_c11 (vliw_res_c11[PHV_B_LO+8*cont+:8]),
+            .alu_wr_c11  (vliw_wr_c11[cont])
         );
 
         assign vliw_phv_c11[PHV_B_LO+8*cont+:8] = vliw_take_c11[cont] ?
@@ -290,16 +317,18 @@ module kmap_act_vliw (
         kmap_act_alu #(
             .WIDTH(16)
         ) u_alu (
-            .clk        (gclk_act),
-            .rst_n      (rst_n),
-            .slot_phase (slot_phase),
-            .slot_hold  (slot_hold),
-            .alu_sel_c9 (sel),
-            .alu_opc_c9 (vliw_opc_c9),
-            .alu_opa_c9 (vliw_opa16_c9),
-            .alu_opb_c9 (vliw_opb16_c9),
-            .alu_res_c11(vliw_res_c11[PHV_H_LO+16*(cont-CONT_H_BASE)+:16]),
-            .alu_wr_c11 (vliw_wr_c11[cont])
+            .clk         (gclk_act),
+            .gclk_operand(vliw_operand_gclk),
+            .gclk_result (vliw_result_gclk),
+            .rst_n       (rst_n),
+            .slot_phase  (slot_phase),
+            .slot_hold   (slot_hold),
+            .alu_sel_c9  (sel),
+            .alu_opc_c9  (vliw_opc_c9),
+            .alu_opa_c9  (vliw_opa16_c9),
+            .alu_opb_c9  (vliw_opb16_c9),
+            .alu_res_c11 (vliw_res_c11[PHV_H_LO+16*(cont-CONT_H_BASE)+:16]),
+            .alu_wr_c11  (vliw_wr_c11[cont])
         );
 
         assign vliw_phv_c11[PHV_H_LO+16*(cont-CONT_H_BASE)+:16] = vliw_take_c11[cont] ?
@@ -309,16 +338,18 @@ module kmap_act_vliw (
         kmap_act_alu #(
             .WIDTH(32)
         ) u_alu (
-            .clk        (gclk_act),
-            .rst_n      (rst_n),
-            .slot_phase (slot_phase),
-            .slot_hold  (slot_hold),
-            .alu_sel_c9 (sel),
-            .alu_opc_c9 (vliw_opc_c9),
-            .alu_opa_c9 (vliw_opa32_c9),
-            .alu_opb_c9 (vliw_opb32_c9),
-            .alu_res_c11(vliw_res_c11[PHV_W_LO+32*(cont-CONT_W_BASE)+:32]),
-            .alu_wr_c11 (vliw_wr_c11[cont])
+            .clk         (gclk_act),
+            .gclk_operand(vliw_operand_gclk),
+            .gclk_result (vliw_result_gclk),
+            .rst_n       (rst_n),
+            .slot_phase  (slot_phase),
+            .slot_hold   (slot_hold),
+            .alu_sel_c9  (sel),
+            .alu_opc_c9  (vliw_opc_c9),
+            .alu_opa_c9  (vliw_opa32_c9),
+            .alu_opb_c9  (vliw_opb32_c9),
+            .alu_res_c11 (vliw_res_c11[PHV_W_LO+32*(cont-CONT_W_BASE)+:32]),
+            .alu_wr_c11  (vliw_wr_c11[cont])
         );
 
         assign vliw_phv_c11[PHV_W_LO+32*(cont-CONT_W_BASE)+:32] = vliw_take_c11[cont] ?
@@ -329,6 +360,9 @@ module kmap_act_vliw (
   endgenerate
 
   // cycles 10 and 11 register
+  wire [1:0] vliw_vector_en;
+  wire [1:0] vliw_vector_gclk;
+  genvar vector;
   reg vliw_vld_c10;
   reg [N_HDR-1:0] vliw_hv_c10;
   reg [MD_W-1:0] vliw_md_c10;
@@ -341,7 +375,7 @@ module kmap_act_vliw (
     end
   end
 
-  always @(posedge gclk_slot10) begin
+  always @(posedge vliw_vector_gclk[0]) begin
     if (slot_phase && !slot_hold && seq_vld_c8) begin
       vliw_phv_c10 <= seq_phv_c8;
       vliw_hv_c10  <= vliw_hv_c9;
@@ -387,7 +421,7 @@ module kmap_act_vliw (
     end
   end
 
-  always @(posedge gclk_out) begin
+  always @(posedge vliw_vector_gclk[1]) begin
     if (slot_phase && !slot_hold && vliw_vld_c10) begin
       act_phv_o <= vliw_merge_c11;
       act_hv_o  <= vliw_hv_c10;
@@ -408,7 +442,7 @@ module kmap_act_vliw (
   generate
     for (group = 0; group < N_ISO_GROUP; group = group + 1) begin : g_iso_copy
       (* keep *)
-      always @(posedge gclk_out) begin
+      always @(posedge vliw_vector_gclk[1]) begin
         if (vliw_vld_c10 && slot_phase && !slot_hold) begin
           act_epochs_o[group]  <= vliw_md_c11[MD_EPOCH];
           act_passes_o[group]  <= vliw_md_c11[MD_PASS];
@@ -422,5 +456,19 @@ module kmap_act_vliw (
   assign vliw_slot_en = {2{slot_phase & ~slot_hold}} & {
     vliw_vld_c10 | act_vld_o, seq_vld_c8 | vliw_vld_c10
   };
+
+  // vectors of cycle 10 and of the output, each loaded with a header only
+  assign vliw_vector_en = {2{slot_phase & ~slot_hold}} & {vliw_vld_c10, seq_vld_c8};
+
+  generate
+    for (vector = 0; vector < 2; vector = vector + 1) begin : g_vector
+      kmap_icg u_icg (
+          .clk        (clk),
+          .icg_en     (vliw_vector_en[vector]),
+          .icg_test_en(1'b0),
+          .icg_gclk   (vliw_vector_gclk[vector])
+      );
+    end
+  endgenerate
 
 endmodule

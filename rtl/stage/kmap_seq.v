@@ -188,6 +188,8 @@ module kmap_seq (
 
   // cycles 2 to 5
   wire seq_slot_end;
+  wire [N_SEQ_SLOT-1:0] seq_vector_en;
+  wire [N_SEQ_SLOT-1:0] seq_vector_gclk;
   wire seq_vld_c2;
   wire seq_run_c2;
   wire [MD_W-1:0] seq_md_c2;
@@ -299,6 +301,8 @@ module kmap_seq (
   kmap_seq_res u_res (
       .gclk_slot2(gclk_slot2),
       .gclk_slot4(gclk_slot4),
+      .gclk_vector2(seq_vector_gclk[0]),
+      .gclk_vector4(seq_vector_gclk[1]),
       .gclk_match(gclk_match),
       .rst_n(rst_n),
       .slot_phase(slot_phase),
@@ -412,7 +416,7 @@ module kmap_seq (
     end
   end
 
-  always @(posedge gclk_slot6) begin
+  always @(posedge seq_vector_gclk[2]) begin
     if (seq_slot_end && seq_vld_c4) begin
       seq_phv_c6 <= seq_phv_c4;
       seq_hv_c6  <= seq_hv_c4;
@@ -440,7 +444,7 @@ module kmap_seq (
   generate
     for (group = 0; group < N_ISO_GROUP; group = group + 1) begin : g_used
       (* keep *)
-      always @(posedge gclk_slot8 or negedge rst_n) begin
+      always @(posedge seq_vector_gclk[3] or negedge rst_n) begin
         if (!rst_n) begin
           seq_used_c8[group] <= 1'b0;
         end else if (seq_slot_end && seq_vld_c6) begin
@@ -450,7 +454,7 @@ module kmap_seq (
     end
   endgenerate
 
-  always @(posedge gclk_slot8) begin
+  always @(posedge seq_vector_gclk[3]) begin
     if (seq_slot_end && seq_vld_c6) begin
       seq_phv_c8 <= seq_phv_c6;
       seq_hv_c8  <= seq_hv_c6;
@@ -465,8 +469,25 @@ module kmap_seq (
     seq_vld_c2 | seq_vld_c4,
     stg_vld_i | seq_vld_c2
   };
+  // The vectors load only with a header, and the flags beside them also load
+  // the zero behind it. The vectors have gates of their own, so a lone header
+  // clocks each of them once.
+  assign seq_vector_en = {N_SEQ_SLOT{seq_slot_end}} & {seq_vld_c6, seq_vld_c4, seq_vld_c2, stg_vld_i};
+
+  genvar vector;
+  generate
+    for (vector = 0; vector < N_SEQ_SLOT; vector = vector + 1) begin : g_vector
+      kmap_icg u_icg (
+          .clk        (clk),
+          .icg_en     (seq_vector_en[vector]),
+          .icg_test_en(1'b0),
+          .icg_gclk   (seq_vector_gclk[vector])
+      );
+    end
+  endgenerate
+
   assign seq_match_en = ~slot_hold & (slot_phase ? seq_run_c2 : seq_active_c0 | seq_run_c4);
-  assign seq_imem_en = seq_slot_end & (seq_hit_c5 | seq_ins_rd_c6);
+  assign seq_imem_en  = seq_slot_end & (seq_hit_c5 | seq_ins_rd_c6);
 
   // default action of the epoch and pass
   wire seq_epoch_c8;

@@ -1,6 +1,8 @@
 module kmap_seq_res (
     gclk_slot2,
     gclk_slot4,
+    gclk_vector2,
+    gclk_vector4,
     gclk_match,
     rst_n,
     slot_phase,
@@ -63,6 +65,8 @@ module kmap_seq_res (
 
   input wire gclk_slot2;
   input wire gclk_slot4;
+  input wire gclk_vector2;
+  input wire gclk_vector4;
   input wire gclk_match;
   input wire rst_n;
   input wire slot_phase;
@@ -137,7 +141,7 @@ module kmap_seq_res (
     end
   end
 
-  always @(posedge gclk_slot2) begin
+  always @(posedge gclk_vector2) begin
     if (seq_slot_end && stg_vld_i) begin
       seq_phv_c2 <= stg_phv_i;
       seq_hv_c2  <= stg_hv_i;
@@ -159,7 +163,7 @@ module kmap_seq_res (
     end
   end
 
-  always @(posedge gclk_slot4) begin
+  always @(posedge gclk_vector4) begin
     if (seq_slot_end && seq_vld_c2) begin
       seq_phv_c4 <= seq_phv_c2;
       seq_hv_c4  <= seq_hv_c2;

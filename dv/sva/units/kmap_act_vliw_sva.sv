@@ -39,7 +39,10 @@ module kmap_act_vliw_sva (
     input logic [ 255:0] vliw_opa16_c9,
     input logic [ 255:0] vliw_opb16_c9,
     input logic [ 511:0] vliw_opa32_c9,
-    input logic [ 511:0] vliw_opb32_c9
+    input logic [ 511:0] vliw_opb32_c9,
+    input logic [   1:0] vliw_vector_en,
+    input logic          vliw_result_en,
+    input logic [  31:0] act_hv_o
 );
 
   `include "kmap_defs.vh"
@@ -130,6 +133,30 @@ module kmap_act_vliw_sva (
   ) && $stable(
       act_phv_o
   ));
+  a_vector_c10 :
+  assert property (@(posedge clk) disable iff (!rst_n) !vliw_vector_en[0] |=> $stable(
+      vliw_phv_c10
+  ) && $stable(
+      vliw_hv_c10
+  ) && $stable(
+      vliw_md_c10
+  ));
+  a_vector_out :
+  assert property (@(posedge clk) disable iff (!rst_n) !vliw_vector_en[1] |=> $stable(
+      act_phv_o
+  ) && $stable(
+      act_hv_o
+  ) && $stable(
+      act_md_o
+  ) && $stable(
+      act_epochs_o
+  ) && $stable(
+      act_passes_o
+  ) && $stable(
+      act_reaches_o
+  ));
+  a_alu_result :
+  assert property (@(posedge clk) disable iff (!rst_n) !vliw_result_en |=> $stable(vliw_res_c11));
   a_alu_bank :
   assert property (@(posedge clk) disable iff (!rst_n) !act_vliw_en |=> $stable(
       vliw_wr_c11

@@ -57,7 +57,13 @@ module kmap_seq_sva #(
     input logic [       133:0] seq_md_c8,
     input logic [       511:0] seq_def_instr_c8,
     input logic [       127:0] seq_def_ad_c8,
-    input logic [         3:0] seq_def_ntbl_c8
+    input logic [         3:0] seq_def_ntbl_c8,
+    input logic [         3:0] seq_vector_en,
+    input logic [      1791:0] seq_phv_c2,
+    input logic [      1791:0] seq_phv_c4,
+    input logic [      1791:0] seq_phv_c6,
+    input logic [      1791:0] seq_phv_c8,
+    input logic [        27:0] seq_used_c8
 );
 
   `include "kmap_defs.vh"
@@ -200,6 +206,34 @@ module kmap_seq_sva #(
       seq_ad_ptr_c6
   ) && $stable(
       seq_ad_tern_c6
+  ));
+
+  // each vector holds while its own gate is closed
+  a_vector_c2 :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_vector_en[0] |=> $stable(
+      seq_phv_c2
+  ) && $stable(
+      seq_md_c2
+  ));
+  a_vector_c4 :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_vector_en[1] |=> $stable(
+      seq_phv_c4
+  ) && $stable(
+      seq_md_c4
+  ));
+  a_vector_c6 :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_vector_en[2] |=> $stable(
+      seq_phv_c6
+  ) && $stable(
+      seq_md_c6
+  ));
+  a_vector_c8 :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_vector_en[3] |=> $stable(
+      seq_phv_c8
+  ) && $stable(
+      seq_md_c8
+  ) && $stable(
+      seq_used_c8
   ));
 
   // no carriage gate opens without a header in or entering its register

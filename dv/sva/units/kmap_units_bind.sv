@@ -19,6 +19,7 @@ bind kmap_seq kmap_seq_sva #(
     .seq_idx_sel_c4(u_res.seq_idx_sel_c4),
     .seq_def_ctl_c5(u_res.seq_def_ctl_c5),
     .seq_tfirst_c5 (u_res.seq_tfirst_c5),
+    .seq_phv_c2    (u_res.seq_phv_c2),
     .*
 );
 // the match bank check also covers the key and client select registers
@@ -62,6 +63,16 @@ bind kmap_em_mu kmap_em_mu_sva u_mu_sva (
 );
 bind kmap_act_imem kmap_act_imem_sva u_imem_sva (.*);
 bind kmap_act_vliw kmap_act_vliw_sva u_vliw_sva (.*);
+// the alu clock is bank 3, so the operand check samples the free clock of the engine
+bind kmap_act_alu kmap_bank_sva #(
+    .BANK("alu operands"),
+    .W($bits({alu_opc_c10, alu_opa_c10, alu_opb_c10}))
+) u_operand_sva (
+    .clk(kmap_act_vliw.clk),
+    .rst_n(rst_n),
+    .bank_en(kmap_act_vliw.vliw_operand_en),
+    .bank_q({alu_opc_c10, alu_opa_c10, alu_opb_c10})
+);
 `ifndef KMAP_HIER_TOP
 bind kmap_dep kmap_dep_sva u_dep_sva (.*);
 `endif
