@@ -104,9 +104,15 @@ module kmap_em_err (
     end
   end
 
+  // Each address loads only with its unit's double-bit flag, the one case in
+  // which it is read, rather than following the slot phase in every cycle.
+  integer addr_unit;
+
   always @(posedge clk) begin
-    if (!slot_hold) begin
-      em_rep_addr_q <= em_unit_addr;
+    for (addr_unit = 0; addr_unit < N_UNIT; addr_unit = addr_unit + 1) begin
+      if (!slot_hold && em_dbe_units[addr_unit]) begin
+        em_rep_addr_q[MU_AW*addr_unit+:MU_AW] <= em_unit_addr[MU_AW*addr_unit+:MU_AW];
+      end
     end
   end
 
