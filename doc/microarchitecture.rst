@@ -1075,7 +1075,8 @@ and the layout of the program word are in ``rtl/include/kmap_em_word.vh``.
      - ``u_err``
      - the error reports of way, action data and command reads, registered
        in ``em_rep_*_q`` and again in ``em_err_sbe``, ``em_err_dbe`` and
-       ``em_err_loc``
+       ``em_err_loc``. A unit's address in ``em_rep_addr_q`` loads only with
+       its double-bit flag, the one case in which ``em_err_loc`` reads it
    * - ``kmap_em``
      - ``u_em``
      - the memory units, ``em_mem_en``, the next-cycle action data unit and
@@ -1580,29 +1581,25 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
      - enable
    * - 0 carriage, gate of cycle 2
      - ``seq``: ``seq_vld_c2``, ``seq_run_c2``, ``seq_xapply_c2``,
-       ``seq_tapply_c2``, ``seq_phv_c2``, ``seq_hv_c2``, ``seq_md_c2``
+       ``seq_tapply_c2``
      - ``odd && (stg_vld_i || seq_vld_c2)``
    * - 0 carriage, gate of cycle 4
      - ``seq``: the same set of cycle 4
      - ``odd && (seq_vld_c2 || seq_vld_c4)``
    * - 0 carriage, gate of cycle 6
      - ``seq``: ``seq_vld_c6``, ``seq_run_c6``, ``seq_hit_c6``,
-       ``seq_ntbl_c6``, ``seq_phv_c6``, ``seq_hv_c6``, ``seq_md_c6``,
-       ``seq_epoch_c6``, ``seq_rmw_req_c6``, ``seq_rmw_idx_c6``,
-       ``seq_sfu_prog_c6``
+       ``seq_ntbl_c6``, ``seq_epoch_c6``, ``seq_rmw_req_c6``,
+       ``seq_rmw_idx_c6``, ``seq_sfu_prog_c6``
      - ``odd && (seq_vld_c4 || seq_vld_c6)``
    * - 0 carriage, gate of cycle 8
      - ``seq``: ``seq_vld_c8``, ``seq_run_c8``, ``seq_hit_c8``,
-       ``seq_ntbl_c8``, ``seq_used_c8``, ``seq_phv_c8``, ``seq_hv_c8``,
-       ``seq_md_c8``
+       ``seq_ntbl_c8``
      - ``odd && (seq_vld_c6 || seq_vld_c8)``
    * - 0 carriage, gate of cycle 10
-     - ``act_vliw``: ``vliw_vld_c10``, ``vliw_phv_c10``, ``vliw_hv_c10``,
-       ``vliw_md_c10``
+     - ``act_vliw``: ``vliw_vld_c10``
      - ``odd && (seq_vld_c8 || vliw_vld_c10)``
    * - 0 carriage, output gate
-     - ``act_vliw``: ``act_vld_o``, ``act_phv_o``, ``act_hv_o``,
-       ``act_md_o``, ``act_epochs_o``, ``act_passes_o``, ``act_reaches_o``
+     - ``act_vliw``: ``act_vld_o``
      - ``odd && (vliw_vld_c10 || act_vld_o)``
    * - 1 match path
      - ``kx``: ``kx_vld_c1``, ``kx_epoch_c1``, ``kx_xkey_c1``,
@@ -1624,8 +1621,7 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
    * - 3 action engine
      - ``em``: ``em_ad_unit_c7``, ``em_ad_unit_c8``, ``em_ad_addr_c8``,
        ``em_ad_vld_c9``, ``em_ad_c9``, ``em_ad_dbe_c9``. ``act_vliw`` and its
-       96 ``kmap_act_alu``: ``alu_act_c10``, ``alu_opc_c10``,
-       ``alu_opa_c10``, ``alu_opb_c10``, ``alu_wr_c11``, ``alu_res_c11``
+       96 ``kmap_act_alu``: ``alu_act_c10``, ``alu_wr_c11``
      - ``act_vliw_en``, and ``em_ad_en = (odd && (|em_ad_unit_c7 ||
        |em_ad_unit_c8)) || (even && (|em_ad_unit_c6 || |em_ad_unit_c7 ||
        |em_ad_unit_c8 || em_ad_vld_c9))``
@@ -1705,10 +1701,42 @@ other cycle, as the stage's OR of the unit answers needs.
      - ``u_word_icg``
      - ``imem_word_q`` (523)
      - ``imem_to_word && !slot_hold``
+   * - ``seq``
+     - ``g_vector[0]`` to ``g_vector[3]``
+     - ``seq_phv_c2``, ``seq_hv_c2``, ``seq_md_c2`` and the same of
+       cycles 4, 6 and 8, ``seq_used_c8`` (1,958 flops per gate, 1,986 in
+       cycle 8)
+     - ``odd && stg_vld_i``, ``odd && seq_vld_c2``, ``odd && seq_vld_c4``,
+       ``odd && seq_vld_c6``
+   * - ``act_vliw``
+     - ``g_vector[0]``, ``g_vector[1]``
+     - ``vliw_phv_c10``, ``vliw_hv_c10``, ``vliw_md_c10``, and ``act_phv_o``,
+       ``act_hv_o``, ``act_md_o``, ``act_epochs_o``, ``act_passes_o``,
+       ``act_reaches_o`` (1,958 and 2,042)
+     - ``odd && seq_vld_c8``, ``odd && vliw_vld_c10``
+   * - ``act_vliw``
+     - ``u_operand_icg``
+     - ``alu_opc_c10``, ``alu_opa_c10``, ``alu_opb_c10`` of every
+       ``kmap_act_alu`` (3,968)
+     - ``odd && vliw_run_c9``
+   * - ``act_vliw``
+     - ``u_result_icg``
+     - ``alu_res_c11`` of every ``kmap_act_alu`` (1,792)
+     - ``even && vliw_run_c10``
    * - ``kmap_sram_sp``
      - ``u_icg``, one per memory unit and instruction memory group
      - the macros of the memory
      - ``sram_men && !sram_hold``
+
+The header vectors of the carriage and the operand and result registers of
+the ALUs load only with a header, while the valid and run flags beside them
+must also load the zero behind it. On the bank gate, a lone header would
+therefore clock each vector and ALU register a second time, with no change,
+and at low load every header would cost about twice the clock power it costs
+in back-to-back traffic. These registers have gates of their own, opened only
+by their load condition, and the flags stay on the carriage gates and bank 3.
+The two ALU gates serve all 96 ALUs, and each ALU keeps its own select in its
+load condition.
 
 The enables are formed from registers, apart from that of ``u_port_icg``,
 which opens on the next access.
@@ -1955,7 +1983,8 @@ after its acknowledge. A bubble is asked for only while such a command waits.
 
 Each carriage gate opens at the slot end at which a header enters its
 register and at the one at which it leaves, where the valid flag returns to
-zero. Back-to-back headers share these edges. A bypassed stage clocks its six carriage gates for every
+zero. Back-to-back headers share these edges. The gates of the header
+vectors open only at the first of them. A bypassed stage clocks its six carriage gates for every
 header like an active one, because the fixed latency takes every header
 through every slot register.
 

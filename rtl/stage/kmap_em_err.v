@@ -64,6 +64,7 @@ module kmap_em_err (
   integer way_report;
   integer sbe_source;
   integer dbe_unit;
+  integer addr_unit;
 
   assign em_word_counted = em_word_ad | (em_word_cmd & ~em_cmd_raw);
 
@@ -106,8 +107,6 @@ module kmap_em_err (
 
   // Each address loads only with its unit's double-bit flag, the one case in
   // which it is read, rather than following the slot phase in every cycle.
-  integer addr_unit;
-
   always @(posedge clk) begin
     for (addr_unit = 0; addr_unit < N_UNIT; addr_unit = addr_unit + 1) begin
       if (!slot_hold && em_dbe_units[addr_unit]) begin

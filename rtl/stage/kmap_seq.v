@@ -90,10 +90,7 @@ module kmap_seq (
   `include "kmap_seq_word.vh"
   // verilator lint_on UNUSEDPARAM
 
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the bound checker
   input wire clk;
-  // verilator lint_on UNUSEDSIGNAL
   input wire gclk_slot2;
   input wire gclk_slot4;
   input wire gclk_slot6;
@@ -469,10 +466,13 @@ module kmap_seq (
     seq_vld_c2 | seq_vld_c4,
     stg_vld_i | seq_vld_c2
   };
+
   // The vectors load only with a header, and the flags beside them also load
   // the zero behind it. The vectors have gates of their own, so a lone header
   // clocks each of them once.
-  assign seq_vector_en = {N_SEQ_SLOT{seq_slot_end}} & {seq_vld_c6, seq_vld_c4, seq_vld_c2, stg_vld_i};
+  assign seq_vector_en = {N_SEQ_SLOT{seq_slot_end}} & {
+    seq_vld_c6, seq_vld_c4, seq_vld_c2, stg_vld_i
+  };
 
   genvar vector;
   generate
