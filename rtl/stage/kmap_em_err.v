@@ -64,6 +64,7 @@ module kmap_em_err (
   integer way_report;
   integer sbe_source;
   integer dbe_unit;
+  integer addr_unit;
 
   assign em_word_counted = em_word_ad | (em_word_cmd & ~em_cmd_raw);
 
@@ -104,9 +105,13 @@ module kmap_em_err (
     end
   end
 
+  // Each address loads only with its unit's double-bit flag, the one case in
+  // which it is read, rather than following the slot phase in every cycle.
   always @(posedge clk) begin
-    if (!slot_hold) begin
-      em_rep_addr_q <= em_unit_addr;
+    for (addr_unit = 0; addr_unit < N_UNIT; addr_unit = addr_unit + 1) begin
+      if (!slot_hold && em_dbe_units[addr_unit]) begin
+        em_rep_addr_q[MU_AW*addr_unit+:MU_AW] <= em_unit_addr[MU_AW*addr_unit+:MU_AW];
+      end
     end
   end
 
