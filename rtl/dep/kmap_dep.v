@@ -40,11 +40,6 @@ module kmap_dep (
   localparam integer DATA_W = N_POS * 8;
   localparam integer N_VLD = LAT_DEP + 2;
 
-  // clock banks
-  localparam integer N_DEP_BANK = 2;
-  localparam integer DEP_BANK_PIPE = 0;
-  localparam integer DEP_BANK_CFG = 1;
-
   input wire clk;
   input wire rst_n;
   input wire prs_epoch;
@@ -141,11 +136,9 @@ module kmap_dep (
   wire dep_cfg_en;
   wire [N_DEP_BANK-1:0] dep_bank_en;
   wire [N_DEP_BANK-1:0] dep_gclk;
-  wire gclk_pipe;
   wire gclk_cfg;
 
-  assign gclk_pipe = dep_gclk[DEP_BANK_PIPE];
-  assign gclk_cfg  = dep_gclk[DEP_BANK_CFG];
+  assign gclk_cfg = dep_gclk[DEP_BANK_CFG];
 
   // program registers
   wire dep_csum_b0;
@@ -189,15 +182,16 @@ module kmap_dep (
   // valid chain
   reg  [N_VLD-1:1] dep_vld_q;
   wire [N_VLD-1:1] dep_vld_next = {dep_vld_q[N_VLD-2:1], dep_vld_i};
+  wire             dep_vld_busy = dep_vld_i | (|dep_vld_q);
 
   // odd cycles load in the first half of the slot
   genvar v;
   generate
     for (v = 1; v < N_VLD; v = v + 1) begin : g_vld
-      always @(posedge gclk_pipe or negedge rst_n) begin
+      always @(posedge dep_gclk[DEP_BANK_VLD] or negedge rst_n) begin
         if (!rst_n) begin
           dep_vld_q[v] <= 1'b0;
-        end else if ((v % 2 == 1) ? dep_load_even : dep_load_odd) begin
+        end else if (dep_vld_busy && ((v % 2 == 1) ? dep_load_even : dep_load_odd)) begin
           dep_vld_q[v] <= dep_vld_next[v];
         end
       end
@@ -209,13 +203,19 @@ module kmap_dep (
   reg [PHV_W-1:0] dep_phv_c4;
   reg [PHV_W-1:0] dep_phv_c6;
 
-  always @(posedge gclk_pipe) begin
+  always @(posedge dep_gclk[DEP_BANK_C2]) begin
     if (dep_load_odd && dep_vld_q[1]) begin
       dep_phv_c2 <= dep_phv_i;
     end
+  end
+
+  always @(posedge dep_gclk[DEP_BANK_C4]) begin
     if (dep_load_odd && dep_vld_q[3]) begin
       dep_phv_c4 <= dep_phv_c2;
     end
+  end
+
+  always @(posedge dep_gclk[DEP_BANK_C6]) begin
     if (dep_load_odd && dep_vld_q[5]) begin
       dep_phv_c6 <= dep_phv_c4;
     end
@@ -234,7 +234,11 @@ module kmap_dep (
   wire [SUM_W-1:0] dep_ip_sum_c5;
 
   kmap_dep_plan u_plan (
-      .clk            (gclk_pipe),
+      .gclk_c1        (dep_gclk[DEP_BANK_C1]),
+      .gclk_c2        (dep_gclk[DEP_BANK_C2]),
+      .gclk_c3        (dep_gclk[DEP_BANK_C3]),
+      .gclk_c4        (dep_gclk[DEP_BANK_C4]),
+      .gclk_c5        (dep_gclk[DEP_BANK_C5]),
       .slot_phase     (plan_slot_phase),
       .slot_hold      (plan_slot_hold),
       .dep_vld_i      (dep_vld_i),
@@ -269,7 +273,12 @@ module kmap_dep (
   wire [BEAT_W-1:0] dep_last_c11;
 
   kmap_dep_dsc u_dsc (
-      .clk         (gclk_pipe),
+      .gclk_c1     (dep_gclk[DEP_BANK_C1]),
+      .gclk_c3     (dep_gclk[DEP_BANK_C3]),
+      .gclk_c5     (dep_gclk[DEP_BANK_C5]),
+      .gclk_c7     (dep_gclk[DEP_BANK_C7]),
+      .gclk_c9     (dep_gclk[DEP_BANK_C9]),
+      .gclk_c11    (dep_gclk[DEP_BANK_C11]),
       .slot_phase  (dsc_slot_phase),
       .slot_hold   (dsc_slot_hold),
       .dep_vld_i   (dep_vld_i),
@@ -292,7 +301,9 @@ module kmap_dep (
   wire [HALF_W-1:0] dep_xbar_hi_c8;
 
   kmap_dep_xbar u_xbar (
-      .clk            (gclk_pipe),
+      .gclk_idx       (dep_gclk[DEP_BANK_IDX]),
+      .gclk_c7        (dep_gclk[DEP_BANK_C7]),
+      .gclk_c8        (dep_gclk[DEP_BANK_C8]),
       .slot_phase     (xbar_slot_phase),
       .slot_hold      (xbar_slot_hold),
       .dep_vld_c5     (dep_vld_q[5]),
@@ -313,7 +324,11 @@ module kmap_dep (
   wire [DATA_W-1:0] dep_data_c11;
 
   kmap_dep_csum u_csum (
-      .clk            (gclk_pipe),
+      .gclk_c7        (dep_gclk[DEP_BANK_C7]),
+      .gclk_c8        (dep_gclk[DEP_BANK_C8]),
+      .gclk_c9        (dep_gclk[DEP_BANK_C9]),
+      .gclk_c10       (dep_gclk[DEP_BANK_C10]),
+      .gclk_c11       (dep_gclk[DEP_BANK_C11]),
       .slot_phase     (csum_slot_phase),
       .slot_hold      (csum_slot_hold),
       .dep_vld_c6     (dep_vld_q[6]),
@@ -331,8 +346,12 @@ module kmap_dep (
   );
 
   // c11: output buffer
+  wire [1:0] dep_buf_en;
+
   kmap_dep_obuf u_obuf (
       .clk          (clk),
+      .gclk_buf0    (dep_gclk[DEP_BANK_BUF0]),
+      .gclk_buf1    (dep_gclk[DEP_BANK_BUF1]),
       .rst_n        (rst_n),
       .slot_phase   (obuf_slot_phase),
       .slot_hold    (obuf_slot_hold),
@@ -341,6 +360,7 @@ module kmap_dep (
       .dep_data_c11 (dep_data_c11),
       .dep_dsc_c11  (dep_dsc_c11),
       .dep_last_c11 (dep_last_c11),
+      .dep_buf_en   (dep_buf_en),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tdata (m_axis_tdata),
@@ -352,9 +372,24 @@ module kmap_dep (
       .dep_pkt_drop (dep_pkt_drop)
   );
 
-  // Every pipeline register loads only beside one of the valid bits, and the
-  // output buffer and the hold stay on the free clock to follow m_axis_tready.
-  assign dep_bank_en[DEP_BANK_PIPE] = ~slot_hold & (dep_vld_i | (|dep_vld_q));
+  // Each gate opens only in the cycle of a header in which its registers load.
+  // The buffer pointers and the hold stay on the free clock to follow
+  // m_axis_tready.
+  assign dep_bank_en[DEP_BANK_VLD]  = ~slot_hold & dep_vld_busy;
+  assign dep_bank_en[DEP_BANK_C1]   = dep_load_even & dep_vld_i;
+  assign dep_bank_en[DEP_BANK_C2]   = dep_load_odd & dep_vld_q[1];
+  assign dep_bank_en[DEP_BANK_C3]   = dep_load_even & dep_vld_q[2];
+  assign dep_bank_en[DEP_BANK_C4]   = dep_load_odd & dep_vld_q[3];
+  assign dep_bank_en[DEP_BANK_C5]   = dep_load_even & dep_vld_q[4];
+  assign dep_bank_en[DEP_BANK_C6]   = dep_load_odd & dep_vld_q[5];
+  assign dep_bank_en[DEP_BANK_C7]   = dep_load_even & dep_vld_q[6];
+  assign dep_bank_en[DEP_BANK_C8]   = dep_load_odd & (dep_vld_q[6] | dep_vld_q[7]);
+  assign dep_bank_en[DEP_BANK_C9]   = dep_load_even & dep_vld_q[8];
+  assign dep_bank_en[DEP_BANK_C10]  = dep_load_odd & dep_vld_q[9];
+  assign dep_bank_en[DEP_BANK_C11]  = dep_load_even & dep_vld_q[10];
+  assign dep_bank_en[DEP_BANK_IDX]  = ~slot_hold & dep_vld_q[5];
+  assign dep_bank_en[DEP_BANK_BUF0] = dep_buf_en[0];
+  assign dep_bank_en[DEP_BANK_BUF1] = dep_buf_en[1];
   assign dep_bank_en[DEP_BANK_CFG]  = dep_cfg_en;
 
   // without counters the gate unit gives no register answer

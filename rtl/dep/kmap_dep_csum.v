@@ -1,5 +1,9 @@
 module kmap_dep_csum (
-    clk,
+    gclk_c7,
+    gclk_c8,
+    gclk_c9,
+    gclk_c10,
+    gclk_c11,
     slot_phase,
     slot_hold,
     dep_vld_c6,
@@ -33,7 +37,11 @@ module kmap_dep_csum (
   localparam [POS_W:0] CSUM_MSB_POS = IPV4_CSUM_MSB[POS_W:0];
   localparam [POS_W:0] CSUM_LSB_POS = IPV4_CSUM_LSB[POS_W:0];
 
-  input wire clk;
+  input wire gclk_c7;
+  input wire gclk_c8;
+  input wire gclk_c9;
+  input wire gclk_c10;
+  input wire gclk_c11;
   input wire slot_phase;
   input wire slot_hold;
   input wire dep_vld_c6;
@@ -84,7 +92,7 @@ module kmap_dep_csum (
   reg csum_en_c7;
   reg [SUM_W-1:0] csum_ip_sum_c7;
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c7) begin
     if (dep_load_even && dep_vld_c6) begin
       csum_mask_c7 <= csum_mask_c6;
       csum_ip_first_c7 <= dep_ip_first_c5;
@@ -94,6 +102,8 @@ module kmap_dep_csum (
   end
 
   // c7 and c8: row reduction
+  wire csum_use_lo_c7 = slot_phase & dep_vld_c7;
+  wire csum_use_hi_c8 = ~slot_phase & dep_vld_c8;
   reg [HALF_W-1:0] csum_half_bytes_c7;
   reg [HALF_BYTES-1:0] csum_half_mask_c7;
   reg [N_ROW*SUM_W-1:0] csum_row_c7;
@@ -104,10 +114,11 @@ module kmap_dep_csum (
     integer group;
     integer level;
 
-    csum_half_bytes_c7 = slot_phase ? dep_xbar_lo_c7 : dep_xbar_hi_c8;
-    // the valid bits stop the tree from following the halves after the header has left
-    csum_half_mask_c7 = slot_phase ? csum_mask_c7[HALF_BYTES-1:0] & {HALF_BYTES{dep_vld_c7}} :
-        csum_mask_c7[N_POS-1:HALF_BYTES] & {HALF_BYTES{dep_vld_c8}};
+    // The half select stays on the low half and the mask at zero in a cycle
+    // that loads no row register, so the tree holds still between headers.
+    csum_half_bytes_c7 = csum_use_hi_c8 ? dep_xbar_hi_c8 : dep_xbar_lo_c7;
+    csum_half_mask_c7  = (csum_mask_c7[HALF_BYTES-1:0] & {HALF_BYTES{csum_use_lo_c7}}) |
+        (csum_mask_c7[N_POS-1:HALF_BYTES] & {HALF_BYTES{csum_use_hi_c8}});
     csum_row_c7 = {N_ROW * SUM_W{1'b0}};
     for (word = 0; word < N_WORD; word = word + 1) begin
       csum_row_c7[word*SUM_W+:SUM_W] = {
@@ -139,10 +150,13 @@ module kmap_dep_csum (
   reg [2*SUM_W-1:0] csum_rows_lo_c8;
   reg [2*SUM_W-1:0] csum_rows_hi_c9;
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c8) begin
     if (dep_load_odd && dep_vld_c7) begin
       csum_rows_lo_c8 <= csum_row_c7[2*SUM_W-1:0];
     end
+  end
+
+  always @(posedge gclk_c9) begin
     if (dep_load_even && dep_vld_c8) begin
       csum_rows_hi_c9 <= csum_row_c7[2*SUM_W-1:0];
     end
@@ -173,7 +187,7 @@ module kmap_dep_csum (
   reg csum_en_c9;
   reg [SUM_W-1:0] csum_ip_sum_c9;
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c9) begin
     if (dep_load_even && dep_vld_c8) begin
       csum_data_c9 <= csum_data_c8;
       csum_old_c9 <= csum_old_c8;
@@ -222,7 +236,7 @@ module kmap_dep_csum (
 
   reg [SUM_W-1:0] csum_new_c10;
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c10) begin
     if (dep_load_odd && dep_vld_c9) begin
       csum_new_c10 <= ~csum_fold_c9;
     end
@@ -246,7 +260,7 @@ module kmap_dep_csum (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c11) begin
     if (dep_load_even && dep_vld_c10) begin
       dep_data_c11 <= csum_data_c10;
     end

@@ -1,5 +1,10 @@
 module kmap_dep_dsc (
-    clk,
+    gclk_c1,
+    gclk_c3,
+    gclk_c5,
+    gclk_c7,
+    gclk_c9,
+    gclk_c11,
     slot_phase,
     slot_hold,
     dep_vld_i,
@@ -54,7 +59,12 @@ module kmap_dep_dsc (
   localparam [OUT_LEN_W-1:0] TWO_BEATS = ONE_BEAT << 1;
   localparam [OUT_LEN_W-1:0] MAX_LEN = OUT_MAX_BYTES[OUT_LEN_W-1:0];
 
-  input wire clk;
+  input wire gclk_c1;
+  input wire gclk_c3;
+  input wire gclk_c5;
+  input wire gclk_c7;
+  input wire gclk_c9;
+  input wire gclk_c11;
   input wire slot_phase;
   input wire slot_hold;
   input wire dep_vld_i;
@@ -130,10 +140,13 @@ module kmap_dep_dsc (
   reg [RAW_W-1:0] dsc_raw_c1;
   reg [RAW_W-1:0] dsc_raw_c3;
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c1) begin
     if (dep_load_even && dep_vld_i) begin
       dsc_raw_c1 <= dsc_raw_c0;
     end
+  end
+
+  always @(posedge gclk_c3) begin
     if (dep_load_even && dep_vld_c2) begin
       dsc_raw_c3 <= dsc_raw_c1;
     end
@@ -197,19 +210,28 @@ module kmap_dep_dsc (
   reg [BEAT_W-1:0] dsc_last_c7;
   reg [BEAT_W-1:0] dsc_last_c9;
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c5) begin
     if (dep_load_even && dep_vld_c4) begin
       dsc_c5 <= dsc_c4;
       dsc_last_c5 <= dsc_last_c4;
     end
+  end
+
+  always @(posedge gclk_c7) begin
     if (dep_load_even && dep_vld_c6) begin
       dsc_c7 <= dsc_c5;
       dsc_last_c7 <= dsc_last_c5;
     end
+  end
+
+  always @(posedge gclk_c9) begin
     if (dep_load_even && dep_vld_c8) begin
       dsc_c9 <= dsc_c7;
       dsc_last_c9 <= dsc_last_c7;
     end
+  end
+
+  always @(posedge gclk_c11) begin
     if (dep_load_even && dep_vld_c10) begin
       dep_dsc_c11  <= dsc_c9;
       dep_last_c11 <= dsc_last_c9;

@@ -1,5 +1,7 @@
 module kmap_dep_obuf (
     clk,
+    gclk_buf0,
+    gclk_buf1,
     rst_n,
     slot_phase,
     slot_hold,
@@ -8,6 +10,7 @@ module kmap_dep_obuf (
     dep_data_c11,
     dep_dsc_c11,
     dep_last_c11,
+    dep_buf_en,
     m_axis_tvalid,
     m_axis_tready,
     m_axis_tdata,
@@ -33,6 +36,8 @@ module kmap_dep_obuf (
   localparam [BUF_COUNT_W-1:0] FULL = N_ENTRY[BUF_COUNT_W-1:0];
 
   input wire clk;
+  input wire gclk_buf0;
+  input wire gclk_buf1;
   input wire rst_n;
   input wire slot_phase;
   input wire slot_hold;
@@ -41,6 +46,7 @@ module kmap_dep_obuf (
   input wire [DATA_W-1:0] dep_data_c11;
   input wire [DSC_W-1:0] dep_dsc_c11;
   input wire [BEAT_W-1:0] dep_last_c11;
+  output wire [1:0] dep_buf_en;
   output wire m_axis_tvalid;
   input wire m_axis_tready;
   output reg [AXIS_W-1:0] m_axis_tdata;
@@ -64,6 +70,8 @@ module kmap_dep_obuf (
 
   // buffer write
   wire buf_wr = ~slot_hold & slot_phase & dep_vld_c11;
+
+  assign dep_buf_en = {buf_wr & buf_wr_ptr, buf_wr & ~buf_wr_ptr};
 
   // head entry
   wire [DATA_W-1:0] buf_head_data = buf_rd_ptr ? buf_data1_q : buf_data0_q;
@@ -97,31 +105,37 @@ module kmap_dep_obuf (
   assign dep_pkt_out   = buf_pop;
   assign dep_pkt_drop  = buf_pop & buf_head_dsc[DSC_DROP];
 
-  // entry storage
-  always @(posedge clk) begin
+  // entry 0
+  always @(posedge gclk_buf0) begin
     if (buf_wr && !buf_wr_ptr) begin
       buf_data0_q <= dep_data_c11;
     end
+  end
+
+  always @(posedge gclk_buf0 or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_dsc0_q  <= {DSC_W{1'b0}};
+      buf_last0_q <= {BEAT_W{1'b0}};
+    end else if (buf_wr && !buf_wr_ptr) begin
+      buf_dsc0_q  <= dep_dsc_c11;
+      buf_last0_q <= dep_last_c11;
+    end
+  end
+
+  // entry 1
+  always @(posedge gclk_buf1) begin
     if (buf_wr && buf_wr_ptr) begin
       buf_data1_q <= dep_data_c11;
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge gclk_buf1 or negedge rst_n) begin
     if (!rst_n) begin
-      buf_dsc0_q  <= {DSC_W{1'b0}};
       buf_dsc1_q  <= {DSC_W{1'b0}};
-      buf_last0_q <= {BEAT_W{1'b0}};
       buf_last1_q <= {BEAT_W{1'b0}};
-    end else begin
-      if (buf_wr && !buf_wr_ptr) begin
-        buf_dsc0_q  <= dep_dsc_c11;
-        buf_last0_q <= dep_last_c11;
-      end
-      if (buf_wr && buf_wr_ptr) begin
-        buf_dsc1_q  <= dep_dsc_c11;
-        buf_last1_q <= dep_last_c11;
-      end
+    end else if (buf_wr && buf_wr_ptr) begin
+      buf_dsc1_q  <= dep_dsc_c11;
+      buf_last1_q <= dep_last_c11;
     end
   end
 

@@ -1,5 +1,9 @@
 module kmap_dep_plan (
-    clk,
+    gclk_c1,
+    gclk_c2,
+    gclk_c3,
+    gclk_c4,
+    gclk_c5,
     slot_phase,
     slot_hold,
     dep_vld_i,
@@ -45,7 +49,11 @@ module kmap_dep_plan (
   localparam integer KEY_W = HDR_W + POS_W;
   localparam [HLEN_W-1:0] IPV4_MIN = 7'd20;
 
-  input wire clk;
+  input wire gclk_c1;
+  input wire gclk_c2;
+  input wire gclk_c3;
+  input wire gclk_c4;
+  input wire gclk_c5;
   input wire slot_phase;
   input wire slot_hold;
   input wire dep_vld_i;
@@ -128,7 +136,7 @@ module kmap_dep_plan (
   reg [HLEN_W-1:0] plan_ip_len_c1;
   reg [SUM_W-1:0] plan_ip_sum_c1;
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c1) begin
     if (dep_load_even && dep_vld_i) begin
       plan_sum1_c1 <= plan_sum1_c0;
       plan_nonzero_c1 <= plan_nonzero_c0;
@@ -169,7 +177,7 @@ module kmap_dep_plan (
   reg [N_DEP_ORDER-1:0] plan_nonzero_c2;
   reg plan_epoch_c2;
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c2) begin
     if (dep_load_odd && dep_vld_c1) begin
       plan_sum3_c2 <= plan_sum3_c1;
       plan_nonzero_c2 <= plan_nonzero_c1;
@@ -210,7 +218,7 @@ module kmap_dep_plan (
   reg [HLEN_W-1:0] plan_ip_len_c3;
   reg [SUM_W-1:0] plan_ip_sum_c3;
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c3) begin
     if (dep_load_even && dep_vld_c2) begin
       plan_sum5_c3 <= plan_sum5_c2;
       plan_nonzero_c3 <= plan_nonzero_c2;
@@ -308,7 +316,7 @@ module kmap_dep_plan (
   reg [HLEN_W-1:0] plan_ip_len_c4;
   reg [SUM_W-1:0] plan_ip_sum_c4;
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c4) begin
     if (dep_load_odd && dep_vld_c3) begin
       plan_mark_c4 <= plan_mark_c3;
       plan_mark_hdr_c4 <= plan_mark_hdr_c3;
@@ -400,7 +408,7 @@ module kmap_dep_plan (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c5) begin
     if (dep_load_even && dep_vld_c4) begin
       dep_epoch_c5 <= plan_epoch_c4;
       dep_byte_hdr_c5 <= plan_byte_hdr_c4;

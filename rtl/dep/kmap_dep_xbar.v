@@ -1,5 +1,7 @@
 module kmap_dep_xbar (
-    clk,
+    gclk_idx,
+    gclk_c7,
+    gclk_c8,
     slot_phase,
     slot_hold,
     dep_vld_c5,
@@ -32,7 +34,9 @@ module kmap_dep_xbar (
   localparam integer TREE_LVLS = 8;
   localparam integer DECODE_W = 16;
 
-  input wire clk;
+  input wire gclk_idx;
+  input wire gclk_c7;
+  input wire gclk_c8;
   input wire slot_phase;
   input wire slot_hold;
   input wire dep_vld_c5;
@@ -59,6 +63,10 @@ module kmap_dep_xbar (
 
   // c5 and c6: byte sources
   wire [N_CONT*FM_W-1:0] xbar_fmap_c5 = dep_epoch_c5 ? dep_fmap_b1 : dep_fmap_b0;
+
+  // The window stays on the low half while no header is in c5, so the start
+  // compares and the pick trees hold still between headers.
+  wire xbar_half_c5 = slot_phase | ~dep_vld_c5;
   wire [WINDOW*N_CONT-1:0] xbar_starts_c5;
   wire [HALF_BYTES*SRC_W-1:0] xbar_idx_c5;
   wire [HALF_BYTES-1:0] xbar_idx_vld_c5;
@@ -73,15 +81,15 @@ module kmap_dep_xbar (
       integer c;
 
       if (u < LOOKAHEAD) begin : g_lead
-        assign win_vld = ~slot_phase & dep_byte_vld_c5[u+HALF_BYTES-LOOKAHEAD];
+        assign win_vld = ~xbar_half_c5 & dep_byte_vld_c5[u+HALF_BYTES-LOOKAHEAD];
         assign win_hdr = dep_byte_hdr_c5[(u+HALF_BYTES-LOOKAHEAD)*HDR_W+:HDR_W];
         assign win_off = dep_byte_off_c5[(u+HALF_BYTES-LOOKAHEAD)*HLEN_W+:HLEN_W];
       end else begin : g_body
-        assign win_vld = slot_phase ? dep_byte_vld_c5[u-LOOKAHEAD] :
+        assign win_vld = xbar_half_c5 ? dep_byte_vld_c5[u-LOOKAHEAD] :
             dep_byte_vld_c5[u+HALF_BYTES-LOOKAHEAD];
-        assign win_hdr = slot_phase ? dep_byte_hdr_c5[(u-LOOKAHEAD)*HDR_W+:HDR_W] :
+        assign win_hdr = xbar_half_c5 ? dep_byte_hdr_c5[(u-LOOKAHEAD)*HDR_W+:HDR_W] :
             dep_byte_hdr_c5[(u+HALF_BYTES-LOOKAHEAD)*HDR_W+:HDR_W];
-        assign win_off = slot_phase ? dep_byte_off_c5[(u-LOOKAHEAD)*HLEN_W+:HLEN_W] :
+        assign win_off = xbar_half_c5 ? dep_byte_off_c5[(u-LOOKAHEAD)*HLEN_W+:HLEN_W] :
             dep_byte_off_c5[(u+HALF_BYTES-LOOKAHEAD)*HLEN_W+:HLEN_W];
       end
 
@@ -150,7 +158,7 @@ module kmap_dep_xbar (
   reg [HALF_BYTES*SRC_W-1:0] xbar_idx_q;
   reg [HALF_BYTES-1:0] xbar_idx_vld_q;
 
-  always @(posedge clk) begin
+  always @(posedge gclk_idx) begin
     if (!slot_hold && dep_vld_c5) begin
       xbar_idx_q <= xbar_idx_c5;
       xbar_idx_vld_q <= xbar_idx_vld_c5;
@@ -179,10 +187,13 @@ module kmap_dep_xbar (
     end
   endgenerate
 
-  always @(posedge clk) begin
+  always @(posedge gclk_c7) begin
     if (dep_load_even && dep_vld_c6) begin
       dep_xbar_lo_c7 <= xbar_c6;
     end
+  end
+
+  always @(posedge gclk_c8) begin
     if (dep_load_odd && dep_vld_c6) begin
       dep_xbar_hi_c8 <= xbar_c6;
     end

@@ -243,6 +243,25 @@ localparam integer TCS_W = 374;
 localparam integer DEP_SEL_W = 6;
 localparam integer DEP_SEL_EN = 5;
 
+// deparser clock banks, one per load cycle of a header
+localparam integer DEP_BANK_VLD = 0;
+localparam integer DEP_BANK_C1 = 1;
+localparam integer DEP_BANK_C2 = 2;
+localparam integer DEP_BANK_C3 = 3;
+localparam integer DEP_BANK_C4 = 4;
+localparam integer DEP_BANK_C5 = 5;
+localparam integer DEP_BANK_C6 = 6;
+localparam integer DEP_BANK_C7 = 7;
+localparam integer DEP_BANK_C8 = 8;
+localparam integer DEP_BANK_C9 = 9;
+localparam integer DEP_BANK_C10 = 10;
+localparam integer DEP_BANK_C11 = 11;
+localparam integer DEP_BANK_IDX = 12;
+localparam integer DEP_BANK_BUF0 = 13;
+localparam integer DEP_BANK_BUF1 = 14;
+localparam integer DEP_BANK_CFG = 15;
+localparam integer N_DEP_BANK = 16;
+
 // parser staging layout
 localparam integer PSG_STATE_VAL_LO = 0;
 localparam integer PSG_LOOK_VAL_LO = 32;

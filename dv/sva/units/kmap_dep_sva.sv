@@ -14,7 +14,8 @@ module kmap_dep_sva (
     input logic         dep_pkt_out,
     input logic         dep_pkt_drop,
     input logic [127:0] dep_dsc_c11,
-    input logic [133:0] dep_md_i
+    input logic [133:0] dep_md_i,
+    input logic [ 15:0] dep_bank_en
 );
 
   `include "kmap_defs.vh"
@@ -29,6 +30,12 @@ module kmap_dep_sva (
                    $stable(
       dep_dsc_c11
   ));
+
+  // every clock gate opens
+  for (genvar bank = 0; bank < N_DEP_BANK; bank++) begin : g_bank
+    c_open :
+    cover property (@(posedge clk) disable iff (!rst_n) dep_bank_en[bank]);
+  end
 
   // output stream
   a_m_hold :
