@@ -119,14 +119,19 @@ Targets
 
        The parser's sequential power at 10% load (114.6 mW) is above that
        at full load (82.1 mW), and the deparser's combinational logic
-       changes 13,112 nets in every cycle without a header, following
+       changed 13,112 nets in every cycle without a header, following
        ``slot_phase``. The byte crossbar (``kmap_dep_xbar``) and the
-       checksum (``kmap_dep_csum``) choose the half of the header that they
+       checksum (``kmap_dep_csum``) chose the half of the header that they
        work on with ``slot_phase`` alone, so the bytes held from the last
-       header pass through them in every cycle, with or without a header.
-       Taking the select from the header's valid bit as well would stop
-       that. The cause in the parser has not been found. Both must be gated
-       before the target can be met. About 400,000 cell outputs of the parser and of the
+       header passed through them in every cycle. Both selects now rest on
+       the low half between headers (Microarchitecture, Operand isolation),
+       and the deparser's one pipeline gate is split into one gate per load
+       cycle of a header (Microarchitecture, Clock gating and activity
+       counters). The figures above are from netlists made before both
+       changes. The new deparser has not been synthesized or replayed, so
+       its power at either load is not known. The cause in the parser has
+       not been found, and it must be gated before the target can be met.
+       About 400,000 cell outputs of the parser and of the
        deparser and 290,000 of a stage are unknown for part of their window
        (registers that no header has loaded and the logic behind them), and
        count no toggle, so the figures may read low. 100 against 200

@@ -45,7 +45,7 @@ Hierarchy
        u_slot, u_slot_plan, u_slot_dsc, u_slot_xbar, u_slot_csum,
        u_slot_obuf   kmap_slot
        u_cfg      kmap_dep_cfg   (program, descriptor selects per pass and field map copy: kmap_prog_bank, kmap_prs_map)
-       u_pwr      kmap_pwr       (two banks, no counters)
+       u_pwr      kmap_pwr       (16 gates, no counters)
 
 Support modules: ``kmap_sram_sp`` (single-port SRAM wrapper), ``kmap_icg``
 (clock gate around ``sg13g2_lgcp_1``), ``kmap_rst_sync``, ``kmap_secded_enc``,
@@ -1375,7 +1375,8 @@ Clock gating and activity counters
 ----------------------------------
 
 Every stage has one ``kmap_pwr`` (``u_pwr``), and the parser and deparser
-each have one with two banks and no counters. It owns one ``kmap_icg`` per clock bank. The
+each have one without counters, the parser with two banks and the deparser
+with 16. It owns one ``kmap_icg`` per clock bank. The
 units compute the enable of each bank as the OR of every register load enable
 of that bank in the cycle, with the hold already in it, and clock the bank's
 registers with ``pwr_gclk[b]`` instead of ``clk``. The latch of the gate is open
@@ -1820,12 +1821,14 @@ In ``kmap_stage``, ``pwr_gclk[BANK_MATCH]`` drives ``gclk_match``,
 5. The enables of the other registers of banks 1 and 3 join ``pwr_bank_en``
 when those registers move to the gated clocks.
 
-The parser and deparser each hold a ``kmap_pwr`` with ``BANKS = 2`` and
-``COUNTERS = 0`` (``u_pwr`` of ``kmap_prs`` and of ``kmap_dep``), whose
-bank 0 is the pipeline and bank 1 the program. The top level has no scan test
-enable, so ``pwr_test_en`` is tied low and every gate follows its enable.
+The parser and deparser each hold a ``kmap_pwr`` with ``COUNTERS = 0``
+(``u_pwr`` of ``kmap_prs`` and of ``kmap_dep``). The parser's has
+``BANKS = 2``, whose bank 0 is the pipeline and bank 1 the program. The
+deparser's has ``BANKS = N_DEP_BANK`` (16), one gate per load cycle of a
+header, described below. The top level has no scan test enable, so
+``pwr_test_en`` is tied low and every gate follows its enable.
 
-.. list-table:: Parser and deparser banks
+.. list-table:: Parser banks
    :header-rows: 1
 
    * - bank
@@ -1844,15 +1847,6 @@ enable, so ``pwr_test_en`` is tied low and every gate follows its enable.
        ``tbl_busy_q``, ``prs_tbl_ack``, ``prs_tbl_rdata``
      - ``prs_cfg_en || csr_cfg_copy || tbl_mine || tbl_busy_q ||
        prs_tbl_ack``
-   * - deparser 0
-     - ``dep_vld_q``, ``dep_phv_c2`` to ``dep_phv_c6``, every register of
-       ``kmap_dep_plan``, ``kmap_dep_dsc``, ``kmap_dep_xbar`` and
-       ``kmap_dep_csum``
-     - ``!slot_hold && (dep_vld_i || |dep_vld_q)``
-   * - deparser 1
-     - the program of ``kmap_dep_cfg`` (both banks) and its copy of the
-       field map and header lengths, ``dep_cfg_hit``, ``dep_cfg_rdata``
-     - ``dep_cfg_en``, which also opens for a write in the parser region
 
 Each parser section opens bank 0 in the phase in which its valid bit enters or
 leaves a register: ``in_bank_en`` is ``in_take_c0 || in_vld_c1`` in the even
@@ -1866,11 +1860,7 @@ the hold. The slot, flip, blank, pace and arbiter flops of ``kmap_prs_in``
 ``in_arm_q``, ``in_bubble_q``, ``in_blank_q``, ``in_grant_q``, ``in_last_q``,
 ``in_turn_q``, ``in_run_q``, ``prs_epoch``, ``prs_flip_ack``, ``prs_pkt_in``,
 ``prs_pkt_egr``) stay on ``clk``, because they follow the inputs and the
-commit in every cycle. In the
-deparser, the output buffer, ``dep_hold`` and the slot copies stay on
-``clk``, because they follow ``m_axis_tready`` in every cycle. The deparser
-enable is one term for the whole pipeline, because a header keeps one of the
-valid bits set from its arrival to the output buffer.
+commit in every cycle.
 
 Three registers changed their load condition so that it lies inside the
 bank, and none of them changes what a header sees:
@@ -1886,6 +1876,89 @@ The plan placed only the program and the entries in parser bank 1. The table
 answer registers of the parser (``tbl_busy_q``, ``prs_tbl_ack`` and the
 768-bit ``prs_tbl_rdata``) joined it, because on ``clk`` they would load at
 every cycle for nothing.
+
+The deparser gives every load cycle of a header its own gate, so a header
+clocks each pipeline register only in the cycle in which it loads it. A gate
+enable is exactly the load condition of its registers, which keep that
+condition inside the gate as well. The gates are indexed by the
+``DEP_BANK_*`` constants of ``kmap_defs.vh``. Below, ``even`` and ``odd``
+are as in the stage and ``dep_vld_q[k]`` is the valid bit of cycle ``k``.
+The valid chain loads its odd bits in even cycles and its even bits in odd
+cycles, so ``dep_vld_q[k]`` is set for the two cycles of the header's slot
+in cycle ``k``.
+
+.. list-table:: Deparser gates
+   :header-rows: 1
+
+   * - gate
+     - registers
+     - enable
+   * - ``DEP_BANK_VLD``
+     - ``dep_vld_q``
+     - ``!slot_hold && (dep_vld_i || |dep_vld_q)``
+   * - ``DEP_BANK_C1``
+     - ``plan_*_c1``, ``dsc_raw_c1``
+     - ``even && dep_vld_i``
+   * - ``DEP_BANK_C2``
+     - ``dep_phv_c2``, ``plan_sum3_c2``, ``plan_nonzero_c2``,
+       ``plan_epoch_c2``
+     - ``odd && dep_vld_q[1]``
+   * - ``DEP_BANK_C3``
+     - ``plan_*_c3``, ``dsc_raw_c3``
+     - ``even && dep_vld_q[2]``
+   * - ``DEP_BANK_C4``
+     - ``dep_phv_c4``, ``plan_*_c4``, ``dep_total_c4``, ``csum_en_c4``
+     - ``odd && dep_vld_q[3]``
+   * - ``DEP_BANK_C5``
+     - the ``dep_*_c5`` outputs of ``kmap_dep_plan``, ``dsc_c5``,
+       ``dsc_last_c5``
+     - ``even && dep_vld_q[4]``
+   * - ``DEP_BANK_C6``
+     - ``dep_phv_c6``
+     - ``odd && dep_vld_q[5]``
+   * - ``DEP_BANK_IDX``
+     - ``xbar_idx_q``, ``xbar_idx_vld_q``
+     - ``!slot_hold && dep_vld_q[5]``, both halves of the window
+   * - ``DEP_BANK_C7``
+     - ``dep_xbar_lo_c7``, ``csum_mask_c7``, ``csum_ip_first_c7``,
+       ``csum_en_c7``, ``csum_ip_sum_c7``, ``dsc_c7``, ``dsc_last_c7``
+     - ``even && dep_vld_q[6]``
+   * - ``DEP_BANK_C8``
+     - ``dep_xbar_hi_c8``, ``csum_rows_lo_c8``
+     - ``odd && (dep_vld_q[6] || dep_vld_q[7])``
+   * - ``DEP_BANK_C9``
+     - ``csum_rows_hi_c9``, ``csum_data_c9``, ``csum_old_c9``,
+       ``csum_ip_first_c9``, ``csum_en_c9``, ``csum_ip_sum_c9``,
+       ``dsc_c9``, ``dsc_last_c9``
+     - ``even && dep_vld_q[8]``
+   * - ``DEP_BANK_C10``
+     - ``csum_new_c10``
+     - ``odd && dep_vld_q[9]``
+   * - ``DEP_BANK_C11``
+     - ``dep_data_c11``, ``dep_dsc_c11``, ``dep_last_c11``
+     - ``even && dep_vld_q[10]``
+   * - ``DEP_BANK_BUF0``
+     - output buffer entry 0: ``buf_data0_q``, ``buf_dsc0_q``,
+       ``buf_last0_q``
+     - ``buf_wr && !buf_wr_ptr``, where ``buf_wr`` is
+       ``odd && dep_vld_q[11]``
+   * - ``DEP_BANK_BUF1``
+     - output buffer entry 1: ``buf_data1_q``, ``buf_dsc1_q``,
+       ``buf_last1_q``
+     - ``buf_wr && buf_wr_ptr``
+   * - ``DEP_BANK_CFG``
+     - the program of ``kmap_dep_cfg`` (both banks) and its copy of the
+       field map and header lengths, ``dep_cfg_hit``, ``dep_cfg_rdata``
+     - ``dep_cfg_en``, which also opens for a write in the parser region
+
+``DEP_BANK_C8`` serves two loads of the odd cycle, the high crossbar half
+of a header in cycle 6 and the low checksum rows of one in cycle 7. The
+units export no enables. ``kmap_dep`` forms them from its own slot copy and
+valid chain, except those of the buffer entries, which ``kmap_dep_obuf``
+exports as ``dep_buf_en``. The buffer pointers and count (``buf_wr_ptr``,
+``buf_rd_ptr``, ``buf_count``, ``buf_beat``), ``dep_hold`` and the slot
+copies stay on ``clk``, because they follow ``m_axis_tready`` in every
+cycle.
 
 Bound checkers (``kmap_bank_sva``, bound in ``kmap_units_bind.sv``) check
 that a register of a closed bank keeps its value. The check uses the enable of
@@ -1936,13 +2009,14 @@ unit opens the bank.
      - ``prs_fmap_b0``, ``prs_fmap_b1``, ``prs_hlen_b0``, ``prs_hlen_b1``,
        ``prs_cfg_hit``, ``prs_cfg_rdata``, ``tbl_busy_q``, ``prs_tbl_ack``,
        ``prs_tbl_rdata``
-   * - deparser 0
-     - ``dep_bank_en[0]``
-     - ``dep_vld_q``, ``dep_phv_c2``, ``dep_phv_c6``, ``dep_total_c4``,
-       ``dep_byte_vld_c5``, ``dep_xbar_lo_c7``, ``dep_xbar_hi_c8``,
-       ``dep_dsc_c11``, ``dep_data_c11``
-   * - deparser 1
-     - ``dep_bank_en[1]``
+   * - deparser, every gate but ``DEP_BANK_CFG``
+     - ``dep_bank_en[g]`` of the gate
+     - every register of the gate in the deparser gates table, one checker
+       per gate and module (``kmap_dep``, ``kmap_dep_plan``,
+       ``kmap_dep_dsc``, ``kmap_dep_xbar``, ``kmap_dep_csum``,
+       ``kmap_dep_obuf``)
+   * - deparser ``DEP_BANK_CFG``
+     - ``dep_bank_en[DEP_BANK_CFG]``
      - ``dep_csum_b0``, ``dep_csum_b1``, ``dep_order_b0``, ``dep_order_b1``,
        ``dep_dsc_b0``, ``dep_dsc_b1``, ``dep_hlen_b0``, ``dep_hlen_b1``,
        ``dep_fmap_b0``, ``dep_fmap_b1``, ``dep_cfg_hit``, ``dep_cfg_rdata``
@@ -2056,14 +2130,22 @@ header applies the exact table or runs. ``kmap_act_vliw_sva`` asserts that
 select output as well while the instruction and action data word of cycle 9
 hold.
 
-The parser and deparser have two isolated points. A parse step loads its
+The parser and deparser have three isolated points. A parse step loads its
 lookahead register ``stp_look_c1`` only for a header that is still parsing
 (valid, not dropped and not yet accepted), so the entry compares of the later
-steps stay quiet for a header that has already ended. The checksum tree of
-the deparser (``kmap_dep_csum``) alternates between the low and high halves
-of the edited header in every cycle, so its byte masks are also qualified by
-``dep_vld_c7`` and ``dep_vld_c8``, and the tree sees zeros once the header
-has left instead of the last header's halves in every cycle. The lookahead
+steps stay quiet for a header that has already ended. The byte crossbar
+(``kmap_dep_xbar``) and the checksum tree (``kmap_dep_csum``) of the
+deparser each work on one half of the edited header per cycle, and their
+half selects move off the low half only while a header is in the cycle that
+uses the high one. The crossbar window takes the high half only in the even
+cycle of a header in cycle 5 (``xbar_half_c5 = slot_phase || !dep_vld_c5``).
+The checksum tree takes ``dep_xbar_hi_c8`` only in the even cycle with
+``dep_vld_c8``, and its byte masks are qualified by ``dep_vld_c7`` in the
+odd cycle and ``dep_vld_c8`` in the even one. Between headers both selects
+rest on the low half and the masks at zero, so neither the start compares
+and pick trees nor the checksum rows follow ``slot_phase``. In every cycle
+in which a register loads from them, the selects equal those of
+``slot_phase`` alone, so no output changes. The lookahead
 byte selects of every step still follow the window of every header, and the
 extraction crossbar runs for a header that the parser has dropped, because
 that header keeps its slot and leaves as an empty beat.
