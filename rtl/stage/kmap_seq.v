@@ -490,18 +490,44 @@ module kmap_seq (
   assign seq_imem_en  = seq_slot_end & (seq_hit_c5 | seq_ins_rd_c6);
 
   // default action of the epoch and pass
-  wire seq_epoch_c8;
-  wire seq_pass_c8;
+  // Each bit of the default words takes its epoch and pass from a group's
+  // copy, as in cycle 0, because the two metadata bits alone would drive the
+  // selects of all 644 bits through one buffer chain.
+  localparam integer DEF_W = INS_W + AD_W + CTL_NTBL_W;
 
-  assign seq_epoch_c8 = seq_md_c8[MD_EPOCH];
-  assign seq_pass_c8 = seq_md_c8[MD_PASS];
-  assign seq_def_instr_c8 = seq_epoch_c8 ?
-      seq_bank1_q[SQC_W*seq_pass_c8+SQC_DEFINS_LO+:INS_W] :
-      seq_bank0_q[SQC_W*seq_pass_c8+SQC_DEFINS_LO+:INS_W];
-  assign seq_def_ad_c8 = seq_epoch_c8 ? seq_bank1_q[SQC_W*seq_pass_c8+SQC_DEFAD_LO+:AD_W] :
-      seq_bank0_q[SQC_W*seq_pass_c8+SQC_DEFAD_LO+:AD_W];
-  assign seq_def_ntbl_c8 = seq_epoch_c8 ?
-      seq_bank1_q[SQC_W*seq_pass_c8+SQC_DEFCTL_LO+CTL_NTBL_LO+:CTL_NTBL_W] :
-      seq_bank0_q[SQC_W*seq_pass_c8+SQC_DEFCTL_LO+CTL_NTBL_LO+:CTL_NTBL_W];
+  reg [N_ISO_GROUP-1:0] seq_epochs_c8;
+  reg [N_ISO_GROUP-1:0] seq_passes_c8;
+  wire [DEF_W-1:0] seq_def_c8;
+
+  generate
+    for (group = 0; group < N_ISO_GROUP; group = group + 1) begin : g_def_copy
+      (* keep *)
+      always @(posedge seq_vector_gclk[3]) begin
+        if (seq_slot_end && seq_vld_c6) begin
+          seq_epochs_c8[group] <= seq_md_c6[MD_EPOCH];
+          seq_passes_c8[group] <= seq_md_c6[MD_PASS];
+        end
+      end
+    end
+  endgenerate
+
+  genvar def_bit;
+  generate
+    for (def_bit = 0; def_bit < DEF_W; def_bit = def_bit + 1) begin : g_def
+      localparam integer COPY = def_bit % N_ISO_GROUP;
+      localparam integer WORD_BIT = def_bit < INS_W ? SQC_DEFINS_LO + def_bit :
+          def_bit < INS_W + AD_W ? SQC_DEFAD_LO + def_bit - INS_W :
+          SQC_DEFCTL_LO + CTL_NTBL_LO + def_bit - INS_W - AD_W;
+      wire [N_PASS-1:0] def_epoch0;
+      wire [N_PASS-1:0] def_epoch1;
+
+      assign def_epoch0 = {seq_bank0_q[SQC_W+WORD_BIT], seq_bank0_q[WORD_BIT]};
+      assign def_epoch1 = {seq_bank1_q[SQC_W+WORD_BIT], seq_bank1_q[WORD_BIT]};
+      assign seq_def_c8[def_bit] = seq_epochs_c8[COPY] ? def_epoch1[seq_passes_c8[COPY]] :
+          def_epoch0[seq_passes_c8[COPY]];
+    end
+  endgenerate
+
+  assign {seq_def_ntbl_c8, seq_def_ad_c8, seq_def_instr_c8} = seq_def_c8;
 
 endmodule

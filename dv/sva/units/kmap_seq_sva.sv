@@ -63,7 +63,9 @@ module kmap_seq_sva #(
     input logic [      1791:0] seq_phv_c4,
     input logic [      1791:0] seq_phv_c6,
     input logic [      1791:0] seq_phv_c8,
-    input logic [        27:0] seq_used_c8
+    input logic [        27:0] seq_used_c8,
+    input logic [        27:0] seq_epochs_c8,
+    input logic [        27:0] seq_passes_c8
 );
 
   `include "kmap_defs.vh"
@@ -99,6 +101,12 @@ module kmap_seq_sva #(
   a_pass_copies :
   assert property (@(posedge clk) disable iff (!rst_n) loaded_q || stg_vld_i |->
                    stg_passes_i == {28{stg_md_i[MD_PASS]}});
+  a_default_epoch_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_vld_c8 |->
+                   seq_epochs_c8 == {28{seq_md_c8[MD_EPOCH]}});
+  a_default_pass_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_vld_c8 |->
+                   seq_passes_c8 == {28{seq_md_c8[MD_PASS]}});
   a_reach_copies :
   assert property (@(posedge clk) disable iff (!rst_n) loaded_q || stg_vld_i |->
                    stg_reaches_i == {28{reach}});
@@ -234,6 +242,10 @@ module kmap_seq_sva #(
       seq_md_c8
   ) && $stable(
       seq_used_c8
+  ) && $stable(
+      seq_epochs_c8
+  ) && $stable(
+      seq_passes_c8
   ));
 
   // no carriage gate opens without a header in or entering its register
