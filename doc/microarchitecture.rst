@@ -1134,7 +1134,13 @@ of them read, is in ``rtl/include/kmap_seq_word.vh``.
 Both banks are outputs of ``kmap_seq_prog``, and the bank of a header's epoch
 is selected where a field is read: ``seq_prog_c0`` in ``kmap_seq`` for cycles 0
 and 1, the index, default control and priority fields in ``kmap_seq_res``,
-and the default action in ``kmap_seq``. Every signal that ``kmap_seq_sva`` and
+and the default action in ``kmap_seq``. The default action select takes the
+epoch and pass of each of its 644 bits from one of 28 copies
+(``seq_epochs_c8``, ``seq_passes_c8``), bit ``b`` from copy ``b mod 28``,
+which load beside ``seq_md_c8``. Without them the two metadata bits drove
+every select through one buffer chain, and ``make synth-unit-kmap_stage``
+missed the clock by 0.164 ns on a path from the pass bit of ``seq_md_c8`` to
+``vliw_md_c10``. Every signal that ``kmap_seq_sva`` and
 ``kmap_seq_cov`` read is a net of ``kmap_seq`` under its own name, so both
 stay bound into ``kmap_seq``. A few of these nets (``seq_look_c0``,
 ``seq_cond_c1``, ``seq_xwin_c5`` among them) are module outputs that only the
