@@ -266,7 +266,8 @@ bind kmap_prs kmap_bank_sva #(
     })
 );
 `endif
-// one check per deparser gate and module, against the gate enable in kmap_dep
+// one check per deparser gate and module, bound into kmap_dep so that the
+// eight-stage build can keep the deparser as a hierarchical block
 `ifndef KMAP_HIER_TOP
 bind kmap_dep kmap_bank_sva #(
     .BANK("deparser valid chain"),
@@ -312,316 +313,332 @@ bind kmap_dep kmap_bank_sva #(
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_plan kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c1"),
     .W($bits(
         {
-          plan_sum1_c1,
-          plan_nonzero_c1,
-          plan_epoch_c1,
-          plan_ip_ok_c1,
-          plan_ip_hdr_c1,
-          plan_ip_len_c1,
-          plan_ip_sum_c1
+          u_plan.plan_sum1_c1,
+          u_plan.plan_nonzero_c1,
+          u_plan.plan_epoch_c1,
+          u_plan.plan_ip_ok_c1,
+          u_plan.plan_ip_hdr_c1,
+          u_plan.plan_ip_len_c1,
+          u_plan.plan_ip_sum_c1
         }
     ))
-) u_c1_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C1]),
+) u_plan_c1_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C1]),
     .bank_q({
-      plan_sum1_c1,
-      plan_nonzero_c1,
-      plan_epoch_c1,
-      plan_ip_ok_c1,
-      plan_ip_hdr_c1,
-      plan_ip_len_c1,
-      plan_ip_sum_c1
+      u_plan.plan_sum1_c1,
+      u_plan.plan_nonzero_c1,
+      u_plan.plan_epoch_c1,
+      u_plan.plan_ip_ok_c1,
+      u_plan.plan_ip_hdr_c1,
+      u_plan.plan_ip_len_c1,
+      u_plan.plan_ip_sum_c1
     })
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_plan kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c2"),
-    .W($bits({plan_sum3_c2, plan_nonzero_c2, plan_epoch_c2}))
-) u_c2_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C2]),
-    .bank_q({plan_sum3_c2, plan_nonzero_c2, plan_epoch_c2})
+    .W($bits({u_plan.plan_sum3_c2, u_plan.plan_nonzero_c2, u_plan.plan_epoch_c2}))
+) u_plan_c2_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C2]),
+    .bank_q({u_plan.plan_sum3_c2, u_plan.plan_nonzero_c2, u_plan.plan_epoch_c2})
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_plan kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c3"),
     .W($bits(
         {
-          plan_sum5_c3,
-          plan_nonzero_c3,
-          plan_epoch_c3,
-          plan_ip_ok_c3,
-          plan_ip_hdr_c3,
-          plan_ip_len_c3,
-          plan_ip_sum_c3
+          u_plan.plan_sum5_c3,
+          u_plan.plan_nonzero_c3,
+          u_plan.plan_epoch_c3,
+          u_plan.plan_ip_ok_c3,
+          u_plan.plan_ip_hdr_c3,
+          u_plan.plan_ip_len_c3,
+          u_plan.plan_ip_sum_c3
         }
     ))
-) u_c3_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C3]),
+) u_plan_c3_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C3]),
     .bank_q({
-      plan_sum5_c3,
-      plan_nonzero_c3,
-      plan_epoch_c3,
-      plan_ip_ok_c3,
-      plan_ip_hdr_c3,
-      plan_ip_len_c3,
-      plan_ip_sum_c3
+      u_plan.plan_sum5_c3,
+      u_plan.plan_nonzero_c3,
+      u_plan.plan_epoch_c3,
+      u_plan.plan_ip_ok_c3,
+      u_plan.plan_ip_hdr_c3,
+      u_plan.plan_ip_len_c3,
+      u_plan.plan_ip_sum_c3
     })
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_plan kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c4"),
     .W($bits(
         {
-          plan_mark_c4,
-          plan_mark_hdr_c4,
-          dep_total_c4,
-          plan_epoch_c4,
-          csum_en_c4,
-          plan_ip_first_c4,
-          plan_ip_len_c4,
-          plan_ip_sum_c4
+          u_plan.plan_mark_c4,
+          u_plan.plan_mark_hdr_c4,
+          u_plan.dep_total_c4,
+          u_plan.plan_epoch_c4,
+          u_plan.csum_en_c4,
+          u_plan.plan_ip_first_c4,
+          u_plan.plan_ip_len_c4,
+          u_plan.plan_ip_sum_c4
         }
     ))
-) u_c4_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C4]),
+) u_plan_c4_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C4]),
     .bank_q({
-      plan_mark_c4,
-      plan_mark_hdr_c4,
-      dep_total_c4,
-      plan_epoch_c4,
-      csum_en_c4,
-      plan_ip_first_c4,
-      plan_ip_len_c4,
-      plan_ip_sum_c4
+      u_plan.plan_mark_c4,
+      u_plan.plan_mark_hdr_c4,
+      u_plan.dep_total_c4,
+      u_plan.plan_epoch_c4,
+      u_plan.csum_en_c4,
+      u_plan.plan_ip_first_c4,
+      u_plan.plan_ip_len_c4,
+      u_plan.plan_ip_sum_c4
     })
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_plan kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c5"),
     .W($bits(
         {
-          dep_epoch_c5,
-          dep_byte_hdr_c5,
-          dep_byte_off_c5,
-          dep_byte_vld_c5,
-          dep_live_c5,
-          dep_csum_en_c5,
-          dep_ip_first_c5,
-          dep_ip_len_c5,
-          dep_ip_sum_c5
+          u_plan.dep_epoch_c5,
+          u_plan.dep_byte_hdr_c5,
+          u_plan.dep_byte_off_c5,
+          u_plan.dep_byte_vld_c5,
+          u_plan.dep_live_c5,
+          u_plan.dep_csum_en_c5,
+          u_plan.dep_ip_first_c5,
+          u_plan.dep_ip_len_c5,
+          u_plan.dep_ip_sum_c5
         }
     ))
-) u_c5_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C5]),
+) u_plan_c5_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C5]),
     .bank_q({
-      dep_epoch_c5,
-      dep_byte_hdr_c5,
-      dep_byte_off_c5,
-      dep_byte_vld_c5,
-      dep_live_c5,
-      dep_csum_en_c5,
-      dep_ip_first_c5,
-      dep_ip_len_c5,
-      dep_ip_sum_c5
+      u_plan.dep_epoch_c5,
+      u_plan.dep_byte_hdr_c5,
+      u_plan.dep_byte_off_c5,
+      u_plan.dep_byte_vld_c5,
+      u_plan.dep_live_c5,
+      u_plan.dep_csum_en_c5,
+      u_plan.dep_ip_first_c5,
+      u_plan.dep_ip_len_c5,
+      u_plan.dep_ip_sum_c5
     })
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_dsc kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c1"),
-    .W($bits({dsc_raw_c1}))
-) u_c1_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C1]),
-    .bank_q({dsc_raw_c1})
+    .W($bits({u_dsc.dsc_raw_c1}))
+) u_dsc_c1_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C1]),
+    .bank_q({u_dsc.dsc_raw_c1})
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_dsc kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c3"),
-    .W($bits({dsc_raw_c3}))
-) u_c3_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C3]),
-    .bank_q({dsc_raw_c3})
+    .W($bits({u_dsc.dsc_raw_c3}))
+) u_dsc_c3_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C3]),
+    .bank_q({u_dsc.dsc_raw_c3})
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_dsc kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c5"),
-    .W($bits({dsc_c5, dsc_last_c5}))
-) u_c5_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C5]),
-    .bank_q({dsc_c5, dsc_last_c5})
+    .W($bits({u_dsc.dsc_c5, u_dsc.dsc_last_c5}))
+) u_dsc_c5_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C5]),
+    .bank_q({u_dsc.dsc_c5, u_dsc.dsc_last_c5})
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_dsc kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c7"),
-    .W($bits({dsc_c7, dsc_last_c7}))
-) u_c7_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C7]),
-    .bank_q({dsc_c7, dsc_last_c7})
+    .W($bits({u_dsc.dsc_c7, u_dsc.dsc_last_c7}))
+) u_dsc_c7_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C7]),
+    .bank_q({u_dsc.dsc_c7, u_dsc.dsc_last_c7})
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_dsc kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c9"),
-    .W($bits({dsc_c9, dsc_last_c9}))
-) u_c9_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C9]),
-    .bank_q({dsc_c9, dsc_last_c9})
+    .W($bits({u_dsc.dsc_c9, u_dsc.dsc_last_c9}))
+) u_dsc_c9_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C9]),
+    .bank_q({u_dsc.dsc_c9, u_dsc.dsc_last_c9})
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_dsc kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c11"),
-    .W($bits({dep_dsc_c11, dep_last_c11}))
-) u_c11_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C11]),
-    .bank_q({dep_dsc_c11, dep_last_c11})
+    .W($bits({u_dsc.dep_dsc_c11, u_dsc.dep_last_c11}))
+) u_dsc_c11_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C11]),
+    .bank_q({u_dsc.dep_dsc_c11, u_dsc.dep_last_c11})
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_xbar kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser crossbar index"),
-    .W($bits({xbar_idx_q, xbar_idx_vld_q}))
-) u_idx_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_IDX]),
-    .bank_q({xbar_idx_q, xbar_idx_vld_q})
+    .W($bits({u_xbar.xbar_idx_q, u_xbar.xbar_idx_vld_q}))
+) u_xbar_idx_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_IDX]),
+    .bank_q({u_xbar.xbar_idx_q, u_xbar.xbar_idx_vld_q})
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_xbar kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c7"),
-    .W($bits({dep_xbar_lo_c7}))
-) u_c7_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C7]),
-    .bank_q({dep_xbar_lo_c7})
+    .W($bits({u_xbar.dep_xbar_lo_c7}))
+) u_xbar_c7_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C7]),
+    .bank_q({u_xbar.dep_xbar_lo_c7})
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_xbar kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c8"),
-    .W($bits({dep_xbar_hi_c8}))
-) u_c8_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C8]),
-    .bank_q({dep_xbar_hi_c8})
+    .W($bits({u_xbar.dep_xbar_hi_c8}))
+) u_xbar_c8_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C8]),
+    .bank_q({u_xbar.dep_xbar_hi_c8})
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_csum kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c7"),
-    .W($bits({csum_mask_c7, csum_ip_first_c7, csum_en_c7, csum_ip_sum_c7}))
-) u_c7_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C7]),
-    .bank_q({csum_mask_c7, csum_ip_first_c7, csum_en_c7, csum_ip_sum_c7})
+    .W($bits(
+        {u_csum.csum_mask_c7, u_csum.csum_ip_first_c7, u_csum.csum_en_c7, u_csum.csum_ip_sum_c7}
+    ))
+) u_csum_c7_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C7]),
+    .bank_q({
+      u_csum.csum_mask_c7, u_csum.csum_ip_first_c7, u_csum.csum_en_c7, u_csum.csum_ip_sum_c7
+    })
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_csum kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c8"),
-    .W($bits({csum_rows_lo_c8}))
-) u_c8_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C8]),
-    .bank_q({csum_rows_lo_c8})
+    .W($bits({u_csum.csum_rows_lo_c8}))
+) u_csum_c8_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C8]),
+    .bank_q({u_csum.csum_rows_lo_c8})
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_csum kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c9"),
     .W($bits(
-        {csum_rows_hi_c9, csum_data_c9, csum_old_c9, csum_ip_first_c9, csum_en_c9, csum_ip_sum_c9}
+        {
+          u_csum.csum_rows_hi_c9,
+          u_csum.csum_data_c9,
+          u_csum.csum_old_c9,
+          u_csum.csum_ip_first_c9,
+          u_csum.csum_en_c9,
+          u_csum.csum_ip_sum_c9
+        }
     ))
-) u_c9_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C9]),
+) u_csum_c9_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C9]),
     .bank_q({
-      csum_rows_hi_c9, csum_data_c9, csum_old_c9, csum_ip_first_c9, csum_en_c9, csum_ip_sum_c9
+      u_csum.csum_rows_hi_c9,
+      u_csum.csum_data_c9,
+      u_csum.csum_old_c9,
+      u_csum.csum_ip_first_c9,
+      u_csum.csum_en_c9,
+      u_csum.csum_ip_sum_c9
     })
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_csum kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c10"),
-    .W($bits({csum_new_c10}))
-) u_c10_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C10]),
-    .bank_q({csum_new_c10})
+    .W($bits({u_csum.csum_new_c10}))
+) u_csum_c10_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C10]),
+    .bank_q({u_csum.csum_new_c10})
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_csum kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser c11"),
-    .W($bits({dep_data_c11}))
-) u_c11_sva (
-    .clk(kmap_dep.clk),
-    .rst_n(kmap_dep.rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_C11]),
-    .bank_q({dep_data_c11})
+    .W($bits({u_csum.dep_data_c11}))
+) u_csum_c11_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_en(dep_bank_en[DEP_BANK_C11]),
+    .bank_q({u_csum.dep_data_c11})
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_obuf kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser buffer entry 0"),
-    .W($bits({buf_data0_q, buf_dsc0_q, buf_last0_q}))
-) u_buf0_sva (
+    .W($bits({u_obuf.buf_data0_q, u_obuf.buf_dsc0_q, u_obuf.buf_last0_q}))
+) u_obuf_buf0_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_BUF0]),
-    .bank_q({buf_data0_q, buf_dsc0_q, buf_last0_q})
+    .bank_en(dep_bank_en[DEP_BANK_BUF0]),
+    .bank_q({u_obuf.buf_data0_q, u_obuf.buf_dsc0_q, u_obuf.buf_last0_q})
 );
 `endif
 `ifndef KMAP_HIER_TOP
-bind kmap_dep_obuf kmap_bank_sva #(
+bind kmap_dep kmap_bank_sva #(
     .BANK("deparser buffer entry 1"),
-    .W($bits({buf_data1_q, buf_dsc1_q, buf_last1_q}))
-) u_buf1_sva (
+    .W($bits({u_obuf.buf_data1_q, u_obuf.buf_dsc1_q, u_obuf.buf_last1_q}))
+) u_obuf_buf1_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .bank_en(kmap_dep.dep_bank_en[DEP_BANK_BUF1]),
-    .bank_q({buf_data1_q, buf_dsc1_q, buf_last1_q})
+    .bank_en(dep_bank_en[DEP_BANK_BUF1]),
+    .bank_q({u_obuf.buf_data1_q, u_obuf.buf_dsc1_q, u_obuf.buf_last1_q})
 );
 `endif
 `ifndef KMAP_HIER_TOP
