@@ -148,7 +148,8 @@ Features
      - ``kmap_top_cov``: ``c_axil_write_owed``, ``c_axil_read_owed``,
        ``c_axil_write_freed``, ``c_axil_read_freed``
    * - flow control
-     - ``gap``, ``latency``, ``throughput``, ``throughput_all``, ``random``
+     - ``gap``, ``latency``, ``throughput``, ``throughput_all``, ``random``,
+       ``sparse``
      - ``kmap_top_cov.c_out_stall``, ``kmap_dep_obuf_cov.c_hold``,
        ``kmap_stage_cov.c_held_slot``
    * - egress input and arbitration
@@ -346,6 +347,15 @@ every control read is compared as in the other top-level tests.
      - reset under mixed traffic, both ``tready`` low until the sweep ends
    * - ``egr_hold``
      - output hold with mixed traffic
+   * - ``sparse``
+     - 4,000 headers on both inputs in one-beat, two-beat and 128-byte windows,
+       each header after its own idle gap of 0, 1 to 3, 4 to 40 or 200 to 400
+       cycles. Drained quiet phases are followed by one header, two on one
+       input or one on each. One two-beat header in twelve has its second beat
+       1 to 4 cycles late, and must leave as ``GAP`` unless every cycle of the
+       delay was held. ``m_axis_tready`` is low for 1 to 30 cycles at random
+       or from a cycle in which a header moves, and counters are read between
+       headers
    * - ``egr_mixed``
      - the mixed load of the architecture's egress pass targets, below
    * - ``egr_shared``

@@ -551,6 +551,181 @@ task automatic t_egr_hold();
   check(sb.n_lat_exact >= 600, $sformatf("%0d headers with an exact latency", sb.n_lat_exact));
 endtask
 
+// Sparse and bursty traffic on both inputs. Every header draws its own idle
+// gap, and quiet phases let the pipeline drain before single headers and
+// pairs. The specification allows no delay of a second beat, so a late one is
+// dropped as GAP unless every cycle of its delay was held.
+localparam int SP_HEADERS = 4000;
+localparam int SP_QUIET_EVERY = 150;
+
+kmap_frame sp_sent[2][$];
+bit sp_stop = 0;
+bit sp_held[int unsigned];
+int sp_n_low = 0;
+int sp_n_read = 0;
+
+function automatic int sp_gap();
+  int pick = $urandom_range(99);
+  if (pick < 35) return 0;
+  if (pick < 65) return $urandom_range(3, 1);
+  if (pick < 97) return $urandom_range(40, 4);
+  return $urandom_range(400, 200);
+endfunction
+
+// one beat, two beats, or a window cut at 128 bytes of a longer frame
+function automatic kmap_frame sp_frame(int idle);
+  int pick = $urandom_range(99);
+  int len = $urandom_range(200, 129);
+  kmap_frame f;
+  if (pick < 35) len = $urandom_range(64, 60);
+  else if (pick < 80) len = $urandom_range(128, 65);
+  f = eg_frame(len);
+  if (f.window() > 64 && $urandom_range(11) == 0) f.beat_gap = $urandom_range(4, 1);
+  f.idle = idle;
+  return f;
+endfunction
+
+task automatic sp_send(bit egress, kmap_frame f);
+  sp_sent[egress].push_back(f);
+  if (egress) send_egr(f);
+  else send(f);
+endtask
+
+task automatic sp_watch();
+  while (!sp_stop) begin
+    @(negedge clk);
+    if (obs_if.hold_q) sp_held[in_if.cycle] = 1;
+  end
+endtask
+
+// m_axis_tready low for 1 to 30 cycles, at random or from a cycle in which a header moves
+task automatic sp_backpressure();
+  int len;
+  int pick;
+  while (!sp_stop) begin
+    pick = $urandom_range(2);
+    case (pick)
+      0: wait_cycles($urandom_range(120));
+      1: do @(negedge clk); while (!sp_stop && !in_if.fire_q && !egr_if.fire_q);
+      default: do @(negedge clk); while (!sp_stop && !out_if.valid_q);
+    endcase
+    if (sp_stop) break;
+    len = $urandom_range(30, 1);
+    sink.low_from = out_if.cycle + 1;
+    sink.low_to = out_if.cycle + 1 + len;
+    sp_n_low++;
+    wait_cycles(len + $urandom_range(60));
+  end
+endtask
+
+task automatic sp_read_counter();
+  bit [63:0] packets;
+  bit [63:0] bytes;
+  int st;
+  drv.count_read(0, $urandom_range(9), 0, packets, bytes, st);
+  sp_n_read++;
+endtask
+
+task automatic t_sparse();
+  kmap_out outs[$];
+  kmap_frame f;
+  int n_sent = 0;
+  int n_quiet = 0;
+  int n_late = 0;
+  int n_gap_out = 0;
+  int n_rescued = 0;
+  int n_long = 0;
+  int n_one_beat = 0;
+  bit expect_gap;
+  bit is_gap;
+
+  eg_start();
+  eg_install(eg_prog());
+
+  // a window over 120 bytes on ingress or 112 on egress closes the next slot
+  eg_pace(8 | (128 << 8), 16 | (128 << 8));
+  sb.keep_records = 1;
+  fork
+    sp_watch();
+    sp_backpressure();
+  join_none
+
+  while (n_sent < SP_HEADERS) begin
+    bit egress = ($urandom_range(2) == 0);
+    int pick = $urandom_range(2);
+
+    // drained pipeline, then one header, two on one input or one on each
+    if (n_sent % SP_QUIET_EVERY == SP_QUIET_EVERY - 1) begin
+      drain();
+      sp_read_counter();
+      wait_cycles($urandom_range(400, 200));
+      n_quiet++;
+      case (pick)
+        0: sp_send(egress, sp_frame(0));
+        1: begin
+          sp_send(egress, sp_frame(0));
+          sp_send(egress, sp_frame(0));
+          n_sent++;
+        end
+        default: begin
+          sp_send(0, sp_frame(0));
+          sp_send(1, sp_frame(0));
+          n_sent++;
+        end
+      endcase
+      n_sent++;
+      continue;
+    end
+
+    sp_send(egress, sp_frame(sp_gap()));
+    n_sent++;
+    if ($urandom_range(24) == 0) sp_read_counter();
+    while (src.q.size() > 3 || esrc.q.size() > 3) @(negedge clk);
+  end
+  drain();
+  sp_stop = 1;
+  sink.low_to = 0;
+
+  // outputs of each pass against the frames of that input, in order
+  for (int p = 0; p < 2; p++) begin
+    fl_split(p, outs);
+    check(outs.size() == sp_sent[p].size(), $sformatf(
+          "%s: %0d headers sent, %0d left", p ? "egress" : "ingress", sp_sent[p].size(), outs.size()
+          ));
+    for (int i = 0; i < outs.size() && i < sp_sent[p].size(); i++) begin
+      f = sp_sent[p][i];
+      if (f.window() <= 64) n_one_beat++;
+      if (f.window() == 128) n_long++;
+      is_gap = outs[i].desc[DSC_DROP] && outs[i].desc[DSC_REASON_LO+:8] == RSN_GAP;
+      expect_gap = 0;
+      if (f.window() > 64 && f.beat_gap > 0) begin
+        n_late++;
+        for (int k = 1; k <= f.beat_gap; k++) if (!sp_held.exists(outs[i].acc + k)) expect_gap = 1;
+        if (!expect_gap) n_rescued++;
+      end
+      if (is_gap) n_gap_out++;
+      check(is_gap == expect_gap, $sformatf(
+            "%s header %0d (beat gap %0d, accepted in cycle %0d) left with %032h, GAP %0sexpected",
+            p ? "egress" : "ingress",
+            i,
+            f.beat_gap,
+            outs[i].acc,
+            outs[i].desc,
+            expect_gap ? "" : "not "
+            ));
+    end
+  end
+  $display(
+      "sparse: %0d ingress and %0d egress headers, %0d one-beat, %0d of 128 bytes, %0d late second beats (%0d inside held cycles), %0d quiet phases, %0d tready stretches, %0d counter reads",
+      sp_sent[0].size(), sp_sent[1].size(), n_one_beat, n_long, n_late, n_rescued, n_quiet,
+      sp_n_low, sp_n_read);
+  check(sb.n_in == sp_sent[0].size() + sp_sent[1].size(), $sformatf(
+        "%0d headers accepted, %0d sent", sb.n_in, sp_sent[0].size() + sp_sent[1].size()));
+  check(sb.n_gap == n_gap_out, $sformatf(
+        "%0d gaps seen at the input, %0d GAP drops at the output", sb.n_gap, n_gap_out));
+  check(sb.n_in >= 3000, $sformatf("only %0d headers", sb.n_in));
+endtask
+
 task automatic egress_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -560,6 +735,7 @@ task automatic egress_test(input string name, output bit found);
     "egr_gap": t_egr_gap();
     "egr_reset": t_egr_reset();
     "egr_hold": t_egr_hold();
+    "sparse": t_sparse();
     default: egress_flow_test(name, found);
   endcase
 endtask
