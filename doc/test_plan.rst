@@ -154,7 +154,7 @@ Features
        ``kmap_stage_cov.c_held_slot``
    * - egress input and arbitration
      - ``egr_regs``, ``egr_throughput``, ``egr_saturate``, ``egr_gap``,
-       ``egr_reset``, ``egr_hold``, ``egr_mixed``
+       ``egr_reset``, ``egr_hold``, ``egr_mixed``, ``sparse``
      - ``kmap_arb_cov``: ``c_grant_only_ingress``, ``c_grant_only_egress``,
        ``c_grant_idle_ingress``, ``c_grant_idle_egress``,
        ``c_grant_both_stay``, ``c_grant_both_switch``, ``c_grant_untaken``,
@@ -348,14 +348,20 @@ every control read is compared as in the other top-level tests.
    * - ``egr_hold``
      - output hold with mixed traffic
    * - ``sparse``
-     - 4,000 headers on both inputs in one-beat, two-beat and 128-byte windows,
-       each header after its own idle gap of 0, 1 to 3, 4 to 40 or 200 to 400
-       cycles. Drained quiet phases are followed by one header, two on one
-       input or one on each. One two-beat header in twelve has its second beat
-       1 to 4 cycles late, and must leave as ``GAP`` unless every cycle of the
-       delay was held. ``m_axis_tready`` is low for 1 to 30 cycles at random
-       or from a cycle in which a header moves, and counters are read between
-       headers
+     - 4,000 headers on both inputs in one-beat, two-beat and 128-byte
+       windows, each after its own idle gap of 0, 1 to 3, 4 to 40 or 200 to
+       400 cycles, and bursts of 8 to 32 back-to-back headers on one input or
+       both. The run begins with pairs of headers into a drained pipeline,
+       the second 0 to 24 idle cycles after the first, on the same input or
+       the other. Every 150 headers the pipeline drains, and one header, two
+       on one input or one on each follow. One two-beat header in twelve has
+       its second beat 1 to 4 cycles late and must leave as ``GAP`` unless
+       every cycle of the delay was held, and the test fails unless both
+       outcomes occur. Each phase between drains has ``m_axis_tready`` high,
+       low in stretches of 1 to 30 cycles (one in eight of 31 to 300) from a
+       random cycle or one in which a header moves, or high at random in 10%
+       to 60% of cycles. The headers of the ready phases have their latency
+       checked exactly. Counters are read between headers
    * - ``egr_mixed``
      - the mixed load of the architecture's egress pass targets, below
    * - ``egr_shared``

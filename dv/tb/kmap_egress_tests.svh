@@ -557,9 +557,14 @@ endtask
 // dropped as GAP unless every cycle of its delay was held.
 localparam int SP_HEADERS = 4000;
 localparam int SP_QUIET_EVERY = 150;
+localparam int SP_SWEEP_GAPS = 24;
+localparam int SP_READY = 0;
+localparam int SP_STRETCH = 1;
+localparam int SP_RANDOM = 2;
 
 kmap_frame sp_sent[2][$];
 bit sp_stop = 0;
+int sp_mode = SP_READY;
 bit sp_held[int unsigned];
 int sp_n_low = 0;
 int sp_n_read = 0;
@@ -598,19 +603,21 @@ task automatic sp_watch();
   end
 endtask
 
-// m_axis_tready low for 1 to 30 cycles, at random or from a cycle in which a header moves
+// In stretch phases m_axis_tready is low for 1 to 30 cycles, one stretch in
+// eight for 31 to 300, from a random cycle or from one in which a header moves.
 task automatic sp_backpressure();
   int len;
   int pick;
   while (!sp_stop) begin
     pick = $urandom_range(2);
     case (pick)
-      0: wait_cycles($urandom_range(120));
+      0: wait_cycles($urandom_range(120, 1));
       1: do @(negedge clk); while (!sp_stop && !in_if.fire_q && !egr_if.fire_q);
       default: do @(negedge clk); while (!sp_stop && !out_if.valid_q);
     endcase
     if (sp_stop) break;
-    len = $urandom_range(30, 1);
+    if (sp_mode != SP_STRETCH) continue;
+    len = ($urandom_range(7) == 0) ? $urandom_range(300, 31) : $urandom_range(30, 1);
     sink.low_from = out_if.cycle + 1;
     sink.low_to = out_if.cycle + 1 + len;
     sp_n_low++;
@@ -630,7 +637,10 @@ task automatic t_sparse();
   kmap_out outs[$];
   kmap_frame f;
   int n_sent = 0;
+  int next_quiet = SP_QUIET_EVERY;
   int n_quiet = 0;
+  int n_phase[3] = '{0, 0, 0};
+  int n_burst = 0;
   int n_late = 0;
   int n_gap_out = 0;
   int n_rescued = 0;
@@ -650,13 +660,30 @@ task automatic t_sparse();
     sp_backpressure();
   join_none
 
+  // two headers into a drained pipeline, the second after 0 to 24 idle
+  // cycles, on the same input or on the other one
+  for (int g = 0; g <= SP_SWEEP_GAPS; g++)
+    for (int order = 0; order < 4; order++) begin
+      drain();
+      sp_send(order[0], sp_frame(0));
+      sp_send(order[1], sp_frame(g));
+    end
+
   while (n_sent < SP_HEADERS) begin
     bit egress = ($urandom_range(2) == 0);
     int pick = $urandom_range(2);
 
-    // drained pipeline, then one header, two on one input or one on each
-    if (n_sent % SP_QUIET_EVERY == SP_QUIET_EVERY - 1) begin
+    // Drained pipeline, then one header, two on one input or one on each.
+    // Each phase up to the next drain has the output ready, stretches of
+    // tready low, or tready at random, and the headers of the ready phases
+    // have their latency checked exactly.
+    if (n_sent >= next_quiet) begin
+      next_quiet += SP_QUIET_EVERY;
       drain();
+      sp_mode = $urandom_range(SP_RANDOM);
+      n_phase[sp_mode]++;
+      sink.low_to = 0;
+      sink.ready_pct = (sp_mode == SP_RANDOM) ? $urandom_range(60, 10) : 100;
       sp_read_counter();
       wait_cycles($urandom_range(400, 200));
       n_quiet++;
@@ -677,14 +704,23 @@ task automatic t_sparse();
       continue;
     end
 
-    sp_send(egress, sp_frame(sp_gap()));
-    n_sent++;
+    // a burst of 8 to 32 back-to-back headers on one input or both
+    if ($urandom_range(39) == 0) begin
+      int n = $urandom_range(32, 8);
+      for (int i = 0; i < n; i++) sp_send(pick == 2 ? i[0] : egress, sp_frame(0));
+      n_sent += n;
+      n_burst++;
+    end else begin
+      sp_send(egress, sp_frame(sp_gap()));
+      n_sent++;
+    end
     if ($urandom_range(24) == 0) sp_read_counter();
     while (src.q.size() > 3 || esrc.q.size() > 3) @(negedge clk);
   end
   drain();
   sp_stop = 1;
   sink.low_to = 0;
+  sink.ready_pct = 100;
 
   // outputs of each pass against the frames of that input, in order
   for (int p = 0; p < 2; p++) begin
@@ -716,14 +752,21 @@ task automatic t_sparse();
     end
   end
   $display(
-      "sparse: %0d ingress and %0d egress headers, %0d one-beat, %0d of 128 bytes, %0d late second beats (%0d inside held cycles), %0d quiet phases, %0d tready stretches, %0d counter reads",
-      sp_sent[0].size(), sp_sent[1].size(), n_one_beat, n_long, n_late, n_rescued, n_quiet,
-      sp_n_low, sp_n_read);
+      "sparse: %0d ingress and %0d egress headers, %0d one-beat, %0d of 128 bytes, %0d late second beats (%0d inside held cycles), %0d bursts",
+      sp_sent[0].size(), sp_sent[1].size(), n_one_beat, n_long, n_late, n_rescued, n_burst);
+  $display(
+      "sparse: %0d quiet phases (%0d ready, %0d with %0d tready stretches, %0d random), %0d held cycles, %0d counter reads",
+      n_quiet, n_phase[SP_READY], n_phase[SP_STRETCH], sp_n_low, n_phase[SP_RANDOM],
+      sp_held.size(), sp_n_read);
   check(sb.n_in == sp_sent[0].size() + sp_sent[1].size(), $sformatf(
         "%0d headers accepted, %0d sent", sb.n_in, sp_sent[0].size() + sp_sent[1].size()));
   check(sb.n_gap == n_gap_out, $sformatf(
         "%0d gaps seen at the input, %0d GAP drops at the output", sb.n_gap, n_gap_out));
-  check(sb.n_in >= 3000, $sformatf("only %0d headers", sb.n_in));
+  check(sb.n_in >= SP_HEADERS, $sformatf("only %0d headers", sb.n_in));
+  check(n_rescued > 0 && n_late > n_rescued, $sformatf(
+        "%0d late second beats, %0d of them inside held cycles", n_late, n_rescued));
+  check(sb.n_lat_exact >= SP_HEADERS / 8, $sformatf(
+        "%0d headers with an exact latency", sb.n_lat_exact));
 endtask
 
 task automatic egress_test(input string name, output bit found);
