@@ -354,10 +354,11 @@ every control read is compared as in the other top-level tests.
        both. The run begins with pairs of headers into a drained pipeline,
        the second 0 to 24 idle cycles after the first, on the same input or
        the other. Every 150 headers the pipeline drains, and one header, two
-       on one input or one on each follow. One two-beat header in twelve has
-       its second beat 1 to 4 cycles late and must leave as ``GAP`` unless
-       every cycle of the delay was held, and the test fails unless both
-       outcomes occur. Each phase between drains has ``m_axis_tready`` high,
+       on one input or one on each follow. One two-beat header in twelve, or
+       one in three in the phases with backpressure, has its second beat 1
+       to 4 cycles late (half of them 1 cycle). It must leave as ``GAP``
+       unless every cycle of the delay was held, and the test fails unless
+       both outcomes occur. Each phase between drains has ``m_axis_tready`` high,
        low in stretches of 1 to 30 cycles (one in eight of 31 to 300) from a
        random cycle or one in which a header moves, or high at random in 10%
        to 60% of cycles. The headers of the ready phases have their latency

@@ -577,15 +577,19 @@ function automatic int sp_gap();
   return $urandom_range(400, 200);
 endfunction
 
-// one beat, two beats, or a window cut at 128 bytes of a longer frame
+// One beat, two beats, or a window cut at 128 bytes of a longer frame. Late
+// second beats are more frequent under backpressure, and most are one cycle
+// late, so that some of them fall into held cycles.
 function automatic kmap_frame sp_frame(int idle);
   int pick = $urandom_range(99);
   int len = $urandom_range(200, 129);
+  int late_one_in = (sp_mode == SP_READY) ? 12 : 3;
   kmap_frame f;
   if (pick < 35) len = $urandom_range(64, 60);
   else if (pick < 80) len = $urandom_range(128, 65);
   f = eg_frame(len);
-  if (f.window() > 64 && $urandom_range(11) == 0) f.beat_gap = $urandom_range(4, 1);
+  if (f.window() > 64 && $urandom_range(late_one_in - 1) == 0)
+    f.beat_gap = $urandom_range(1) ? 1 : $urandom_range(4, 2);
   f.idle = idle;
   return f;
 endfunction
@@ -605,6 +609,7 @@ endtask
 
 // In stretch phases m_axis_tready is low for 1 to 30 cycles, one stretch in
 // eight for 31 to 300, from a random cycle or from one in which a header moves.
+// At least 8 ready cycles between stretches empty the output buffer.
 task automatic sp_backpressure();
   int len;
   int pick;
@@ -621,7 +626,7 @@ task automatic sp_backpressure();
     sink.low_from = out_if.cycle + 1;
     sink.low_to = out_if.cycle + 1 + len;
     sp_n_low++;
-    wait_cycles(len + $urandom_range(60));
+    wait_cycles(len + $urandom_range(60, 8));
   end
 endtask
 
@@ -655,6 +660,11 @@ task automatic t_sparse();
   // a window over 120 bytes on ingress or 112 on egress closes the next slot
   eg_pace(8 | (128 << 8), 16 | (128 << 8));
   sb.keep_records = 1;
+
+  // A header can wait in the output buffer through a whole stretch while the
+  // pipeline moves, so its memory enables reach the checker up to some 400
+  // pipeline cycles after its stage cycles.
+  sb.lag = 700;
   fork
     sp_watch();
     sp_backpressure();

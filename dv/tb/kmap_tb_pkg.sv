@@ -1209,10 +1209,11 @@ package kmap_tb_pkg;
 
     // Memory enables are kept in rings indexed by pipeline cycle, which counts
     // only cycles that are not held, so that headers and commands keep their
-    // stage cycles under backpressure. A cycle is checked LAG cycles late,
-    // once every header that could enable a memory in it has left.
+    // stage cycles under backpressure. A cycle is checked lag cycles late,
+    // once every header that could enable a memory in it has left, and lag
+    // must stay well below RING.
     localparam int RING = 1024;
-    localparam int LAG = 240;
+    int lag = 240;
     bit memcheck = 1;
 
     // The gate-level build has no stage nets to observe, so it compares
@@ -1440,7 +1441,7 @@ package kmap_tb_pkg;
       end
       skip_step = 0;
       if (moving) pc++;
-      while (checking && checked + LAG <= pc) begin
+      while (checking && checked + lag <= pc) begin
         mem_check(checked);
         checked++;
       end
