@@ -551,6 +551,234 @@ task automatic t_egr_hold();
   check(sb.n_lat_exact >= 600, $sformatf("%0d headers with an exact latency", sb.n_lat_exact));
 endtask
 
+// Sparse and bursty traffic on both inputs. Every header draws its own idle
+// gap, and quiet phases let the pipeline drain before single headers and
+// pairs. The specification allows no delay of a second beat, so a late one is
+// dropped as GAP unless every cycle of its delay was held.
+localparam int SP_HEADERS = 4000;
+localparam int SP_QUIET_EVERY = 150;
+localparam int SP_SWEEP_GAPS = 24;
+localparam int SP_READY = 0;
+localparam int SP_STRETCH = 1;
+localparam int SP_RANDOM = 2;
+
+kmap_frame sp_sent[2][$];
+bit sp_stop = 0;
+int sp_mode = SP_READY;
+bit sp_held[int unsigned];
+int sp_n_low = 0;
+int sp_n_read = 0;
+
+function automatic int sp_gap();
+  int pick = $urandom_range(99);
+  if (pick < 35) return 0;
+  if (pick < 65) return $urandom_range(3, 1);
+  if (pick < 97) return $urandom_range(40, 4);
+  return $urandom_range(400, 200);
+endfunction
+
+// One beat, two beats, or a window cut at 128 bytes of a longer frame. Late
+// second beats are more frequent under backpressure, and most are one cycle
+// late, so that some of them fall into held cycles.
+function automatic kmap_frame sp_frame(int idle);
+  int pick = $urandom_range(99);
+  int len = $urandom_range(200, 129);
+  int late_one_in = (sp_mode == SP_READY) ? 12 : 3;
+  kmap_frame f;
+  if (pick < 35) len = $urandom_range(64, 60);
+  else if (pick < 80) len = $urandom_range(128, 65);
+  f = eg_frame(len);
+  if (f.window() > 64 && $urandom_range(late_one_in - 1) == 0)
+    f.beat_gap = $urandom_range(1) ? 1 : $urandom_range(4, 2);
+  f.idle = idle;
+  return f;
+endfunction
+
+task automatic sp_send(bit egress, kmap_frame f);
+  sp_sent[egress].push_back(f);
+  if (egress) send_egr(f);
+  else send(f);
+endtask
+
+task automatic sp_watch();
+  while (!sp_stop) begin
+    @(negedge clk);
+    if (obs_if.hold_q) sp_held[in_if.cycle] = 1;
+  end
+endtask
+
+// In stretch phases m_axis_tready is low for 1 to 30 cycles, one stretch in
+// eight for 31 to 300, from a random cycle or from one in which a header moves.
+// At least 8 ready cycles between stretches empty the output buffer.
+task automatic sp_backpressure();
+  int len;
+  int pick;
+  while (!sp_stop) begin
+    pick = $urandom_range(2);
+    case (pick)
+      0: wait_cycles($urandom_range(120, 1));
+      1: do @(negedge clk); while (!sp_stop && !in_if.fire_q && !egr_if.fire_q);
+      default: do @(negedge clk); while (!sp_stop && !out_if.valid_q);
+    endcase
+    if (sp_stop) break;
+    if (sp_mode != SP_STRETCH) continue;
+    len = ($urandom_range(7) == 0) ? $urandom_range(300, 31) : $urandom_range(30, 1);
+    sink.low_from = out_if.cycle + 1;
+    sink.low_to = out_if.cycle + 1 + len;
+    sp_n_low++;
+    wait_cycles(len + $urandom_range(60, 8));
+  end
+endtask
+
+task automatic sp_read_counter();
+  bit [63:0] packets;
+  bit [63:0] bytes;
+  int st;
+  drv.count_read(0, $urandom_range(9), 0, packets, bytes, st);
+  sp_n_read++;
+endtask
+
+task automatic t_sparse();
+  kmap_out outs[$];
+  kmap_frame f;
+  int n_sent = 0;
+  int next_quiet = SP_QUIET_EVERY;
+  int n_quiet = 0;
+  int n_phase[3] = '{0, 0, 0};
+  int n_burst = 0;
+  int n_late = 0;
+  int n_gap_out = 0;
+  int n_rescued = 0;
+  int n_long = 0;
+  int n_one_beat = 0;
+  bit expect_gap;
+  bit is_gap;
+
+  eg_start();
+  eg_install(eg_prog());
+
+  // a window over 120 bytes on ingress or 112 on egress closes the next slot
+  eg_pace(8 | (128 << 8), 16 | (128 << 8));
+  sb.keep_records = 1;
+
+  // A header can wait in the output buffer through a whole stretch while the
+  // pipeline moves, so its memory enables reach the checker up to some 400
+  // pipeline cycles after its stage cycles.
+  sb.lag = 700;
+  fork
+    sp_watch();
+    sp_backpressure();
+  join_none
+
+  // two headers into a drained pipeline, the second after 0 to 24 idle
+  // cycles, on the same input or on the other one
+  for (int g = 0; g <= SP_SWEEP_GAPS; g++)
+    for (int order = 0; order < 4; order++) begin
+      drain();
+      sp_send(order[0], sp_frame(0));
+      sp_send(order[1], sp_frame(g));
+    end
+
+  while (n_sent < SP_HEADERS) begin
+    bit egress = ($urandom_range(2) == 0);
+    int pick = $urandom_range(2);
+
+    // Drained pipeline, then one header, two on one input or one on each.
+    // Each phase up to the next drain has the output ready, stretches of
+    // tready low, or tready at random, and the headers of the ready phases
+    // have their latency checked exactly.
+    if (n_sent >= next_quiet) begin
+      next_quiet += SP_QUIET_EVERY;
+      drain();
+      sp_mode = $urandom_range(SP_RANDOM);
+      n_phase[sp_mode]++;
+      sink.low_to = 0;
+      sink.ready_pct = (sp_mode == SP_RANDOM) ? $urandom_range(60, 10) : 100;
+      sp_read_counter();
+      wait_cycles($urandom_range(400, 200));
+      n_quiet++;
+      case (pick)
+        0: sp_send(egress, sp_frame(0));
+        1: begin
+          sp_send(egress, sp_frame(0));
+          sp_send(egress, sp_frame(0));
+          n_sent++;
+        end
+        default: begin
+          sp_send(0, sp_frame(0));
+          sp_send(1, sp_frame(0));
+          n_sent++;
+        end
+      endcase
+      n_sent++;
+      continue;
+    end
+
+    // a burst of 8 to 32 back-to-back headers on one input or both
+    if ($urandom_range(39) == 0) begin
+      int n = $urandom_range(32, 8);
+      for (int i = 0; i < n; i++) sp_send(pick == 2 ? i[0] : egress, sp_frame(0));
+      n_sent += n;
+      n_burst++;
+    end else begin
+      sp_send(egress, sp_frame(sp_gap()));
+      n_sent++;
+    end
+    if ($urandom_range(24) == 0) sp_read_counter();
+    while (src.q.size() > 3 || esrc.q.size() > 3) @(negedge clk);
+  end
+  drain();
+  sp_stop = 1;
+  sink.low_to = 0;
+  sink.ready_pct = 100;
+
+  // outputs of each pass against the frames of that input, in order
+  for (int p = 0; p < 2; p++) begin
+    fl_split(p, outs);
+    check(outs.size() == sp_sent[p].size(), $sformatf(
+          "%s: %0d headers sent, %0d left", p ? "egress" : "ingress", sp_sent[p].size(), outs.size()
+          ));
+    for (int i = 0; i < outs.size() && i < sp_sent[p].size(); i++) begin
+      f = sp_sent[p][i];
+      if (f.window() <= 64) n_one_beat++;
+      if (f.window() == 128) n_long++;
+      is_gap = outs[i].desc[DSC_DROP] && outs[i].desc[DSC_REASON_LO+:8] == RSN_GAP;
+      expect_gap = 0;
+      if (f.window() > 64 && f.beat_gap > 0) begin
+        n_late++;
+        for (int k = 1; k <= f.beat_gap; k++) if (!sp_held.exists(outs[i].acc + k)) expect_gap = 1;
+        if (!expect_gap) n_rescued++;
+      end
+      if (is_gap) n_gap_out++;
+      check(is_gap == expect_gap, $sformatf(
+            "%s header %0d (beat gap %0d, accepted in cycle %0d) left with %032h, GAP %0sexpected",
+            p ? "egress" : "ingress",
+            i,
+            f.beat_gap,
+            outs[i].acc,
+            outs[i].desc,
+            expect_gap ? "" : "not "
+            ));
+    end
+  end
+  $display(
+      "sparse: %0d ingress and %0d egress headers, %0d one-beat, %0d of 128 bytes, %0d late second beats (%0d inside held cycles), %0d bursts",
+      sp_sent[0].size(), sp_sent[1].size(), n_one_beat, n_long, n_late, n_rescued, n_burst);
+  $display(
+      "sparse: %0d quiet phases (%0d ready, %0d with %0d tready stretches, %0d random), %0d held cycles, %0d counter reads",
+      n_quiet, n_phase[SP_READY], n_phase[SP_STRETCH], sp_n_low, n_phase[SP_RANDOM],
+      sp_held.size(), sp_n_read);
+  check(sb.n_in == sp_sent[0].size() + sp_sent[1].size(), $sformatf(
+        "%0d headers accepted, %0d sent", sb.n_in, sp_sent[0].size() + sp_sent[1].size()));
+  check(sb.n_gap == n_gap_out, $sformatf(
+        "%0d gaps seen at the input, %0d GAP drops at the output", sb.n_gap, n_gap_out));
+  check(sb.n_in >= SP_HEADERS, $sformatf("only %0d headers", sb.n_in));
+  check(n_rescued > 0 && n_late > n_rescued, $sformatf(
+        "%0d late second beats, %0d of them inside held cycles", n_late, n_rescued));
+  check(sb.n_lat_exact >= SP_HEADERS / 8, $sformatf(
+        "%0d headers with an exact latency", sb.n_lat_exact));
+endtask
+
 task automatic egress_test(input string name, output bit found);
   found = 1;
   case (name)
@@ -560,6 +788,7 @@ task automatic egress_test(input string name, output bit found);
     "egr_gap": t_egr_gap();
     "egr_reset": t_egr_reset();
     "egr_hold": t_egr_hold();
+    "sparse": t_sparse();
     default: egress_flow_test(name, found);
   endcase
 endtask
