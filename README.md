@@ -57,10 +57,11 @@ IHP SG13G2 at 96 MHz.
   32-bit bridge field. Both passes leave on the one output in acceptance
   order with the same fixed latency.
 - Clock gates in eight banks per stage (the carriage with one gate per slot
-  register, the activity counters with one gate per counter) and two each in
-  the parser and deparser, opened only by the loads of their registers, so a
-  bypassed stage clocks only the slot registers its headers pass through and
-  the counters that count them.
+  register, the activity counters with one gate per counter), local gates for
+  the header vectors and ALU registers of a stage, 33 in the parser and 16 in
+  the deparser, each opened only in the cycles in which its registers load,
+  so a bypassed stage clocks only the slot registers its headers pass through
+  and the counters that count them.
 
 The features not yet complete and the targets not yet met are listed in
 [Known issues](doc/known_issues.rst).
