@@ -1171,11 +1171,11 @@ compared. The lists are in ``dv/gl/replay/<unit>_held.vh``.
      - valid
    * - ``kmap_prs``
      - ``prs_phv_o``, ``prs_hv_o``, ``prs_md_o``, ``prs_epochs_o``,
-       ``prs_reaches_o``
+       ``prs_reaches_o``, ``prs_passes_o``
      - ``prs_vld_o``
    * - ``kmap_stage``
      - ``stg_phv_o``, ``stg_hv_o``, ``stg_md_o``, ``stg_epochs_o``,
-       ``stg_reaches_o``
+       ``stg_reaches_o``, ``stg_passes_o``
      - ``stg_vld_o``
 
 The deparser needs no such list, because its stream outputs are forced to
@@ -1203,15 +1203,28 @@ stage report below.
 Replay results
 ~~~~~~~~~~~~~~
 
-The runs below were made on the RTL of commit 14cbe8f with the netlists of
-``make synth-unit-kmap_csr``, ``synth-unit-kmap_prs``, ``synth-unit-kmap_dep``
-and ``synth-unit-kmap_stage`` on that commit, and the replay testbench and
-recorders of this version, on a shared machine with a load average of 20 to
-34 on eight cores. ``make record`` with ``GL_HEADERS=100`` and ``200`` starts
-the counted window at cycle 11,734 in all four runs, after reset, memory sweep
-and programming. The window is 2,150 cycles at 10% load and 350 at full load
-with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
-70 s.
+The runs below replay recordings of the RTL of commit cb96f3b on the netlists
+of the RTL of commit bde9a50, in which the parser and deparser have one clock
+gate per group of registers that a header loads in one cycle, and the header
+vectors and ALU registers of the stage have gates of their own. The stage
+netlist is that of ``make synth-unit-kmap_stage`` on commit 01e7663, whose
+``rtl/`` is the same as that of bde9a50. The parser and deparser netlists were
+made by ``make synth-unit-kmap_prs`` and ``synth-unit-kmap_dep`` on a tree
+whose ``rtl/`` differs from that of bde9a50 only in ``rtl/stage/kmap_seq.v``,
+which neither unit reads. A parser run on commit 8a26317, which lacks only the
+deparser's added names in ``kmap_defs.vh``, wrote the same netlist byte for
+byte. The control unit netlist of ``make synth-unit-kmap_csr`` is the same
+byte for byte on cb96f3b and on 01e7663. The replay testbench, recorders and
+port lists are those of cb96f3b, which bde9a50 leaves unchanged. The runs were
+made on a shared machine with up to four replays side by side.
+
+``make record`` with ``GL_HEADERS=100`` and ``200`` starts the counted window
+at cycle 11,734 in all four runs, after reset, memory sweep and programming.
+The window is 2,150 cycles at 10% load and 350 at full load with 100 headers,
+and 4,150 and 550 with 200 headers. Each RTL run took under 30 s. ``make
+record`` on bde9a50 writes the same files, byte for byte (``cmp``), at both
+lengths, so the gated RTL gives every port of every unit instance the value of
+cb96f3b in every recorded cycle of both tests.
 
 .. list-table::
    :header-rows: 1
@@ -1222,32 +1235,39 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
      - Icarus compile
      - replay run
    * - ``kmap_csr``
-     - 15,720
-     - 10 s
+     - 15,887
+     - 13 s, 0.12 GB
      - 2 s, 0.19 GB
-     - under 1 min, 0.07 GB
+     - 23 to 30 s, 0.07 GB
    * - ``kmap_prs``
-     - 848,923
-     - 13 min, 3.3 GB
-     - 69 s, 8.7 GB
-     - 3 to 24 min, 3.2 GB
+     - 886,627
+     - 14 min, 3.3 GB
+     - 56 to 75 s, 8.7 GB
+     - 3.6 to 4.8 min, 3.2 GB
    * - ``kmap_dep``
-     - 552,120
-     - 22 min, 3.2 GB
-     - 56 s, 5.8 GB
-     - 29 to 42 min, 2.1 GB
+     - 551,837
+     - 20 min, 3.1 GB
+     - 35 s, 5.5 GB
+     - 3.3 to 5.4 min, 2.0 GB
    * - ``kmap_stage``
-     - 619,612
-     - 22 min, 3.8 GB
-     - 50 s, 6.5 GB
-     - 6 to 10 min, 2.4 GB
+     - 638,644
+     - 24 min, 3.8 GB
+     - 41 s, 6.4 GB
+     - 1.5 to 3.3 min, 2.4 GB
+
+The replay run includes the conversion of the VCD file to SAIF. In the same
+syntheses the worst setup slack at the slow corner is +3.265 ns for the
+control unit, +1.043 ns for the parser, +1.562 ns for the deparser and +0.329
+ns for the stage, whose worst path runs from ``rmw_far_c9`` to
+``meter_cell_c10`` of the meter. The parser has 33 ``sg13g2_lgcp_1``, the
+deparser 16 and the stage 67.
 
 .. list-table::
    :header-rows: 1
 
    * - headers
      - test
-     - instance
+     - instances
      - cycles compared
      - outputs that differ
      - unknown outputs in the window
@@ -1267,7 +1287,7 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
      - 13,872
      - 0
      - 0
-     - 58,810
+     - 70,572
      - pass
    * - 100
      - ``zonal_load10``
@@ -1279,67 +1299,11 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
      - pass
    * - 100
      - ``zonal_load10``
-     - ``kmap_stage0``
+     - ``kmap_stage0`` to ``kmap_stage7``
      - 13,872
      - 0
      - 0
-     - 58,870
-     - pass
-   * - 100
-     - ``zonal_load10``
-     - ``kmap_stage1``
-     - 13,872
-     - 0
-     - 0
-     - 58,930
-     - pass
-   * - 100
-     - ``zonal_load10``
-     - ``kmap_stage2``
-     - 13,872
-     - 0
-     - 0
-     - 58,990
-     - pass
-   * - 100
-     - ``zonal_load10``
-     - ``kmap_stage3``
-     - 13,872
-     - 0
-     - 0
-     - 59,050
-     - pass
-   * - 100
-     - ``zonal_load10``
-     - ``kmap_stage4``
-     - 13,872
-     - 0
-     - 0
-     - 59,110
-     - pass
-   * - 100
-     - ``zonal_load10``
-     - ``kmap_stage5``
-     - 13,872
-     - 0
-     - 0
-     - 59,170
-     - pass
-   * - 100
-     - ``zonal_load10``
-     - ``kmap_stage6``
-     - 13,872
-     - 0
-     - 0
-     - 59,230
-     - pass
-   * - 100
-     - ``zonal_load10``
-     - ``kmap_stage7``
-     - 13,872
-     - 0
-     - 0
-     - 59,290
+     - 70,644 to 71,148
      - pass
    * - 100
      - ``zonal_load100``
@@ -1355,7 +1319,7 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
      - 12,072
      - 0
      - 0
-     - 58,720
+     - 70,464
      - pass
    * - 100
      - ``zonal_load100``
@@ -1367,67 +1331,11 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
      - pass
    * - 100
      - ``zonal_load100``
-     - ``kmap_stage0``
+     - ``kmap_stage0`` to ``kmap_stage7``
      - 12,072
      - 0
      - 0
-     - 58,780
-     - pass
-   * - 100
-     - ``zonal_load100``
-     - ``kmap_stage1``
-     - 12,072
-     - 0
-     - 0
-     - 58,840
-     - pass
-   * - 100
-     - ``zonal_load100``
-     - ``kmap_stage2``
-     - 12,072
-     - 0
-     - 0
-     - 58,900
-     - pass
-   * - 100
-     - ``zonal_load100``
-     - ``kmap_stage3``
-     - 12,072
-     - 0
-     - 0
-     - 58,960
-     - pass
-   * - 100
-     - ``zonal_load100``
-     - ``kmap_stage4``
-     - 12,072
-     - 0
-     - 0
-     - 59,020
-     - pass
-   * - 100
-     - ``zonal_load100``
-     - ``kmap_stage5``
-     - 12,072
-     - 0
-     - 0
-     - 59,080
-     - pass
-   * - 100
-     - ``zonal_load100``
-     - ``kmap_stage6``
-     - 12,072
-     - 0
-     - 0
-     - 59,140
-     - pass
-   * - 100
-     - ``zonal_load100``
-     - ``kmap_stage7``
-     - 12,072
-     - 0
-     - 0
-     - 59,200
+     - 70,536 to 71,040
      - pass
    * - 200
      - ``zonal_load10``
@@ -1440,19 +1348,27 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
    * - 200
      - ``zonal_load10``
      - ``kmap_prs``
-     - ended by the out-of-memory killer
-     -
-     -
-     -
-     - not finished
+     - 15,872
+     - 0
+     - 0
+     - 70,572
+     - pass
    * - 200
      - ``zonal_load10``
      - ``kmap_dep``
-     - stopped to free memory for the stage runs
-     -
-     -
-     -
-     - not finished
+     - 15,872
+     - 0
+     - 0
+     - no list
+     - pass
+   * - 200
+     - ``zonal_load10``
+     - ``kmap_stage0`` to ``kmap_stage7``
+     - 15,872
+     - 0
+     - 0
+     - 70,644 to 71,148
+     - pass
    * - 200
      - ``zonal_load100``
      - ``kmap_csr``
@@ -1464,43 +1380,45 @@ with 100 headers, and 4,150 and 550 with 200 headers. Each RTL run took under
    * - 200
      - ``zonal_load100``
      - ``kmap_prs``
-     - ended by the out-of-memory killer in the window
-     -
-     -
-     -
-     - not finished
+     - 12,272
+     - 0
+     - 0
+     - 70,464
+     - pass
    * - 200
      - ``zonal_load100``
      - ``kmap_dep``
-     - stopped to free memory for the stage runs
-     -
-     -
-     -
-     - not finished
+     - 12,272
+     - 0
+     - 0
+     - no list
+     - pass
+   * - 200
+     - ``zonal_load100``
+     - ``kmap_stage0`` to ``kmap_stage7``
+     - 12,272
+     - 0
+     - 0
+     - 70,536 to 71,040
+     - pass
 
-Every unit instance passes at both loads with 100 headers. No output value
-differs from the RTL and no output is unknown in the window. Its five header outputs were skipped in
-the 11,762 cycles between the release of reset and the first header that
-reached them, and compared in every cycle after it. Every stage instance that
-finished passes in the same way, each skipping its header outputs until the
-first header reached it.
+Every unit instance passes at both loads with 100 and with 200 headers. No
+output value differs from the RTL and no output is unknown in the window. The
+six header outputs of the parser and of each stage were skipped in the cycles
+between the release of reset and the first header that reached them (11,762
+cycles for the parser at 10% load, 12 more for each later stage), and compared
+in every cycle after it.
 
-Not every run finished before this version was committed. The shared machine
-ran out of memory five times during these runs, and its out-of-memory killer
-ended the replay process each time (the parser runs at 3.2 GB were the largest
-of them). The runs of the table marked not finished have no result, and the
-eight stages at 200 headers had not been started. The runs still going at the commit were left running,
-with their logs in ``build/replay/<headers>/<test>``.
-
-The deparser netlist runs at about 7 cycles a second of processor time in
-Icarus, against about 75 for the parser and 120 for the stage. A VCD of cycles
-300 to 306 of ``zonal_load10``, where the deparser holds no header, shows
-13,112 of its nets changing in every cycle and 36,589 in every other cycle,
-following ``slot_phase``. A deparser replay of 14,000 cycles therefore needs
-about 35 minutes of processor time, and the deparser runs started here had
-not finished after up to 85 minutes on the shared machine. Its replays of
-100 headers were run again alone and took 29 minutes at full load and 42 at
-10% load.
+The gated deparser replays 13,872 cycles in about 2 minutes of Icarus time,
+where the deparser of 14cbe8f, whose byte crossbar and checksum switched in
+every cycle without a header, took 29 to 42 minutes. The vcd_saif step counts
+the cell outputs that are unknown for part of the window: 460,704 of the
+parser's 886,627 at 10% load, 400,935 of the deparser's 551,837, 293,622 to
+299,440 of the 640,723 of an active stage and 165,597 of a bypassed stage.
+They are registers that no header of the run has loaded by then and the logic
+behind them, and count no toggle while unknown, so they add no switching power
+in those cycles. How many of them stay unknown throughout the window was not
+counted in this run.
 
 Verilator was not used for the large netlists. On an earlier version of this
 design it verilated the stage netlist in 27 minutes at 10.1 GB into 1.2 GB of
@@ -1510,55 +1428,73 @@ the Yosys cell models flattened into it, as for ``make tb-gl``, was tried for
 Icarus to save the memory of the cell instances, and its Yosys run for the
 parser was ended by the out-of-memory killer at 11.3 GB.
 
-About 290,000 of the 621,691 cell outputs of a stage are unknown for part of
-its window at 10% load. In stage 0, 207,123 of them are unknown in less than
-the first tenth of the window, and 83,987 throughout it. The latter are
-registers that no header of the run loads, and the logic behind them, such as
-the ALU lanes that the zonal program leaves unused, the exact-match word
-register and the read-modify-write data. Their nets count no toggle, so they
-add no switching power to the figure.
-
-The sta runs of ``make power-replay`` (``syn/power_unit.tcl``, one process
-per unit with the SAIF files of its instances, and the sum of
-``syn/power_replay_sum.tcl``) give the figures below with 100 headers, at the
-typical corner. The stage's 16 files were split over six sta processes, run
-side by side, and their lines joined into the stage's log, because one
-process takes each file in turn. The control unit gives 16.211 and 16.222 mW
-with 200 headers, against 16.208 and 16.215 mW with 100. No other unit has a
-200-header figure.
+``make -j4 power-replay`` (``syn/power_unit.tcl``, one sta process per unit
+with the SAIF files of its instances, and the sum of
+``syn/power_replay_sum.tcl``) gives the figures below at the typical corner.
+It took 16 minutes with 100 headers and 19 minutes with 200, set by the stage
+process, which annotates its 16 files in turn at 2.4 GB. The parser process
+took 3.1 GB.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - 10% load (mW)
-     - full load (mW)
+     - 10% load, 100 headers (mW)
+     - full load, 100 headers (mW)
+     - 10% load, 200 headers (mW)
+     - full load, 200 headers (mW)
    * - ``kmap_csr``
-     - 16.208
-     - 16.215
+     - 16.419
+     - 16.426
+     - 16.422
+     - 16.432
    * - ``kmap_prs``
-     - 129.267
-     - 121.403
+     - 19.461
+     - 79.894
+     - 20.227
+     - 101.897
    * - ``kmap_dep``
-     - 107.516
-     - 113.959
+     - 13.032
+     - 73.475
+     - 13.540
+     - 93.884
    * - stages 0 to 4 (active)
-     - 126.836
-     - 404.074
+     - 84.692
+     - 352.657
+     - 87.793
+     - 459.390
    * - stages 5 to 7 (bypassed)
-     - 29.732
-     - 93.627
+     - 20.432
+     - 93.534
+     - 21.006
+     - 117.827
    * - top
-     - 409.559
-     - 749.278
+     - 154.036
+     - 615.986
+     - 158.988
+     - 789.430
 
-The ratio of the top is 54.7%, against the target of at most 30%, and that of
-the eight stages alone 31.5%. The parser and deparser take about the same
-power at both loads: at 10% load the parser's registers take 114.550 mW
-against 82.124 at full load, and the deparser's combinational logic 40.525
-against 45.453 mW. The bypassed stages take 9.9 mW each at 10% load and 31.2
-at full load. These figures replace the RTL-activity figure as the measure of
-the target (Known issues).
+The ratio of the top is 25.0% with 100 headers and 20.1% with 200, so both
+meet the target of at most 30%. The two differ by 4.9 points, more than the
+one point within which two lengths must agree for a steady figure, so the
+steadiness is not shown. The 10% load figures of the two lengths agree within
+3.2% and the full-load figures do not. Every window is 150 cycles longer than
+the cycles in which the headers arrive (one every 20 cycles at 10% load, one
+every two at full load), because it closes only when the last header has left
+the pipeline. Those 150 cycles are 43% of the full-load window with 100
+headers and 27% with 200, against 7% and 4% at 10% load, so the average
+full-load power grows with the run. The difference of the two runs, 164 mW at
+10% load and 1,093 mW at full load over the cycles that the added 100 headers
+bring, is a ratio of 15.0%. That figure is derived from the two runs and was
+not measured by a run of its own.
+
+Against the replay of the netlists of 14cbe8f (409.6 against 749.3 mW, 54.7%,
+100 headers), the parser falls from 129.3 to 19.5 mW at 10% load and the
+deparser from 107.5 to 13.0 mW, so that at 10% load the parser takes 24% of
+its full-load power and the deparser 18%. The eight stages take 105.1 against
+446.2 mW (23.6%), against 156.6 and 497.7 mW before, and a bypassed stage
+takes 6.8 mW at 10% load and 31.2 mW at full load. The egress input is idle in
+both tests, and the top's own cells are not counted.
 
 RTL activity
 ~~~~~~~~~~~~

@@ -100,41 +100,36 @@ Targets
        the egress input idle and pass unchanged. The throughput and latency
        rows above were measured before the egress input existed.
    * - dynamic power at 10% load at most 30% of full load
-     - Not met at gate level. The unit replay, which stands in for the
-       gate-level top-level test (Implementation results, Replay results),
-       gives the whole top 409.6 mW at 10% load against 749.3 mW at full
-       load, 54.7%, at the typical corner (``make record``, ``make replay``
-       and the sta runs of ``make power-replay`` with ``GL_HEADERS=100``, on
-       the netlists of the release 1.0 RTL, commit 14cbe8f). Every unit
-       instance matches the RTL in every cycle of both loads (the header
-       outputs of the parser and stages from their first header). The eight
-       stages alone take 156.6 against 497.7 mW (31.5%), the parser 129.3
-       against 121.4 mW, the deparser 107.5 against 114.0 mW and the control
-       unit 16.2 mW at both loads, so the parser and deparser, which take
-       the same power at both loads, hold the ratio above the target.
-       ``make power POWER_ACTIVITY=rtl`` on the RTL of 85300d6 gave the
-       stages alone 24.8%, from register activity with the combinational
-       activity propagated by OpenSTA, and that figure is replaced by this
-       one.
+     - Met with 100 and with 200 headers, not shown to be steady. The unit
+       replay, which stands in for the gate-level top-level test
+       (Implementation results, Replay results), gives the whole top
+       154.0 mW at 10% load against 616.0 mW at full load, 25.0%, with 100
+       headers and 159.0 against 789.4 mW, 20.1%, with 200, at the typical
+       corner (``make record`` at commit cb96f3b, ``make replay`` and ``make
+       power-replay`` with ``GL_HEADERS=100`` and ``200``, on the netlists of
+       the RTL of commit bde9a50). Every unit instance matches the RTL in
+       every cycle of both loads with both lengths (the header outputs of the
+       parser and stages from their first header), and ``make record`` on
+       bde9a50 writes the same recording as on cb96f3b.
 
-       The parser's sequential power at 10% load (114.6 mW) is above that
-       at full load (82.1 mW), and the deparser's combinational logic
-       changes 13,112 nets in every cycle without a header, following
-       ``slot_phase``. The byte crossbar (``kmap_dep_xbar``) and the
-       checksum (``kmap_dep_csum``) choose the half of the header that they
-       work on with ``slot_phase`` alone, so the bytes held from the last
-       header pass through them in every cycle, with or without a header.
-       Taking the select from the header's valid bit as well would stop
-       that. The cause in the parser has not been found. Both must be gated
-       before the target can be met. About 400,000 cell outputs of the parser and of the
-       deparser and 290,000 of a stage are unknown for part of their window
-       (registers that no header has loaded and the logic behind them), and
-       count no toggle, so the figures may read low. 100 against 200
-       headers has been compared for the control unit alone (16.208 against
-       16.211 mW at 10% load), because the 200-header replays of the
-       parser, deparser and stages did not finish, so the steadiness of the
-       ratio is not shown. The egress pass is not in these netlists, and the
-       egress input is idle in both tests.
+       The two ratios differ by 4.9 points, more than the one point within
+       which two lengths must agree. The 10% load power of the two lengths
+       agrees within 3.2%, but the full-load power rises from 616.0 to
+       789.4 mW, because every window holds 150 cycles after the last header
+       arrives, which are 43% of the full-load window with 100 headers and
+       27% with 200. The difference of the two runs gives 15.0% for the
+       cycles of the added headers alone. No pair of lengths has yet given
+       two ratios within one point.
+
+       About 460,000 cell outputs of the parser, 400,000 of the deparser and
+       up to 300,000 of a stage are unknown for part of their window
+       (registers that no header has loaded and the logic behind them) and
+       count no toggle while unknown, so the figures may read low. The
+       egress input is idle in both tests, and the top's own cells are in no
+       unit and are left out. ``make power POWER_ACTIVITY=rtl`` on the RTL of
+       85300d6 gave the stages alone 24.8%, from register activity with the
+       combinational activity propagated by OpenSTA, and that figure is
+       replaced by this one.
    * - 96 MHz at the slow corner
      - Not shown. ``make -j2 synth`` on commit 85300d6 gives the whole top
        a worst setup slack of +0.384 ns, in the parser. The stage
