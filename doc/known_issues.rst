@@ -295,9 +295,9 @@ Verification
    * - item
      - state
    * - coverage in CI (``make coverage``)
-     - Met. In the ``.ci/run`` of commit 0de906f, the two-stage and unit
-       tests reach 607 of 614 line and 1,066 of 1,074 branch points of
-       ``rtl/`` (99.1%), against the 90% target, with the
+     - Met. In the ``.ci/run`` of commit bde9a50, the two-stage and unit
+       tests reach 621 of 628 line and 1,049 of 1,068 branch points of
+       ``rtl/`` (98.5%), against the 90% target, with the
        points of the SECDED constant functions excluded (evaluated at
        elaboration), and hit all 117 cover points of the test plan. Verilator
        places one line point per block and one branch point per arm of each
@@ -361,7 +361,7 @@ Verification
        left out there. In the two-stage tests the ``a_pin_*`` checks of
        ``kmap_em_sva`` cover all four through the memory unit ports.
    * - mutants in CI
-     - Met in the ``.ci/run`` of commit 0de906f (see CI time).
+     - Met in the ``.ci/run`` of commit bde9a50 (see CI time).
        ``.ci/run`` runs every row of the mutant table with ``make
        mutants`` on any number of cores and prints the counts of killed,
        survived, waived and equivalent rows. The 18 rows of the units run
@@ -482,81 +482,20 @@ Verification
        one of the new epoch, and the unit-number compare of the forwarding is
        reached by ``rmw_unit`` only.
    * - CI time
-     - Inside the limit on two cores and on eight. The aim is about 30
-       minutes on eight cores and well inside the 120-minute limit on two.
-       With the egress pass (58 tests, 53 mutant rows, three of them built
-       alone), the ``.ci/run`` of commit 0de906f on a clean clone with an
-       empty home folder, pinned to six cores (``taskset -c 2-7``) beside a
-       two-core run, passed in 1,842 s: ``lint`` 387 s, the eight-stage
-       build 466 s, ``elab`` 603 s, ``formal`` 688 s, ``test-short`` 822 s,
-       ``make test`` 1,025 s, ``mutants-equiv`` 1,240 s, ``mutants-schema``
-       1,281 s and ``make mutants`` 1,840 s (50 killed, 3 proved
-       equivalent). The two-core run beside it (``taskset -c 0,1``), of
-       commit ae0085e, ended in 3,004 s, 42% of the limit: ``lint`` 298 s,
-       ``elab`` 538 s, the eight-stage build 967 s, ``mutants-schema``
-       1,568 s, ``test-short`` 1,663 s, ``formal`` 2,125 s and ``make
-       mutants`` 3,003 s. It failed, because m45, m50 and m51 survived there
-       and the miter of m05 did not yet follow the control unit's ports
-       (Mutant rows). The next commit changed only those, and the build and
-       the test list are the same. No two-core run of 0de906f was made.
-       The runs of earlier versions follow.
-       The ``.ci/run`` of commit 7234c29 on a clean clone with an empty home
-       folder and eight cores passed in 1,329 s with every row of the
-       mutant table (40 killed, 2 proved
-       equivalent), 48 tests passed and coverage at 99.1% with 98 of 98
-       cover points. The ``.ci/run`` of commit 3b43591 on a clean clone with an
-       empty home folder, pinned to two cores (``taskset -c 0,1``) while
-       other builds and a layout run held the machine (load average 9 to 25
-       on eight cores, 15 on average), passed in 3,232 s, 45% of the limit,
-       with every row of the mutant table. Its steps ended at: ``lint``
-       544 s, ``elab`` 848 s, the eight-stage build 1,491 s,
-       ``mutants-schema`` 2,060 s, ``test-short`` 2,094 s, ``make test``
-       2,670 s (48 passed), ``formal`` 2,756 s, ``mutants-equiv`` 3,108 s
-       and ``make mutants`` 3,231 s (42 rows: 40 killed, 2 proved
-       equivalent), with ``make coverage`` (99.0%, 98 of 98 cover points)
-       before the end. Three changes account for most of the gain over the
-       run of commit c687d0f below. The five parser rows share one parser
-       testbench (124 s instead of 101 to 813 s each). m30 is built
-       hierarchically with the blocks of the eight-stage build from the
-       compiler cache (692 s and 367 s for its two builds instead of
-       2,166 s). ccache ignores the locale, so the unit mutant copies, which
-       ``dv/mutants/run.py`` builds with the ``LC_CTYPE`` that Python sets,
-       now hit the objects of the unit tests (31 to 85 s per row).
-
-       The ``.ci/run`` of commit c687d0f on a clean clone with an
-       empty home folder, pinned to two cores (``taskset -c 0,1``, so
-       ``nproc`` gave two) while a layout run, other builds and an
-       eight-stage build held the other six cores, took 6,014 s, 84% of the
-       limit. It ran every row of the mutant table. Its steps ended at:
-       ``lint`` 468 s, ``elab`` 1,014 s, the eight-stage build 2,050 s,
-       ``mutants-schema`` 2,962 s, ``test-short`` 3,124 s, ``formal``
-       4,449 s, ``make test`` 4,574 s, ``mutants-equiv`` 5,251 s and ``make
-       mutants`` 6,011 s (42 rows: 40 killed, 2 proved equivalent), with
-       ``make coverage`` after it. That run failed on six eight-stage tests
-       (42 passed, 6 failed), each of which passed its checks and also
-       reported the slot copy probe at time zero. The probe compared the
-       random start values of the copies before the first reset, which the
-       testbench now drives from high to low after the first time step, and
-       commit c4a25a7 compares from the first reset on. At that commit
-       ``latency``, ``zonal``, ``frames_check``, ``zonal_load10``,
-       ``zonal_load100``, ``throughput`` and ``throughput_all`` pass. The
-       mutant rows took 2,887 s after ``test-short``. Of these, the five
-       parser unit rows, each a build of the parser testbench of its own,
-       took 101 to 813 s, and m30 took 2,353 s, of which 2,166 s were its own
-       build at ``-O0``. A schema copy of the parser testbench would serve
-       the parser rows with one build, and has not been made. No run on
-       eight free cores was made, because layout runs held part of the
-       machine throughout.
-
-       The ``.ci/run`` of commit e8bcbd6 on the same two cores, with the
-       same rows, took 5,297 s.
-
-       The ``.ci/run`` of commit 7270a2b on the same two cores took 4,148 s
-       (135 minutes of CPU) with the 23 top-level mutant rows of that table
-       left out, as ``.ci/run`` then did below four cores. The same commit
-       on four cores (``taskset -c 2,3,6,7``), two of which a synthesis run
-       shared, took 4,716 s (244 minutes of CPU) with every row of that
-       table, 41 rows, each top-level row on a build of its own.
+     - Inside the limit on two cores, not measured on eight free cores. The
+       aim is about 30 minutes on eight cores and well inside the 120-minute
+       limit on two. The ``.ci/run`` of commit bde9a50 (59 tests, 53 mutant
+       rows, three of them built alone) on a clean clone with an empty home
+       folder, pinned to two cores (``taskset -c 0,1``) while the power
+       replay runs held the other six, passed in 3,856 s, 54% of the limit.
+       Its steps ended at: ``lint`` 326 s, ``elab`` 534 s, the eight-stage
+       build 1,012 s, ``mutants-schema`` 1,781 s, ``test-short`` 1,872 s,
+       ``formal`` 2,475 s, ``make test`` 2,476 s (59 passed),
+       ``mutants-equiv`` 3,204 s and ``make mutants`` 3,854 s (50 killed, 3
+       proved equivalent), with ``make coverage`` after it. The nearest run
+       on more cores is that of commit 0de906f, one test fewer, pinned to six
+       cores (``taskset -c 2-7``) beside a two-core run, which passed in
+       1,842 s. The two-core run beside it, of commit ae0085e, took 3,004 s.
 
        The ``.ci/run`` of commit 85300d6 on the same two cores ended
        ``test-short`` at 3,635 s, the eight-stage build at 3,727 s and
