@@ -1488,6 +1488,19 @@ full-load power grows with the run. The difference of the two runs, 164 mW at
 bring, is a ratio of 15.0%. That figure is derived from the two runs and was
 not measured by a run of its own.
 
+With 400 headers (``make record``, ``make replay`` and the sta runs of ``make
+power-replay`` with ``GL_HEADERS=400``, the stage's 16 files split over four
+sta processes of 5 minutes and 2.3 GB each and their lines joined), the window
+is 8,150 cycles at 10% load and 950 at full load, and every unit instance
+passes again at both loads (19,872 and 12,672 cycles compared). Those replays
+took 11 minutes for the parser, 13 for the deparser and 3 to 7 for a stage.
+The top takes 161.3 mW at 10% load against 915.6 mW at full load, 17.6%, which
+is 2.5 points below the ratio with 200 headers and the figure that the
+difference of the 100 and 200 header runs gives for that length. The parser
+takes 20.7 against 118.1 mW, the deparser 13.5 against 107.3 mW and the eight
+stages 110.7 against 673.7 mW. The recording of bde9a50 was not made with 400
+headers.
+
 Against the replay of the netlists of 14cbe8f (409.6 against 749.3 mW, 54.7%,
 100 headers), the parser falls from 129.3 to 19.5 mW at 10% load and the
 deparser from 107.5 to 13.0 mW, so that at 10% load the parser takes 24% of

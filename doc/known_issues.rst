@@ -100,7 +100,7 @@ Targets
        the egress input idle and pass unchanged. The throughput and latency
        rows above were measured before the egress input existed.
    * - dynamic power at 10% load at most 30% of full load
-     - Met with 100 and with 200 headers, not shown to be steady. The unit
+     - Met with 100, 200 and 400 headers, not shown to be steady. The unit
        replay, which stands in for the gate-level top-level test
        (Implementation results, Replay results), gives the whole top
        154.0 mW at 10% load against 616.0 mW at full load, 25.0%, with 100
@@ -118,8 +118,10 @@ Targets
        789.4 mW, because every window holds 150 cycles after the last header
        arrives, which are 43% of the full-load window with 100 headers and
        27% with 200. The difference of the two runs gives 15.0% for the
-       cycles of the added headers alone. No pair of lengths has yet given
-       two ratios within one point.
+       cycles of the added headers alone. With 400 headers the ratio is
+       17.6% (161.3 against 915.6 mW, ``GL_HEADERS=400``), 2.5 points below
+       that of 200, as that difference gives for this length. No pair of
+       lengths has yet given two ratios within one point.
 
        About 460,000 cell outputs of the parser, 400,000 of the deparser and
        up to 300,000 of a stage are unknown for part of their window

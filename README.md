@@ -173,9 +173,9 @@ after two attempts or more: the layout of the units other than
 `kmap_pnr_rmw`, `kmap_csr`, `kmap_pnr_mu` and `kmap_pnr_pwr`, the gate-level
 top-level test, which runs as a replay of each unit netlist, and the reset
 check from unknown state on the whole top netlist, which has run on each unit
-netlist alone. That replay meets the power target at 25.0% with 100 headers
-and 20.1% with 200, against 30%, and the steadiness of the figure between the
-two lengths is not shown.
+netlist alone. That replay meets the power target at 25.0% with 100 headers,
+20.1% with 200 and 17.6% with 400, against 30%, and the steadiness of the
+figure between two lengths is not shown.
 
 ## Measured results
 
@@ -193,8 +193,8 @@ two lengths is not shown.
 | mutant table, 22 rows of the units and 31 of the top level, each against its named test | 50 killed, m05, m13 and m51 survived and are proved equivalent, none waived (see Known issues) | `make mutants` and `make mutants-equiv` in the `.ci/run` of commit 0de906f |
 | clock gating, zonal program at 10% and full load | over the 417 frames of `dv/tests/cases/zonal_in.pcap`, sent once at each load, the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle, and only their carriage gates open for headers | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit c4a25a7 |
 | activity counter gates, zonal program at 10% and full load | in each bypassed stage, over 8,490 counted cycles, only the gates of `PWR_SLOTS` (417 cycles), `PWR_OPEN[0]` (2,919) and `PWR_OPEN[7]` (2,919) open, and the event register gate opens in 6,255 cycles; in the five active stages the gate of `PWR_OPEN[7]` opens in up to 5,719 cycles, every other counter gate in at most 3,200 and the event register gate in 6,655; at full load (984 cycles) the bypassed stages open the same three gates, in 417, 423 and 423 cycles | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit e819c11 |
-| dynamic power of the zonal program, 10% against full load, at the typical corner | 154.0 mW against 616.0 mW (25.0%) for the whole top with 100 headers and 159.0 against 789.4 mW (20.1%) with 200, target at most 30%, met with both, not shown to be steady, because the two ratios differ by 4.9 points against the one point allowed: with 100 headers the eight stages 105.1 against 446.2 mW, parser 19.5 against 79.9 mW, deparser 13.0 against 73.5 mW, control unit 16.4 mW at both; from the unit netlist replay | `make record` at commit cb96f3b, `make replay` and `make power-replay` with `GL_HEADERS=100` and `200`, netlists of the RTL of bde9a50, not in CI |
-| unit netlist replay of `zonal_load10` and `zonal_load100` against the RTL, every output in every cycle, the header outputs of the parser and stage from their first header | every unit instance (control unit, parser, deparser, eight stages) passes at both loads with 100 and with 200 headers, and the recording of bde9a50 equals that of cb96f3b byte for byte | `make record` at commits cb96f3b and bde9a50 and `make replay` with `GL_HEADERS=100` and `200`, netlists of the RTL of bde9a50, not in CI |
+| dynamic power of the zonal program, 10% against full load, at the typical corner | 154.0 mW against 616.0 mW (25.0%) for the whole top with 100 headers and 159.0 against 789.4 mW (20.1%) with 200, target at most 30%, met with both and with 400 headers (17.6%), not shown to be steady, because the ratios of 100 and 200 headers differ by 4.9 points and those of 200 and 400 by 2.5 against the one point allowed: with 100 headers the eight stages 105.1 against 446.2 mW, parser 19.5 against 79.9 mW, deparser 13.0 against 73.5 mW, control unit 16.4 mW at both; from the unit netlist replay | `make record` at commit cb96f3b, `make replay` and `make power-replay` with `GL_HEADERS=100` and `200`, the same with `400`, netlists of the RTL of bde9a50, not in CI |
+| unit netlist replay of `zonal_load10` and `zonal_load100` against the RTL, every output in every cycle, the header outputs of the parser and stage from their first header | every unit instance (control unit, parser, deparser, eight stages) passes at both loads with 100, 200 and 400 headers, and the recording of bde9a50 equals that of cb96f3b byte for byte with 100 and 200 headers | `make record` at commits cb96f3b and bde9a50 and `make replay` with `GL_HEADERS=100`, `200` and `400`, netlists of the RTL of bde9a50, not in CI |
 | coverage | 99.1% of the line and branch points of `rtl/` (607 of 614 lines, 1,066 of 1,074 branches) and all 117 cover points of the test plan, from the two-stage and unit tests | `make coverage` in the `.ci/run` of commit 0de906f |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
 | 96 MHz at the slow corner, units changed by the egress pass | worst setup slack of the parser +1.112 ns (909,076 cells), stage +0.392 ns (639,311 cells), deparser +1.440 ns (556,018 cells); the whole top was not synthesized again | `make synth-unit-kmap_prs STAGES=2` at commit 454804e, `make synth-unit-kmap_stage` and `make synth-unit-kmap_dep` at commit a9abeab |
