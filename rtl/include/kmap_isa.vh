@@ -115,6 +115,7 @@ localparam [1:0] SRS_PRED = 2'd3;
 localparam integer SFUE_W = 8;
 localparam integer SFUE_OP_LO = 0;
 localparam integer SFUE_X = 4;
+localparam [SFUE_W-1:0] SFUE_DEFINED = 8'h1F;
 localparam [3:0] SOP_KEEP = 4'd0;
 localparam [3:0] SOP_SET = 4'd1;
 localparam [3:0] SOP_ADD = 4'd2;

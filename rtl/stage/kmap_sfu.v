@@ -85,6 +85,7 @@ module kmap_sfu (
   localparam integer PG_W = PG_K_LO + SFU_CELL_W;
   localparam integer N_PROG = N_SFU * N_SFU_PROG;
   localparam integer SFC_W = N_PROG * PG_W;
+  localparam [4*SFUE_W-1:0] PG_PEXP_DEFINED = {4{SFUE_DEFINED}};
 
   // register words of the stateful programs: ALU in bit 4, program in 3:2,
   // register in 1:0
@@ -189,7 +190,7 @@ module kmap_sfu (
       end
       REG_PEXP: begin
         sfu_cfg_value = sfu_cfg_bank[PG_W*sfu_cfg_prog+PG_PEXP_LO+:32];
-        sfu_shadow_next[PG_W*sfu_cfg_prog+PG_PEXP_LO+:32] = csr_cfg_wdata;
+        sfu_shadow_next[PG_W*sfu_cfg_prog+PG_PEXP_LO+:32] = csr_cfg_wdata & PG_PEXP_DEFINED;
       end
       REG_PK: begin
         sfu_cfg_value = sfu_cfg_bank[PG_W*sfu_cfg_prog+PG_K_LO+:32];
