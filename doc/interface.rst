@@ -541,7 +541,13 @@ role. A word has 183 data bits, protected by SECDED check bits.
    * - ``[167:159]``
      - counter index
      - unused
-   * - ``[175:168]``
+   * - ``[171:168]``
+     - selector group exponent ``sel_k``
+     - unused
+   * - ``[173:172]``
+     - bucket source ``sel_src``
+     - unused
+   * - ``[175:174]``
      - reserved
      - unused
    * - ``[176]``
@@ -605,7 +611,8 @@ the header's epoch:
 An entry matches when it is valid and ``(key ^ value) & mask`` is zero, so a
 mask bit of 1 compares and 0 ignores. The lowest-numbered matching entry wins.
 Its result has the layout of an exact entry: an instruction number and 48 bits
-of immediates (action data pointer, stateful, meter and counter indexes). 
+of immediates (action data pointer, stateful, meter and counter indexes and
+the selector fields).
 
 Entries are flops without check bits, and every entry is zero after reset.
 They are written and read with the ``TERN`` target of the indirect command. A
@@ -635,7 +642,8 @@ A hit action runs instruction ``i`` (the entry's instruction number) of the
 header's epoch, with the action controls ``ACT_CTL[i]``. If ``ACT_CTL[i].ad_en``
 is set, the action data word is read from the ``k``-th unit with role 5 (role
 6 for a ternary hit) in ascending unit order, ``k`` being bits ``[10:9]`` of the entry's pointer, at
-word ``pointer[8:0]``. Without ``ad_en``, or without such a unit, the action
+word ``pointer[8:0]``, or at the bucket of `Selector groups`_ when the entry
+has a bucket source. Without ``ad_en``, or without such a unit, the action
 data is zero. If the instruction word or the action data word has a double-bit
 error, the default action's instruction, action data and next-table number are
 used instead, the header is flagged, and no stateful, meter or counter
@@ -646,6 +654,56 @@ data from ``SEQ_DEF_AD`` and its controls from ``SEQ_DEF_CTL``, and reads no
 memory.
 
 Every action sets the next-table number to its controls' ``ntbl``.
+
+Selector groups
+~~~~~~~~~~~~~~~
+
+An exact or ternary entry can stand for a group of ``2^k`` action data words,
+its buckets, of which each header reads one chosen by a bucket number. Bits
+``[47:40]`` of the entry's immediates hold the group.
+
+.. list-table:: Selector fields of the immediates
+   :header-rows: 1
+
+   * - bits
+     - field
+     - description
+   * - ``[43:40]``
+     - sel_k
+     - group exponent ``k``, 9 to 15 read as 8
+   * - ``[45:44]``
+     - sel_src
+     - bucket source: 0 none (an ordinary entry), 1 hash ``h0``, 2 hash
+       ``h1``, 3 container ``SEQ_SEL.cont``
+   * - ``[47:46]``
+     - 
+     - reserved, ignored
+
+The bucket number ``b`` is ``h0[7:0]``, ``h1[7:0]`` or the low 8 bits of
+container ``SEQ_SEL.cont`` of the header's pass, read as the stage received
+the header, zero for a number above 95. With ``m = 2^k - 1``, a hit on an
+entry with a bucket source and ``ad_en`` in its controls reads the action data
+word ``(pointer[8:0] & ~m) | (b & m)`` of the unit that ``pointer[10:9]``
+names, so a group never leaves its unit. An entry whose pointer is not a
+multiple of ``2^k`` reads the buckets of the aligned group that holds it.
+
+A hit on an entry with a bucket source whose controls update the counter
+from the immediate index (``cnt_en`` with ``cnt_src`` 0) uses the counter
+``(imm[39:31] & ~m) | (b & m)``, so each bucket can have its own counter. The
+stateful and meter indexes are not changed by a group. The default action has
+no entry and never selects.
+
+The hashes are those of the header's exact key, computed for every header that
+the stage runs, whether or not the exact table applies. A ternary group can
+therefore select on the stage's own hash of flow fields. Every header that hits
+one exact entry has the same key and so the same hash, so an exact group
+selects on a container, into which an earlier stage wrote a flow hash (see
+`Instructions`_).
+
+A bucket is an ordinary action data word, read, written and checked as one. A
+header that meets a bucket write sees the whole old or the whole new word, and
+a header that meets an entry rewrite uses the whole old or the whole new group.
+A bucket word with a double-bit error is handled as any action data word.
 
 Instructions
 ~~~~~~~~~~~~
@@ -678,12 +736,17 @@ header valid set mask at ``[479:448]`` and the clear mask at ``[511:480]``.
    * - ``[4:0]``
      - b
      - operand B: container ``b`` of the class, action data byte offset,
-       constant ``b[0]``, or the value ``b`` itself
+       constant ``b[0]`` or a hash, or the value ``b`` itself
 
 Every operand is read from the PHV as it entered the stage and is ``w`` bits
 wide, ``w`` being the destination's width. Action data operand ``b`` is bits
 ``[8b+w-1:8b]`` of the action data word, with bits past 127 read as zero. A
-constant is cut to its low ``w`` bits.
+constant is cut to its low ``w`` bits. In an action whose controls have
+``hash_op`` set, an operand of kind 2 with ``b[1]`` set reads hash ``h0``
+(``b[0]`` clear) or ``h1`` (``b[0]`` set) of the stage, cut to its low ``w``
+bits. Otherwise kind 2 reads constant ``b[0]`` for every ``b``. When the
+default action replaces a hit after a double-bit error, the default action's
+``hash_op`` applies.
 
 .. list-table:: Operations
    :header-rows: 1
@@ -778,6 +841,9 @@ Every action has a control word, ``ACT_CTL[i]`` for instruction ``i`` and
    * - ``[18:17]``, ``[20:19]``
      - sfu0_prog, sfu1_prog
      - stateful program of ALU 0 or 1
+   * - ``[21]``
+     - hash_op
+     - operands of kind 2 with ``b[1]`` set read a hash
 
 An index source is 0 for the entry's immediate, 1 for the hash, 2 for a
 container, and 3 for index zero. The default action has no entry, so its
@@ -813,7 +879,8 @@ immediates are zero.
      - ``SEQ_IDX.cnt``
 
 ``imm`` is the 48-bit immediate field of the winning entry and ``h0``, ``h1``
-are the stage's hashes of the header's exact key. A container source takes the
+are the stage's hashes of the header's exact key. An entry with a bucket
+source changes its immediate counter index as `Selector groups`_ states. A container source takes the
 low bits of the named container as the stage received it, zero for a number
 above 95.
 
@@ -1143,8 +1210,8 @@ epoch and serve both passes.
      - 0x100 to 0x1FF
      - ``SEQ_CTRL``, ``SEQ_GW_MODE``, ``SEQ_GW0_SEL``, ``SEQ_GW0_MASK``,
        ``SEQ_GW0_CONST``, ``SEQ_GW1_SEL``, ``SEQ_GW1_MASK``,
-       ``SEQ_GW1_CONST``, ``SEQ_DEF_CTL``, ``SEQ_IDX``, ``SEQ_DEF_INSTR``,
-       ``SEQ_DEF_AD``
+       ``SEQ_GW1_CONST``, ``SEQ_DEF_CTL``, ``SEQ_IDX``, ``SEQ_SEL``,
+       ``SEQ_DEF_INSTR``, ``SEQ_DEF_AD``
 
 A control-plane read or write of one of these registers, in the shadow or the
 active view, reaches the copy of the pass that ``PASS`` selects when the
@@ -1566,6 +1633,9 @@ pass.
      - ``SEQ_IDX``
      - index containers: ``[6:0]`` sfu0, ``[14:8]`` sfu1, ``[22:16]`` mtr,
        ``[30:24]`` cnt
+   * - 0x128
+     - ``SEQ_SEL``
+     - ``[6:0]`` cont, bucket number container
    * - 0x400
      - ``TC_CTRL``
      - ``[0]`` chain

@@ -123,6 +123,7 @@
 #define KMAP_ACT_CTL(i)          (0x300u + 4u * (unsigned)(i))
 #define KMAP_KX_TLANE(w)         (0x010u + 4u * (unsigned)(w))
 #define KMAP_SEQ_IDX             0x124u
+#define KMAP_SEQ_SEL             0x128u
 #define KMAP_TC_CTRL             0x400u
 #define KMAP_SFU_PCTL(a, p)      (0x500u + 0x40u * (unsigned)(a) + 0x10u * (unsigned)(p))
 #define KMAP_SFU_PEXP(a, p)      (0x504u + 0x40u * (unsigned)(a) + 0x10u * (unsigned)(p))
@@ -149,6 +150,7 @@
 #define KMAP_CTL_CNT_EN          (1u << 14)
 #define KMAP_CTL_CNT_SRC(src)    (((unsigned)(src) & 0x3u) << 15)
 #define KMAP_CTL_SFU_PROG(a, p)  (((unsigned)(p) & 0x3u) << (17 + 2 * (unsigned)(a)))
+#define KMAP_CTL_HASH_OP         (1u << 21)
 #define KMAP_SRC_IMM             0u
 #define KMAP_SRC_HASH            1u
 #define KMAP_SRC_CONT            2u
@@ -158,6 +160,14 @@
 #define KMAP_SEQ_CTRL_XEN        (1u << 1)
 #define KMAP_SEQ_CTRL_TEN        (1u << 2)
 #define KMAP_SEQ_CTRL_TFIRST     (1u << 3)
+
+/* entry immediates [47:40]: selector group exponent and bucket source */
+#define KMAP_IMM_SEL_K(k)        ((unsigned)(k) & 0xFu)
+#define KMAP_IMM_SEL_SRC(src)    (((unsigned)(src) & 0x3u) << 4)
+#define KMAP_SEL_NONE            0u
+#define KMAP_SEL_HASH0           1u
+#define KMAP_SEL_HASH1           2u
+#define KMAP_SEL_CONT            3u
 
 /* memory unit roles */
 #define KMAP_ROLE_NONE           0u

@@ -208,6 +208,19 @@ localparam integer EXT_MTR_LO = 22;
 localparam integer EXT_MTR_W = 9;
 localparam integer EXT_CNT_LO = 31;
 localparam integer EXT_CNT_W = 9;
+localparam integer EXT_SEL_K_LO = 40;
+localparam integer EXT_SEL_K_W = 4;
+localparam integer EXT_SEL_SRC_LO = 44;
+localparam integer EXT_SEL_SRC_W = 2;
+
+// selector groups: bucket number width, largest group exponent and the
+// bucket sources of an entry
+localparam integer SEL_B_W = 8;
+localparam [EXT_SEL_K_W-1:0] SEL_K_MAX = 4'd8;
+localparam [1:0] SELS_NONE = 2'd0;
+localparam [1:0] SELS_HASH0 = 2'd1;
+localparam [1:0] SELS_HASH1 = 2'd2;
+localparam [1:0] SELS_CONT = 2'd3;
 
 // crc polynomials
 localparam integer N_POLY = 4;

@@ -31,6 +31,10 @@ localparam [1:0] KIND_AD = 2'd1;
 localparam [1:0] KIND_CONST = 2'd2;
 localparam [1:0] KIND_IMM = 2'd3;
 
+// operand b of kind KIND_CONST under CTL_HASH_OP: hash b[0] when b[1] is set
+localparam integer OPB_HASH_SEL = 1;
+localparam integer OPB_HASH_NUM = 0;
+
 // alu opcodes
 localparam [3:0] OPC_SET = 4'd0;
 localparam [3:0] OPC_COPY = 4'd1;
@@ -62,7 +66,8 @@ localparam integer CTL_CNT_EN = 14;
 localparam integer CTL_CNT_SRC_LO = 15;
 localparam integer CTL_SFU0_PROG_LO = 17;
 localparam integer CTL_SFU1_PROG_LO = 19;
-localparam integer CTL_USED_W = 21;
+localparam integer CTL_HASH_OP = 21;
+localparam integer CTL_USED_W = 22;
 localparam integer CTL_W = 32;
 
 // side-effect index sources
