@@ -11,7 +11,9 @@ N1 to N19. The plan changes of the open counts, operand isolation, memory
 clock gates and early stateful operands were read the same way after their
 first design pass, which gave the cases P1 to P7. The egress pass, a second
 input that shares the slots and stages, was reviewed the same way before its
-design, which gave the cases E1 to E5.
+design, which gave the cases E1 to E5. The selector tables, groups of
+action data words of which a flow hash picks one, were reviewed the same way
+before their design, which gave the cases S1 to S5.
 
 .. list-table::
    :header-rows: 1
@@ -433,3 +435,58 @@ design, which gave the cases E1 to E5.
      - ``egr_saturate``: both inputs saturated, with long headers and counter
        reads, checking that the shares equal the weights exactly over every
        full round and that no other slot is empty.
+   * - S1
+     - The plan defined the hashes only for a header that applies the exact
+       table, and zero otherwise. A stage with only its ternary table applied,
+       whose actions count per flow with the hash as the counter index, then
+       put every flow on counter 0, so a program without groups changed its
+       behaviour.
+     - high
+     - The hashes stay defined for every header that the stage runs, as
+       built, and the sequencer bit that would have limited them was
+       dropped.
+     - Every existing top-level test passes unchanged. ``sel_basic`` selects
+       a ternary group on the stage's own hash with the exact table not
+       applied, checked against the model.
+   * - S2
+     - The plan read the hashes as operands of kind 2 with ``b`` of 2 or 3.
+       Kind 2 already reads constant ``b[0]`` for every ``b``, so an existing
+       instruction with ``b`` of 3 would have changed from constant 1 to
+       hash 1.
+     - medium
+     - A new action control bit, ``hash_op``, enables hash operands. Without
+       it, kind 2 keeps its meaning for every ``b``.
+     - ``alu_hashop``: random instructions with kind 2 and every ``b``, with
+       and without ``hash_op``, against the model.
+   * - S3
+     - The plan's example placed a per-flow exact table and ternary route
+       groups in one stage. A stage runs one action per header, so the
+       established flows hit their flow entry and never read a bucket, or
+       the flow table's stateful actions never ran.
+     - medium
+     - The example was removed. A group selects on its own stage's hash only
+       as a ternary group in a stage whose exact table is not applied.
+       Otherwise an earlier stage writes the flow hash into a container and
+       the group sits in a later stage.
+     - ``zonal_lag``: the zonal program with the two 10 Gb/s ports
+       aggregated, the flow hash written to a container by the firewall
+       stage and the group in a later stage, on scapy-built frames of many
+       flows, decoded by tshark.
+   * - S4
+     - Carrying both hashes to the operand select for every header that
+       applies its exact table loaded about 256 new flops per header in every
+       active stage of the zonal program, which uses no group.
+     - low
+     - The hash carriage past stage cycle 5 loads only for an action whose
+       controls set ``hash_op``.
+     - The clock gate counts of ``zonal_load10`` and ``zonal_load100`` are
+       unchanged, and a bound assertion checks that the carriage loads only
+       for such actions.
+   * - S5
+     - The plan named a new field of ``SEQ_IDX`` for the bucket container,
+       but that register has no free field wide enough for a container
+       number.
+     - low
+     - A new sequencer register, ``SEQ_SEL``, one copy per pass, holds the
+       bucket container.
+     - ``regs``: ``SEQ_SEL`` written and read in both passes and both views.
