@@ -95,8 +95,9 @@ Ports
    * - ``s_axil_*``
      - 
      - 
-     - AXI4-Lite slave, 16-bit byte address, 32-bit data, ``awprot`` and
-       ``arprot`` ignored, ``wstrb`` must be all ones
+     - AXI4-Lite slave, 16-bit byte address with bits ``[1:0]`` ignored,
+       32-bit data, ``awprot`` and ``arprot`` ignored, ``wstrb`` must be all
+       ones
    * - ``irq``
      - out
      - 1
@@ -111,10 +112,12 @@ Header input
 ~~~~~~~~~~~~
 
 A header is one or two beats. Header byte ``i`` is in beat ``i/64`` at lane
-``i%64``. The window length is the number of bytes kept in its beats, at most
-128. The frame length in ``tuser`` is the length of the whole frame, and may be
-larger than the window. The ingress input ``s_axis_*`` and the egress input
-``s_axis_egr_*`` follow the same beat rules, each with its own state.
+``i%64``, and a first beat without ``tlast`` has every ``tkeep`` bit set. The
+window is the bytes that ``tkeep`` marks in these beats, and the window length
+is their number. The frame length in ``tuser`` is the length of the whole
+frame, and the window holds its first ``min(frame length, 128)`` bytes. The
+ingress input ``s_axis_*`` and the egress input ``s_axis_egr_*`` follow the
+same beat rules, each with its own state.
 
 The block runs in two-cycle slots, an even and an odd cycle. A header's first
 beat is accepted only in an even cycle and its second beat must be presented in
@@ -330,7 +333,7 @@ Descriptor
      - egr
      - bit 2 of the container named by ``DEP_DSC_FLAGS``, the request for an
        egress pass of the frame
-   * - ``[95:90]``
+   * - ``[63:57]``, ``[95:90]``
      - 
      - zero
    * - ``[127:96]``
@@ -414,14 +417,14 @@ dropped header applies no table in any stage, has no valid header, all its
 containers are zero and its parse end offset is 0.
 
 Extraction then sets every container ``c`` from its field map entry
-``PRS_FMAP[c]``. If the entry is not enabled, or names a header that is not
-valid, the container is zero. With ``meta`` clear, the container takes the
-bytes at ``start(hdr) + off`` onward, the first byte as the most significant,
-and bytes outside the window read as zero. With ``meta`` set, it takes the
-metadata bytes at ``off`` onward in the same way, from the 32-byte list below,
-and bytes past 31 read as zero. A field of several bytes is stored with its
-most significant byte at the lowest byte number. Bytes 11 to 24 are zero for
-a header of the ingress input.
+``PRS_FMAP[c]``. If the entry is not enabled, or has ``meta`` clear and names a
+header that is not valid, the container is zero. With ``meta`` clear, the
+container takes the bytes at ``start(hdr) + off`` onward, the first byte as the
+most significant, and bytes outside the window read as zero. With ``meta`` set,
+it takes the metadata bytes at ``off`` onward in the same way, from the 32-byte
+list below, and bytes past 31 read as zero. A field of several bytes is stored
+with its most significant byte at the lowest byte number. Bytes 11 to 24 are
+zero for a header of the ingress input.
 
 .. list-table:: Metadata bytes
    :header-rows: 1
@@ -595,8 +598,9 @@ Ternary table
 
 A stage has two ternary blocks of 64 entries of 80 bits. The ternary key has
 10 bytes. Key byte ``j`` (bits ``[8j+7:8j]``) is PHV byte ``KX_TLANE[j]``, or
-zero when the lane value is 224 or more. ``TC_CTRL.chain`` selects the mode of
-the header's epoch:
+zero when the lane value is 224 or more. ``TC_CTRL.chain`` selects the mode,
+that of the header's epoch for a lookup and that of the active epoch for a
+``TERN`` command:
 
 - With ``chain`` clear the blocks form one table of 128 entries. Entry ``e``
   is entry ``e % 64`` of block ``e / 64``, and every entry compares the
@@ -1225,16 +1229,17 @@ bypassed for the egress pass.
 Indirect table access
 ---------------------
 
-Parser entries, instruction words and memory unit words are reached through
-24 staging words (``STAGING0`` to ``STAGING23``, bits ``[32n+31:32n]`` of the
+Parser entries, instruction words and memory unit words are reached through 24
+staging words (``STAGING0`` to ``STAGING23``, bits ``[32n+31:32n]`` of the
 staging vector) and the command register ``CMD``. A write to ``CMD`` is
 accepted when no command or commit is busy and the initialization sweep has
-ended, and is otherwise refused. An accepted command copies the staging
-vector, so the staging words may be rewritten at once, sets
-``STATUS.cmd_busy`` and clears ``cmd_sbe`` and ``cmd_dbe``. On completion,
-``cmd_busy`` clears, ``cmd_done`` and ``IRQ_STATUS.cmd`` are set, and a read
-leaves its data in ``RDATA0`` to ``RDATA23``. The bus response never waits for
-the command.
+ended, and is otherwise refused. Every refused ``CMD`` write, including those
+that the fields below refuse, is answered with ``SLVERR`` and sets
+``STATUS.cmd_refused``. An accepted command copies the staging vector, so the
+staging words may be rewritten at once, sets ``STATUS.cmd_busy`` and clears
+``cmd_sbe`` and ``cmd_dbe``. On completion, ``cmd_busy`` clears, ``cmd_done``
+and ``IRQ_STATUS.cmd`` are set, and a read leaves its data in ``RDATA0`` to
+``RDATA23``. The bus response never waits for the command.
 
 .. list-table:: ``CMD`` fields
    :header-rows: 1
@@ -1300,7 +1305,9 @@ the command.
      - ``[63:0]`` packets, ``[127:64]`` bytes
      - the stored word ``[191:0]``
 
-A normal read returns the corrected data and sets ``cmd_sbe`` or ``cmd_dbe``.
+A normal read returns the corrected data and sets ``cmd_sbe`` or ``cmd_dbe``,
+but for a memory unit word or instruction word with a double-bit error it
+returns the stored data bits uncorrected.
 A raw read returns the stored bits uncorrected and counts nothing. A raw write
 stores the given bits, so a test can plant an error. A memory unit word or
 instruction word access takes its memory's spare cycle, and a lookup beside a
@@ -1470,7 +1477,7 @@ same cycle changes can therefore return the old or the new value.
    * - 0x0C0 to 0x11C
      - ``RDATA0`` to ``RDATA23``
      - RO
-     - read data of the last read command
+     - read data of the last read command, zero past the target's data
    * - 0x200
      - ``ERR_SBE``
      - RO, W
@@ -1484,12 +1491,15 @@ same cycle changes can therefore return the old or the new value.
      - RO, W
      - ``[0]`` valid, ``[1]`` overflow, ``[4:2]`` stage, ``[8:5]`` memory
        (0 to 7 memory unit, 8 instruction memory), ``[17:9]`` word address
-       (for instruction memory the bank times 32 plus the instruction number)
+       (for instruction memory the epoch of the bank times 32 plus the
+       instruction number)
    * - 0x210
      - ``IRQ_STATUS``
      - RO, W1C
      - ``[0]`` dbe, ``[1]`` sbe, ``[2]`` commit done, ``[3]`` command done,
-       ``[4]`` refusal
+       ``[4]`` refusal. Refusal is set together with ``STATUS.cmd_refused``,
+       ``commit_refused`` or ``write_refused``, and not by the ``SLVERR`` of
+       an unmapped, read-only or active-view access
    * - 0x214
      - ``IRQ_ENABLE``
      - RW
@@ -1524,7 +1534,8 @@ to 15 mean unused.
      - description
    * - 0x000
      - ``PRS_START``
-     - ``[7:0]`` state, ``[15:8]`` la, ``[19:16]`` first, one copy per pass
+     - ``[7:0]`` state, ``[15:8]`` la (unsigned), ``[19:16]`` first, one copy
+       per pass
    * - 0x004
      - ``PRS_PACE``
      - ``[7:0]`` max_growth, ``[15:8]`` max_parse (bytes), one copy per pass
@@ -1760,7 +1771,8 @@ reads zero afterwards, so the count of that cycle is lost.
      - counts
    * - 0x700
      - ``PWR_SLOTS``
-     - slots in which the stage received a header, bypassed or not
+     - slots in which the stage received a header, bypassed or dropped ones
+       included
    * - 0x704
      - ``PWR_XLOOK``
      - headers that applied the exact table
