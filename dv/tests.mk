@@ -1,4 +1,4 @@
-TB_TESTS := smoke regs zonal alu random latency gap reset commit cuckoo errors err_pair throughput throughput_all \
+TB_TESTS := smoke regs reg_fields zonal alu random latency gap reset commit cuckoo errors err_pair throughput throughput_all \
 	zonal_load10 zonal_load100 \
 	tern_torn tern_modes tern_prio xkey128 sfu_same_cell sfu_neighbour sfu_dbe sfu_starve mtr_wrap mtr_b2b \
 	cnt_clear rmw_dbe sidefx_random reset_first rmw_memcmd rmw_rerole sbe_stateful axil_both \

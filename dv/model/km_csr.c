@@ -239,7 +239,7 @@ static uint32_t *km_stage_reg(km_stage_regs *regs, int offset, uint32_t *mask)
     case 0x11C:
         return &regs->gw_const[1];
     case 0x120:
-        *mask = 0x1FFFFFu;
+        *mask = 0x3FFFFFu;
         return &regs->def_ctl;
     case 0x124:
         *mask = 0x7F7F7F7Fu;
@@ -263,7 +263,7 @@ static uint32_t *km_stage_reg(km_stage_regs *regs, int offset, uint32_t *mask)
     if (offset >= 0x180 && offset <= 0x18C)
         return &regs->def_ad[(offset - 0x180) >> 2];
     if (offset >= 0x300 && offset <= 0x37C) {
-        *mask = 0x1FFFFFu;
+        *mask = 0x3FFFFFu;
         return &regs->act_ctl[(offset - 0x300) >> 2];
     }
     if (offset >= 0x500 && offset < 0x580) {

@@ -1823,9 +1823,9 @@ static void test_ordered_and_activity(void)
     wr(STAGE(6, 0x680), 0xFFFFFFFFu);
     check_value(rd(STAGE(6, 0x680)), 0x7F7Fu, "MTR_CTL");
     wr(STAGE(6, 0x300), 0xFFFFFFFFu);
-    check_value(rd(STAGE(6, 0x300)), 0x1FFFFFu, "ACT_CTL");
+    check_value(rd(STAGE(6, 0x300)), 0x3FFFFFu, "ACT_CTL");
     wr(STAGE(6, 0x120), 0xFFFFFFFFu);
-    check_value(rd(STAGE(6, 0x120)), 0x1FFFFFu, "SEQ_DEF_CTL");
+    check_value(rd(STAGE(6, 0x120)), 0x3FFFFFu, "SEQ_DEF_CTL");
     check(km_axil_read(STAGE(6, 0x50C), &data) == 2, "SFU gap unmapped");
     check_value(rd(STAGE(6, 0xD70)), 0, "active view before the commit");
     base_parser();

@@ -182,6 +182,71 @@ task automatic t_regs();
     end
 endtask
 
+// Every program word below the activity counters, written with all ones and
+// with a random word, reads back only the bits of its listed fields.
+task automatic t_reg_fields();
+  int unsigned base[$];
+  int v;
+  int unsigned pexp = RGN_STAGE0 + SFU_PEXP;
+  int unsigned pexp_last = RGN_STAGE0 + SFU_PEXP + SFU_ALU_STRIDE + 3 * SFU_PROG_STRIDE;
+  start();
+  base.push_back(RGN_PRS);
+  base.push_back(RGN_DEP);
+  for (int s = 0; s < STAGES; s++) base.push_back(RGN_STAGE0 + RGN_STAGE_STRIDE * s);
+
+  // shadow view, ingress copy of the per-pass registers
+  for (int pattern = 0; pattern < 2; pattern++)
+    foreach (base[r])
+      for (int off = 0; off < PWR_BASE; off += 4) begin
+        drv.wr(base[r] + off, pattern ? $urandom() : 32'hFFFF_FFFF);
+        drv.rd(base[r] + off, v);
+      end
+
+  // the stateful update expressions keep op and X of each byte
+  drv.wr(pexp, 32'hFFFF_FFFF, RESP_OKAY);
+  drv.rd(pexp, v);
+  check(v == 32'h1F1F_1F1F, $sformatf("SFU_PEXP %04h reads %08h after all ones", pexp, v));
+  drv.wr(pexp_last, 32'hB296_240C, RESP_OKAY);
+  drv.rd(pexp_last, v);
+  check(v == 32'h1216_040C, $sformatf("SFU_PEXP %04h reads %08h after B296240C", pexp_last, v));
+
+  // egress copies
+  drv.set_pass(1);
+  foreach (base[r])
+    for (int off = 0; off < PWR_BASE; off += 4)
+      if (base[r] == RGN_PRS && off <= PRS_PACE || base[r] == RGN_DEP && off >= DEP_DSC_PORT &&
+          off <= DEP_DSC_BRIDGE || base[r] >= RGN_STAGE0 && off >= SEQ_CTRL && off < EM_ROLES) begin
+        drv.wr(base[r] + off, 32'hFFFF_FFFF);
+        drv.rd(base[r] + off, v);
+      end
+
+  // the commit copies the stored bits into the active view
+  drv.set_pass(0);
+  drv.commit();
+  for (int pass = 0; pass < 2; pass++) begin
+    drv.set_pass(pass);
+    foreach (base[r])
+      for (int off = 0; off < PWR_BASE; off += 4) drv.rd(base[r] + VIEW_ACTIVE + off, v);
+  end
+  drv.set_pass(0);
+  drv.rd(pexp | VIEW_ACTIVE, v);
+  check(v == 32'h1F1F_1F1F, $sformatf("active SFU_PEXP %04h reads %08h", pexp | VIEW_ACTIVE, v));
+
+  // writable global registers
+  drv.wr(REG_PASS, 32'hFFFF_FFFF, RESP_OKAY);
+  drv.rd(REG_PASS, v);
+  check(v == 1, $sformatf("PASS reads %08h after all ones", v));
+  drv.set_pass(0);
+  drv.wr(REG_ARB, 32'hFFFF_FFFF, RESP_OKAY);
+  drv.rd(REG_ARB, v);
+  check(v == 32'h0F0F, $sformatf("ARB reads %08h after all ones", v));
+  drv.wr(REG_ARB, 32'h0107, RESP_OKAY);
+  drv.wr(REG_IRQ_ENABLE, 32'hFFFF_FFFF, RESP_OKAY);
+  drv.rd(REG_IRQ_ENABLE, v);
+  check(v == 32'h1F, $sformatf("IRQ_ENABLE reads %08h after all ones", v));
+  drv.wr(REG_IRQ_ENABLE, 0, RESP_OKAY);
+endtask
+
 // Control accesses driven cycle by cycle, so that the response channels can be held and an access
 // placed in the exact cycle of a response handshake. Every write and read is listed in issue order,
 // and the bus monitor gives each the rank of its service.

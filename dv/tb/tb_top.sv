@@ -247,6 +247,7 @@ kmap_bench bench;
     case (test_name)
       "smoke": bench.t_smoke();
       "regs": bench.t_regs();
+      "reg_fields": bench.t_reg_fields();
       "zonal": bench.t_zonal();
       "alu": bench.t_alu();
       "random": bench.t_random();
