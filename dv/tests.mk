@@ -3,7 +3,7 @@ TB_TESTS := smoke regs reg_fields zonal alu random latency gap reset commit cuck
 	tern_torn tern_modes tern_prio xkey128 sfu_same_cell sfu_neighbour sfu_dbe sfu_starve mtr_wrap mtr_b2b \
 	cnt_clear rmw_dbe sidefx_random reset_first rmw_memcmd rmw_rerole sbe_stateful axil_both \
 	axil_owed rmw_raw_near sfu_default_ad rmw_cmd_rerole pwr_idle seq_jump \
-	egr_regs egr_throughput egr_saturate egr_gap egr_reset egr_hold sparse egr_mixed egr_shared egr_commit zonal_egr
+	egr_regs egr_throughput egr_saturate egr_arb_write egr_gap egr_reset egr_hold sparse egr_mixed egr_shared egr_commit zonal_egr
 
 # Tests that need all eight stages run on the full build (build/tb, results in
 # build/test), the others on the two-stage build (build/tb2, results in

@@ -996,11 +996,20 @@ void km_packet_egr(const unsigned char *in_bytes, int win_len, const unsigned in
 
 /* grant predictor */
 
-static int km_arb_weight(int input)
+static int km_arb_weight(uint32_t arb, int input)
 {
-    int weight = (int)((km.arb >> (input ? 8 : 0)) & 0xFu);
+    int weight = (int)((arb >> (input ? 8 : 0)) & 0xFu);
 
     return weight ? weight : 1;
+}
+
+static int km_arb_decide(int ingress_waiting, int egress_waiting, uint32_t arb)
+{
+    if (ingress_waiting && egress_waiting)
+        return km.arb_run < km_arb_weight(arb, km.arb_turn) ? km.arb_turn : !km.arb_turn;
+    if (ingress_waiting || egress_waiting)
+        return egress_waiting;
+    return km.arb_last;
 }
 
 void km_arb_reset(void)
@@ -1033,10 +1042,15 @@ void km_arb_even(int open, int taken)
 
 void km_arb_odd(int ingress_waiting, int egress_waiting)
 {
-    if (ingress_waiting && egress_waiting)
-        km.arb_grant = km.arb_run < km_arb_weight(km.arb_turn) ? km.arb_turn : !km.arb_turn;
-    else if (ingress_waiting || egress_waiting)
-        km.arb_grant = egress_waiting;
-    else
-        km.arb_grant = km.arb_last;
+    km.arb_grant = km_arb_decide(ingress_waiting, egress_waiting, km.arb);
+}
+
+int km_arb_choice(int ingress_waiting, int egress_waiting, int arb)
+{
+    return km_arb_decide(ingress_waiting, egress_waiting, (uint32_t)arb & KM_ARB_MASK);
+}
+
+void km_arb_set_grant(int grant)
+{
+    km.arb_grant = grant & 1;
 }

@@ -57,12 +57,17 @@ void km_parse_egr(const unsigned char *in_bytes, int win_len, const unsigned int
  * in an odd cycle with each input's waiting flag (tvalid high and not
  * discarding late beats in the next cycle). km_arb_grant returns the input
  * granted for the next even cycle. Weights come from the model's REG_ARB at
- * the km_arb_odd call, so a test changes them only while both inputs are idle.
+ * the km_arb_odd call. A decision made while a write of ARB is owed its
+ * response may use the old or the new weights: km_arb_choice returns the
+ * grant that km_arb_odd would load under the weights arb without loading it,
+ * and km_arb_set_grant loads the grant the design took.
  */
 void km_arb_reset(void);
 int km_arb_grant(void);
 void km_arb_even(int open, int taken);
 void km_arb_odd(int ingress_waiting, int egress_waiting);
+int km_arb_choice(int ingress_waiting, int egress_waiting, int arb);
+void km_arb_set_grant(int grant);
 
 /*
  * Ordered commands. A write to CMD with target TERN, REG, METER or COUNT is

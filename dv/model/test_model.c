@@ -2128,6 +2128,24 @@ static void test_arbiter(void)
     km_arb_even(1, 0);
     km_arb_odd(1, 1);
     check_value((unsigned int)km_arb_grant(), 1, "a saturated run of 15 ends the turn at weight 15");
+
+    /* a weight lowered under a run of five, the old weights still allowed */
+    km_reset();
+    wr(0x01C, 0x0109u);
+    for (k = 0; k < 5; k++) {
+        km_arb_even(1, 0);
+        km_arb_odd(1, 1);
+    }
+    check_value((unsigned int)km_arb_grant(), 0, "run of five under weight 9 goes on");
+    wr(0x01C, 0x0102u);
+    km_arb_odd(1, 1);
+    check_value((unsigned int)km_arb_grant(), 1, "run of five under weight 2 ends");
+    check_value((unsigned int)km_arb_choice(1, 1, 0x0109), 0, "old weights keep the run");
+    check_value((unsigned int)km_arb_grant(), 1, "a choice loads nothing");
+    km_arb_set_grant(0);
+    km_arb_even(1, 0);
+    km_arb_odd(1, 1);
+    check_value((unsigned int)km_arb_grant(), 1, "the run taken under the old weights ends under the new");
 }
 
 static void test_egress(void)

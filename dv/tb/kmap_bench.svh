@@ -25,6 +25,7 @@ class kmap_bench;
     sink = new(out_if);
     bus = new(axil_if);
     sb = new(in_if, out_if, obs_if);
+    sb.av = axil_if;
     drv = new(bus, sb);
   endfunction
 

@@ -434,6 +434,77 @@ task automatic t_egr_saturate();
   end
 endtask
 
+// ARB written while both inputs are saturated
+
+task automatic eg_keep_queued();
+  while (src.q.size() < 32) send(eg_frame($urandom_range(64, 60)));
+  while (esrc.q.size() < 32) send_egr(eg_frame($urandom_range(64, 60)));
+endtask
+
+// grants in a row that one input has taken in the latest open slots
+function automatic int eg_run_of(int input);
+  int n = 0;
+  for (int k = sb.slot_taken.size() - 1; k >= 0; k--) begin
+    if (!sb.slot_open[k]) continue;
+    if (sb.slot_taken[k] != input) break;
+    n++;
+  end
+  return n;
+endfunction
+
+task automatic eg_arb_write_at(int input, int run, int arb);
+  int prior;
+  int cycles = 0;
+  do begin
+    @(negedge clk);
+    eg_keep_queued();
+    cycles++;
+  end while (eg_run_of(input) != run && cycles < 400);
+  check(cycles < 400, $sformatf("no run of %0d grants to input %0d before ARB %04h", run, input, arb
+        ));
+  void'(km_axil_read(REG_ARB, prior));
+  sb.arb_prior = prior;
+  drv.wr(REG_ARB, arb, RESP_OKAY);
+endtask
+
+task automatic t_egr_arb_write();
+  eg_start();
+  eg_install(eg_prog());
+  eg_weights(9, 1);
+  sb.slot_grant.delete();
+  sb.slot_open.delete();
+  sb.slot_taken.delete();
+  sb.slot_pc.delete();
+  sb.slot_why.delete();
+  sb.keep_slots = 1;
+  eg_keep_queued();
+
+  // ingress weight lowered at each point of its run, then raised again
+  for (int k = 1; k <= 8; k++) begin
+    eg_arb_write_at(0, k, 32'h0102);
+    eg_arb_write_at(0, 1 + k % 2, 32'h0109);
+  end
+
+  // egress weight lowered and raised within its own runs
+  eg_arb_write_at(1, 1, 32'h0F01);
+  for (int k = 1; k <= 13; k += 3) begin
+    eg_arb_write_at(1, k, 32'h0301);
+    eg_arb_write_at(1, 1 + (k / 3) % 3, 32'h0F01);
+  end
+
+  // zero weights, a write of the same value and both weights at once
+  eg_arb_write_at(0, 1, 32'h0000);
+  eg_arb_write_at(1, 1, 32'h0000);
+  eg_arb_write_at(0, 1, 32'h0507);
+  eg_arb_write_at(1, 3, 32'h0107);
+  sb.keep_slots = 0;
+  drain();
+
+  $display("egr_arb_write: %0d decisions with two possible grants, %0d taken under the old weights",
+           sb.n_arb_either, sb.n_arb_old);
+  check(sb.n_arb_either > 0, "no decision inside a write of ARB could go either way");
+endtask
+
 // GAP, over-long headers and late beats on one input while the other streams
 
 task automatic t_egr_gap();
@@ -785,6 +856,7 @@ task automatic egress_test(input string name, output bit found);
     "egr_regs": t_egr_regs();
     "egr_throughput": t_egr_throughput();
     "egr_saturate": t_egr_saturate();
+    "egr_arb_write": t_egr_arb_write();
     "egr_gap": t_egr_gap();
     "egr_reset": t_egr_reset();
     "egr_hold": t_egr_hold();

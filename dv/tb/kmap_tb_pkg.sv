@@ -58,6 +58,12 @@ package kmap_tb_pkg;
     input int ingress_waiting,
     input int egress_waiting
   );
+  import "DPI-C" function int km_arb_choice(
+    input int ingress_waiting,
+    input int egress_waiting,
+    input int arb
+  );
+  import "DPI-C" function void km_arb_set_grant(input int grant);
   import "DPI-C" function int km_pace_slot_pass(
     input int win_len,
     input int pass
@@ -1178,6 +1184,7 @@ package kmap_tb_pkg;
     virtual kmap_axis_if ev;
     virtual kmap_axis_if ov;
     virtual kmap_obs_if obs;
+    virtual kmap_axil_if av;
 
     kmap_hdr pend[$];
     int unsigned gate_open[8][14];
@@ -1278,6 +1285,17 @@ package kmap_tb_pkg;
     int unsigned slot_pc[$];
     bit slot_why[$];
 
+    // A write of ARB under traffic. The test sets arb_prior to the weights
+    // before it when it writes the model. Up to the address handshake the
+    // design decides under those, and from the handshake to the response
+    // under the old or the new ones, so arb_alt holds the grant of the old
+    // weights where the two differ. The window ends with the response.
+    int arb_prior = -1;
+    bit arb_either = 0;
+    int arb_alt = -1;
+    int n_arb_either = 0;
+    int n_arb_old = 0;
+
     // output state
     bit o_started = 0;
     int unsigned o_start = 0;
@@ -1325,6 +1343,9 @@ package kmap_tb_pkg;
       early_pc.delete();
       early_tern.delete();
       withheld.delete();
+      arb_prior = -1;
+      arb_either = 0;
+      arb_alt = -1;
       clear_rings();
     endfunction
 
@@ -1417,7 +1438,12 @@ package kmap_tb_pkg;
         if (checking && moving && !obs.phase_q && !iv.ready_q && (ev == null || !ev.ready_q) &&
             ((iv.valid_q && in_state[0] == 0) || (ev != null && ev.valid_q && in_state[1] == 0)))
           withheld.push_back(pc);
+        if (arb_prior >= 0 && av.aw_fire_q) arb_either = 1;
         if (moving && ev != null) arb_step();
+        if (arb_either && av.b_fire_q) begin
+          arb_prior  = -1;
+          arb_either = 0;
+        end
         in_monitor(c);
         for (int s = 0; s < STAGES; s++) begin
           if ((obs_ord_go(s) || obs_tc_wr(s)) && !moving)
@@ -1526,6 +1552,15 @@ package kmap_tb_pkg;
       ready[0] = iv.ready_q && !discard[0];
       ready[1] = ev.ready_q && !discard[1];
       if (!obs.phase_q) begin
+        if (arb_alt >= 0) begin
+          n_arb_either++;
+          if (ready[arb_alt]) begin
+            km_arb_set_grant(arb_alt);
+            grant = arb_alt;
+            n_arb_old++;
+          end
+          arb_alt = -1;
+        end
         for (int p = 0; p < 2; p++) if (fire[p] && in_state[p] == 0) taken = p;
         open = ready[0] || ready[1];
         if (discard[grant] && !ready[!grant])
@@ -1564,6 +1599,11 @@ package kmap_tb_pkg;
           waiting[p] = valid && !discard_next;
         end
         km_arb_odd(waiting[0], waiting[1]);
+        if (arb_prior >= 0) begin
+          int old_grant = km_arb_choice(waiting[0], waiting[1], arb_prior);
+          if (!arb_either) km_arb_set_grant(old_grant);
+          else if (old_grant != km_arb_grant()) arb_alt = old_grant;
+        end
       end
     endfunction
 

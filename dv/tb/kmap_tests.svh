@@ -226,7 +226,7 @@ task automatic t_reg_fields();
   for (int pass = 0; pass < 2; pass++) begin
     drv.set_pass(pass);
     foreach (base[r])
-      for (int off = 0; off < PWR_BASE; off += 4) drv.rd(base[r] + VIEW_ACTIVE + off, v);
+    for (int off = 0; off < PWR_BASE; off += 4) drv.rd(base[r] + VIEW_ACTIVE + off, v);
   end
   drv.set_pass(0);
   drv.rd(pexp | VIEW_ACTIVE, v);

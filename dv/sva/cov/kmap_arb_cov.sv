@@ -31,6 +31,7 @@ module kmap_arb_cov (
   logic [4:0] run;
   logic [3:0] ingress_weight;
   logic [3:0] egress_weight;
+  logic [7:0] decision_weights;
 
   assign even = !slot_phase && !slot_hold;
   assign odd = slot_phase && !slot_hold;
@@ -38,8 +39,10 @@ module kmap_arb_cov (
   assign egress_beat = s_axis_egr_tvalid && s_axis_egr_tready;
   assign granted = even && (s_axis_tready || s_axis_egr_tready);
   assign grant_egress = s_axis_egr_tready;
-  assign ingress_weight = csr_arb_weights[3:0];
-  assign egress_weight = csr_arb_weights[7:4];
+  // The grant of an even cycle was decided under the weights of the odd cycle
+  // before it, and ARB can change in between.
+  assign ingress_weight = decision_weights[3:0];
+  assign egress_weight = decision_weights[7:4];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -51,12 +54,14 @@ module kmap_arb_cov (
       previous_egress <= 1'b0;
       any_grant <= 1'b0;
       run <= '0;
+      decision_weights <= '0;
     end else begin
       if (ingress_beat) ingress_in_header <= !s_axis_tlast;
       if (egress_beat) egress_in_header <= !s_axis_egr_tlast;
       if (odd) begin
-        ingress_waiting <= s_axis_tvalid && (!ingress_in_header || s_axis_tlast);
-        egress_waiting  <= s_axis_egr_tvalid && (!egress_in_header || s_axis_egr_tlast);
+        decision_weights <= csr_arb_weights;
+        ingress_waiting  <= s_axis_tvalid && (!ingress_in_header || s_axis_tlast);
+        egress_waiting   <= s_axis_egr_tvalid && (!egress_in_header || s_axis_egr_tlast);
       end
       if (ingress_beat && !ingress_in_header) last_egress <= 1'b0;
       if (egress_beat && !egress_in_header) last_egress <= 1'b1;

@@ -29,6 +29,7 @@ module kmap_prs_in_sva (
   logic [1:0] discard_next;
   logic [1:0] waiting;
   logic [3:0] weight[2];
+  logic [3:0] counted_weight[2];
   logic [3:0] streak;
   logic streak_input;
   logic taken_by;
@@ -44,6 +45,11 @@ module kmap_prs_in_sva (
   // a weight of zero counts as one
   assign weight[0] = csr_arb_weights[3:0] == 4'd0 ? 4'd1 : csr_arb_weights[3:0];
   assign weight[1] = csr_arb_weights[7:4] == 4'd0 ? 4'd1 : csr_arb_weights[7:4];
+
+  // The streak of a cycle was counted under the weights of the cycle before,
+  // which differ from csr_arb_weights in the cycle of a change to ARB.
+  assign counted_weight[0] = weights_q[3:0] == 4'd0 ? 4'd1 : weights_q[3:0];
+  assign counted_weight[1] = weights_q[7:4] == 4'd0 ? 4'd1 : weights_q[7:4];
 
   // framing of each input, from its own beats
   for (genvar i = 0; i < 2; i++) begin : g_input
@@ -118,7 +124,7 @@ module kmap_prs_in_sva (
       in_turn_q
   ));
   a_streak_weight :
-  assert property (@(posedge clk) disable iff (!rst_n) streak <= weight[streak_input]);
+  assert property (@(posedge clk) disable iff (!rst_n) streak <= counted_weight[streak_input]);
 
   // second beats and discards
   a_ready_odd :
