@@ -1,16 +1,47 @@
-# memory macros by slice
-proc kmap_sram_slices {} {
-  set slices {}
+# group and slice of a macro from its instance name, group 0 in a memory of
+# a single kmap_sram_sp
+proc kmap_sram_key {name} {
+  if {![regexp {g_slice\\?\[([0-9]+)\\?\]} $name -> slice]} {
+    error "macro $name has no slice number"
+  }
+  set group 0
+  regexp {g_group\\?\[([0-9]+)\\?\]} $name -> group
+  return [list $group $slice]
+}
+
+# memory macros by group and slice
+proc kmap_sram_macros {} {
+  set macros {}
   foreach inst [[ord::get_db_block] getInsts] {
     if {![string match RM_IHPSG13_* [[$inst getMaster] getName]]} {
       continue
     }
-    if {![regexp {g_slice\\?\[([0-9]+)\\?\]} [$inst getName] -> slice]} {
-      error "macro [$inst getName] has no slice number"
+    set key [kmap_sram_key [$inst getName]]
+    if {[dict exists $macros {*}$key]} {
+      error "macros [[dict get $macros {*}$key] getName] and [$inst getName] share group and slice $key"
     }
-    dict set slices $slice $inst
+    dict set macros {*}$key $inst
   }
-  return $slices
+  return $macros
+}
+
+# stops unless the groups 0 to groups-1 each hold the slices 0 to slices-1 and
+# nothing else
+proc kmap_sram_expect {macros unit groups slices} {
+  set found 0
+  dict for {group by_slice} $macros {
+    incr found [dict size $by_slice]
+  }
+  for {set group 0} {$group < $groups} {incr group} {
+    for {set slice 0} {$slice < $slices} {incr slice} {
+      if {![dict exists $macros $group $slice]} {
+        error "$unit: no macro in group $group slice $slice, $found macros found"
+      }
+    }
+  }
+  if {$found != $groups * $slices} {
+    error "$unit: $found macros, expected [expr {$groups * $slices}]"
+  }
 }
 
 # Every macro is placed FIRM, so the macro placer finds nothing to place and
