@@ -663,8 +663,8 @@ logic that drives it replaced by ports.
      - the way selects and addresses, action data select, client binds,
        addresses and data from which ``kmap_em`` builds the selects
    * - ``kmap_pnr_imem``
-     - ``kmap_act_imem`` and its ``kmap_sram_sp`` with nine 64x64 macros,
-       connected as in ``kmap_act``
+     - ``kmap_act_imem`` with its three ``kmap_sram_sp`` groups of three
+       64x64 macros, connected as in ``kmap_act``
      - none
    * - ``kmap_pnr_pwr``
      - ``kmap_pwr`` with six carriage gates, and a register of 32 flops behind
@@ -685,7 +685,10 @@ Metal4, so a pin can only be reached through the channel beside that edge and
 no signal crosses a macro below Metal5. The macros of both memories are placed
 by hand, from ``syn/pnr/kmap_pnr_mu_macros.tcl`` and
 ``syn/pnr/kmap_pnr_imem_macros.tcl`` (``MACRO_PLACEMENT_TCL``), with the
-procedures of ``syn/pnr_macros.tcl``. Each macro is snapped to the Metal2 tracks
+procedures of ``syn/pnr_macros.tcl``, which key each macro on the group and
+slice numbers of its instance name (group 0 in the memory unit, which has one
+``kmap_sram_sp``) and stop unless every expected pair is found exactly once.
+Each macro is snapped to the Metal2 tracks
 and to a row boundary and fixed, so the macro placer finds no macro left to
 place and leaves no blockage of its own. The halo is a hard placement blockage
 of 10 um around each macro.
@@ -706,7 +709,7 @@ of 10 um around each macro.
    * - ``kmap_pnr_imem``
      - 1,000 by 1,800
      - nine 64x64 stacked at the left, pins down
-     - x = 40.32, y = 151.20 + 192.78 k for slice k
+     - x = 40.32, y = 151.20 + 192.78 k for slice s of group g, k = 3 g + s
      - right and bottom edges
 
 The memory unit's logic sits in the channel above its macros. The instruction
@@ -901,7 +904,10 @@ fourth none. After 15 antenna diodes a second routing also ended with none.
 The worst slew on a macro address pin is 0.428 ns (``A_ADDR[0]`` of slice 1)
 at the slow corner.
 
-The instruction memory's third attempt placed its cells and built its clock
+Both attempts of the instruction memory on the hand floorplan ran before
+``kmap_act_imem`` was split into three groups of three macros (commit
+07988f2), on one ``kmap_sram_sp`` of nine slices, and no layout of it has run
+on the shipped RTL. The third attempt placed its cells and built its clock
 tree on the hand floorplan, with 1,384 hold buffers, but its global routing
 ended with an overflow of 774 (476 on Metal4, 203 on Metal2), 405 of the 694
 congested places lying between 100 and 200 um from the bottom edge. That is

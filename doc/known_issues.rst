@@ -220,11 +220,21 @@ Targets
        The macros of both memories are now placed by hand
        (``syn/pnr/kmap_pnr_mu_macros.tcl``,
        ``syn/pnr/kmap_pnr_imem_macros.tcl``), with which the memory unit
-       passes. The instruction memory
-       placed its cells and built its clock tree on its hand floorplan, but
-       its global routing overflowed with pins on the right and bottom edges
-       (774) and was still congested with all pins on the right edge when it
-       was stopped for time. The clock gate unit with its stand-in banks
+       passes. No layout of the instruction memory has run on the shipped
+       RTL, whose ``kmap_act_imem`` holds three ``kmap_sram_sp`` groups of
+       three macros each (commit 07988f2). Its placement script keys the nine
+       macros on group and slice and places each by that pair. Its
+       procedures, run in OpenROAD on the macros of the shipped wrapper as
+       Yosys names them (``read_slang`` and ``flatten``, as the flow's
+       synthesis reads it), find nine distinct pairs at commit 6bb175b, and
+       one group of three slices on the memory unit wrapper, with no layout
+       step. Its two attempts on the hand
+       floorplan ran on an older RTL with one ``kmap_sram_sp`` of nine
+       slices (commits 5cc2a99 and 78b985b). There the instruction memory
+       placed its cells and built its clock tree, but its global routing
+       overflowed with pins on the right and bottom edges (774) and was
+       still congested with all pins on the right edge when it was stopped
+       for time. The clock gate unit with its stand-in banks
        passes on its third attempt, the first with the tech LEF tracks, in 7
        minutes on eight cores. The meter and counter unit (43,708 cells,
        laid out whole) global routed without overflow in all three attempts.
@@ -318,10 +328,14 @@ Verification
        predicted from the pass's ``PRS_PACE`` in the active epoch, and a
        register, meter or counter command still pending. Commit slots are not
        told apart, so a commit that changes ``PRS_PACE`` or unit roles under
-       saturation is not covered by that check. The model reads ``ARB`` when
-       the bench writes it, so the tests change the weights only while both
-       inputs are idle, and a decision made during an ``ARB`` write is never
-       checked.
+       saturation is not covered by that check. Only ``egr_arb_write``
+       writes ``ARB`` while headers wait, and the other tests change the
+       weights only while both inputs are idle. Its scoreboard accepts the
+       grant of the old or the new weights for a decision between the
+       write's address handshake and its response. When the design closes
+       the slot of such a decision, neither ``tready`` shows which grant it
+       took, and the scoreboard goes on with that of the new weights, which
+       is right because a closed slot uses no grant.
    * - reset tests of the egress input
      - ``egr_reset`` checks that both ``tready`` stay low in reset and through
        the sweep, but the sources present no ``tvalid`` while ``rst_n`` is

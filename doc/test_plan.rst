@@ -143,6 +143,9 @@ Features
      - ``regs``, ``axil_both``
      - ``kmap_top_cov``: ``c_axil_both``, ``c_axil_write_first``,
        ``c_axil_read_first``
+   * - register bits outside the listed fields read as zero
+     - ``reg_fields``
+     - 
    * - control accesses waiting on owed responses
      - ``axil_owed``
      - ``kmap_top_cov``: ``c_axil_write_owed``, ``c_axil_read_owed``,
@@ -153,8 +156,9 @@ Features
      - ``kmap_top_cov.c_out_stall``, ``kmap_dep_obuf_cov.c_hold``,
        ``kmap_stage_cov.c_held_slot``
    * - egress input and arbitration
-     - ``egr_regs``, ``egr_throughput``, ``egr_saturate``, ``egr_gap``,
-       ``egr_reset``, ``egr_hold``, ``egr_mixed``, ``sparse``
+     - ``egr_regs``, ``egr_throughput``, ``egr_saturate``,
+       ``egr_arb_write``, ``egr_gap``, ``egr_reset``, ``egr_hold``,
+       ``egr_mixed``, ``sparse``
      - ``kmap_arb_cov``: ``c_grant_only_ingress``, ``c_grant_only_egress``,
        ``c_grant_idle_ingress``, ``c_grant_idle_egress``,
        ``c_grant_both_stay``, ``c_grant_both_switch``, ``c_grant_untaken``,
@@ -341,6 +345,17 @@ every control read is compared as in the other top-level tests.
      - both inputs saturated, shares of accepted slots equal to the weights
        over every full round, and no empty slot but an untaken grant or a
        slot withheld for one of the existing reasons
+   * - ``egr_arb_write``
+     - both inputs saturated with one-beat headers at the weights 9 and 1,
+       ``ARB`` written when the ingress input has taken each of 1 to 8
+       grants in a row, lowering its weight to 2 and raising it again, then
+       the egress weight lowered from 15 to 3 after 1, 4, 7, 10 and 13
+       egress grants in a row and raised again, zero weights, a write of the
+       same value and a change of both weights. A grant decided between the
+       write's address handshake and its response may follow the old or the
+       new weights, and every other grant must follow the weights of its
+       own cycle. The test fails unless some decision in a write could go
+       either way
    * - ``egr_gap``
      - a missing second beat and late-beat discard on each input
    * - ``egr_reset``
