@@ -442,26 +442,25 @@ task automatic eg_keep_queued();
 endtask
 
 // grants in a row that one input has taken in the latest open slots
-function automatic int eg_run_of(int input);
+function automatic int eg_run_of(int source);
   int n = 0;
   for (int k = sb.slot_taken.size() - 1; k >= 0; k--) begin
     if (!sb.slot_open[k]) continue;
-    if (sb.slot_taken[k] != input) break;
+    if (sb.slot_taken[k] != source) break;
     n++;
   end
   return n;
 endfunction
 
-task automatic eg_arb_write_at(int input, int run, int arb);
+task automatic eg_arb_write_at(int source, int run, int arb);
   int prior;
-  int cycles = 0;
-  do begin
+  bit found = 0;
+  for (int cycle = 0; cycle < 400 && !found; cycle++) begin
     @(negedge clk);
     eg_keep_queued();
-    cycles++;
-  end while (eg_run_of(input) != run && cycles < 400);
-  check(cycles < 400, $sformatf("no run of %0d grants to input %0d before ARB %04h", run, input, arb
-        ));
+    found = eg_run_of(source) == run;
+  end
+  check(found, $sformatf("no run of %0d grants to input %0d before ARB %04h", run, source, arb));
   void'(km_axil_read(REG_ARB, prior));
   sb.arb_prior = prior;
   drv.wr(REG_ARB, arb, RESP_OKAY);
