@@ -3,14 +3,17 @@
 module kmap_gl_reset_tb;
 
   localparam integer RESET_CYCLES = 8;
-  localparam integer RUN_CYCLES = 64;
+  localparam integer OPEN_LIMIT = 640;
+  localparam integer OPEN_CYCLES = 8;
 
   reg clk;
   reg rst_n;
   integer cycle;
   integer errors;
+  integer open_cycle;
 
   wire s_axis_tready;
+  wire s_axis_egr_tready;
   wire m_axis_tvalid;
   wire [511:0] m_axis_tdata;
   wire [63:0] m_axis_tkeep;
@@ -37,6 +40,7 @@ module kmap_gl_reset_tb;
       .s_axis_tlast     (1'b0),
       .s_axis_tuser     (88'd0),
       .s_axis_egr_tvalid(1'b0),
+      .s_axis_egr_tready(s_axis_egr_tready),
       .s_axis_egr_tdata (512'd0),
       .s_axis_egr_tkeep (64'd0),
       .s_axis_egr_tlast (1'b0),
@@ -69,8 +73,9 @@ module kmap_gl_reset_tb;
       .irq              (irq)
   );
 
-  wire [11:0] control = {
+  wire [12:0] control = {
     s_axis_tready,
+    s_axis_egr_tready,
     m_axis_tvalid,
     irq,
     s_axil_awready,
@@ -90,25 +95,44 @@ module kmap_gl_reset_tb;
 
   // Control outputs are sampled before every rising edge from the second
   // cycle of reset on. No header or request is sent, so no valid may rise.
+  // The inputs open only after the memory sweep, which writes all 512 words
+  // of every memory unit, so the run goes on until an input has opened and
+  // for OPEN_CYCLES after.
   initial begin
     errors = 0;
-    rst_n  = 1'b0;
-    for (cycle = 0; cycle < RESET_CYCLES + RUN_CYCLES; cycle = cycle + 1) begin
+    open_cycle = -1;
+    rst_n = 1'b0;
+    cycle = 0;
+    while (cycle < RESET_CYCLES + OPEN_LIMIT && (open_cycle < 0 || cycle < open_cycle + OPEN_CYCLES)) begin
       if (cycle == RESET_CYCLES) rst_n = 1'b1;
       @(negedge clk);
       if (cycle >= 1) begin
         if (^control === 1'bx) begin
           errors = errors + 1;
           $display("gl_reset: cycle %0d rst_n %b unknown control output %b", cycle, rst_n, control);
-        end else if (m_axis_tvalid || s_axil_bvalid || s_axil_rvalid || (!rst_n && (s_axis_tready || irq))) begin
+        end else if (m_axis_tvalid || s_axil_bvalid || s_axil_rvalid ||
+                     (!rst_n && (s_axis_tready || s_axis_egr_tready || irq))) begin
           errors = errors + 1;
           $display("gl_reset: cycle %0d rst_n %b control output high %b", cycle, rst_n, control);
+        end else if (open_cycle < 0 && (s_axis_tready || s_axis_egr_tready)) begin
+          open_cycle = cycle;
         end
       end
       @(posedge clk);
+      cycle = cycle + 1;
+    end
+
+    if (open_cycle < 0) begin
+      errors = errors + 1;
+      $display("gl_reset: no input open within %0d cycles after reset", OPEN_LIMIT);
     end
     if (errors == 0)
-      $display("gl_reset: PASS, %0d cycles of reset and %0d after", RESET_CYCLES, RUN_CYCLES);
+      $display(
+          "gl_reset: PASS, %0d cycles of reset, inputs open in cycle %0d, %0d cycles in all",
+          RESET_CYCLES,
+          open_cycle,
+          cycle
+      );
     else $display("gl_reset: FAIL, %0d cycles with an unknown or wrong control output", errors);
     $finish;
   end

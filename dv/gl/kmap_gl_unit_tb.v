@@ -7,7 +7,9 @@ module kmap_gl_unit_tb;
   `include "kmap_regs.vh"
 
   localparam integer RESET_CYCLES = 8;
-  localparam integer RUN_CYCLES = 64;
+  localparam integer SWEEP_CYCLES = 512;
+  localparam integer OPEN_LIMIT = 640;
+  localparam integer OPEN_CYCLES = 8;
   localparam integer STAGES = `KMAP_STAGES;
 
   reg clk;
@@ -16,10 +18,12 @@ module kmap_gl_unit_tb;
   integer errors;
   integer index;
   integer data_unknown;
+  integer open_cycle;
+  reg sweep_end;
 
 `ifdef GL_UNIT_CSR
   localparam UNIT = "kmap_csr";
-  localparam integer CONTROL_W = 16;
+  localparam integer CONTROL_W = 17 + 2 * ARB_W;
   localparam integer REQUEST_W = 6;
   localparam integer CLOSED_W = 1;
   localparam integer DATA_W = 32 + 14 + STAGES + 2 + 32 + CMD_TGT_W + CMD_OP_W + 1 + 3 + 3 + CMD_INDEX_W +
@@ -42,6 +46,8 @@ module kmap_gl_unit_tb;
   wire csr_cfg_dep_sel;
   wire [31:0] csr_cfg_wdata;
   wire csr_cfg_copy;
+  wire csr_cfg_pass;
+  wire [2*ARB_W-1:0] csr_arb_weights;
   wire csr_tbl_req;
   wire [CMD_TGT_W-1:0] csr_tbl_tgt;
   wire [CMD_OP_W-1:0] csr_tbl_op;
@@ -91,6 +97,8 @@ module kmap_gl_unit_tb;
       .csr_cfg_dep_sel  (csr_cfg_dep_sel),
       .csr_cfg_wdata    (csr_cfg_wdata),
       .csr_cfg_copy     (csr_cfg_copy),
+      .csr_cfg_pass     (csr_cfg_pass),
+      .csr_arb_weights  (csr_arb_weights),
       .prs_cfg_rdata    (32'd0),
       .prs_cfg_hit      (1'b0),
       .dep_cfg_rdata    (32'd0),
@@ -116,7 +124,7 @@ module kmap_gl_unit_tb;
       .csr_flip_req     (csr_flip_req),
       .csr_sweep_done   (csr_sweep_done),
       .stg_copy_busy    ({STAGES{1'b0}}),
-      .stg_sweep_done   ({STAGES{1'b0}}),
+      .stg_sweep_done   ({STAGES{sweep_end}}),
       .stg_err_sbe      ({(STAGES * 4) {1'b0}}),
       .stg_err_dbe      ({(STAGES * ERR_DBE_W) {1'b0}}),
       .stg_err_loc      ({(STAGES * ERR_LOC_W) {1'b0}})
@@ -134,6 +142,8 @@ module kmap_gl_unit_tb;
     csr_cfg_wr,
     csr_cfg_rd,
     csr_cfg_copy,
+    csr_cfg_pass,
+    csr_arb_weights,
     csr_tbl_req,
     csr_flip_req,
     csr_sweep_done
@@ -142,6 +152,7 @@ module kmap_gl_unit_tb;
     s_axil_bvalid, s_axil_rvalid, csr_cfg_wr, csr_cfg_rd, csr_tbl_req, csr_flip_req
   };
   wire [CLOSED_W-1:0] closed = irq;
+  wire opened = csr_sweep_done;
   wire [DATA_W-1:0] data = {
     s_axil_rdata,
     csr_cfg_addr,
@@ -159,12 +170,13 @@ module kmap_gl_unit_tb;
   };
 `elsif GL_UNIT_PRS
   localparam UNIT = "kmap_prs";
-  localparam integer CONTROL_W = 9;
-  localparam integer REQUEST_W = 6;
-  localparam integer CLOSED_W = 1;
-  localparam integer DATA_W = 32 + STAGING_W + PHV_W + N_HDR + MD_W + 2 * N_ISO_GROUP;
+  localparam integer CONTROL_W = 11;
+  localparam integer REQUEST_W = 7;
+  localparam integer CLOSED_W = 2;
+  localparam integer DATA_W = 32 + STAGING_W + PHV_W + N_HDR + MD_W + 3 * N_ISO_GROUP;
 
   wire s_axis_tready;
+  wire s_axis_egr_tready;
   wire [31:0] prs_cfg_rdata;
   wire prs_cfg_hit;
   wire prs_tbl_ack;
@@ -174,11 +186,13 @@ module kmap_gl_unit_tb;
   wire prs_flip_ack;
   wire prs_epoch;
   wire prs_pkt_in;
+  wire prs_pkt_egr;
   wire prs_vld_o;
   wire [PHV_W-1:0] prs_phv_o;
   wire [N_HDR-1:0] prs_hv_o;
   wire [MD_W-1:0] prs_md_o;
   wire [N_ISO_GROUP-1:0] prs_epochs_o;
+  wire [N_ISO_GROUP-1:0] prs_passes_o;
   wire [N_ISO_GROUP-1:0] prs_reaches_o;
 
   kmap_prs u_unit (
@@ -192,6 +206,7 @@ module kmap_gl_unit_tb;
       .s_axis_tlast     (1'b0),
       .s_axis_tuser     ({IN_TUSER_W{1'b0}}),
       .s_axis_egr_tvalid(1'b0),
+      .s_axis_egr_tready(s_axis_egr_tready),
       .s_axis_egr_tdata ({AXIS_W{1'b0}}),
       .s_axis_egr_tkeep ({AXIS_KEEP_W{1'b0}}),
       .s_axis_egr_tlast (1'b0),
@@ -218,23 +233,26 @@ module kmap_gl_unit_tb;
       .prs_tbl_rdata    (prs_tbl_rdata),
       .prs_tbl_sbe      (prs_tbl_sbe),
       .prs_tbl_dbe      (prs_tbl_dbe),
-      .csr_sweep_done   (1'b0),
+      .csr_sweep_done   (sweep_end),
       .csr_flip_req     (1'b0),
       .stg_roles_diff   (1'b0),
       .stg_bubble_req   (1'b0),
       .prs_flip_ack     (prs_flip_ack),
       .prs_epoch        (prs_epoch),
       .prs_pkt_in       (prs_pkt_in),
+      .prs_pkt_egr      (prs_pkt_egr),
       .prs_vld_o        (prs_vld_o),
       .prs_phv_o        (prs_phv_o),
       .prs_hv_o         (prs_hv_o),
       .prs_md_o         (prs_md_o),
       .prs_epochs_o     (prs_epochs_o),
+      .prs_passes_o     (prs_passes_o),
       .prs_reaches_o    (prs_reaches_o)
   );
 
   wire [CONTROL_W-1:0] control = {
     s_axis_tready,
+    s_axis_egr_tready,
     prs_cfg_hit,
     prs_tbl_ack,
     prs_tbl_sbe,
@@ -242,14 +260,23 @@ module kmap_gl_unit_tb;
     prs_flip_ack,
     prs_epoch,
     prs_pkt_in,
+    prs_pkt_egr,
     prs_vld_o
   };
   wire [REQUEST_W-1:0] request = {
-    prs_tbl_ack, prs_tbl_sbe, prs_tbl_dbe, prs_flip_ack, prs_pkt_in, prs_vld_o
+    prs_tbl_ack, prs_tbl_sbe, prs_tbl_dbe, prs_flip_ack, prs_pkt_in, prs_pkt_egr, prs_vld_o
   };
-  wire [CLOSED_W-1:0] closed = s_axis_tready;
+  wire [CLOSED_W-1:0] closed = {s_axis_tready, s_axis_egr_tready};
+  wire opened = s_axis_tready | s_axis_egr_tready;
   wire [DATA_W-1:0] data = {
-    prs_cfg_rdata, prs_tbl_rdata, prs_phv_o, prs_hv_o, prs_md_o, prs_epochs_o, prs_reaches_o
+    prs_cfg_rdata,
+    prs_tbl_rdata,
+    prs_phv_o,
+    prs_hv_o,
+    prs_md_o,
+    prs_epochs_o,
+    prs_passes_o,
+    prs_reaches_o
   };
 `elsif GL_UNIT_DEP
   localparam UNIT = "kmap_dep";
@@ -273,6 +300,7 @@ module kmap_gl_unit_tb;
       .clk            (clk),
       .rst_n          (rst_n),
       .prs_epoch      (1'b0),
+      .csr_cfg_pass   (1'b0),
       .dep_vld_i      (1'b0),
       .dep_phv_i      ({PHV_W{1'b0}}),
       .dep_hv_i       ({N_HDR{1'b0}}),
@@ -302,19 +330,21 @@ module kmap_gl_unit_tb;
   };
   wire [REQUEST_W-1:0] request = {m_axis_tvalid, dep_pkt_out, dep_pkt_drop};
   wire [CLOSED_W-1:0] closed = 1'b0;
+  wire opened = sweep_end;
   wire [DATA_W-1:0] data = {dep_cfg_rdata, m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tuser};
 `elsif GL_UNIT_STAGE
   localparam UNIT = "kmap_stage";
   localparam integer CONTROL_W = 16;
   localparam integer REQUEST_W = 11;
   localparam integer CLOSED_W = 1;
-  localparam integer DATA_W = PHV_W + N_HDR + MD_W + 2 * N_ISO_GROUP + 32 + STAGING_W + ERR_LOC_W;
+  localparam integer DATA_W = PHV_W + N_HDR + MD_W + 3 * N_ISO_GROUP + 32 + STAGING_W + ERR_LOC_W;
 
   wire stg_vld_o;
   wire [PHV_W-1:0] stg_phv_o;
   wire [N_HDR-1:0] stg_hv_o;
   wire [MD_W-1:0] stg_md_o;
   wire [N_ISO_GROUP-1:0] stg_epochs_o;
+  wire [N_ISO_GROUP-1:0] stg_passes_o;
   wire [N_ISO_GROUP-1:0] stg_reaches_o;
   wire [31:0] stg_cfg_rdata;
   wire stg_cfg_hit;
@@ -336,11 +366,13 @@ module kmap_gl_unit_tb;
       .stg_id        (3'd0),
       .slot_hold_next(1'b0),
       .prs_epoch     (1'b0),
+      .csr_cfg_pass  (1'b0),
       .stg_vld_i     (1'b0),
       .stg_phv_i     ({PHV_W{1'b0}}),
       .stg_hv_i      ({N_HDR{1'b0}}),
       .stg_md_i      ({MD_W{1'b0}}),
       .stg_epochs_i  ({N_ISO_GROUP{1'b0}}),
+      .stg_passes_i  ({N_ISO_GROUP{1'b0}}),
       .stg_reaches_i ({N_ISO_GROUP{1'b0}}),
       .stg_vld_o     (stg_vld_o),
       .stg_phv_o     (stg_phv_o),
@@ -348,6 +380,7 @@ module kmap_gl_unit_tb;
       .stg_md_o      (stg_md_o),
       .csr_cfg_sel   (1'b0),
       .stg_epochs_o  (stg_epochs_o),
+      .stg_passes_o  (stg_passes_o),
       .stg_reaches_o (stg_reaches_o),
       .csr_cfg_wr    (1'b0),
       .csr_cfg_rd    (1'b0),
@@ -394,11 +427,13 @@ module kmap_gl_unit_tb;
     stg_vld_o, stg_tbl_ack, stg_tbl_sbe, stg_tbl_dbe, stg_err_sbe, stg_err_dbe
   };
   wire [CLOSED_W-1:0] closed = 1'b0;
+  wire opened = stg_sweep_done;
   wire [DATA_W-1:0] data = {
     stg_phv_o,
     stg_hv_o,
     stg_md_o,
     stg_epochs_o,
+    stg_passes_o,
     stg_reaches_o,
     stg_cfg_rdata,
     stg_tbl_rdata,
@@ -414,10 +449,18 @@ module kmap_gl_unit_tb;
 
   // Reset is released at a falling edge, because the unit has no reset
   // synchronizer of its own and a release on the rising edge races the flops.
+  // sweep_end stands in for the memory sweep of the stages, which writes one
+  // word of every memory unit per cycle, and drives the sweep inputs of the
+  // control unit and parser. The run ends OPEN_CYCLES after the unit opens
+  // (parser tready, csr_sweep_done or stg_sweep_done) and fails if it has not
+  // opened by OPEN_LIMIT.
   initial begin
     errors = 0;
-    rst_n  = 1'b0;
-    for (cycle = 0; cycle < RESET_CYCLES + RUN_CYCLES; cycle = cycle + 1) begin
+    open_cycle = -1;
+    rst_n = 1'b0;
+    sweep_end = 1'b0;
+    cycle = 0;
+    while (cycle < RESET_CYCLES + OPEN_LIMIT && (open_cycle < 0 || cycle < open_cycle + OPEN_CYCLES)) begin
       @(negedge clk);
       if (cycle >= 1) begin
         if (^control === 1'bx) begin
@@ -428,10 +471,18 @@ module kmap_gl_unit_tb;
           errors = errors + 1;
           $display("gl_reset: %0s cycle %0d rst_n %b control output high %b", UNIT, cycle, rst_n,
                    control);
+        end else if (open_cycle < 0 && opened) begin
+          open_cycle = cycle;
         end
       end
       if (cycle == RESET_CYCLES - 1) rst_n = 1'b1;
+      if (cycle == RESET_CYCLES - 1 + SWEEP_CYCLES) sweep_end = 1'b1;
       @(posedge clk);
+      cycle = cycle + 1;
+    end
+    if (open_cycle < 0) begin
+      errors = errors + 1;
+      $display("gl_reset: %0s not open within %0d cycles after reset", UNIT, OPEN_LIMIT);
     end
 
     // data outputs are reported, not checked
@@ -444,7 +495,11 @@ module kmap_gl_unit_tb;
 
     if (errors == 0)
       $display(
-          "gl_reset: PASS, %0s, %0d cycles of reset and %0d after", UNIT, RESET_CYCLES, RUN_CYCLES
+          "gl_reset: PASS, %0s, %0d cycles of reset, open in cycle %0d, %0d cycles in all",
+          UNIT,
+          RESET_CYCLES,
+          open_cycle,
+          cycle
       );
     else
       $display(
