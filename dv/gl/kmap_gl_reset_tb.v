@@ -114,9 +114,9 @@ module kmap_gl_reset_tb;
                      (!rst_n && (s_axis_tready || s_axis_egr_tready || irq))) begin
           errors = errors + 1;
           $display("gl_reset: cycle %0d rst_n %b control output high %b", cycle, rst_n, control);
-        end else if (open_cycle < 0 && (s_axis_tready || s_axis_egr_tready)) begin
-          open_cycle = cycle;
         end
+        if (open_cycle < 0 && (s_axis_tready === 1'b1 || s_axis_egr_tready === 1'b1))
+          open_cycle = cycle;
       end
       @(posedge clk);
       cycle = cycle + 1;

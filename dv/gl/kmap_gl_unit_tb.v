@@ -471,9 +471,8 @@ module kmap_gl_unit_tb;
           errors = errors + 1;
           $display("gl_reset: %0s cycle %0d rst_n %b control output high %b", UNIT, cycle, rst_n,
                    control);
-        end else if (open_cycle < 0 && opened) begin
-          open_cycle = cycle;
         end
+        if (open_cycle < 0 && opened === 1'b1) open_cycle = cycle;
       end
       if (cycle == RESET_CYCLES - 1) rst_n = 1'b1;
       if (cycle == RESET_CYCLES - 1 + SWEEP_CYCLES) sweep_end = 1'b1;
