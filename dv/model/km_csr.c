@@ -239,11 +239,14 @@ static uint32_t *km_stage_reg(km_stage_regs *regs, int offset, uint32_t *mask)
     case 0x11C:
         return &regs->gw_const[1];
     case 0x120:
-        *mask = 0x1FFFFFu;
+        *mask = 0x3FFFFFu;
         return &regs->def_ctl;
     case 0x124:
         *mask = 0x7F7F7F7Fu;
         return &regs->seq_idx;
+    case 0x128:
+        *mask = 0x7Fu;
+        return &regs->seq_sel;
     case 0x400:
         *mask = 0x1u;
         return &regs->tc_ctrl;
@@ -263,7 +266,7 @@ static uint32_t *km_stage_reg(km_stage_regs *regs, int offset, uint32_t *mask)
     if (offset >= 0x180 && offset <= 0x18C)
         return &regs->def_ad[(offset - 0x180) >> 2];
     if (offset >= 0x300 && offset <= 0x37C) {
-        *mask = 0x1FFFFFu;
+        *mask = 0x3FFFFFu;
         return &regs->act_ctl[(offset - 0x300) >> 2];
     }
     if (offset >= 0x500 && offset < 0x580) {
@@ -326,6 +329,8 @@ static uint32_t *km_seq_copy(km_seq_regs *seq, int offset)
         return &seq->def_ctl;
     case 0x124:
         return &seq->seq_idx;
+    case 0x128:
+        return &seq->seq_sel;
     default:
         break;
     }
@@ -391,6 +396,7 @@ void km_pass_view(const km_program *bank, int pass, km_program *view)
         memcpy(sr->gw_const, seq->gw_const, sizeof(sr->gw_const));
         sr->def_ctl = seq->def_ctl;
         sr->seq_idx = seq->seq_idx;
+        sr->seq_sel = seq->seq_sel;
         memcpy(sr->def_instr, seq->def_instr, sizeof(sr->def_instr));
         memcpy(sr->def_ad, seq->def_ad, sizeof(sr->def_ad));
     }

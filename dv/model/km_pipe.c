@@ -212,8 +212,13 @@ static int km_gw_condition(const km_stage_regs *sr, const uint8_t *phv, int n)
     }
 }
 
+typedef struct {
+    int hash_op;
+    uint32_t hash[2];
+} km_hash_operands;
+
 static uint32_t km_operand_b(int kind, int b, int width, const uint8_t *in, int class_base,
-                             const uint32_t *instr, const uint8_t *ad)
+                             const uint32_t *instr, const uint8_t *ad, const km_hash_operands *hashes)
 {
     uint32_t mask = width == 32 ? 0xFFFFFFFFu : ((1u << width) - 1);
     uint32_t value = 0;
@@ -227,13 +232,15 @@ static uint32_t km_operand_b(int kind, int b, int width, const uint8_t *in, int 
             value = (value << 8) | (b + i < 16 ? ad[b + i] : 0);
         return value;
     case 2:
+        if (hashes->hash_op && ((b >> 1) & 1))
+            return hashes->hash[b & 1] & mask;
         return instr[(b & 1) ? 13 : 12] & mask;
     default:
         return (uint32_t)b & mask;
     }
 }
 
-static void km_execute(const uint32_t *instr, const uint8_t *ad, km_hdr *hdr)
+static void km_execute(const uint32_t *instr, const uint8_t *ad, const km_hash_operands *hashes, km_hdr *hdr)
 {
     uint8_t in[KM_PHV_BYTES];
     int claimed[KM_CONTS];
@@ -263,7 +270,7 @@ static void km_execute(const uint32_t *instr, const uint8_t *ad, km_hdr *hdr)
         class_base = dst & ~31;
         mask = width == 32 ? 0xFFFFFFFFu : ((1u << width) - 1);
         va = km_cont_get(in, class_base + a);
-        vb = km_operand_b(kind, b, width, in, class_base, instr, ad);
+        vb = km_operand_b(kind, b, width, in, class_base, instr, ad, hashes);
         result = km_cont_get(in, dst);
 
         switch (opc) {
@@ -476,6 +483,32 @@ static void km_found_report(int s, km_found_set *set)
     km_error_group(0);
 }
 
+/* bucket mask of the entry's group, zero for an ordinary entry */
+static int km_sel_mask(uint64_t ext)
+{
+    int k = (int)((ext >> 40) & 0xFu);
+
+    if (((ext >> 44) & 3u) == 0)
+        return 0;
+    return (1 << (k > 8 ? 8 : k)) - 1;
+}
+
+static int km_sel_bucket(uint64_t ext, uint32_t hash0, uint32_t hash1, const km_stage_regs *sr, const uint8_t *phv)
+{
+    int cont = (int)(sr->seq_sel & 0x7Fu);
+
+    switch ((int)((ext >> 44) & 3u)) {
+    case 1:
+        return (int)(hash0 & 0xFFu);
+    case 2:
+        return (int)(hash1 & 0xFFu);
+    case 3:
+        return cont < KM_CONTS ? (int)(km_cont_get(phv, cont) & 0xFFu) : 0;
+    default:
+        return 0;
+    }
+}
+
 /* side-effect controls of a client: enable bit and index source position */
 static const int km_client_enable[KM_CLIENTS] = {5, 6, 11, 14};
 static const int km_client_source[KM_CLIENTS] = {7, 9, 12, 15};
@@ -486,13 +519,14 @@ static int km_client_index(int client, int source, uint64_t ext, uint32_t hash0,
     int wide = client <= KM_CLIENT_SFU1;
     uint32_t mask = wide ? 0x7FFu : 0x1FFu;
     int cont = (int)((sr->seq_idx >> (8 * client)) & 0x7Fu);
+    int group = km_sel_mask(ext);
 
     switch (source) {
     case 0:
         if (client == KM_CLIENT_MTR)
             return (int)((ext >> 22) & mask);
         if (client == KM_CLIENT_CNT)
-            return (int)((ext >> 31) & mask);
+            return ((int)((ext >> 31) & mask) & ~group) | (km_sel_bucket(ext, hash0, hash1, sr, phv) & group);
         return (int)((ext >> 11) & mask);
     case 1:
         if (client == KM_CLIENT_SFU0)
@@ -538,6 +572,7 @@ static void km_run_stage(int s, const km_program *prog, km_hdr *hdr, uint32_t *e
     km_found_set found;
     km_result result[KM_CLIENTS];
     km_op_ctx ctx;
+    km_hash_operands hashes;
     uint32_t instr[16];
     uint8_t ad[16];
     uint32_t ctl = sr->def_ctl;
@@ -623,9 +658,10 @@ static void km_run_stage(int s, const km_program *prog, km_hdr *hdr, uint32_t *e
         memset(hit_ad, 0, sizeof(hit_ad));
         if ((ctl >> 4) & 1u) {
             int unit = km_role_unit(sr, winner_ternary ? KM_ROLE_TAD : KM_ROLE_XAD, (pointer >> 9) & 3);
+            int group = km_sel_mask(winner->ext);
             if (unit >= 0) {
                 uint32_t word[KM_MU_WORDS];
-                int row = pointer & 0x1FF;
+                int row = (pointer & 0x1FF & ~group) | (km_sel_bucket(winner->ext, hash0, hash1, sr, in) & group);
                 en[1] |= 1u << unit;
                 check = km_decode_mem(km.mem[s][unit][row], word);
                 km_found_add(&found, check, unit, row, 0);
@@ -696,7 +732,10 @@ static void km_run_stage(int s, const km_program *prog, km_hdr *hdr, uint32_t *e
         hdr->err = 1;
 
     /* vliw, then alu 0, alu 1 and the meter color */
-    km_execute(instr, ad, hdr);
+    hashes.hash_op = (int)(((bad ? sr->def_ctl : ctl) >> 21) & 1u);
+    hashes.hash[0] = hash0;
+    hashes.hash[1] = hash1;
+    km_execute(instr, ad, &hashes, hdr);
     for (client = 0; client < KM_CLIENTS; client++)
         if (result[client].cont >= 0)
             km_cont_set(hdr->phv, result[client].cont, result[client].value);

@@ -141,6 +141,7 @@ typedef struct {
     uint32_t act_ctl[KM_INSTRS];
     uint32_t tlane[3];
     uint32_t seq_idx;
+    uint32_t seq_sel;
     uint32_t tc_ctrl;
     uint32_t sfu_pctl[2][KM_SFU_PROGS];
     uint32_t sfu_pexp[2][KM_SFU_PROGS];
@@ -178,6 +179,7 @@ typedef struct {
     uint32_t gw_const[2];
     uint32_t def_ctl;
     uint32_t seq_idx;
+    uint32_t seq_sel;
     uint32_t def_instr[16];
     uint32_t def_ad[4];
 } km_seq_regs;

@@ -1823,9 +1823,9 @@ static void test_ordered_and_activity(void)
     wr(STAGE(6, 0x680), 0xFFFFFFFFu);
     check_value(rd(STAGE(6, 0x680)), 0x7F7Fu, "MTR_CTL");
     wr(STAGE(6, 0x300), 0xFFFFFFFFu);
-    check_value(rd(STAGE(6, 0x300)), 0x1FFFFFu, "ACT_CTL");
+    check_value(rd(STAGE(6, 0x300)), 0x3FFFFFu, "ACT_CTL");
     wr(STAGE(6, 0x120), 0xFFFFFFFFu);
-    check_value(rd(STAGE(6, 0x120)), 0x1FFFFFu, "SEQ_DEF_CTL");
+    check_value(rd(STAGE(6, 0x120)), 0x3FFFFFu, "SEQ_DEF_CTL");
     check(km_axil_read(STAGE(6, 0x50C), &data) == 2, "SFU gap unmapped");
     check_value(rd(STAGE(6, 0xD70)), 0, "active view before the commit");
     base_parser();
@@ -2284,6 +2284,416 @@ static void test_egress(void)
     wr(0x018, 0);
 }
 
+/* selector groups and hash operands */
+
+static unsigned int sel_seed;
+
+static unsigned int sel_random(void)
+{
+    sel_seed = sel_seed * 1103515245u + 12345u;
+    return sel_seed >> 8;
+}
+
+static unsigned long long sel_imm(int pointer, int counter, int k, int source)
+{
+    return (unsigned long long)pointer | ((unsigned long long)counter << 31) | ((unsigned long long)k << 40) |
+           ((unsigned long long)source << 44);
+}
+
+static int sel_row(int pointer, int k, unsigned int bucket)
+{
+    int mask = (1 << (k > 8 ? 8 : k)) - 1;
+
+    return (pointer & 0x1FF & ~mask) | (int)(bucket & (unsigned int)mask);
+}
+
+/* bucket word tagged with its row and unit in the low 16 bits */
+static unsigned int sel_tag(int unit, int row)
+{
+    return (unsigned int)row | ((unsigned int)unit << 12);
+}
+
+static void sel_bucket(int stage, int unit, int row)
+{
+    unsigned int words[24];
+
+    memset(words, 0, sizeof(words));
+    words[0] = sel_tag(unit, row) | (0xA5u << 16);
+    staging(words, 6);
+    command(CMD(0, 1, 0, stage, unit, row));
+}
+
+static void sel_exact_entry(int stage, int unit, int index, const unsigned char *key, int instr,
+                            unsigned long long imm)
+{
+    unsigned int words[24];
+    int i;
+
+    memset(words, 0, sizeof(words));
+    for (i = 0; i < 16; i++)
+        words[i >> 2] |= (unsigned int)key[i] << (8 * (i & 3));
+    put_field(words, 128, 48, imm);
+    put_field(words, 176, 1, 1);
+    put_field(words, 177, 5, (unsigned long long)instr);
+    staging(words, 6);
+    command(CMD(0, 1, 0, stage, unit, index));
+}
+
+static void sel_key_of(unsigned char *key, unsigned int address)
+{
+    memset(key, 0, 16);
+    key[0] = (unsigned char)address;
+    key[1] = (unsigned char)(address >> 8);
+    key[2] = (unsigned char)(address >> 16);
+    key[3] = (unsigned char)(address >> 24);
+}
+
+static void sel_flip_word(int stage, int unit, int row, unsigned int mask0)
+{
+    unsigned int words[24];
+    int i;
+
+    command(CMD(0, 2, 0, stage, unit, row));
+    for (i = 0; i < 24; i++)
+        words[i] = rd(0x0C0 + 4 * i);
+    words[0] ^= mask0;
+    staging(words, 24);
+    command(CMD(0, 3, 0, stage, unit, row));
+}
+
+static void test_selector_registers(void)
+{
+    km_reset();
+    check_value(rd(STAGE(3, 0x128)), 0, "SEQ_SEL reset");
+    wr(STAGE(3, 0x128), 0xFFFFFFFFu);
+    check_value(rd(STAGE(3, 0x128)), 0x7Fu, "SEQ_SEL keeps cont");
+    wr(STAGE(3, 0x300 + 4 * 31), 0xFFFFFFFFu);
+    check_value(rd(STAGE(3, 0x300 + 4 * 31)), 0x3FFFFFu, "ACT_CTL keeps hash_op");
+    wr(STAGE(3, 0x120), 1u << 21);
+    check_value(rd(STAGE(3, 0x120)), 1u << 21, "SEQ_DEF_CTL keeps hash_op");
+
+    wr(0x018, 1);
+    check_value(rd(STAGE(3, 0x128)), 0, "egress SEQ_SEL reset");
+    wr(STAGE(3, 0x128), 0x42u);
+    wr(STAGE(3, 0x120), 0x5u | (1u << 21));
+    check_value(rd(STAGE(3, 0x128)), 0x42u, "egress SEQ_SEL shadow");
+    check_value(rd(STAGE(3, 0x928)), 0, "egress SEQ_SEL active before the commit");
+    wr(0x018, 0);
+    check_value(rd(STAGE(3, 0x128)), 0x7Fu, "ingress SEQ_SEL untouched by the egress write");
+    check_value(rd(STAGE(3, 0x928)), 0, "ingress SEQ_SEL active before the commit");
+    check_value(rd(STAGE(3, 0x300 + 4 * 31)), 0x3FFFFFu, "ACT_CTL shared by both passes");
+    wr(STAGE(3, 0x128), 0x11u);
+    commit();
+    check_value(rd(STAGE(3, 0x928)), 0x11u, "ingress SEQ_SEL active after the commit");
+    check_value(rd(STAGE(3, 0x128)), 0x11u, "ingress SEQ_SEL copied into the shadow");
+    check_value(rd(STAGE(3, 0xB00 + 4 * 31)), 0x3FFFFFu, "ACT_CTL active after the commit");
+    check_value(rd(STAGE(3, 0x920)), 1u << 21, "ingress SEQ_DEF_CTL active after the commit");
+    wr(0x018, 1);
+    check_value(rd(STAGE(3, 0x928)), 0x42u, "egress SEQ_SEL active after the commit");
+    check_value(rd(STAGE(3, 0x128)), 0x42u, "egress SEQ_SEL copied into the shadow");
+    check_value(rd(STAGE(3, 0x920)), 0x5u | (1u << 21), "egress SEQ_DEF_CTL active after the commit");
+    wr(STAGE(3, 0x128), 0x80u | 0x23u);
+    check_value(rd(STAGE(3, 0x128)), 0x23u, "egress SEQ_SEL shadow rewritten");
+    check_value(rd(STAGE(3, 0x928)), 0x42u, "egress SEQ_SEL active kept");
+    wr(0x018, 0);
+}
+
+/* kind 2 reads a hash only under hash_op and with b[1] set */
+static void test_hash_operand(void)
+{
+    static const int dst_base[3] = {10, 40, 70};
+    unsigned char bytes[64];
+    unsigned char key[16];
+    unsigned int instr[16];
+    unsigned int phv_in[56];
+    unsigned int hv;
+    unsigned int md[5];
+    unsigned int hash[2];
+    char what[96];
+    int trial;
+    int i;
+
+    km_reset();
+    base_parser();
+    sel_seed = 7;
+    wr(STAGE(1, 0x100), 0);
+    wr(STAGE(1, 0x000), 96u | (97u << 8) | (98u << 16) | (99u << 24));
+    wr(STAGE(1, 0x004), 100u | (101u << 8) | (102u << 16) | (103u << 24));
+    wr(STAGE(1, 0x008), 0xFFFFFFFFu);
+    wr(STAGE(1, 0x00C), 0xFFFFFFFFu);
+    wr(STAGE(1, 0x020), 2);
+    wr(STAGE(1, 0x024), 0x600DF00Du);
+    wr(STAGE(1, 0x028), 1);
+    wr(STAGE(1, 0x02C), 0x0BADCAFEu);
+    memcpy(bytes, frame, 64);
+
+    for (trial = 0; trial < 48; trial++) {
+        int hash_op = trial & 1;
+        int b[16];
+        int dst[16];
+
+        memset(instr, 0, sizeof(instr));
+        instr[12] = sel_random() | (sel_random() << 24);
+        instr[13] = sel_random() | (sel_random() << 24);
+        for (i = 0; i < 16; i++) {
+            int w = i % 3;
+            b[i] = (int)(sel_random() & 0x1Fu);
+            if (i < 4)
+                b[i] = (b[i] & ~3) | i;
+            dst[i] = dst_base[w] + i / 3;
+            put_slot(instr, i, opslot(dst[i], 0, 0, 2, b[i]));
+        }
+        write_def_instr(1, instr);
+        wr(STAGE(1, 0x120), (unsigned int)hash_op << 21);
+        commit();
+
+        set_src(bytes, sel_random() | (sel_random() << 16));
+        bytes[31] = (unsigned char)sel_random();
+        km_parse(bytes, 64, 1, 128, 0, 0, phv_in, &hv, md);
+        memset(key, 0, sizeof(key));
+        for (i = 0; i < 8; i++)
+            key[i] = bytes[29 - (i & 3) + 4 * (i >> 2)];
+        hash[0] = crc_key(key, 0x741B8CD7u, 0x600DF00Du);
+        hash[1] = crc_key(key, 0x1EDC6F41u, 0x0BADCAFEu);
+        run(bytes, 128, 0);
+        for (i = 0; i < 16; i++) {
+            unsigned int mask = cond_mask(8 << (i % 3));
+            unsigned int want = (hash_op && (b[i] & 2)) ? hash[b[i] & 1] : instr[12 + (b[i] & 1)];
+            snprintf(what, sizeof(what), "trial %d hash_op %d slot %d b %d", trial, hash_op, i, b[i]);
+            check_value(cont(run_phv, dst[i]), want & mask, what);
+        }
+    }
+}
+
+static void test_selector(void)
+{
+    static const int k_list[] = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 12, 15};
+    unsigned char bytes[64];
+    unsigned char key[16];
+    unsigned char flow[16];
+    unsigned int instr[16];
+    unsigned int count[4];
+    static unsigned int counts[2][512];
+    unsigned int hash0;
+    unsigned int hash1;
+    unsigned int exact_hash0;
+    unsigned int exact_hash1;
+    char what[96];
+    int tern_pointer = 0;
+    int exact_pointer = 0;
+    int tern_k = 0;
+    int exact_k = 0;
+    int exact_counter = 0;
+    int exact_index;
+    int bad_row;
+    int row;
+    int trial;
+    int n;
+    int s;
+    int i;
+
+    km_reset();
+    base_parser();
+    sel_seed = 11;
+
+    /* stage 0: ternary group on a hash, exact table not applied, flow hash h1 into W3 */
+    wr(STAGE(0, 0x100), 1u << 2);
+    wr(STAGE(0, 0x104), 3u << 2);
+    wr(STAGE(0, 0x000), 96u | (97u << 8) | (98u << 16) | (99u << 24));
+    wr(STAGE(0, 0x004), 0xFFFFFFFFu);
+    wr(STAGE(0, 0x008), 0xFFFFFFFFu);
+    wr(STAGE(0, 0x00C), 0xFFFFFFFFu);
+    wr(STAGE(0, 0x020), 1);
+    wr(STAGE(0, 0x024), 0x1234u);
+    wr(STAGE(0, 0x028), 3);
+    wr(STAGE(0, 0x02C), 0x5678u);
+    wr(STAGE(0, 0x010), 100u | (101u << 8) | (102u << 16) | (103u << 24));
+    wr(STAGE(0, 0x014), 0xFFFFFFFFu);
+    wr(STAGE(0, 0x018), 0xFFFFu);
+    wr(STAGE(0, 0x200), (6u << 8) | (6u << 12) | (10u << 20));
+    wr(STAGE(0, 0x300 + 4 * 1), (1u << 4) | (1u << 14) | (1u << 21));
+    memset(instr, 0, sizeof(instr));
+    put_slot(instr, 0, opslot(33, 0, 0, 1, 0));
+    put_slot(instr, 1, opslot(67, 0, 0, 2, 3));
+    write_instr(0, 1, instr);
+
+    /* stage 1: exact group on W3, the default action counts at index 0 and reads h0 */
+    wr(STAGE(1, 0x100), 1u << 1);
+    wr(STAGE(1, 0x104), 1u << 2);
+    wr(STAGE(1, 0x000), 100u | (101u << 8) | (102u << 16) | (103u << 24));
+    wr(STAGE(1, 0x004), 0xFFFFFFFFu);
+    wr(STAGE(1, 0x008), 0xFFFFFFFFu);
+    wr(STAGE(1, 0x00C), 0xFFFFFFFFu);
+    wr(STAGE(1, 0x204), 4);
+    wr(STAGE(1, 0x028), 2);
+    wr(STAGE(1, 0x02C), 0x99u);
+    wr(STAGE(1, 0x128), 67);
+    wr(STAGE(1, 0x200), 1u | (5u << 4) | (5u << 8) | (10u << 12));
+    wr(STAGE(1, 0x300 + 4 * 2), (1u << 4) | (1u << 14));
+    wr(STAGE(1, 0x120), (1u << 14) | (1u << 21));
+    memset(instr, 0, sizeof(instr));
+    put_slot(instr, 0, opslot(34, 0, 0, 1, 0));
+    put_slot(instr, 1, opslot(68, 0, 0, 2, 3));
+    write_instr(1, 2, instr);
+    memset(instr, 0, sizeof(instr));
+    put_slot(instr, 0, opslot(2, 0, 0, 3, 0x1D));
+    put_slot(instr, 1, opslot(68, 0, 0, 2, 2));
+    instr[12] = 0x13572468u;
+    write_def_instr(1, instr);
+    commit();
+
+    sel_key_of(key, 0xC0A800C7u);
+    exact_hash0 = crc_key(key, 0x04C11DB7u, 0);
+    exact_hash1 = crc_key(key, 0x741B8CD7u, 0x99u);
+    exact_index = (int)(exact_hash0 & 0x1FFu);
+    for (row = 0; row < 512; row++) {
+        sel_bucket(0, 3, row);
+        sel_bucket(1, 2, row);
+    }
+
+    /* every k code, hash 0 and hash 1, aligned and unaligned pointers */
+    memcpy(bytes, frame, 64);
+    memset(counts, 0, sizeof(counts));
+    for (trial = 0; trial < 48; trial++) {
+        int tern_source = 1 + (trial & 1);
+        int tern_counter = (int)(sel_random() & 0x1FFu);
+
+        exact_counter = (int)(sel_random() & 0x1FFu);
+
+        tern_k = k_list[trial % 12];
+        exact_k = k_list[(trial * 5 + 3) % 12];
+        tern_pointer = (1 << 9) | (int)(sel_random() & 0x1FFu);
+        exact_pointer = (1 << 9) | (int)(sel_random() & 0x1FFu);
+        if (trial % 3 == 0)
+            tern_pointer &= ~((1 << (tern_k > 8 ? 8 : tern_k)) - 1);
+        tern_entry(0, 0, 1, 0, 0, 0, 0, 1, sel_imm(tern_pointer, tern_counter, tern_k, tern_source));
+        sel_exact_entry(1, 0, exact_index, key, 2, sel_imm(exact_pointer, exact_counter, exact_k, 3));
+        for (n = 0; n < 6; n++) {
+            unsigned int tern_bucket;
+            int tern_row;
+            int exact_row;
+
+            set_src(bytes, sel_random() | (sel_random() << 16));
+            memset(flow, 0, sizeof(flow));
+            for (i = 0; i < 4; i++)
+                flow[i] = bytes[29 - i];
+            hash0 = crc_key(flow, 0x1EDC6F41u, 0x1234u);
+            hash1 = crc_key(flow, 0x814141ABu, 0x5678u);
+            tern_bucket = tern_source == 1 ? hash0 : hash1;
+            tern_row = sel_row(tern_pointer, tern_k, tern_bucket);
+            exact_row = sel_row(exact_pointer, exact_k, hash1);
+            counts[0][sel_row(tern_counter, tern_k, tern_bucket)]++;
+            counts[1][sel_row(exact_counter, exact_k, hash1)]++;
+            run(bytes, 64, 0);
+
+            snprintf(what, sizeof(what), "trial %d k %d pointer 0x%x ternary bucket", trial, tern_k, tern_pointer);
+            check_value(cont(run_phv, 33), sel_tag(3, tern_row), what);
+            check_value(cont(run_phv, 67), hash1, "flow hash h1 written to W3 under hash_op");
+            check_value(run_en[1], (1u << 3) | (1u << 5) | (1u << 8), "ternary bucket reads its own unit");
+            snprintf(what, sizeof(what), "trial %d k %d pointer 0x%x exact bucket", trial, exact_k, exact_pointer);
+            check_value(cont(run_phv, 34), sel_tag(2, exact_row), what);
+            check_value(cont(run_phv, 68), 0, "exact hit without hash_op reads constant 1");
+            check_value(run_en[5], (1u << 2) | (1u << 3) | (1u << 8), "exact bucket reads only unit 2");
+            check_value((run_desc[1] >> 6) & 1u, 0, "no error flag");
+        }
+    }
+    for (s = 0; s < 2; s++)
+        for (i = 0; i < 512; i++) {
+            km_count_peek(s, i, count);
+            if (count[0] != counts[s][i]) {
+                snprintf(what, sizeof(what), "stage %d per-bucket counter %d", s, i);
+                check_value(count[0], counts[s][i], what);
+            }
+        }
+
+    /* double-bit error in the bucket word: the default action runs with its own hash_op */
+    wr(0x204, 0);
+    wr(0x208, 0);
+    set_src(bytes, 0x0A0B0C0Du);
+    memset(flow, 0, sizeof(flow));
+    for (i = 0; i < 4; i++)
+        flow[i] = bytes[29 - i];
+    hash1 = crc_key(flow, 0x814141ABu, 0x5678u);
+    bad_row = sel_row(exact_pointer, exact_k, hash1);
+    sel_flip_word(1, 2, bad_row, 0x3u);
+    km_count_peek(1, sel_row(exact_counter, exact_k, hash1), count);
+    run(bytes, 64, 0);
+    check_value(cont(run_phv, 2), 0x1D, "default action replaces the hit on a bad bucket");
+    check_value(cont(run_phv, 34), 0, "no bucket data after the error");
+    check_value(cont(run_phv, 68), exact_hash0, "default action's hash_op reads h0");
+    check_value((run_desc[1] >> 6) & 1u, 1, "error flag of the bucket word");
+    check_value(rd(0x204), 1, "ERR_DBE of the bucket read");
+    check_value(rd(0x208), 1u | (1u << 2) | (2u << 5) | ((unsigned int)bad_row << 9), "ERR_LOG bucket address");
+    check_value(run_en[5], (1u << 2) | (1u << 3) | (1u << 8), "bad bucket read still enables unit 2 only");
+    {
+        unsigned int after[4];
+        km_count_peek(1, sel_row(exact_counter, exact_k, hash1), after);
+        check_value(after[0], count[0], "no counter update after the error");
+    }
+
+    /* the hit's hash_op does not survive the error */
+    wr(STAGE(1, 0x300 + 4 * 2), (1u << 4) | (1u << 14) | (1u << 21));
+    wr(STAGE(1, 0x120), 1u << 14);
+    commit();
+    run(bytes, 64, 0);
+    check_value(cont(run_phv, 68), 0x13572468u, "default action without hash_op reads constant 0");
+
+    /* a good bucket under the hit's hash_op */
+    for (n = 0x0E; n < 0x100; n++) {
+        set_src(bytes, 0x0A0B0C00u | (unsigned int)n);
+        memset(flow, 0, sizeof(flow));
+        for (i = 0; i < 4; i++)
+            flow[i] = bytes[29 - i];
+        hash1 = crc_key(flow, 0x814141ABu, 0x5678u);
+        if (sel_row(exact_pointer, exact_k, hash1) != bad_row)
+            break;
+    }
+    run(bytes, 64, 0);
+    check_value(cont(run_phv, 34), sel_tag(2, sel_row(exact_pointer, exact_k, hash1)),
+                "good bucket next to the bad one");
+    check_value(cont(run_phv, 68), exact_hash1, "hit's hash_op reads h1 of stage 1");
+    sel_bucket(1, 2, bad_row);
+
+    /* no ad_en: no bucket read, zero action data, the counter still selects */
+    wr(STAGE(1, 0x300 + 4 * 2), 1u << 14);
+    commit();
+    sel_exact_entry(1, 0, exact_index, key, 2, sel_imm((1 << 9) | 0x40, 0x100, 4, 3));
+    km_count_peek(1, 0x100 | (int)(hash1 & 0xFu), count);
+    run(bytes, 64, 0);
+    check_value(cont(run_phv, 34), 0, "no action data without ad_en");
+    check_value(run_en[5], (1u << 3) | (1u << 8), "no bucket read without ad_en");
+    {
+        unsigned int after[4];
+        km_count_peek(1, 0x100 | (int)(hash1 & 0xFu), after);
+        check_value(after[0], count[0] + 1, "per-bucket counter without ad_en");
+    }
+
+    /* a container number above 95 selects bucket 0, a 16-bit container by its low byte */
+    wr(STAGE(1, 0x300 + 4 * 2), 1u << 4);
+    wr(STAGE(1, 0x128), 100);
+    commit();
+    sel_exact_entry(1, 0, exact_index, key, 2, sel_imm((1 << 9) | 0x40, 0, 8, 3));
+    run(bytes, 64, 0);
+    check_value(cont(run_phv, 34), sel_tag(2, 0), "container 100 reads as zero");
+    wr(STAGE(1, 0x128), 33);
+    commit();
+    run(bytes, 64, 0);
+    check_value(cont(run_phv, 34), sel_tag(2, (int)(cont(run_phv, 33) & 0xFFu)),
+                "H1 selects by its low byte");
+
+    /* a miss runs the default action, which never selects */
+    km_count_peek(1, 0, count);
+    bytes[33] = 0xC8;
+    run(bytes, 64, 0);
+    check_value(cont(run_phv, 2), 0x1D, "miss runs the default action");
+    check_value(run_en[5], 1u << 3, "default action reads only the counter");
+    {
+        unsigned int after[4];
+        km_count_peek(1, 0, after);
+        check_value(after[0], count[0] + 1, "default action counts at index 0");
+    }
+}
+
 int main(void)
 {
     km_reset();
@@ -2305,6 +2715,9 @@ int main(void)
     test_rmw_memcmd();
     test_arbiter();
     test_egress();
+    test_selector_registers();
+    test_hash_operand();
+    test_selector();
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
 }
