@@ -754,6 +754,7 @@ package kmap_tb_pkg;
     bit [511:0] instr[8][32];
     bit [7:0] tlane[8][10];
     bit [31:0] seq_idx[8];
+    bit [31:0] seq_sel[8];
     bit [31:0] tc_ctrl[8];
     bit [31:0] sfu_pctl[8][2][4];
     bit [31:0] sfu_pexp[8][2][4];
@@ -777,6 +778,7 @@ package kmap_tb_pkg;
     bit [511:0] e_def_instr[8];
     bit [127:0] e_def_ad[8];
     bit [31:0] e_seq_idx[8];
+    bit [31:0] e_seq_sel[8];
 
     function new();
       prs_start = 0;
@@ -817,6 +819,7 @@ package kmap_tb_pkg;
         end
         for (int j = 0; j < 10; j++) tlane[s][j] = 0;
         seq_idx[s] = 0;
+        seq_sel[s] = 0;
         tc_ctrl[s] = 0;
         mtr_ctl[s] = 0;
         for (int a = 0; a < 2; a++) begin
@@ -848,6 +851,7 @@ package kmap_tb_pkg;
         e_def_instr[s] = '0;
         e_def_ad[s] = '0;
         e_seq_idx[s] = 0;
+        e_seq_sel[s] = 0;
       end
     endfunction
 
@@ -883,6 +887,7 @@ package kmap_tb_pkg;
       p.instr = instr;
       p.tlane = tlane;
       p.seq_idx = seq_idx;
+      p.seq_sel = seq_sel;
       p.tc_ctrl = tc_ctrl;
       p.sfu_pctl = sfu_pctl;
       p.sfu_pexp = sfu_pexp;
@@ -904,6 +909,7 @@ package kmap_tb_pkg;
       p.e_def_instr = e_def_instr;
       p.e_def_ad = e_def_ad;
       p.e_seq_idx = e_seq_idx;
+      p.e_seq_sel = e_seq_sel;
       return p;
     endfunction
 
@@ -946,6 +952,8 @@ package kmap_tb_pkg;
         end
         addr.push_back(b + SEQ_IDX);
         data.push_back(e_seq_idx[s]);
+        addr.push_back(b + SEQ_SEL);
+        data.push_back(e_seq_sel[s]);
       end
     endfunction
 
@@ -1046,6 +1054,8 @@ package kmap_tb_pkg;
         end
         addr.push_back(b + SEQ_IDX);
         data.push_back(seq_idx[s]);
+        addr.push_back(b + SEQ_SEL);
+        data.push_back(seq_sel[s]);
         addr.push_back(b + TC_CTRL);
         data.push_back(tc_ctrl[s]);
         for (int a = 0; a < 2; a++) begin
