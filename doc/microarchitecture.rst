@@ -36,6 +36,7 @@ Hierarchy
          u_gw     kmap_seq_gw     (cycles 0 and 1)
          u_res    kmap_seq_res    (cycles 2 to 5)
          u_req    kmap_seq_req    (side-effect requests)
+         u_sel    kmap_seq_sel    (selector buckets, hash carriage)
        u_act      kmap_act       (instruction memory: kmap_sram_sp)
        u_tc       kmap_tcam
        u_sfu      kmap_sfu       (two kmap_rmw clients)
@@ -195,6 +196,19 @@ Signals between the stage units
      - em, seq
      - 5, 48
      - winning entry's instruction number and immediates (flops)
+   * - ``em_way_addr_c4``
+     - em, seq
+     - 36
+     - way indexes of the header in cycles 4 and 5, whose low bytes are
+       the bucket hashes of an exact group (flops)
+   * - ``tc_bkt_c5``
+     - tc, seq
+     - 8
+     - bucket hash of a ternary group (flops)
+   * - ``act_hash_any_b0``, ``act_hash_any_b1``
+     - act, seq
+     - 1
+     - some ``ACT_CTL[i]`` of epoch bank 0 or 1 has ``hash_op``
    * - ``seq_instr_c5``, ``seq_epoch_c5``
      - seq, act
      - 5, 1
@@ -240,6 +254,11 @@ Signals between the stage units
      - seq, act (``seq_def_ad_c8`` also sfu)
      - 512, 128, 4
      - the default action of the packet's epoch
+   * - ``seq_hop_c8``, ``seq_hash0_c8``, ``seq_hash1_c8``
+     - seq, act
+     - 2, 32, 32
+     - ``hash_op`` of the hit (bit 0) and of the default action (bit 1),
+       and the hashes, for a header that may read a hash operand
 
 ``seq_md_c8`` already carries the next table of a gateway skip and the error
 flag of a way word. ``act`` sets the next table of the action that runs and
@@ -947,8 +966,9 @@ answer with ``<unit>_cfg_rdata`` and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act
        ``stg_phv_i``, ``stg_hv_i``, ``stg_md_i``, ``stg_epochs_i``,
        ``stg_passes_i``, ``stg_reaches_i``, ``csr_cfg_pass``, ``kx_phv_c0``,
        ``kx_hash0_c2``, ``kx_hash1_c2``, ``em_xhit_c5``, ``em_xdbe_c5``,
-       ``em_xinstr_c5``, ``em_xext_c5``, ``tc_hit_c5``, ``tc_instr_c5``,
-       ``tc_ext_c5``, ``act_ctl_c5``
+       ``em_xinstr_c5``, ``em_xext_c5``, ``em_way_addr_c4``, ``tc_hit_c5``,
+       ``tc_instr_c5``, ``tc_ext_c5``, ``tc_bkt_c5``, ``act_ctl_c5``,
+       ``act_hash_any_b0``, ``act_hash_any_b1``
      - ``seq_look_group_c0[27:0]``, ``seq_active_c0``, ``seq_run_c1``,
        ``seq_xapply_c1``, ``seq_epoch_c1``, ``seq_tapply_c1``, ``seq_tepoch_c1``,
        ``seq_xapply_c2``, ``seq_epoch_c2``, ``seq_instr_c5``, ``seq_epoch_c5``,
@@ -959,6 +979,7 @@ answer with ``<unit>_cfg_rdata`` and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act
        ``seq_vld_c8``, ``seq_phv_c8``, ``seq_hv_c8``, ``seq_md_c8``,
        ``seq_run_c8``, ``seq_used_c8[27:0]``, ``seq_hit_c8``, ``seq_ntbl_c8``,
        ``seq_def_instr_c8``, ``seq_def_ad_c8``, ``seq_def_ntbl_c8``,
+       ``seq_hop_c8``, ``seq_hash0_c8``, ``seq_hash1_c8``,
        ``seq_slot_en[3:0]``, ``seq_match_en``, ``seq_imem_en``, ``seq_cfg_en``
    * - ``kmap_em``
      - ``gclk_match``, ``gclk_act``, ``gclk_cfg``, ``slot_hold_next`` (for
@@ -971,7 +992,7 @@ answer with ``<unit>_cfg_rdata`` and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act
        ``rmw_epoch``, ``rmw_men_next``, ``rmw_wen_next``, ``rmw_addr_next``,
        ``rmw_epoch_next``
      - ``em_xhit_c5``, ``em_xdbe_c5``, ``em_xinstr_c5``, ``em_xext_c5``,
-       ``em_ad_c9``, ``em_ad_dbe_c9``, ``em_rmw_word``, ``em_rmw_has_b0``,
+       ``em_way_addr_c4``, ``em_ad_c9``, ``em_ad_dbe_c9``, ``em_rmw_word``, ``em_rmw_has_b0``,
        ``em_rmw_has_b1``, ``em_rmw_unit_b0``, ``em_rmw_unit_b1``,
        ``em_sweep_done``, ``em_roles_diff``, ``em_mem_en[7:0]``,
        ``em_err_sbe[3:0]``, ``em_err_dbe``, ``em_err_loc[12:0]``,
@@ -980,12 +1001,14 @@ answer with ``<unit>_cfg_rdata`` and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act
      - ``gclk_act``, ``gclk_cfg``, ``gclk_imem``, ``gclk_slot10``,
        ``gclk_out``, ``seq_instr_c5``, ``seq_epoch_c5``,
        ``seq_hit_c5``, ``seq_ins_rd_c6``, ``seq_instr_c6``, ``seq_epoch_c6``, the
-       ``seq_*_c8`` group,
+       ``seq_*_c8`` group with ``seq_hop_c8``, ``seq_hash0_c8`` and
+       ``seq_hash1_c8``,
        ``em_ad_c9``, ``em_ad_dbe_c9``, ``sfu_res_vld_c11``,
        ``sfu_res_cont_c11``, ``sfu_res_val_c11``, ``mtr_col_vld_c11``,
        ``mtr_col_cont_c11``, ``mtr_col_c11``, ``sfu_pkt_dbe_c11``,
        ``mtr_pkt_dbe_c11``
-     - ``act_ctl_c5``, ``act_cancel_c9``, ``act_vld_o``, ``act_phv_o``,
+     - ``act_ctl_c5``, ``act_hash_any_b0``, ``act_hash_any_b1``,
+       ``act_cancel_c9``, ``act_vld_o``, ``act_phv_o``,
        ``act_hv_o``, ``act_md_o``, ``act_epochs_o``, ``act_passes_o``,
        ``act_reaches_o``, ``act_sweep_done``, ``act_copy_busy``,
        ``act_mem_en``, ``act_err_sbe``, ``act_err_dbe``,
@@ -993,8 +1016,8 @@ answer with ``<unit>_cfg_rdata`` and ``<unit>_cfg_hit``. ``kmap_em``, ``kmap_act
        ``act_imem_en``, ``act_slot_en[1:0]``
    * - ``kmap_tcam``
      - ``gclk_key``, ``gclk_cfg``, ``kx_tkey_c0``, ``kx_xkey_c1``, ``seq_tapply_c1``,
-       ``seq_tepoch_c1``
-     - ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``, ``tc_mem_en``,
+       ``seq_tepoch_c1``, ``kx_hash0_c2``, ``kx_hash1_c2``
+     - ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``, ``tc_bkt_c5``, ``tc_mem_en``,
        ``tc_wr_go``, ``tc_key_en``, ``tc_ent_en``, ``tc_cfg_en``
    * - ``kmap_sfu``
      - ``gclk_rmw``, ``gclk_cfg``, ``seq_rmw_req_c5[1:0]``,
@@ -1125,6 +1148,11 @@ of them read, is in ``rtl/include/kmap_seq_word.vh``.
        instruction and action data reads of a hit (``seq_ins_rd_c6``,
        ``seq_instr_c6``, ``seq_ad_rd_c6``, ``seq_ad_ptr_c6``,
        ``seq_ad_tern_c6``)
+   * - ``kmap_seq_sel``
+     - ``u_sel``
+     - the bucket numbers and bucketed immediates of both candidates in
+       cycle 5 and the hash carriage of cycles 4 to 8 (see `Selector
+       tables`_)
    * - ``kmap_seq``
      - ``u_seq``
      - ``seq_vld_c6`` to ``seq_md_c8`` with ``seq_epoch_c6``,
@@ -1623,7 +1651,7 @@ Below, ``even`` is ``!slot_phase && !slot_hold``, ``odd`` is
        (|(em_men & ~em_wen) || |em_rd_q || |(rmw_men & ~rmw_wen)))``
    * - 2 ternary key
      - ``tc``: ``tc_look_q``, ``tc_chain_q``, ``tc_key0_q``, ``tc_key1_q``,
-       ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``
+       ``tc_hit_c5``, ``tc_instr_c5``, ``tc_ext_c5``, ``tc_bkt_c5``
      - ``tc_key_en = odd && (seq_tapply_c1 || tc_look_q || tc_hit_c5)``
    * - 3 action engine
      - ``em``: ``em_ad_unit_c7``, ``em_ad_unit_c8``, ``em_ad_addr_c8``,
@@ -1721,6 +1749,11 @@ other cycle, as the stage's OR of the unit answers needs.
        ``act_hv_o``, ``act_md_o``, ``act_epochs_o``, ``act_passes_o``,
        ``act_reaches_o`` (1,958 and 2,042)
      - ``odd && seq_vld_c8``, ``odd && vliw_vld_c10``
+   * - ``seq_sel``
+     - ``g_hash[0]`` to ``g_hash[2]``, ``u_hop_icg``
+     - the hash carriage of cycles 4, 6 and 8 (64 flops each) and its
+       flags (4)
+     - ``seq_hash_load``, ``seq_hop_load`` (see `Selector tables`_)
    * - ``act_vliw``
      - ``u_operand_icg``
      - ``alu_opc_c10``, ``alu_opa_c10``, ``alu_opb_c10`` of every
@@ -2391,9 +2424,13 @@ every bit of the word through a long buffer chain.
    * - 4
      - ``seq_idx_sel_c4``
      - ``SEQ_IDX``
+   * - 3
+     - ``seq_def_hop_c3``
+     - ``SEQ_DEF_CTL.hash_op``
    * - 5
-     - ``seq_def_ctl_c5``, ``seq_tfirst_c5``
-     - ``SEQ_DEF_CTL``, ``SEQ_CTRL.tfirst``
+     - ``seq_def_ctl_c5``, ``seq_tfirst_c5``, ``seq_sel_cont_c5``,
+       ``seq_def_hop_c5``
+     - ``SEQ_DEF_CTL``, ``SEQ_CTRL.tfirst``, ``SEQ_SEL``
    * - 8
      - ``seq_def_instr_c8``, ``seq_def_ad_c8``, ``seq_def_ntbl_c8``
      - ``SEQ_DEF_INSTR``, ``SEQ_DEF_AD``, next-table number of
@@ -2440,3 +2477,160 @@ copies with the model's metadata of every header. ``kmap_csr_sva`` asserts
 that ``csr_cfg_pass`` holds still in a cycle with a configuration strobe
 (``a_pass_steady``) and that every egress count is also a header count
 (``a_pkt_egr_in``).
+
+Selector tables
+---------------
+
+A group entry is resolved like any other entry, and only its action data
+pointer and immediate counter index change. The bucket logic is in
+``kmap_seq_sel`` (``u_sel`` of ``kmap_seq``), which rewrites the immediates of
+both candidate entries before the table priority of ``kmap_seq_res`` picks
+one. The rewritten immediates (``seq_xsel_ext_c5`` for the exact entry,
+``seq_tsel_ext_c5`` for the ternary one) take the place of ``em_xext_c5`` and
+``tc_ext_c5`` at the inputs of ``u_res``, so ``seq_ext_c5``,
+``seq_ad_ptr_c5``, ``seq_ad_ptr_c6`` and the counter index of ``kmap_seq_req``
+follow without change of their own logic. The unit choice from
+``pointer[10:9]``, the read in cycle 6 and the latency are those of an
+ordinary entry.
+
+Bucket number
+~~~~~~~~~~~~~
+
+The bucket number of each candidate is formed in cycle 5 from registers that
+already hold its source, so a program without groups loads no new register
+for it.
+
+.. list-table:: Bucket sources
+   :header-rows: 1
+
+   * - ``sel_src``
+     - exact entry
+     - ternary entry
+   * - 1, 2 (hash)
+     - bits ``[7:0]`` of the way indexes in ``em_way_addr_c4`` of
+       ``kmap_em_way`` (``h0`` in bits ``[7:0]``, ``h1`` in bits
+       ``[16:9]``), which hold the header's hashes for every header that
+       applies the exact table
+     - ``tc_bkt_c5`` of ``kmap_tcam``
+   * - 3 (container)
+     - ``seq_cont_bucket_c5``
+     - ``seq_cont_bucket_c5``
+
+``tc_bkt_c5`` is 8 flops on bank 2. It loads at the end of cycle 3, beside
+``tc_ext_c5``, with the low byte of ``kx_hash0_c2`` or ``kx_hash1_c2`` as the
+winning entry's ``sel_src`` names, and only when the lookup hits an entry with
+a hash source (``tc_bkt_load``). The hashes are still held by ``kx`` in cycle
+3, and a ternary-only stage has no way index registers, so the ternary table
+takes its bucket here.
+
+``seq_cont_bucket_c5`` is the low byte of container ``SEQ_SEL.cont``, read
+from ``seq_phv_c4`` (the vector as the stage received it) through a 96-way
+select, or zero for a number above 95. ``SEQ_SEL`` of the header's epoch and
+pass is field ``SQC_SEL_LO`` of the sequencer word and is selected by the
+metadata of cycle 4 (``seq_sel_cont_c5``).
+
+Bucket address
+~~~~~~~~~~~~~~
+
+Each candidate's mask ``m = ~(8'hFF << k)`` comes from its own ``sel_k``
+field and is zero when its ``sel_src`` is 0. Bits ``[7:0]`` of the pointer
+and of the immediate counter index (``imm[38:31]``) become
+``(field & ~m) | (b & m)``. Bit 8 of both fields and bits ``[10:9]`` of the
+pointer are never masked, so the bucket stays in the aligned group and in the
+unit that the pointer names, and ``em_ad_unit_c5`` does not depend on the
+bucket. The masks and the merge are gates only, with no adder.
+
+The cycle 5 path of the resolution (hit flags, ``SEQ_CTRL.tfirst``,
+``seq_tern_c5``, the 48-bit candidate select and the action data unit) is the
+one of an ordinary entry. The bucket logic runs beside it from flops
+(``em_xext_c5``, ``tc_ext_c5``, ``tc_bkt_c5``, ``em_way_addr_c4``,
+``seq_phv_c4`` and the program banks) and joins it at the candidate select.
+Its longest branch is the container select, about ten gate levels from the
+vector flops. Timing of the changed stage has not been run.
+
+Hash operands
+~~~~~~~~~~~~~
+
+``hash_op`` is bit 21 of ``ACT_CTL[i]`` and of ``SEQ_DEF_CTL``, stored with
+the other control bits (``CTL_USED_W`` is 22). In cycle 9 ``kmap_act_vliw``
+forms ``vliw_hash_op_c9`` from ``seq_hop_c8``: the hit bit when the hit's
+instruction and action data are used, the default bit otherwise. Each
+``kmap_act_opsel`` then reads, for an operand of kind 2 with
+``b[OPB_HASH_SEL]`` set, ``seq_hash0_c8`` or ``seq_hash1_c8`` as
+``b[OPB_HASH_NUM]`` selects, cut to its width. All other operands are
+selected as before.
+
+The hashes are carried from cycle 3 to cycle 9 in ``kmap_seq_sel``, each
+stage of the carriage behind its own ``kmap_icg``:
+
+.. list-table:: Hash carriage
+   :header-rows: 1
+
+   * - register
+     - width
+     - loads at the end of
+     - gate, enable
+   * - ``seq_hash0_c4``, ``seq_hash1_c4``
+     - 64
+     - cycle 3, for a running header of an epoch whose program has
+       ``hash_op`` in any ``ACT_CTL[i]`` (``act_hash_any_b0``,
+       ``act_hash_any_b1`` of ``kmap_act``) or in ``SEQ_DEF_CTL`` of the
+       header's pass
+     - ``g_hash[0].u_icg``, ``seq_hash_load[0]``
+   * - ``seq_hash0_c6``, ``seq_hash1_c6``
+     - 64
+     - cycle 5, for a header with ``seq_hop_c5`` nonzero
+     - ``g_hash[1].u_icg``, ``seq_hash_load[1]``
+   * - ``seq_hash0_c8``, ``seq_hash1_c8``
+     - 64
+     - cycle 7, for a header with ``seq_hop_c6`` nonzero
+     - ``g_hash[2].u_icg``, ``seq_hash_load[2]``
+   * - ``seq_hop_c6``, ``seq_hop_c8``
+     - 2 each
+     - every slot at which the flag or the one before it is nonzero
+     - ``u_hop_icg``, ``seq_hop_load``
+
+``seq_hop_c5`` has two bits: bit 0 is a running hit whose ``act_ctl_c5`` has
+``hash_op``, and bit 1 a running header whose default action has it, because
+that action replaces a hit after a double-bit error in cycle 9. The flags are
+reset and clear themselves in the slot after their header, and the hash
+registers have no reset. Every enable includes ``!slot_hold``. A program
+without ``hash_op`` opens none of the four gates, so the carriage costs a
+stage of the reference zonal program no clock edge. The cycle 4 registers
+load for every running header once the program has a hash operand, because
+the action is not resolved until cycle 5.
+
+Checkers of the selector
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``kmap_seq_sel_sva`` is bound into ``kmap_seq`` and reads the action controls
+of both epochs from ``u_act``. It keeps its own copy of each header's hashes
+and asserts the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - property
+   * - ``a_plain_entry``
+     - a hit on an entry with ``sel_src`` 0 keeps its immediates and pointer
+   * - ``a_group_pointer``, ``a_group_counter``
+     - a group hit keeps bits ``[10:8]`` of the pointer and bit 8 of the
+       counter index, keeps the bits outside ``m`` and has ``b & m`` inside,
+       with ``b`` from its reference hashes or ``SEQ_SEL``
+   * - ``a_group_rest``
+     - no other immediate bit changes
+   * - ``a_pointer_c6``
+     - the registered pointer of cycle 6 is the pointer of cycle 5
+   * - ``a_hash_c4_load``, ``a_hash_c6_load``, ``a_hash_c8_load``
+     - each carriage register holds unless its header's program, or its
+       resolved or default action, has ``hash_op``
+   * - ``a_hop_c8``, ``a_hash_c8_value``
+     - the flags of cycle 8 are those of the header there, and its hashes
+       are the ones that ``kx`` computed for it
+
+``kmap_tcam_sva`` adds ``tc_bkt_c5`` to the bank 2 check and asserts that it
+loads only for a hit on an entry with a hash source, with the low byte of
+that hash (``a_bkt_hold``, ``a_bkt_load``, ``a_bkt_hash0``, ``a_bkt_hash1``).
+Cover points ``c_group_hash0``, ``c_group_hash1``, ``c_group_cont``,
+``c_group_ternary`` and ``c_hash_operand`` mark each use.

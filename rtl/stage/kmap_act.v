@@ -35,6 +35,8 @@ module kmap_act (
     seq_instr_c5,
     seq_epoch_c5,
     act_ctl_c5,
+    act_hash_any_b0,
+    act_hash_any_b1,
     seq_hit_c5,
     seq_ins_rd_c6,
     seq_instr_c6,
@@ -50,6 +52,9 @@ module kmap_act (
     seq_def_instr_c8,
     seq_def_ad_c8,
     seq_def_ntbl_c8,
+    seq_hop_c8,
+    seq_hash0_c8,
+    seq_hash1_c8,
     em_ad_c9,
     em_ad_dbe_c9,
     act_cancel_c9,
@@ -92,6 +97,7 @@ module kmap_act (
   localparam integer ACC_W = N_INSTR * ACTL_W;
   localparam integer CONT_NUM_W = 7;
   localparam integer COLOR_W = 2;
+  localparam integer CRC_W = 32;
 
   localparam [8:0] WORD_ACT_CTL = ACT_CTL[10:2];
 
@@ -111,7 +117,7 @@ module kmap_act (
   input wire csr_cfg_rd;
   input wire [13:0] csr_cfg_addr;
   // verilator lint_off UNUSEDSIGNAL
-  // reserved control bits 31:21
+  // reserved control bits 31:22
   input wire [31:0] csr_cfg_wdata;
   // verilator lint_on UNUSEDSIGNAL
   input wire csr_cfg_copy;
@@ -137,6 +143,8 @@ module kmap_act (
   input wire [INS_AW-1:0] seq_instr_c5;
   input wire seq_epoch_c5;
   output wire [CTL_W-1:0] act_ctl_c5;
+  output reg act_hash_any_b0;
+  output reg act_hash_any_b1;
   input wire seq_hit_c5;
   input wire seq_ins_rd_c6;
   input wire [INS_AW-1:0] seq_instr_c6;
@@ -152,6 +160,9 @@ module kmap_act (
   input wire [INS_W-1:0] seq_def_instr_c8;
   input wire [AD_W-1:0] seq_def_ad_c8;
   input wire [CTL_NTBL_W-1:0] seq_def_ntbl_c8;
+  input wire [1:0] seq_hop_c8;
+  input wire [CRC_W-1:0] seq_hash0_c8;
+  input wire [CRC_W-1:0] seq_hash1_c8;
   input wire [AD_W-1:0] em_ad_c9;
   input wire em_ad_dbe_c9;
   output wire act_cancel_c9;
@@ -235,6 +246,18 @@ module kmap_act (
   assign act_prog_c5 = seq_epoch_c5 ? act_bank1_q : act_bank0_q;
   assign act_ctl_c5  = {{(CTL_W - ACTL_W) {1'b0}}, act_prog_c5[ACTL_W*seq_instr_c5+:ACTL_W]};
 
+  // an action of each epoch reads a hash operand
+  integer hash_instr;
+
+  always @* begin
+    act_hash_any_b0 = 1'b0;
+    act_hash_any_b1 = 1'b0;
+    for (hash_instr = 0; hash_instr < N_INSTR; hash_instr = hash_instr + 1) begin
+      act_hash_any_b0 = act_hash_any_b0 | act_bank0_q[ACTL_W*hash_instr+CTL_HASH_OP];
+      act_hash_any_b1 = act_hash_any_b1 | act_bank1_q[ACTL_W*hash_instr+CTL_HASH_OP];
+    end
+  end
+
   // instruction memory
   wire [INS_W-1:0] imem_word_c9;
   wire imem_dbe_c9;
@@ -296,6 +319,9 @@ module kmap_act (
       .seq_def_instr_c8(seq_def_instr_c8),
       .seq_def_ad_c8   (seq_def_ad_c8),
       .seq_def_ntbl_c8 (seq_def_ntbl_c8),
+      .seq_hop_c8      (seq_hop_c8),
+      .seq_hash0_c8    (seq_hash0_c8),
+      .seq_hash1_c8    (seq_hash1_c8),
       .em_ad_c9        (em_ad_c9),
       .em_ad_dbe_c9    (em_ad_dbe_c9),
       .imem_word_c9    (imem_word_c9),

@@ -5,6 +5,9 @@ module kmap_act_opsel #(
     opsel_ad,
     opsel_const0,
     opsel_const1,
+    opsel_hash_op,
+    opsel_hash0,
+    opsel_hash1,
     opsel_a,
     opsel_kind,
     opsel_b,
@@ -25,6 +28,9 @@ module kmap_act_opsel #(
   input wire [AD_W-1:0] opsel_ad;
   input wire [WIDTH-1:0] opsel_const0;
   input wire [WIDTH-1:0] opsel_const1;
+  input wire opsel_hash_op;
+  input wire [WIDTH-1:0] opsel_hash0;
+  input wire [WIDTH-1:0] opsel_hash1;
   input wire [OPF_SRCA_W-1:0] opsel_a;
   input wire [OPF_KIND_W-1:0] opsel_kind;
   input wire [OPF_SRCB_W-1:0] opsel_b;
@@ -40,9 +46,14 @@ module kmap_act_opsel #(
   always @* begin
     case (opsel_kind)
       KIND_CONT: opsel_opb = opsel_cont[WIDTH*opsel_b+:WIDTH];
-      KIND_AD: opsel_opb = opsel_ad_pad[8*opsel_b+:WIDTH];
-      KIND_CONST: opsel_opb = opsel_b[0] ? opsel_const1 : opsel_const0;
-      default: opsel_opb = {{(WIDTH - OPF_SRCB_W) {1'b0}}, opsel_b};
+      KIND_AD:   opsel_opb = opsel_ad_pad[8*opsel_b+:WIDTH];
+      KIND_CONST:
+      if (opsel_hash_op && opsel_b[OPB_HASH_SEL]) begin
+        opsel_opb = opsel_b[OPB_HASH_NUM] ? opsel_hash1 : opsel_hash0;
+      end else begin
+        opsel_opb = opsel_b[0] ? opsel_const1 : opsel_const0;
+      end
+      default:   opsel_opb = {{(WIDTH - OPF_SRCB_W) {1'b0}}, opsel_b};
     endcase
   end
 

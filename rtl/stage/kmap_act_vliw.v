@@ -18,6 +18,9 @@ module kmap_act_vliw (
     seq_def_instr_c8,
     seq_def_ad_c8,
     seq_def_ntbl_c8,
+    seq_hop_c8,
+    seq_hash0_c8,
+    seq_hash1_c8,
     em_ad_c9,
     em_ad_dbe_c9,
     imem_word_c9,
@@ -51,6 +54,7 @@ module kmap_act_vliw (
   localparam integer AD_W = MU_PAY_W;
   localparam integer CONT_NUM_W = 7;
   localparam integer COLOR_W = 2;
+  localparam integer CRC_W = 32;
 
   input wire clk;
   input wire gclk_act;
@@ -71,6 +75,9 @@ module kmap_act_vliw (
   input wire [INS_W-1:0] seq_def_instr_c8;
   input wire [AD_W-1:0] seq_def_ad_c8;
   input wire [CTL_NTBL_W-1:0] seq_def_ntbl_c8;
+  input wire [1:0] seq_hop_c8;
+  input wire [CRC_W-1:0] seq_hash0_c8;
+  input wire [CRC_W-1:0] seq_hash1_c8;
   input wire [AD_W-1:0] em_ad_c9;
   input wire em_ad_dbe_c9;
   input wire [INS_W-1:0] imem_word_c9;
@@ -101,6 +108,7 @@ module kmap_act_vliw (
   wire [INS_W-1:0] vliw_ins_c9;
   wire [AD_W-1:0] vliw_ad_c9;
   wire [CTL_NTBL_W-1:0] vliw_ntbl_c9;
+  wire vliw_hash_op_c9;
 
   assign vliw_run_c9 = seq_vld_c8 & seq_run_c8;
   assign vliw_subst_c9 = seq_hit_c8 & (imem_dbe_c9 | em_ad_dbe_c9);
@@ -108,6 +116,7 @@ module kmap_act_vliw (
   assign vliw_ins_c9 = vliw_use_hit_c9 ? imem_word_c9 : seq_def_instr_c8;
   assign vliw_ad_c9 = vliw_use_hit_c9 ? em_ad_c9 : seq_def_ad_c8;
   assign vliw_ntbl_c9 = vliw_use_hit_c9 ? seq_ntbl_c8 : seq_def_ntbl_c8;
+  assign vliw_hash_op_c9 = vliw_use_hit_c9 ? seq_hop_c8[0] : seq_hop_c8[1];
 
   // the stateful, meter and counter operations of a replaced hit write their words back unchanged
   assign act_cancel_c9 = vliw_run_c9 & vliw_subst_c9;
@@ -188,43 +197,52 @@ module kmap_act_vliw (
       kmap_act_opsel #(
           .WIDTH(8)
       ) u_op8 (
-          .opsel_cont  (vliw_cont_c9[PHV_B_LO+:N_CONT_CLASS*8]),
-          .opsel_ad    (vliw_ad_c9),
-          .opsel_const0(vliw_const0_c9[7:0]),
-          .opsel_const1(vliw_const1_c9[7:0]),
-          .opsel_a     (op[OPF_SRCA_LO+:OPF_SRCA_W]),
-          .opsel_kind  (op[OPF_KIND_LO+:OPF_KIND_W]),
-          .opsel_b     (op[OPF_SRCB_LO+:OPF_SRCB_W]),
-          .opsel_opa   (vliw_opa8_c9[8*slot+:8]),
-          .opsel_opb   (vliw_opb8_c9[8*slot+:8])
+          .opsel_cont   (vliw_cont_c9[PHV_B_LO+:N_CONT_CLASS*8]),
+          .opsel_ad     (vliw_ad_c9),
+          .opsel_const0 (vliw_const0_c9[7:0]),
+          .opsel_const1 (vliw_const1_c9[7:0]),
+          .opsel_hash_op(vliw_hash_op_c9),
+          .opsel_hash0  (seq_hash0_c8[7:0]),
+          .opsel_hash1  (seq_hash1_c8[7:0]),
+          .opsel_a      (op[OPF_SRCA_LO+:OPF_SRCA_W]),
+          .opsel_kind   (op[OPF_KIND_LO+:OPF_KIND_W]),
+          .opsel_b      (op[OPF_SRCB_LO+:OPF_SRCB_W]),
+          .opsel_opa    (vliw_opa8_c9[8*slot+:8]),
+          .opsel_opb    (vliw_opb8_c9[8*slot+:8])
       );
 
       kmap_act_opsel #(
           .WIDTH(16)
       ) u_op16 (
-          .opsel_cont  (vliw_cont_c9[PHV_H_LO+:N_CONT_CLASS*16]),
-          .opsel_ad    (vliw_ad_c9),
-          .opsel_const0(vliw_const0_c9[15:0]),
-          .opsel_const1(vliw_const1_c9[15:0]),
-          .opsel_a     (op[OPF_SRCA_LO+:OPF_SRCA_W]),
-          .opsel_kind  (op[OPF_KIND_LO+:OPF_KIND_W]),
-          .opsel_b     (op[OPF_SRCB_LO+:OPF_SRCB_W]),
-          .opsel_opa   (vliw_opa16_c9[16*slot+:16]),
-          .opsel_opb   (vliw_opb16_c9[16*slot+:16])
+          .opsel_cont   (vliw_cont_c9[PHV_H_LO+:N_CONT_CLASS*16]),
+          .opsel_ad     (vliw_ad_c9),
+          .opsel_const0 (vliw_const0_c9[15:0]),
+          .opsel_const1 (vliw_const1_c9[15:0]),
+          .opsel_hash_op(vliw_hash_op_c9),
+          .opsel_hash0  (seq_hash0_c8[15:0]),
+          .opsel_hash1  (seq_hash1_c8[15:0]),
+          .opsel_a      (op[OPF_SRCA_LO+:OPF_SRCA_W]),
+          .opsel_kind   (op[OPF_KIND_LO+:OPF_KIND_W]),
+          .opsel_b      (op[OPF_SRCB_LO+:OPF_SRCB_W]),
+          .opsel_opa    (vliw_opa16_c9[16*slot+:16]),
+          .opsel_opb    (vliw_opb16_c9[16*slot+:16])
       );
 
       kmap_act_opsel #(
           .WIDTH(32)
       ) u_op32 (
-          .opsel_cont  (vliw_cont_c9[PHV_W_LO+:N_CONT_CLASS*32]),
-          .opsel_ad    (vliw_ad_c9),
-          .opsel_const0(vliw_const0_c9),
-          .opsel_const1(vliw_const1_c9),
-          .opsel_a     (op[OPF_SRCA_LO+:OPF_SRCA_W]),
-          .opsel_kind  (op[OPF_KIND_LO+:OPF_KIND_W]),
-          .opsel_b     (op[OPF_SRCB_LO+:OPF_SRCB_W]),
-          .opsel_opa   (vliw_opa32_c9[32*slot+:32]),
-          .opsel_opb   (vliw_opb32_c9[32*slot+:32])
+          .opsel_cont   (vliw_cont_c9[PHV_W_LO+:N_CONT_CLASS*32]),
+          .opsel_ad     (vliw_ad_c9),
+          .opsel_const0 (vliw_const0_c9),
+          .opsel_const1 (vliw_const1_c9),
+          .opsel_hash_op(vliw_hash_op_c9),
+          .opsel_hash0  (seq_hash0_c8),
+          .opsel_hash1  (seq_hash1_c8),
+          .opsel_a      (op[OPF_SRCA_LO+:OPF_SRCA_W]),
+          .opsel_kind   (op[OPF_KIND_LO+:OPF_KIND_W]),
+          .opsel_b      (op[OPF_SRCB_LO+:OPF_SRCB_W]),
+          .opsel_opa    (vliw_opa32_c9[32*slot+:32]),
+          .opsel_opb    (vliw_opb32_c9[32*slot+:32])
       );
     end
   endgenerate

@@ -60,6 +60,7 @@ module kmap_em (
     em_xdbe_c5,
     em_xinstr_c5,
     em_xext_c5,
+    em_way_addr_c4,
     em_ad_c9,
     em_ad_dbe_c9,
     em_rmw_word,
@@ -151,6 +152,7 @@ module kmap_em (
   output wire em_xdbe_c5;
   output wire [INSTR_W-1:0] em_xinstr_c5;
   output wire [MU_EXT_W-1:0] em_xext_c5;
+  output wire [N_WAY*MU_AW-1:0] em_way_addr_c4;
   output wire [MU_PAY_W-1:0] em_ad_c9;
   output wire em_ad_dbe_c9;
   output wire [N_RMW*MU_W-1:0] em_rmw_word;
@@ -380,7 +382,6 @@ module kmap_em (
   wire em_look_c3;
   wire em_look_c4;
   wire [N_WAY*N_UNIT-1:0] em_ways_c4;
-  wire [N_WAY*MU_AW-1:0] em_way_addr_c4;
   wire [N_WAY-1:0] em_way_sbe_c4;
   wire [N_WAY-1:0] em_way_dbe_c4;
 

@@ -45,13 +45,17 @@ module kmap_seq (
     em_xdbe_c5,
     em_xinstr_c5,
     em_xext_c5,
+    em_way_addr_c4,
     tc_hit_c5,
     tc_instr_c5,
     tc_ext_c5,
+    tc_bkt_c5,
     seq_instr_c5,
     seq_epoch_c5,
     seq_hit_c5,
     act_ctl_c5,
+    act_hash_any_b0,
+    act_hash_any_b1,
     seq_ad_rd_c5,
     seq_ad_ptr_c5,
     seq_ad_tern_c5,
@@ -77,6 +81,9 @@ module kmap_seq (
     seq_def_instr_c8,
     seq_def_ad_c8,
     seq_def_ntbl_c8,
+    seq_hop_c8,
+    seq_hash0_c8,
+    seq_hash1_c8,
     seq_slot_en,
     seq_match_en,
     seq_imem_en
@@ -136,13 +143,17 @@ module kmap_seq (
   input wire em_xdbe_c5;
   input wire [4:0] em_xinstr_c5;
   input wire [MU_EXT_W-1:0] em_xext_c5;
+  input wire [4*MU_AW-1:0] em_way_addr_c4;
   input wire [MU_EXT_W-1:0] tc_ext_c5;
+  input wire [SEL_B_W-1:0] tc_bkt_c5;
   input wire tc_hit_c5;
   input wire [4:0] tc_instr_c5;
   output wire [4:0] seq_instr_c5;
   output wire seq_epoch_c5;
   output wire seq_hit_c5;
   input wire [CTL_W-1:0] act_ctl_c5;
+  input wire act_hash_any_b0;
+  input wire act_hash_any_b1;
   output wire seq_ad_rd_c5;
   output wire [EXT_AD_W-1:0] seq_ad_ptr_c5;
   output wire seq_ad_tern_c5;
@@ -168,6 +179,9 @@ module kmap_seq (
   output wire [INS_W-1:0] seq_def_instr_c8;
   output wire [AD_W-1:0] seq_def_ad_c8;
   output wire [CTL_NTBL_W-1:0] seq_def_ntbl_c8;
+  output wire [1:0] seq_hop_c8;
+  output wire [CRC_W-1:0] seq_hash0_c8;
+  output wire [CRC_W-1:0] seq_hash1_c8;
   output wire [N_SEQ_SLOT-1:0] seq_slot_en;
   output wire seq_match_en;
   output wire seq_imem_en;
@@ -198,6 +212,8 @@ module kmap_seq (
   wire [RMW_IDX_W-1:0] seq_hash_idx1_c4;
   wire [N_RMW*RMW_IDX_W-1:0] seq_cont_idx_c5;
   wire seq_tern_c5;
+  wire [MU_EXT_W-1:0] seq_xsel_ext_c5;
+  wire [MU_EXT_W-1:0] seq_tsel_ext_c5;
   wire [MU_EXT_W-1:0] seq_ext_c5;
   wire [CTL_USED_W-1:0] seq_ctl_c5;
   wire [CTL_NTBL_W-1:0] seq_ntbl_c5;
@@ -218,6 +234,17 @@ module kmap_seq (
   wire [MD_W-1:0] seq_md_c4;
   wire seq_xwin_c5;
   wire seq_twin_c5;
+  wire [CONT_NUM_W-1:0] seq_sel_cont_c5;
+  wire [SEL_B_W-1:0] seq_cont_bucket_c5;
+  wire [SEL_B_W-1:0] seq_xbucket_c5;
+  wire [SEL_B_W-1:0] seq_tbucket_c5;
+  wire [2:0] seq_hash_load;
+  wire [1:0] seq_hop_c5;
+  wire [1:0] seq_hop_c6;
+  wire [CRC_W-1:0] seq_hash0_c4;
+  wire [CRC_W-1:0] seq_hash1_c4;
+  wire [CRC_W-1:0] seq_hash0_c6;
+  wire [CRC_W-1:0] seq_hash1_c6;
   // verilator lint_on UNUSEDSIGNAL
 
   kmap_seq_prog u_prog (
@@ -319,10 +346,10 @@ module kmap_seq (
       .em_xhit_c5(em_xhit_c5),
       .em_xdbe_c5(em_xdbe_c5),
       .em_xinstr_c5(em_xinstr_c5),
-      .em_xext_c5(em_xext_c5),
+      .em_xext_c5(seq_xsel_ext_c5),
       .tc_hit_c5(tc_hit_c5),
       .tc_instr_c5(tc_instr_c5),
-      .tc_ext_c5(tc_ext_c5),
+      .tc_ext_c5(seq_tsel_ext_c5),
       .act_ctl_c5(act_ctl_c5),
       .seq_vld_c2(seq_vld_c2),
       .seq_run_c2(seq_run_c2),
@@ -348,6 +375,46 @@ module kmap_seq (
       .seq_ctl_c5(seq_ctl_c5),
       .seq_ntbl_c5(seq_ntbl_c5),
       .seq_md_c5(seq_md_c5)
+  );
+
+  // selector buckets and hash carriage
+  kmap_seq_sel u_sel (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_slot_end      (seq_slot_end),
+      .seq_bank0_q       (seq_bank0_q),
+      .seq_bank1_q       (seq_bank1_q),
+      .act_hash_any_b0   (act_hash_any_b0),
+      .act_hash_any_b1   (act_hash_any_b1),
+      .seq_run_c2        (seq_run_c2),
+      .seq_md_c2         (seq_md_c2),
+      .kx_hash0_c2       (kx_hash0_c2),
+      .kx_hash1_c2       (kx_hash1_c2),
+      .seq_run_c4        (seq_run_c4),
+      .seq_md_c4         (seq_md_c4),
+      .seq_phv_c4        (seq_phv_c4),
+      .em_way_addr_c4    (em_way_addr_c4),
+      .em_xext_c5        (em_xext_c5),
+      .tc_bkt_c5         (tc_bkt_c5),
+      .tc_ext_c5         (tc_ext_c5),
+      .seq_hit_c5        (seq_hit_c5),
+      .act_ctl_c5        (act_ctl_c5),
+      .seq_sel_cont_c5   (seq_sel_cont_c5),
+      .seq_cont_bucket_c5(seq_cont_bucket_c5),
+      .seq_xbucket_c5    (seq_xbucket_c5),
+      .seq_tbucket_c5    (seq_tbucket_c5),
+      .seq_xsel_ext_c5   (seq_xsel_ext_c5),
+      .seq_tsel_ext_c5   (seq_tsel_ext_c5),
+      .seq_hash_load     (seq_hash_load),
+      .seq_hop_c5        (seq_hop_c5),
+      .seq_hop_c6        (seq_hop_c6),
+      .seq_hop_c8        (seq_hop_c8),
+      .seq_hash0_c4      (seq_hash0_c4),
+      .seq_hash1_c4      (seq_hash1_c4),
+      .seq_hash0_c6      (seq_hash0_c6),
+      .seq_hash1_c6      (seq_hash1_c6),
+      .seq_hash0_c8      (seq_hash0_c8),
+      .seq_hash1_c8      (seq_hash1_c8)
   );
 
   // requests, cycles 5 and 6

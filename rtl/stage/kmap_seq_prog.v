@@ -38,6 +38,7 @@ module kmap_seq_prog (
   localparam [8:0] WORD_DEF_INSTR = SEQ_DEF_INSTR[10:2];
   localparam [8:0] WORD_DEF_AD = SEQ_DEF_AD[10:2];
   localparam [8:0] WORD_IDX = SEQ_IDX[10:2];
+  localparam [8:0] WORD_SEL = SEQ_SEL[10:2];
 
   // SEQ_CTRL resets to bypass in both banks
   localparam [SQC_W-1:0] SEQ_RESET = {{(SQC_W - 1) {1'b0}}, 1'b1} << (SQC_CTRL_LO + SEQC_BYPASS);
@@ -116,6 +117,9 @@ module kmap_seq_prog (
         csr_cfg_wdata[IDXC_SFU1_LO+:CONT_NUM_W],
         csr_cfg_wdata[IDXC_SFU0_LO+:CONT_NUM_W]
       };
+    end else if (seq_cfg_word == WORD_SEL) begin
+      seq_cfg_value[SELC_CONT_LO+:CONT_NUM_W] = seq_cfg_bank[SQC_SEL_LO+:CONT_NUM_W];
+      seq_shadow_next[SQC_SEL_LO+:CONT_NUM_W] = csr_cfg_wdata[SELC_CONT_LO+:CONT_NUM_W];
     end else if (seq_cfg_word[8:4] == WORD_DEF_INSTR[8:4]) begin
       seq_cfg_value = seq_cfg_bank[SQC_DEFINS_LO+32*seq_cfg_word[3:0]+:32];
       seq_shadow_next[SQC_DEFINS_LO+32*seq_cfg_word[3:0]+:32] = csr_cfg_wdata;

@@ -165,6 +165,7 @@ module kmap_stage (
   wire em_xdbe_c5;
   wire [INSTR_W-1:0] em_xinstr_c5;
   wire [MU_EXT_W-1:0] em_xext_c5;
+  wire [4*MU_AW-1:0] em_way_addr_c4;
 
   // ternary path
   wire [XKEY_W-1:0] kx_xkey_c1;
@@ -174,6 +175,7 @@ module kmap_stage (
   wire tc_hit_c5;
   wire [INSTR_W-1:0] tc_instr_c5;
   wire [MU_EXT_W-1:0] tc_ext_c5;
+  wire [SEL_B_W-1:0] tc_bkt_c5;
   wire [N_TBLK-1:0] tc_mem_en;
   wire tc_wr_go;
   wire tc_key_en;
@@ -184,6 +186,8 @@ module kmap_stage (
   wire seq_epoch_c5;
   wire seq_hit_c5;
   wire [CTL_W-1:0] act_ctl_c5;
+  wire act_hash_any_b0;
+  wire act_hash_any_b1;
   wire seq_ad_rd_c5;
   wire [EXT_AD_W-1:0] seq_ad_ptr_c5;
   wire seq_ad_tern_c5;
@@ -277,6 +281,9 @@ module kmap_stage (
   wire [INS_W-1:0] seq_def_instr_c8;
   wire [MU_PAY_W-1:0] seq_def_ad_c8;
   wire [CTL_NTBL_W-1:0] seq_def_ntbl_c8;
+  wire [1:0] seq_hop_c8;
+  wire [CRC_W-1:0] seq_hash0_c8;
+  wire [CRC_W-1:0] seq_hash1_c8;
 
   // stage status
   wire em_sweep_done;
@@ -471,6 +478,7 @@ module kmap_stage (
       .em_xdbe_c5    (em_xdbe_c5),
       .em_xinstr_c5  (em_xinstr_c5),
       .em_xext_c5    (em_xext_c5),
+      .em_way_addr_c4(em_way_addr_c4),
       .em_ad_c9      (em_ad_c9),
       .em_ad_dbe_c9  (em_ad_dbe_c9),
       .em_rmw_word   (em_rmw_word),
@@ -535,13 +543,17 @@ module kmap_stage (
       .em_xdbe_c5       (em_xdbe_c5),
       .em_xinstr_c5     (em_xinstr_c5),
       .em_xext_c5       (em_xext_c5),
+      .em_way_addr_c4   (em_way_addr_c4),
       .tc_hit_c5        (tc_hit_c5),
       .tc_instr_c5      (tc_instr_c5),
       .tc_ext_c5        (tc_ext_c5),
+      .tc_bkt_c5        (tc_bkt_c5),
       .seq_instr_c5     (seq_instr_c5),
       .seq_epoch_c5     (seq_epoch_c5),
       .seq_hit_c5       (seq_hit_c5),
       .act_ctl_c5       (act_ctl_c5),
+      .act_hash_any_b0  (act_hash_any_b0),
+      .act_hash_any_b1  (act_hash_any_b1),
       .seq_ad_rd_c5     (seq_ad_rd_c5),
       .seq_ad_ptr_c5    (seq_ad_ptr_c5),
       .seq_ad_tern_c5   (seq_ad_tern_c5),
@@ -567,6 +579,9 @@ module kmap_stage (
       .seq_def_instr_c8 (seq_def_instr_c8),
       .seq_def_ad_c8    (seq_def_ad_c8),
       .seq_def_ntbl_c8  (seq_def_ntbl_c8),
+      .seq_hop_c8       (seq_hop_c8),
+      .seq_hash0_c8     (seq_hash0_c8),
+      .seq_hash1_c8     (seq_hash1_c8),
       .seq_slot_en      (seq_slot_en),
       .seq_match_en     (seq_match_en),
       .seq_imem_en      (seq_imem_en)
@@ -610,6 +625,8 @@ module kmap_stage (
       .seq_epoch_c5    (seq_epoch_c5),
       .seq_hit_c5      (seq_hit_c5),
       .act_ctl_c5      (act_ctl_c5),
+      .act_hash_any_b0 (act_hash_any_b0),
+      .act_hash_any_b1 (act_hash_any_b1),
       .seq_ins_rd_c6   (seq_ins_rd_c6),
       .seq_instr_c6    (seq_instr_c6),
       .seq_epoch_c6    (seq_epoch_c6),
@@ -624,6 +641,9 @@ module kmap_stage (
       .seq_def_instr_c8(seq_def_instr_c8),
       .seq_def_ad_c8   (seq_def_ad_c8),
       .seq_def_ntbl_c8 (seq_def_ntbl_c8),
+      .seq_hop_c8      (seq_hop_c8),
+      .seq_hash0_c8    (seq_hash0_c8),
+      .seq_hash1_c8    (seq_hash1_c8),
       .em_ad_c9        (em_ad_c9),
       .em_ad_dbe_c9    (em_ad_dbe_c9),
       .act_cancel_c9   (act_cancel_c9),
@@ -686,9 +706,12 @@ module kmap_stage (
       .kx_xkey_c1(kx_xkey_c1),
       .seq_tapply_c1(seq_tapply_c1),
       .seq_tepoch_c1(seq_tepoch_c1),
+      .kx_hash0_c2(kx_hash0_c2),
+      .kx_hash1_c2(kx_hash1_c2),
       .tc_hit_c5(tc_hit_c5),
       .tc_instr_c5(tc_instr_c5),
       .tc_ext_c5(tc_ext_c5),
+      .tc_bkt_c5(tc_bkt_c5),
       .tc_mem_en(tc_mem_en),
       .tc_wr_go(tc_wr_go),
       .tc_key_en(tc_key_en),

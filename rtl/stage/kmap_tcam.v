@@ -35,9 +35,12 @@ module kmap_tcam #(
     kx_xkey_c1,
     seq_tapply_c1,
     seq_tepoch_c1,
+    kx_hash0_c2,
+    kx_hash1_c2,
     tc_hit_c5,
     tc_instr_c5,
     tc_ext_c5,
+    tc_bkt_c5,
     tc_mem_en,
     tc_wr_go,
     tc_key_en,
@@ -51,6 +54,7 @@ module kmap_tcam #(
   // verilator lint_on UNUSEDPARAM
 
   localparam integer INSTR_W = 5;
+  localparam integer CRC_W = 32;
   localparam integer RES_W = INSTR_W + MU_EXT_W;
   localparam integer AW = $clog2(DEPTH);
   localparam integer N_ENT = N_TBLK * DEPTH;
@@ -107,9 +111,15 @@ module kmap_tcam #(
   // verilator lint_on UNUSEDSIGNAL
   input wire seq_tapply_c1;
   input wire seq_tepoch_c1;
+  // verilator lint_off UNUSEDSIGNAL
+  // a bucket number takes the low bits of a hash
+  input wire [CRC_W-1:0] kx_hash0_c2;
+  input wire [CRC_W-1:0] kx_hash1_c2;
+  // verilator lint_on UNUSEDSIGNAL
   output reg tc_hit_c5;
   output reg [INSTR_W-1:0] tc_instr_c5;
   output reg [MU_EXT_W-1:0] tc_ext_c5;
+  output reg [SEL_B_W-1:0] tc_bkt_c5;
   output wire [N_TBLK-1:0] tc_mem_en;
   output wire tc_wr_go;
   output wire tc_key_en;
@@ -422,6 +432,22 @@ module kmap_tcam #(
     if (tc_sel_load) begin
       tc_instr_c5 <= tc_win_c3[INSTR_W-1:0];
       tc_ext_c5   <= tc_win_c3[INSTR_W+:MU_EXT_W];
+    end
+  end
+
+  // The bucket number of a winning group entry on a hash is taken here,
+  // while kx still holds the hashes, and only for such an entry.
+  wire [EXT_SEL_SRC_W-1:0] tc_win_src_c3;
+  wire tc_bkt_load;
+
+  assign tc_win_src_c3 = tc_win_c3[INSTR_W+EXT_SEL_SRC_LO+:EXT_SEL_SRC_W];
+  assign tc_bkt_load = tc_sel_load & tc_node_vld_c3[1] &
+      (tc_win_src_c3 == SELS_HASH0 || tc_win_src_c3 == SELS_HASH1);
+
+  always @(posedge gclk_key) begin
+    if (tc_bkt_load) begin
+      tc_bkt_c5 <= tc_win_src_c3 == SELS_HASH1 ? kx_hash1_c2[SEL_B_W-1:0] :
+          kx_hash0_c2[SEL_B_W-1:0];
     end
   end
 

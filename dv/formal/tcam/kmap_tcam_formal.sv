@@ -83,6 +83,7 @@ module kmap_tcam_formal (
   logic tc_ent_en;
   // verilator lint_off UNUSEDSIGNAL
   logic tc_cfg_en;
+  logic [7:0] tc_bkt_c5;
   // verilator lint_on UNUSEDSIGNAL
 
   kmap_tcam #(
@@ -127,6 +128,9 @@ module kmap_tcam_formal (
       .tc_hit_c5(tc_hit_c5),
       .tc_instr_c5(tc_instr_c5),
       .tc_ext_c5(tc_ext_c5),
+      .kx_hash0_c2(32'd0),
+      .kx_hash1_c2(32'd0),
+      .tc_bkt_c5(tc_bkt_c5),
       .tc_mem_en(tc_mem_en),
       .tc_wr_go(tc_wr_go),
       .tc_key_en(tc_key_en),

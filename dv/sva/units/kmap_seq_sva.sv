@@ -50,7 +50,7 @@ module kmap_seq_sva #(
     input logic                seq_xapply_c1,
     input logic                seq_tapply_run_c1,
     input logic [        27:0] seq_idx_sel_c4,
-    input logic [        20:0] seq_def_ctl_c5,
+    input logic [        21:0] seq_def_ctl_c5,
     input logic                seq_tfirst_c5,
     input logic                seq_hit_c5,
     input logic [         3:0] seq_rmw_en_c5,

@@ -29,6 +29,10 @@ module kmap_tcam_sva #(
     input logic                     tc_hit_c5,
     input logic [              4:0] tc_instr_c5,
     input logic [             47:0] tc_ext_c5,
+    input logic [             31:0] kx_hash0_c2,
+    input logic [             31:0] kx_hash1_c2,
+    input logic [              7:0] tc_bkt_c5,
+    input logic                     tc_bkt_load,
     input logic                     tc_key_en,
     input logic                     tc_look_q,
     input logic [      2*DEPTH-1:0] tc_match_q,
@@ -157,7 +161,25 @@ module kmap_tcam_sva #(
       tc_instr_c5
   ) && $stable(
       tc_ext_c5
+  ) && $stable(
+      tc_bkt_c5
   ));
+
+  // The bucket hash loads only with a winning entry that selects on a hash,
+  // and then holds the low byte of that hash.
+  a_bkt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !tc_bkt_load |=> $stable(tc_bkt_c5));
+  a_bkt_load :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_bkt_load |=>
+                   tc_hit_c5 && (tc_ext_c5[45:44] == 2'd1 || tc_ext_c5[45:44] == 2'd2));
+  a_bkt_hash0 :
+  assert property (@(posedge clk) disable iff (!rst_n) step_odd && tc_look_q |=>
+                   !(tc_hit_c5 && tc_ext_c5[45:44] == 2'd1) ||
+                   tc_bkt_c5 == $past(kx_hash0_c2[7:0]));
+  a_bkt_hash1 :
+  assert property (@(posedge clk) disable iff (!rst_n) step_odd && tc_look_q |=>
+                   !(tc_hit_c5 && tc_ext_c5[45:44] == 2'd2) ||
+                   tc_bkt_c5 == $past(kx_hash1_c2[7:0]));
 
   // every key bank register loads in an odd cycle
   a_key_odd :

@@ -4,6 +4,7 @@ dv/sva/units/kmap_prs_sva.sv
 dv/sva/units/kmap_prs_in_sva.sv
 dv/sva/units/kmap_stage_sva.sv
 dv/sva/units/kmap_seq_sva.sv
+dv/sva/units/kmap_seq_sel_sva.sv
 dv/sva/units/kmap_em_sva.sv
 dv/sva/units/kmap_em_cmd_sva.sv
 dv/sva/units/kmap_em_mu_sva.sv

@@ -51,6 +51,7 @@ module tb_tcam;
   logic tc_hit_c5;
   logic [INSTR_W-1:0] tc_instr_c5;
   logic [MU_EXT_W-1:0] tc_ext_c5;
+  logic [SEL_B_W-1:0] tc_bkt_c5;
   logic [N_TBLK-1:0] tc_mem_en;
   logic tc_wr_go;
   logic tc_key_en;
@@ -114,6 +115,9 @@ module tb_tcam;
       .tc_hit_c5(tc_hit_c5),
       .tc_instr_c5(tc_instr_c5),
       .tc_ext_c5(tc_ext_c5),
+      .kx_hash0_c2(32'h1357_9BA5),
+      .kx_hash1_c2(32'h2468_AC5A),
+      .tc_bkt_c5(tc_bkt_c5),
       .tc_mem_en(tc_mem_en),
       .tc_wr_go(tc_wr_go),
       .tc_key_en(tc_key_en),
