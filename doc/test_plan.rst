@@ -166,6 +166,15 @@ Features
      - ``kmap_pass_cov``: ``c_bypass_ingress``, ``c_bypass_egress``,
        ``c_jump_ingress``, ``c_jump_egress``, ``c_active_ingress``,
        ``c_active_egress``, ``c_skip_ingress``, ``c_skip_egress``
+   * - selector groups
+     - ``sel_basic``, ``sel_regs``, ``model``
+     - ``kmap_sel_cov``: ``c_sel_one_bucket``, ``c_sel_code_above_max``,
+       ``c_sel_unaligned``, ``c_sel_other_bucket``, ``c_sel_tern_hash``,
+       ``c_sel_exact_cont``, ``c_sel_bucket_counter``, ``c_sel_no_ad``;
+       ``kmap_stage_cov.c_dbe_action_data``
+   * - hash operands
+     - ``alu_hashop``, ``sel_basic``, ``model``
+     - ``kmap_sel_cov``: ``c_hash_op_hit``, ``c_hash_op_default``
 
 Test lengths
 ------------
@@ -619,3 +628,40 @@ Cover points
      - a live header of each pass passes a stage bypassed for its pass, a
        stage its next-table number skips, an active stage, and a stage whose
        gateway skips the tables
+
+Selector groups
+---------------
+
+``sel_basic`` runs two stages. Stage 0 applies only its ternary table, whose
+entries are groups on hash ``h0`` or ``h1`` of flow fields that the exact key
+lanes pick, and its action writes ``h1`` into W3 with ``hash_op``. Stage 1 is
+an exact table of groups whose bucket number is the low byte of W3, so the
+flow hash of the earlier stage picks the bucket. Every bucket word carries its
+stage, unit and row in its first two bytes, which the actions copy into
+emitted containers. The groups are rewritten in six phases. The first two give
+every ``sel_k`` code from 0 to 15 to both tables. A third of the pointers are
+multiples of ``2^k`` and the others are drawn at random, so most of them are
+not. Each table also holds an entry without a bucket
+source (whose ``sel_k`` is ignored), and the ternary table a group whose action
+has no ``ad_en``. The third phase plants double-bit errors in buckets of the
+exact groups with a raw write, and the fourth in buckets of the ternary groups
+with the default action's ``hash_op`` set, so the errors of one phase are
+found in one stage only and ``ERR_LOG`` has one order. The last two phases take
+the bucket number from container 100 (read as zero) and from an 8-bit
+container. Every hit counts on its counter with index source immediate, and
+misses count on counter 0 through the default action. After each phase every
+counter that the phase reached, and some that it did not, is read with clear.
+The count is compared with the model and with a count that the testbench
+keeps itself from the hashes, groups and planted errors.
+
+``alu_hashop`` runs random instructions in which three operands of four are
+kind 2 with any ``b``, on destinations of all three widths, in four programs:
+``hash_op`` clear in every action, set in every action, set at random, and
+set at random with stage 0 applying no table. Stage 0 has double-bit errors in
+eight action data words in the last two programs, so that the default action
+and its own ``hash_op`` replace those hits.
+
+``sel_regs`` writes ``SEQ_SEL`` and ``SEQ_DEF_CTL`` under both values of
+``PASS`` and ``ACT_CTL`` words under either, and reads all of them in both
+views and both passes before and after each of three commits. It checks the
+bits that the interface specification stores as well as the model's value.

@@ -32,15 +32,24 @@ task automatic sel_regs_read(bit view, string what);
       b = drv.active.stage_base(s) + (view ? VIEW_ACTIVE : 0);
       drv.rd(b + SEQ_SEL, v);
       check(v == (sr_sel[pass][s] & 32'h7F), $sformatf(
-            "%s: pass %0d stage %0d SEQ_SEL %08h, written %08h", what, pass, s, v, sr_sel[pass][s]));
+            "%s: pass %0d stage %0d SEQ_SEL %08h, written %08h", what, pass, s, v, sr_sel[pass][s]
+            ));
       drv.rd(b + SEQ_DEF_CTL, v);
-      check(v == (sr_def[pass][s] & 32'h3F_FFFF), $sformatf(
-            "%s: pass %0d stage %0d SEQ_DEF_CTL %08h, written %08h", what, pass, s, v, sr_def[pass][s]));
+      check(
+          v == (sr_def[pass][s] & 32'h3F_FFFF), $sformatf(
+          "%s: pass %0d stage %0d SEQ_DEF_CTL %08h, written %08h", what, pass, s, v, sr_def[pass][s]
+          ));
       for (int j = 0; j < 4; j++) begin
         drv.rd(b + ACT_CTL + 4 * (8 * j + 7), v);
         check(v == (sr_act[s][j] & 32'h3F_FFFF), $sformatf(
-              "%s: pass %0d stage %0d ACT_CTL[%0d] %08h, written %08h", what, pass, s, 8 * j + 7, v,
-              sr_act[s][j]));
+              "%s: pass %0d stage %0d ACT_CTL[%0d] %08h, written %08h",
+              what,
+              pass,
+              s,
+              8 * j + 7,
+              v,
+              sr_act[s][j]
+              ));
       end
     end
   end
@@ -105,7 +114,9 @@ function automatic bit [23:0] hashop_slot();
   int kind = ($urandom_range(3) != 0) ? KIND_CONST : $urandom_range(3);
   int opc = ($urandom_range(2) == 0) ? $urandom_range(15) : OPC_SET;
   int b = (kind == KIND_AD) ? $urandom_range(17) : $urandom_range(31);
-  case ($urandom_range(2))
+  case ($urandom_range(
+      2
+  ))
     0: dst = cont_b($urandom_range(15));
     1: dst = cont_h($urandom_range(15, 1));
     default: dst = cont_w($urandom_range(15, 1));
@@ -121,7 +132,8 @@ function automatic bit [511:0] hashop_instr();
   return w;
 endfunction
 
-// round 0 never sets hash_op, round 1 always, round 2 at random, round 3 runs stage 0 without tables
+// Round 0 never sets hash_op, round 1 always, round 2 at random, and round 3 runs stage 0 without
+// tables. The hashes stay the same in every round, so that an entry is rewritten in place.
 function automatic kmap_prog hashop_prog(int round);
   kmap_prog p = ft_prog();
   for (int s = 0; s < STAGES; s++) begin
@@ -131,8 +143,8 @@ function automatic kmap_prog hashop_prog(int round);
     p.gw_mode[s] = 1 << 2;
     p.roles[s] = FT_ROLES;
     for (int n = 0; n < 2; n++) begin
-      p.hash_sel[s][n] = $urandom_range(3);
-      p.seed[s][n] = $urandom();
+      p.hash_sel[s][n] = (3 * s + n + 1) % 4;
+      p.seed[s][n] = 32'h9E37_79B9 * (2 * s + n + 1);
     end
     p.def_instr[s] = hashop_instr();
     p.def_ad[s] = {$urandom(), $urandom(), $urandom(), $urandom()};
@@ -170,9 +182,9 @@ task automatic t_alu_hashop();
     for (int s = 0; s < STAGES; s++) begin
       if (round == 0)
         for (int row = 0; row < 64; row++)
-          drv.mem_write(s, FT_XAD, row, {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
+        drv.mem_write(s, FT_XAD, row, {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
       for (int e = 0; e < 64; e++) begin
-        if (s == 0) begin
+        if (s == 0 && round == 0) begin
           key_w0[e] = $urandom();
           key_h0[e] = $urandom();
         end
@@ -203,7 +215,7 @@ task automatic t_alu_hashop();
     drv.sync_check();
     if (round == 2)
       for (int row = 0; row < 8; row++)
-        drv.mem_write(0, FT_XAD, row, {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
+      drv.mem_write(0, FT_XAD, row, {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
   end
   ft_quiet_checks();
 endtask
@@ -238,9 +250,9 @@ function automatic kmap_prog sel_basic_prog(int sel_cont, bit def_hash);
 
   // stage 0, ternary only, flow fields W1, W2 and H1 in the exact key lanes for the hashes
   p.seq_ctrl[0] = 1 << SEQC_TEN;
-  p.gw_mode[0] = 2 << 2;
+  p.gw_mode[0]  = 2 << 2;
   for (int i = 0; i < 4; i++) begin
-    p.xlane[0][i] = phv_byte(cont_w(1), i);
+    p.xlane[0][i]   = phv_byte(cont_w(1), i);
     p.xlane[0][4+i] = phv_byte(cont_w(2), i);
   end
   for (int i = 0; i < 2; i++) p.xlane[0][8+i] = phv_byte(cont_h(1), i);
@@ -322,24 +334,47 @@ endtask
 // k codes of a phase: phases 0 and 1 give every code to both tables
 task automatic sel_groups(int phase);
   for (int e = 0; e < 10; e++) begin
-    sb_tk[e] = (phase < 2) ? (8 * phase + e) % 16 : $urandom_range(15);
+    sb_tk[e]   = (phase < 2) ? (8 * phase + e) % 16 : $urandom_range(15);
     sb_tsrc[e] = (e % 2) ? SELS_HASH1 : SELS_HASH0;
     sb_tptr[e] = $urandom_range(1023);
     if (e % 3 == 0) sb_tptr[e] &= ~((1 << ((sb_tk[e] > 8) ? 8 : sb_tk[e])) - 1);
     if (phase == 3 && e == 4) sb_tptr[e] = 1024 + $urandom_range(511);
     sb_tcnt[e] = $urandom_range(511);
+    kmap_log::note($sformatf(
+                   "phase %0d ternary entry %0d: pointer %03h, sel_k %0d, source %0d",
+                   phase,
+                   e,
+                   sb_tptr[e],
+                   sb_tk[e],
+                   (e == SB_ORDINARY) ? SELS_NONE : sb_tsrc[e]
+                   ));
     drv.tern_write(0, e, tern_data(
-                   {72'h0, 8'(e)}, 80'hFF, '0, '0, 1, (e == SB_NO_AD) ? 2 : 1,
-                   sel_imm(sb_tptr[e], sb_tcnt[e], sb_tk[e], (e == SB_ORDINARY) ? SELS_NONE : sb_tsrc[e])));
+                   {
+                     72'h0, 8'(e)
+                   },
+                   80'hFF,
+                   '0,
+                   '0,
+                   1,
+                   (e == SB_NO_AD) ? 2 : 1,
+                   sel_imm(
+                       sb_tptr[e],
+                       sb_tcnt[e],
+                       sb_tk[e],
+                       (e == SB_ORDINARY) ? SELS_NONE : sb_tsrc[e])
+                   ));
   end
   for (int g = 0; g < 9; g++) begin
-    sb_xk[g] = (phase < 2) ? (8 * phase + g + 3) % 16 : $urandom_range(15);
+    sb_xk[g]   = (phase < 2) ? (8 * phase + g + 3) % 16 : $urandom_range(15);
     sb_xptr[g] = $urandom_range(1023);
     if (g % 3 == 1) sb_xptr[g] &= ~((1 << ((sb_xk[g] > 8) ? 8 : sb_xk[g])) - 1);
     if (phase == 2 && g == 5) sb_xptr[g] = 1024 + $urandom_range(511);
     sb_xcnt[g] = $urandom_range(511);
-    sel_exact_entry(1, {120'h0, 8'(g)}, 1,
-                    sel_imm(sb_xptr[g], sb_xcnt[g], sb_xk[g], (g == SB_ORDINARY) ? SELS_NONE : SELS_CONT));
+    kmap_log::note(
+        $sformatf(
+        "phase %0d exact entry %0d: pointer %03h, sel_k %0d", phase, g, sb_xptr[g], sb_xk[g]));
+    sel_exact_entry(1, {120'h0, 8'(g)}, 1, sel_imm(
+                    sb_xptr[g], sb_xcnt[g], sb_xk[g], (g == SB_ORDINARY) ? SELS_NONE : SELS_CONT));
   end
 endtask
 
@@ -348,8 +383,10 @@ task automatic sel_fill(int s, int unit);
   int unsigned t0;
   for (int row = 0; row < 512; row++) begin
     t0 = axil_if.cycle;
-    drv.cmd_fast(TGT_MEM, OP_WRITE, s, unit, row,
-                 {585'h0, 55'h0, $urandom(), $urandom(), $urandom(), 16'($urandom()), sel_tag(s, unit, row)}, 6);
+    drv.cmd_fast(
+        TGT_MEM, OP_WRITE, s, unit, row, {
+        585'h0, 55'h0, $urandom(), $urandom(), $urandom(), 16'($urandom()), sel_tag(s, unit, row)},
+        6);
     while (axil_if.cycle < t0 + 16) @(negedge clk);
   end
   wait_cycles(16);
@@ -362,11 +399,13 @@ task automatic sel_corrupt(int s, int unit, int row);
   raw[3] ^= 1'b1;
   raw[150] ^= 1'b1;
   drv.mem_write_raw(s, unit, row, raw);
+  kmap_log::note($sformatf("stage %0d unit %0d bucket word %0d corrupted", s, unit, row));
   sb_bad[s][unit][row] = 1;
 endtask
 
 task automatic sel_repair(int s, int unit, int row);
-  drv.mem_write(s, unit, row, {55'h0, $urandom(), $urandom(), $urandom(), 16'($urandom()), sel_tag(s, unit, row)});
+  drv.mem_write(s, unit, row, {
+                55'h0, $urandom(), $urandom(), $urandom(), 16'($urandom()), sel_tag(s, unit, row)});
   sb_bad[s][unit][row] = 0;
 endtask
 
@@ -383,16 +422,16 @@ function automatic void sel_predict(kmap_prog p, kmap_frame f, bit tally, output
   bit [7:0] bucket;
   int mask;
   unit = '{-1, -1};
-  row = '{0, 0};
+  row  = '{0, 0};
 
   // stage 0
   if (e < 10) begin
     bucket = (sb_tsrc[e] == SELS_HASH0) ? h0[7:0] : h1[7:0];
-    mask = (e == SB_ORDINARY) ? 0 : (1 << ((sb_tk[e] > 8) ? 8 : sb_tk[e])) - 1;
+    mask   = (e == SB_ORDINARY) ? 0 : (1 << ((sb_tk[e] > 8) ? 8 : sb_tk[e])) - 1;
     if (e != SB_NO_AD) unit[0] = sb_tad_unit(sb_tptr[e]);
     row[0] = (sb_tptr[e] & 511 & ~mask) | (bucket & mask);
     if (unit[0] < 0 || !sb_bad[0][unit[0]][row[0]]) begin
-      if (tally) sb_tally[0][(sb_tcnt[e] & ~mask) | (bucket & mask)]++;
+      if (tally) sb_tally[0][(sb_tcnt[e]&~mask)|(bucket&mask)]++;
       w3 = h1;
       b2 = h0[7:0];
     end
@@ -403,13 +442,13 @@ function automatic void sel_predict(kmap_prog p, kmap_frame f, bit tally, output
     case (p.seq_sel[1])
       cont_w(3): bucket = w3[7:0];
       cont_b(2): bucket = b2;
-      default: bucket = 0;
+      default:   bucket = 0;
     endcase
     mask = (g == SB_ORDINARY) ? 0 : (1 << ((sb_xk[g] > 8) ? 8 : sb_xk[g])) - 1;
     unit[1] = sb_xad_unit(sb_xptr[g]);
     row[1] = (sb_xptr[g] & 511 & ~mask) | (bucket & mask);
     if (tally && (unit[1] < 0 || !sb_bad[1][unit[1]][row[1]]))
-      sb_tally[1][(sb_xcnt[g] & ~mask) | (bucket & mask)]++;
+      sb_tally[1][(sb_xcnt[g]&~mask)|(bucket&mask)]++;
   end else if (tally) sb_tally[1][0]++;
 endfunction
 
@@ -424,8 +463,13 @@ task automatic sel_counters(string what);
       if (sb_tally[s][i] != 0 || $urandom_range(31) == 0) begin
         drv.count_read(s, i, 1, packets, bytes, st);
         check(packets == sb_tally[s][i], $sformatf(
-              "%s: stage %0d counter %0d holds %0d packets, the testbench counted %0d", what, s, i, packets,
-              sb_tally[s][i]));
+              "%s: stage %0d counter %0d holds %0d packets, the testbench counted %0d",
+              what,
+              s,
+              i,
+              packets,
+              sb_tally[s][i]
+              ));
         sb_tally[s][i] = 0;
       end
 endtask
@@ -452,7 +496,8 @@ task automatic sel_traffic(kmap_prog p, int n, kmap_frame target[$]);
   int unit[2];
   int row[2];
   for (int i = 0; i < n; i++) begin
-    if (target.size() != 0 && $urandom_range(3) == 0) f = sel_copy(target[$urandom_range(target.size() - 1)]);
+    if (target.size() != 0 && $urandom_range(3) == 0)
+      f = sel_copy(target[$urandom_range(target.size()-1)]);
     else f = sel_frame();
     sel_predict(p, f, 1, unit, row);
     send_tracked(f);
@@ -511,7 +556,7 @@ task automatic t_sel_basic();
     drv.rd(REG_ERR_LOG, v, 1);
     sel_counters($sformatf("phase %0d", phase));
     for (int u = 0; u < 8; u++)
-      for (int i = 0; i < 512; i++) if (sb_bad[s][u][i]) sel_repair(s, u, i);
+    for (int i = 0; i < 512; i++) if (sb_bad[s][u][i]) sel_repair(s, u, i);
   end
 
   // bucket numbers from a container above 95 and from an 8-bit container

@@ -21,6 +21,7 @@ bind kmap_seq kmap_pass_cov u_pass_cov (
     .seq_bypass_c1(seq_prog_c0[0]),
     .*
 );
+bind kmap_seq kmap_sel_cov u_sel_cov (.*);
 bind kmap_em kmap_em_cov u_em_cov (
     .em_way_hit_c4(u_way.em_way_hit_c4),
     .*
