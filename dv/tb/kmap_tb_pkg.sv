@@ -754,6 +754,7 @@ package kmap_tb_pkg;
     bit [511:0] instr[8][32];
     bit [7:0] tlane[8][10];
     bit [31:0] seq_idx[8];
+    bit [31:0] seq_sel[8];
     bit [31:0] tc_ctrl[8];
     bit [31:0] sfu_pctl[8][2][4];
     bit [31:0] sfu_pexp[8][2][4];
@@ -777,6 +778,7 @@ package kmap_tb_pkg;
     bit [511:0] e_def_instr[8];
     bit [127:0] e_def_ad[8];
     bit [31:0] e_seq_idx[8];
+    bit [31:0] e_seq_sel[8];
 
     function new();
       prs_start = 0;
@@ -817,6 +819,7 @@ package kmap_tb_pkg;
         end
         for (int j = 0; j < 10; j++) tlane[s][j] = 0;
         seq_idx[s] = 0;
+        seq_sel[s] = 0;
         tc_ctrl[s] = 0;
         mtr_ctl[s] = 0;
         for (int a = 0; a < 2; a++) begin
@@ -848,6 +851,7 @@ package kmap_tb_pkg;
         e_def_instr[s] = '0;
         e_def_ad[s] = '0;
         e_seq_idx[s] = 0;
+        e_seq_sel[s] = 0;
       end
     endfunction
 
@@ -883,6 +887,7 @@ package kmap_tb_pkg;
       p.instr = instr;
       p.tlane = tlane;
       p.seq_idx = seq_idx;
+      p.seq_sel = seq_sel;
       p.tc_ctrl = tc_ctrl;
       p.sfu_pctl = sfu_pctl;
       p.sfu_pexp = sfu_pexp;
@@ -904,6 +909,7 @@ package kmap_tb_pkg;
       p.e_def_instr = e_def_instr;
       p.e_def_ad = e_def_ad;
       p.e_seq_idx = e_seq_idx;
+      p.e_seq_sel = e_seq_sel;
       return p;
     endfunction
 
@@ -946,6 +952,8 @@ package kmap_tb_pkg;
         end
         addr.push_back(b + SEQ_IDX);
         data.push_back(e_seq_idx[s]);
+        addr.push_back(b + SEQ_SEL);
+        data.push_back(e_seq_sel[s]);
       end
     endfunction
 
@@ -1046,6 +1054,8 @@ package kmap_tb_pkg;
         end
         addr.push_back(b + SEQ_IDX);
         data.push_back(seq_idx[s]);
+        addr.push_back(b + SEQ_SEL);
+        data.push_back(seq_sel[s]);
         addr.push_back(b + TC_CTRL);
         data.push_back(tc_ctrl[s]);
         for (int a = 0; a < 2; a++) begin
@@ -1173,6 +1183,11 @@ package kmap_tb_pkg;
     int want;
   } held_write_t;
 
+  // a test's look at each output header just before the model runs it
+  virtual class kmap_hook;
+    pure virtual function void before_model(kmap_hdr h);
+  endclass
+
   class kmap_scoreboard;
     virtual kmap_axis_if iv;
     virtual kmap_axis_if ev;
@@ -1206,6 +1221,7 @@ package kmap_tb_pkg;
 
     bit keep_records = 0;
     kmap_out outs[$];
+    kmap_hook hook;
 
     // Memory enables are kept in rings indexed by pipeline cycle, which counts
     // only cycles that are not held, so that headers and commands keep their
@@ -1644,6 +1660,8 @@ package kmap_tb_pkg;
       end
       pend_prev_acc = h.acc;
       pend_prev_acc_valid = 1;
+
+      if (hook != null) hook.before_model(h);
 
       foreach (ob[i]) ob[i] = 0;
       km_set_cycle(longint'(h.pacc));
@@ -2628,6 +2646,164 @@ package kmap_tb_pkg;
         kmap_log::error($sformatf("irq %b, model %0d", vif.irq, km_irq()));
       bus.at_negedge();
     endtask
+  endclass
+
+  // A memory unit word written under traffic, which a header may see old or
+  // new. The model takes the new word just before the first header that shows
+  // it, or before the first header to read after the write has surely
+  // completed, so that every header is compared with one of the two words.
+  class kmap_late_word;
+    int stage;
+    int unit;
+    int index;
+    bit [182:0] word;
+    int read_at;
+    int tag_at;
+    bit [31:0] tag_mask;
+    bit [31:0] new_lo;
+    bit [31:0] new_hi;
+    bit [31:0] old_lo;
+    bit [31:0] old_hi;
+    int unsigned pc_write;
+    int unsigned pc_done = 32'hFFFF_FFFF;
+  endclass
+
+  // A header shows which word it read through a 32-bit tag in its output
+  // (stage tag at byte tag_at, most significant byte first, zero top byte for
+  // none). A write shows as new when the masked tag falls in new_lo to new_hi.
+  class kmap_word_watch extends kmap_hook;
+    kmap_scoreboard sb;
+    kmap_driver drv;
+    kmap_late_word late[$];
+    int n_write = 0;
+    int n_old = 0;
+    int n_new = 0;
+    int n_due = 0;
+
+    function new(kmap_scoreboard sb, kmap_driver drv);
+      this.sb  = sb;
+      this.drv = drv;
+    endfunction
+
+    function bit [31:0] out_tag(int at);
+      bit [31:0] v = 0;
+      for (int i = 0; i < 4; i++) v = (v << 8) | ((at + i < sb.o_bytes.size()) ? sb.o_bytes[at+i] : 8'h0);
+      return v;
+    endfunction
+
+    function bit in_range(bit [31:0] tag, bit [31:0] mask, bit [31:0] lo, bit [31:0] hi);
+      return tag[31:24] != 0 && (tag & mask) >= lo && (tag & mask) <= hi;
+    endfunction
+
+    function bit same_word(kmap_late_word a, kmap_late_word b);
+      return a.stage == b.stage && a.unit == b.unit && a.index == b.index;
+    endfunction
+
+    function int cmd_word(kmap_late_word w);
+      return TGT_MEM | (OP_WRITE << CMD_OP_LO) | (w.stage << CMD_STAGE_LO) | (w.unit << CMD_UNIT_LO) |
+          (w.index << CMD_INDEX_LO);
+    endfunction
+
+    // the staging words of the model are put back, because the port has moved on
+    function void model_write(kmap_late_word w);
+      int keep[6];
+      int v;
+      for (int k = 0; k < 6; k++) begin
+        void'(km_axil_read(REG_STAGING + 4 * k, v));
+        keep[k] = v;
+        void'(km_axil_write(REG_STAGING + 4 * k, w.word[32*k+:32]));
+      end
+      if (km_axil_write(REG_CMD, cmd_word(w)) != RESP_OKAY)
+        kmap_log::error($sformatf(
+                        "model refuses the late write of stage %0d unit %0d word %0d",
+                        w.stage,
+                        w.unit,
+                        w.index
+                        ));
+      for (int k = 0; k < 6; k++) void'(km_axil_write(REG_STAGING + 4 * k, keep[k]));
+    endfunction
+
+    function void before_model(kmap_hdr h);
+      bit take[$];
+      int unsigned at;
+      bit [31:0] tag;
+      bit shows;
+      bit due;
+      foreach (late[i]) begin
+        at = h.pacc + LAT_PRS + LAT_STAGE * late[i].stage + late[i].read_at;
+        tag = out_tag(late[i].tag_at);
+        shows = in_range(tag, late[i].tag_mask, late[i].new_lo, late[i].new_hi);
+        due = late[i].pc_done != 32'hFFFF_FFFF && at >= late[i].pc_done + 2;
+        if (!shows && at > late[i].pc_write &&
+            in_range(tag, late[i].tag_mask, late[i].old_lo, late[i].old_hi))
+          n_old++;
+        if (shows && !due) begin
+          n_new++;
+          if (at <= late[i].pc_write)
+            kmap_log::error($sformatf(
+                            "header %0d read stage %0d unit %0d word %0d in cycle %0d and shows the word written in cycle %0d",
+                            h.index,
+                            late[i].stage,
+                            late[i].unit,
+                            late[i].index,
+                            at,
+                            late[i].pc_write
+                            ));
+        end
+        if (due && !shows) n_due++;
+        take.push_back(shows || due);
+      end
+
+      // a word taken takes every earlier write of the same word with it
+      for (int i = late.size() - 1; i >= 0; i--)
+        if (take[i]) for (int j = 0; j < i; j++) if (same_word(late[j], late[i])) take[j] = 1;
+      foreach (late[i]) if (take[i]) model_write(late[i]);
+      for (int i = late.size() - 1; i >= 0; i--) if (take[i]) late.delete(i);
+    endfunction
+
+    // hardware only: the staging words, then the command, posted
+    task write(int stage, int unit, int index, bit [182:0] word, int read_at, int tag_at,
+               bit [31:0] tag_mask, bit [31:0] new_lo, bit [31:0] new_hi, bit [31:0] old_lo,
+               bit [31:0] old_hi);
+      kmap_late_word w = new();
+      int unsigned pc;
+      w.stage = stage;
+      w.unit = unit;
+      w.index = index;
+      w.word = word;
+      w.read_at = read_at;
+      w.tag_at = tag_at;
+      w.tag_mask = tag_mask;
+      w.new_lo = new_lo;
+      w.new_hi = new_hi;
+      w.old_lo = old_lo;
+      w.old_hi = old_hi;
+      for (int k = 0; k < 6; k++) drv.bus.write_post(REG_STAGING + 4 * k, word[32*k+:32], -1, RESP_OKAY);
+      drv.bus.write_post(REG_CMD, cmd_word(w), -1, RESP_OKAY);
+      drv.cmd_open = 1;
+      drv.note_cmd(cmd_word(w), drv.bus.last_aw_cycle);
+
+      // the port takes a command only once the one before it has completed
+      pc = sb.pc_of(drv.bus.last_aw_cycle);
+      foreach (late[i]) if (late[i].pc_done == 32'hFFFF_FFFF) late[i].pc_done = pc;
+      w.pc_write = pc;
+      late.push_back(w);
+      n_write++;
+    endtask
+
+    // the last command has completed, seen in STATUS
+    task settle();
+      int st;
+      int resp;
+      do drv.bus.read_bus(REG_STATUS, st, resp); while (st[ST_CMD_BUSY]);
+      foreach (late[i]) if (late[i].pc_done == 32'hFFFF_FFFF) late[i].pc_done = sb.pc;
+    endtask
+
+    // with no header left in flight
+    function void flush();
+      foreach (late[i]) model_write(late[i]);
+      late.delete();
+    endfunction
   endclass
 
 endpackage
