@@ -166,6 +166,9 @@ Features
      - ``kmap_pass_cov``: ``c_bypass_ingress``, ``c_bypass_egress``,
        ``c_jump_ingress``, ``c_jump_egress``, ``c_active_ingress``,
        ``c_active_egress``, ``c_skip_ingress``, ``c_skip_egress``
+   * - selector groups, bucket counters and hash operands
+     - ``sel_member``, ``sel_resize``, ``sel_throughput``, ``model``
+     - none yet (see Selector groups under traffic)
 
 Test lengths
 ------------
@@ -179,8 +182,10 @@ run once the traffic has drained, and compare it with the word placed.
 ``zonal_load10`` and ``zonal_load100`` send each of
 the 417 frames of ``dv/tests/cases/zonal_in.pcap`` once, so that the gating
 and activity counter checks see every frame of the zonal program's mix at
-each load (``+zonal_headers`` sets another count). These counts are those of
-``make build/test/<test>.result``.
+each load (``+zonal_headers`` sets another count). ``sel_throughput`` sends
+6,000 headers, ``sel_member`` about 1,900 and ``sel_resize`` one header every
+two cycles for the length of its ten entry rewrites. These counts are those of
+``make build/test/<test>.result`` and ``make build/test2/<test>.result``.
 
 Cycle rules
 -----------
@@ -455,6 +460,77 @@ The egress frames are the marked outputs of the ingress frames, each on up to
 two of its marked ports, and frames built to reach every egress rule on every
 port. Both streams run at once. ``frames_check`` decodes the egress output
 with tshark as it does the ingress output, checksums included.
+
+Selector groups under traffic
+-----------------------------
+
+The selector tests share one program on a 64-byte header whose every byte is
+a container. Even stages apply their ternary table alone and hold a group
+entry that selects on the stage's own ``h0``, computed from both MAC
+addresses although the exact table does not apply. The same action writes
+``h1`` into ``W10`` through a hash operand. Odd stages hold an exact group
+entry on the destination address that selects on ``W10`` (``SEQ_SEL``). Each
+bucket word carries a tag (member, version, stage, unit and word number) that
+the action writes into ``W2`` plus the stage number, and the member's port bit
+into the portmap. Every entry counts per bucket, at a counter base equal to
+its group's base. The testbench predicts each header's bucket in every stage
+from its own CRC of the key, and a header whose tag names another bucket, or
+a word never written there, fails.
+
+A bucket or exact entry word written under traffic may be seen old or new by
+a header that meets the write. The testbench writes it on the port alone and
+gives it to the model just before the first header whose tag shows the new
+word, or before the first header that reads it two or more cycles after the
+write has surely completed (the next command accepted, or ``STATUS`` read with
+``cmd_busy`` clear). Every header is then compared with the model in full, so
+each one used the whole old word or the whole new one, and no header after
+the first new one used the old. A header that shows the new word although it
+read the word before the ``CMD`` write was accepted fails. A ternary entry
+rewrite is an ordered command and goes to the model at its observed
+placement, as in every other test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - test
+     - stimulus and checks
+   * - ``sel_member``
+     - Two-stage build, 192 flows, four members over 64 buckets in stage 0
+       and 32 in stage 1. Every flow is sent once and its member in both
+       stages recorded, then 24 active flows run and the per-bucket counters
+       are read and cleared, each count compared with the headers the
+       testbench sent to that bucket. A new member takes 16 idle buckets of
+       stage 0 and 8 of stage 1, found from the counters that read zero.
+       Then every bucket of member 2 is given to the other members in random
+       order. Each round writes one bucket every 16 cycles while one header
+       enters every two cycles, half of them from flows of the bucket being
+       written. After each round every flow is sent again, and a flow must
+       show another member in a stage exactly when its bucket there got
+       another member, and that member. The active flows must keep their
+       members through the addition. The test fails unless some header met a
+       write and read the old word and some the new one
+   * - ``sel_resize``
+     - Two-stage build, 256 flows at one header every two cycles throughout.
+       Each stage moves its group five times, writing the new buckets
+       elsewhere and then rewriting the one entry (the ternary entry in
+       stage 0, the exact entry in stage 1). The groups grow, shrink and move
+       from 1 to 256 buckets, with a pointer that is not a multiple of its
+       group size and an exponent code of 12, read as 8. For every header and
+       stage the testbench finds a group in force before or after a rewrite
+       whose window the header's lookup falls in, whose mapping of the
+       header's hash gives the bucket and member the header shows. No slot
+       may be lost
+   * - ``sel_throughput``
+     - Eight-stage build, 6,000 headers of 512 flows, one every two cycles,
+       each hitting a group entry in every stage, with exponents 2 to 8 and a
+       bucket rewrite every 16 cycles in a rotating stage. Every header is
+       checked against the model and the predicted buckets, every latency
+       must be 130 cycles, and no slot may be lost
+
+No cover point of the selector logic exists yet. The cover modules bind to
+signals inside the stage, and these tests were written from the interface
+specification alone, so the points belong with the design.
 
 Errors and the error log
 ------------------------
