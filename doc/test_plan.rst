@@ -183,8 +183,10 @@ run once the traffic has drained, and compare it with the word placed.
 the 417 frames of ``dv/tests/cases/zonal_in.pcap`` once, so that the gating
 and activity counter checks see every frame of the zonal program's mix at
 each load (``+zonal_headers`` sets another count). ``sel_throughput`` sends
-6,000 headers, ``sel_member`` about 1,900 and ``sel_resize`` one header every
-two cycles for the length of its ten entry rewrites. These counts are those of
+6,000 headers and ``sel_member`` about 1,200. ``sel_resize`` sends one header
+every two cycles for as long as its ten group moves take to write, about
+22,800 headers, because the new buckets of each move are written one command
+at a time. These counts are those of
 ``make build/test/<test>.result`` and ``make build/test2/<test>.result``.
 
 Cycle rules
