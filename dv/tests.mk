@@ -72,7 +72,7 @@ TB_SV := dv/pcap/kmap_pcap_pkg.sv dv/tb/kmap_tb_pkg.sv dv/tb/kmap_axis_if.sv dv/
 TB_C := $(abspath $(wildcard dv/model/km_*.c) $(wildcard dv/pcap/kp_*.c dv/pcap/kmap_pcap.c))
 tb_c = $(TB_C) $(if $(filter 1,$(call tb_hier,$(1))),$(abspath dv/tb/kmap_obs.c))
 TB_DEPS := $(TB_SV) dv/tb/kmap_tb.vlt dv/tb/kmap_tb_hier.vlt $(TB_PROBES) dv/tb/kmap_obs.c dv/tb/tb_top.sv $(COV_VLT) dv/tb/kmap_bench.svh dv/tb/kmap_tests.svh dv/tb/kmap_feature_tests.svh \
-	dv/tb/kmap_target_tests.svh dv/tb/kmap_rmw_tests.svh dv/tb/kmap_egress_tests.svh dv/tb/kmap_egress_flow_tests.svh dv/tb/kmap_sel_tests.svh \
+	dv/tb/kmap_target_tests.svh dv/tb/kmap_rmw_tests.svh dv/tb/kmap_egress_tests.svh dv/tb/kmap_egress_flow_tests.svh dv/tb/kmap_sel_traffic_tests.svh \
 	$(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v rtl/*/*.f dv/tests/cases/zonal_tables.svh \
 	dv/sva/units/* dv/gl/replay/*.vh dv/gl/replay/*.svh) $(TB_RTL_F)
 TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONAL_TABLES)

@@ -266,7 +266,7 @@ kmap_bench bench;
         bit found;
         bench.feature_test(test_name, found);
         if (!found) bench.egress_test(test_name, found);
-        if (!found) bench.sel_test(test_name, found);
+        if (!found) bench.sel_traffic_test(test_name, found);
         if (!found) kmap_log::error($sformatf("unknown test %s", test_name));
       end
     endcase
