@@ -9,7 +9,6 @@ localparam bit [31:0] SG_ROLES = 32'h000A_6521;
 localparam int SG_XAD = 2;
 localparam int SG_TAD = 3;
 localparam int SG_I_GROUP = 1;
-localparam int SG_MAX_FLOWS = 512;
 
 // current group of each stage, and what each bucket word holds
 int sg_ptr[8];
