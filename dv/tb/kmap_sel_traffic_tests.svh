@@ -64,7 +64,7 @@ endfunction
 function automatic kmap_prog sg_prog();
   kmap_prog p = new();
   p.prs_start = 1;
-  p.hlen[0] = SG_HLEN;
+  p.hlen[0]   = SG_HLEN;
   p.parser_entry(0, 1, 0, 0, parser_result(0, 0, 1, 1, 0));
   p.fmap[cont_w(0)] = fmap_entry(0, 0);
   p.fmap[cont_h(0)] = fmap_entry(0, 4);
@@ -95,7 +95,7 @@ function automatic kmap_prog sg_prog();
     if (sg_ternary_stage(s)) begin
       // flow hash over both addresses, ternary key on the destination
       p.seq_ctrl[s] = 1 << SEQC_TEN;
-      p.gw_mode[s] = 2 << 2;
+      p.gw_mode[s]  = 2 << 2;
       for (int i = 0; i < 4; i++) p.xlane[s][i] = phv_byte(cont_w(1), i);
       for (int i = 0; i < 2; i++) p.xlane[s][4+i] = phv_byte(cont_h(1), i);
       for (int i = 0; i < 4; i++) p.xlane[s][6+i] = phv_byte(cont_w(0), i);
@@ -106,7 +106,7 @@ function automatic kmap_prog sg_prog();
       p.act_ctl[s][SG_I_GROUP] |= 1 << CTL_HASH_OP;
     end else begin
       p.seq_ctrl[s] = 1 << SEQC_XEN;
-      p.gw_mode[s] = 1 << 2;
+      p.gw_mode[s]  = 1 << 2;
       for (int i = 0; i < 4; i++) p.xlane[s][i] = phv_byte(cont_w(0), i);
       for (int i = 0; i < 2; i++) p.xlane[s][4+i] = phv_byte(cont_h(0), i);
       p.em_ctrl[s] = 6;
@@ -117,7 +117,7 @@ function automatic kmap_prog sg_prog();
 endfunction
 
 function automatic void sg_phv(ref bit [7:0] phv[PHV_BYTES], input bit [47:0] src,
-                                input bit [47:0] dst);
+                               input bit [47:0] dst);
   phv_clear(phv);
   set_cont(phv, cont_w(0), dst[47:16]);
   set_cont(phv, cont_h(0), dst[15:0]);
@@ -162,7 +162,7 @@ function automatic kmap_frame sg_frame(int flow, bit [47:0] dst = SG_AGG_MAC);
   put16(f.data, 16'(flow));
   while (f.data.size() < SG_HLEN) put8(f.data, 8'h00);
   f.port = flow % 8;
-  f.tag = flow + 1;
+  f.tag  = flow + 1;
   ts_now += 700;
   f.ts = ts_now;
   return f;
@@ -214,9 +214,9 @@ task automatic sg_entry(int s, int ptr, int k, int cnt_base);
   sg_ptr[s] = ptr;
   sg_k[s] = k;
   if (sg_ternary_stage(s)) begin
-    drv.tern_write(s, 0, tern_data(
-                   sg_tern_key(p, s, SG_AGG_MAC), {32'h0, 48'hFFFF_FFFF_FFFF}, '0, '0, 1,
-                   SG_I_GROUP, imm));
+    drv.tern_write(
+        s, 0, tern_data(
+        sg_tern_key(p, s, SG_AGG_MAC), {32'h0, 48'hFFFF_FFFF_FFFF}, '0, '0, 1, SG_I_GROUP, imm));
     return;
   end
   key  = sg_exact_key(p, s, SG_AGG_MAC);
@@ -242,8 +242,8 @@ task automatic sg_rewrite(kmap_word_watch watch, int s, int index, bit [7:0] mem
   sg_member[s][index] = member;
   new_tag = sg_tag(s, index, member, sg_version[s][index]);
   sg_written[new_tag] = 1;
-  watch.write(s, sg_unit(s), index, sg_word(new_tag), 6, sg_tag_at(s), 32'hFFFF_FFFF,
-              new_tag, new_tag, old_tag, old_tag);
+  watch.write(s, sg_unit(s), index, sg_word(new_tag), 6, sg_tag_at(s), 32'hFFFF_FFFF, new_tag,
+              new_tag, old_tag, old_tag);
 endtask
 
 // Every stage of a hit must show its predicted bucket with a word written
@@ -306,7 +306,7 @@ endtask
 // Exactly the flows whose bucket got another member show another member,
 // and each shows the member its bucket now holds.
 task automatic sg_compare_flows(string what, int prior[2][$], int later[2][$],
-                                 bit [7:0] old_member[2][512], output int n_moved);
+                                bit [7:0] old_member[2][512], output int n_moved);
   int b;
   bit moved;
   n_moved = 0;
@@ -340,7 +340,7 @@ endtask
 // Writes of (stage, word, member) every 16 cycles under one header every two
 // cycles. Half the headers come from flows of the bucket written about then.
 task automatic sg_rewrite_run(kmap_word_watch watch, int ws[$], int wi[$], bit [7:0] wm[$],
-                               output int n_slow);
+                              output int n_slow);
   int n = ws.size();
   int near[$];
   int k;
@@ -353,8 +353,8 @@ task automatic sg_rewrite_run(kmap_word_watch watch, int ws[$], int wi[$], bit [
     if (k >= 0 && k < n && $urandom_range(1)) begin
       near.delete();
       foreach (sg_src[f])
-        if (sg_bucket(drv.active, ws[k], sg_src[f], sg_ptr[ws[k]], sg_k[ws[k]]) == wi[k])
-          near.push_back(f);
+      if (sg_bucket(drv.active, ws[k], sg_src[f], sg_ptr[ws[k]], sg_k[ws[k]]) == wi[k])
+        near.push_back(f);
       if (near.size() > 0) flow = near[$urandom_range(near.size()-1)];
     end
     send_tracked(sg_frame(flow));
@@ -449,7 +449,8 @@ task automatic t_sel_member();
   // member 9 takes up to 16 idle buckets of stage 0 and 8 of stage 1
   for (int s = 0; s < 2; s++) begin
     int n = 0;
-    foreach (idle[s][j]) if (idle[s][j] && n < 16 / (s + 1)) begin
+    foreach (idle[s][j])
+    if (idle[s][j] && n < 16 / (s + 1)) begin
       ws.push_back(s);
       wi.push_back(j);
       wm.push_back(9);
@@ -476,10 +477,12 @@ task automatic t_sel_member();
   ws.delete();
   wi.delete();
   wm.delete();
-  for (int s = 0; s < 2; s++) for (int j = 0; j < 512; j++) if (sg_member[s][j] == 2) begin
-    ws.push_back(s);
-    wi.push_back(j);
-  end
+  for (int s = 0; s < 2; s++)
+    for (int j = 0; j < 512; j++)
+      if (sg_member[s][j] == 2) begin
+        ws.push_back(s);
+        wi.push_back(j);
+      end
   for (int i = ws.size() - 1; i > 0; i--) begin
     int r = $urandom_range(i);
     int t = ws[i];
@@ -594,26 +597,27 @@ task automatic t_sel_resize();
       wait_cycles(40);
       t_start = sb.pc;
       imm = sg_imm(plan_ptr[s][step], plan_k[s][step], sg_ternary_stage(s) ? SELS_HASH0 : SELS_CONT,
-                    0);
+                   0);
       if (sg_ternary_stage(s)) begin
-        drv.tern_write(s, 0, tern_data(
-                       sg_tern_key(p, s, SG_AGG_MAC), {32'h0, 48'hFFFF_FFFF_FFFF}, '0, '0, 1,
-                       SG_I_GROUP, imm));
+        drv.tern_write(
+            s, 0, tern_data(
+            sg_tern_key(p, s, SG_AGG_MAC), {32'h0, 48'hFFFF_FFFF_FFFF}, '0, '0, 1, SG_I_GROUP, imm
+            ));
       end else begin
         key = sg_exact_key(p, s, SG_AGG_MAC);
         void'(drv.find(s, key, way, unit, index));
         word = entry_word_imm(key, p.key_bytes(s), imm, SG_I_GROUP);
         lo = sg_group_lo(plan_ptr[s][step], plan_k[s][step]);
         g = sg_group_lo(sg_ptr[s], sg_k[s]);
-        watch.write(s, unit, index, word, 2, sg_tag_at(s), 32'h0000_0FFF,
-                    {20'h0, 3'(SG_XAD), 9'(lo)}, {20'h0, 3'(SG_XAD), 9'(lo + sg_mask(plan_k[s][step]))},
-                    {20'h0, 3'(SG_XAD), 9'(g)}, {20'h0, 3'(SG_XAD), 9'(g + sg_mask(sg_k[s]))});
+        watch.write(s, unit, index, word, 2, sg_tag_at(s), 32'h0000_0FFF, {20'h0, 3'(SG_XAD), 9'(lo)
+                    }, {20'h0, 3'(SG_XAD), 9'(lo + sg_mask(plan_k[s][step]))}, {
+                    20'h0, 3'(SG_XAD), 9'(g)}, {20'h0, 3'(SG_XAD), 9'(g + sg_mask(sg_k[s]))});
         drv.tword[s][way][index] = word;
         watch.settle();
       end
       sg_rs_note(s, plan_ptr[s][step], plan_k[s][step], t_start, sb.pc);
       sg_ptr[s] = plan_ptr[s][step];
-      sg_k[s] = plan_k[s][step];
+      sg_k[s]   = plan_k[s][step];
 
       // the model has taken the rewrite before the next command goes to it
       for (int i = 0; i < 2000 && watch.late.size() > 0; i++) @(negedge clk);

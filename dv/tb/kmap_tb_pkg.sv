@@ -2687,7 +2687,8 @@ package kmap_tb_pkg;
 
     function bit [31:0] out_tag(int at);
       bit [31:0] v = 0;
-      for (int i = 0; i < 4; i++) v = (v << 8) | ((at + i < sb.o_bytes.size()) ? sb.o_bytes[at+i] : 8'h0);
+      for (int i = 0; i < 4; i++)
+      v = (v << 8) | ((at + i < sb.o_bytes.size()) ? sb.o_bytes[at+i] : 8'h0);
       return v;
     endfunction
 
@@ -2714,12 +2715,10 @@ package kmap_tb_pkg;
         void'(km_axil_write(REG_STAGING + 4 * k, w.word[32*k+:32]));
       end
       if (km_axil_write(REG_CMD, cmd_word(w)) != RESP_OKAY)
-        kmap_log::error($sformatf(
-                        "model refuses the late write of stage %0d unit %0d word %0d",
-                        w.stage,
-                        w.unit,
-                        w.index
-                        ));
+        kmap_log::error(
+            $sformatf(
+            "model refuses the late write of stage %0d unit %0d word %0d", w.stage, w.unit, w.index
+            ));
       for (int k = 0; k < 6; k++) void'(km_axil_write(REG_STAGING + 4 * k, keep[k]));
     endfunction
 
@@ -2734,8 +2733,9 @@ package kmap_tb_pkg;
         tag = out_tag(late[i].tag_at);
         shows = in_range(tag, late[i].tag_mask, late[i].new_lo, late[i].new_hi);
         due = late[i].pc_done != 32'hFFFF_FFFF && at >= late[i].pc_done + 2;
-        if (!shows && at > late[i].pc_write &&
-            in_range(tag, late[i].tag_mask, late[i].old_lo, late[i].old_hi))
+        if (!shows && at > late[i].pc_write && in_range(
+                tag, late[i].tag_mask, late[i].old_lo, late[i].old_hi
+            ))
           n_old++;
         if (shows && !due) begin
           n_new++;
@@ -2756,7 +2756,7 @@ package kmap_tb_pkg;
 
       // a word taken takes every earlier write of the same word with it
       for (int i = late.size() - 1; i >= 0; i--)
-        if (take[i]) for (int j = 0; j < i; j++) if (same_word(late[j], late[i])) take[j] = 1;
+      if (take[i]) for (int j = 0; j < i; j++) if (same_word(late[j], late[i])) take[j] = 1;
       foreach (late[i]) if (take[i]) model_write(late[i]);
       for (int i = late.size() - 1; i >= 0; i--) if (take[i]) late.delete(i);
     endfunction
@@ -2766,7 +2766,7 @@ package kmap_tb_pkg;
                bit [31:0] tag_mask, bit [31:0] new_lo, bit [31:0] new_hi, bit [31:0] old_lo,
                bit [31:0] old_hi);
       kmap_late_word w = new();
-      int unsigned pc;
+      int unsigned   pc;
       w.stage = stage;
       w.unit = unit;
       w.index = index;
@@ -2778,7 +2778,8 @@ package kmap_tb_pkg;
       w.new_hi = new_hi;
       w.old_lo = old_lo;
       w.old_hi = old_hi;
-      for (int k = 0; k < 6; k++) drv.bus.write_post(REG_STAGING + 4 * k, word[32*k+:32], -1, RESP_OKAY);
+      for (int k = 0; k < 6; k++)
+        drv.bus.write_post(REG_STAGING + 4 * k, word[32*k+:32], -1, RESP_OKAY);
       drv.bus.write_post(REG_CMD, cmd_word(w), -1, RESP_OKAY);
       drv.cmd_open = 1;
       drv.note_cmd(cmd_word(w), drv.bus.last_aw_cycle);
