@@ -23,8 +23,9 @@ bind kmap_seq kmap_seq_sva #(
     .*
 );
 // The hash carriage check reads the action controls of both epochs through
-// the stage, which the top model of a hierarchical build cannot enter.
-`ifndef KMAP_HIER_TOP
+// the stage. Verilator refuses that reference in every model of the
+// hierarchical build, so the check runs in the flat builds only.
+`ifndef KMAP_HIER
 bind kmap_seq kmap_seq_sel_sva #(
     .WORD_W(SQC_W)
 ) u_sel_sva (
