@@ -268,6 +268,7 @@ kmap_bench bench;
         bench.feature_test(test_name, found);
         if (!found) bench.egress_test(test_name, found);
         if (!found) bench.sel_test(test_name, found);
+        if (!found) bench.sel_traffic_test(test_name, found);
         if (!found) kmap_log::error($sformatf("unknown test %s", test_name));
       end
     endcase
