@@ -3,7 +3,7 @@ TB_TESTS := smoke regs zonal alu random latency gap reset commit cuckoo errors e
 	tern_torn tern_modes tern_prio xkey128 sfu_same_cell sfu_neighbour sfu_dbe sfu_starve mtr_wrap mtr_b2b \
 	cnt_clear rmw_dbe sidefx_random reset_first rmw_memcmd rmw_rerole sbe_stateful axil_both \
 	axil_owed rmw_raw_near sfu_default_ad rmw_cmd_rerole pwr_idle seq_jump \
-	egr_regs egr_throughput egr_saturate egr_gap egr_reset egr_hold sparse egr_mixed egr_shared egr_commit zonal_egr
+	egr_regs egr_throughput egr_saturate egr_gap egr_reset egr_hold sparse egr_mixed egr_shared egr_commit zonal_egr zonal_lag
 
 # Tests that need all eight stages run on the full build (build/tb, results in
 # build/test), the others on the two-stage build (build/tb2, results in
@@ -11,7 +11,7 @@ TB_TESTS := smoke regs zonal alu random latency gap reset commit cuckoo errors e
 # STAGES=N builds build/tbN and runs every top-level test there alone. The
 # unit tests and frames_check (the tshark decode of the five-stage zonal
 # program) run with STAGES=8 only.
-TB_FULL_TESTS := zonal latency throughput throughput_all zonal_load10 zonal_load100 zonal_egr
+TB_FULL_TESTS := zonal latency throughput throughput_all zonal_load10 zonal_load100 zonal_egr zonal_lag
 
 STAGES ?= 8
 ifeq ($(STAGES),8)
@@ -71,8 +71,8 @@ TB_SV := dv/pcap/kmap_pcap_pkg.sv dv/tb/kmap_tb_pkg.sv dv/tb/kmap_axis_if.sv dv/
 TB_C := $(abspath $(wildcard dv/model/km_*.c) $(wildcard dv/pcap/kp_*.c dv/pcap/kmap_pcap.c))
 tb_c = $(TB_C) $(if $(filter 1,$(call tb_hier,$(1))),$(abspath dv/tb/kmap_obs.c))
 TB_DEPS := $(TB_SV) dv/tb/kmap_tb.vlt dv/tb/kmap_tb_hier.vlt $(TB_PROBES) dv/tb/kmap_obs.c dv/tb/tb_top.sv $(COV_VLT) dv/tb/kmap_bench.svh dv/tb/kmap_tests.svh dv/tb/kmap_feature_tests.svh \
-	dv/tb/kmap_target_tests.svh dv/tb/kmap_rmw_tests.svh dv/tb/kmap_egress_tests.svh dv/tb/kmap_egress_flow_tests.svh \
-	$(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v rtl/*/*.f dv/tests/cases/zonal_tables.svh \
+	dv/tb/kmap_target_tests.svh dv/tb/kmap_rmw_tests.svh dv/tb/kmap_egress_tests.svh dv/tb/kmap_egress_flow_tests.svh dv/tb/kmap_lag_tests.svh \
+	$(wildcard dv/model/*.[ch] dv/pcap/*.[ch] rtl/include/*.vh rtl/*/*.v rtl/*/*.f dv/tests/cases/zonal_tables.svh dv/tests/cases/zonal_lag_tables.svh \
 	dv/sva/units/* dv/gl/replay/*.vh dv/gl/replay/*.svh) $(TB_RTL_F)
 TB_DEFINES := $(if $(wildcard dv/tests/cases/zonal_tables.svh),+define+KMAP_ZONAL_TABLES)
 # The reset falls after the first time step, but the synchronized reset of the
@@ -111,6 +111,7 @@ TEST_ARGS_zonal_load100 := +pcap=$(CASES)/zonal_in.pcap
 TEST_ARGS_throughput_all := +max_cycles=600000
 TEST_ARGS_throughput := +max_cycles=600000
 TEST_ARGS_zonal_egr = +out_dir=$(@D)
+TEST_ARGS_zonal_lag = +out_dir=$(@D)
 
 tb_stages = $(if $(filter build/tb,$(1)),8,$(patsubst build/tb%,%,$(1)))
 TB_BINS := $(sort build/tb/Vtb_top build/tb2/Vtb_top $(TB_BIN))

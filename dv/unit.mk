@@ -33,15 +33,17 @@ $(BUILD)/test/prs_unit_rerun.result:
 	$(call prs_unit_verdict,$(@D)/prs_unit_rerun.log) > $@
 
 # the tshark comparison waits for the zonal test, whose rule comes later in the Makefile
-ZONAL_RESULT ?= $(BUILD)/test/zonal.result $(BUILD)/test/zonal_egr.result
+ZONAL_RESULT ?= $(BUILD)/test/zonal.result $(BUILD)/test/zonal_egr.result $(BUILD)/test/zonal_lag.result
 .SECONDEXPANSION:
 $(BUILD)/test/frames_check.result: dv/pcap/check_frames.py dv/tests/cases/zonal_expected.pcap \
-    dv/tests/cases/zonal_egr_expected.pcap $$(filter $(ZONAL_RESULT),$$(RESULTS)) \
-    $$(wildcard $(BUILD)/test/zonal_out.pcap $(BUILD)/test/zonal_egr_out.pcap)
+    dv/tests/cases/zonal_egr_expected.pcap dv/tests/cases/zonal_lag_expected.pcap \
+    $$(filter $(ZONAL_RESULT),$$(RESULTS)) \
+    $$(wildcard $(BUILD)/test/zonal_out.pcap $(BUILD)/test/zonal_egr_out.pcap $(BUILD)/test/zonal_lag_out.pcap)
 	@mkdir -p $(BUILD)/test
 	@python3 dv/pcap/check_frames.py --got $(BUILD)/test/zonal_out.pcap \
 	  --expected dv/tests/cases/zonal_expected.pcap --egress-got $(BUILD)/test/zonal_egr_out.pcap \
-	  --egress-expected dv/tests/cases/zonal_egr_expected.pcap > $(BUILD)/test/frames_check.log 2>&1; \
+	  --egress-expected dv/tests/cases/zonal_egr_expected.pcap --lag-got $(BUILD)/test/zonal_lag_out.pcap \
+	  --lag-expected dv/tests/cases/zonal_lag_expected.pcap > $(BUILD)/test/frames_check.log 2>&1; \
 	if tail -1 $(BUILD)/test/frames_check.log | grep -qx PASS; then echo PASS; else echo FAIL; fi > $@
 
 .PHONY: frames

@@ -127,9 +127,14 @@ def main():
     # the egress pass of the zonal program, checked when both are named
     parser.add_argument("--egress-got")
     parser.add_argument("--egress-expected")
+    # the link aggregation variant, checked when both are named
+    parser.add_argument("--lag-got")
+    parser.add_argument("--lag-expected")
     args = parser.parse_args()
     if (args.egress_got is None) != (args.egress_expected is None):
         fail("--egress-got and --egress-expected go together")
+    if (args.lag_got is None) != (args.lag_expected is None):
+        fail("--lag-got and --lag-expected go together")
 
     tshark = shutil.which("tshark")
     if tshark is None:
@@ -137,6 +142,8 @@ def main():
     errors = compare(tshark, args.got, args.expected, "ingress")
     if args.egress_got is not None:
         errors += compare(tshark, args.egress_got, args.egress_expected, "egress")
+    if args.lag_got is not None:
+        errors += compare(tshark, args.lag_got, args.lag_expected, "lag")
     if errors:
         for line in errors[:MAX_REPORT]:
             print(line)

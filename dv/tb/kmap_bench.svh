@@ -690,4 +690,5 @@ class kmap_bench;
   `include "kmap_tests.svh"
   `include "kmap_target_tests.svh"
   `include "kmap_egress_tests.svh"
+  `include "kmap_lag_tests.svh"
 endclass

@@ -1143,6 +1143,7 @@ task automatic egress_flow_test(input string name, output bit found);
     "egr_shared": t_egr_shared();
     "egr_commit": t_egr_commit();
     "zonal_egr": t_zonal_egr();
+    "zonal_lag": t_zonal_lag();
     default: found = 0;
   endcase
 endtask

@@ -859,6 +859,205 @@ def write_egress_tables(path):
     with open(path, "a") as out:
         out.writelines(lines)
 
+# Link aggregation variant of the zonal program. Ports 8 and 9, the two
+# 10 Gb/s ports, form one aggregated port, and every forwarded header whose
+# portmap names both of them leaves on one member chosen by its flow. The
+# firewall stage writes hash h1 of its exact key into a container, and the
+# group in stage 5 picks bucket h1[K-1:0] of 2^K buckets.
+LAG_RNG_SEED = 20261223
+LAG_STAGE = 5
+LAG_PORTS = 0x0300
+LAG_MEMBERS = (0x0100, 0x0200)
+LAG_K = 6
+LAG_BASE = 128
+LAG_COUNT_BASE = 64
+LAG_HASH_SEL = 1
+LAG_HASH_SEED = 0x56780030
+LAG_FLOWS = 256
+LAG_MAC = "02:00:00:00:01:04"
+LAG_ROUTE = "172.16.0.5"
+DENY_DPORTS = range(5000, 5011)
+
+
+def lag_bucket_ports(rng):
+    members = [LAG_MEMBERS[b % 2] for b in range(1 << LAG_K)]
+    rng.shuffle(members)
+    return members
+
+
+# exact key of the firewall stage as its crossbar builds it, for any parsed header
+def lag_key(raw, port, hdrs):
+    _, proto, _, sip, dip, sport, dport = fw_fields(raw, port, hdrs)
+    return fw_key(sip, dip, proto, sport, dport)
+
+
+def lag_select(raw, port, reason, portmap, buckets):
+    if reason or portmap & LAG_PORTS != LAG_PORTS:
+        return portmap, -1, None
+    _, hdrs, _ = zonal_parse(raw, len(raw))
+    key = lag_key(raw, port, hdrs)
+    bucket = crc128(key, POLYS[LAG_HASH_SEL], LAG_HASH_SEED) & ((1 << LAG_K) - 1)
+    return (portmap & ~LAG_PORTS) | buckets[bucket], bucket, key
+
+
+def lag_address(rng, first):
+    while True:
+        second = rng.randrange(30, 250)
+        if second not in (66, 9):
+            return "%d.%d.%d.%d" % (first, second, rng.randrange(256), rng.randrange(1, 255))
+
+
+def lag_dport(rng):
+    while True:
+        dport = rng.choice([80, 443, 1883, 8883, 53, 123, rng.randrange(1, 65536)])
+        if dport not in DENY_DPORTS:
+            return dport
+
+
+def lag_frame(rng, dst, tags, vid, inner, payload_len):
+    pkt = Ether(dst=dst, src="02:00:00:%02x:%02x:%02x" % (rng.randrange(0x20, 0x100), rng.randrange(256),
+                                                      rng.randrange(256)))
+    if tags:
+        pkt = pkt / Dot1Q(prio=rng.randrange(8), vlan=vid)
+    raw = bytes(pkt / inner / Raw(bytes(rng.getrandbits(8) for _ in range(payload_len))))
+    return raw + bytes(max(0, 60 - len(raw)))
+
+
+# Flows from the inside ports to the aggregated port: bridged to its MAC,
+# routed to an address behind it, or flooded. Some TCP flows open with a SYN,
+# which the firewall's open rule counts.
+def lag_flows(rng, acl_keys):
+    sequences = []
+    keys = set()
+    while len(sequences) < LAG_FLOWS:
+        kind = rng.choice(["bridged"] * 5 + ["routed"] * 3 + ["flood"] * 2)
+        port = rng.randrange(8)
+        proto = rng.choice([6] * 5 + [17] * 4 + [1])
+        src = lag_address(rng, 10)
+        dst = LAG_ROUTE if kind == "routed" else lag_address(rng, rng.choice([10, 192]))
+        sport = rng.randrange(1024, 65536) if proto != 1 else 0
+        dport = lag_dport(rng) if proto != 1 else 0
+        key = fw_key(ip_int(src), ip_int(dst), proto, sport, dport)
+        if key in keys or key in acl_keys or dst in L3_MAP and kind != "routed":
+            continue
+        keys.add(key)
+
+        tags, vid = 0, 0
+        if kind == "bridged":
+            mac = LAG_MAC
+        elif kind == "routed":
+            mac = "02:00:00:00:ff:%02x" % rng.randrange(1, 5)
+            tags = rng.randrange(2)
+            vid = rng.choice([100, 200, 300])
+        else:
+            mac = rng.choice(["ff:ff:ff:ff:ff:ff", "02:00:00:%02x:%02x:%02x" % (
+                rng.randrange(0x10, 0x100), rng.randrange(256), rng.randrange(256))])
+            tags = rng.randrange(2)
+            vid = rng.choice([100, 200, 300, 55])
+
+        sequence = []
+        opened = proto == 6 and rng.random() < 0.4
+        ident = rng.randrange(65536)
+        for number in range(rng.choice([1, 2, 2, 3, 3, 4])):
+            layer = IP(src=src, dst=dst, ttl=rng.randrange(2, 256), id=(ident + number) & 0xFFFF, flags=2)
+            if proto == 6:
+                flags = "S" if opened and number == 0 else "PA"
+                layer = layer / TCP(sport=sport, dport=dport, flags=flags, seq=rng.getrandbits(32),
+                                    window=rng.randrange(1, 65536))
+            elif proto == 17:
+                layer = layer / UDP(sport=sport, dport=dport)
+            else:
+                layer = layer / ICMP(id=ident, seq=number)
+            payload = 0 if proto == 6 and opened and number == 0 else rng.randrange(0, 150)
+            sequence.append((lag_frame(rng, mac, tags, vid, layer, payload), port, None))
+        sequences.append(sequence)
+    return sequences
+
+
+# The zonal frames with the flows inserted, each flow in its own order, and
+# the policed burst kept together.
+def lag_merge(rng, base, sequences):
+    inside = {i for i in range(1, len(base)) if base[i - 1][2] is not None and base[i][2] is not None}
+    spots = [s for s in range(len(base) + 1) if s not in inside]
+    placed = []
+    for sequence in sequences:
+        for spot, item in zip(sorted(rng.choice(spots) for _ in sequence), sequence):
+            placed.append((spot, len(placed), item))
+    placed.sort(key=lambda entry: entry[:2])
+    merged = []
+    at = 0
+    for spot in range(len(base) + 1):
+        while at < len(placed) and placed[at][0] == spot:
+            merged.append(placed[at][2])
+            at += 1
+        if spot < len(base):
+            merged.append(base[spot])
+    return merged
+
+
+def write_lag(outdir, base):
+    rng = random.Random(LAG_RNG_SEED)
+    buckets = lag_bucket_ports(rng)
+    state = ZonalState()
+    frames = lag_merge(rng, base, lag_flows(rng, set(state.acl)))
+
+    note = "# generated by dv/tests/cases/gen_frames.py, do not edit\n"
+    ts = TS_START
+    inputs, outputs, side_in, side_out = [], [], [note], [note]
+    bucket_counts = {}
+    flow_ids = {}
+    members = {}
+    for raw, port, gap in frames:
+        ts += gap if gap is not None else rng.randrange(600, 20000)
+        reason, portmap, queue, out = expected(raw, port, ts, state)
+        portmap, bucket, key = lag_select(raw, port, reason, portmap, buckets)
+        flow = -1
+        if key is not None:
+            flow = flow_ids.setdefault(key, len(flow_ids))
+            members.setdefault(flow, set()).add(portmap & LAG_PORTS)
+            ZonalState.count(bucket_counts, bucket, len(raw))
+        inputs.append((raw, ts))
+        side_in.append("%d %d\n" % (port, ts))
+        side_out.append("%d %02x %04x %d %d %d\n" % (1 if reason else 0, reason, portmap, queue, bucket, flow))
+        if out is not None:
+            outputs.append((out, ts))
+
+    write_pcap(os.path.join(outdir, "zonal_lag_in.pcap"), inputs)
+    write_pcap(os.path.join(outdir, "zonal_lag_expected.pcap"), outputs)
+    with open(os.path.join(outdir, "zonal_lag_in.txt"), "w") as out:
+        out.writelines(side_in)
+    with open(os.path.join(outdir, "zonal_lag_expected.txt"), "w") as out:
+        out.writelines(side_out)
+    state_path = os.path.join(outdir, "zonal_lag_state.txt")
+    write_state(state_path, state)
+    with open(state_path, "a") as out:
+        for bucket in range(1 << LAG_K):
+            out.write("count %d %d %d %d\n" % ((LAG_STAGE, LAG_COUNT_BASE + bucket) +
+                                              bucket_counts.get(bucket, (0, 0))))
+    write_lag_tables(os.path.join(outdir, "zonal_lag_tables.svh"), buckets)
+
+    assert all(len(m) == 1 for m in members.values()), "a flow changed member"
+    split = [sum(1 for m in members.values() if m == {bit}) for bit in LAG_MEMBERS]
+    selected = sum(1 for line in side_out if line[0] != "#" and int(line.split()[4]) >= 0)
+    print("lag: %d frames, %d forwarded, %d selected a member, %d flows (ports 8 and 9: %d and %d flows), "
+          "%d of %d buckets used" % (len(inputs), len(outputs), selected, len(members), split[0], split[1],
+                                     len(bucket_counts), 1 << LAG_K))
+
+
+def write_lag_tables(path, buckets):
+    lines = ["// generated by dv/tests/cases/gen_frames.py, do not edit\n"]
+    lines.append("localparam int ZL_STAGE = %d;\n" % LAG_STAGE)
+    lines.append("localparam logic [15:0] ZL_PORTS = 16'h%04x;\n" % LAG_PORTS)
+    lines.append("localparam int ZL_K = %d;\n" % LAG_K)
+    lines.append("localparam int ZL_BASE = %d;\n" % LAG_BASE)
+    lines.append("localparam int ZL_COUNT_BASE = %d;\n" % LAG_COUNT_BASE)
+    lines.append("localparam int ZL_HASH_SEL = %d;\n" % LAG_HASH_SEL)
+    lines.append("localparam logic [31:0] ZL_HASH_SEED = 32'h%08x;\n" % LAG_HASH_SEED)
+    lines.append("localparam int ZL_BUCKETS = %d;\n" % len(buckets))
+    lines.append(sv_array("logic [15:0]", "ZL_BUCKET_PORT", "ZL_BUCKETS", 16, buckets))
+    with open(path, "w") as out:
+        out.writelines(lines)
+
 
 def main():
     outdir = sys.argv[1] if len(sys.argv) > 1 else HERE
@@ -887,6 +1086,7 @@ def main():
     write_tables(os.path.join(outdir, "zonal_tables.svh"))
     write_state(os.path.join(outdir, "zonal_state.txt"), state)
     write_egress(outdir, ingress, os.path.join(outdir, "zonal_tables.svh"))
+    write_lag(outdir, frames)
 
     drops = sum(1 for line in side_out if line[0] == "1")
     print("%d frames, %d forwarded, %d dropped" % (len(inputs), len(outputs), drops))
