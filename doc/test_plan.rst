@@ -166,6 +166,9 @@ Features
      - ``kmap_pass_cov``: ``c_bypass_ingress``, ``c_bypass_egress``,
        ``c_jump_ingress``, ``c_jump_egress``, ``c_active_ingress``,
        ``c_active_egress``, ``c_skip_ingress``, ``c_skip_egress``
+   * - selector group on a container, hash operand, per-bucket counters
+     - ``zonal_lag``, ``frames_check``
+     - 
 
 Test lengths
 ------------
@@ -455,6 +458,48 @@ The egress frames are the marked outputs of the ingress frames, each on up to
 two of its marked ports, and frames built to reach every egress rule on every
 port. Both streams run at once. ``frames_check`` decodes the egress output
 with tshark as it does the ingress output, checksums included.
+
+Zonal link aggregation
+----------------------
+
+``zonal_lag`` runs on the eight-stage build. Its program is the zonal
+program with ports 8 and 9, the two 10 Gb/s ports, aggregated into one port.
+Every action of the firewall stage (stage 3), its default action included,
+sets ``hash_op`` and writes hash ``h1`` of the stage's exact key, the ordered
+5-tuple of the flow, into ``H19`` (operand kind 2 with ``b`` 3). The default
+action of stage 4 keeps the portmap without bits 8 and 9 in ``H20``. Stage 5
+skips a header that carries a program drop, and its one ternary entry matches
+any portmap that names both ports. That entry is a group of 64 buckets at
+action data word 128, with ``sel_k`` 6, ``sel_src`` 3 and ``SEQ_SEL.cont``
+naming ``H19``. Its instruction ORs the member port bit of the bucket into
+``H20`` and writes the result to the portmap ``H12``, and it counts each
+bucket at counter 64 plus the bucket number. Ports 8 and 9 own 32 buckets
+each, in an order that the generator draws.
+
+``gen_frames.py`` writes the stream (``zonal_lag_in.pcap`` and ``.txt``): the
+417 zonal frames with 256 flows of one to four frames inserted, each flow in
+its own order and the policed burst kept together. The flows come from the
+inside ports 0 to 7 and are bridged to the MAC address of the aggregated
+port, routed to 172.16.0.5 behind it, or flooded, and 40% of their TCP flows
+open with a SYN that the firewall's open rule counts. For every frame the
+generator computes the outcome of the zonal program, then, for a forwarded
+frame whose portmap names both ports, the CRC of the firewall's exact key as
+the interface specification defines it, the bucket and the member. It writes
+the descriptor fields with the bucket and a flow number
+(``zonal_lag_expected.txt``), the forwarded frames
+(``zonal_lag_expected.pcap``), the counters, cells and meters of the zonal
+program with the 64 bucket counters (``zonal_lag_state.txt``), and the bucket
+table (``zonal_lag_tables.svh``), independently of the model.
+
+Every header is compared with the model, and every descriptor and forwarded
+frame with the generator, and the counters, cells and meters are read back and
+compared with both. A header that selects must leave on one member, the
+member of its bucket, every flow must keep one member, the bucket counters of
+each member must add up to the headers that left on it, and each member must
+carry at least a third of the flows. The test prints the split of flows and
+frames. ``frames_check`` decodes the output with tshark as it does the zonal
+output, checksums included. On a build of fewer than six stages the test
+compares with the model only.
 
 Errors and the error log
 ------------------------
