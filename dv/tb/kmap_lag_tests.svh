@@ -47,6 +47,7 @@ function automatic kmap_prog zonal_lag_prog();
   p.gw_mask[ZL_STAGE][0] = 32'h1;
   p.gw_const[ZL_STAGE][0] = 0;
   p.tlane[ZL_STAGE] = zl_lanes();
+  p.seq_sel[ZL_STAGE] = cont_h(ZL_HASH_CONT);
   p.roles[ZL_STAGE] = (ROLE_TAD << (4 * ZL_AD_UNIT)) | (ROLE_COUNT << (4 * ZL_COUNT_UNIT));
   p.instr[ZL_STAGE][ZL_I_MEMBER][0+:24] = op(cont_h(12), OPC_OR, ZL_REST_CONT, KIND_AD, 0);
   p.act_ctl[ZL_STAGE][ZL_I_MEMBER] = (1 << CTL_AD_EN) | ctl_cnt(SRC_IMM);
@@ -70,11 +71,7 @@ endfunction
 task automatic zonal_lag_setup();
   bit [47:0] imm = imm_of(ZL_BASE, 0, 0, ZL_COUNT_BASE);
 
-  // SEQ_SEL is written into the shadow beside the program, before the commit
-  drv.load(zonal_lag_prog());
-  if (STAGES >= ZL_STAGES)
-    drv.wr(drv.shadow.stage_base(ZL_STAGE) + SEQ_SEL, cont_h(ZL_HASH_CONT), RESP_OKAY);
-  drv.commit();
+  drv.install_program(zonal_lag_prog());
   zonal_install();
   if (STAGES < ZL_STAGES) return;
 
