@@ -22,7 +22,10 @@ bind kmap_seq kmap_seq_sva #(
     .seq_phv_c2    (u_res.seq_phv_c2),
     .*
 );
-// the hash carriage check reads the action controls of both epochs
+// The hash carriage check reads the action controls of both epochs through
+// the stage, whose scope Verilator refuses across the blocks of a
+// hierarchical build, so it runs in the flat builds only.
+`ifndef KMAP_HIER
 bind kmap_seq kmap_seq_sel_sva #(
     .WORD_W(SQC_W)
 ) u_sel_sva (
@@ -30,6 +33,7 @@ bind kmap_seq kmap_seq_sel_sva #(
     .act_bank1_q(kmap_stage.u_act.act_bank1_q),
     .*
 );
+`endif
 // the match bank check also covers the key and client select registers
 bind kmap_em kmap_em_sva u_em_sva (
     .em_key_c4(u_way.em_key_c4),
