@@ -304,6 +304,13 @@ Verification
        elaboration), and hit all 117 cover points of the test plan. Verilator
        places one line point per block and one branch point per arm of each
        ``if`` and ``case``. ``dv/coverage/known_misses.txt`` lists no miss.
+   * - hash carriage checker (``kmap_seq_sel_sva``) in the eight-stage build
+     - The checker reads the action controls of both epochs in ``kmap_act``
+       through the stage from its bind into ``kmap_seq``. Verilator refuses
+       that reference across the blocks of the hierarchical eight-stage build,
+       so the bind is left out of any build with ``KMAP_HIER`` and the
+       checker runs in the flat builds only. ``zonal_lag``, which uses hash
+       operands in the firewall stage, therefore runs without it.
    * - per-pass copies of the program bank (``kmap_prog_bank``)
      - ``kmap_prs_cfg``, ``kmap_seq_prog`` and ``kmap_dep_cfg`` instantiate
        the module with ``PASSES`` 2 for the per-pass registers of the egress
