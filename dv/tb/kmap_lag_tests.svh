@@ -9,9 +9,9 @@ localparam int ZL_I_MEMBER = 0;
 localparam int ZL_AD_UNIT = 0;
 localparam int ZL_COUNT_UNIT = 1;
 
-// Every action of the firewall stage writes hash ZL_HASH_SEL of the flow key
-// into H19, stage 4 keeps the portmap without the aggregated ports in H20, and
-// a ternary group entry of stage 5 ORs the member of its bucket into it.
+// Every action of the firewall stage writes hash h1 of the flow key into H19,
+// stage 4 keeps the portmap without the aggregated ports in H20, and a
+// ternary group entry of stage 5 ORs the member of its bucket into it.
 function automatic bit [23:0] zl_hash_slot();
   return op(cont_h(ZL_HASH_CONT), OPC_SET, 0, KIND_CONST, (1 << OPB_HASH_SEL) | 1);
 endfunction
@@ -28,7 +28,7 @@ function automatic kmap_prog zonal_lag_prog();
   foreach (fw_instr[i]) begin
     slot = 0;
     while (p.instr[ZN_FW][fw_instr[i]][24*slot+OPF_EN]) slot++;
-    p.instr[ZN_FW][fw_instr[i]][24*slot+:24] = zl_hash_slot();
+    p.instr[ZN_FW][fw_instr[i]][24*slot+:24]   = zl_hash_slot();
     p.act_ctl[ZN_FW][fw_instr[i]][CTL_HASH_OP] = 1'b1;
   end
   p.def_instr[ZN_FW][0+:24] = zl_hash_slot();
@@ -80,8 +80,8 @@ task automatic zonal_lag_setup();
     drv.mem_write(ZL_STAGE, ZL_AD_UNIT, ZL_BASE + b, {167'h0, ZL_BUCKET_PORT[b]});
   imm[EXT_SEL_K_LO+:EXT_SEL_K_W] = ZL_K;
   imm[EXT_SEL_SRC_LO+:EXT_SEL_SRC_W] = SELS_CONT;
-  drv.tern_write(ZL_STAGE, 0, tern_data(zl_tern(ZL_PORTS), zl_tern(ZL_PORTS), 0, 0, 1, ZL_I_MEMBER,
-                                        imm));
+  drv.tern_write(ZL_STAGE, 0, tern_data(
+                 zl_tern(ZL_PORTS), zl_tern(ZL_PORTS), 0, 0, 1, ZL_I_MEMBER, imm));
 endtask
 
 task automatic t_zonal_lag();
@@ -153,21 +153,17 @@ task automatic t_zonal_lag();
 
   // descriptors, and one member for every flow
   path = "dv/tests/cases/zonal_lag_expected.txt";
-  fd = $fopen(path, "r");
+  fd   = $fopen(path, "r");
   check(fd != 0, {"cannot read ", path});
   foreach (ZL_BUCKET_PORT[b]) begin
-    member_flows[ZL_BUCKET_PORT[b]] = 0;
-    member_frames[ZL_BUCKET_PORT[b]] = 0;
+    member_flows[ZL_BUCKET_PORT[b]]   = 0;
+    member_frames[ZL_BUCKET_PORT[b]]  = 0;
     member_counted[ZL_BUCKET_PORT[b]] = 0;
   end
   foreach (sb.outs[i]) begin
     if (fd == 0) break;
-    do
-      if (!$fgets(line, fd)) line = "";
-    while (line.len() > 0 && line[0] == "#");
-    if ($sscanf(
-            line, "%d %h %h %d %d %d", w[0], w[1], w[2], w[3], w[4], w[5]
-        ) != 6) begin
+    do if (!$fgets(line, fd)) line = ""; while (line.len() > 0 && line[0] == "#");
+    if ($sscanf(line, "%d %h %h %d %d %d", w[0], w[1], w[2], w[3], w[4], w[5]) != 6) begin
       check(0, $sformatf("%s ends or is short before output %0d", path, i));
       break;
     end
@@ -191,22 +187,34 @@ task automatic t_zonal_lag();
     member = r.desc[DSC_PORTMAP_LO+:16] & ZL_PORTS;
     n_selected++;
     check($countones(member) == 1, $sformatf(
-          "output %0d of flow %0d leaves with portmap %04h, not one member", i, w[5], r.desc[DSC_PORTMAP_LO+:16]));
+          "output %0d of flow %0d leaves with portmap %04h, not one member",
+          i,
+          w[5],
+          r.desc[DSC_PORTMAP_LO+:16]
+          ));
     check(member_flows.exists(member) && member == ZL_BUCKET_PORT[w[4]], $sformatf(
-          "output %0d of flow %0d takes member %04h, bucket %0d holds %04h", i, w[5], member, w[4],
-          ZL_BUCKET_PORT[w[4]]));
+          "output %0d of flow %0d takes member %04h, bucket %0d holds %04h",
+          i,
+          w[5],
+          member,
+          w[4],
+          ZL_BUCKET_PORT[w[4]]
+          ));
     if (!flow_member.exists(w[5])) begin
       flow_member[w[5]] = member;
       member_flows[member]++;
     end else
       check(flow_member[w[5]] == member, $sformatf(
-            "flow %0d moved from member %04h to %04h at output %0d", w[5], flow_member[w[5]], member, i));
+            "flow %0d moved from member %04h to %04h at output %0d",
+            w[5],
+            flow_member[w[5]],
+            member,
+            i
+            ));
     member_frames[member]++;
   end
   if (fd != 0) begin
-    do
-      if (!$fgets(line, fd)) line = "";
-    while (line.len() > 0 && line[0] == "#");
+    do if (!$fgets(line, fd)) line = ""; while (line.len() > 0 && line[0] == "#");
     check(line.len() == 0, {path, " holds more frames than the outputs"});
     $fclose(fd);
   end
@@ -224,7 +232,7 @@ task automatic t_zonal_lag();
     n = 0;
     for (int k = 0; k < r.len; k++) frame_buf[n++] = r.bytes[k];
     for (int k = r.desc[DSC_PEND_LO+:8]; k < f.data.size() && n < KP_MAX_FRAME; k++)
-      frame_buf[n++] = f.data[k];
+    frame_buf[n++] = f.data[k];
     if (h >= 0) kp_write(h, frame_buf, n, f.ts);
     n_forwarded++;
     if (hs < 0) continue;
@@ -258,8 +266,11 @@ task automatic t_zonal_lag();
   end
   foreach (member_counted[m])
     check(member_counted[m] == member_frames[m], $sformatf(
-          "bucket counters of member %04h hold %0d packets, %0d frames left on it", m,
-          member_counted[m], member_frames[m]));
+          "bucket counters of member %04h hold %0d packets, %0d frames left on it",
+          m,
+          member_counted[m],
+          member_frames[m]
+          ));
 
   // the members share the flows
   $display(
@@ -268,7 +279,8 @@ task automatic t_zonal_lag();
   foreach (member_flows[m]) begin
     $display("zonal_lag: member %04h, %0d flows, %0d frames", m, member_flows[m], member_frames[m]);
     check(3 * member_flows[m] >= flow_member.num(), $sformatf(
-          "member %04h has %0d of %0d flows, under a third", m, member_flows[m], flow_member.num()));
+          "member %04h has %0d of %0d flows, under a third", m, member_flows[m], flow_member.num()
+          ));
   end
   check(member_flows.num() == 2, "the buckets do not hold exactly two members");
 endtask
