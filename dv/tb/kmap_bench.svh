@@ -693,4 +693,5 @@ class kmap_bench;
   `include "kmap_egress_tests.svh"
   `include "kmap_sel_tests.svh"
   `include "kmap_sel_traffic_tests.svh"
+  `include "kmap_lag_tests.svh"
 endclass
