@@ -755,7 +755,10 @@ control unit's RTL has changed in names, constants, comments and the shape of
 the corrected error sum, and has not been laid out again. The slack of the
 meter's second attempt is from ``make pnr-grt PNR_UNIT=kmap_mtr`` on its
 global routing database, and the run was still routing when this was written.
-The first attempts
+The second attempt of ``kmap_pnr_rmw`` ran on commit 68397d1, in which
+``SFU_PEXP`` stores only the defined bits of each expression, on three cores
+beside other builds, and is the layout of the shipped stateful ALU
+registers. The first attempts
 of ``kmap_pnr_rmw`` and ``kmap_csr`` were run on commit 85300d6, RTL and
 layout configuration alike, side by side on two cores (``taskset -c 4,5``,
 ``PNR_CORES=2``), so each wall time includes the time the run waited for a
@@ -779,6 +782,15 @@ with the same parasitics.
      - hold buffers at the clock tree and global routing
      - worst slack, setup / hold slow, setup / hold fast (ns)
      - router violations
+   * - ``kmap_pnr_rmw``, attempt 2
+     - ``make pnr PNR_UNIT=kmap_pnr_rmw PNR_CORES=3``, 68397d1
+     - 802 square
+     - passed, every net routed
+     - 77
+     - 17,772 / 228,128 / 40%
+     - not recorded
+     - +0.547 / +0.312 / +3.789 / +0.115
+     - 0
    * - ``kmap_pnr_rmw``, attempt 1
      - ``make pnr PNR_UNIT=kmap_pnr_rmw PNR_CORES=2``, 85300d6
      - 802 square
@@ -920,7 +932,7 @@ iterations, spread evenly across the die, when it was stopped for time. The
 instruction memory needs a larger die or a lower placement density than the
 present 1,000 by 1,800 um at 0.60.
 
-The read-modify-write unit (12,271 cells after synthesis) took 23 minutes of
+The first attempt of the read-modify-write unit (12,271 cells after synthesis) took 23 minutes of
 global routing, 21 of which were pin access. Its global routing had no
 overflow, with 35% of Metal2 and 40% of Metal3 used, against 8% and 7% of
 Metal4 and Metal5, and antenna repair added 295 diodes and 167 jumpers.

@@ -189,7 +189,7 @@ Targets
 
    * - layout (``make pnr``) and the gate-level test
      - Partly met, and listed with the best figure of each unit after its
-       third attempt. ``kmap_pnr_rmw`` (commit 85300d6), ``kmap_csr``
+       third attempt. ``kmap_pnr_rmw`` (commit 68397d1), ``kmap_csr``
        (second attempt, commit 50a7f1e), ``kmap_pnr_mu`` (third attempt,
        commit 5cc2a99) and ``kmap_pnr_pwr`` (third attempt, commit 14cbe8f)
        pass ``make pnr``, with every net routed, no router violation and
