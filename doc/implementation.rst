@@ -464,12 +464,19 @@ Gate-level reset
 with the PDK's cell models (``libs.ref/sg13g2_stdcell/verilog``) and the
 behavioral models of the SRAM macros, compiled with ``-gno-specify``. Nothing
 in the netlist is initialized, so every flop and memory bit starts unknown.
-The inputs are held idle at known values, reset is asserted for 8 cycles, and
-the run goes on for 64 cycles after reset is released. Before every rising
-clock edge from the second cycle of reset on, the testbench samples the
-control outputs and fails on an unknown bit, on a valid, acknowledge, request
-or error output that is high (no header or request is sent), and on
-``s_axis_tready`` or ``irq`` high while reset is asserted.
+The inputs are held idle at known values and reset is asserted for 8 cycles.
+Before every rising clock edge from the second cycle of reset on, the
+testbench samples the control outputs and fails on an unknown bit, on a valid,
+acknowledge, request or error output that is high (no header or request is
+sent), and on ``s_axis_tready``, ``s_axis_egr_tready`` or ``irq`` high while
+reset is asserted.
+
+The inputs stay closed until three cycles after the memory sweep ends (the
+interface specification, Reset and initialization), which takes more than
+512 cycles. The run therefore goes on until the block has opened and for 8
+cycles after that, and it fails if the block has not opened within 640 cycles
+after reset is released. The top has opened in the first cycle in which
+either ``tready`` is high.
 
 By default the target takes the netlist of the whole top for the given
 ``STAGES`` with ``dv/gl/kmap_gl_reset_tb.v``. With ``GL_UNIT`` set to
@@ -477,10 +484,14 @@ By default the target takes the netlist of the whole top for the given
 netlist alone with ``dv/gl/kmap_gl_unit_tb.v``. The unit's valid, request and
 table inputs are held low, its ready inputs high and its data inputs at zero,
 and reset reaches the unit directly, released at a falling clock edge because
-the top's reset synchronizer is not in the unit. The unit run also prints how
-many of its data output bits are still unknown at the end, without failing on
-them. The control outputs checked are those below. Those in the last column
-must also stay low.
+the top's reset synchronizer is not in the unit. A testbench signal stands in
+for the end of the stages' sweep. It rises 512 cycles after reset is released
+and drives ``stg_sweep_done`` of the control unit and ``csr_sweep_done`` of
+the parser. The unit run also prints how many of its
+data output bits are still unknown at the end, without failing on them. The
+control outputs checked are those below. Those in the fourth column must also
+stay low, and the last column gives the signal whose first high cycle counts
+as the opening.
 
 .. list-table::
    :header-rows: 1
@@ -489,24 +500,30 @@ must also stay low.
      - top outputs
      - control outputs into other units
      - must stay low
+     - opening
    * - ``kmap_csr``
      - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
        ``s_axil_bresp``, ``s_axil_arready``, ``s_axil_rvalid``,
        ``s_axil_rresp``, ``irq``
-     - ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_copy``, ``csr_tbl_req``,
-       ``csr_flip_req``, ``csr_sweep_done``
+     - ``csr_cfg_wr``, ``csr_cfg_rd``, ``csr_cfg_copy``, ``csr_cfg_pass``,
+       ``csr_arb_weights``, ``csr_tbl_req``, ``csr_flip_req``,
+       ``csr_sweep_done``
      - ``s_axil_bvalid``, ``s_axil_rvalid``, ``csr_cfg_wr``, ``csr_cfg_rd``,
        ``csr_tbl_req``, ``csr_flip_req``
+     - ``csr_sweep_done``
    * - ``kmap_prs``
-     - ``s_axis_tready``
+     - ``s_axis_tready``, ``s_axis_egr_tready``
      - ``prs_cfg_hit``, ``prs_tbl_ack``, ``prs_tbl_sbe``, ``prs_tbl_dbe``,
-       ``prs_flip_ack``, ``prs_epoch``, ``prs_pkt_in``, ``prs_vld_o``
+       ``prs_flip_ack``, ``prs_epoch``, ``prs_pkt_in``, ``prs_pkt_egr``,
+       ``prs_vld_o``
      - ``prs_tbl_ack``, ``prs_tbl_sbe``, ``prs_tbl_dbe``, ``prs_flip_ack``,
-       ``prs_pkt_in``, ``prs_vld_o``
+       ``prs_pkt_in``, ``prs_pkt_egr``, ``prs_vld_o``
+     - either ``tready``
    * - ``kmap_dep``
      - ``m_axis_tvalid``
      - ``dep_cfg_hit``, ``dep_hold_next``, ``dep_pkt_out``, ``dep_pkt_drop``
      - ``m_axis_tvalid``, ``dep_pkt_out``, ``dep_pkt_drop``
+     - the testbench's sweep end
    * - ``kmap_stage``
      - none
      - ``stg_vld_o``, ``stg_cfg_hit``, ``stg_tbl_ack``, ``stg_tbl_sbe``,
@@ -515,13 +532,19 @@ must also stay low.
        ``stg_bubble_req``
      - ``stg_vld_o``, ``stg_tbl_ack``, ``stg_tbl_sbe``, ``stg_tbl_dbe``,
        ``stg_err_sbe``, ``stg_err_dbe``
+     - ``stg_sweep_done``
 
-The table is from ``make gl-reset STAGES=1 GL_UNIT=<unit>`` on commit
-85300d6, one run at a time on two cores of a shared machine. The control unit
-netlist is that of ``make synth STAGES=1``, and the parser, deparser and stage
-netlists, which do not depend on ``STAGES``, are those of ``make -j2 synth``,
-all on the same commit. Memory is the peak resident size that
-``/usr/bin/time`` reports for the Icarus compiler and for ``vvp``.
+The table is from ``make gl-reset GL_UNIT=<unit>`` (``STAGES=8``) on commit
+38100f1, one run at a time on a shared machine. The netlists are those of
+``make synth-unit-<unit>`` on the RTL of commit 8a96f2c, which later commits
+up to 38100f1 leave unchanged. Cycles are counted from the first cycle of
+reset, which is released at the falling edge in cycle 7. Memory is the peak
+resident size that ``/usr/bin/time`` reports for the Icarus compiler and for
+``vvp``. The stage
+netlist has not been run with this testbench, because the stage was not
+synthesized again for it. In the syntheses of the table, the worst setup
+slack at the slow corner is +3.265 ns for the control unit, +1.043 ns for
+the parser and +1.562 ns for the deparser.
 
 .. list-table::
    :header-rows: 1
@@ -530,44 +553,51 @@ all on the same commit. Memory is the peak resident size that
      - cells
      - compile, memory and time (m:ss)
      - simulation, memory and time (m:ss)
+     - opening cycle
      - data output bits unknown at the end
      - result
-   * - ``kmap_csr`` (``STAGES=1``)
-     - 10,785
-     - 0.14 GB, 0:04
-     - 0.06 GB, 0:04
-     - 0 of 870
+   * - ``kmap_csr`` (``STAGES=8``)
+     - 15,887
+     - 0.19 GB, 0:04
+     - 0.07 GB, 0:04
+     - 520
+     - 0 of 880
      - pass
    * - ``kmap_prs``
-     - 760,530
-     - 8.06 GB, 1:56
-     - 3.03 GB, 1:43
-     - 1,951 of 6,085
+     - 886,627
+     - 9.09 GB, 2:16
+     - 3.40 GB, 2:28
+     - 521
+     - 2,036 of 2,842
      - pass
    * - ``kmap_dep``
-     - 537,506
-     - 5.64 GB, 1:22
-     - 2.07 GB, 1:37
+     - 551,837
+     - 5.75 GB, 1:34
+     - 2.11 GB, 1:38
+     - 520
      - 0 of 737
      - pass
    * - ``kmap_stage``
-     - 637,492
-     - 6.70 GB, 1:40
-     - 2.50 GB, 1:11
-     - 1,957 of 2,770
-     - pass
+     -
+     -
+     -
+     -
+     -
+     - not run
 
-The stage leaves 1,957 data output bits unknown, as many as its header
-vector, header valid and metadata outputs hold together, and the parser six
-fewer. The run counts them without recording which bits they are. A copy of
-the control unit netlist in which the ``irq`` flop has no reset and holds its
-own value fails the check in every sampled cycle.
+The parser leaves 2,036 data output bits unknown at the end. The run counts
+them without recording which bits they are. A copy of the parser netlist in
+which ``s_axis_egr_tready`` is unknown while ``in_open_q`` is set, from the
+cycle before the inputs open, fails the check in each of the 9 cycles from
+520 to 528 (``make gl-reset GL_UNIT=kmap_prs`` with ``RESET_NETLIST`` and
+``GL_DIR`` set to the copy and its own folder, commit 38100f1).
 
-The whole top has not been simulated. The Icarus compiler takes about 10.6 kB
-per cell on the three large netlists and the simulation about 4 kB, so the
-one-stage top of ``make synth STAGES=1`` (1,946,320 cells) would need about
-21 GB to compile, against the 15 GB that a run may take on the build machine
-beside other jobs, and the eight-stage top (6.4 million cells) about 68 GB.
+The whole top has not been simulated. The Icarus compiler takes about 10.3 kB
+per cell on the parser and deparser netlists and the simulation about 4 kB,
+so the one-stage top of ``make synth STAGES=1`` (1,946,320 cells at commit
+85300d6) would need about 20 GB to compile, against the 15 GB that a run may
+take on the build machine beside other jobs, and the eight-stage top (6.4
+million cells) about 66 GB.
 On an earlier version of this design, ``make gl-reset STAGES=1`` was started
 once with 17 GB of the machine available and a limit of 15 GB
 (``prlimit --as=15000000000``). After 3 min 20 s of compiling, the Icarus

@@ -264,18 +264,22 @@ Targets
        11,897 iterations (23 minutes), and its pin access before global
        routing took 30 minutes on two cores shared with the other run.
 
-       The reset check from unknown state has run on each unit netlist alone
-       and not on the whole top. ``make gl-reset STAGES=1 GL_UNIT=<unit>``
-       passes for ``kmap_csr``, ``kmap_prs``, ``kmap_dep`` and ``kmap_stage``
-       on commit 85300d6, each with its inputs held idle (Implementation
-       results, Gate-level reset). The one-stage top (1,946,320 cells)
-       would need about 21 GB in the Icarus compiler, extrapolated from the
-       unit runs at about 10.6 kB per cell, more than the 15 GB that a run may
-       take on the build machine. On an earlier version of this design,
-       ``make gl-reset STAGES=1`` was started once and stopped at 13.3 GB
-       after 3 min 20 s of compiling, when the machine had less than 3 GB
-       left. It was not repeated on this version. The unit runs leave out the top's own cells
-       and do not follow an unknown value from one unit into the next.
+       The reset check from unknown state has run on the control unit,
+       parser and deparser netlists alone, and not on the stage netlist or
+       the whole top. ``make gl-reset GL_UNIT=<unit>`` passes for
+       ``kmap_csr``, ``kmap_prs`` and ``kmap_dep`` on commit 38100f1, each
+       with its inputs held idle and run until eight cycles after it opens
+       at the end of the memory sweep (Implementation results, Gate-level
+       reset). The stage netlist has not been run with this testbench,
+       because the stage was not synthesized again for it. The one-stage top
+       (1,946,320 cells) would need about 20 GB in the Icarus compiler,
+       extrapolated from the unit runs at about 10.3 kB per cell, more than
+       the 15 GB that a run may take on the build machine. On an earlier
+       version of this design, ``make gl-reset STAGES=1`` was started once
+       and stopped at 13.3 GB after 3 min 20 s of compiling, when the
+       machine had less than 3 GB left. It was not repeated on this version.
+       The unit runs leave out the top's own cells and do not follow an
+       unknown value from one unit into the next.
 
        The gate-level top-level test has not run. The five builds of the
        gate-level stage for the power measurement were stopped at the 11 GB
