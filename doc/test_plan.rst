@@ -646,7 +646,10 @@ source (whose ``sel_k`` is ignored), and the ternary table a group whose action
 has no ``ad_en``. The third phase plants double-bit errors in buckets of the
 exact groups with a raw write, and the fourth in buckets of the ternary groups
 with the default action's ``hash_op`` set, so the errors of one phase are
-found in one stage only and ``ERR_LOG`` has one order. The last two phases take
+found in one stage only and ``ERR_LOG`` has one order. After the traffic of each of these phases, one
+header alone in the pipeline meets a corrupted bucket and another the
+corrupted word of the entry without a bucket source, and ``ERR_LOG`` is
+compared with the model after each. The last two phases take
 the bucket number from container 100 (read as zero) and from an 8-bit
 container. Every hit counts on its counter with index source immediate, and
 misses count on counter 0 through the default action. After each phase every

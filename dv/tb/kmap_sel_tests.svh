@@ -554,6 +554,30 @@ task automatic t_sel_basic();
     sel_traffic(p, 200, target);
     drv.rd(REG_ERR_DBE, v, 1);
     drv.rd(REG_ERR_LOG, v, 1);
+
+    // one header alone in the pipeline on a corrupted bucket
+    if (target.size() != 0) begin
+      drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
+      f = sel_copy(target[0]);
+      sel_predict(p, f, 1, unit, row);
+      send_tracked(f);
+      drain();
+      drv.rd(REG_ERR_LOG, v, 1);
+    end
+
+    // and one alone on the corrupted word of the entry without a bucket source
+    unit[s] = s ? sb_xad_unit(sb_xptr[SB_ORDINARY]) : sb_tad_unit(sb_tptr[SB_ORDINARY]);
+    row[s]  = (s ? sb_xptr[SB_ORDINARY] : sb_tptr[SB_ORDINARY]) & 511;
+    if (unit[s] >= 0) begin
+      if (!sb_bad[s][unit[s]][row[s]]) sel_corrupt(s, unit[s], row[s]);
+      drv.wr(REG_ERR_LOG, 0, RESP_OKAY);
+      f = sel_frame();
+      ft_set(f, cont_b(s ? 3 : 1), SB_ORDINARY);
+      sel_predict(p, f, 1, unit, row);
+      send_tracked(f);
+      drain();
+      drv.rd(REG_ERR_LOG, v, 1);
+    end
     sel_counters($sformatf("phase %0d", phase));
     for (int u = 0; u < 8; u++)
     for (int i = 0; i < 512; i++) if (sb_bad[s][u][i]) sel_repair(s, u, i);
