@@ -79,11 +79,11 @@ module kmap_em_err (
         em_unit_addr[MU_AW*unit_report+:MU_AW] = {MU_AW{1'b0}};
       end
       for (way_report = 0; way_report < N_WAY; way_report = way_report + 1) begin
-        if (em_ways_c4[N_UNIT*way_report+unit_report]) begin
-          em_dbe_units[unit_report] = em_dbe_units[unit_report] | em_way_dbe_c4[way_report];
-          if (!slot_phase) begin
-            em_unit_addr[MU_AW*unit_report+:MU_AW] = em_way_addr_c4[MU_AW*way_report+:MU_AW];
-          end
+        // The way map holds its last lookup, so a unit re-roled since then
+        // takes the way address only with that way's own flag.
+        if (em_ways_c4[N_UNIT*way_report+unit_report] && em_way_dbe_c4[way_report]) begin
+          em_dbe_units[unit_report] = 1'b1;
+          em_unit_addr[MU_AW*unit_report+:MU_AW] = em_way_addr_c4[MU_AW*way_report+:MU_AW];
         end
       end
     end
