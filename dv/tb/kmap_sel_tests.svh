@@ -17,7 +17,7 @@ function automatic bit [15:0] sel_tag(int s, int unit, int row);
   return 16'((s << 12) | (unit << 9) | row);
 endfunction
 
-// registers: SEQ_SEL of both passes, and hash_op in the action controls
+// SEQ_SEL of both passes, and hash_op in the action controls
 
 bit [31:0] sr_sel[2][8];
 bit [31:0] sr_def[2][8];
@@ -107,7 +107,7 @@ task automatic t_sel_regs();
   drv.shadow = drv.active;
 endtask
 
-// hash operands: kind 2 under hash_op in random instructions of hit and default actions
+// kind 2 operands under hash_op in random instructions of hit and default actions
 
 function automatic bit [23:0] hashop_slot();
   int dst;
@@ -193,8 +193,8 @@ task automatic t_alu_hashop();
       end
     end
 
-    // action data words of stage 0 with a double-bit error in the last round
-    if (round == 3 || round == 2)
+    // action data words of stage 0 with a double-bit error in rounds 2 and 3
+    if (round >= 2)
       for (int row = 0; row < 8; row++) begin
         drv.mem_read(0, FT_XAD, row, 1, raw, st);
         raw[row] ^= 1'b1;
@@ -220,8 +220,8 @@ task automatic t_alu_hashop();
   ft_quiet_checks();
 endtask
 
-// selector groups: a ternary group on the stage's own hash without the exact table, and an exact
-// group on a container into which the earlier stage wrote its flow hash
+// A ternary group on the stage's own hash without the exact table, and an exact group on a
+// container into which the earlier stage wrote its flow hash.
 
 localparam int SB_GROUPS = 8;
 localparam int SB_ORDINARY = 8;
@@ -331,7 +331,7 @@ task automatic sel_exact_entry(int s, bit [127:0] key, int instr, bit [47:0] imm
   kmap_log::error($sformatf("no free way for a group entry in stage %0d", s));
 endtask
 
-// k codes of a phase: phases 0 and 1 give every code to both tables
+// phases 0 and 1 give every k code to both tables
 task automatic sel_groups(int phase);
   for (int e = 0; e < 10; e++) begin
     sb_tk[e]   = (phase < 2) ? (8 * phase + e) % 16 : $urandom_range(15);
@@ -409,7 +409,7 @@ task automatic sel_repair(int s, int unit, int row);
   sb_bad[s][unit][row] = 0;
 endtask
 
-// buckets and counters that a frame should reach, computed in the testbench; unit -1 reads no bucket
+// buckets and counters that a frame should reach, computed in the testbench, unit -1 for no read
 function automatic void sel_predict(kmap_prog p, kmap_frame f, bit tally, output int unit[2],
                                     output int row[2]);
   bit [127:0] key = ft_xkey(p, 0, f);
