@@ -737,3 +737,24 @@ placement, as in every other test.
        bucket rewrite every 16 cycles in a rotating stage. Every header is
        checked against the model and the predicted buckets, every latency
        must be 130 cycles, and no slot may be lost
+
+.. list-table:: Selector traffic results at commit f5457fe
+   :header-rows: 1
+
+   * - make target
+     - result
+   * - ``make build/test2/sel_member.result``
+     - pass, 1,192 headers, 41 bucket writes, 4 headers met a write and read
+       the old word and 19 the new word, 97 flow stages moved by the
+       addition and 74 by the removal
+   * - ``make build/test2/sel_resize.result``
+     - pass, 22,839 headers, 10 entry rewrites, in the rewrite windows 195
+       old and 105 new ternary lookups, 35 old and 20 new exact lookups
+   * - ``make build/test/sel_throughput.result``
+     - pass, 6,000 headers accepted in 12,000 cycles, every latency 130
+       cycles, 745 bucket writes, 94 headers met one with the old word and
+       202 with the new
+
+The eight-stage build leaves out the hash carriage checker
+(``kmap_seq_sel_sva``), because Verilator refuses its reference into the
+stage in every model of a hierarchical build. It runs in the two-stage build.
