@@ -300,26 +300,7 @@ Targets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - reason
-   * - ``sel_basic``
-     - A double-bit error in an action data word of a ternary hit logs the
-       right stage and unit in ``ERR_LOG`` but a wrong word address. With
-       ``TEST_SEED=1``, a header alone in the pipeline hits ternary entry 8 of
-       stage 0, which has no bucket source and points at word 299 of unit 0,
-       whose data bits were flipped twice by a raw write. The header is
-       flagged and runs the default action as the model predicts, and every
-       output, enable and counter matches, but ``ERR_LOG`` reads 0x00037401
-       (word 442) where the model gives 0x00025601 (word 299). Group entries
-       of the ternary table log the same wrong words (97 and 442 in the runs
-       so far) in place of their bucket, while the exact table's groups and
-       ordinary entries in stage 1 log the bucket or pointer word as the model
-       does. No earlier test plants an error in ternary action data, so it is
-       not known whether the fault predates the selector tables (``make
-       build/test2/sel_basic.result``, RTL of commit 550feb4).
+No test is listed in ``dv/known_failures.txt``.
 
 Verification
 ------------
