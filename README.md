@@ -56,6 +56,14 @@ IHP SG13G2 at 96 MHz.
   gains the pass, an `egr` flag that marks a frame for its egress pass, and a
   32-bit bridge field. Both passes leave on the one output in acceptance
   order with the same fixed latency.
+- Selector tables: an exact or ternary entry can stand for a group of 2^k
+  action data words (k up to 8), of which each header reads the one that a
+  bucket number picks, from the stage's own hash or from a container named by
+  `SEQ_SEL`. Actions can read the stage's hashes as operands (`hash_op`), so
+  one stage writes a flow hash and a later stage selects on it. Counters with
+  an immediate index count per bucket. Members change by rewriting single
+  buckets, and groups resize or move by rewriting their one entry, both
+  hitless under traffic.
 - Clock gates in eight banks per stage (the carriage with one gate per slot
   register, the activity counters with one gate per counter), local gates for
   the header vectors and ALU registers of a stage, 33 in the parser and 16 in
@@ -168,6 +176,8 @@ logic that drives it in `kmap_stage`.
 This is release 1.1 (`VERSION` reads 0x00010100): release 1.0, in which every
 unit and feature of the requirements is built and runs in the top-level
 tests, and the egress pass, the first item of the requirements' later work.
+The selector tables, the second item, are built, tested and synthesized on
+top of release 1.1 and have no layout of their own.
 No known issue is a data corruption or a hang. The targets that are not met
 are listed in [Known issues](doc/known_issues.rst) with their best figures
 after two attempts or more: the layout of the units other than
