@@ -303,9 +303,10 @@ Failing tests
        of the ternary table log the same wrong words (97 and 442 in the runs
        so far) in place of their bucket, while the exact table's groups and
        ordinary entries in stage 1 log the bucket or pointer word as the model
-       does. No earlier test plants an error in ternary action data, so it is
-       not known whether the fault predates the selector tables (``make
-       build/test2/sel_basic.result``, RTL of commit 550feb4).
+       does (``make build/test2/sel_basic.result``, RTL of commit 550feb4). The
+       RTL of commit 8a96f2c, before the selector tables, logs word 366 for
+       the same header, so the fault is older and was not seen because no
+       earlier test plants an error in ternary action data.
 
 Verification
 ------------
