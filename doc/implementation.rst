@@ -540,11 +540,11 @@ The table is from ``make gl-reset GL_UNIT=<unit>`` (``STAGES=8``) on commit
 up to 38100f1 leave unchanged. Cycles are counted from the first cycle of
 reset, which is released at the falling edge in cycle 7. Memory is the peak
 resident size that ``/usr/bin/time`` reports for the Icarus compiler and for
-``vvp``. The stage
-netlist has not been run with this testbench, because the stage was not
-synthesized again for it. In the syntheses of the table, the worst setup
-slack at the slow corner is +3.265 ns for the control unit, +1.043 ns for
-the parser and +1.562 ns for the deparser.
+``vvp``. The stage netlist is that of ``make synth-unit-kmap_stage`` on the
+RTL of commit abdc317, with the selector tables, run with the testbench of
+commit 38100f1. In the syntheses of the table, the worst setup slack at the
+slow corner is +3.265 ns for the control unit, +1.043 ns for the parser,
++1.562 ns for the deparser and +0.017 ns for the stage.
 
 .. list-table::
    :header-rows: 1
@@ -578,12 +578,12 @@ the parser and +1.562 ns for the deparser.
      - 0 of 737
      - pass
    * - ``kmap_stage``
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - 644,029
+     - 6.74 GB, 1:05
+     - 2.51 GB, 1:08
+     - 520
+     - 2,042 of 2,855
+     - pass
 
 The parser leaves 2,036 data output bits unknown at the end. The run counts
 them without recording which bits they are. A copy of the parser netlist in

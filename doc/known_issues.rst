@@ -275,13 +275,14 @@ Targets
        routing took 30 minutes on two cores shared with the other run.
 
        The reset check from unknown state has run on the control unit,
-       parser and deparser netlists alone, and not on the stage netlist or
-       the whole top. ``make gl-reset GL_UNIT=<unit>`` passes for
-       ``kmap_csr``, ``kmap_prs`` and ``kmap_dep`` on commit 38100f1, each
-       with its inputs held idle and run until eight cycles after it opens
-       at the end of the memory sweep (Implementation results, Gate-level
-       reset). The stage netlist has not been run with this testbench,
-       because the stage was not synthesized again for it. The one-stage top
+       parser, deparser and stage netlists alone, and not on the whole top.
+       ``make gl-reset GL_UNIT=<unit>`` passes for ``kmap_csr``,
+       ``kmap_prs`` and ``kmap_dep`` (RTL of commit 8a96f2c) and for
+       ``kmap_stage`` (RTL of commit abdc317), each with its inputs held idle
+       and run until eight cycles after it opens at the end of the memory
+       sweep (Implementation results, Gate-level reset). The stage netlist
+       predates the fix of the exact match error report address, a change of
+       one select in ``kmap_em_err``. The one-stage top
        (1,946,320 cells) would need about 20 GB in the Icarus compiler,
        extrapolated from the unit runs at about 10.3 kB per cell, more than
        the 15 GB that a run may take on the build machine. On an earlier

@@ -184,7 +184,7 @@ after two attempts or more: the layout of the units other than
 `kmap_pnr_rmw`, `kmap_csr`, `kmap_pnr_mu` and `kmap_pnr_pwr`, the gate-level
 top-level test, which runs as a replay of each unit netlist, and the reset
 check from unknown state on the whole top netlist, which has run on the
-control unit, parser and deparser netlists alone. That replay meets the power
+control unit, parser, deparser and stage netlists alone. That replay meets the power
 target at 25.0% with 100 headers, 20.1% with 200 and 17.6% with 400, against
 30%, and the steadiness of the figure between two lengths is not shown.
 
@@ -215,7 +215,7 @@ target at 25.0% with 100 headers, 20.1% with 200 and 17.6% with 400, against
 | layout of `kmap_csr` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +1.333 / +0.409 ns at the slow corner and +4.433 / +0.157 ns at the fast one, 32,314 cells on a die of 1,100 um square | `make pnr PNR_UNIT=kmap_csr` at commit 50a7f1e (the control unit has since changed in names and the shape of its corrected error sum, not laid out again) |
 | layout of `kmap_pnr_mu` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +2.544 / +0.335 ns at the slow corner and +4.176 / +0.136 ns at the fast one, 4,890 cells and three macros on a die of 2,520 by 480 um | `make pnr PNR_UNIT=kmap_pnr_mu` at commit 5cc2a99 |
 | layout of `kmap_pnr_pwr` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +2.804 / +0.406 ns at the slow corner and +5.771 / +0.168 ns at the fast one, 5,372 cells on a die of 527 um square | `make pnr PNR_UNIT=kmap_pnr_pwr` at commit 14cbe8f |
-| netlist reset from unknown state | the control unit, parser and deparser netlists, each alone with its inputs idle, leave reset with every control output known, through the memory sweep until eight cycles after they open; the stage netlist and the whole top were not run | `make gl-reset GL_UNIT=<unit>` at commit 38100f1, netlists of `make synth-unit-<unit>` on the RTL of commit 8a96f2c |
+| netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known, through the memory sweep until eight cycles after they open; the whole top was not run | `make gl-reset GL_UNIT=<unit>` with the testbench of commit 38100f1, netlists of `make synth-unit-<unit>` on the RTL of commit 8a96f2c (stage: abdc317) |
 | CI time | 3,856 s on two cores (`taskset -c 0,1`), 54% of the 120-minute limit, with every mutant row, while the power replay held the other six cores; no run of this version on eight free cores, the nearest 1,842 s on six cores (`taskset -c 2-7`) beside a two-core run, against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit bde9a50 (two cores) and 0de906f (six cores) |
 
 No test is listed as a known failure. Known issues lists the CI time, the
