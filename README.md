@@ -210,6 +210,7 @@ target at 25.0% with 100 headers, 20.1% with 200 and 17.6% with 400, against
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
 | 96 MHz at the slow corner, units changed by the egress pass | worst setup slack of the parser +1.112 ns (909,076 cells), stage +0.392 ns (639,311 cells), deparser +1.440 ns (556,018 cells); the whole top was not synthesized again | `make synth-unit-kmap_prs STAGES=2` at commit 454804e, `make synth-unit-kmap_stage` and `make synth-unit-kmap_dep` at commit a9abeab |
 | 96 MHz at the slow corner, units with the per-cycle gates | worst setup slack of the parser +1.043 ns (886,627 cells), stage +0.329 ns (638,644 cells, in the meter arithmetic as before), deparser +1.562 ns (551,837 cells); the whole top was not synthesized again | `make synth-unit-kmap_prs`, `synth-unit-kmap_stage` and `synth-unit-kmap_dep` on the RTL of commit bde9a50 |
+| 96 MHz at the slow corner, stage with the selector tables | worst setup slack +0.017 ns (644,029 cells, 13.5 M um2), in the meter arithmetic from the forwarding hit `rmw_far_c9` to `meter_cfirst_c10` as before the feature; the whole top was not synthesized again | `make synth-unit-kmap_stage` on the RTL of commit abdc317 |
 | sparse and bursty traffic with output backpressure | 4,213 headers on both inputs with gaps of 0 to 400 cycles, bursts, late second beats and `m_axis_tready` low in stretches or at random, every header checked against the model, 1,617 latencies checked exactly | `make build/test2/sparse.result` in the `.ci/run` of commit bde9a50 |
 | layout of `kmap_pnr_rmw` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +0.547 / +0.312 ns at the slow corner and +3.789 / +0.115 ns at the fast one, 17,772 cells on a die of 802 um square | `make pnr PNR_UNIT=kmap_pnr_rmw PNR_CORES=3` at commit 68397d1 |
 | layout of `kmap_csr` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +1.333 / +0.409 ns at the slow corner and +4.433 / +0.157 ns at the fast one, 32,314 cells on a die of 1,100 um square | `make pnr PNR_UNIT=kmap_csr` at commit 50a7f1e (the control unit has since changed in names and the shape of its corrected error sum, not laid out again) |
