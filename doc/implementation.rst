@@ -215,6 +215,15 @@ into the clock gate of a memory unit's port registers, has 2.743 ns to spare.
 The table at the top of this section is still that of commit 85300d6, because
 the other units have not been synthesized with this change.
 
+With the selector tables (``make synth-unit-kmap_stage`` on the RTL of commit
+abdc317, 77 minutes and 4.0 GB in Yosys beside other jobs), the stage has
+644,029 cells and 13.50 M um2 and meets the clock with +0.017 ns, on the meter
+path from ``rmw_far_c9`` to ``meter_cfirst_c10``, whose logic the feature does
+not touch. The same path gave +0.329 ns on the RTL of commit bde9a50, so the
+margin left on it varies by some 0.3 ns between runs of unchanged meter logic.
+The worst paths through the bucket select and the hash operands were not
+reported separately.
+
 The boundary check fails on 4,498 pairs of ports, each an output of a stage
 or of the deparser that is not a flop output into an input of the control
 unit or the parser that is not a flop input. They are the table and

@@ -2546,7 +2546,9 @@ one of an ordinary entry. The bucket logic runs beside it from flops
 (``em_xext_c5``, ``tc_ext_c5``, ``tc_bkt_c5``, ``em_way_addr_c4``,
 ``seq_phv_c4`` and the program banks) and joins it at the candidate select.
 Its longest branch is the container select, about ten gate levels from the
-vector flops. Timing of the changed stage has not been run.
+vector flops. The stage with this logic meets 96 MHz at the slow corner
+before layout, its worst path lying in the meter arithmetic
+(Implementation results, Synthesis).
 
 Hash operands
 ~~~~~~~~~~~~~
