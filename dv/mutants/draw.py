@@ -17,7 +17,7 @@ UNITS = [
     ("dep", r"^rtl/dep/"),
     ("kx", r"^rtl/stage/kmap_kx\.v$"),
     ("em", r"^rtl/stage/kmap_em(_(prog|cmd|client|way|ad|err|mu))?\.v$"),
-    ("seq", r"^rtl/stage/kmap_seq(_(prog|gw|res|req))?\.v$"),
+    ("seq", r"^rtl/stage/kmap_seq(_(prog|gw|res|req|sel))?\.v$"),
     ("act", r"^rtl/stage/kmap_act"),
     ("pwr", r"^rtl/stage/kmap_pwr\.v$"),
     ("mtr", r"^rtl/stage/kmap_mtr"),
@@ -31,6 +31,10 @@ UNITS = [
 
 # test per file, first match on file and line text
 TESTS = [
+    (r"^rtl/stage/kmap_(seq|act|tcam|stage)", r"(?i)hash_op|hash_any|seq_hash(?!_idx)|_hop_|opb_hash", "alu_hashop"),
+    (r"^rtl/stage/kmap_(seq|act|tcam|stage)",
+     r"(?i)bucket|bkt|way_addr|sels_|[xt]sel_|seq_sel_|word_sel\b|sqc_sel_|selc_|ext_sel_|sel_b_w", "sel_basic"),
+    (r"^rtl/stage/kmap_seq_sel\.v$", r"", "sel_basic"),
     (r"^rtl/prs/", r"", "prs_unit"),
     (r"^rtl/csr/", r"pass|arb|egr", "egr_regs"),
     (r"^rtl/dep/kmap_dep_cfg", r"rdata", "egr_regs"),
