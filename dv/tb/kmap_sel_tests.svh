@@ -133,7 +133,9 @@ function automatic bit [511:0] hashop_instr();
 endfunction
 
 // Round 0 never sets hash_op, round 1 always, round 2 at random, and round 3 runs stage 0 without
-// tables. The hashes stay the same in every round, so that an entry is rewritten in place.
+// tables. Rounds 4 and 5 set it at random in the hit actions and never in the default action, one
+// round in each bank, so that a hit action alone must load the hashes. The hashes stay the same in
+// every round, so that an entry is rewritten in place.
 function automatic kmap_prog hashop_prog(int round);
   kmap_prog p = ft_prog();
   for (int s = 0; s < STAGES; s++) begin
@@ -148,7 +150,7 @@ function automatic kmap_prog hashop_prog(int round);
     end
     p.def_instr[s] = hashop_instr();
     p.def_ad[s] = {$urandom(), $urandom(), $urandom(), $urandom()};
-    p.def_ctl[s][CTL_HASH_OP] = (round == 1) || (round >= 2 && $urandom_range(1));
+    p.def_ctl[s][CTL_HASH_OP] = (round == 1) || ((round == 2 || round == 3) && $urandom_range(1));
     for (int i = 0; i < N_INSTR; i++) begin
       p.instr[s][i] = hashop_instr();
       p.act_ctl[s][i] = ctl_of(0, (i % 4) != 3);
@@ -176,7 +178,7 @@ task automatic t_alu_hashop();
   int st;
   int k;
   start();
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 6; round++) begin
     p = hashop_prog(round);
     drv.install_program(p);
     for (int s = 0; s < STAGES; s++) begin
@@ -193,7 +195,7 @@ task automatic t_alu_hashop();
       end
     end
 
-    // action data words of stage 0 with a double-bit error in the last round
+    // action data words of stage 0 with a double-bit error in rounds 2 and 3
     if (round == 3 || round == 2)
       for (int row = 0; row < 8; row++) begin
         drv.mem_read(0, FT_XAD, row, 1, raw, st);
@@ -213,7 +215,7 @@ task automatic t_alu_hashop();
     end
     drain();
     drv.sync_check();
-    if (round == 2)
+    if (round == 2 || round == 3)
       for (int row = 0; row < 8; row++)
       drv.mem_write(0, FT_XAD, row, {55'h0, $urandom(), $urandom(), $urandom(), $urandom()});
   end
