@@ -655,11 +655,14 @@ The count is compared with the model and with a count that the testbench
 keeps itself from the hashes, groups and planted errors.
 
 ``alu_hashop`` runs random instructions in which three operands of four are
-kind 2 with any ``b``, on destinations of all three widths, in four programs:
-``hash_op`` clear in every action, set in every action, set at random, and
-set at random with stage 0 applying no table. Stage 0 has double-bit errors in
-eight action data words in the last two programs, so that the default action
-and its own ``hash_op`` replace those hits.
+kind 2 with any ``b``, on destinations of all three widths, in six programs:
+``hash_op`` clear in every action, set in every action, set at random, set at
+random with stage 0 applying no table, and twice set at random in the hit
+actions and clear in the default action. The last two programs are committed
+one after the other, so each bank holds one of them and a hit action alone must
+load the hashes. Stage 0 has double-bit errors in eight action data words in
+the third and fourth programs, so that the default action and its own
+``hash_op`` replace those hits.
 
 ``sel_regs`` writes ``SEQ_SEL`` and ``SEQ_DEF_CTL`` under both values of
 ``PASS`` and ``ACT_CTL`` words under either, and reads all of them in both
