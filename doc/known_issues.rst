@@ -1084,26 +1084,12 @@ Six rows (m54 to m59) were drawn on the lines that the selector tables changed
 (``dv/mutants/draw.py --add 6 --since 8a96f2c``, which gave four, then ``--add
 2`` with the same limit). The stage unit's changed lines are port connections
 that take no fault, and the action unit has no changed line of control logic,
-so those two quotas gave no row in the first draw. Two of the rows are not
-settled, because their test ``sel_basic`` fails without any row, so
-``make mutants`` gives them no baseline:
-
-* ``sel_basic`` reads ``ERR_LOG`` as ``0x00037403`` (memory 0, word 442) in
-  the phase with double-bit errors in the ternary buckets of stage 0, where the
-  model gives ``0x0003d803`` (word 492, a corrupted bucket). Word 442 carries
-  no planted error. That phase also gives ternary entry 4 a pointer above
-  1023.
-* m55 (``kmap_seq_sel``, reset of the hash operand flags) holds the flags at
-  zero. Run on the schema copy with the row enabled, ``sel_basic`` reports 41
-  errors in emitted headers from the first phase on, against the three
-  ``ERR_LOG`` errors of the run without it, so the test detects it.
-* m57 (``kmap_tcam``, ternary bucket load) loads the bucket number only when
-  an entry of block 0 matches (node 2 of the priority tree instead of the
-  root). ``sel_basic`` writes its ternary groups at entries 0 to 9, so the
-  schema run with the row enabled gives the same three errors as the run
-  without it and the row survives. The fault shows only when a group entry in
-  block 1 (entries 64 to 127) wins with no match in block 0, a case that no
-  test gives yet.
+so those two quotas gave no row in the first draw. m54 survived ``alu_hashop``
+until the test gained two rounds with ``hash_op`` in hit actions only, one in
+each bank. m57 (``kmap_tcam``, the ternary bucket load taken from node 2 of the
+priority tree instead of the root) survived ``sel_basic`` while its groups all
+sat in block 0, so the test's second phase now places them in block 1 with
+block 0 empty.
 
 Area
 ----

@@ -333,8 +333,12 @@ task automatic sel_exact_entry(int s, bit [127:0] key, int instr, bit [47:0] imm
   kmap_log::error($sformatf("no free way for a group entry in stage %0d", s));
 endtask
 
-// phases 0 and 1 give every k code to both tables
+// Phases 0 and 1 give every k code to both tables. Phase 1 moves the ternary entries to block 1
+// with block 0 left empty, so that the bucket of a hash group also loads from the second block.
 task automatic sel_groups(int phase);
+  int base = (phase == 1) ? TC_DEPTH : 0;
+  for (int e = 0; e < 10; e++)
+    drv.tern_write(0, (phase == 1) ? e : TC_DEPTH + e, tern_data('0, '0, '0, '0, 0, 0, '0));
   for (int e = 0; e < 10; e++) begin
     sb_tk[e]   = (phase < 2) ? (8 * phase + e) % 16 : $urandom_range(15);
     sb_tsrc[e] = (e % 2) ? SELS_HASH1 : SELS_HASH0;
@@ -350,7 +354,7 @@ task automatic sel_groups(int phase);
                    sb_tk[e],
                    (e == SB_ORDINARY) ? SELS_NONE : sb_tsrc[e]
                    ));
-    drv.tern_write(0, e, tern_data(
+    drv.tern_write(0, base + e, tern_data(
                    {
                      72'h0, 8'(e)
                    },
