@@ -326,6 +326,11 @@ Verification
        so the bind is left out of any build with ``KMAP_HIER`` and the
        checker runs in the flat builds only. ``zonal_lag``, which uses hash
        operands in the firewall stage, therefore runs without it.
+   * - outcomes of bucket writes in ``sel_member``
+     - The test requires that some header meets a bucket write and gets the
+       old word, and some the new one. With its seed only 4 of 1,192 headers
+       got the old word, so a change of timing elsewhere could fail that
+       check without a fault in the design.
    * - per-pass copies of the program bank (``kmap_prog_bank``)
      - ``kmap_prs_cfg``, ``kmap_seq_prog`` and ``kmap_dep_cfg`` instantiate
        the module with ``PASSES`` 2 for the per-pass registers of the egress
