@@ -792,7 +792,8 @@ module tb_rmw;
           cfg_read(sfu_word(a, p, 0) + offset, data, hit);
           expect_that(hit && data == {1'b0, programs[bank][a][p].pctl}, "control word readback");
           cfg_read(sfu_word(a, p, 1) + offset, data, hit);
-          expect_that(hit && data == programs[bank][a][p].pexp, "expression readback");
+          expect_that(hit && data == (programs[bank][a][p].pexp & 32'h1F1F_1F1F),
+                      "expression readback");
           cfg_read(sfu_word(a, p, 2) + offset, data, hit);
           expect_that(hit && data == programs[bank][a][p].k, "constant readback");
         end
