@@ -210,6 +210,10 @@ target at 25.0% with 100 headers, 20.1% with 200 and 17.6% with 400, against
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
 | 96 MHz at the slow corner, units changed by the egress pass | worst setup slack of the parser +1.112 ns (909,076 cells), stage +0.392 ns (639,311 cells), deparser +1.440 ns (556,018 cells); the whole top was not synthesized again | `make synth-unit-kmap_prs STAGES=2` at commit 454804e, `make synth-unit-kmap_stage` and `make synth-unit-kmap_dep` at commit a9abeab |
 | 96 MHz at the slow corner, units with the per-cycle gates | worst setup slack of the parser +1.043 ns (886,627 cells), stage +0.329 ns (638,644 cells, in the meter arithmetic as before), deparser +1.562 ns (551,837 cells); the whole top was not synthesized again | `make synth-unit-kmap_prs`, `synth-unit-kmap_stage` and `synth-unit-kmap_dep` on the RTL of commit bde9a50 |
+| selector groups | 1,044 headers over every group exponent code in the exact and ternary tables, unaligned pointers, ternary groups in either block, bucket numbers from both hashes and from containers, double-bit errors in buckets; 1,800 headers of random instructions reading hashes with and without `hash_op`; `SEQ_SEL` in both passes and views; every header, memory enable, counter and error log checked against the model | `make build/test2/sel_basic.result`, `alu_hashop.result` and `sel_regs.result` in the `.ci/run` of commit f08ab26 |
+| selector groups under traffic | member addition (24 idle buckets rewritten) and removal (17) with a bucket write every 16 cycles: 1,192 headers, each with the old or the new member of its bucket, and exactly the flows of the rewritten buckets moved; group resize and move by entry rewrite: 22,839 headers, 10 rewrites, each header on the whole old or the whole new group | `make build/test2/sel_member.result` and `sel_resize.result` in the `.ci/run` of commit f08ab26 |
+| selector throughput, eight stages | 6,000 headers accepted in 12,000 cycles with a group entry hit in every stage and 745 bucket writes, every header checked, latency 130 cycles on every header | `make build/test/sel_throughput.result` in the `.ci/run` of commit f08ab26 |
+| zonal program with link aggregation | 1,047 scapy-built frames (967 forwarded), 753 frames of 347 flows spread by a flow hash written in the firewall stage over a 64-bucket group in a later stage, 172 flows on one 10 Gb/s port and 175 on the other, every flow on one member; agree with the model, the scapy expectations, the bucket counters and tshark's decode with checksum validation | `make build/test/zonal_lag.result build/test/frames_check.result` in the `.ci/run` of commit f08ab26 |
 | 96 MHz at the slow corner, stage with the selector tables | worst setup slack +0.017 ns (644,029 cells, 13.5 M um2), in the meter arithmetic from the forwarding hit `rmw_far_c9` to `meter_cfirst_c10` as before the feature; the whole top was not synthesized again | `make synth-unit-kmap_stage` on the RTL of commit abdc317 |
 | sparse and bursty traffic with output backpressure | 4,213 headers on both inputs with gaps of 0 to 400 cycles, bursts, late second beats and `m_axis_tready` low in stretches or at random, every header checked against the model, 1,617 latencies checked exactly | `make build/test2/sparse.result` in the `.ci/run` of commit bde9a50 |
 | layout of `kmap_pnr_rmw` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +0.547 / +0.312 ns at the slow corner and +3.789 / +0.115 ns at the fast one, 17,772 cells on a die of 802 um square | `make pnr PNR_UNIT=kmap_pnr_rmw PNR_CORES=3` at commit 68397d1 |
