@@ -515,9 +515,18 @@ Verification
        one of the new epoch, and the unit-number compare of the forwarding is
        reached by ``rmw_unit`` only.
    * - CI time
-     - Inside the limit on two cores, not measured on eight free cores. The
-       aim is about 30 minutes on eight cores and well inside the 120-minute
-       limit on two. The ``.ci/run`` of commit bde9a50 (59 tests, 53 mutant
+     - Not shown inside the limit on two cores for this version, and not
+       measured on eight free cores. The aim is about 30 minutes on eight
+       cores and well inside the 120-minute limit on two. The ``.ci/run`` of
+       commit f08ab26 (68 tests, 59 mutant rows) on a clean clone with an
+       empty home folder, pinned to six cores (``taskset -c 2-7``), passed in
+       3,110 s beside a two-core run. That two-core run, of commit 6e24479
+       (the same build and test list, with one line of the read-modify-write
+       unit testbench that f08ab26 mends), ended ``lint`` at 453 s, the
+       eight-stage build at 1,667 s, ``mutants-schema`` at 2,781 s,
+       ``test-short`` at 3,325 s, ``make test`` at 4,391 s and
+       ``mutants-equiv`` at 5,170 s, and was still in ``make mutants`` when
+       the figures were taken, so its total is not known. The ``.ci/run`` of commit bde9a50 (59 tests, 53 mutant
        rows, three of them built alone) on a clean clone with an empty home
        folder, pinned to two cores (``taskset -c 0,1``) while the power
        replay runs held the other six, passed in 3,856 s, 54% of the limit.

@@ -201,12 +201,12 @@ target at 25.0% with 100 headers, 20.1% with 200 and 17.6% with 400, against
 | egress pass, mixed load at the ports' worst case | 20,000 ingress headers offered at 41.7 million a second, 2,500 marked and returned on the egress input, weights 7 and 1, all 23,460 headers checked against the model, backlog at most 9 ingress and 7 egress headers | `make build/test2/egr_mixed.result` in the `.ci/run` of commit ae0085e |
 | zonal program with its egress part | 417 ingress frames as before and 471 egress-pass headers (381 forwarded with per-port tag push, rewrite or pop, 90 dropped by the egress filter) agree with the model, the scapy expectations and tshark's decode with checksum validation, 10 per-port counters read back | `make build/test/zonal_egr.result build/test/frames_check.result` in the `.ci/run` of commit ae0085e |
 | proofs | forwarding loop equals sequential update, ternary entry writes atomic, both unbounded | `make formal` in the `.ci/run` of commit 9088570 |
-| mutant table, 22 rows of the units and 31 of the top level, each against its named test | 50 killed, m05, m13 and m51 survived and are proved equivalent, none waived (see Known issues) | `make mutants` and `make mutants-equiv` in the `.ci/run` of commit bde9a50 |
+| mutant table, 22 rows of the units and 37 of the top level, each against its named test | 56 killed, m05, m13 and m51 survived and are proved equivalent, none waived (see Known issues) | `make mutants` and `make mutants-equiv` in the `.ci/run` of commit f08ab26 |
 | clock gating, zonal program at 10% and full load | over the 417 frames of `dv/tests/cases/zonal_in.pcap`, sent once at each load, the three bypassed stages keep banks 1 to 4 and 6 closed in every counted cycle, and only their carriage gates open for headers | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit c4a25a7 |
 | activity counter gates, zonal program at 10% and full load | in each bypassed stage, over 8,490 counted cycles, only the gates of `PWR_SLOTS` (417 cycles), `PWR_OPEN[0]` (2,919) and `PWR_OPEN[7]` (2,919) open, and the event register gate opens in 6,255 cycles; in the five active stages the gate of `PWR_OPEN[7]` opens in up to 5,719 cycles, every other counter gate in at most 3,200 and the event register gate in 6,655; at full load (984 cycles) the bypassed stages open the same three gates, in 417, 423 and 423 cycles | `make build/test/zonal_load10.result` and `make build/test/zonal_load100.result` at commit e819c11 |
 | dynamic power of the zonal program, 10% against full load, at the typical corner | 154.0 mW against 616.0 mW (25.0%) for the whole top with 100 headers and 159.0 against 789.4 mW (20.1%) with 200, target at most 30%, met with both and with 400 headers (17.6%), not shown to be steady, because the ratios of 100 and 200 headers differ by 4.9 points and those of 200 and 400 by 2.5 against the one point allowed: with 100 headers the eight stages 105.1 against 446.2 mW, parser 19.5 against 79.9 mW, deparser 13.0 against 73.5 mW, control unit 16.4 mW at both; from the unit netlist replay | `make record` at commit cb96f3b, `make replay` and `make power-replay` with `GL_HEADERS=100` and `200`, the same with `400`, netlists of the RTL of bde9a50, not in CI |
 | unit netlist replay of `zonal_load10` and `zonal_load100` against the RTL, every output in every cycle, the header outputs of the parser and stage from their first header | every unit instance (control unit, parser, deparser, eight stages) passes at both loads with 100, 200 and 400 headers, and the recording of bde9a50 equals that of cb96f3b byte for byte with 100 and 200 headers | `make record` at commits cb96f3b and bde9a50 and `make replay` with `GL_HEADERS=100`, `200` and `400`, netlists of the RTL of bde9a50, not in CI |
-| coverage | 98.5% of the line and branch points of `rtl/` (621 of 628 lines, 1,049 of 1,068 branches) and all 117 cover points of the test plan, from the two-stage and unit tests | `make coverage` in the `.ci/run` of commit bde9a50 |
+| coverage | 98.6% of the line and branch points of `rtl/` (637 of 643 lines, 1,081 of 1,100 branches) and all 127 cover points of the test plan, from the two-stage and unit tests | `make coverage` in the `.ci/run` of commit f08ab26 |
 | 96 MHz at the slow corner, before layout | worst setup slack of the whole top +0.384 ns (parser), stage +0.555 ns, deparser +1.473 ns, control unit +3.265 ns, paths between units +3.341 ns, 6,413,665 cells; the check that every path between units is registered at one end fails on 4,498 pairs of ports, all of which meet the clock | `make -j2 synth` at commit 85300d6 |
 | 96 MHz at the slow corner, units changed by the egress pass | worst setup slack of the parser +1.112 ns (909,076 cells), stage +0.392 ns (639,311 cells), deparser +1.440 ns (556,018 cells); the whole top was not synthesized again | `make synth-unit-kmap_prs STAGES=2` at commit 454804e, `make synth-unit-kmap_stage` and `make synth-unit-kmap_dep` at commit a9abeab |
 | 96 MHz at the slow corner, units with the per-cycle gates | worst setup slack of the parser +1.043 ns (886,627 cells), stage +0.329 ns (638,644 cells, in the meter arithmetic as before), deparser +1.562 ns (551,837 cells); the whole top was not synthesized again | `make synth-unit-kmap_prs`, `synth-unit-kmap_stage` and `synth-unit-kmap_dep` on the RTL of commit bde9a50 |
@@ -221,7 +221,7 @@ target at 25.0% with 100 headers, 20.1% with 200 and 17.6% with 400, against
 | layout of `kmap_pnr_mu` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +2.544 / +0.335 ns at the slow corner and +4.176 / +0.136 ns at the fast one, 4,890 cells and three macros on a die of 2,520 by 480 um | `make pnr PNR_UNIT=kmap_pnr_mu` at commit 5cc2a99 |
 | layout of `kmap_pnr_pwr` at 96 MHz | every net routed, no router DRC violation, worst setup / hold slack +2.804 / +0.406 ns at the slow corner and +5.771 / +0.168 ns at the fast one, 5,372 cells on a die of 527 um square | `make pnr PNR_UNIT=kmap_pnr_pwr` at commit 14cbe8f |
 | netlist reset from unknown state | the control unit, parser, deparser and stage netlists, each alone with its inputs idle, leave reset with every control output known, through the memory sweep until eight cycles after they open; the whole top was not run | `make gl-reset GL_UNIT=<unit>` with the testbench of commit 38100f1, netlists of `make synth-unit-<unit>` on the RTL of commit 8a96f2c (stage: abdc317) |
-| CI time | 3,856 s on two cores (`taskset -c 0,1`), 54% of the 120-minute limit, with every mutant row, while the power replay held the other six cores; no run of this version on eight free cores, the nearest 1,842 s on six cores (`taskset -c 2-7`) beside a two-core run, against about 30 minutes on eight cores and well inside the limit on two | `bash .ci/run` at commit bde9a50 (two cores) and 0de906f (six cores) |
+| CI time | 3,110 s on six cores (`taskset -c 2-7`) beside a two-core run, 68 tests and 59 mutant rows, against about 30 minutes on eight cores; the two-core run of this version was not finished (see Known issues), the last finished one 3,856 s at commit bde9a50, 54% of the 120-minute limit | `bash .ci/run` at commit f08ab26 (six cores) and bde9a50 (two cores) |
 
 No test is listed as a known failure. Known issues lists the CI time, the
 layout, and the method and steadiness of the power figure.
